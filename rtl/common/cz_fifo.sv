@@ -1,0 +1,61 @@
+// Flop FIFO with valid/ready on both sides.
+module cz_fifo #(
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 2
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_valid,
+    output logic             o_ready,
+    input  logic [WIDTH-1:0] i_data,
+    output logic             o_valid,
+    input  logic             i_ready,
+    output logic [WIDTH-1:0] o_data,
+    output logic [$clog2(DEPTH+1)-1:0] o_count
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH > 1 ? DEPTH : 2);
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [CNT_W-1:0] count_r;
+  logic push;
+  logic pop;
+
+  assign o_ready = count_r != CNT_W'(DEPTH);
+  assign o_valid = count_r != '0;
+  assign o_data = mem_r[rd_ptr_r];
+  assign o_count = count_r;
+  assign push = i_valid && o_ready;
+  assign pop = o_valid && i_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_r <= (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_r <= (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
+      end
+      count_r <= count_r + CNT_W'(push) - CNT_W'(pop);
+    end
+  end
+
+  // Storage
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      mem_r[wr_ptr_r] <= i_data;
+    end
+  end
+
+  a_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  a_out_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> o_valid && $stable(o_data));
+
+endmodule
