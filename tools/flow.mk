@@ -1,0 +1,8 @@
+# Commands of the simulator and the synthesis tool, kept here so that the
+# rest of the project names no tool.
+
+SIM_RUN := tools/sim.sh
+
+# Structural check of the whole design: no latch, loop, undriven or multiply
+# driven net.
+ELAB_CMD = gatesyn lint --top cz_fabric --rules chip --no-latches -f $(RTL_F)
