@@ -1,0 +1,38 @@
+# Carrizozo-DIR build and test entry points.
+
+BUILD ?= full
+ROOT := $(abspath .)
+OUT := $(ROOT)/build/$(BUILD)
+
+ifeq ($(BUILD),min)
+RTL_F := rtl/cz_fabric_min.f
+SIM_DEFINES := +define+CZ_NO_AMO +define+CZ_NO_IOP +define+CZ_NO_FT
+else
+RTL_F := rtl/cz_fabric.f
+SIM_DEFINES :=
+endif
+
+include tools/flow.mk
+
+.PHONY: all lint test elab model ci clean
+
+all: lint test elab
+
+lint:
+	verilator --lint-only -Wall --top-module cz_fabric -f $(RTL_F) rtl/lint.vlt
+	slang --top cz_fabric -f $(RTL_F)
+
+test:
+	BUILD=$(BUILD) TEST_OUT=$(OUT)/test SIM_DEFINES="$(SIM_DEFINES)" dv/run_tests.sh
+
+elab:
+	$(ELAB_CMD)
+
+model:
+	model/run.sh
+
+ci:
+	dv/ci_checks.sh
+
+clean:
+	rm -rf build
