@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Compile and run one testbench with Poppy.
+# Compile and run one testbench with Poppy, from the repository root so that
+# file lists name files from there.
 # usage: tools/sim.sh FILELIST TOP SEED BUILD_DIR [+plusarg ...]
 set -euo pipefail
 filelist=$1
@@ -8,6 +9,6 @@ seed=$3
 build_dir=$4
 shift 4
 root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
 mkdir -p "$build_dir"
-cd "$build_dir"
-exec poppy sim -f "$root/$filelist" +incdir+"$root/rtl/common" --top "$top" --seed "$seed" "$@"
+exec poppy sim -f "$filelist" +incdir+rtl/common --top "$top" --seed "$seed" "$@"
