@@ -1,0 +1,316 @@
+Carrizozo-DIR microarchitecture
+===============================
+
+The fabric is a K by K mesh of identical tiles (K = 8 in the product, 2
+and 7 in tests) plus a register block beside the mesh. Every tile holds a
+request router, a response router, a network interface, a coherence agent
+for its L2 and one home slice of the directory. Four tiles on the west and
+east edges also hold a memory bridge, and node 0 is meant to hold the I/O
+port. There is one clock with a 2.5 ns target at ASAP7's slow corner and
+one synchronous, active-low reset. What the ports and registers do is
+specified in "Carrizozo-DIR interface specification", and the coherence
+messages and their races in "Coherence protocol". This document shows how
+the pieces fit, so that a new colleague knows where to look.
+
+Block diagram
+-------------
+
+::
+
+                                cz_fabric
+   APB3 ----> +---------------------------------------------------------+
+   irq <----- | cz_csr                                                  |
+              |   | cfg bus (registered broadcast)                      |
+              |   | readback request      ^ readback words, summary bits|
+              |   v                       | (gated by alive, OR tree)   |
+              |  +-------------------------------------------------+    |
+              |  | cz_tile x K*K                                   |    |
+              |  |                                                 |    |
+   L2 port <=====> cz_agent          cz_home + cz_dir   cz_cfg_rx  |    |
+              |  |     |   \            |     |                    |    |
+              |  |     |    +------- cz_ni ---+                    |    |
+              |  |     |            /      \                       |    |
+              |  |  cz_mem     cz_rtr REQ   cz_rtr RSP             |    |
+   AXI4 <========> (bridge     (2 VCs)      (2 F + 2 R VCs)        |    |
+   (4 bridges)|  |  tiles)       | N E S W    | N E S W            |    |
+              |  +---------------|------------|--------------------+    |
+              |                  v            v                         |
+              |            links to the four neighbouring tiles         |
+              |                                                         |
+   DMA AXI4 <=> I/O port at node 0 (in this release: DECERR responder)  |
+              +---------------------------------------------------------+
+
+Tile contents
+-------------
+
+=============  ================================================================  ====================================
+unit           job                                                               document
+=============  ================================================================  ====================================
+cz_rtr         five-port wormhole router, two stages, credit flow control        "Router microarchitecture"
+cz_route       productive ports, PF and axis ranking, usable-port gating         "Router microarchitecture"
+cz_ni          packetizing, class queues, injection hold, ejection buffers       "Network interface microarchitecture"
+cz_agent       16 miss trackers, 4 writeback buffers, L2 port, probes            "Coherence agent microarchitecture"
+cz_home        32 trackers, 8 line buffers, line serialization, victims          "Directory and home microarchitecture"
+cz_dir         16 ways by 512 sets with SECDED, init sweep                       "Directory and home microarchitecture"
+cz_mem         AXI4 master, 32 reads and 16 writes outstanding (bridge tiles)    "Memory bridge microarchitecture"
+cz_cfg_rx      configuration copies, error log, readback word                    this document
+=============  ================================================================  ====================================
+
+Node numbers are ``8*y + x`` everywhere inside the fabric, so a tile index
+is converted only at the L2 port array of ``cz_fabric``. The reachability
+wave (``cz_reach``), the AMO unit (``cz_amo``) and the I/O port
+(``cz_iop``) are not built in this release. The tile ties the usable-port
+table and the reachable mask to all ones, which is the fault-free answer
+that the wave also starts from.
+
+Networks and message classes
+----------------------------
+
+Both networks carry 128-bit flits with a head and a tail bit. A link
+carries one flit per cycle with a valid bit and a VC number, and credits
+return on their own wires. A packet is a header flit (``cz_hdr_t``)
+followed by 0, 1, 4 or 5 data flits (``cz_msg_data_flits``).
+
+======  ===========  ===========  ===================================================  =====================
+class   network      VCs          messages                                             consumers
+======  ===========  ===========  ===================================================  =====================
+Q       request      0, 1         GetS, GetM, Upgrade, PutE, PutM, AMO, ReadOnce,      home
+                                  WriteLine, WritePartial
+F       response     0, 1         FwdGetS, FwdGetM, FwdReadOnce, Inv, Recall,          agent, bridge
+                                  MemRead, MemWrite
+R       response     2, 3         Data, Grant, InvAck, RecallAck, RecallData,          agent, home, I/O port
+                                  CopyBack, PutAck, Unblock, MemWriteAck,
+                                  AmoResult, WriteDone
+======  ===========  ===========  ===================================================  =====================
+
+Each consumer sinks one class while emitting only later classes, and R is
+always sunk because every R message lands in a tracker or buffer that was
+reserved before the message that caused it. Inside a class, minimal
+routing with the double-Y rule keeps the channel graph acyclic. The NI
+sets the header's Y-channel bit once at injection (0 toward the east, 1
+toward the west, 0 inside a column), and every Y hop uses the VC of the
+class that matches it. The full argument is in "Coherence protocol".
+
+A router has two stages. VC allocation is stage 1, and switch allocation
+with crossbar traversal into the output link register is stage 2. Link
+traversal into the neighbour's input buffer takes the next cycle, so a
+head flit advances one hop every 3 cycles. A single-flit packet skips VC
+allocation and advances every 2 cycles. Route computation happens as the
+head is written into its input VC, and its result is kept in the header's
+``route`` bits. Every receiver masks its input valid and credit wires with
+its own link-good bit from the tile's link record.
+
+Home pipeline and budgets
+-------------------------
+
+The directory is two banks selected by the low set bit. A set is one
+1,088-bit row (16 entries of 68 bits) read in one cycle, and every write
+rewrites the whole row from the pipeline's update stage. A request reads
+its bank in cycle 2 and writes it in cycle 5.
+
+=====  ==============================================================================
+cycle  work
+=====  ==============================================================================
+0      request head flit in the home router's ejection link register
+1      NI hands the header to home, tracker match and allocation, SRAM address issued
+2      SRAM read
+3      tag compare on 16 ways beside the SECDED syndromes, recall target counts
+4      hit and victim select, next state
+5      SECDED encode and row write, ack count, message header
+6      NI forms the header flit
+7      flit valid at the router's injection input (one cycle of margin)
+=====  ==============================================================================
+
+A read and a write of different banks proceed in the same cycle, and a
+read that meets a write to its own bank waits one cycle. Home therefore
+sustains one request per cycle while requests alternate between banks,
+and one request every two cycles when they all fall in one bank. A request
+to a set that an older request is still updating takes the updated row
+from a bypass or waits for it.
+
+===================================================  ==========================================
+budget                                               figure
+===================================================  ==========================================
+both routers of a tile                               at most 14,000 flip-flops (estimate 13,635)
+zero-load hop                                        3 cycles, 2 for a single-flit packet
+directory hit to first message                       at most 8 cycles (7 by the table above)
+8x8 response network, uniform single-flit traffic    0.30 flits per node per cycle accepted
+clock                                                2.5 ns at ASAP7's slow corner
+===================================================  ==========================================
+
+RAM mapping
+-----------
+
+Arrays over 4,096 bits sit behind the RAM wrappers, which map them onto
+the kit's macros in the layout build. ASAP7's macros are single-port
+without write masks, or one read and one write port for register files,
+so every RAM here writes whole words.
+
+===========================  ==============================  ==============  ==============================
+array                        size                            wrapper         mapping
+===========================  ==============================  ==============  ==============================
+directory, per slice         512 x 1,088 (2 banks of 256)    cz_ram_sp       single-port macros side by side
+agent miss data, per tile    64 x 128                        cz_ram_1r1w     one register-file macro
+bridge read lines            128 x 128                       cz_ram_1r1w     one register-file macro
+home line buffers            8 x 512 data, 8 x 64 side       none            flip-flops (4,096 and 512)
+===========================  ==============================  ==============  ==============================
+
+The directory RAM is not reset. After reset each slice writes every row
+as invalid and takes no request until that sweep ends.
+
+Configuration and readback
+--------------------------
+
+``cz_csr`` holds the registers of the interface specification. The fault
+map and the remap table are a staging copy. Nothing reaches the tiles
+until a commit, which sends every table over the registered configuration
+bus (``cz_cfg_bus_t``). Each tile's ``cz_cfg_rx`` keeps its own copies and
+passes them to the units. The bus carries one message per cycle:
+
+==========  ==================  ===========================================================
+kind        index               data
+==========  ==================  ===========================================================
+CFG_REMAP   remap index         [5:0] home node
+CFG_LIVE    unused              [63:0] tile-live mask by node
+CFG_TILE    node                [9:0] that node's ``cz_tile_links_t``
+CFG_CTRL    0 (set)             [0] injection enable, [1] wave start, [13:8] cause enables
+CFG_CTRL    1 (clear causes)    [5:0] causes to clear in every tile
+CFG_CTRL    2 (clear record)    [5:0] node, [6] every node
+==========  ==================  ===========================================================
+
+A commit sends, one per cycle: CFG_CTRL set with injection off, CFG_TILE
+for every node in row-major order, CFG_REMAP for indices 0 to 63,
+CFG_LIVE, and CFG_CTRL set with injection on (and wave start if
+requested). That is ``K*K + 67`` messages. Writes to IRQ_ENABLE,
+IRQ_STATUS and ERR_CLEAR send their CFG_CTRL message at once. APB writes
+wait while a commit runs, so the two sources never meet. The link records
+of all 64 nodes are computed in parallel from the alive and fault masks,
+and the commit picks one per cycle. A tile learns about its neighbours
+only through its own record.
+
+For example, at K = 7 with node 27 dead, node 26 receives link_good with
+its east bit clear and pf set, and node 19 receives nbr_pf with its south
+bit clear, because a dead node is not PF.
+
+Reads of per-tile state go over the readback bus. ``cz_csr`` registers a
+request (node and word), every ``cz_cfg_rx`` registers its word when it
+is selected and drives zero otherwise, and ``cz_csr`` gates each tile's
+word with its own ROUTER_ALIVE bit and OR-reduces them in two registered
+levels (eight groups of eight, then the groups). The word code 8 asks
+every tile at once for its cause bits, which gives IRQ_STATUS. The error
+and unreachable summary bits and the wave-done bits are gated the same way
+and reduced in a second registered stage, so a dead tile cannot disturb a
+read or the interrupt whatever it drives.
+
+=====  =============  =============================================  ============
+cycle  where          what                                           APB
+=====  =============  =============================================  ============
+0      cz_csr         access seen, request registered                PREADY low
+1      cz_cfg_rx      selected tile registers its word               PREADY low
+2      cz_csr         gated words OR-ed in eight groups              PREADY low
+3      cz_csr         groups OR-ed into PRDATA                       PREADY low
+4                                                                    PREADY high
+=====  =============  =============================================  ============
+
+=====  ==============  ===================================================
+code   word            contents
+=====  ==============  ===================================================
+0      ERR_INFO        {count[15:0], 3'b0, msg, code, 3'b0, valid}
+1      ERR_LINE_LO     line[31:0]
+2      ERR_LINE_HI     line[41:32]
+3      CAUSE           cause bits
+4      SBE_COUNT       corrected directory errors
+5      UNREACH_LO      unreachable destinations, nodes 0-31
+6      UNREACH_HI      unreachable destinations, nodes 32-63
+8      CAUSE (all)     every tile answers with its cause bits
+=====  ==============  ===================================================
+
+The error log lives in ``cz_cfg_rx``. It keeps the first record since the
+last clear, a 16-bit saturating count of all errors, a separate 16-bit
+count of corrected directory errors (which never take the record) and a
+sticky bit per cause. ``o_err_sum`` is the registered OR of the causes
+that are enabled. The tile merges its units' error pulses into one
+report per cycle before the receiver.
+
+Ports of cz_csr (parameter ``K``):
+
+==============  ====  =============================  ==============================================
+port            dir   type                           meaning
+==============  ====  =============================  ==============================================
+i_clk           in    logic                          clock
+i_rst_n         in    logic                          synchronous reset, active low
+i_apb_*         in    logic                          APB3 PSEL, PENABLE, PWRITE, PADDR[11:0], PWDATA
+o_apb_prdata    out   logic [31:0]                   APB3 PRDATA, registered
+o_apb_pready    out   logic                          APB3 PREADY, registered
+o_apb_pslverr   out   logic                          APB3 PSLVERR, registered
+o_irq           out   logic                          interrupt, registered
+o_cfg           out   cz_cfg_bus_t                   configuration broadcast, registered
+o_router_alive  out   logic [63:0]                   ROUTER_ALIVE, for gating outside the tiles
+o_rb_valid      out   logic                          readback request, one cycle
+o_rb_node       out   logic [5:0]                    node of the request
+o_rb_reg        out   logic [3:0]                    word code of the request
+i_rb_data       in    logic [63:0][31:0]             every node's readback word, raw
+i_err_sum       in    logic [63:0]                   every node's error summary bit, raw
+i_unreach_sum   in    logic [63:0]                   every node's unreachable summary bit, raw
+i_wave_done     in    logic [63:0]                   every node's wave-done bit, raw
+==============  ====  =============================  ==============================================
+
+Ports of cz_cfg_rx (parameter ``K``, which sets the reset remap table and
+live mask):
+
+===========  ====  ==========================  =================================================
+port         dir   type                        meaning
+===========  ====  ==========================  =================================================
+i_clk        in    logic                       clock
+i_rst_n      in    logic                       synchronous reset, active low
+i_node       in    cz_node_t                   own node
+i_cfg        in    cz_cfg_bus_t                configuration broadcast
+o_remap      out   logic [63:0][5:0]           remap table copy, reset to the interface's value
+o_live       out   logic [63:0]                tile-live copy, reset to every real node
+o_links      out   cz_tile_links_t             own link record, alive with every link masked
+o_inject_en  out   logic                       injection enable, low until a commit ends
+i_err_valid  in    logic                       error report, one-cycle pulse
+i_err        in    cz_err_rec_t                the report: code, message type, line
+i_sbe        in    logic                       corrected directory error, one-cycle pulse
+i_unreach    in    logic [63:0]                destinations this tile cannot reach
+i_rb_valid   in    logic                       readback request
+i_rb_node    in    logic [5:0]                 node of the request
+i_rb_reg     in    logic [3:0]                 word code of the request
+o_rb_data    out   logic [31:0]                registered word, zero unless selected
+o_err_sum    out   logic                       an enabled cause is set
+===========  ====  ==========================  =================================================
+
+The unit testbench in ``dv/csr`` runs the register block with one receiver
+per tile at K = 8, 7 and 2, in both builds. It checks every register's
+reset value and access, PSLVERR across the whole address space, the
+commit's messages and every tile's copies against its own computation of
+the link rules (the K = 7 case has node 27 dead and eight failed links),
+the error log, the interrupt, a dead tile driving random values and X on
+its readback and summary bits, and reset in the middle of a readback, a
+commit and a held write, each followed by an access in the first cycle
+after reset.
+
+Reset
+-----
+
+Reset clears all control state. The routers start with every link masked
+(link_good zero) and the NIs with injection held, so an L2 request
+accepted right after reset waits in its tile until the first commit. The
+registers return to a fault-free mesh with the identity remap, and the
+directory sweep runs in every slice. Only the directory RAM and the data
+paths of buffers are not reset.
+
+Build options
+-------------
+
+==========  ==============================================================
+define      effect
+==========  ==============================================================
+CZ_NO_AMO   removes cz_amo, the agent answers an AMO with an error fill
+CZ_NO_IOP   removes cz_iop, the DMA port answers DECERR
+CZ_NO_FT    removes cz_reach, routers use plain double-Y minimal adaptive
+==========  ==============================================================
+
+``make test BUILD=min`` builds with all three. The port list never
+changes, and CONFIG in the register block tells software which features a
+build has.

@@ -1,0 +1,675 @@
+Carrizozo-DIR interface specification
+=====================================
+
+Carrizozo-DIR is the coherence fabric of a K by K tile die (K from 2 to 8,
+8 in the product). Every tile has a private L2 cache with 64-byte lines, and
+the fabric keeps those caches coherent with a sparse MESI directory whose
+home slices are spread over the tiles. Memory sits behind four AXI4 masters
+at bridge tiles on the west and east edges. Software configures the fabric
+and reads its errors over APB3. This document describes everything that can
+be seen at the ports of ``cz_fabric`` and in its registers. The coherence
+messages inside the fabric are described in "Coherence protocol", and the
+internal structure in "Carrizozo-DIR microarchitecture".
+
+All struct types named here are in ``cz_pkg``. A "line" is a 42-bit line
+address, which is physical address bits [47:6]. One clock (``i_clk``)
+drives everything, and ``i_rst_n`` is a synchronous, active-low reset.
+
+Nodes, tiles and addresses
+--------------------------
+
+A tile at column ``x`` and row ``y`` has the tile index ``t = y*K + x``,
+which indexes the L2 port arrays of ``cz_fabric``. Column 0 is the west
+edge and row 0 the north edge. Inside the fabric, and in every register,
+header, table and mask, a tile is named by its node number ``n = 8*y + x``,
+so node numbers are the same at every K and equal the tile index at K = 8.
+At K = 7, for example, the tile in row 3 and column 3 has tile index 24 and
+node number 27. Node numbers with ``x >= K`` or ``y >= K`` name no tile.
+Their bits in every mask read as zero and cannot be set.
+
+The home slice of a line is ``remap[cz_fold6(line)]``. ``cz_fold6`` XORs the
+seven 6-bit groups of the line address, and ``remap`` is the 64-entry table
+committed from the REMAP registers. After reset the table maps index ``i``
+to the node of tile ``i mod (K*K)``, so every tile is home to some lines.
+
+The memory bridge that serves a line is bridge ``b = cz_fold2(line)``, where
+``cz_fold2`` XORs the 21 2-bit groups of the line address. Bridge ``b``
+sits at node ``cz_bridge_node(K, b)``. Bit 0 of ``b`` selects the east
+column (x = K-1) over the west column (x = 0), and bit 1 selects row
+``(3*K)/4`` over row ``K/4``.
+
+======  ==========================  =================  ==============
+bridge  position                    node at K = 8      node at K = 2
+======  ==========================  =================  ==============
+0       x = 0, y = K/4              16                 0
+1       x = K-1, y = K/4            23                 1
+2       x = 0, y = (3*K)/4          48                 8
+3       x = K-1, y = (3*K)/4        55                 9
+======  ==========================  =================  ==============
+
+The I/O port for DMA is placed at node 0. The routers of the four bridge
+tiles and of node 0 must be alive in every bin.
+
+Ports of cz_fabric
+------------------
+
+The parameter ``K`` (2 to 8) sets the mesh size. The port list is the same
+in every build. Arrays indexed by ``[K*K]`` are indexed by tile index, and
+arrays indexed by ``[4]`` by bridge number.
+
+L2 ports, one set per tile:
+
+====================  ====  ===================  ==========================================
+port                  dir   type                 meaning
+====================  ====  ===================  ==========================================
+i_l2_req_valid        in    logic                request beat valid
+o_l2_req_ready        out   logic                request beat accepted
+i_l2_req              in    cz_l2_req_t          request beat
+o_l2_fill_valid       out   logic                fill beat valid
+i_l2_fill_ready       in    logic                fill beat accepted
+o_l2_fill             out   cz_l2_fill_t         fill beat
+o_l2_probe_valid      out   logic                probe valid
+i_l2_probe_ready      in    logic                probe accepted
+o_l2_probe            out   cz_l2_probe_t        probe
+i_l2_presp_valid      in    logic                probe response beat valid
+o_l2_presp_ready      out   logic                probe response beat accepted
+i_l2_presp            in    cz_l2_presp_t        probe response beat
+====================  ====  ===================  ==========================================
+
+Memory masters, one set per bridge (AXI4, 128-bit data):
+
+=================================  ====  ============  ===========================
+port                               dir   type          AXI channel
+=================================  ====  ============  ===========================
+o_mem_aw_valid, i_mem_aw_ready     o/i   logic         AW handshake
+o_mem_aw                           out   cz_axi_ax_t   AWID, AWADDR, AWLEN, ...
+o_mem_w_valid, i_mem_w_ready       o/i   logic         W handshake
+o_mem_w                            out   cz_axi_w_t    WDATA, WSTRB, WLAST
+i_mem_b_valid, o_mem_b_ready       i/o   logic         B handshake
+i_mem_b                            in    cz_axi_b_t    BID, BRESP
+o_mem_ar_valid, i_mem_ar_ready     o/i   logic         AR handshake
+o_mem_ar                           out   cz_axi_ax_t   ARID, ARADDR, ARLEN, ...
+i_mem_r_valid, o_mem_r_ready       i/o   logic         R handshake
+i_mem_r                            in    cz_axi_r_t    RID, RDATA, RRESP, RLAST
+=================================  ====  ============  ===========================
+
+DMA slave (AXI4, 128-bit data): ``i_dma_aw_valid``, ``o_dma_aw_ready``,
+``i_dma_aw``, ``i_dma_w_valid``, ``o_dma_w_ready``, ``i_dma_w``,
+``o_dma_b_valid``, ``i_dma_b_ready``, ``o_dma_b``, ``i_dma_ar_valid``,
+``o_dma_ar_ready``, ``i_dma_ar``, ``o_dma_r_valid``, ``i_dma_r_ready`` and
+``o_dma_r``, with the same types as the memory masters.
+
+Clock, reset, APB and interrupt:
+
+=============  ====  ======  ===========================================
+port           dir   width   meaning
+=============  ====  ======  ===========================================
+i_clk          in    1       the only clock, 2.5 ns target
+i_rst_n        in    1       synchronous reset, active low
+i_apb_psel     in    1       APB3 PSEL
+i_apb_penable  in    1       APB3 PENABLE
+i_apb_pwrite   in    1       APB3 PWRITE
+i_apb_paddr    in    12      APB3 PADDR, byte address
+i_apb_pwdata   in    32      APB3 PWDATA
+o_apb_prdata   out   32      APB3 PRDATA
+o_apb_pready   out   1       APB3 PREADY
+o_apb_pslverr  out   1       APB3 PSLVERR
+o_irq          out   1       interrupt, level, active high
+=============  ====  ======  ===========================================
+
+Handshakes
+~~~~~~~~~~
+
+Every channel is a valid/ready pair with AXI rules. A beat moves at a rising
+edge where valid and ready are both high. Once a sender raises valid, it
+keeps valid high and the payload unchanged until the beat moves. A receiver
+may hold ready low as long as it likes and may raise ready before valid. The
+fabric follows these rules on every output channel and relies on them on
+every input channel. Beats of one multi-beat transfer (a PutM, a fill, a
+probe response, an AXI burst) are contiguous on their channel. No other
+transfer on that channel comes between its first and last beat, although
+valid may drop between beats.
+
+Reset and start-up
+------------------
+
+Reset is synchronous. While ``i_rst_n`` is low, every ready and every
+valid output of the fabric (the L2 ports, the AXI ports and PREADY) is low,
+so no transfer is accepted or offered in a reset cycle. The other outputs
+take their reset values at the first rising edge with ``i_rst_n`` low. The
+fabric has one reset domain. The L2s, the AXI slaves and masters and the
+APB master are expected to be reset with it. A transfer that was in
+progress when reset was asserted is lost, and the fabric keeps no memory
+data, so nothing in memory is lost with it.
+
+Reset clears all control state. The registers return to the values in the
+register map, which describe a fault-free mesh with every tile alive. Two
+things then hold traffic back:
+
+* Every link of both networks is masked and message injection is held in
+  every tile until software sets CONTROL.COMMIT. The commit delivers the
+  registers to every tile and then releases injection.
+* Each home slice writes every directory set as invalid after reset (the
+  init sweep, at most 600 cycles at the default size) and takes no request
+  until the sweep ends.
+
+Neither drops anything. An L2 may send requests from the first cycle after
+reset. The fabric accepts them while it has room (up to 16 per tile) and
+holds the rest with ready low. All of them complete after the commit. A
+testbench or the boot firmware must therefore write any fault map it needs
+and then CONTROL.COMMIT before it can expect a completion. With the reset
+values, writing CONTROL.COMMIT = 1 alone is enough.
+
+L2 port
+-------
+
+The fabric's coherence agent in each tile owns misses, probes and
+writebacks, and the L2 owns lookups and its own array. The L2 sends requests
+and probe responses, and the fabric sends fills and probes.
+
+Requests
+~~~~~~~~
+
+======================  =================================  ======================================
+request (op)            sent when the L2 holds the line    completion
+======================  =================================  ======================================
+L2_GETS                 not at all (I)                     FILL_E or FILL_S, four beats
+L2_GETM                 not at all (I)                     FILL_M, four beats
+L2_UPGRADE              in S                               FILL_UPGRADE (one beat) or FILL_M
+L2_PUTE                 in E, evicting                     none
+L2_PUTM                 in M, evicting                     none
+L2_AMO                  in any state                       FILL_AMO, one beat
+======================  =================================  ======================================
+
+A request is one beat with ``last`` set, except PutM, which is four beats
+with the same ``op`` and ``line`` and the line's data in order (beat 0
+holds bytes 0 to 15), with ``last`` set on the fourth beat only. The
+``data`` field is ignored for GetS, GetM, Upgrade and PutE. An AMO carries
+its operand in ``data[63:0]`` (the low word for a word AMO), its operation in
+``amo_op``, its size in ``amo_dw`` (1 for a doubleword) and its byte offset
+in the line in ``offset``, which must be aligned to the size. The other
+fields are ignored when the op does not use them.
+
+The L2 must follow these rules:
+
+* It never has two requests outstanding for one line. A request is
+  outstanding from its first beat until its completion is accepted. A PutE
+  or PutM is outstanding until its last beat is accepted.
+* It accepts fills and probes without waiting for any request of its own to
+  be accepted or completed.
+* It sends GetS and GetM only for a line it does not hold, and Upgrade only
+  for a line it holds in S. A line silently leaves S (no request). A line
+  leaves E by PutE and M by PutM. A store to a line in E makes it M without
+  any request.
+* While a PutE or PutM waits to be accepted, the L2 keeps the line and
+  answers probes for it. If a probe takes the line away (PROBE_INV), or
+  downgrades it (PROBE_SHARE), the L2 still completes the Put unchanged,
+  and the fabric discards it. Once the last beat of the Put is accepted, the
+  L2 no longer holds the line and answers any probe for it with state I.
+
+Fills
+~~~~~
+
+===============  =====  ===========================================================
+kind             beats  meaning
+===============  =====  ===========================================================
+FILL_S           4      line data, install in S
+FILL_E           4      line data, install in E (no other tile holds the line)
+FILL_M           4      line data, install in M (the L2 may write it)
+FILL_UPGRADE     1      the L2's S copy becomes M, data ignored
+FILL_AMO         1      AMO completion, old value in ``data[63:0]``
+===============  =====  ===========================================================
+
+A fill carries the ``line`` of the request it completes, which identifies
+that request because a line has at most one outstanding request. Four-beat
+fills carry the line in order (beat 0 holds bytes 0 to 15) with ``last`` on
+the fourth beat. ``err`` has the same value on every beat of a fill. It is
+set in three cases:
+
+* the memory read behind the data ended with SLVERR or DECERR on some beat.
+  The L2 installs the line in the granted state as usual, and the data is
+  not to be trusted;
+* an AMO in a build without the AMO unit. In this release no build contains
+  the AMO unit, so every AMO completes with FILL_AMO and ``err`` set, and
+  ``data`` must be ignored. The line is not touched by the fabric;
+* a request that home cannot serve because its directory set holds a
+  retired way (see Errors). GetS then completes with FILL_S, GetM and
+  Upgrade with FILL_M, and the data is not defined.
+
+An Upgrade can complete with FILL_M instead of FILL_UPGRADE, for instance
+when a probe invalidated the L2's copy while the Upgrade waited, or when the
+directory could not tell whether the L2 still held the line. The L2 must
+accept FILL_M whether or not its copy is still present and replace the copy
+with the fill data.
+
+Probes
+~~~~~~
+
+=============  =============================  =====================================
+kind           new L2 state                   probe response
+=============  =============================  =====================================
+PROBE_SHARE    S if the line was S, E or M    data when the line was E or M
+PROBE_INV      I                              data when the line was E or M
+PROBE_READ     unchanged                      data when the line was E or M
+=============  =============================  =====================================
+
+A probe names a line and an ``id`` (0 to 3). Up to four probes are in flight
+at once, each with a different id, and an id is reused only after the full
+response to its previous probe has been accepted. The L2 may answer probes
+in any order. The response carries the probe's ``id`` and, in ``state``,
+the L2's state of the line just before the probe. It is four beats with the
+line data in order when that state was E or M, and one beat otherwise, with
+``last`` on its final beat. A probe for a line the L2 does not hold is
+answered with state I in one beat. That includes a line the L2 is waiting
+to fill.
+
+The fabric never presents a probe for a line while a fill of that line is
+presented and not yet complete. A probe presented after the last beat of a
+fill has moved sees the filled line. A probe may arrive for a line that has
+an Upgrade, GetS or GetM outstanding, and the L2 answers it from its state
+at that moment.
+
+AMOs
+~~~~
+
+In this release every AMO completes with FILL_AMO and ``err`` set, whatever
+the build, and has no effect on memory or on any cache. The planned AMO unit
+executes AMOSWAP, AMOADD, AMOAND, AMOOR, AMOXOR, AMOMIN, AMOMAX, AMOMINU and
+AMOMAXU on words and doublewords at the line's home. Home first recalls every
+copy of the line, the requester's included, then applies the operation,
+writes the line to memory and returns the old value in FILL_AMO. A build
+with ``CZ_NO_AMO`` will keep answering with ``err`` set.
+
+Memory masters
+--------------
+
+A bridge reads and writes whole 64-byte lines. Every AR and AW has ADDR =
+``line << 6``, LEN 3, SIZE 4 (16 bytes), BURST INCR, LOCK 0, CACHE 0010
+(normal, non-cacheable, non-bufferable) and PROT 000. Writes are
+non-bufferable because home frees a line when the write response arrives,
+so the response must mean that the data has reached memory. A bridge only
+ever sends lines ``L`` with ``cz_fold2(L)`` equal to its own bridge number.
+
+* Reads. Up to 32 reads are outstanding per bridge, each with an ARID that
+  no other outstanding read of that bridge uses. The slave may return read
+  data of different IDs in any order and may interleave their beats. The
+  four beats of one read come in address order with RLAST on the fourth.
+* Writes. Up to 16 writes are outstanding per bridge, each with an AWID
+  that no other outstanding write of that bridge uses. W beats follow the
+  order of the AWs, four per write with WLAST on the fourth. WSTRB is all
+  ones for a full line and the line's byte mask for a partial write (only
+  the planned I/O port sends partial writes). The slave may accept W beats
+  before or after their AW. B responses may come in any order.
+* Order. At most one transaction (read or write) to a given line is
+  outstanding on the memory masters at any time, because home serializes
+  each line and frees it only after memory has answered. A slave may check
+  this.
+* Errors. A SLVERR or DECERR response is logged in the bridge tile's error
+  record (code ERR_AXI). Read data that came with an error still goes to the
+  requester, and its fill has ``err`` set. A write that ends with an error
+  is not retried.
+
+``o_mem_r_ready`` and ``o_mem_b_ready`` may be low for any number of cycles.
+
+DMA slave
+---------
+
+The I/O port is not built in this release. In every build the DMA slave
+answers every request with DECERR and has no other effect:
+
+* a write burst is accepted (AW first, then its W beats up to WLAST) and
+  answered on B with BRESP DECERR and BID equal to AWID;
+* a read burst is accepted and answered with ARLEN+1 R beats, each with
+  RRESP DECERR, RDATA zero and RID equal to ARID, and RLAST on the last.
+
+The port handles one write and one read at a time, and each is answered in
+the order it was accepted. Nothing is logged.
+
+Planned behaviour of the I/O port (not in this release):
+
+* INCR and WRAP bursts are split into line requests, with up to 8 line
+  reads and 8 line writes in flight, and responses return in AXI order per
+  ID.
+* A read of a line gets the current value, from its owner's cache if a tile
+  holds it in E or M (the owner keeps its state) or else from memory.
+* A write that covers a whole line invalidates every cached copy and writes
+  the line. Any other write recalls every copy and merges its bytes into
+  the latest data. Writes with one AWID are performed in order.
+* FIXED bursts are answered with SLVERR and logged (ERR_DMA). An exclusive
+  access is performed as a normal access and answered OKAY, which tells
+  the master that the exclusive failed.
+* A DMA write and an L2 access to one line are serialized at the line's
+  home in arrival order, which is free. A DMA read returns either the value
+  before or after a concurrent store, never a mix within a 16-byte beat.
+
+APB3 and registers
+------------------
+
+The register block is an APB3 slave on the fabric clock. Registers are 32
+bits wide and word aligned. PREADY is a registered output, so every access
+has wait states:
+
+=================================================  ============
+access                                             wait states
+=================================================  ============
+register held in the register block                1
+per-tile register (ERR_INFO to UNREACH_HI)         4
+read of IRQ_STATUS                                 4
+write while STATUS.BUSY is set                     held until BUSY clears, then 1
+=================================================  ============
+
+A read or write of an address that holds no register (including any address
+that is not a multiple of 4) completes with PSLVERR set and has no effect.
+A read then returns zero. Writes to read-only registers and read-only bits
+are ignored without an error. Write-only bits read as zero.
+
+Register map
+~~~~~~~~~~~~
+
+Reset values are given for K = 8 and the default build. Masks by node have
+their LO word at the lower address, holding nodes 0 to 31, and their HI
+word holding nodes 32 to 63.
+
+======  ==================  ======  ==============================================  ===========
+offset  name                access  contents                                        reset
+======  ==================  ======  ==============================================  ===========
+0x000   ID                  RO      part and version                                0x435A0100
+0x004   CONFIG              RO      mesh size and build                             0x00014008
+0x008   CONTROL             WO      COMMIT, WAVE_START                              0x00000000
+0x00C   STATUS              RO      commit and summary status                       0x00000004
+0x010   IRQ_ENABLE          RW      interrupt enable by cause                       0x00000000
+0x014   IRQ_STATUS          RW1C    interrupt status by cause                       0x00000000
+0x018   ERR_CLEAR           WO      clear error records                             0x00000000
+0x01C   RB_NODE             RW      node for the per-tile registers                 0x00000000
+0x020   ERR_INFO            RO      selected tile: error record, code and count     0x00000000
+0x024   ERR_LINE_LO         RO      selected tile: error line [31:0]                0x00000000
+0x028   ERR_LINE_HI         RO      selected tile: error line [41:32]               0x00000000
+0x02C   ERR_CAUSE           RO      selected tile: causes seen                      0x00000000
+0x030   SBE_COUNT           RO      selected tile: corrected directory errors       0x00000000
+0x034   UNREACH_LO          RO      selected tile: unreachable nodes 0-31           0x00000000
+0x038   UNREACH_HI          RO      selected tile: unreachable nodes 32-63          0x00000000
+0x040   ROUTER_ALIVE_LO     RW      router alive, by node                           0xFFFFFFFF
+0x044   ROUTER_ALIVE_HI     RW                                                      0xFFFFFFFF
+0x048   TILE_LIVE_LO        RW      core and home slice live, by node               0xFFFFFFFF
+0x04C   TILE_LIVE_HI        RW                                                      0xFFFFFFFF
+0x050   LINK_FAULT_H_LO     RW      east link of the node failed                    0x00000000
+0x054   LINK_FAULT_H_HI     RW                                                      0x00000000
+0x058   LINK_FAULT_V_LO     RW      south link of the node failed                   0x00000000
+0x05C   LINK_FAULT_V_HI     RW                                                      0x00000000
+0x060   ERR_PENDING_LO      RO      tile has an enabled cause pending, by node      0x00000000
+0x064   ERR_PENDING_HI      RO                                                      0x00000000
+0x068   UNREACH_PENDING_LO  RO      tile reports unreachable nodes, by node         0x00000000
+0x06C   UNREACH_PENDING_HI  RO                                                      0x00000000
+0x100   REMAP[i]            RW      home node of remap index i, at 0x100 + 4*i      see below
+======  ==================  ======  ==============================================  ===========
+
+Reset values that depend on K: CONFIG holds K, and the node masks have a
+bit set for every real node only. At K = 7, ROUTER_ALIVE_LO and
+TILE_LIVE_LO reset to 0x7F7F7F7F and the HI words to 0x007F7F7F. At K = 2
+the LO words reset to 0x00000303 and the HI words to 0.
+
+ID (0x000):
+
+=======  ========  ===================================
+bits     field     value
+=======  ========  ===================================
+31:16    PART      0x435A
+15:8     MAJOR     1
+7:0      MINOR     0
+=======  ========  ===================================
+
+CONFIG (0x004):
+
+=======  ========  =====================================================
+bits     field     value
+=======  ========  =====================================================
+3:0      MESH_K    K
+14:8     TILES     K*K
+16       FT        1 unless the build has ``CZ_NO_FT``
+17       AMO       1 when the AMO unit is built (0 in this release)
+18       IOP       1 when the I/O port is built (0 in this release)
+19       WAVE      1 when the reachability wave is built (0 in this release)
+=======  ========  =====================================================
+
+CONTROL (0x008), write-only, reads as zero:
+
+=====  ==========  ==================================================================
+bit    field       effect of writing 1
+=====  ==========  ==================================================================
+0      COMMIT      deliver the registers to every tile, then enable injection
+1      WAVE_START  with COMMIT: start the reachability wave after the delivery (planned)
+=====  ==========  ==================================================================
+
+A commit holds injection in every tile, delivers each node's link record
+(computed from ROUTER_ALIVE and the LINK_FAULT masks, see below), then the
+remap table and TILE_LIVE, and finally enables injection. It takes
+``K*K + 67`` cycles. STATUS.BUSY reads 1 from the cycle in which the
+write completes until the commit ends. Writes wait with PREADY low while BUSY is
+set, so a second COMMIT starts a new commit after the first ends. The
+registers take effect in the tiles only at a commit, except IRQ_ENABLE,
+IRQ_STATUS and ERR_CLEAR, which act at once.
+
+WAVE_START is planned. The bit is carried to every tile with the final step
+of the commit, and the tiles ignore it in this release.
+
+STATUS (0x00C):
+
+=====  ==========  ===========================================================
+bit    field       meaning
+=====  ==========  ===========================================================
+0      COMMITTED   a commit has ended since reset
+1      BUSY        a commit is running
+2      WAVE_DONE   every alive tile reports its reachability wave done
+3      IRQ         value of ``o_irq``
+4      UNREACH     some alive tile reports unreachable nodes (planned, 0)
+=====  ==========  ===========================================================
+
+WAVE_DONE resets to 1 and stays 1 in this release, because no tile runs a
+wave.
+
+IRQ_ENABLE (0x010), IRQ_STATUS (0x014) and ERR_CAUSE (0x02C) share one
+layout, a bit per error cause. Bit ``c`` stands for error code ``c+1`` of
+``cz_err_e``:
+
+=====  ===============  ==========================================
+bit    cause            logged by
+=====  ===============  ==========================================
+0      DIR_SBE          home, corrected directory error
+1      DIR_DBE          home, uncorrectable directory error
+2      UNEXPECTED       agent or home, unexpected message
+3      UNREACHABLE      network interface, message dropped
+4      AXI              memory bridge, error response
+5      DMA              I/O port (planned)
+=====  ===============  ==========================================
+
+IRQ_STATUS bit ``c`` reads 1 when some alive tile has cause ``c`` set.
+Writing 1 to a bit clears that cause in every tile. A cause that a tile
+logs in the same cycle as the clear stays set. ``o_irq`` is high while some
+alive tile has a cause set whose IRQ_ENABLE bit is 1. It follows a change
+within five cycles of the write that made it, so it can still be high in
+the first cycles after a write that clears the last pending cause.
+
+ERR_CLEAR (0x018), write-only:
+
+=====  ========  =============================================================
+bits   field     effect
+=====  ========  =============================================================
+5:0    NODE      node whose error record, count and SBE_COUNT are cleared
+8      ALL       when 1, clear every tile's record and ignore NODE
+=====  ========  =============================================================
+
+After a clear the record reads as zero (VALID, CODE, MSG, COUNT and both
+line words) until the next error. An error that the tile logs in the same
+cycle as the clear is kept and becomes the first record. ERR_CLEAR leaves
+the cause bits alone, so they are cleared through IRQ_STATUS.
+
+RB_NODE (0x01C) bits 5:0 select the node that the per-tile registers at
+0x020 to 0x038 read from. A per-tile register of a node that is not alive,
+or that names no tile, reads as zero.
+
+ERR_INFO (0x020):
+
+=======  ========  ===============================================================
+bits     field     meaning
+=======  ========  ===============================================================
+0        VALID     the tile holds an error record
+7:4      CODE      ``cz_err_e`` code of the first error since the last clear
+12:8     MSG       ``cz_msg_e`` type of the message that was being handled
+31:16    COUNT     errors logged since the last clear, first included, saturating
+=======  ========  ===============================================================
+
+ERR_LINE_LO (0x024) holds bits [31:0] of the recorded line (address bits
+[37:6]) and ERR_LINE_HI (0x028) bits [41:32] in its bits 9:0. SBE_COUNT
+(0x030) holds in bits 15:0 the number of corrected directory errors since
+the last clear, saturating at 0xFFFF. These do not take the record, so a
+stream of corrected errors cannot hide the first real one.
+
+UNREACH_LO and UNREACH_HI (0x034, 0x038) are planned with the reachability
+wave. They will hold the destinations by node that the selected tile cannot
+reach on a minimal fault-free path, and read as zero in this release.
+
+ROUTER_ALIVE (0x040, 0x044) has a bit per node whose routers work.
+TILE_LIVE (0x048, 0x04C) has a bit per node whose core, L2 and home slice
+work. A live tile must be alive. The register block also uses its own
+ROUTER_ALIVE value at once (without a commit) to gate every tile's
+readback word and summary bits, so a dead tile cannot disturb a register
+read or the interrupt, whatever it drives.
+
+LINK_FAULT_H (0x050, 0x054) bit ``n`` marks the link between node ``n`` and
+its east neighbour ``n+1`` as failed, and exists for ``x < K-1``.
+LINK_FAULT_V (0x058, 0x05C) bit ``n`` marks the link between node ``n`` and
+its south neighbour ``n+8`` as failed, and exists for ``y < K-1``. A failed
+link is removed from both networks.
+
+ERR_PENDING (0x060, 0x064) bit ``n`` is set while node ``n`` is alive and has
+a cause set whose IRQ_ENABLE bit is 1. UNREACH_PENDING (0x068, 0x06C) bit
+``n`` is set while node ``n`` is alive and reports unreachable nodes
+(planned, zero in this release).
+
+REMAP[i] (0x100 + 4*i, i = 0 to 63) holds in bits 5:0 the home node of remap
+index ``i``. Its reset value is the node of tile ``j = i mod (K*K)``, which
+is ``8*(j div K) + (j mod K)``. At K = 8 that is ``i``. At K = 7, index 7
+maps to node 8 (tile 7 is row 1, column 0) and index 49 to node 0.
+
+Link records
+~~~~~~~~~~~~
+
+At a commit each node gets a record of its own links. Node ``n``'s link in
+direction ``d`` is good when node ``n`` and its neighbour in ``d`` both
+exist and are alive and the link is not marked failed. A node is
+potentially faulty (PF) when it is alive and at least one link to an
+existing neighbour is not good. Each node also receives the PF bits of its
+four neighbours (zero off the mesh edge). A router accepts nothing from a
+link that is not good. For example, at K = 7 with node 27 dead, node 26 has
+its east link not good and is PF, and node 28's west neighbour is node 27,
+which is not alive and therefore not PF.
+
+Interrupt and error log
+-----------------------
+
+Each tile keeps its own error record and cause bits:
+
+* the first error since the last ERR_CLEAR of that tile (code, message type
+  and line), and a count of all errors since then;
+* a count of corrected directory errors (SBE_COUNT);
+* one cause bit per error code, cleared through IRQ_STATUS.
+
+=========================================  ==============================================
+error                                      what the fabric does
+=========================================  ==============================================
+directory single-bit error                 corrected, counted in SBE_COUNT, cause DIR_SBE
+directory double-bit error                 way retired until reset, logged, cause DIR_DBE
+message the receiving state does not       logged with type and line, message dropped,
+expect                                     cause UNEXPECTED
+destination unreachable at injection       logged, message dropped, cause UNREACHABLE
+AXI error response at a bridge             logged, data delivered with ``err``, cause AXI
+APB access to an undefined address         PSLVERR, not logged
+DMA burst the port does not support        SLVERR, logged, cause DMA (planned)
+=========================================  ==============================================
+
+A retired way is never used again until reset. Until then a request whose
+line misses in a set that holds a retired way is answered with an error
+fill (see Fills), because the retired way may have held that line. The
+directory does not record the requester, so coherence of that line is no
+longer guaranteed. A request that hits a valid way in that set is served
+normally.
+
+A dropped message leaves its transaction unfinished, so the L2 request it
+belongs to may never complete. Firmware avoids this by fusing off tiles
+until every pair of live tiles is reachable.
+
+Firmware sequence for an error: read IRQ_STATUS to see the causes, read
+ERR_PENDING to find the tiles, select each in RB_NODE and read its ERR_INFO
+and ERR_LINE words, clear the records with ERR_CLEAR and the causes with
+IRQ_STATUS.
+
+Where requests meet
+-------------------
+
+=========================================  =============================================================
+case                                       outcome
+=========================================  =============================================================
+two L2s request one line                   home serves them one at a time in the order they reach it,
+                                           which is free. Each gets a correct completion.
+requests of one L2 to different lines      completions come in any order
+fills to one L2                            in any order, each contiguous
+probes to one L2                           up to four in flight, answered in any order
+probe and fill for one line at one L2      never presented together. A probe after the fill sees it.
+probe for a line whose Put waits           L2 answers from the line it kept, the Put is then discarded
+probe for a line with a request pending    answered from the L2's present state (I for a GetS or GetM)
+PutM crossing another tile's GetM          the other tile gets the PutM's data, the PutM is discarded
+Upgrade whose S copy was invalidated       completes with FILL_M and current data
+AMO, any build of this release             FILL_AMO with ``err`` set, no other effect
+request to a set with a retired way        hit: served. Miss: error fill, see Fills.
+unreachable destination                    message dropped and logged, its transaction does not finish
+two writes or a read and a write to one    never outstanding together on the memory masters
+line in memory
+DMA and L2 on one line (planned)           serialized at home in arrival order, which is free
+APB write during a commit                  held with PREADY low until the commit ends
+=========================================  =============================================================
+
+Latency figures
+---------------
+
+These figures hold at zero load and can be measured inside the fabric:
+
+* A directory hit emits the first flit of home's first message at most 8
+  cycles after the request's head flit is in the home router's local
+  output (ejection) register. Cycle 0 is the cycle the head flit is there,
+  and the first flit is valid at that router's local input by cycle 8.
+* A head flit advances one hop every 3 cycles, and a single-flit packet one
+  hop every 2 cycles, link traversal included.
+* On a fault-free 8 by 8 response network under uniform random single-flit
+  traffic, accepted throughput reaches 0.30 flits per node per cycle.
+
+Firmware rules
+--------------
+
+* Write the fault map (ROUTER_ALIVE, TILE_LIVE, LINK_FAULT_H and
+  LINK_FAULT_V) and the remap table, then COMMIT. Nothing moves until the
+  first commit.
+* Map every remap index to a live tile. Keep the routers of node 0 and of
+  the four bridge nodes alive, and make every live tile alive.
+* Change the tables and commit again only while the fabric is idle, with no
+  request outstanding at any L2 port and no DMA transfer in progress.
+  Requests accepted before the first commit are sent with the remap table's
+  reset value, so a boot that changes the remap table must do so before any
+  L2 sends a request.
+* Fuse off tiles until every pair of live tiles has a minimal path of good
+  links.
+
+Build options
+-------------
+
+======================  ================================================================
+define                  effect at the ports
+======================  ================================================================
+(none)                  default build
+CZ_NO_AMO               every AMO completes with FILL_AMO and ``err`` set
+CZ_NO_IOP               the DMA slave answers every request with DECERR
+CZ_NO_FT                routers use plain minimal adaptive routing, CONFIG.FT reads 0
+======================  ================================================================
+
+The port list is the same in every build. In this release the AMO unit,
+the I/O port and the reachability wave are not built in any build, so the
+first two rows describe the default build as well.
