@@ -55,7 +55,9 @@ module cz_fifo #(
   end
 
   a_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  // The reset term in the antecedent keeps an attempt from starting in a
+  // reset cycle; the simulator does not cancel such attempts itself.
   a_out_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(o_data));
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_data));
 
 endmodule
