@@ -1,0 +1,216 @@
+Memory bridge (cz_mem)
+======================
+
+The memory bridge is the AXI4 master of a bridge tile. It takes MemRead and
+MemWrite messages from the class F stream of the tile's NI, turns each into
+one four-beat burst, and answers with Data and MemWriteAck packets on the
+class R stream. Reads and writes are handled independently, with up to 32
+reads and 16 writes outstanding. A Data packet takes five cycles of the R
+stream, so 32 reads keep that stream busy for read latencies of up to about
+160 cycles.
+
+::
+
+                  +--------------------------------------------------+
+   class F   ---> | input decode --+--> AR queue ----------------------> AR
+   (NI)           |   |            |                                 |
+                  |   |   read slots (32) + metadata RAM             |
+                  |   |                      line buffer RAM <-- reg <--- R
+                  |   |                      (32 lines)      |       |
+                  |   |                      done queue -----+       |
+                  |   +--> write slots (16), same-line check         |
+                  |        AW queue, W queue ------------------------> AW, W
+                  |                                                  |
+   class R   <--- | output stage <-- Data / MemWriteAck <-- B queue <--- B
+   (NI)           +--------------------------------------------------+
+
+Reads
+-----
+
+A MemRead is a single header flit. When it is accepted, it takes the lowest
+free read slot, and the slot number is its ARID. The header fields that the
+Data packet needs are written into the metadata RAM at that slot, and the AR
+goes into a two-entry queue in front of the AR port.
+
+Read data is always accepted, because every slot owns four words of the line
+buffer from its AR on. Each beat is registered at the port. Its slot comes
+from RID and its position from a per-slot beat counter, so beats of different
+IDs may interleave freely. A beat with RRESP SLVERR or DECERR sets the slot's
+error bit. When RLAST arrives, the slot number is pushed into the done queue.
+
+The output stage takes complete lines from the done queue in the order in
+which they completed. It reads the header fields from the metadata RAM and
+then the four beats from the line buffer in line order (beat 0 holds bytes
+0 to 15). The slot is freed as its last beat is read, so a line occupies its
+slot from the MemRead until its Data packet leaves.
+
+Writes
+------
+
+A MemWrite is a header, then a mask flit if ``partial`` is set, then four
+data flits. The header takes the lowest free write slot, whose number is the
+AWID, and the AW goes into a two-entry queue. The mask flit carries the byte
+mask of the line in ``payload[63:0]`` (bit i is byte i). Each data flit goes
+into a two-entry W queue as one beat, with WSTRB taken from the mask for a
+partial write and all ones otherwise. AW and W drain independently, so the
+slave may take W beats before their AW.
+
+A B response goes into a two-entry queue, and the output stage turns it into
+a MemWriteAck and frees the write slot.
+
+Writes to one line are kept in order at the input. A MemWrite header whose
+line matches a write slot still in use is held (``o_f_ready`` low) until that
+slot is freed, which happens when its MemWriteAck enters the output stage.
+Everything behind it on the F stream waits too. For example, two MemWrites
+to line 0x40 arriving back to back produce one AW, and the second AW is
+issued only after the first write's B has been answered. Home never has a
+read and a write to one line outstanding together, so the bridge does not
+order reads against writes.
+
+Output stream
+-------------
+
+The output stage is one flit deep, and the metadata and line buffer RAMs hold
+their read data while it is stalled. Data and MemWriteAck packets take turns
+at packet boundaries when both are waiting. Outgoing headers leave ``src``,
+``ybit`` and ``route`` zero for the NI to fill, and every field not listed
+below is zero.
+
+===========  =========================================================
+packet       header fields
+===========  =========================================================
+Data         ``dst`` = ``req`` of the MemRead. ``dunit``, ``txn``,
+             ``trk``, ``grant``, ``acks`` and ``line`` copied from the
+             MemRead. ``err`` set if any beat had SLVERR or DECERR.
+             Four data flits follow, the last with ``tail``.
+MemWriteAck  ``dst`` = ``src`` of the MemWrite, ``dunit`` = home,
+             ``trk`` and ``line`` copied. ``err`` set on a SLVERR or
+             DECERR response. Header only.
+===========  =========================================================
+
+The bridge sinks class F while it emits only class R. It stops taking F
+while a resource is full (read slots, write slots or a queue), so a blocked
+R stream eventually stops the F stream too. That is allowed by the class
+order, because the NI always drains class R.
+
+Errors
+------
+
+``o_err_valid`` pulses for one cycle, in the cycle after the NI accepts a
+header with ``err`` set. The record holds code ``ERR_AXI``, message type
+``MSG_MEMREAD`` for a Data packet or ``MSG_MEMWRITE`` for a MemWriteAck, and
+the line. A message type other than MemRead or MemWrite on the F stream is
+consumed up to its tail flit and reported with ``ERR_UNEXPECTED``, its type
+and its line. Such a header waits while an errored header sits in the output
+stage, so two reports never fall in one cycle.
+
+Reset
+-----
+
+While ``i_rst_n`` is low, no valid or ready is asserted on any port. Reset
+clears every slot, queue and counter, and transactions that were outstanding
+on the AXI ports are forgotten, so the memory slave must be reset together
+with the bridge. The line buffer and metadata RAM are not reset. A message
+offered in the first cycle after reset is accepted in that cycle.
+
+Ports
+-----
+
+===========  ====  ===============  =========================================
+port         dir   type             meaning
+===========  ====  ===============  =========================================
+i_clk        in    logic            clock
+i_rst_n      in    logic            synchronous reset, active low
+i_node       in    cz_node_t        own node (unused, the NI fills ``src``)
+i_f_valid    in    logic            class F flit valid
+o_f_ready    out   logic            class F flit accepted
+i_f_flit     in    cz_flit_t        MemRead or MemWrite flit
+o_r_valid    out   logic            class R flit valid
+i_r_ready    in    logic            class R flit accepted
+o_r_flit     out   cz_flit_t        Data or MemWriteAck flit
+o_aw_valid   out   logic            AXI AW valid
+i_aw_ready   in    logic            AXI AW ready
+o_aw         out   cz_axi_ax_t      AXI AW payload
+o_w_valid    out   logic            AXI W valid
+i_w_ready    in    logic            AXI W ready
+o_w          out   cz_axi_w_t       AXI W payload
+i_b_valid    in    logic            AXI B valid
+o_b_ready    out   logic            AXI B ready
+i_b          in    cz_axi_b_t       AXI B payload
+o_ar_valid   out   logic            AXI AR valid
+i_ar_ready   in    logic            AXI AR ready
+o_ar         out   cz_axi_ax_t      AXI AR payload
+i_axr_valid  in    logic            AXI R valid
+o_axr_ready  out   logic            AXI R ready (high out of reset)
+i_axr        in    cz_axi_r_t       AXI R payload
+o_err_valid  out   logic            one-cycle error report
+o_err        out   cz_err_rec_t     error record
+===========  ====  ===============  =========================================
+
+The AXI read data channel is named ``axr`` so that it does not clash with
+the class R stream. Every AR and AW has ADDR = ``line << 6``, LEN 3, SIZE 4,
+BURST INCR, LOCK 0, CACHE 0010 and PROT 000. ARIDs run from 0 to 31 and
+AWIDs from 0 to 15.
+
+Storage
+-------
+
+================  ===========  ===========================================
+structure         size         kind
+================  ===========  ===========================================
+line buffer       128 x 128    one-read one-write RAM (macro in layout)
+read metadata     32 x 69      one-read one-write RAM wrapper (flops)
+write slots       16 x 53      flops, searched by line on every header
+done queue        32 x 5       flop FIFO
+AR and AW queues  2 x 47 each  flop FIFOs
+W queue           2 x 145      flop FIFO
+B queue           2 x 5        flop FIFO
+R input register  137          flops
+================  ===========  ===========================================
+
+Synthesis of the bridge alone at 2.5 ns on ASAP7's slow corner, with the two
+RAM wrappers as black boxes, meets the clock by the synthesis layout estimate
+(1,991 flops outside the RAMs). Synthesis with both RAMs built from flops
+also meets it. The timing of the line buffer macro itself has not been run.
+
+Verification
+------------
+
+The testbench in ``dv/mem`` drives random MemRead and MemWrite streams, full
+and partial, into the bridge with random gaps, and holds the class R stream
+with random ready and long stalls. An AXI4 memory model answers with random
+latency and ready. It returns responses out of order across IDs, interleaves
+read beats of different IDs, and injects SLVERR and DECERR on chosen lines.
+It checks burst attributes, ID reuse, WLAST, and that no AW reaches a line
+whose earlier write has not had its B. A write lands in the model when its B
+is first presented, and the testbench checks each landing against the next
+write issued to that line, which catches reordering. Every Data packet and
+MemWriteAck is checked field by field and beat by beat against a reference
+memory, every error report against its packet, and the model's memory
+against the reference at the end. The stimulus never has a read and a write
+to one line outstanding together, as home guarantees.
+
+=====================  ====================================================
+test                   what it adds
+=====================  ====================================================
+mem_smoke              short mixed run
+mem_rand               long mixed run over 48 lines
+mem_rand_read_heavy    80% reads and 60% partial writes over 16 lines
+mem_full               bursts of 100 reads or writes against a slow
+                       memory, and a check that 32 reads and 16 writes
+                       were outstanding at once
+mem_same_line          writes piling up on three lines
+mem_axi_err            SLVERR and DECERR on 30% of the lines
+mem_reset              six resets in mid-traffic, each followed by a
+                       message in the first cycle after reset
+mem_stray              unexpected message types with and without bodies
+mem_backpressure       AXI ready at 30% and a mostly blocked class R stream
+mem_mixed              resets, errors and strays together on eight lines
+=====================  ====================================================
+
+All ten tests pass in the simulator, and 16 further seeds of each pass too.
+The tests also run under Verilator, where they cover every line of
+``cz_mem``. Resets in the testbench last two to five cycles, because the
+simulator does not cancel a concurrent assertion attempt that starts while
+reset is asserted, and the common FIFO's stability check then fires on
+one-cycle resets.
