@@ -1,0 +1,353 @@
+Planted faults (mutants)
+========================
+
+We check our tests by planting faults in the RTL and seeing whether the
+tests notice. A mutant is a change to one line of a unit's RTL, such as an
+``==`` turned into ``!=``. It is applied to a copy of the repository and the
+unit's chosen test is run on that copy. If the test fails, the mutant is
+killed. If it passes, the mutant survived, and we have found behaviour that
+no test looks at.
+
+The rows live in ``dv/mutants/mutants.tsv``. There are 30 rows in all, drawn
+over the units in two parts. ``make mutants`` runs every active row.
+
+Drawing the rows
+----------------
+
+``dv/mutants/draw.sh SEED COUNT UNIT...`` draws ``COUNT`` new rows over the
+listed units and appends them to the table. The candidates are the logic
+lines of each unit's RTL files as the full build compiles them. Packages,
+comments, declarations, port lists, instance connections, generate
+conditions, loop headers and assertions are left out. So is logic that only
+feeds assertions, which we recognise as everything from a module's first
+assertion to the end of its block, and generate blocks whose name contains
+``check``.
+
+Each candidate is classed as control or data. A line is control when it
+holds a condition (``if``, ``case``, a case item or ``?:``) or when the name
+it assigns contains one of the usual control words (valid, ready, state,
+enable, count, pointer, credit, grant, busy, head, tail and a few more, all
+listed in the script). Every other line is data. Lines of a statement that
+runs over several lines take the class of its first line.
+
+The fault of a line is the first operator in this fixed list that applies to
+it, at its first place in the line. A line that no operator fits is skipped.
+
+=====================  ==============================================
+operator               change
+=====================  ==============================================
+``eq-to-ne``           ``==`` becomes ``!=``
+``ne-to-eq``           ``!=`` becomes ``==``
+``lt-to-gt``           ``<`` becomes ``>`` (not ``<=`` or a shift)
+``gt-to-lt``           ``>`` becomes ``<`` (not ``>=`` or a shift)
+``and-to-or``          ``&&`` becomes ``||``
+``or-to-and``          ``||`` becomes ``&&``
+``one-to-zero``        ``1'b1`` becomes ``1'b0``
+``zero-to-one``        ``1'b0`` becomes ``1'b1``
+``plus-to-minus``      binary ``+`` becomes ``-`` (not inside ``[]``)
+``minus-to-plus``      binary ``-`` becomes ``+`` (not inside ``[]``)
+``band-to-bor``        binary ``&`` becomes ``|``
+``bor-to-band``        binary ``|`` becomes ``&``
+``xor-to-band``        binary ``^`` becomes ``&``
+``drop-not``           a ``!`` is removed
+``drop-invert``        a ``~`` is removed
+``stuck-register``     ``x <= y;`` in ``always_ff`` becomes ``x <= x;``
+=====================  ==============================================
+
+A unit's share of a draw is in proportion to its candidate lines, rounded by
+largest remainder. Each share is split half control and half data. The odd
+rows go to control first in the units with the largest fraction of control
+lines, until the whole table is half control.
+
+The candidates of all units are sorted and shuffled once with ``shuf``,
+which takes its random bytes from an AES stream keyed by the seed. The
+script then walks the shuffled list and takes each line whose unit still
+needs a row of its class. The same RTL and seed always give the same rows.
+A seed is used once, and lines that an earlier draw took are not drawn
+again. ``draw.sh --list UNIT...`` prints the candidates with their class and
+fault, which is useful to check the classification.
+
+The rules of the table are strict. It is committed before any run. A row
+leaves it only if it does not build or its line is gone, and later draws
+only add rows. Nothing else in a row changes, except that a unit's rows are
+activated, and a row can be marked as proved equivalent or waived.
+
+Units and their tests
+---------------------
+
+Each unit has one fixed test, chosen for speed and for how much of the unit
+it exercises. The test runs in the full build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - files
+     - test
+   * - rtr
+     - ``rtl/net/cz_rtr.sv`` and its input, output and allocator files
+     - ``rtr_rsp_random_stall``
+   * - route
+     - ``rtl/net/cz_route.sv``
+     - ``rtr_rsp_route``
+   * - ni
+     - ``rtl/net/cz_ni.sv``, ``cz_ni_rx.sv``, ``cz_ni_src.sv``, ``cz_ni_tx.sv``
+     - ``ni_unit_s1``
+   * - mem
+     - ``rtl/coh/cz_mem.sv``
+     - ``mem_mixed``
+   * - csr
+     - ``rtl/top/cz_csr.sv``
+     - ``csr_commit_k8``
+   * - cfg_rx
+     - ``rtl/top/cz_cfg_rx.sv``
+     - ``csr_errors_k8``
+
+A unit's rows join CI in the landing where the unit's own tests first pass.
+Until then they are drawn with ``active`` set to ``no`` and no test. To
+activate them, we add the unit's test to the map in ``draw.sh`` and run
+``dv/mutants/draw.sh --activate UNIT``.
+
+Running the rows
+----------------
+
+``dv/mutants/run.sh`` (or ``make mutants``) first runs each chosen test on
+an unchanged copy, because a test that already fails would kill every
+mutant. Then, in parallel, it copies ``rtl/``, ``dv/``, ``tools/`` and the
+Makefile into ``build/mutants/<id>/`` for each active row. It finds the old
+text at or nearest the recorded line and replaces it with the new text.
+When the line has moved, the verdict also names the recorded line, so that
+a wrong match is easy to spot where the same text occurs twice in a file. It
+elaborates the test's file list with slang to check that the copy builds,
+and then runs the test through the copy's ``dv/run_tests.sh``. Give row ids
+as arguments to run only those rows, active or not.
+
+==============================  ===========================================  ===========
+verdict                         meaning                                      counts as
+==============================  ===========================================  ===========
+killed                          the test failed, its watchdog included       pass
+survived                        the test passed                              fail
+survived, waived                the row carries a waiver reason              pass
+survived, known issue           the id is in ``dv/known_issues.list``        not counted
+equivalent, proof not rerun     marked ``equivalent`` in the table           pass
+equivalent, proved              proof repeated with ``PROVE=1``              pass
+does not build                  elaboration failed, so the row is dropped    fail
+line gone                       the old text is no longer in the file        fail
+timed out                       the run reached ``MUTANT_TIMEOUT`` (180 s)   fail
+==============================  ===========================================  ===========
+
+The script prints one line per row, a tally, and a closing
+``mutants: N passed, N failed`` line, and it exits non-zero on any failure.
+At most two rows may carry a waiver, and each must give its reason in the
+last column.
+
+A row that survives needs a new test, or a proof that the mutant is
+equivalent to the original. ``dv/mutants/prove.sh ID`` builds a miter of
+the row's module against its mutant with Yosys and proves it with
+SymbiYosys (``abc pdr``). Both copies start with every flop at zero and the
+proof covers every input sequence from there, which includes a reset in the
+first cycle, so it covers every run after reset. A proved row gets
+``equivalent`` in its last column. Because a proof can take many minutes,
+CI does not repeat it. ``PROVE=1 dv/mutants/run.sh`` does.
+
+First draw
+----------
+
+The first draw (seed ``part1``) gave 15 rows to the units whose RTL and
+tests existed. It was made when the agent, home, directory and reachability
+units were not yet written. We expect those to be about as large as
+everything else together, so they get the other 15 rows in a second draw.
+The NI's tests joined the test lists just after the draw, so its three rows
+were drawn inactive and activated before the first run.
+
+These rows are deliberate test bugs. Each one is applied only to a copy of
+the repository under ``build/mutants``, and none of them is a switch, define
+or option of the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - unit
+     - line
+     - class
+     - old text
+     - new text
+     - test
+     - result
+   * - M01
+     - csr
+     - ``cz_csr.sv:330``
+     - control
+     - ``if (!i_rst_n) begin``
+     - ``if (i_rst_n) begin``
+     - ``csr_commit_k8``
+     - survived
+   * - M02
+     - csr
+     - ``cz_csr.sv:260``
+     - data
+     - ``remap_r <= REMAP_RESET;``
+     - ``remap_r <= remap_r;``
+     - ``csr_commit_k8``
+     - killed
+   * - M03
+     - mem
+     - ``cz_mem.sv:515``
+     - data
+     - ``rd_err_r[rd_free_id]  <= 1'b0;``
+     - ``rd_err_r[rd_free_id]  <= 1'b1;``
+     - ``mem_mixed``
+     - killed
+   * - M04
+     - csr
+     - ``cz_csr.sv:534``
+     - data
+     - ``cfg_r <= cfg_nxt;``
+     - ``cfg_r <= cfg_r;``
+     - ``csr_commit_k8``
+     - killed
+   * - M05
+     - rtr
+     - ``cz_rtr_output.sv:42``
+     - control
+     - ``assign credit_valid = i_credit.valid && i_good;``
+     - ``assign credit_valid = i_credit.valid || i_good;``
+     - ``rtr_rsp_random_stall``
+     - killed
+   * - M06
+     - csr
+     - ``cz_csr.sv:444``
+     - control
+     - ``inject_r <= 1'b0;``
+     - ``inject_r <= 1'b1;``
+     - ``csr_commit_k8``
+     - equivalent
+   * - M07
+     - cfg_rx
+     - ``cz_cfg_rx.sv:142``
+     - control
+     - ``err_count_r <= ERR_COUNT_W'(i_err_valid);``
+     - ``err_count_r <= err_count_r;``
+     - ``csr_errors_k8``
+     - killed
+   * - M08
+     - mem
+     - ``cz_mem.sv:197``
+     - control
+     - ``assign in_is_read = in_state_r == IN_HEAD && in_hdr.msg == MSG_MEMREAD;``
+     - ``assign in_is_read = in_state_r != IN_HEAD && in_hdr.msg == MSG_MEMREAD;``
+     - ``mem_mixed``
+     - killed
+   * - M09
+     - mem
+     - ``cz_mem.sv:471``
+     - control
+     - ``if (!i_rst_n) begin``
+     - ``if (i_rst_n) begin``
+     - ``mem_mixed``
+     - killed
+   * - M10
+     - ni
+     - ``cz_ni_tx.sv:65``
+     - control
+     - ``assign head_sent[c] = class_grant[c] && send && !busy_r[c];``
+     - ``assign head_sent[c] = class_grant[c] || send && !busy_r[c];``
+     - ``ni_unit_s1``
+     - survived
+   * - M11
+     - ni
+     - ``cz_ni_rx.sv:170``
+     - control
+     - ``credit_vc_r <= '0;``
+     - ``credit_vc_r <= credit_vc_r;``
+     - ``ni_unit_s1``
+     - waived
+   * - M12
+     - rtr
+     - ``cz_rtr_input.sv:82``
+     - data
+     - ``tie_flip_r <= 1'b0;``
+     - ``tie_flip_r <= 1'b1;``
+     - ``rtr_rsp_random_stall``
+     - survived
+   * - M13
+     - ni
+     - ``cz_ni_src.sv:135``
+     - data
+     - ``owner_r <= owner_nxt;``
+     - ``owner_r <= owner_r;``
+     - ``ni_unit_s1``
+     - killed
+   * - M14
+     - rtr
+     - ``cz_rtr_output.sv:55``
+     - data
+     - ``held_r[u] <= 1'b0;``
+     - ``held_r[u] <= 1'b1;``
+     - ``rtr_rsp_random_stall``
+     - killed
+   * - M15
+     - route
+     - ``cz_route.sv:35``
+     - data
+     - ``assign east = i_dst.x > i_node.x;``
+     - ``assign east = i_dst.x < i_node.x;``
+     - ``rtr_rsp_route``
+     - killed
+
+Of the 15 rows, 10 were killed, one is proved equivalent, one is waived and
+three survived. All of them ran in about 20 seconds on eight cores.
+
+Survivors
+~~~~~~~~~
+
+M01 keeps the error, unreachable and wave summaries of the register block at
+their reset values in operation, and loads them only during reset. In the
+commit test no tile reports an error or an unreachable pair, and every
+tile holds its wave-done input at one, so the summaries read the same with
+or without the fault. The errors test kills it, but the commit test is the
+one in the map, and it needs a case with errors or a wave still running.
+
+M06 leaves the injection bit set when a commit sequence starts. The bit is
+read only by an IRQ_ENABLE write, and writes wait while the sequencer is
+busy. The sequence always ends in its release state, which sets the bit
+again, so no write can see the difference. ``prove.sh M06`` proved the
+mutant equivalent in about ten minutes.
+
+M12 starts the tie bit of every input port at one instead of zero, so the
+first tie after reset goes to the Y port instead of the X port. The router's
+description says that reset clears the tie bit and that ties then alternate
+X, Y, X. No router test checks the port taken by the first tie after reset,
+because the random tests accept either productive port and the route test
+accepts either port on a tie.
+
+M10 advances the NI's VC pointer of a class on every grant to the class
+and on every send while the class is between packets, not only when one of
+its heads is sent. New packets still take a VC with a
+credit, but the choice no longer rotates between the two VCs as the NI's
+description requires. The NI test accepts any VC of the class, so it
+passes. A check that consecutive heads of a class alternate VCs while both
+have credits would kill it.
+
+Waivers
+~~~~~~~
+
+M11 stops reset from clearing the VC field of the NI's credit output. The
+field is read only together with the credit's valid bit, which reset still
+clears, and the next cycle after reset loads the field again. The fault
+therefore changes only the VC field of an invalid credit, which no receiver
+may look at. A proof of the raw outputs cannot show this, because the field
+does differ, so we waive the row.
+
+Second draw
+-----------
+
+When the agent, home, directory and reachability units pass their own
+tests, their files and tests are added to the maps in ``draw.sh`` and the
+other 15 rows are drawn with a new seed, for example::
+
+   dv/mutants/draw.sh part2 15 agent home dir reach
+
+The script keeps the whole table half control. The new rows are committed
+before they are run.
