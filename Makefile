@@ -14,7 +14,7 @@ endif
 
 include tools/flow.mk
 
-.PHONY: all lint test elab model ci clean
+.PHONY: all lint test elab model formal mutants ci clean
 
 all: lint test elab
 
@@ -30,6 +30,12 @@ elab:
 
 model:
 	model/run.sh
+
+formal:
+	formal/run.sh
+
+mutants:
+	dv/mutants/run.sh
 
 ci:
 	dv/ci_checks.sh

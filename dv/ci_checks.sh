@@ -45,5 +45,29 @@ for build in full min; do
   fi
 done
 
+# Planted faults of the units whose own tests pass
+if dv/mutants/run.sh >build/ci_mutants.log 2>&1; then
+  status=pass
+else
+  status=fail
+fi
+tally=$(grep -E '^mutants: [0-9]+ passed, [0-9]+ failed' build/ci_mutants.log | tail -n 1)
+if [ -z "$tally" ]; then
+  failed=$((failed + 1))
+  echo "FAIL mutants: the run gave no tally"
+  tail -n 20 build/ci_mutants.log
+else
+  echo "$tally"
+  grep -vE '^(PASS|killed)' build/ci_mutants.log | grep -E 'surviv|FAIL|no test|gone|build' | head -n 20
+  mut_passed=$(sed -E 's/^mutants: ([0-9]+) passed.*/\1/' <<<"$tally")
+  mut_failed=$(sed -E 's/^mutants: [0-9]+ passed, ([0-9]+) failed.*/\1/' <<<"$tally")
+  passed=$((passed + mut_passed))
+  failed=$((failed + mut_failed))
+  if [ "$status" = fail ] && [ "$mut_failed" -eq 0 ]; then
+    failed=$((failed + 1))
+    echo "FAIL mutants: the run failed without a counted failure"
+  fi
+fi
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
