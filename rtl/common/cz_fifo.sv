@@ -54,7 +54,10 @@ module cz_fifo #(
     end
   end
 
-  a_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  // The count can exceed DEPTH only when its width has room above it
+  if (DEPTH + 1 < (1 << CNT_W)) begin : g_count_check
+    a_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  end
   // The reset term in the antecedent keeps an attempt from starting in a
   // reset cycle; the simulator does not cancel such attempts itself.
   a_out_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
