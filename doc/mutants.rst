@@ -304,10 +304,18 @@ Survivors
 
 M01 keeps the error, unreachable and wave summaries of the register block at
 their reset values in operation, and loads them only during reset. In the
-commit test no tile reports an error or an unreachable pair, and every
-tile holds its wave-done input at one, so the summaries read the same with
-or without the fault. The errors test kills it, but the commit test is the
-one in the map, and it needs a case with errors or a wave still running.
+first run of the commit test no tile reported an error or an unreachable
+pair, and every tile held its wave-done input at one, so the summaries read
+the same with or without the fault. The commit test now ends with a phase
+on the last fault map of the run. Alive and dead tiles log errors, first
+with the cause's enable clear and then with every enable set, report
+unreachable nodes, and hold their wave-done input low one at a time. After
+each step the test reads IRQ_STATUS, ERR_PENDING, UNREACH_PENDING and
+STATUS and checks ``o_irq``, expecting only the alive tiles to show.
+Clearing every cause through IRQ_STATUS must bring the interrupt and the
+pending bits back to zero. The fault holds ERR_PENDING, STATUS.IRQ,
+STATUS.UNREACH, STATUS.WAVE_DONE and the interrupt at their reset values,
+and the commit test now kills M01 at all three mesh sizes.
 
 M06 leaves the injection bit set when a commit sequence starts. The bit is
 read only by an IRQ_ENABLE write, and writes wait while the sequencer is
@@ -318,9 +326,17 @@ mutant equivalent in about ten minutes.
 M12 starts the tie bit of every input port at one instead of zero, so the
 first tie after reset goes to the Y port instead of the X port. The router's
 description says that reset clears the tie bit and that ties then alternate
-X, Y, X. No router test checks the port taken by the first tie after reset,
-because the random tests accept either productive port and the route test
-accepts either port on a tie.
+X, Y, X. The random tests accept either productive port, and the route test
+accepts either port for the first tie after a reset, so none of them noticed.
+The row now names a new test, ``rtr_rsp_tie``, so M12 is the one rtr row
+that does not use the unit's fixed test. It and ``rtr_req_tie`` send lone
+heads at zero load from every input of a random node. Some of them have two
+usable productive ports that rank equal, and the others do not tie. The
+test checks that the ties at each input leave on the X port, then the Y
+port, then X, counted from the last reset, and that heads which do not tie
+leave the order alone. Each of the eight rounds begins with a reset, new
+tables and a new node, and the reset often comes while an input's tie bit
+is set. Both tests pass on the RTL in both builds and fail on the mutant.
 
 M10 advances the NI's VC pointer of a class on every grant to the class
 and on every send while the class is between packets, not only when one of
@@ -329,6 +345,9 @@ credit, but the choice no longer rotates between the two VCs as the NI's
 description requires. The NI test accepts any VC of the class, so it
 passes. A check that consecutive heads of a class alternate VCs while both
 have credits would kill it.
+
+With the commit test's new phase and ``rtr_rsp_tie``, a rerun of the 15
+rows gives 12 killed, one equivalent, one waived and one survivor (M10).
 
 Waivers
 ~~~~~~~

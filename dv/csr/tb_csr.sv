@@ -74,6 +74,7 @@ module tb_csr #(
   cz_err_rec_t [N_NODES-1:0] err_rec;
   logic [N_NODES-1:0] sbe;
   logic [N_NODES-1:0][N_NODES-1:0] unreach;
+  logic [N_NODES-1:0] tile_wave_done;
 
   // Dead tiles drive junk in place of their outputs
   logic [N_NODES-1:0] junk_en;
@@ -166,7 +167,7 @@ module tb_csr #(
       assign rb_data[n] = junk_en[n] ? (junk_x ? 'x : junk_data[n]) : tile_rb_data[n];
       assign err_sum[n] = junk_en[n] ? (junk_x ? 1'bx : junk_bits[n]) : tile_err_sum[n];
       assign unreach_sum[n] = junk_en[n] ? (junk_x ? 1'bx : !junk_bits[n]) : |unreach[n];
-      assign wave_done[n] = junk_en[n] ? (junk_x ? 1'bx : 1'b0) : 1'b1;
+      assign wave_done[n] = junk_en[n] ? (junk_x ? 1'bx : 1'b0) : tile_wave_done[n];
     end else begin : g_pad
       assign rb_data[n] = '0;
       assign err_sum[n] = 1'b0;
@@ -418,6 +419,9 @@ module tb_csr #(
     status = '0;
     status[0] = committed;
     status[2] = 1'b1;
+    for (int n = 0; n < N_NODES; n++) begin
+      if (is_real(n) && m_alive[n] && !tile_wave_done[n]) status[2] = 1'b0;
+    end
     status[3] = pending_tiles() != '0;
     for (int n = 0; n < N_NODES; n++) begin
       if (is_real(n) && m_alive[n] && unreach[n] != '0) status[4] = 1'b1;
@@ -474,6 +478,22 @@ module tb_csr #(
       $error("o_irq %b, expected %b", irq, pending != '0);
       errors++;
     end
+  endtask
+
+  function automatic logic [N_NODES-1:0] unreach_pending();
+    logic [N_NODES-1:0] pending = '0;
+    for (int n = 0; n < N_NODES; n++) pending[n] = is_real(n) && m_alive[n] && unreach[n] != '0;
+    return pending;
+  endfunction
+
+  // Every summary register and the interrupt, after the summaries settle
+  task automatic check_flags();
+    logic [N_NODES-1:0] pending;
+    check_summaries();
+    pending = unreach_pending();
+    rd_check(R_UNREACH_PEND_LO, pending[31:0], "UNREACH_PENDING_LO");
+    rd_check(R_UNREACH_PEND_LO + 4, pending[63:32], "UNREACH_PENDING_HI");
+    check_status(1'b1);
   endtask
 
   // Commit, checking the broadcast against the expected sequence
@@ -803,6 +823,94 @@ module tb_csr #(
         errors++;
       end
     end
+
+    test_summaries();
+  endtask
+
+  function automatic int random_alive_tile();
+    int n;
+    do n = random_tile(); while (!m_alive[n]);
+    return n;
+  endfunction
+
+  // Summaries in operation, on the last fault map. Alive and dead tiles
+  // raise causes and unreachable reports and hold a wave running.
+  task automatic test_summaries();
+    int n;
+    int dead;
+    logic [5:0] cause;
+
+    if ((m_alive & real_nodes()) == '0) begin
+      $display("summaries: no alive tile in the last fault map");
+      return;
+    end
+    dead = -1;
+    for (int t = 0; t < N_NODES; t++) begin
+      if (is_real(t) && !m_alive[t]) dead = t;
+    end
+    check_flags();
+
+    // A cause with its enable clear shows in IRQ_STATUS only
+    n = random_alive_tile();
+    cause = 6'b1 << $urandom_range(5, 0);
+    m_irq_en = ~cause;
+    wr(R_IRQ_ENABLE, 32'(m_irq_en));
+    log_error(n, cz_err_e'($clog2(cause) + 1), 1'b0, 1'b0);
+    check_flags();
+    if (irq !== 1'b0 || all_causes() == '0) begin
+      $error("a disabled cause: o_irq %b, causes %b", irq, all_causes());
+      errors++;
+    end
+
+    // Its enable raises the interrupt
+    m_irq_en = 6'h3F;
+    wr(R_IRQ_ENABLE, 32'(m_irq_en));
+    check_flags();
+    if (irq !== 1'b1) begin
+      $error("an enabled cause left o_irq low");
+      errors++;
+    end
+
+    // More tiles with errors, corrected ones included
+    for (int i = 0; i < 6; i++) begin
+      log_error(random_alive_tile(), cz_err_e'($urandom_range(1, 6)), $urandom_range(0, 1), 1'b0);
+    end
+    check_flags();
+    check_tile(n);
+
+    // A dead tile's error stays out of every summary
+    if (dead >= 0) begin
+      log_error(dead, ERR_DIR_DBE, 1'b1, 1'b0);
+      check_flags();
+    end
+
+    // Unreachable reports from alive tiles and a dead one
+    for (int i = 0; i < 3; i++) unreach[random_alive_tile()] = {$urandom, $urandom} | 64'h1;
+    if (dead >= 0) unreach[dead] = '1;
+    check_flags();
+    check_tile(n);
+
+    // A wave still running in one alive tile clears WAVE_DONE
+    n = random_alive_tile();
+    tile_wave_done[n] = 1'b0;
+    check_flags();
+    tile_wave_done[n] = 1'b1;
+    check_flags();
+    if (dead >= 0) begin
+      tile_wave_done[dead] = 1'b0;
+      check_flags();
+    end
+
+    // Everything clears again
+    unreach = '0;
+    tile_wave_done = '1;
+    wr(R_IRQ_STATUS, 32'h3F);
+    for (int t = 0; t < N_NODES; t++) m_cause[t] = '0;
+    check_flags();
+    if (irq !== 1'b0) begin
+      $error("o_irq still high after every cause was cleared");
+      errors++;
+    end
   endtask
 
   task automatic test_errors();
@@ -1011,6 +1119,7 @@ module tb_csr #(
     err_rec = '0;
     sbe = '0;
     unreach = '0;
+    tile_wave_done = '1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     do_reset();
     @(negedge clk);

@@ -37,6 +37,7 @@ module tb_rtr_env #(
   bit                               generating;
   bit                               faults;
   bit                               route_check;
+  bit                               tie_check;
   bit                               garbage_in_reset;
   logic        [          3:0]      dead;
   int unsigned                      reset_left;
@@ -56,6 +57,8 @@ module tb_rtr_env #(
   tb_rtr_pkt                        out_pkt           [NUM_PORTS]                 [NUM_VC];
   int unsigned                      out_idx           [NUM_PORTS]                 [NUM_VC];
   int                               last_tie          [NUM_PORTS];
+  int unsigned                      tie_count         [NUM_PORTS];
+  int unsigned                      first_ties;
   int unsigned                      delivered;
   int unsigned                      heads_out         [NUM_PORTS]                 [NUM_VC];
   int unsigned                      ties;
@@ -288,7 +291,8 @@ module tb_rtr_env #(
         down_count[p][v] = 0;
       end
       due[p].delete();
-      last_tie[p] = -1;
+      last_tie[p]  = -1;
+      tie_count[p] = 0;
     end
     inflight.delete();
   endfunction
@@ -329,6 +333,22 @@ module tb_rtr_env #(
       end else if (port != want) begin
         fail($sformatf("packet %0d: took port %0d, expected %0d", id, port, want));
       end
+    end
+    if (tie_check && want == NO_PORT) begin
+      // Reset clears the tie bit, so ties at one input go X, Y, X from reset
+      int unsigned tie_port = tie_count[pkt.in_port] % 2 == 0 ? tie_a : tie_b;
+      if (port != tie_port) begin
+        fail($sformatf(
+             "packet %0d: tie %0d at input %0d left on %0d, expected %0d",
+             id,
+             tie_count[pkt.in_port],
+             pkt.in_port,
+             port,
+             tie_port
+             ));
+      end
+      if (tie_count[pkt.in_port] == 0) first_ties++;
+      tie_count[pkt.in_port]++;
     end
     last_head_latency = cycle - pkt.sent_cycle;
     last_head_cycle   = cycle;
@@ -634,6 +654,64 @@ module tb_rtr_env #(
     end
   endtask
 
+  // A destination that ties at this input, or one that does not
+  function automatic bit pick_tie(int unsigned port, int unsigned vc, bit tie, output cz_node_t dst,
+                                  output bit ybit);
+    int unsigned tie_a, tie_b;
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      if (!pick_dst(port, vc, dst, ybit)) continue;
+      if ((expected_port(dst, tie_a, tie_b) == NO_PORT) == tie) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Lone heads, ties among them, checked for the X, Y, X order from each
+  // reset. Resets often land while an input's tie bit is set.
+  task automatic run_tie(int unsigned rounds);
+    route_check = 1'b1;
+    tie_check   = 1'b1;
+    inject_pct  = 100;
+    max_delay   = 0;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned order[$];
+      int unsigned sent;
+
+      // The first round runs on the tables of the reset at start-up
+      if (round != 0) begin
+        enter_reset();
+        faults = round[0];
+        node   = cz_node_t'({3'($urandom_range(K - 1, 0)), 3'($urandom_range(K - 1, 0))});
+        build_tables();
+        leave_reset();
+      end
+
+      // One to five ties and up to three other heads per input, shuffled.
+      // Entry 2p + 1 is a tie at input p and 2p is a head that does not tie.
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (!alive(p)) continue;
+        repeat ($urandom_range(5, 1)) order.push_back(2 * p + 1);
+        repeat ($urandom_range(3, 0)) order.push_back(2 * p);
+      end
+      order.shuffle();
+
+      sent = 0;
+      foreach (order[i]) begin
+        int unsigned p = order[i] / 2;
+        int unsigned v = $urandom_range(NUM_VC - 1, 0);
+        cz_node_t    dst;
+        bit          ybit;
+        if (!pick_tie(p, v, order[i] % 2, dst, ybit)) continue;
+        send_to(p, v, dst, ybit, lengths[$urandom_range(3, 0)]);
+        drain(100);
+        sent++;
+      end
+      $display("round %0d at node (%0d,%0d): %0d heads, ties by input %0d %0d %0d %0d %0d", round,
+               node.y, node.x, sent, tie_count[0], tie_count[1], tie_count[2], tie_count[3],
+               tie_count[4]);
+    end
+    if (first_ties < rounds) fail($sformatf("only %0d first ties after reset", first_ties));
+  endtask
+
   initial begin
     int unsigned node_number;
     int unsigned cycles;
@@ -648,6 +726,8 @@ module tb_rtr_env #(
     errors = 0;
     generating = 1'b0;
     route_check = 1'b0;
+    tie_check = 1'b0;
+    first_ties = 0;
     garbage_in_reset = 1'b0;
     flit_after_reset = 1'b0;
     dead = '0;
@@ -678,6 +758,7 @@ module tb_rtr_env #(
       "reset": run_reset(8);
       "deadlink": run_deadlink(cycles);
       "route": run_route(cycles);
+      "tie": run_tie(cycles);
       default: fail($sformatf("no test %s", test_name));
     endcase
 
