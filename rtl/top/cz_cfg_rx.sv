@@ -14,6 +14,7 @@ module cz_cfg_rx #(
     output logic                   [cz_pkg::MAX_NODES-1:0]                     o_live,
     output cz_pkg::cz_tile_links_t                                             o_links,
     output logic                                                               o_inject_en,
+    output logic                                                               o_wave_start,
 
     // Error reports of the tile's units, one-cycle pulses
     input logic                i_err_valid,
@@ -114,6 +115,9 @@ module cz_cfg_rx #(
   assign o_live = live_r;
   assign o_links = links_r;
   assign o_inject_en = inject_r;
+
+  // Every tile decodes the same bus word, so all waves start in one cycle
+  assign o_wave_start = cmd_set && i_cfg.data[CTRL_WAVE_BIT];
 
   // Error log
   // A clear and an error in the same cycle keep the error, which then

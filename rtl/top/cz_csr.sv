@@ -81,10 +81,11 @@ module cz_csr #(
 `else
   localparam logic HAS_FT = 1'b1;
 `endif
-  // The AMO unit, the I/O port and the wave are not part of this release
+  // The AMO unit and the I/O port are not part of this release; the wave
+  // comes with fault-tolerant routing
   localparam logic HAS_AMO = 1'b0;
   localparam logic HAS_IOP = 1'b0;
-  localparam logic HAS_WAVE = 1'b0;
+  localparam logic HAS_WAVE = HAS_FT;
   localparam logic [31:0] ID_VALUE = {ID_PART, ID_MAJOR, ID_MINOR};
   localparam logic [31:0] CONFIG_VALUE = {
     12'd0, HAS_WAVE, HAS_IOP, HAS_AMO, HAS_FT, 1'b0, 7'(K * K), 4'd0, 4'(K)
