@@ -428,7 +428,7 @@ bits     field     value
 16       FT        1 unless the build has ``CZ_NO_FT``
 17       AMO       1 when the AMO unit is built (0 in this release)
 18       IOP       1 when the I/O port is built (0 in this release)
-19       WAVE      1 when the reachability wave is built (0 in this release)
+19       WAVE      1 when the reachability wave is built (as FT)
 =======  ========  =====================================================
 
 CONTROL (0x008), write-only, reads as zero:
@@ -437,7 +437,7 @@ CONTROL (0x008), write-only, reads as zero:
 bit    field       effect of writing 1
 =====  ==========  ==================================================================
 0      COMMIT      deliver the registers to every tile, then enable injection
-1      WAVE_START  with COMMIT: start the reachability wave after the delivery (planned)
+1      WAVE_START  with COMMIT: start the reachability wave after the delivery
 =====  ==========  ==================================================================
 
 A commit holds injection in every tile, delivers each node's link record
@@ -449,8 +449,13 @@ set, so a second COMMIT starts a new commit after the first ends. The
 registers take effect in the tiles only at a commit, except IRQ_ENABLE,
 IRQ_STATUS and ERR_CLEAR, which act at once.
 
-WAVE_START is planned. The bit is carried to every tile with the final step
-of the commit, and the tiles ignore it in this release.
+WAVE_START is carried to every tile with the final step of the commit, and
+every tile starts its reachability wave in the same cycle. The wave takes
+``2(K-1)`` rounds of one cycle, during which every tile holds injection
+(nothing is dropped). Afterwards each tile routes only through ports from
+which a fault-free minimal path continues, and drops and logs messages to
+destinations it cannot reach. Without a wave the tiles keep the fault-free
+table that reset gives. Builds with ``CZ_NO_FT`` ignore the bit.
 
 STATUS (0x00C):
 
@@ -461,11 +466,10 @@ bit    field       meaning
 1      BUSY        a commit is running
 2      WAVE_DONE   every alive tile reports its reachability wave done
 3      IRQ         value of ``o_irq``
-4      UNREACH     some alive tile reports unreachable nodes (planned, 0)
+4      UNREACH     some alive tile reports unreachable live nodes
 =====  ==========  ===========================================================
 
-WAVE_DONE resets to 1 and stays 1 in this release, because no tile runs a
-wave.
+WAVE_DONE resets to 1 and reads 0 while any alive tile runs a wave.
 
 IRQ_ENABLE (0x010), IRQ_STATUS (0x014) and ERR_CAUSE (0x02C) share one
 layout, a bit per error cause. Bit ``c`` stands for error code ``c+1`` of
@@ -524,9 +528,11 @@ ERR_LINE_LO (0x024) holds bits [31:0] of the recorded line (address bits
 the last clear, saturating at 0xFFFF. These do not take the record, so a
 stream of corrected errors cannot hide the first real one.
 
-UNREACH_LO and UNREACH_HI (0x034, 0x038) are planned with the reachability
-wave. They will hold the destinations by node that the selected tile cannot
-reach on a minimal fault-free path, and read as zero in this release.
+UNREACH_LO and UNREACH_HI (0x034, 0x038) hold the live destinations by node
+that the selected tile cannot reach on a minimal fault-free path, as found
+by the last wave. They read as zero before the first wave and in builds
+with ``CZ_NO_FT``. Boot firmware reads them after a wave and fuses off
+further tiles where a live pair has no minimal path.
 
 ROUTER_ALIVE (0x040, 0x044) has a bit per node whose routers work.
 TILE_LIVE (0x048, 0x04C) has a bit per node whose core, L2 and home slice
@@ -543,8 +549,8 @@ link is removed from both networks.
 
 ERR_PENDING (0x060, 0x064) bit ``n`` is set while node ``n`` is alive and has
 a cause set whose IRQ_ENABLE bit is 1. UNREACH_PENDING (0x068, 0x06C) bit
-``n`` is set while node ``n`` is alive and reports unreachable nodes
-(planned, zero in this release).
+``n`` is set while node ``n`` is alive and reports unreachable live nodes
+(always zero in builds with ``CZ_NO_FT``).
 
 REMAP[i] (0x100 + 4*i, i = 0 to 63) holds in bits 5:0 the home node of remap
 index ``i``. Its reset value is the node of tile ``j = i mod (K*K)``, which
@@ -670,6 +676,6 @@ CZ_NO_IOP               the DMA slave answers every request with DECERR
 CZ_NO_FT                routers use plain minimal adaptive routing, CONFIG.FT reads 0
 ======================  ================================================================
 
-The port list is the same in every build. In this release the AMO unit,
-the I/O port and the reachability wave are not built in any build, so the
-first two rows describe the default build as well.
+The port list is the same in every build. In this release the AMO unit and
+the I/O port are not built in any build, so the first two rows describe the
+default build as well.

@@ -394,6 +394,7 @@ module tb_csr #(
     value[14:8] = 7'(K * K);
 `ifndef CZ_NO_FT
     value[16] = 1'b1;
+    value[19] = 1'b1;
 `endif
     return value;
   endfunction
