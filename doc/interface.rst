@@ -181,10 +181,13 @@ L2_PUTM                 in M, evicting                     none
 L2_AMO                  in any state                       FILL_AMO, one beat
 ======================  =================================  ======================================
 
-A request is one beat with ``last`` set, except PutM, which is four beats
-with the same ``op`` and ``line`` and the line's data in order (beat 0
-holds bytes 0 to 15), with ``last`` set on the fourth beat only. The
-``data`` field is ignored for GetS, GetM, Upgrade and PutE. An AMO carries
+A request is one beat with ``last`` set, except PutE and PutM, which are
+four beats with the same ``op`` and ``line`` and the line's data in order
+(beat 0 holds bytes 0 to 15), with ``last`` set on the fourth beat only.
+PutE carries the clean line because the agent keeps an evicted line until
+home acknowledges the eviction, and serves any forward that reaches it in
+the meantime from that copy. The ``data`` field is ignored for GetS, GetM
+and Upgrade. An AMO carries
 its operand in ``data[63:0]`` (the low word for a word AMO), its operation in
 ``amo_op``, its size in ``amo_dw`` (1 for a doubleword) and its byte offset
 in the line in ``offset``, which must be aligned to the size. The other

@@ -218,9 +218,9 @@ package cz_pkg;
     L2_AMO     = 3'd5
   } cz_l2_op_e;
 
-  // A request is one beat, except PutM, which is four beats with the same op
-  // and line and the data in line order. An AMO carries its operand in
-  // data[63:0].
+  // A request is one beat, except PutE and PutM, which are four beats with
+  // the same op and line and the data in line order. An AMO carries its
+  // operand in data[63:0].
   typedef struct packed {
     cz_l2_op_e           op;
     cz_line_t            line;
