@@ -1,0 +1,275 @@
+Carrizozo-DIR verification plan
+===============================
+
+The top-level testbench (``dv/top``) drives ``cz_fabric`` from models of
+everything around it and checks the result against one transaction-level
+reference model. It is written from "Carrizozo-DIR interface specification"
+and "Coherence protocol" alone, never from the RTL. Where the two disagree,
+the specification decides which one is fixed. The testbench uses plain
+SystemVerilog classes, mailboxes and tasks, and it also compiles with
+Verilator for coverage.
+
+Testbench
+---------
+
+Every model runs off one cycle loop. At each rising edge it takes the
+handshakes that happened at that edge, updates its state and drives its
+next outputs with nonblocking assignments, so the models never race the
+design.
+
+===============  ===========================================================================
+model            what it does
+===============  ===========================================================================
+L2 (per tile)    holds lines in I, S, E or M with their data, issues GetS, GetM, Upgrade,
+                 PutE, PutM and AMO from a directed or random stream of loads, stores,
+                 evictions and AMOs, answers probes at any time, holds random backpressure
+                 on every channel
+memory (per      AXI4 slave with random latency, out-of-order responses on distinct IDs,
+bridge)          interleaved read beats, random ready, injected SLVERR and DECERR
+DMA              AXI4 master on the I/O port
+APB              APB3 master with the register map of the specification
+reference        golden memory, single-writer check, AMO results, cover counts
+===============  ===========================================================================
+
+The L2 model follows the L2 rules of the interface specification. It never
+has two requests to one line, drops S lines silently, and keeps an evicting
+line (answering probes for it) until the last beat of its Put is accepted.
+A store writes a random doubleword, or now and then the whole line, into
+its copy in M, and a store to E makes the line M with no request. Probe
+responses may be returned out of order. The model installs a fill when its
+last beat moves and applies a probe when the probe moves, with the fill
+first when both move at one edge.
+
+The memory is one array behind the four bridges, filled on first use with a
+pattern derived from the line address and the seed. A write is performed
+once its AW and all four W beats are in. A test can hold back the read data
+of chosen lines, which we use to keep a tile's miss trackers busy.
+
+How a test runs
+~~~~~~~~~~~~~~~
+
+A test resets the fabric, writes the fault map (fault-free unless the test
+fuses a tile), the remap table when it changes it, IRQ_ENABLE for every
+cause, and then CONTROL.COMMIT. It then runs its traffic. At the end it
+evicts every line from every L2 and waits until the fabric is quiet. Next it
+issues a GetS to every line the test touched (the tracker-leak check: a line
+left busy at home, or a leaked tracker, shows as a request that does not
+complete) and evicts again. Finally it compares the memory with the golden
+memory for every touched line and prints the cover counts.
+
+A reset in the middle of traffic drops the state of every model, as the
+fabric keeps no data, and the golden memory restarts from the memory's
+contents.
+
+Checks
+------
+
+=============================================  ================================================
+check                                          where
+=============================================  ================================================
+every copy handed to or held by an L2 equals   at each fill, load hit, store and probe
+the golden memory
+at most one L2 in E or M, and none in S        at every fill and probe handshake
+beside it
+a fill matches its outstanding request         GetS by FILL_S or FILL_E, GetM by FILL_M,
+                                               Upgrade by FILL_UPGRADE (only while the copy is
+                                               still S) or FILL_M, AMO by FILL_AMO
+beat rules                                     four-beat fills with ``last`` on the fourth,
+                                               same kind, line and ``err`` on every beat
+probe ids                                      an id is reused only after its full response
+no probe for a line whose fill is presented    at every probe handshake
+every request completes                        per request, within ``+req_timeout`` cycles
+                                               (20,000), and a cycle watchdog per test
+memory after the final flush                   equals the golden memory, line by line
+memory master rules                            ADDR, LEN 3, SIZE 4, INCR, CACHE 0011, PROT 0,
+                                               the line's own bridge (``cz_fold2``), distinct
+                                               IDs, at most 32 reads and 16 writes, one
+                                               transaction per line outstanding at a time
+handshakes                                     concurrent assertions on every channel: valid
+                                               and payload held until accepted
+reset                                          no valid or ready output while in reset, no
+                                               unknown control value after it
+interrupt                                      ``o_irq`` stays low in a test that injects no
+                                               error
+=============================================  ================================================
+
+A fill with ``err`` set must follow an injected memory error on that line.
+Its data is not checked, and the line is left out of the data checks for
+the rest of the test. The same holds for a line whose memory write was
+answered with an error, because the memory model then does not perform it.
+
+In this release every AMO completes with FILL_AMO and ``err`` set, and the
+testbench checks that nothing else happens (no probe, no memory access).
+With ``+amo_built`` the reference model checks AMO results instead. It
+applies an AMO to the golden memory when the first evidence of it appears,
+either the AMO's own result or another tile's fill that shows the new value.
+
+Tests
+-----
+
+Tests are listed in ``dv/top/tests.list`` with fixed seeds. ``tb_top`` is the
+2 by 2 mesh, and ``tb_top_k3`` and ``tb_top_k8`` are the 3 by 3 and 8 by 8
+meshes. ``+cover=`` names cover points that a test must hit, or it fails.
+
+=====================  =====  ======================================================================
+test                   K      stimulus
+=====================  =====  ======================================================================
+top_smoke_k2           2      one line per tile read, written and evicted
+top_txn_k2             2      GetS to I, E, S and M (with copy-back), GetM to S, E and M, store to E,
+                              Upgrade with one and two sharers, PutE then GetS to the same line,
+                              PutM then GetS
+top_races_k2           2      two Upgrades on one line, Upgrade against a GetM, PutM against GetM
+                              and PutE against GetS and GetM swept over 18 offsets, a PutM whose
+                              last beat is held until another tile has the line (a stale Put,
+                              which must not reach memory)
+top_amo_err_k2         2      AMO from a line in I, S, E and M, completed with ``err``
+top_first_cycle_k2     2      20 requests per tile and a DMA read from the first cycle after
+                              reset, no completion before COMMIT, then all complete; twice
+top_dma_decerr_k2      2      DMA reads and writes of every burst type answered with DECERR
+                              during L2 traffic
+top_regs_k2            2      reset values, PSLVERR on undefined and unaligned addresses, ignored
+                              writes to read-only registers, wait states
+top_latency_k2         2      zero-load GetS miss and GetS directory hit, see Targets
+top_coarse_k3          3      every tile in turn writes a line that all other live tiles share
+                              (coarse entry), with tile 4 not live, and an Upgrade from a coarse
+                              entry, which must get data
+top_dr1_k3             3      design review 1, below
+top_dr2_k2             2      design review 2, below
+top_random_k2          2      400 random operations per tile on 6 lines
+top_random_bp_k2       2      the same with backpressure and gaps on every channel
+top_random_bp_k3       3      200 operations per tile on 10 lines with backpressure
+top_axi_err_k2         2      random traffic with 8% read and 4% write errors, then the error
+                              record, ERR_PENDING, IRQ_STATUS and ``o_irq``, and their clearing
+top_reset_mid_k2       2      three resets in the middle of random traffic, each followed by
+                              requests from the first cycle after reset
+top_random_init_k2     2      random traffic from a random initial state (``+random_init``)
+top_hot_k8             8      design review 3 at the top: all 64 tiles on one line and on 41
+                              lines of one directory set of one home slice
+top_smoke_k8           8      the full mesh elaborated, 8 random operations per tile
+top_paths_k7           7      the reference fault set: path counts, fused tiles, the hardware's
+                              unreachable report (see below)
+=====================  =====  ======================================================================
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+Design review 1 (top_dr1_k3). Five tiles share line X, so its entry is
+coarse, and tile 4 is not live. Tile A (tile 0) first sends 16 GetS whose
+read data the memory holds back, so that its Upgrade of X waits at the L2
+port. Tile B (tile 8) then writes X, which invalidates A's copy. Tiles 1, 2,
+3, 5 and 6 read X again, so that the entry becomes coarse with A's group set.
+Only then is the memory released. A's Upgrade must complete with FILL_M.
+The test fails if A's Upgrade was accepted before B's write, since the case
+would then not have been reached.
+
+Design review 2 (top_dr2_k2). Tile 0 holds X in M. Tile 1 writes or reads X
+and holds its fill ready low for 1,500 cycles. Meanwhile tile 2 reads X,
+tile 3 writes X, and tiles 2 and 3 read 32 more lines of X's directory set
+so that victims are chosen. No probe for X may reach tile 1 while its fill
+waits, and no other request for X may complete before tile 1 takes its fill.
+
+Design review 3 needs a tiny directory, which is a parameter of the home
+slice and not of ``cz_fabric``. At the top we load one set of one slice
+with 41 lines from all 64 tiles (top_hot_k8), which fills the set and keeps
+the slice's trackers busy.
+
+Design review 7 is the PutE then GetS sequence in top_txn_k2, and the
+tracker-leak check runs at the end of every test.
+
+Minimal paths under faults
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+top_paths_k7 takes the reference paper's 7 by 7 fault set, its 14 failed
+links and failed node 24 in the paper's numbering (``7*y + x``), which is
+node 27 here. For every ordered pair of alive routers it counts the minimal
+paths that use no failed link or node in two ways. The first is the
+paper's formula, the binomial count of minimal paths less the paths that
+pass through a failed link, each path taken at the first failed link it
+meets. The second walks the quadrant hop by hop. The two must agree. Of the
+2,256 ordered pairs, 484 have no minimal fault-free path. The test then
+fuses off tiles the way firmware would, always the tile with the most
+unreachable partners, until every pair of live tiles is connected, and
+commits that map. The hardware's unreachable report (UNREACH_LO and
+UNREACH_HI of every alive node) must then equal the pairs whose count is
+zero. That report comes with the reachability wave, which this release does
+not build, so the comparison cannot run and the test fails.
+
+Cover points
+------------
+
+The reference model counts named events at the ports and prints them as
+``COVER name count`` at the end of each test.
+
+======================================  ===============================================  ==================
+cover point                             event                                            required by
+======================================  ===============================================  ==================
+fill_FILL_E_for_L2_GETS                 GetS answered in E                               top_txn_k2 (check)
+fill_FILL_S_for_L2_GETS                 GetS answered in S                               top_txn_k2 (check)
+fill_FILL_UPGRADE_for_L2_UPGRADE        Upgrade granted without data                     top_txn_k2 (check)
+fill_FILL_M_for_L2_UPGRADE              Upgrade answered with data                       top_races_k2
+probe_PROBE_SHARE_on_L2_STATE_M         forward to a dirty owner                         top_txn_k2 (check)
+probe_PROBE_INV_on_L2_STATE_I           Inv to a tile that dropped its S copy            top_txn_k2 (check)
+probe_PROBE_INV_on_pending_upgrade      Inv reaching a waiting Upgrade                   top_races_k2
+upgrade_turned_getm_after_inv           such an Upgrade completed with FILL_M            top_races_k2,
+                                                                                         top_dr1_k3
+upgrade_answered_with_data_while_s      Upgrade to a coarse entry got data               top_coarse_k3
+probe_on_evicting_L2_PUTM               probe for a line whose PutM waits                top_races_k2
+race_putm_crossing_fwdgetm              PutM accepted before the forward, served from    top_races_k2
+                                        the agent's buffer
+race_probe_before_put_accepted          forward served by the L2 from the evicting line  top_races_k2
+probes_in_flight_4                      four probes in flight at one L2                  random tests
+probe_response_reordered                probe responses returned out of order            top_random_bp_k2
+fill_held_over_100                      a fill held more than 100 cycles                 top_dr2_k2
+sharers_ge5                             five or more S copies of a line                  top_coarse_k3
+dr1_sequence                            design review 1 reached                          top_dr1_k3
+dr2_round                               design review 2 round completed                  top_dr2_k2
+amo_error_completion                    AMO completed with ``err``                       top_amo_err_k2
+axi_read_interleaved                    read beats of two IDs interleaved                top_random_bp_k2
+axi_write_response_reordered            B responses out of order                         random tests
+fill_err                                fill with ``err`` after a memory error           top_axi_err_k2
+axi_error_logged                        error record and interrupt seen                  top_axi_err_k2
+dma_read_answered, dma_write_answered   DMA bursts answered                              top_dma_decerr_k2
+first_cycle_requests_done               requests from the first cycle completed          top_first_cycle_k2
+reset_in_traffic                        reset in traffic and recovery                    top_reset_mid_k2
+latency_measured                        zero-load latency reported                       top_latency_k2
+paths_counted                           path counts taken for the fault set              top_paths_k7
+======================================  ===============================================  ==================
+
+Entries marked "check" are also asserted directly by the test, which
+expects that fill or probe at that step.
+
+Targets
+-------
+
+===============================================  ==============================================================
+target                                           how it is measured
+===============================================  ==============================================================
+directory hit, first message within 8 cycles     inside the home slice, from the head flit at the home router's
+                                                 ejection register, in the home unit's testbench. At the top
+                                                 only the L2 and memory ports are seen, so top_latency_k2
+                                                 reports the cycles from a GetS handshake to the memory read
+                                                 it causes, with home, bridge and requester in one tile, for a
+                                                 directory miss and for a hit on S. That figure holds the
+                                                 8-cycle budget plus the agent, the network interface and the
+                                                 local router in both directions and the bridge. It is reported,
+                                                 not checked against a number, because the specification gives
+                                                 none at the ports.
+zero-load hop latency, 3 cycles (2 single-flit)  router and mesh testbenches
+0.30 flits per node per cycle                    8 by 8 response network under uniform random single-flit
+                                                 traffic, in the mesh testbench
+7 by 7 fault set                                 delivery in the Manhattan distance is a mesh test with the
+                                                 reference fault set. top_paths_k7 checks which pairs are
+                                                 minimally connected. Both need the reachability wave, which
+                                                 this release does not build.
+router flip-flops, at most 14,000 per tile       synthesis report of one tile
+coverage, 90% of lines and branches              Verilator build of the same testbenches
+===============================================  ==============================================================
+
+Not run yet
+-----------
+
+The comparison of the path counts with the hardware waits for the
+reachability wave. AMO results, the I/O port's coherent DMA and the reachability wave are
+planned features, and their tests follow them. A random initial state needs
+the simulator option that ``+random_init`` stands for, which the test runner
+does not pass on yet.

@@ -1,0 +1,6 @@
+// Clock and reset of the top-level testbench
+interface cz_tb_ctl_if (
+    input logic clk
+);
+  logic rst_n;
+endinterface

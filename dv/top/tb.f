@@ -1,0 +1,11 @@
+-f rtl/cz_fabric.f
++incdir+dv/top
+dv/top/cz_tb_l2_if.sv
+dv/top/cz_tb_axi_if.sv
+dv/top/cz_tb_apb_if.sv
+dv/top/cz_tb_ctl_if.sv
+dv/top/cz_tb_pkg.sv
+dv/top/tb_top.sv
+dv/top/tb_top_k3.sv
+dv/top/tb_top_k7.sv
+dv/top/tb_top_k8.sv
