@@ -11,4 +11,14 @@ shift 4
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 mkdir -p "$build_dir"
-exec poppy sim -f "$filelist" +incdir+rtl/common --top "$top" --seed "$seed" "$@"
+
+# +random_init starts every register of the fabric from a random two-state
+# value instead of X, seeded by the test's seed
+extra=()
+for arg in "$@"; do
+  if [ "$arg" = +random_init ]; then
+    extra=(--two-state="random:$seed" --two-state-module cz_fabric)
+  fi
+done
+
+exec poppy sim -f "$filelist" +incdir+rtl/common --top "$top" --seed "$seed" "${extra[@]}" "$@"
