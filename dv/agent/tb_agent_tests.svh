@@ -1,0 +1,345 @@
+// Directed cases of the agent testbench, one per race or limit. Included in
+// tb_agent; each runs from the main initial block.
+
+task automatic tick(input int unsigned cycles);
+  repeat (cycles) begin
+    @(posedge clk);
+    watchdog();
+  end
+endtask
+
+task automatic wait_line_done(input int unsigned idx);
+  while (l2_out[idx] || h_busy[idx] || forced_tx[idx].size() != 0 || f_out[idx] != 0) begin
+    tick(1);
+  end
+endtask
+
+task automatic wait_all_done();
+  while (!(l2_out_count == 0 && req_beats.size() == 0 && !req_v && net_idle())) begin
+    tick(1);
+  end
+endtask
+
+task automatic wait_at_home(input int unsigned idx, input cz_msg_e msg);
+  while (!hq_has(idx, msg)) begin
+    tick(1);
+  end
+endtask
+
+task automatic wait_other(input int unsigned idx, input tx_e kind);
+  forced_tx[idx].push_back(kind);
+  while (forced_tx[idx].size() != 0 || h_busy[idx]) begin
+    tick(1);
+  end
+endtask
+
+// Bring a line into the L2 in E (no other sharers) or M
+task automatic own_line(input int unsigned idx, input bit dirty);
+  h_others[idx] = 0;
+  h_dut_shr[idx] = 1'b0;
+  h_coarse[idx] = 1'b0;
+  h_own[idx] = OWN_NONE;
+  l2_issue(idx, dirty ? L2_GETM : L2_GETS);
+  wait_line_done(idx);
+  if (dirty) begin
+    l2_store_line(idx);
+  end
+  check(l2_st[idx] == (dirty ? L2_STATE_M : L2_STATE_E), "line not owned after its fill");
+endtask
+
+// Bring a line into the L2 in S, named by a pointer beside one other sharer
+task automatic share_line(input int unsigned idx);
+  h_others[idx] = 1;
+  h_dut_shr[idx] = 1'b0;
+  h_coarse[idx] = 1'b0;
+  h_own[idx] = OWN_NONE;
+  l2_issue(idx, L2_GETS);
+  wait_line_done(idx);
+  check(l2_st[idx] == L2_STATE_S, "line not shared after its fill");
+endtask
+
+// Evict an owned line and hold its Put at home once it has left the agent
+task automatic evict_held(input int unsigned idx);
+  home_hold[idx] = 1'b1;
+  l2_issue(idx, l2_st[idx] == L2_STATE_M ? L2_PUTM : L2_PUTE);
+  wait_at_home(idx, l2_st[idx] == L2_STATE_M ? MSG_PUTM : MSG_PUTE);
+  while (l2_out[idx]) begin
+    tick(1);
+  end
+endtask
+
+task automatic check(input bit ok, input string what);
+  if (!ok) begin
+    fail(what);
+  end
+endtask
+
+// Forwards and an owner Recall served from a writeback buffer, and the
+// stale Put that follows
+task automatic case_fwd_wb();
+  tx_e kinds[4] = '{TX_GETS, TX_GETM, TX_READONCE, TX_RECALL};
+  for (int unsigned k = 0; k < 4; k++) begin
+    for (int unsigned dirty = 0; dirty < 2; dirty++) begin
+      int unsigned idx;
+      idx = 2 * k + dirty;
+      own_line(idx, dirty[0]);
+      evict_held(idx);
+      wait_other(idx, kinds[k]);
+      home_hold[idx] = 1'b0;
+      // A miss right after must wait for the PutAck
+      l2_issue(idx, L2_GETS);
+      wait_all_done();
+    end
+  end
+endtask
+
+// Inv and Recall reaching a pending Upgrade, before and after the Upgrade
+// has left the agent
+task automatic case_upgrade_inv();
+  tx_e kinds[2] = '{TX_GETM, TX_RECALL};
+  for (int unsigned k = 0; k < 2; k++) begin
+    int unsigned idx;
+    // The Upgrade is already at home
+    idx = 4 * k;
+    share_line(idx);
+    home_hold[idx] = 1'b1;
+    l2_issue(idx, L2_UPGRADE);
+    wait_at_home(idx, MSG_UPGRADE);
+    wait_other(idx, kinds[k]);
+    home_hold[idx] = 1'b0;
+    wait_line_done(idx);
+    check(l2_st[idx] == L2_STATE_M, "Upgrade did not end in M");
+
+    // The Upgrade is still in the agent and must leave as GetM. Four misses
+    // ahead of it fill the class Q output while the NI takes nothing.
+    idx = 4 * k + 1;
+    share_line(idx);
+    txq_ready_pct = 0;
+    for (int unsigned j = 0; j < 4; j++) begin
+      l2_issue(12 + 4 * k + j, L2_GETS);
+    end
+    l2_issue(idx, L2_UPGRADE);
+    tick(10);
+    wait_other(idx, kinds[k]);
+    txq_ready_pct = 70;
+    home_hold[idx] = 1'b1;
+    while (hq[idx].size() == 0) begin
+      tick(1);
+    end
+    check(hq[idx][0].hdr.msg == MSG_GETM, "Upgrade hit by Inv or Recall did not leave as GetM");
+    home_hold[idx] = 1'b0;
+    wait_line_done(idx);
+    check(l2_st[idx] == L2_STATE_M, "Upgrade did not end in M");
+
+    // An Upgrade that no probe reaches gets its Grant
+    idx = 4 * k + 2;
+    share_line(idx);
+    l2_issue(idx, L2_UPGRADE);
+    wait_line_done(idx);
+    check(l2_st[idx] == L2_STATE_M, "Upgrade did not end in M");
+  end
+  wait_all_done();
+endtask
+
+// A non-owner Recall and an Inv meeting a writeback buffer that home no
+// longer counts as the owner's: both are answered without data
+task automatic case_recall_stale_wb();
+  tx_e kinds[2] = '{TX_RECALL, TX_GETM};
+  for (int unsigned k = 0; k < 2; k++) begin
+    for (int unsigned dirty = 0; dirty < 2; dirty++) begin
+      int unsigned idx;
+      idx = 2 * k + dirty;
+      own_line(idx, dirty[0]);
+      evict_held(idx);
+      // FwdGetS is served from the buffer and leaves the tile a sharer
+      wait_other(idx, TX_GETS);
+      check(h_dut_shr[idx], "tile not a sharer after FwdGetS");
+      wait_other(idx, kinds[k]);
+      home_hold[idx] = 1'b0;
+      wait_all_done();
+    end
+  end
+endtask
+
+// InvAcks before the Data or Grant that carries their count
+task automatic case_acks_first();
+  data_delay = 150;
+  for (int unsigned k = 0; k < 3; k++) begin
+    h_others[k] = k + 1;
+    h_own[k] = OWN_NONE;
+    l2_issue(k, L2_GETM);
+  end
+  wait_all_done();
+  for (int unsigned k = 3; k < 6; k++) begin
+    share_line(k);
+  end
+  for (int unsigned k = 3; k < 6; k++) begin
+    h_others[k] = k - 1;
+    l2_issue(k, L2_UPGRADE);
+  end
+  wait_all_done();
+  // And the other way round: acknowledgements long after the Data
+  data_delay = 0;
+  ack_delay = 150;
+  for (int unsigned k = 6; k < 9; k++) begin
+    h_others[k] = k - 4;
+    h_own[k] = OWN_NONE;
+    l2_issue(k, L2_GETM);
+  end
+  wait_all_done();
+  data_delay = -1;
+  ack_delay = -1;
+endtask
+
+// Every tracker busy, then every writeback buffer busy
+task automatic case_full();
+  int unsigned seen;
+  fill_ready_pct = 0;
+  for (int unsigned k = 0; k < AGENT_MSHRS + 4; k++) begin
+    l2_issue(k, k % 2 == 0 ? L2_GETS : L2_GETM);
+  end
+  tick(400);
+  seen = 0;
+  for (int unsigned k = 0; k < AGENT_MSHRS + 4; k++) begin
+    if (h_busy[k] || hq[k].size() != 0) begin
+      seen++;
+    end
+  end
+  check(seen == AGENT_MSHRS, $sformatf("%0d requests left the agent with fills stalled", seen));
+  check(l2_req_valid && !l2_req_ready, "request taken with every tracker busy");
+  fill_ready_pct = 70;
+  wait_all_done();
+
+  for (int unsigned k = 0; k < AGENT_WBS + 2; k++) begin
+    if (l2_st[k] == L2_STATE_S) begin
+      l2_st[k] = L2_STATE_I;
+    end
+    if (l2_st[k] == L2_STATE_I) begin
+      own_line(k, 1'b1);
+    end
+    home_hold[k] = 1'b1;
+  end
+  for (int unsigned k = 0; k < AGENT_WBS + 2; k++) begin
+    l2_issue(k, l2_st[k] == L2_STATE_M ? L2_PUTM : L2_PUTE);
+  end
+  tick(300);
+  seen = 0;
+  for (int unsigned k = 0; k < AGENT_WBS + 2; k++) begin
+    seen += hq[k].size();
+  end
+  check(seen == AGENT_WBS, $sformatf("%0d Puts left the agent with PutAcks held", seen));
+  check(l2_req_valid && !l2_req_ready, "eviction taken with every writeback buffer busy");
+  for (int unsigned k = 0; k < AGENT_WBS + 2; k++) begin
+    home_hold[k] = 1'b0;
+  end
+  wait_all_done();
+endtask
+
+// A Put that waits at the L2 port while a probe takes its line. The agent
+// still takes the Put and home drops it.
+task automatic case_put_loses();
+  tx_e kinds[3] = '{TX_GETM, TX_GETS, TX_RECALL};
+  for (int unsigned k = 0; k < AGENT_WBS; k++) begin
+    own_line(k, 1'b1);
+  end
+  for (int unsigned k = 0; k < 3; k++) begin
+    own_line(AGENT_WBS + k, k[0]);
+  end
+  for (int unsigned k = 0; k < AGENT_WBS; k++) begin
+    evict_held(k);
+  end
+  for (int unsigned k = 0; k < 3; k++) begin
+    int unsigned idx;
+    idx = AGENT_WBS + k;
+    home_hold[idx] = 1'b1;
+    l2_issue(idx, l2_st[idx] == L2_STATE_M ? L2_PUTM : L2_PUTE);
+  end
+  tick(20);
+  for (int unsigned k = 0; k < 3; k++) begin
+    wait_other(AGENT_WBS + k, kinds[k]);
+  end
+  check(!l2_req_ready, "eviction taken with every writeback buffer busy");
+  for (int unsigned k = 0; k < AGENT_WBS + 3; k++) begin
+    home_hold[k] = 1'b0;
+  end
+  wait_all_done();
+endtask
+
+// Messages no state expects are reported and dropped
+task automatic case_unexpected();
+  cz_hdr_t hdr;
+  line_bits_t junk;
+  junk = rand_line_data();
+  // Data for a free tracker, its flits dropped
+  hdr = new_hdr(0, MSG_DATA);
+  hdr.txn = 5'd3;
+  hdr.grant = GRANT_M;
+  err_expect.push_back('{code: ERR_UNEXPECTED, msg: MSG_DATA, line: hdr.line});
+  send_r(hdr, junk, 0);
+  tick(40);
+  // InvAck for a free tracker
+  hdr = new_hdr(1, MSG_INVACK);
+  hdr.txn = 5'd7;
+  err_expect.push_back('{code: ERR_UNEXPECTED, msg: MSG_INVACK, line: hdr.line});
+  send_r(hdr, '0, 0);
+  tick(40);
+  // PutAck for an idle writeback buffer
+  hdr = new_hdr(2, MSG_PUTACK);
+  hdr.txn = 5'd17;
+  err_expect.push_back('{code: ERR_UNEXPECTED, msg: MSG_PUTACK, line: hdr.line});
+  send_r(hdr, '0, 0);
+  tick(40);
+  // A class F message the agent never serves
+  hdr = new_hdr(3, MSG_MEMREAD);
+  err_expect.push_back('{code: ERR_UNEXPECTED, msg: MSG_MEMREAD, line: hdr.line});
+  send_f(hdr, 0);
+  tick(40);
+  // Grant for a GetS
+  h_others[4] = 0;
+  home_hold[4] = 1'b1;
+  l2_issue(4, L2_GETS);
+  wait_at_home(4, MSG_GETS);
+  hdr = new_hdr(4, MSG_GRANT);
+  hdr.txn = hq[4][0].hdr.txn;
+  err_expect.push_back('{code: ERR_UNEXPECTED, msg: MSG_GRANT, line: hdr.line});
+  send_r(hdr, '0, 0);
+  tick(40);
+  home_hold[4] = 1'b0;
+  // The stray messages left nothing behind
+  for (int unsigned k = 0; k < 4; k++) begin
+    l2_issue(k, L2_GETM);
+  end
+  wait_all_done();
+endtask
+
+// AMOs in every line state, including one behind a pending writeback
+task automatic case_amo();
+  own_line(0, 1'b1);
+  own_line(1, 1'b0);
+  share_line(2);
+  for (int unsigned k = 0; k < 4; k++) begin
+    l2_issue(k, L2_AMO);
+  end
+  wait_all_done();
+  evict_held(0);
+  l2_issue(0, L2_AMO);
+  tick(100);
+  check(l2_out[0], "AMO completed while the writeback of its line was pending");
+  home_hold[0] = 1'b0;
+  wait_all_done();
+endtask
+
+task automatic run_scenario(input string name);
+  case (name)
+    "fwd_wb": case_fwd_wb();
+    "upgrade_inv": case_upgrade_inv();
+    "recall_stale_wb": case_recall_stale_wb();
+    "acks_first": case_acks_first();
+    "full": case_full();
+    "put_loses": case_put_loses();
+    "unexpected": case_unexpected();
+    "amo": case_amo();
+    default: $fatal(1, "unknown scenario %s", name);
+  endcase
+  wait_all_done();
+endtask
