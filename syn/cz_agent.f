@@ -1,0 +1,12 @@
+rtl/common/cz_pkg.sv
+rtl/coh/cz_agent_pkg.sv
+rtl/common/cz_fifo.sv
+rtl/common/cz_rr_arb.sv
+rtl/common/cz_ram_1r1w.sv
+rtl/coh/cz_agent_rx.sv
+rtl/coh/cz_agent_mshr.sv
+rtl/coh/cz_agent_wb.sv
+rtl/coh/cz_agent_probe.sv
+rtl/coh/cz_agent_fill.sv
+rtl/coh/cz_agent_tx.sv
+rtl/coh/cz_agent.sv

@@ -1,0 +1,3 @@
+rtl/common/cz_pkg.sv
+rtl/top/cz_csr_pkg.sv
+rtl/top/cz_csr.sv

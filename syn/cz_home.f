@@ -1,0 +1,18 @@
+rtl/common/cz_pkg.sv
+rtl/coh/cz_home_pkg.sv
+rtl/common/cz_rr_arb.sv
+rtl/common/cz_ram_sp.sv
+rtl/coh/cz_dir_ecc_enc.sv
+rtl/coh/cz_dir_ecc_chk.sv
+rtl/coh/cz_dir_ecc_fix.sv
+rtl/coh/cz_dir_match.sv
+rtl/coh/cz_dir_victim.sv
+rtl/coh/cz_dir.sv
+rtl/coh/cz_home_action.sv
+rtl/coh/cz_home_pipe.sv
+rtl/coh/cz_home_trk.sv
+rtl/coh/cz_home_seq.sv
+rtl/coh/cz_home_lbuf.sv
+rtl/coh/cz_home_resp.sv
+rtl/coh/cz_home_tx.sv
+rtl/coh/cz_home.sv

@@ -1,0 +1,2 @@
+rtl/common/cz_pkg.sv
+rtl/net/cz_reach.sv

@@ -1,0 +1,10 @@
+rtl/common/cz_pkg.sv
+rtl/net/cz_rtr_pkg.sv
+rtl/common/cz_rr_arb.sv
+rtl/net/cz_route.sv
+rtl/net/cz_rtr_input.sv
+rtl/net/cz_rtr_valloc.sv
+rtl/net/cz_rtr_salloc.sv
+rtl/net/cz_rtr_output.sv
+rtl/net/cz_rtr.sv
+syn/cz_syn_routers.sv

@@ -1,0 +1,20 @@
+# First layout of one tile's router pair, timed at the slow and fast corners
+
+export PLATFORM = asap7
+export DESIGN_NAME = cz_syn_routers
+export DESIGN_NICKNAME = cz_routers
+
+export VERILOG_FILES = $(dir $(DESIGN_CONFIG))../cz_syn_routers.sv
+export SDC_FILE = $(dir $(DESIGN_CONFIG))../cz.sdc
+
+# The slow corner is the primary one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
+
+# About 2,900 port bits need a die edge of at least 120 um
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
