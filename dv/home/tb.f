@@ -1,0 +1,26 @@
+rtl/common/cz_pkg.sv
+rtl/coh/cz_home_pkg.sv
+rtl/common/cz_rr_arb.sv
+rtl/common/cz_ram_sp.sv
+rtl/coh/cz_dir_ecc_enc.sv
+rtl/coh/cz_dir_ecc_chk.sv
+rtl/coh/cz_dir_ecc_fix.sv
+rtl/coh/cz_dir_match.sv
+rtl/coh/cz_dir_victim.sv
+rtl/coh/cz_dir.sv
+rtl/coh/cz_home_lbuf.sv
+rtl/coh/cz_home_trk.sv
+rtl/coh/cz_home_seq.sv
+rtl/coh/cz_home_tx.sv
+rtl/coh/cz_home_action.sv
+rtl/coh/cz_home_resp.sv
+rtl/coh/cz_home_pipe.sv
+rtl/coh/cz_home.sv
++incdir+dv/home
+dv/home/tb_home_pkg.sv
+dv/home/tb_home_src.sv
+dv/home/tb_home_sink.sv
+dv/home/tb_home_env.sv
+dv/home/tb_home.sv
+dv/home/tb_home_small.sv
+dv/home/tb_home_full.sv

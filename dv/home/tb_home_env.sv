@@ -1,0 +1,754 @@
+// Home slice testbench: the slice against modelled agents, a modelled
+// memory bridge and an unordered network with random delays. The agent and
+// bridge models follow the coherence protocol specification, and a checker
+// watches single ownership, data values, acknowledgement counts and the
+// completion of every request.
+module tb_home_env #(
+    parameter int unsigned DIR_SETS = 64
+) ();
+  import cz_pkg::*;
+  import tb_home_pkg::*;
+
+  localparam int unsigned K = 8;
+  localparam cz_node_t HOME = cz_node_t'(6'd27);
+  localparam int unsigned SET_W = $clog2(DIR_SETS);
+  localparam int unsigned MAX_LINES = 256;
+
+  typedef enum int {
+    COPY_I,
+    COPY_S,
+    COPY_E,
+    COPY_M
+  } copy_e;
+
+  typedef enum int {
+    PEND_NONE,
+    PEND_GETS,
+    PEND_GETM,
+    PEND_UPGRADE
+  } pend_e;
+
+  typedef enum int {
+    WB_NONE,
+    WB_E,
+    WB_M,
+    WB_SERVED
+  } wb_e;
+
+  typedef struct {
+    copy_e       copy;
+    int unsigned val;
+    pend_e       pend;
+    logic        have;
+    logic        granted;
+    cz_grant_e   grant;
+    int unsigned dval;
+    logic        derr;
+    int          acks;
+    logic [TRK_W-1:0] trk;
+    wb_e         wb;
+    int unsigned wbval;
+    longint      since;
+  } agent_line_t;
+
+  // Settings
+  string       test_name;
+  int          gap_pct;
+  int          ready_pct;
+  int unsigned delay_max;
+  longint      max_cycles;
+  int unsigned num_ops;
+  int unsigned num_nodes;
+  int unsigned num_lines;
+  int unsigned num_sets;
+  int unsigned outstanding_max;
+  int unsigned stall_pct;
+  logic        trace;
+
+  logic        clk;
+  logic        rst_n;
+  longint      cycle;
+  logic [MAX_NODES-1:0] live;
+
+  logic        rxq_valid;
+  logic        rxq_ready;
+  cz_flit_t    rxq_flit;
+  logic        rxr_valid;
+  logic        rxr_ready;
+  cz_flit_t    rxr_flit;
+  logic        txf_valid;
+  logic        txf_ready;
+  cz_flit_t    txf_flit;
+  logic        txr_valid;
+  logic        txr_ready;
+  cz_flit_t    txr_flit;
+  logic        err_valid;
+  cz_err_rec_t err;
+  logic        sbe;
+  logic        q_idle;
+  logic        r_idle;
+  logic        q_head_offer;
+  logic        r_head_offer;
+  int          sink_ready_pct;
+  logic        in_order;
+  logic [MAX_NODES-1:0] dead_mask;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("GAP_PCT=%d", gap_pct)) gap_pct = 10;
+    if (!$value$plusargs("READY_PCT=%d", ready_pct)) ready_pct = 80;
+    if (!$value$plusargs("DELAY_MAX=%d", delay_max)) delay_max = 20;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("OPS=%d", num_ops)) num_ops = 2000;
+    if (!$value$plusargs("NODES=%d", num_nodes)) num_nodes = 8;
+    if (!$value$plusargs("LINES=%d", num_lines)) num_lines = 24;
+    if (!$value$plusargs("SETS=%d", num_sets)) num_sets = 4;
+    if (!$value$plusargs("OUTSTANDING=%d", outstanding_max)) outstanding_max = 4;
+    if (!$value$plusargs("STALL_PCT=%d", stall_pct)) stall_pct = 0;
+    trace = $test$plusargs("TRACE");
+    sink_ready_pct = ready_pct;
+    in_order = 1'b0;
+    live = '1;
+    if ($value$plusargs("DEAD=%h", dead_mask)) live = ~dead_mask;
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $fatal(1, "watchdog: test still running after %0d cycles", cycle);
+    end
+  end
+
+  cz_home #(
+      .K       (K),
+      .DIR_SETS(DIR_SETS)
+  ) u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_node     (HOME),
+      .i_live     (live),
+      .i_rxq_valid(rxq_valid),
+      .o_rxq_ready(rxq_ready),
+      .i_rxq_flit (rxq_flit),
+      .i_rxr_valid(rxr_valid),
+      .o_rxr_ready(rxr_ready),
+      .i_rxr_flit (rxr_flit),
+      .o_txf_valid(txf_valid),
+      .i_txf_ready(txf_ready),
+      .o_txf_flit (txf_flit),
+      .o_txr_valid(txr_valid),
+      .i_txr_ready(txr_ready),
+      .o_txr_flit (txr_flit),
+      .o_err_valid(err_valid),
+      .o_err      (err),
+      .o_sbe      (sbe)
+  );
+
+  tb_home_src u_q (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_now       (cycle),
+      .i_gap_pct   (gap_pct),
+      .i_in_order  (in_order),
+      .o_valid     (rxq_valid),
+      .i_ready     (rxq_ready),
+      .o_flit      (rxq_flit),
+      .o_idle      (q_idle),
+      .o_head_offer(q_head_offer)
+  );
+
+  tb_home_src u_r (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_now       (cycle),
+      .i_gap_pct   (gap_pct),
+      .i_in_order  (in_order),
+      .o_valid     (rxr_valid),
+      .i_ready     (rxr_ready),
+      .o_flit      (rxr_flit),
+      .o_idle      (r_idle),
+      .o_head_offer(r_head_offer)
+  );
+
+  tb_home_sink u_f (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_ready_pct(sink_ready_pct),
+      .i_valid    (txf_valid),
+      .o_ready    (txf_ready),
+      .i_flit     (txf_flit)
+  );
+
+  tb_home_sink u_rs (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_ready_pct(sink_ready_pct),
+      .i_valid    (txr_valid),
+      .o_ready    (txr_ready),
+      .i_flit     (txr_flit)
+  );
+
+  // World state
+  cz_line_t     lines[$];
+  cz_node_t     nodes[$];
+  agent_line_t  ag[MAX_NODES][MAX_LINES];
+  int unsigned  gold[MAX_LINES];
+  int unsigned  mem[MAX_LINES];
+  int unsigned  mem_busy[MAX_LINES];
+  int unsigned  outstanding[MAX_NODES];
+  msg_c         to_agent[$];
+  msg_c         to_mem[$];
+  int           line_index[cz_line_t];
+  longint       hold_until[MAX_NODES];
+  cz_err_rec_t  errors_seen[$];
+  int unsigned  sbe_seen;
+  int unsigned  ops_issued;
+  int unsigned  ops_done;
+  int unsigned  err_fills;
+  int unsigned  stale_puts;
+
+  function automatic int unsigned rand_range(input int unsigned lo, input int unsigned hi);
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic logic chance(input int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic longint due_in();
+    return cycle + longint'(rand_range(1, delay_max));
+  endfunction
+
+  // Lines of a chosen set: the low line bits select the set
+  function automatic cz_line_t line_in_set(input int unsigned set, input int unsigned n);
+    cz_line_t line;
+    line = cz_line_t'({$urandom, $urandom});
+    line[SET_W-1:0] = SET_W'(set);
+    line[SET_W+:8] = 8'(n);
+    return line;
+  endfunction
+
+  function automatic void add_line(input cz_line_t line);
+    line_index[line] = lines.size();
+    gold[lines.size()] = 0;
+    mem[lines.size()] = 0;
+    mem_busy[lines.size()] = 0;
+    lines.push_back(line);
+  endfunction
+
+  function automatic void reset_world();
+    for (int n = 0; n < int'(MAX_NODES); n++) begin
+      outstanding[n] = 0;
+      hold_until[n] = 0;
+      for (int l = 0; l < int'(MAX_LINES); l++) begin
+        ag[n][l] = '{
+            copy: COPY_I,
+            val: 0,
+            pend: PEND_NONE,
+            have: 1'b0,
+            granted: 1'b0,
+            grant: GRANT_S,
+            dval: 0,
+            derr: 1'b0,
+            acks: 0,
+            trk: '0,
+            wb: WB_NONE,
+            wbval: 0,
+            since: 0
+        };
+      end
+    end
+    for (int l = 0; l < int'(MAX_LINES); l++) begin
+      mem_busy[l] = 0;
+    end
+    to_agent.delete();
+    to_mem.delete();
+    u_q.clear();
+    u_r.clear();
+  endfunction
+
+  // Message helpers
+  function automatic cz_hdr_t hdr_of(input cz_msg_e msg, input cz_node_t dst,
+                                     input cz_node_t src, input cz_line_t line);
+    cz_hdr_t hdr;
+    hdr = '0;
+    hdr.msg = msg;
+    hdr.dst = dst;
+    hdr.src = src;
+    hdr.line = line;
+    hdr.txn = TXN_W'(line_index[line]);
+    return hdr;
+  endfunction
+
+  // Requests and responses to home go through the two input streams, with
+  // a node's requests held back while a test asks for it
+  function automatic void send_home_q(input cz_hdr_t hdr, input line_data_t data);
+    longint due;
+    msg_c m;
+    due = due_in();
+    if (hold_until[hdr.src] > due) due = hold_until[hdr.src];
+    m = new(hdr, data, due);
+    u_q.post(m);
+  endfunction
+
+  function automatic void send_home_r(input cz_hdr_t hdr, input line_data_t data);
+    msg_c m;
+    hdr.dunit = UNIT_HOME;
+    m = new(hdr, data, due_in());
+    u_r.post(m);
+  endfunction
+
+  function automatic void send_agent(input cz_hdr_t hdr, input line_data_t data);
+    msg_c m;
+    m = new(hdr, data, due_in());
+    to_agent.push_back(m);
+  endfunction
+
+  // Ownership check after every change of an agent's copy
+  function automatic void check_line(input int l);
+    int owners;
+    int sharers;
+    owners  = 0;
+    sharers = 0;
+    foreach (nodes[i]) begin
+      if (ag[nodes[i]][l].copy == COPY_E || ag[nodes[i]][l].copy == COPY_M) owners++;
+      if (ag[nodes[i]][l].copy == COPY_S) sharers++;
+    end
+    if (owners > 1 || (owners == 1 && sharers != 0)) begin
+      fail($sformatf("line %h: %0d owners and %0d sharers", lines[l], owners, sharers));
+    end
+  endfunction
+
+  // Agent requests
+  function automatic void issue(input cz_node_t n, input int l, input cz_msg_e msg);
+    cz_hdr_t hdr;
+    hdr = hdr_of(msg, HOME, n, lines[l]);
+    unique case (msg)
+      MSG_GETS: ag[n][l].pend = PEND_GETS;
+      MSG_GETM: ag[n][l].pend = PEND_GETM;
+      MSG_UPGRADE: ag[n][l].pend = PEND_UPGRADE;
+      MSG_PUTE: begin
+        ag[n][l].wb = WB_E;
+        ag[n][l].wbval = ag[n][l].val;
+        ag[n][l].copy = COPY_I;
+      end
+      MSG_PUTM: begin
+        ag[n][l].wb = WB_M;
+        ag[n][l].wbval = ag[n][l].val;
+        ag[n][l].copy = COPY_I;
+      end
+      default: ;
+    endcase
+    if (ag[n][l].pend != PEND_NONE) begin
+      ag[n][l].have = 1'b0;
+      ag[n][l].granted = 1'b0;
+      ag[n][l].acks = 0;
+      ag[n][l].derr = 1'b0;
+      ag[n][l].since = cycle;
+    end
+    outstanding[n]++;
+    ops_issued++;
+    send_home_q(hdr, line_data(lines[l], ag[n][l].wbval));
+  endfunction
+
+  // One random step of one agent
+  function automatic void agent_step(input cz_node_t n);
+    int l;
+    agent_line_t a;
+    if (outstanding[n] >= outstanding_max || !live[n]) return;
+    l = $urandom % lines.size();
+    a = ag[n][l];
+    if (a.pend != PEND_NONE || a.wb != WB_NONE) return;
+    unique case (a.copy)
+      COPY_I: issue(n, l, chance(50) ? MSG_GETS : MSG_GETM);
+      COPY_S: begin
+        if (chance(40)) begin
+          issue(n, l, MSG_UPGRADE);
+        end else if (chance(30)) begin
+          ag[n][l].copy = COPY_I;
+        end
+      end
+      COPY_E, COPY_M: begin
+        if (chance(50)) begin
+          ag[n][l].copy = COPY_M;
+          gold[l]++;
+          ag[n][l].val = gold[l];
+        end else begin
+          issue(n, l, a.copy == COPY_E ? MSG_PUTE : MSG_PUTM);
+        end
+      end
+    endcase
+  endfunction
+
+  // Fill: all data and acknowledgements are in
+  function automatic void try_fill(input cz_node_t n, input int l);
+    agent_line_t a;
+    cz_hdr_t hdr;
+    a = ag[n][l];
+    if (a.pend == PEND_NONE || !a.have || a.acks != 0) return;
+    if (a.pend == PEND_GETS) begin
+      if (a.grant == GRANT_M) fail($sformatf("GetS of %h granted M", lines[l]));
+      ag[n][l].copy = a.grant == GRANT_E ? COPY_E : COPY_S;
+      ag[n][l].val = a.dval;
+    end else if (!a.granted) begin
+      if (a.grant != GRANT_M) fail($sformatf("GetM or Upgrade of %h not granted M", lines[l]));
+      ag[n][l].copy = COPY_M;
+      ag[n][l].val = a.dval;
+    end else begin
+      if (a.copy != COPY_S) fail($sformatf("node %0d: Grant for %h without an S copy", n, lines[l]));
+      ag[n][l].copy = COPY_M;
+    end
+    if (!a.derr && ag[n][l].val != gold[l]) begin
+      fail($sformatf("node %0d line %h: filled version %0d, last store %0d", n, lines[l],
+                     ag[n][l].val, gold[l]));
+    end
+    if (a.derr) begin
+      err_fills++;
+      ag[n][l].val = gold[l];
+    end
+    ag[n][l].pend = PEND_NONE;
+    ag[n][l].have = 1'b0;
+    outstanding[n]--;
+    ops_done++;
+    check_line(l);
+    hdr = hdr_of(MSG_UNBLOCK, HOME, n, lines[l]);
+    hdr.trk = a.trk;
+    send_home_r(hdr, '0);
+  endfunction
+
+  // Messages delivered to an agent
+  function automatic void agent_take(input msg_c m);
+    cz_hdr_t h;
+    cz_node_t n;
+    int l;
+    agent_line_t a;
+    cz_hdr_t out;
+    int unsigned value;
+    logic dirty;
+    logic owned;
+    logic from_wb;
+    h = m.hdr;
+    n = h.dst;
+    if (!line_index.exists(h.line)) begin
+      fail($sformatf("message for unknown line %h", h.line));
+      return;
+    end
+    l = line_index[h.line];
+    a = ag[n][l];
+    if (!live[n]) fail($sformatf("%s for %h sent to dead node %0d", h.msg.name(), h.line, n));
+    owned = a.copy == COPY_E || a.copy == COPY_M;
+    from_wb = !owned && (a.wb == WB_E || a.wb == WB_M);
+    unique case (h.msg)
+      MSG_FWDGETS, MSG_FWDGETM: begin
+        if (owned) begin
+          value = a.val;
+          dirty = a.copy == COPY_M;
+          ag[n][l].copy = h.msg == MSG_FWDGETS ? COPY_S : COPY_I;
+        end else if (from_wb) begin
+          value = a.wbval;
+          dirty = a.wb == WB_M;
+          ag[n][l].wb = WB_SERVED;
+        end else begin
+          fail($sformatf("node %0d: %s for %h without an owned copy", n, h.msg.name(), h.line));
+          return;
+        end
+        out = hdr_of(MSG_DATA, h.req, n, h.line);
+        out.txn = h.txn;
+        out.trk = h.trk;
+        out.grant = h.msg == MSG_FWDGETS ? GRANT_S : GRANT_M;
+        send_agent(out, line_data(h.line, value));
+        if (h.msg == MSG_FWDGETS) begin
+          out = hdr_of(MSG_COPYBACK, HOME, n, h.line);
+          out.trk = h.trk;
+          out.dirty = dirty;
+          send_home_r(out, line_data(h.line, value));
+        end
+        check_line(l);
+      end
+      MSG_INV: begin
+        if (owned) fail($sformatf("node %0d: Inv for %h while owner", n, h.line));
+        if (a.wb == WB_E || a.wb == WB_M) fail($sformatf("node %0d: Inv to a writeback owner", n));
+        if (h.req == n) fail($sformatf("node %0d: Inv to the requester of %h", n, h.line));
+        ag[n][l].copy = COPY_I;
+        out = hdr_of(MSG_INVACK, h.req, n, h.line);
+        out.txn = h.txn;
+        send_agent(out, '0);
+      end
+      MSG_RECALL: begin
+        if (h.owner) begin
+          if (owned) begin
+            value = a.val;
+            dirty = a.copy == COPY_M;
+            ag[n][l].copy = COPY_I;
+          end else if (from_wb) begin
+            value = a.wbval;
+            dirty = a.wb == WB_M;
+            ag[n][l].wb = WB_SERVED;
+          end else begin
+            fail($sformatf("node %0d: owner Recall for %h without an owned copy", n, h.line));
+            return;
+          end
+          out = hdr_of(MSG_RECALLDATA, HOME, n, h.line);
+          out.trk = h.trk;
+          out.dirty = dirty;
+          send_home_r(out, line_data(h.line, value));
+        end else begin
+          if (owned) fail($sformatf("node %0d: sharer Recall for %h while owner", n, h.line));
+          ag[n][l].copy = COPY_I;
+          out = hdr_of(MSG_RECALLACK, HOME, n, h.line);
+          out.trk = h.trk;
+          send_home_r(out, '0);
+        end
+      end
+      MSG_DATA: begin
+        if (a.pend == PEND_NONE || a.have) begin
+          fail($sformatf("node %0d: unexpected Data for %h", n, h.line));
+          return;
+        end
+        if (!h.err && !data_ok(h.line, m.data)) fail($sformatf("node %0d: Data for %h corrupt", n, h.line));
+        ag[n][l].have = 1'b1;
+        ag[n][l].granted = 1'b0;
+        ag[n][l].grant = h.grant;
+        ag[n][l].dval = data_version(m.data);
+        ag[n][l].derr = h.err;
+        ag[n][l].acks = a.acks + int'(h.acks);
+        ag[n][l].trk = h.trk;
+        try_fill(n, l);
+      end
+      MSG_GRANT: begin
+        if (a.pend != PEND_UPGRADE || a.have) begin
+          fail($sformatf("node %0d: unexpected Grant for %h", n, h.line));
+          return;
+        end
+        ag[n][l].have = 1'b1;
+        ag[n][l].granted = 1'b1;
+        ag[n][l].grant = GRANT_M;
+        ag[n][l].acks = a.acks + int'(h.acks);
+        ag[n][l].trk = h.trk;
+        try_fill(n, l);
+      end
+      MSG_INVACK: begin
+        if (a.pend != PEND_GETM && a.pend != PEND_UPGRADE) begin
+          fail($sformatf("node %0d: InvAck for %h without a write pending (acks counted short)",
+                         n, h.line));
+          return;
+        end
+        ag[n][l].acks = a.acks - 1;
+        try_fill(n, l);
+      end
+      MSG_PUTACK: begin
+        if (a.wb == WB_NONE) begin
+          fail($sformatf("node %0d: unexpected PutAck for %h", n, h.line));
+          return;
+        end
+        if (a.wb == WB_SERVED) stale_puts++;
+        ag[n][l].wb = WB_NONE;
+        outstanding[n]--;
+        ops_done++;
+      end
+      default: fail($sformatf("node %0d: unexpected %s", n, h.msg.name()));
+    endcase
+  endfunction
+
+  // Memory bridge model
+  function automatic void mem_take(input msg_c m);
+    cz_hdr_t h;
+    cz_hdr_t out;
+    int l;
+    h = m.hdr;
+    l = line_index[h.line];
+    if (h.dst != cz_bridge_node(K, cz_fold2(h.line))) begin
+      fail($sformatf("%s for %h sent to node %0d", h.msg.name(), h.line, h.dst));
+    end
+    if (h.msg == MSG_MEMREAD) begin
+      out = hdr_of(MSG_DATA, h.req, h.dst, h.line);
+      out.dunit = h.dunit;
+      out.txn = h.txn;
+      out.trk = h.trk;
+      out.grant = h.grant;
+      out.acks = h.acks;
+      if (h.dunit == UNIT_HOME) begin
+        msg_c r;
+        r = new(out, line_data(h.line, mem[l]), due_in());
+        u_r.post(r);
+      end else begin
+        send_agent(out, line_data(h.line, mem[l]));
+      end
+    end else begin
+      if (!data_ok(h.line, m.data)) fail($sformatf("MemWrite of %h with corrupt data", h.line));
+      mem[l] = data_version(m.data);
+      out = hdr_of(MSG_MEMWRITEACK, HOME, h.dst, h.line);
+      out.trk = h.trk;
+      send_home_r(out, '0);
+    end
+    mem_busy[l]--;
+  endfunction
+
+  // Network
+  function automatic void collect(ref msg_c done[$], input cz_class_e cls);
+    while (done.size() != 0) begin
+      msg_c m;
+      m = done.pop_front();
+      m.due = due_in();
+      if (trace) $display("%0d home -> %0d %s line %h trk %0d req %0d", cycle, m.hdr.dst,
+                          m.hdr.msg.name(), m.hdr.line, m.hdr.trk, m.hdr.req);
+      if (cz_msg_class(m.hdr.msg) != cls) fail($sformatf("%s on the wrong stream", m.hdr.msg.name()));
+      if (m.hdr.msg == MSG_MEMREAD || m.hdr.msg == MSG_MEMWRITE) begin
+        int l;
+        l = line_index[m.hdr.line];
+        if (mem_busy[l] != 0) fail($sformatf("two memory commands for %h at once", m.hdr.line));
+        mem_busy[l]++;
+        to_mem.push_back(m);
+      end else begin
+        to_agent.push_back(m);
+      end
+    end
+  endfunction
+
+  function automatic void deliver(ref msg_c pool[$], input logic to_memory);
+    int unsigned picks[$];
+    foreach (pool[i]) if (pool[i].due <= cycle) picks.push_back(i);
+    picks.shuffle();
+    // Deliver in index order from the top so the picks stay valid
+    picks.rsort();
+    foreach (picks[i]) begin
+      msg_c m;
+      m = pool[picks[i]];
+      pool.delete(picks[i]);
+      if (to_memory) mem_take(m);
+      else agent_take(m);
+    end
+  endfunction
+
+  logic traffic_on;
+
+  function automatic void trace_inputs();
+    cz_hdr_t h;
+    if (rxq_valid && rxq_ready && rxq_flit.head) begin
+      h = cz_hdr_t'(rxq_flit.payload);
+      $display("%0d %0d -> home %s line %h", cycle, h.src, h.msg.name(), h.line);
+    end
+    if (rxr_valid && rxr_ready && rxr_flit.head) begin
+      h = cz_hdr_t'(rxr_flit.payload);
+      $display("%0d %0d -> home %s line %h trk %0d dirty %0d", cycle, h.src, h.msg.name(), h.line,
+               h.trk, h.dirty);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && trace) trace_inputs();
+    if (rst_n) begin
+      collect(u_f.done, CLASS_F);
+      collect(u_rs.done, CLASS_R);
+      deliver(to_mem, 1'b1);
+      deliver(to_agent, 1'b0);
+      if (traffic_on && ops_issued < num_ops) begin
+        foreach (nodes[i]) if (chance(30)) agent_step(nodes[i]);
+      end
+      if (err_valid) errors_seen.push_back(err);
+      if (sbe) sbe_seen++;
+      sink_ready_pct <= chance(stall_pct) ? 0 : ready_pct;
+    end
+  end
+
+  // Test control
+  function automatic logic quiet();
+    return u_q.pending() == 0 && u_r.pending() == 0 && to_agent.size() == 0
+        && to_mem.size() == 0 && !txf_valid && !txr_valid && u_f.done.size() == 0
+        && u_rs.done.size() == 0;
+  endfunction
+
+  task automatic wait_quiet(input longint limit);
+    longint start;
+    start = cycle;
+    while (!(quiet() && u_dut.u_trk.o_free_count == HOME_TRACKERS)) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        $fatal(1, "no progress: %0d trackers busy, %0d requests open", HOME_TRACKERS
+               - u_dut.u_trk.o_free_count, ops_issued - ops_done);
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic apply_reset(input int unsigned cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    reset_world();
+    #1 rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    while (!u_dut.u_pipe.o_ready) @(posedge clk);
+  endtask
+
+  function automatic void setup_random();
+    nodes.delete();
+    for (int n = 0; nodes.size() < num_nodes; n++) begin
+      if (live[n*5%MAX_NODES]) nodes.push_back(cz_node_t'(n * 5 % MAX_NODES));
+    end
+    lines.delete();
+    line_index.delete();
+    for (int l = 0; l < int'(num_lines); l++) add_line(line_in_set(l % num_sets, l));
+  endfunction
+
+  function automatic void final_checks();
+    foreach (nodes[i]) begin
+      for (int l = 0; l < lines.size(); l++) begin
+        if (ag[nodes[i]][l].pend != PEND_NONE || ag[nodes[i]][l].wb != WB_NONE) begin
+          fail($sformatf("node %0d line %h never completed", nodes[i], lines[l]));
+        end
+      end
+    end
+    if (u_dut.u_trk.o_free_count != HOME_TRACKERS) fail("trackers left busy");
+    if (u_dut.u_lbuf.o_free_count != HOME_LINE_BUFS) fail("line buffers left bound");
+  endfunction
+
+  // Pipeline events, printed at the end as a coverage summary
+  int unsigned ev_sleep[4];
+  int unsigned ev_behind;
+  int unsigned ev_victim;
+  int unsigned ev_fix;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.s5_valid) begin
+      if (u_dut.s5_act.kind == cz_home_pkg::ACT_SLEEP) begin
+        if (u_dut.s5_behind) ev_behind++;
+        else ev_sleep[u_dut.s5_act.wait_on]++;
+      end
+      if (u_dut.s5_act.kind == cz_home_pkg::ACT_FIX) ev_fix++;
+      if (u_dut.s5_act.kind == cz_home_pkg::ACT_DO && u_dut.s5_act.victim) ev_victim++;
+    end
+  end
+
+  function automatic void finish();
+    $display("COVER victims %0d behind_victim %0d wait_victim %0d wait_buf %0d wait_way %0d fix %0d",
+             ev_victim, ev_behind, ev_sleep[1], ev_sleep[2], ev_sleep[3], ev_fix);
+    final_checks();
+    $display("ops %0d done %0d, stale puts %0d, error fills %0d, errors logged %0d, sbe %0d",
+             ops_issued, ops_done, stale_puts, err_fills, errors_seen.size(), sbe_seen);
+    if (error_count == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", error_count);
+    $finish;
+  endfunction
+
+  initial begin
+    rst_n = 1'b0;
+    traffic_on = 1'b0;
+    cycle = 0;
+    #1;
+    setup_random();
+    apply_reset(5);
+    tb_home_tests();
+    wait_quiet(50000);
+    finish();
+  end
+
+  `include "tb_home_tests.svh"
+
+endmodule

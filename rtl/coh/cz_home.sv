@@ -1,0 +1,553 @@
+// Home slice: directory pipeline, tracker file, line buffers and the two
+// outgoing streams. A request head is taken from the NI only when it can be
+// issued into the pipeline this cycle (or sleeps behind its line at once),
+// at least two trackers are free, and a data-carrying request has bound its
+// line buffer. Responses are always taken: each one lands in the tracker
+// and line buffer that were reserved before the message that caused it.
+module cz_home
+  import cz_pkg::*;
+  import cz_home_pkg::*;
+#(
+    parameter int unsigned K = 8,
+    // The slice's own size hides the package's default on purpose.
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned DIR_SETS = 512
+    // verilator lint_on VARHIDDEN
+) (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    // Unused: the NI fills the source node of every outgoing header.
+    // verilator lint_off UNUSEDSIGNAL
+    input  cz_node_t    i_node,
+    // verilator lint_on UNUSEDSIGNAL
+    input  node_mask_t  i_live,
+    input  logic        i_rxq_valid,
+    output logic        o_rxq_ready,
+    input  cz_flit_t    i_rxq_flit,
+    input  logic        i_rxr_valid,
+    output logic        o_rxr_ready,
+    input  cz_flit_t    i_rxr_flit,
+    output logic        o_txf_valid,
+    input  logic        i_txf_ready,
+    output cz_flit_t    o_txf_flit,
+    output logic        o_txr_valid,
+    input  logic        i_txr_ready,
+    output cz_flit_t    o_txr_flit,
+    output logic        o_err_valid,
+    output cz_err_rec_t o_err,
+    output logic        o_sbe
+);
+
+  localparam int unsigned SET_W = $clog2(DIR_SETS);
+
+  typedef logic [SET_W-1:0] set_t;
+
+  typedef enum logic [1:0] {
+    RX_HEAD = 2'd0,
+    RX_DATA = 2'd1,
+    RX_DROP = 2'd2
+  } rx_state_e;
+
+  // Pipeline
+  logic                      pipe_ready;
+  logic                      issue_valid;
+  pipe_req_t                 issue_req;
+  logic                      pipe_own;
+  logic                      s2_valid;
+  set_t                      s2_set;
+  logic                      wr_valid;
+  logic                      wr_bank;
+  logic                      fix_block;
+  set_t                      fix_set;
+  set_t                      s3_set;
+  way_mask_t                 s3_busy;
+  logic                      victim_avail;
+  logic                      buf_avail;
+  trk_idx_t                  victim_idx;
+  logic                      s4_reserve;
+  logic                      victim_seen;
+  logic                      s5_valid;
+  pipe_req_t                 s5_req;
+  act_t                      s5_act;
+  logic        [  ACK_W-1:0] s5_acks;
+  logic        [  ACK_W-1:0] s5_recalls;
+  logic                      s5_behind;
+  trk_idx_t                  s5_pred;
+  logic                      sbe;
+  logic                      dbe;
+  cz_line_t                  dbe_line;
+
+  // Trackers
+  logic                      new_valid;
+  pipe_req_t                 new_req;
+  trk_idx_t                  new_idx;
+  logic                      new_sleep;
+  logic                      intake_ok;
+  logic                      wake_valid;
+  pipe_req_t                 wake_req;
+  logic                      wake_take;
+  logic                      s5_f_taken;
+  logic                      s5_r_taken;
+  // Each user reads only some fields of a tracker.
+  // verilator lint_off UNUSEDSIGNAL
+  trk_t                      view;
+  trk_t                      seq_view;
+  // verilator lint_on UNUSEDSIGNAL
+  resp_upd_t                 resp;
+  logic                      pf_valid;
+  cz_hdr_t                   pf_hdr;
+  logic                      pf_taken;
+  logic                      pr_valid;
+  cz_hdr_t                   pr_hdr;
+  logic                      pr_taken;
+  logic                      mw_valid;
+  cz_hdr_t                   mw_hdr;
+  buf_idx_t                  mw_buf;
+  logic                      mw_taken;
+  logic                      seq_start;
+  trk_idx_t                  seq_trk;
+  logic                      seq_idle;
+  logic                      seq_done;
+  trk_idx_t                  seq_done_trk;
+  logic                      seq_valid;
+  cz_hdr_t                   seq_hdr;
+  logic                      seq_taken;
+  logic        [TRK_IDX_W:0] trk_free_count;
+  trk_mask_t                 trk_active;
+
+  // Line buffers
+  logic                      q_avail;
+  buf_idx_t                  q_idx;
+  logic                      q_bind;
+  logic                      p_avail;
+  buf_idx_t                  p_idx;
+  logic                      p_bind;
+  buf_mask_t                 buf_release;
+  logic        [BUF_IDX_W:0] buf_free_count;
+  logic                      qwr_valid;
+  logic                      rwr_valid;
+  buf_idx_t                  rd_buf;
+  logic        [ BEAT_W-1:0] rd_beat;
+  cz_payload_t               rd_data;
+  buf_mask_t                 buf_full;
+
+  // Fast path headers
+  logic                      fast_f_valid;
+  cz_hdr_t                   fast_f_hdr;
+  logic                      fast_r_valid;
+  cz_hdr_t                   fast_r_hdr;
+
+  // Error port
+  logic                      err_valid_r;
+  cz_err_rec_t               err_r;
+  logic                      sbe_r;
+  logic                      q_err;
+  logic                      r_err;
+  logic                      pipe_err;
+  logic                      pipe_unexpected;
+
+  // Request intake
+  // Only the requester, transaction and line of a request header are used.
+  // verilator lint_off UNUSEDSIGNAL
+  cz_hdr_t                   q_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+  rx_state_e                 q_state_r;
+  buf_idx_t                  q_buf_r;
+  logic                      q_known;
+  logic                      q_head;
+  logic                      q_conflict;
+  logic                      q_take;
+  set_t                      q_set;
+
+  assign q_hdr = cz_hdr_t'(i_rxq_flit.payload);
+  assign q_head = q_state_r == RX_HEAD;
+  assign q_set = q_hdr.line[SET_W-1:0];
+  assign q_known = q_hdr.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE, MSG_PUTE, MSG_PUTM};
+
+  // Same rules as a replay: the row write of cycle 6, the request one cycle
+  // ahead in the same set, and a set whose row is being corrected
+  assign q_conflict = (wr_valid && q_set[0] == wr_bank) || (s2_valid && q_set == s2_set)
+      || (fix_block && q_set == fix_set);
+
+  assign wake_take = wake_valid && !pipe_own;
+  assign q_take = q_head && i_rxq_valid && q_known && pipe_ready && !pipe_own && !wake_valid
+      && intake_ok && !q_conflict && (q_hdr.msg != MSG_PUTM || q_avail);
+  assign q_err = q_head && i_rxq_valid && !q_known && pipe_ready && !pipe_err && !r_err;
+
+  always_comb begin
+    unique case (q_state_r)
+      RX_HEAD: o_rxq_ready = i_rst_n && (q_take || q_err);
+      default: o_rxq_ready = i_rst_n;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_state_r <= RX_HEAD;
+      q_buf_r   <= '0;
+    end else if (i_rxq_valid && o_rxq_ready) begin
+      unique case (q_state_r)
+        RX_HEAD: begin
+          if (q_take && q_hdr.msg == MSG_PUTM) begin
+            q_state_r <= RX_DATA;
+            q_buf_r   <= q_idx;
+          end else if (q_err && !i_rxq_flit.tail) begin
+            q_state_r <= RX_DROP;
+          end
+        end
+        default: begin
+          if (i_rxq_flit.tail) begin
+            q_state_r <= RX_HEAD;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign new_valid = q_take;
+  assign q_bind = q_take && q_hdr.msg == MSG_PUTM;
+  assign qwr_valid = i_rxq_valid && q_state_r == RX_DATA;
+
+  always_comb begin
+    new_req = '0;
+    new_req.trk = new_idx;
+    new_req.msg = q_hdr.msg;
+    new_req.line = q_hdr.line;
+    new_req.req = q_hdr.src;
+    new_req.txn = q_hdr.txn;
+    new_req.has_buf = q_hdr.msg == MSG_PUTM;
+    new_req.buf_idx = q_idx;
+  end
+
+  // Issue: a fix replay, else a woken tracker, else the new request
+  assign issue_valid = wake_take || (q_take && !new_sleep);
+  assign issue_req   = wake_take ? wake_req : new_req;
+
+  // Response intake
+  rx_state_e r_state_r;
+  buf_idx_t  r_buf_r;
+  logic      r_write_r;
+  logic      r_head;
+  logic      r_data_in;
+  logic      r_expected;
+  logic      r_take_data;
+  // verilator lint_off UNUSEDSIGNAL
+  cz_hdr_t   r_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign r_hdr = cz_hdr_t'(i_rxr_flit.payload);
+  assign r_head = r_state_r == RX_HEAD;
+  assign r_data_in = cz_msg_data_flits(r_hdr.msg, r_hdr.partial) != '0;
+
+  cz_home_resp #(
+      .K(K)
+  ) u_resp (
+      .i_valid   (i_rxr_valid && r_head),
+      .i_hdr     (r_hdr),
+      .i_trk     (view),
+      .o_expected(r_expected),
+      .o_data    (r_take_data),
+      .o_upd     (resp)
+  );
+
+  assign r_err = r_head && i_rxr_valid && !r_expected && !pipe_err;
+  assign o_rxr_ready = i_rst_n && (!r_head || r_expected || r_err);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_state_r <= RX_HEAD;
+      r_buf_r   <= '0;
+      r_write_r <= 1'b0;
+    end else if (i_rxr_valid && o_rxr_ready) begin
+      unique case (r_state_r)
+        RX_HEAD: begin
+          if (r_data_in && !i_rxr_flit.tail) begin
+            r_state_r <= RX_DATA;
+            r_buf_r   <= view.req.buf_idx;
+            r_write_r <= r_expected && r_take_data;
+          end
+        end
+        default: begin
+          if (i_rxr_flit.tail) begin
+            r_state_r <= RX_HEAD;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign rwr_valid = i_rxr_valid && r_state_r == RX_DATA && r_write_r;
+
+  // Pipeline
+  cz_home_pipe #(
+      .K       (K),
+      .DIR_SETS(DIR_SETS)
+  ) u_pipe (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_live            (i_live),
+      .o_ready           (pipe_ready),
+      .i_issue_valid     (issue_valid),
+      .i_issue_req       (issue_req),
+      .o_issue_own       (pipe_own),
+      .o_s2_valid        (s2_valid),
+      .o_s2_set          (s2_set),
+      .o_wr_valid        (wr_valid),
+      .o_wr_bank         (wr_bank),
+      .o_fix_block       (fix_block),
+      .o_fix_set         (fix_set),
+      .o_s3_set          (s3_set),
+      .i_s3_busy         (s3_busy),
+      .i_victim_avail    (victim_avail),
+      .i_buf_avail       (buf_avail),
+      .i_victim_idx      (victim_idx),
+      .o_s4_reserve      (s4_reserve),
+      .o_victim_seen     (victim_seen),
+      .o_s5_valid        (s5_valid),
+      .o_s5_req          (s5_req),
+      .o_s5_act          (s5_act),
+      .o_s5_acks         (s5_acks),
+      .o_s5_recalls      (s5_recalls),
+      .o_s5_behind_victim(s5_behind),
+      .o_s5_victim_pred  (s5_pred),
+      .o_sbe             (sbe),
+      .o_dbe             (dbe),
+      .o_err_line        (dbe_line)
+  );
+
+  // Trackers
+  cz_home_trk #(
+      .K       (K),
+      .DIR_SETS(DIR_SETS)
+  ) u_trk (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_new_valid   (new_valid),
+      .i_new_req     (new_req),
+      .o_new_idx     (new_idx),
+      .o_new_sleep   (new_sleep),
+      .o_intake_ok   (intake_ok),
+      .i_s2_valid    (s2_valid),
+      .i_s2_set      (s2_set),
+      .i_wr_valid    (wr_valid),
+      .i_wr_bank     (wr_bank),
+      .i_fix_block   (fix_block),
+      .i_fix_set     (fix_set),
+      .o_wake_valid  (wake_valid),
+      .o_wake_req    (wake_req),
+      .i_wake_take   (wake_take),
+      .i_s3_set      (s3_set),
+      .o_s3_busy     (s3_busy),
+      .o_victim_avail(victim_avail),
+      .i_s4_reserve  (s4_reserve),
+      .o_victim_idx  (victim_idx),
+      .i_s5_valid    (s5_valid),
+      .i_s5_req      (s5_req),
+      .i_s5_act      (s5_act),
+      .i_s5_acks     (s5_acks),
+      .i_s5_recalls  (s5_recalls),
+      .i_s5_behind   (s5_behind),
+      .i_s5_pred     (s5_pred),
+      .i_s5_f_taken  (s5_f_taken),
+      .i_s5_r_taken  (s5_r_taken),
+      .i_s5_buf      (p_idx),
+      .i_victim_tail (!victim_seen),
+      .i_view_idx    (r_hdr.trk),
+      .o_view        (view),
+      .i_resp        (resp),
+      .o_pf_valid    (pf_valid),
+      .o_pf_hdr      (pf_hdr),
+      .i_pf_taken    (pf_taken),
+      .o_pr_valid    (pr_valid),
+      .o_pr_hdr      (pr_hdr),
+      .i_pr_taken    (pr_taken),
+      .o_mw_valid    (mw_valid),
+      .o_mw_hdr      (mw_hdr),
+      .o_mw_buf      (mw_buf),
+      .i_mw_taken    (mw_taken),
+      .o_seq_start   (seq_start),
+      .o_seq_trk     (seq_trk),
+      .o_seq_view    (seq_view),
+      .i_seq_idle    (seq_idle),
+      .i_seq_done    (seq_done),
+      .i_seq_done_trk(seq_done_trk),
+      .i_buf_full    (buf_full),
+      .o_buf_release (buf_release),
+      .o_free_count  (trk_free_count),
+      .o_active      (trk_active)
+  );
+
+  // Line buffers
+  // A buffer promised in cycle 4 must still be free after the binds of
+  // this cycle
+  assign p_bind = s5_valid && s5_act.kind == ACT_DO && (s5_act.bind_buf || (s5_act.victim
+      && s5_act.victim_rec.state == DIR_O));
+  assign buf_avail = buf_free_count > (BUF_IDX_W + 1)'(p_bind) + (BUF_IDX_W + 1)'(q_bind);
+
+  cz_home_lbuf u_lbuf (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_q_avail   (q_avail),
+      .o_q_idx     (q_idx),
+      .i_q_bind    (q_bind),
+      .o_p_avail   (p_avail),
+      .o_p_idx     (p_idx),
+      .i_p_bind    (p_bind),
+      .i_release   (buf_release),
+      .o_free_count(buf_free_count),
+      .i_qwr_valid (qwr_valid),
+      .i_qwr_buf   (q_buf_r),
+      .i_qwr_data  (i_rxq_flit.payload),
+      .i_rwr_valid (rwr_valid),
+      .i_rwr_buf   (r_buf_r),
+      .i_rwr_data  (i_rxr_flit.payload),
+      // No message writes a side field in this release
+      .i_side_valid(1'b0),
+      .i_side_buf  ('0),
+      .i_side_data ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_side_data (),
+      // verilator lint_on PINCONNECTEMPTY
+      .i_rd_buf    (rd_buf),
+      .i_rd_beat   (rd_beat),
+      .o_rd_data   (rd_data),
+      .o_full      (buf_full)
+  );
+
+  // Invalidation and recall sequencer
+  cz_home_seq u_seq (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_live    (i_live),
+      .i_start   (seq_start),
+      .i_trk     (seq_trk),
+      .i_recall  (seq_view.victim),
+      .i_rec     (seq_view.seq_rec),
+      .i_line    (seq_view.req.line),
+      .i_req     (seq_view.req.req),
+      .i_txn     (seq_view.req.txn),
+      .o_idle    (seq_idle),
+      .o_done    (seq_done),
+      .o_done_trk(seq_done_trk),
+      .o_valid   (seq_valid),
+      .i_ready   (seq_taken),
+      .o_hdr     (seq_hdr)
+  );
+
+  // Cycle 5 headers
+  always_comb begin
+    fast_f_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_f;
+    fast_f_hdr = '0;
+    fast_f_hdr.dst = s5_act.f_dst;
+    fast_f_hdr.msg = s5_act.f_msg;
+    fast_f_hdr.dunit = UNIT_AGENT;
+    fast_f_hdr.txn = s5_req.txn;
+    fast_f_hdr.trk = s5_req.trk;
+    fast_f_hdr.line = s5_req.line;
+    fast_f_hdr.req = s5_req.req;
+    fast_f_hdr.grant = s5_act.grant;
+    fast_f_hdr.acks = s5_acks;
+
+    fast_r_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_r;
+    fast_r_hdr = '0;
+    fast_r_hdr.dst = s5_req.req;
+    fast_r_hdr.msg = s5_act.r_msg;
+    fast_r_hdr.dunit = UNIT_AGENT;
+    fast_r_hdr.txn = s5_req.txn;
+    fast_r_hdr.trk = s5_req.trk;
+    fast_r_hdr.line = s5_req.line;
+    fast_r_hdr.req = s5_req.req;
+    fast_r_hdr.grant = s5_act.grant;
+    fast_r_hdr.acks = s5_acks;
+    fast_r_hdr.err = s5_act.r_err;
+  end
+
+  // Outgoing streams
+  cz_home_tx u_tx (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_fast_f_valid(fast_f_valid),
+      .i_fast_f_hdr  (fast_f_hdr),
+      .o_fast_f_taken(s5_f_taken),
+      .i_mw_valid    (mw_valid),
+      .i_mw_hdr      (mw_hdr),
+      .i_mw_buf      (mw_buf),
+      .o_mw_taken    (mw_taken),
+      .i_pf_valid    (pf_valid),
+      .i_pf_hdr      (pf_hdr),
+      .o_pf_taken    (pf_taken),
+      .i_seq_valid   (seq_valid),
+      .i_seq_hdr     (seq_hdr),
+      .o_seq_taken   (seq_taken),
+      .o_rd_buf      (rd_buf),
+      .o_rd_beat     (rd_beat),
+      .i_rd_data     (rd_data),
+      .i_fast_r_valid(fast_r_valid),
+      .i_fast_r_hdr  (fast_r_hdr),
+      .o_fast_r_taken(s5_r_taken),
+      .i_pr_valid    (pr_valid),
+      .i_pr_hdr      (pr_hdr),
+      .o_pr_taken    (pr_taken),
+      .o_txf_valid   (o_txf_valid),
+      .i_txf_ready   (i_txf_ready),
+      .o_txf_flit    (o_txf_flit),
+      .o_txr_valid   (o_txr_valid),
+      .i_txr_ready   (i_txr_ready),
+      .o_txr_flit    (o_txr_flit)
+  );
+
+  // Error reports
+  // An error found in cycle 5 cannot wait, so stray messages hold their
+  // stream for that cycle, and a stray response goes before a stray request.
+  assign pipe_unexpected = s5_valid && s5_act.kind == ACT_DO && s5_act.unexpected;
+  assign pipe_err = dbe || pipe_unexpected;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      sbe_r <= 1'b0;
+    end else begin
+      err_valid_r <= pipe_err || (r_err && i_rxr_valid) || (q_err && i_rxq_valid);
+      sbe_r <= sbe;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dbe) begin
+      err_r <= '{code: ERR_DIR_DBE, msg: s5_req.msg, line: dbe_line};
+    end else if (pipe_unexpected) begin
+      err_r <= '{code: ERR_UNEXPECTED, msg: s5_req.msg, line: s5_req.line};
+    end else if (r_err) begin
+      err_r <= '{code: ERR_UNEXPECTED, msg: r_hdr.msg, line: r_hdr.line};
+    end else if (q_err) begin
+      err_r <= '{code: ERR_UNEXPECTED, msg: q_hdr.msg, line: q_hdr.line};
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+  assign o_sbe = sbe_r;
+
+  // Interface rules
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_rxq_ready && !o_rxr_ready && !o_txf_valid
+      && !o_txr_valid);
+  a_init_no_intake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pipe_ready |-> !q_take);
+  a_trk_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(trk_free_count) <= HOME_TRACKERS && $countones(
+      trk_active
+  ) + 32'(trk_free_count) == HOME_TRACKERS);
+  a_buf_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(buf_free_count) <= HOME_LINE_BUFS);
+  a_one_bind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_bind |-> p_avail);
+  a_q_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rxq_valid |-> i_rxq_flit.head == (q_state_r == RX_HEAD));
+  a_r_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rxr_valid |-> i_rxr_flit.head == (r_state_r == RX_HEAD));
+
+endmodule

@@ -1,0 +1,222 @@
+// Protocol step of a request in cycle 4. From the request, the hit entry or
+// the chosen victim, and the trackers and line buffers at hand, it decides
+// the next entry, the messages of cycle 5 and what the tracker waits for,
+// or sends the request to sleep. Requests that the entry cannot explain get
+// an error fill, so that no requester hangs.
+module cz_home_action
+  import cz_pkg::*;
+  import cz_home_pkg::*;
+#(
+    parameter int unsigned K = 8,
+    parameter int unsigned TAG_W = 33
+) (
+    // The tracker, transaction and buffer fields ride along unread.
+    // verilator lint_off UNUSEDSIGNAL
+    input  pipe_req_t             i_req,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                  i_fix,
+    input  logic                  i_behind_victim,
+    input  logic                  i_hit,
+    input  way_t                  i_hit_way,
+    input  dir_rec_t              i_hit_rec,
+    input  logic                  i_victim_valid,
+    input  way_t                  i_victim_way,
+    input  logic                  i_victim_invalid,
+    input  logic      [TAG_W-1:0] i_victim_tag,
+    input  dir_rec_t              i_victim_rec,
+    input  logic                  i_retired_any,
+    input  logic                  i_victim_avail,
+    input  logic                  i_buf_avail,
+    output act_t                  o_act
+);
+
+  localparam int unsigned SET_W = LINE_W - TAG_W;
+
+  typedef logic [$clog2(DIR_PTRS+1)-1:0] ptr_count_t;
+
+  cz_node_t                  owner;
+  cz_node_t                  bridge;
+  logic                      put;
+  logic                      shared;
+  logic                      owned;
+  logic                      req_owner;
+  logic                      req_named;
+  logic       [DIR_PTRS-1:0] ptr_is_req;
+  ptr_count_t                ptr_count;
+  dir_rec_t                  rec_owner;
+  dir_rec_t                  rec_shared;
+  dir_rec_t                  rec_none;
+  cz_grant_e                 grant_asked;
+
+  assign owner = cz_ptr(i_hit_rec.sharers, 0);
+  assign bridge = cz_bridge_node(K, cz_fold2(i_req.line));
+  assign put = i_req.msg == MSG_PUTE || i_req.msg == MSG_PUTM;
+  assign shared = i_hit_rec.state inside {DIR_S1, DIR_S2, DIR_S3, DIR_S4};
+  assign owned = i_hit_rec.state == DIR_O;
+  assign req_owner = i_hit && owned && owner == i_req.req;
+  assign grant_asked = i_req.msg == MSG_GETS ? GRANT_S : GRANT_M;
+
+  // Pointers in use and the requester among them
+  always_comb begin
+    unique case (i_hit_rec.state)
+      DIR_S1:  ptr_count = ptr_count_t'(1);
+      DIR_S2:  ptr_count = ptr_count_t'(2);
+      DIR_S3:  ptr_count = ptr_count_t'(3);
+      DIR_S4:  ptr_count = ptr_count_t'(4);
+      default: ptr_count = '0;
+    endcase
+    for (int unsigned p = 0; p < DIR_PTRS; p++) begin
+      ptr_is_req[p] = ptr_count_t'(p) < ptr_count && cz_ptr(i_hit_rec.sharers, p) == i_req.req;
+    end
+  end
+
+  assign req_named = |ptr_is_req;
+
+  // Next entries
+  // A fifth sharer turns the pointers into a coarse vector.
+  logic [COARSE_W-1:0] coarse_grown;
+
+  always_comb begin
+    coarse_grown = '0;
+    if (shared) begin
+      for (int unsigned p = 0; p < DIR_PTRS; p++) begin
+        coarse_grown[cz_group(cz_ptr(i_hit_rec.sharers, p))] = 1'b1;
+      end
+    end else begin
+      coarse_grown = i_hit_rec.sharers[COARSE_W-1:0];
+    end
+    coarse_grown[cz_group(i_req.req)] = 1'b1;
+  end
+
+  always_comb begin
+    rec_none   = '{state: DIR_I, sharers: '0};
+    rec_owner  = '{state: DIR_O, sharers: SHARER_W'(i_req.req)};
+    rec_shared = i_hit_rec;
+    if (owned) begin
+      rec_shared = '{state: DIR_S2, sharers: SHARER_W'({i_req.req, owner})};
+    end else if (shared && !req_named) begin
+      if (ptr_count < ptr_count_t'(DIR_PTRS)) begin
+        rec_shared.state = cz_dir_state_e'(i_hit_rec.state + 1'b1);
+        rec_shared.sharers[ptr_count*NODE_W+:NODE_W] = i_req.req;
+      end else begin
+        rec_shared = '{state: DIR_C, sharers: SHARER_W'(coarse_grown)};
+      end
+    end else if (i_hit_rec.state == DIR_C) begin
+      rec_shared.sharers = SHARER_W'(coarse_grown);
+    end
+  end
+
+  always_comb begin
+    o_act             = '0;
+    o_act.kind        = ACT_DO;
+    o_act.way         = i_hit ? i_hit_way : i_victim_way;
+    o_act.inv_rec     = rec_none;
+    o_act.victim_line = {i_victim_tag, i_req.line[SET_W-1:0]};
+    o_act.victim_rec  = i_victim_rec;
+    o_act.f_dst       = bridge;
+    o_act.f_msg       = MSG_MEMREAD;
+    o_act.grant       = grant_asked;
+
+    if (i_fix) begin
+      o_act.kind = ACT_FIX;
+
+    end else if (i_behind_victim) begin
+      o_act.kind    = ACT_SLEEP;
+      o_act.wait_on = WAIT_LINE;
+
+    end else if (put) begin
+      // Only the owner's Put changes the entry, every other Put is stale.
+      // A stale Put that hits still holds the way, so that the line cannot
+      // become a victim before the next request of its chain replays.
+      o_act.send_r = 1'b1;
+      o_act.r_msg = MSG_PUTACK;
+      o_act.hold_way = i_hit && !req_owner;
+      if (req_owner) begin
+        o_act.write       = 1'b1;
+        o_act.entry       = rec_none;
+        o_act.wait_memack = i_req.msg == MSG_PUTM;
+      end
+
+    end else if (req_owner) begin
+      // The owner cannot ask for its own line, so it gets an error fill
+      // and the entry stays as it is.
+      o_act.unexpected   = 1'b1;
+      o_act.hold_way     = 1'b1;
+      o_act.send_r       = 1'b1;
+      o_act.r_msg        = MSG_DATA;
+      o_act.r_err        = 1'b1;
+      o_act.wait_unblock = 1'b1;
+
+    end else if (i_hit && i_req.msg == MSG_GETS) begin
+      o_act.hold_way     = 1'b1;
+      o_act.write        = 1'b1;
+      o_act.entry        = rec_shared;
+      o_act.wait_unblock = 1'b1;
+      o_act.send_f       = 1'b1;
+      if (owned) begin
+        // The CopyBack needs a line buffer
+        o_act.f_msg         = MSG_FWDGETS;
+        o_act.f_dst         = owner;
+        o_act.bind_buf      = 1'b1;
+        o_act.wait_copyback = 1'b1;
+        if (!i_buf_avail) begin
+          o_act          = '0;
+          o_act.kind     = ACT_SLEEP;
+          o_act.wait_on  = WAIT_BUF;
+          o_act.hold_way = 1'b1;
+          o_act.way      = i_hit_way;
+        end
+      end
+
+    end else if (i_hit) begin
+      // GetM, and an Upgrade that no pointer names
+      o_act.hold_way     = 1'b1;
+      o_act.write        = 1'b1;
+      o_act.entry        = rec_owner;
+      o_act.wait_unblock = 1'b1;
+      if (owned) begin
+        o_act.send_f = 1'b1;
+        o_act.f_msg  = MSG_FWDGETM;
+        o_act.f_dst  = owner;
+      end else if (i_req.msg == MSG_UPGRADE && req_named) begin
+        o_act.send_r   = 1'b1;
+        o_act.r_msg    = MSG_GRANT;
+        o_act.send_inv = 1'b1;
+        o_act.inv_rec  = i_hit_rec;
+      end else begin
+        o_act.send_f   = 1'b1;
+        o_act.send_inv = 1'b1;
+        o_act.inv_rec  = i_hit_rec;
+      end
+
+    end else if (i_retired_any) begin
+      // The retired way may have held this line
+      o_act.send_r       = 1'b1;
+      o_act.r_msg        = MSG_DATA;
+      o_act.r_err        = 1'b1;
+      o_act.wait_unblock = 1'b1;
+
+    end else if (!i_victim_valid) begin
+      o_act.kind    = ACT_SLEEP;
+      o_act.wait_on = WAIT_WAY;
+
+    end else if (!i_victim_invalid && !i_victim_avail) begin
+      o_act.kind    = ACT_SLEEP;
+      o_act.wait_on = WAIT_VICTIM;
+
+    end else if (!i_victim_invalid && i_victim_rec.state == DIR_O && !i_buf_avail) begin
+      o_act.kind    = ACT_SLEEP;
+      o_act.wait_on = WAIT_BUF;
+
+    end else begin
+      o_act.victim       = !i_victim_invalid;
+      o_act.hold_way     = 1'b1;
+      o_act.write        = 1'b1;
+      o_act.entry        = rec_owner;
+      o_act.send_f       = 1'b1;
+      o_act.grant        = i_req.msg == MSG_GETS ? GRANT_E : GRANT_M;
+      o_act.wait_unblock = 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,155 @@
+// Line buffers of the home slice: eight lines of data in flops, each with a
+// 64-bit side field (byte mask or AMO operand). A buffer is bound on demand
+// and filled beat by beat in line order from the request or the response
+// stream, and its full bit tells the tracker that the line can go out.
+// Intake of a data-carrying request takes the lowest free buffer and must
+// leave one free; the pipeline takes the highest and may take the last.
+module cz_home_lbuf
+  import cz_pkg::*;
+  import cz_home_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Binding
+    output logic                      o_q_avail,
+    output buf_idx_t                  o_q_idx,
+    input  logic                      i_q_bind,
+    output logic                      o_p_avail,
+    output buf_idx_t                  o_p_idx,
+    input  logic                      i_p_bind,
+    input  buf_mask_t                 i_release,
+    output logic        [BUF_IDX_W:0] o_free_count,
+    // Beats from the request stream
+    input  logic                      i_qwr_valid,
+    input  buf_idx_t                  i_qwr_buf,
+    input  cz_payload_t               i_qwr_data,
+    // Beats from the response stream
+    input  logic                      i_rwr_valid,
+    input  buf_idx_t                  i_rwr_buf,
+    input  cz_payload_t               i_rwr_data,
+    // Side field
+    input  logic                      i_side_valid,
+    input  buf_idx_t                  i_side_buf,
+    input  logic        [ SIDE_W-1:0] i_side_data,
+    output logic        [ SIDE_W-1:0] o_side_data,
+    // Beat read for outgoing data
+    input  buf_idx_t                  i_rd_buf,
+    input  logic        [ BEAT_W-1:0] i_rd_beat,
+    output cz_payload_t               o_rd_data,
+    output buf_mask_t                 o_full
+);
+
+  typedef logic [BEAT_W-1:0] beat_t;
+
+  buf_mask_t                                     busy_r;
+  buf_mask_t                                     full_r;
+  beat_t                                         wr_beat_r  [HOME_LINE_BUFS];
+  logic      [BEATS_PER_LINE-1:0][PAYLOAD_W-1:0] data_r     [HOME_LINE_BUFS];
+  logic      [        SIDE_W-1:0]                side_r     [HOME_LINE_BUFS];
+  buf_mask_t                                     free;
+  logic      [       BUF_IDX_W:0]                free_count;
+  logic                                          free_any;
+  logic                                          free_two;
+  buf_idx_t                                      low_idx;
+  buf_idx_t                                      high_idx;
+
+  // Free buffers, lowest and highest
+  assign free = ~busy_r;
+
+  always_comb begin
+    low_idx = '0;
+    high_idx = '0;
+    free_count = '0;
+    for (int i = HOME_LINE_BUFS - 1; i >= 0; i--) begin
+      if (free[i]) begin
+        low_idx = buf_idx_t'(i);
+      end
+    end
+    for (int i = 0; i < HOME_LINE_BUFS; i++) begin
+      if (free[i]) begin
+        high_idx = buf_idx_t'(i);
+      end
+      free_count += (BUF_IDX_W + 1)'(free[i]);
+    end
+  end
+
+  assign free_any = free != '0;
+  assign free_two = free_count >= (BUF_IDX_W + 1)'(2);
+
+  // Intake keeps one buffer back for CopyBack and recall data
+  assign o_q_avail = free_two;
+  assign o_q_idx = low_idx;
+  assign o_p_avail = free_any;
+  assign o_p_idx = high_idx;
+  assign o_free_count = free_count;
+
+  // Binding state and fill pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      full_r <= '0;
+      for (int i = 0; i < HOME_LINE_BUFS; i++) begin
+        wr_beat_r[i] <= '0;
+      end
+    end else begin
+      busy_r <= busy_r & ~i_release;
+      full_r <= full_r & ~i_release;
+      if (i_q_bind) begin
+        busy_r[low_idx] <= 1'b1;
+        wr_beat_r[low_idx] <= '0;
+      end
+      if (i_p_bind) begin
+        busy_r[high_idx] <= 1'b1;
+        wr_beat_r[high_idx] <= '0;
+      end
+      if (i_qwr_valid) begin
+        wr_beat_r[i_qwr_buf] <= wr_beat_r[i_qwr_buf] + 1'b1;
+        if (wr_beat_r[i_qwr_buf] == beat_t'(BEATS_PER_LINE - 1)) begin
+          full_r[i_qwr_buf] <= 1'b1;
+        end
+      end
+      if (i_rwr_valid) begin
+        wr_beat_r[i_rwr_buf] <= wr_beat_r[i_rwr_buf] + 1'b1;
+        if (wr_beat_r[i_rwr_buf] == beat_t'(BEATS_PER_LINE - 1)) begin
+          full_r[i_rwr_buf] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Line storage
+  always_ff @(posedge i_clk) begin
+    if (i_qwr_valid) begin
+      data_r[i_qwr_buf][wr_beat_r[i_qwr_buf]] <= i_qwr_data;
+    end
+    if (i_rwr_valid) begin
+      data_r[i_rwr_buf][wr_beat_r[i_rwr_buf]] <= i_rwr_data;
+    end
+    if (i_side_valid) begin
+      side_r[i_side_buf] <= i_side_data;
+    end
+  end
+
+  assign o_rd_data = data_r[i_rd_buf][i_rd_beat];
+  assign o_side_data = side_r[i_rd_buf];
+  assign o_full = full_r;
+
+  // Binding rules
+  a_q_bind_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_q_bind |-> free_two);
+  a_p_bind_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_p_bind |-> free_any && !(i_q_bind && low_idx == high_idx));
+  a_release_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_release & ~busy_r) == '0);
+  a_write_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_qwr_valid || (busy_r[i_qwr_buf] && !full_r[i_qwr_buf]))
+          && (!i_rwr_valid || (busy_r[i_rwr_buf] && !full_r[i_rwr_buf])));
+  a_two_writers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_qwr_valid && i_rwr_valid |-> i_qwr_buf != i_rwr_buf);
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(free_count) <= HOME_LINE_BUFS);
+
+endmodule

@@ -1,0 +1,215 @@
+// Types and helpers private to the home slice and its directory.
+package cz_home_pkg;
+
+  import cz_pkg::*;
+
+  localparam int unsigned WAY_W = $clog2(DIR_WAYS);
+  localparam int unsigned TRK_IDX_W = $clog2(HOME_TRACKERS);
+  localparam int unsigned BUF_IDX_W = $clog2(HOME_LINE_BUFS);
+  localparam int unsigned BEAT_W = $clog2(BEATS_PER_LINE);
+  localparam int unsigned SIDE_W = 64;
+  localparam int unsigned COUNT_W = $clog2(MAX_NODES + 1);
+  localparam int unsigned GROUP_SHIFT = $clog2(COARSE_GROUP);
+  localparam int unsigned GROUP_W = NODE_W - GROUP_SHIFT;
+
+  // Data bits of an entry beside the tag: state and sharer field
+  localparam int unsigned ENTRY_BODY_W = $bits(cz_dir_state_e) + SHARER_W;
+
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [DIR_WAYS-1:0] way_mask_t;
+  typedef logic [TRK_IDX_W-1:0] trk_idx_t;
+  typedef logic [HOME_TRACKERS-1:0] trk_mask_t;
+  typedef logic [BUF_IDX_W-1:0] buf_idx_t;
+  typedef logic [HOME_LINE_BUFS-1:0] buf_mask_t;
+  typedef logic [MAX_NODES-1:0] node_mask_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // A request as it moves down the pipeline. Replays come from the
+  // tracker file with the same fields.
+  typedef struct packed {
+    trk_idx_t         trk;
+    cz_msg_e          msg;
+    cz_line_t         line;
+    cz_node_t         req;
+    logic [TXN_W-1:0] txn;
+    logic             has_buf;
+    buf_idx_t         buf_idx;
+    logic             resv;
+  } pipe_req_t;
+
+  // What the pipeline does with a request, decided in cycle 4
+  typedef enum logic [1:0] {
+    ACT_DO    = 2'd0,
+    ACT_SLEEP = 2'd1,
+    ACT_FIX   = 2'd2
+  } act_kind_e;
+
+  typedef enum logic [1:0] {
+    WAIT_LINE   = 2'd0,
+    WAIT_VICTIM = 2'd1,
+    WAIT_BUF    = 2'd2,
+    WAIT_WAY    = 2'd3
+  } wait_e;
+
+  // Directory entry without tag and check bits
+  typedef struct packed {
+    cz_dir_state_e       state;
+    logic [SHARER_W-1:0] sharers;
+  } dir_rec_t;
+
+  typedef struct packed {
+    act_kind_e kind;
+    wait_e     wait_on;
+    // Entry written, and the way the tracker holds afterwards
+    logic      write;
+    way_t      way;
+    dir_rec_t  entry;
+    logic      hold_way;
+    // Victim taken by this request
+    logic      victim;
+    cz_line_t  victim_line;
+    dir_rec_t  victim_rec;
+    // Messages
+    logic      send_f;
+    cz_msg_e   f_msg;
+    cz_node_t  f_dst;
+    cz_grant_e grant;
+    logic      send_r;
+    cz_msg_e   r_msg;
+    logic      r_err;
+    logic      send_inv;
+    dir_rec_t  inv_rec;
+    logic      unexpected;
+    // Buffer and completion
+    logic      bind_buf;
+    logic      wait_unblock;
+    logic      wait_copyback;
+    logic      wait_memack;
+    logic      drop_buf;
+    logic      retire;
+  } act_t;
+
+  // Tracker
+  typedef enum logic [2:0] {
+    TRK_FREE  = 3'd0,
+    TRK_PIPE  = 3'd1,
+    TRK_SLEEP = 3'd2,
+    TRK_READY = 3'd3,
+    TRK_BUSY  = 3'd4
+  } trk_state_e;
+
+  typedef struct packed {
+    trk_state_e       state;
+    wait_e            wait_on;
+    trk_idx_t         pred;
+    logic             tail;
+    logic             victim;
+    pipe_req_t        req;
+    logic             has_way;
+    way_t             way;
+    logic             filling;
+    // Transaction
+    logic             wait_unblock;
+    logic             wait_copyback;
+    logic             wait_memack;
+    logic [ACK_W-1:0] recalls;
+    // Messages still to send
+    logic             send_f;
+    cz_msg_e          f_msg;
+    cz_node_t         f_dst;
+    cz_grant_e        grant;
+    logic [ACK_W-1:0] acks;
+    logic             send_r;
+    cz_msg_e          r_msg;
+    logic             r_err;
+    logic             send_seq;
+    dir_rec_t         seq_rec;
+    logic             send_mw;
+  } trk_t;
+
+  // Update of one tracker by a response from the class R stream
+  typedef struct packed {
+    logic     valid;
+    trk_idx_t trk;
+    logic     clear_unblock;
+    logic     clear_copyback;
+    logic     clear_memack;
+    logic     recall_done;
+    logic     write_back;
+    logic     fill;
+  } resp_upd_t;
+
+  // Hamming check bits needed for a data width, the overall parity bit
+  // comes on top
+  function automatic int unsigned cz_ham_bits(input int unsigned data_w);
+    int unsigned bits;
+    bits = 1;
+    while ((1 << bits) < data_w + bits + 1) begin
+      bits++;
+    end
+    return bits;
+  endfunction
+
+  // Codeword positions (1-based) of the data bits: the positions that are
+  // not a power of two, in order
+  localparam int unsigned ECC_DATA_MAX = 120;
+
+  typedef logic [ECC_DATA_MAX-1:0][7:0] ecc_pos_table_t;
+
+  function automatic ecc_pos_table_t cz_ham_positions();
+    ecc_pos_table_t table_out;
+    int unsigned pos;
+    pos = 2;
+    for (int unsigned i = 0; i < ECC_DATA_MAX; i++) begin
+      pos++;
+      if ((pos & (pos - 1)) == 0) begin
+        pos++;
+      end
+      table_out[i] = 8'(pos);
+    end
+    return table_out;
+  endfunction
+
+  localparam ecc_pos_table_t ECC_POS = cz_ham_positions();
+
+  // Sharer field as four pointers or a coarse vector
+  function automatic cz_node_t cz_ptr(input logic [SHARER_W-1:0] sharers, input int unsigned i);
+    return cz_node_t'(sharers[i*NODE_W+:NODE_W]);
+  endfunction
+
+  // Coarse group of a node: its number without the low bits, which only
+  // place the node inside its group
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [GROUP_W-1:0] cz_group(input cz_node_t node);
+    return node[NODE_W-1:GROUP_SHIFT];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Nodes named by an entry, as a mask by node number
+  function automatic node_mask_t cz_entry_nodes(input cz_dir_state_e state,
+                                                input logic [SHARER_W-1:0] sharers);
+    node_mask_t  nodes;
+    int unsigned used;
+    nodes = '0;
+    unique case (state)
+      DIR_O:   used = 1;
+      DIR_S1:  used = 1;
+      DIR_S2:  used = 2;
+      DIR_S3:  used = 3;
+      DIR_S4:  used = 4;
+      default: used = 0;
+    endcase
+    for (int unsigned p = 0; p < DIR_PTRS; p++) begin
+      if (p < used) begin
+        nodes[sharers[p*NODE_W+:NODE_W]] = 1'b1;
+      end
+    end
+    if (state == DIR_C) begin
+      for (int unsigned n = 0; n < MAX_NODES; n++) begin
+        nodes[n] = sharers[n>>GROUP_SHIFT];
+      end
+    end
+    return nodes;
+  endfunction
+
+endpackage

@@ -1,0 +1,78 @@
+// Protocol step of a class R message at home. The header names its tracker,
+// and the message counts only when that tracker waits for it, from the node
+// that was asked. Anything else is a stray.
+module cz_home_resp
+  import cz_pkg::*;
+  import cz_home_pkg::*;
+#(
+    parameter int unsigned K = 8
+) (
+    input  logic      i_valid,
+    // Only the fields that identify a response are checked.
+    // verilator lint_off UNUSEDSIGNAL
+    input  cz_hdr_t   i_hdr,
+    input  trk_t      i_trk,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic      o_expected,
+    output logic      o_data,
+    output resp_upd_t o_upd
+);
+
+  logic       busy;
+  logic       same_line;
+  logic       request;
+  logic       victim;
+  logic       from_target;
+  logic       from_owner;
+  node_mask_t targets;
+
+  assign busy = i_trk.state == TRK_BUSY;
+  assign same_line = i_trk.req.line == i_hdr.line;
+  assign request = busy && !i_trk.victim && same_line;
+  assign victim = busy && i_trk.victim && same_line && i_trk.recalls != '0;
+
+  // Recall answers come from the nodes that the victim's record names
+  assign targets = cz_entry_nodes(i_trk.seq_rec.state, i_trk.seq_rec.sharers);
+  assign from_target = targets[i_hdr.src];
+  assign from_owner = i_trk.seq_rec.state == DIR_O && cz_ptr(i_trk.seq_rec.sharers, 0) == i_hdr.src;
+
+  always_comb begin
+    o_expected = 1'b0;
+    o_data = 1'b0;
+    o_upd = '0;
+    o_upd.trk = i_hdr.trk;
+    unique case (i_hdr.msg)
+      MSG_UNBLOCK: begin
+        o_expected = request && i_trk.wait_unblock && i_hdr.src == i_trk.req.req;
+        o_upd.clear_unblock = 1'b1;
+      end
+      MSG_COPYBACK: begin
+        o_expected = request && i_trk.wait_copyback && i_trk.req.has_buf
+            && i_hdr.src == i_trk.f_dst;
+        o_data = 1'b1;
+        o_upd.clear_copyback = 1'b1;
+        o_upd.fill = 1'b1;
+        o_upd.write_back = i_hdr.dirty;
+      end
+      MSG_RECALLACK: begin
+        o_expected = victim && from_target;
+        o_upd.recall_done = 1'b1;
+      end
+      MSG_RECALLDATA: begin
+        o_expected = victim && from_owner && i_trk.req.has_buf && !i_trk.filling;
+        o_data = 1'b1;
+        o_upd.recall_done = 1'b1;
+        o_upd.fill = 1'b1;
+        o_upd.write_back = i_hdr.dirty;
+      end
+      MSG_MEMWRITEACK: begin
+        o_expected = busy && same_line && i_trk.wait_memack && !i_trk.send_mw
+            && i_hdr.src == cz_bridge_node(K, cz_fold2(i_hdr.line));
+        o_upd.clear_memack = 1'b1;
+      end
+      default: ;
+    endcase
+    o_upd.valid = i_valid && o_expected;
+  end
+
+endmodule

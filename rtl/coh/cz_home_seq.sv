@@ -1,0 +1,111 @@
+// Invalidation and recall sequencer. It takes one tracker at a time, expands
+// the sharer record that the tracker holds into a mask of live target nodes,
+// and offers one Inv or Recall header per cycle to the class F output, lowest
+// node first, until the mask is empty.
+module cz_home_seq
+  import cz_pkg::*;
+  import cz_home_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  node_mask_t             i_live,
+    // Tracker handed over
+    input  logic                   i_start,
+    input  trk_idx_t               i_trk,
+    input  logic                   i_recall,
+    input  dir_rec_t               i_rec,
+    input  cz_line_t               i_line,
+    input  cz_node_t               i_req,
+    input  logic       [TXN_W-1:0] i_txn,
+    output logic                   o_idle,
+    output logic                   o_done,
+    output trk_idx_t               o_done_trk,
+    // Header offered to the output
+    output logic                   o_valid,
+    input  logic                   i_ready,
+    output cz_hdr_t                o_hdr
+);
+
+  logic                   busy_r;
+  node_mask_t             mask_r;
+  trk_idx_t               trk_r;
+  logic                   recall_r;
+  logic                   owner_r;
+  cz_line_t               line_r;
+  cz_node_t               req_r;
+  logic       [TXN_W-1:0] txn_r;
+  cz_node_t               target;
+  node_mask_t             mask_start;
+  node_mask_t             mask_next;
+  logic                   last;
+
+  // Targets: every live node of the record, less the requester of an
+  // invalidation
+  assign mask_start = cz_entry_nodes(
+      i_rec.state, i_rec.sharers
+  ) & i_live & ~(i_recall ? '0 : node_mask_t'(1) << i_req);
+
+  always_comb begin
+    target = '0;
+    for (int n = MAX_NODES - 1; n >= 0; n--) begin
+      if (mask_r[n]) begin
+        target = cz_node_t'(n);
+      end
+    end
+  end
+
+  assign mask_next = mask_r & ~(node_mask_t'(1) << target);
+  assign last = mask_next == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      mask_r <= '0;
+    end else if (i_start) begin
+      busy_r <= 1'b1;
+      mask_r <= mask_start;
+    end else if (busy_r && (mask_r == '0 || (i_ready && last))) begin
+      busy_r <= 1'b0;
+      mask_r <= '0;
+    end else if (busy_r && i_ready) begin
+      mask_r <= mask_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      trk_r <= i_trk;
+      recall_r <= i_recall;
+      owner_r <= i_recall && i_rec.state == DIR_O;
+      line_r <= i_line;
+      req_r <= i_req;
+      txn_r <= i_txn;
+    end
+  end
+
+  assign o_idle = !busy_r;
+  assign o_done = busy_r && (mask_r == '0 || (i_ready && last));
+  assign o_done_trk = trk_r;
+  assign o_valid = busy_r && mask_r != '0;
+
+  always_comb begin
+    o_hdr = '0;
+    o_hdr.dst = target;
+    o_hdr.msg = recall_r ? MSG_RECALL : MSG_INV;
+    o_hdr.dunit = UNIT_AGENT;
+    o_hdr.txn = txn_r;
+    o_hdr.trk = trk_r;
+    o_hdr.line = line_r;
+    o_hdr.req = req_r;
+    o_hdr.owner = owner_r;
+  end
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+  a_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> o_valid && $stable(
+      o_hdr
+  ));
+
+endmodule

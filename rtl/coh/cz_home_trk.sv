@@ -1,0 +1,582 @@
+// Tracker file of the home slice: 32 trackers that each hold one request or
+// one directory victim from intake to retirement. Trackers of one line form
+// a chain (each sleeps behind the next older one, the youngest is the tail),
+// so a line has one transaction at a time. A tracker that retires wakes the
+// one behind it, which replays through the pipeline; trackers that wait for
+// a resource wake when one is released. Messages that could not leave in
+// cycle 5 stay pending here and go out through round-robin choosers.
+module cz_home_trk
+  import cz_pkg::*;
+  import cz_home_pkg::*;
+#(
+    parameter int unsigned K = 8,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned DIR_SETS = 512
+    // verilator lint_on VARHIDDEN
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    // Intake (cycle 1)
+    input  logic                             i_new_valid,
+    input  pipe_req_t                        i_new_req,
+    output trk_idx_t                         o_new_idx,
+    output logic                             o_new_sleep,
+    output logic                             o_intake_ok,
+    // Replays (cycle 1)
+    input  logic                             i_s2_valid,
+    input  logic      [$clog2(DIR_SETS)-1:0] i_s2_set,
+    input  logic                             i_wr_valid,
+    input  logic                             i_wr_bank,
+    input  logic                             i_fix_block,
+    input  logic      [$clog2(DIR_SETS)-1:0] i_fix_set,
+    output logic                             o_wake_valid,
+    output pipe_req_t                        o_wake_req,
+    input  logic                             i_wake_take,
+    // Busy ways (cycle 3) and victim trackers (cycle 4)
+    input  logic      [$clog2(DIR_SETS)-1:0] i_s3_set,
+    output way_mask_t                        o_s3_busy,
+    output logic                             o_victim_avail,
+    input  logic                             i_s4_reserve,
+    output trk_idx_t                         o_victim_idx,
+    // Result (cycle 5)
+    input  logic                             i_s5_valid,
+    // Cycle 5 fields that the tracker already holds are not read again.
+    // verilator lint_off UNUSEDSIGNAL
+    input  pipe_req_t                        i_s5_req,
+    input  act_t                             i_s5_act,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic      [           ACK_W-1:0] i_s5_acks,
+    input  logic      [           ACK_W-1:0] i_s5_recalls,
+    input  logic                             i_s5_behind,
+    input  trk_idx_t                         i_s5_pred,
+    input  logic                             i_s5_f_taken,
+    input  logic                             i_s5_r_taken,
+    input  buf_idx_t                         i_s5_buf,
+    input  logic                             i_victim_tail,
+    // Responses
+    input  trk_idx_t                         i_view_idx,
+    output trk_t                             o_view,
+    input  resp_upd_t                        i_resp,
+    // Pending messages
+    output logic                             o_pf_valid,
+    output cz_hdr_t                          o_pf_hdr,
+    input  logic                             i_pf_taken,
+    output logic                             o_pr_valid,
+    output cz_hdr_t                          o_pr_hdr,
+    input  logic                             i_pr_taken,
+    output logic                             o_mw_valid,
+    output cz_hdr_t                          o_mw_hdr,
+    output buf_idx_t                         o_mw_buf,
+    input  logic                             i_mw_taken,
+    output logic                             o_seq_start,
+    output trk_idx_t                         o_seq_trk,
+    output trk_t                             o_seq_view,
+    input  logic                             i_seq_idle,
+    input  logic                             i_seq_done,
+    input  trk_idx_t                         i_seq_done_trk,
+    // Line buffers
+    input  buf_mask_t                        i_buf_full,
+    output buf_mask_t                        o_buf_release,
+    // Status
+    output logic      [         TRK_IDX_W:0] o_free_count,
+    output trk_mask_t                        o_active
+);
+
+  localparam int unsigned SET_W = $clog2(DIR_SETS);
+  localparam int unsigned CNT_W = TRK_IDX_W + 1;
+
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [CNT_W-1:0] cnt_t;
+
+  trk_t      trk_r           [HOME_TRACKERS];
+  trk_t      trk_nxt         [HOME_TRACKERS];
+  cnt_t      resv_r;
+  cnt_t      resv_nxt;
+
+  // Summary masks
+  trk_mask_t free;
+  trk_mask_t ready;
+  trk_mask_t retire;
+  trk_mask_t cam_hit;
+  trk_mask_t sleep_victim;
+  cnt_t      free_count;
+  cnt_t      avail;
+  logic      any_victim_wait;
+  logic      way_release;
+  logic      buf_release_any;
+
+  always_comb begin
+    free_count = '0;
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      free[i] = trk_r[i].state == TRK_FREE;
+      free_count += cnt_t'(free[i]);
+      o_active[i] = !free[i];
+      sleep_victim[i] = trk_r[i].state == TRK_SLEEP && trk_r[i].wait_on == WAIT_VICTIM;
+      cam_hit[i] = !free[i] && trk_r[i].tail && trk_r[i].req.line == i_new_req.line;
+    end
+  end
+
+  assign o_free_count = free_count;
+  assign avail = free_count - resv_r;
+  assign any_victim_wait = |sleep_victim;
+
+  // Free tracker choice: intake takes the lowest, a victim the highest
+  trk_idx_t low_free;
+  trk_idx_t high_free;
+  trk_idx_t cam_idx;
+  trk_idx_t victim_waiter;
+
+  always_comb begin
+    low_free = '0;
+    high_free = '0;
+    cam_idx = '0;
+    victim_waiter = '0;
+    for (int i = HOME_TRACKERS - 1; i >= 0; i--) begin
+      if (free[i]) begin
+        low_free = trk_idx_t'(i);
+      end
+      if (cam_hit[i]) begin
+        cam_idx = trk_idx_t'(i);
+      end
+      if (sleep_victim[i]) begin
+        victim_waiter = trk_idx_t'(i);
+      end
+    end
+    for (int i = 0; i < HOME_TRACKERS; i++) begin
+      if (free[i]) begin
+        high_free = trk_idx_t'(i);
+      end
+    end
+  end
+
+  // Tracker claims in one cycle, in priority order: a waiting victim, the
+  // intake, then a new victim in cycle 4. Intake leaves one free.
+  logic wake_victim;
+  logic victim_new_avail;
+
+  assign wake_victim = any_victim_wait && avail >= cnt_t'(1);
+  assign o_intake_ok = avail >= cnt_t'(2) + cnt_t'(wake_victim);
+  assign victim_new_avail = avail >= cnt_t'(1) + cnt_t'(wake_victim) + cnt_t'(i_new_valid);
+  assign o_victim_avail = victim_new_avail;
+  assign o_victim_idx = high_free;
+  assign o_new_idx = low_free;
+
+  // A victim tracker allocated this cycle is not yet in the match above
+  logic s5_victim;
+  logic new_behind_victim;
+
+  assign s5_victim = i_s5_valid && i_s5_act.kind == ACT_DO && i_s5_act.victim;
+  assign new_behind_victim = s5_victim && i_s5_act.victim_line == i_new_req.line && !(|cam_hit);
+  assign o_new_sleep = |cam_hit || new_behind_victim;
+
+  // Replay choice
+  trk_mask_t wake_ok;
+  trk_idx_t  wake_idx;
+  logic      wake_any;
+
+  always_comb begin
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      set_t s;
+      s = trk_r[i].req.line[SET_W-1:0];
+      ready[i] = trk_r[i].state == TRK_READY;
+      wake_ok[i] = ready[i] && !(i_wr_valid && s[0] == i_wr_bank) && !(i_s2_valid && s == i_s2_set)
+          && !(i_fix_block && s == i_fix_set);
+    end
+  end
+
+  cz_rr_arb #(
+      .N(HOME_TRACKERS)
+  ) u_wake_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (wake_ok),
+      .i_advance  (i_wake_take),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_grant    (),
+      // verilator lint_on PINCONNECTEMPTY
+      .o_grant_idx(wake_idx),
+      .o_valid    (wake_any)
+  );
+
+  always_comb begin
+    o_wake_valid = wake_any;
+    o_wake_req = trk_r[wake_idx].req;
+    o_wake_req.trk = wake_idx;
+  end
+
+  // Busy ways of the set in cycle 3
+  always_comb begin
+    o_s3_busy = '0;
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      if (!free[i] && trk_r[i].has_way && trk_r[i].req.line[SET_W-1:0] == i_s3_set) begin
+        o_s3_busy[trk_r[i].way] = 1'b1;
+      end
+    end
+  end
+
+  // Retirement
+  always_comb begin
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      // Only the fields that decide retirement are read here.
+      // verilator lint_off UNUSEDSIGNAL
+      trk_t t;
+      // verilator lint_on UNUSEDSIGNAL
+      t = trk_r[i];
+      retire[i] = t.state == TRK_BUSY && !t.wait_unblock && !t.wait_copyback && !t.wait_memack
+          && t.recalls == '0 && !t.send_f && !t.send_r && !t.send_seq && !t.send_mw
+          && (!t.req.has_buf || !t.filling || i_buf_full[t.req.buf_idx]);
+    end
+  end
+
+  always_comb begin
+    o_buf_release = '0;
+    way_release   = 1'b0;
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      if (retire[i] && trk_r[i].req.has_buf) begin
+        o_buf_release[trk_r[i].req.buf_idx] = 1'b1;
+      end
+      if (retire[i] && trk_r[i].has_way) begin
+        way_release = 1'b1;
+      end
+    end
+    if (i_s5_valid && i_s5_act.kind != ACT_FIX && trk_r[i_s5_req.trk].has_way
+        && !i_s5_act.hold_way) begin
+      way_release = 1'b1;
+    end
+  end
+
+  assign buf_release_any = |o_buf_release;
+
+  // Pending message choosers
+  trk_mask_t pf_req;
+  trk_mask_t pr_req;
+  trk_mask_t mw_req;
+  trk_mask_t seq_req;
+  trk_idx_t  pf_idx;
+  trk_idx_t  pr_idx;
+  trk_idx_t  mw_idx;
+  trk_idx_t  seq_idx;
+  logic      seq_any;
+
+  always_comb begin
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      pf_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_f;
+      pr_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_r;
+      mw_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_mw && i_buf_full[trk_r[i].req.buf_idx];
+      seq_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_seq;
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  cz_rr_arb #(
+      .N(HOME_TRACKERS)
+  ) u_pf_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (pf_req),
+      .i_advance  (i_pf_taken),
+      .o_grant    (),
+      .o_grant_idx(pf_idx),
+      .o_valid    (o_pf_valid)
+  );
+
+  cz_rr_arb #(
+      .N(HOME_TRACKERS)
+  ) u_pr_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (pr_req),
+      .i_advance  (i_pr_taken),
+      .o_grant    (),
+      .o_grant_idx(pr_idx),
+      .o_valid    (o_pr_valid)
+  );
+
+  cz_rr_arb #(
+      .N(HOME_TRACKERS)
+  ) u_mw_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (mw_req),
+      .i_advance  (i_mw_taken),
+      .o_grant    (),
+      .o_grant_idx(mw_idx),
+      .o_valid    (o_mw_valid)
+  );
+
+  cz_rr_arb #(
+      .N(HOME_TRACKERS)
+  ) u_seq_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (seq_req),
+      .i_advance  (o_seq_start),
+      .o_grant    (),
+      .o_grant_idx(seq_idx),
+      .o_valid    (seq_any)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign o_seq_start = seq_any && i_seq_idle;
+  assign o_seq_trk = seq_idx;
+  assign o_seq_view = trk_r[seq_idx];
+  assign o_view = trk_r[i_view_idx];
+
+  always_comb begin
+    // A header takes some of the tracker's fields.
+    // verilator lint_off UNUSEDSIGNAL
+    trk_t t;
+    // verilator lint_on UNUSEDSIGNAL
+    t = trk_r[pf_idx];
+    o_pf_hdr = '0;
+    o_pf_hdr.dst = t.f_dst;
+    o_pf_hdr.msg = t.f_msg;
+    o_pf_hdr.dunit = UNIT_AGENT;
+    o_pf_hdr.txn = t.req.txn;
+    o_pf_hdr.trk = pf_idx;
+    o_pf_hdr.line = t.req.line;
+    o_pf_hdr.req = t.req.req;
+    o_pf_hdr.grant = t.grant;
+    o_pf_hdr.acks = t.acks;
+  end
+
+  always_comb begin
+    // A header takes some of the tracker's fields.
+    // verilator lint_off UNUSEDSIGNAL
+    trk_t t;
+    // verilator lint_on UNUSEDSIGNAL
+    t = trk_r[pr_idx];
+    o_pr_hdr = '0;
+    o_pr_hdr.dst = t.req.req;
+    o_pr_hdr.msg = t.r_msg;
+    o_pr_hdr.dunit = UNIT_AGENT;
+    o_pr_hdr.txn = t.req.txn;
+    o_pr_hdr.trk = pr_idx;
+    o_pr_hdr.line = t.req.line;
+    o_pr_hdr.req = t.req.req;
+    o_pr_hdr.grant = t.grant;
+    o_pr_hdr.acks = t.acks;
+    o_pr_hdr.err = t.r_err;
+  end
+
+  always_comb begin
+    // A header takes some of the tracker's fields.
+    // verilator lint_off UNUSEDSIGNAL
+    trk_t t;
+    // verilator lint_on UNUSEDSIGNAL
+    t = trk_r[mw_idx];
+    o_mw_hdr = '0;
+    o_mw_hdr.dst = cz_bridge_node(K, cz_fold2(t.req.line));
+    o_mw_hdr.msg = MSG_MEMWRITE;
+    o_mw_hdr.dunit = UNIT_MEM;
+    o_mw_hdr.trk = mw_idx;
+    o_mw_hdr.line = t.req.line;
+    o_mw_buf = t.req.buf_idx;
+  end
+
+  // Tracker updates
+  logic s5_do;
+  logic s5_sleep;
+
+  assign s5_do = i_s5_valid && i_s5_act.kind == ACT_DO;
+  assign s5_sleep = i_s5_valid && i_s5_act.kind == ACT_SLEEP;
+
+  always_comb begin
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      trk_t t;
+      t = trk_r[i];
+
+      // Intake
+      if (i_new_valid && trk_idx_t'(i) == low_free) begin
+        t = '0;
+        t.state = o_new_sleep ? TRK_SLEEP : TRK_PIPE;
+        t.wait_on = WAIT_LINE;
+        t.pred = |cam_hit ? cam_idx : high_free;
+        t.tail = 1'b1;
+        t.req = i_new_req;
+        t.req.trk = trk_idx_t'(i);
+        t.filling = i_new_req.has_buf;
+      end
+      if (i_new_valid && cam_hit[i]) begin
+        t.tail = 1'b0;
+      end
+
+      // Replay issued
+      if (i_wake_take && trk_idx_t'(i) == wake_idx) begin
+        t.state = TRK_PIPE;
+      end
+
+      // Wakes: the line ahead retired, or a resource came free
+      if (t.state == TRK_SLEEP) begin
+        if (t.wait_on == WAIT_LINE && retire[t.pred]) begin
+          t.state = TRK_READY;
+          t.has_way = trk_r[t.pred].has_way && !trk_r[t.pred].victim;
+          t.way = trk_r[t.pred].way;
+        end
+        if ((t.wait_on == WAIT_WAY && way_release) || (t.wait_on == WAIT_BUF && buf_release_any))
+        begin
+          t.state = TRK_READY;
+        end
+        if (t.wait_on == WAIT_VICTIM && wake_victim && trk_idx_t'(i) == victim_waiter) begin
+          t.state = TRK_READY;
+          t.req.resv = 1'b1;
+        end
+      end
+
+      // Result of cycle 5
+      if (i_s5_valid && i_s5_req.trk == trk_idx_t'(i) && i_s5_act.kind != ACT_FIX) begin
+        t.req.resv = 1'b0;
+        t.has_way = i_s5_act.hold_way;
+        t.way = i_s5_act.way;
+        if (s5_sleep) begin
+          t.state = TRK_SLEEP;
+          t.wait_on = i_s5_behind ? WAIT_LINE : i_s5_act.wait_on;
+          t.pred = i_s5_pred;
+        end else begin
+          t.state = TRK_BUSY;
+          t.wait_unblock = i_s5_act.wait_unblock;
+          t.wait_copyback = i_s5_act.wait_copyback;
+          t.wait_memack = i_s5_act.wait_memack;
+          t.send_mw = i_s5_act.wait_memack;
+          t.send_f = i_s5_act.send_f && !i_s5_f_taken;
+          t.f_msg = i_s5_act.f_msg;
+          t.f_dst = i_s5_act.f_dst;
+          t.grant = i_s5_act.grant;
+          t.acks = i_s5_acks;
+          t.send_r = i_s5_act.send_r && !i_s5_r_taken;
+          t.r_msg = i_s5_act.r_msg;
+          t.r_err = i_s5_act.r_err;
+          t.send_seq = i_s5_act.send_inv && i_s5_acks != '0;
+          t.seq_rec = i_s5_act.inv_rec;
+          if (i_s5_act.bind_buf) begin
+            t.req.has_buf = 1'b1;
+            t.req.buf_idx = i_s5_buf;
+          end
+        end
+      end
+
+      // Victim tracker
+      if (s5_do && i_s5_act.victim && trk_idx_t'(i) == high_free) begin
+        t = '0;
+        t.state = TRK_BUSY;
+        t.victim = 1'b1;
+        t.tail = i_victim_tail && !(i_new_valid && new_behind_victim);
+        t.req.trk = trk_idx_t'(i);
+        t.req.msg = MSG_RECALL;
+        t.req.line = i_s5_act.victim_line;
+        t.req.has_buf = i_s5_act.victim_rec.state == DIR_O;
+        t.req.buf_idx = i_s5_buf;
+        t.recalls = i_s5_recalls;
+        t.send_seq = i_s5_recalls != '0;
+        t.seq_rec = i_s5_act.victim_rec;
+      end
+
+      // Responses
+      if (i_resp.valid && i_resp.trk == trk_idx_t'(i)) begin
+        if (i_resp.clear_unblock) begin
+          t.wait_unblock = 1'b0;
+        end
+        if (i_resp.clear_copyback) begin
+          t.wait_copyback = 1'b0;
+        end
+        if (i_resp.clear_memack) begin
+          t.wait_memack = 1'b0;
+        end
+        if (i_resp.recall_done) begin
+          t.recalls = t.recalls - 1'b1;
+        end
+        if (i_resp.fill) begin
+          t.filling = 1'b1;
+        end
+        if (i_resp.write_back) begin
+          t.send_mw = 1'b1;
+          t.wait_memack = 1'b1;
+        end
+      end
+
+      // Messages sent
+      if (i_pf_taken && pf_idx == trk_idx_t'(i)) begin
+        t.send_f = 1'b0;
+      end
+      if (i_pr_taken && pr_idx == trk_idx_t'(i)) begin
+        t.send_r = 1'b0;
+      end
+      if (i_mw_taken && mw_idx == trk_idx_t'(i)) begin
+        t.send_mw = 1'b0;
+      end
+      if (i_seq_done && i_seq_done_trk == trk_idx_t'(i)) begin
+        t.send_seq = 1'b0;
+      end
+
+      if (retire[i]) begin
+        t = '0;
+      end
+
+      trk_nxt[i] = t;
+    end
+  end
+
+  // Victim reservations: taken in cycle 4 or by a woken waiter, used or
+  // given back in cycle 5
+  always_comb begin
+    resv_nxt = resv_r + cnt_t'(i_s4_reserve) + cnt_t'(wake_victim);
+    if (i_s5_valid && i_s5_act.kind != ACT_FIX && (i_s5_req.resv || (s5_do && i_s5_act.victim)))
+    begin
+      resv_nxt = resv_nxt - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+        trk_r[i] <= '0;
+      end
+      resv_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+        trk_r[i] <= trk_nxt[i];
+      end
+      resv_r <= resv_nxt;
+    end
+  end
+
+  // Tracker rules
+  logic line_clash;
+
+  always_comb begin
+    line_clash = 1'b0;
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      for (int unsigned j = i + 1; j < HOME_TRACKERS; j++) begin
+        if (trk_r[i].state == TRK_BUSY && trk_r[j].state == TRK_BUSY
+            && trk_r[i].req.line == trk_r[j].req.line) begin
+          line_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_per_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !line_clash);
+  a_intake_two_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_new_valid |-> free_count - resv_r >= cnt_t'(2));
+  a_one_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_valid |-> $onehot0(cam_hit));
+  a_new_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_valid |-> free[low_free]);
+  a_victim_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s5_victim |-> free[high_free] && !(i_new_valid && low_free == high_free));
+  a_resv_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resv_r <= free_count);
+  a_s5_in_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s5_valid |-> trk_r[i_s5_req.trk].state == TRK_PIPE);
+  a_wake_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wake_take |-> wake_any && ready[wake_idx]);
+  a_resp_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resp.valid |-> trk_r[i_resp.trk].state == TRK_BUSY);
+
+endmodule

@@ -1,0 +1,211 @@
+// Outgoing class F and class R streams of the home slice. Each stream has
+// one output register. A header from cycle 5 of the pipeline goes straight
+// into it when the register is free and no packet is half sent; otherwise
+// the tracker keeps the message pending and it comes back through the
+// round-robin sources. Data flits follow their header without a gap in
+// the sender's order, read from a line buffer (MemWrite) or zero (an error
+// Data, whose data is not defined).
+module cz_home_tx
+  import cz_pkg::*;
+  import cz_home_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    // Class F sources
+    input  logic                     i_fast_f_valid,
+    input  cz_hdr_t                  i_fast_f_hdr,
+    output logic                     o_fast_f_taken,
+    input  logic                     i_mw_valid,
+    input  cz_hdr_t                  i_mw_hdr,
+    input  buf_idx_t                 i_mw_buf,
+    output logic                     o_mw_taken,
+    input  logic                     i_pf_valid,
+    input  cz_hdr_t                  i_pf_hdr,
+    output logic                     o_pf_taken,
+    input  logic                     i_seq_valid,
+    input  cz_hdr_t                  i_seq_hdr,
+    output logic                     o_seq_taken,
+    // Line buffer read for data flits
+    output buf_idx_t                 o_rd_buf,
+    output logic        [BEAT_W-1:0] o_rd_beat,
+    input  cz_payload_t              i_rd_data,
+    // Class R sources
+    input  logic                     i_fast_r_valid,
+    input  cz_hdr_t                  i_fast_r_hdr,
+    output logic                     o_fast_r_taken,
+    input  logic                     i_pr_valid,
+    input  cz_hdr_t                  i_pr_hdr,
+    output logic                     o_pr_taken,
+    // Streams
+    output logic                     o_txf_valid,
+    input  logic                     i_txf_ready,
+    output cz_flit_t                 o_txf_flit,
+    output logic                     o_txr_valid,
+    input  logic                     i_txr_ready,
+    output cz_flit_t                 o_txr_flit
+);
+
+  typedef logic [2:0] flits_t;
+
+  // Class F
+  logic                  f_valid_r;
+  cz_flit_t              f_flit_r;
+  flits_t                f_left_r;
+  buf_idx_t              f_buf_r;
+  logic     [BEAT_W-1:0] f_beat_r;
+  logic                  f_free;
+  logic                  f_mid;
+  logic     [       2:0] f_req;
+  logic     [       2:0] f_grant;
+  logic                  f_any;
+  logic                  f_start;
+  cz_hdr_t               f_hdr;
+  flits_t                f_hdr_flits;
+
+  assign f_free = !f_valid_r || i_txf_ready;
+  assign f_mid = f_left_r != '0;
+  assign o_fast_f_taken = i_fast_f_valid && f_free && !f_mid;
+  assign f_req = {i_seq_valid, i_pf_valid, i_mw_valid};
+  assign f_start = f_free && !f_mid && !i_fast_f_valid && f_any;
+
+  // verilator lint_off PINCONNECTEMPTY
+  cz_rr_arb #(
+      .N(3)
+  ) u_f_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (f_req),
+      .i_advance  (f_start),
+      .o_grant    (f_grant),
+      .o_grant_idx(),
+      .o_valid    (f_any)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign o_mw_taken  = f_start && f_grant[0];
+  assign o_pf_taken  = f_start && f_grant[1];
+  assign o_seq_taken = f_start && f_grant[2];
+
+  always_comb begin
+    f_hdr = i_fast_f_hdr;
+    if (!i_fast_f_valid) begin
+      unique case (1'b1)
+        f_grant[0]: f_hdr = i_mw_hdr;
+        f_grant[1]: f_hdr = i_pf_hdr;
+        default: f_hdr = i_seq_hdr;
+      endcase
+    end
+  end
+
+  assign f_hdr_flits = cz_msg_data_flits(f_hdr.msg, f_hdr.partial);
+  assign o_rd_buf = f_buf_r;
+  assign o_rd_beat = f_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f_valid_r <= 1'b0;
+      f_left_r  <= '0;
+      f_beat_r  <= '0;
+      f_buf_r   <= '0;
+    end else if (f_free) begin
+      if (f_mid) begin
+        f_valid_r <= 1'b1;
+        f_left_r  <= f_left_r - 1'b1;
+        f_beat_r  <= f_beat_r + 1'b1;
+      end else if (o_fast_f_taken || f_start) begin
+        f_valid_r <= 1'b1;
+        f_left_r  <= f_hdr_flits;
+        f_beat_r  <= '0;
+        f_buf_r   <= i_mw_buf;
+      end else begin
+        f_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (f_free) begin
+      if (f_mid) begin
+        f_flit_r <= '{head: 1'b0, tail: f_left_r == flits_t'(1), payload: i_rd_data};
+      end else begin
+        f_flit_r <= '{head: 1'b1, tail: f_hdr_flits == '0, payload: cz_payload_t'(f_hdr)};
+      end
+    end
+  end
+
+  assign o_txf_valid = i_rst_n && f_valid_r;
+  assign o_txf_flit  = f_flit_r;
+
+  // Class R
+  logic     r_valid_r;
+  cz_flit_t r_flit_r;
+  flits_t   r_left_r;
+  logic     r_free;
+  logic     r_mid;
+  cz_hdr_t  r_hdr;
+  flits_t   r_hdr_flits;
+
+  assign r_free = !r_valid_r || i_txr_ready;
+  assign r_mid = r_left_r != '0;
+  assign o_fast_r_taken = i_fast_r_valid && r_free && !r_mid;
+  assign o_pr_taken = i_pr_valid && r_free && !r_mid && !i_fast_r_valid;
+  assign r_hdr = i_fast_r_valid ? i_fast_r_hdr : i_pr_hdr;
+  assign r_hdr_flits = cz_msg_data_flits(r_hdr.msg, r_hdr.partial);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+      r_left_r  <= '0;
+    end else if (r_free) begin
+      if (r_mid) begin
+        r_valid_r <= 1'b1;
+        r_left_r  <= r_left_r - 1'b1;
+      end else if (o_fast_r_taken || o_pr_taken) begin
+        r_valid_r <= 1'b1;
+        r_left_r  <= r_hdr_flits;
+      end else begin
+        r_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // The only R packet with data in this release is an error Data
+  always_ff @(posedge i_clk) begin
+    if (r_free) begin
+      if (r_mid) begin
+        r_flit_r <= '{head: 1'b0, tail: r_left_r == flits_t'(1), payload: '0};
+      end else begin
+        r_flit_r <= '{head: 1'b1, tail: r_hdr_flits == '0, payload: cz_payload_t'(r_hdr)};
+      end
+    end
+  end
+
+  assign o_txr_valid = i_rst_n && r_valid_r;
+  assign o_txr_flit  = r_flit_r;
+
+  // Stream rules
+  // verilog_format: off
+  property p_hold(valid, ready, flit);
+    @(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && valid && !ready |=> valid && $stable(flit);
+  endproperty
+  // verilog_format: on
+
+  a_f_hold :
+  assert property (p_hold(o_txf_valid, i_txf_ready, o_txf_flit));
+  a_r_hold :
+  assert property (p_hold(o_txr_valid, i_txr_ready, o_txr_flit));
+  a_f_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_fast_f_taken, o_mw_taken, o_pf_taken, o_seq_taken}
+  ));
+  a_r_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_fast_r_taken, o_pr_taken}));
+  a_f_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_txf_valid && i_txf_ready && !o_txf_flit.tail |=> o_txf_valid && !o_txf_flit.head);
+  a_r_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_txr_valid && i_txr_ready && !o_txr_flit.tail |=> o_txr_valid && !o_txr_flit.head);
+
+endmodule
