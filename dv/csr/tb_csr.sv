@@ -54,7 +54,6 @@ module tb_csr #(
 
   // Register block side
   cz_cfg_bus_t cfg;
-  logic [N_NODES-1:0] router_alive;
   logic rb_valid;
   logic [5:0] rb_node;
   logic [3:0] rb_reg;
@@ -131,7 +130,6 @@ module tb_csr #(
       .o_apb_pslverr (pslverr),
       .o_irq         (irq),
       .o_cfg         (cfg),
-      .o_router_alive(router_alive),
       .o_rb_valid    (rb_valid),
       .o_rb_node     (rb_node),
       .o_rb_reg      (rb_reg),

@@ -22,7 +22,6 @@ module cz_csr #(
 
     // Configuration broadcast and gating
     output cz_pkg::cz_cfg_bus_t                         o_cfg,
-    output logic                [cz_pkg::MAX_NODES-1:0] o_router_alive,
 
     // Readback request and the tiles' words and summaries
     output logic                               o_rb_valid,
@@ -346,7 +345,6 @@ module cz_csr #(
   end
 
   assign o_irq = irq_r;
-  assign o_router_alive = alive_r;
 
   // Link records
   // Directions follow cz_pkg DIR_*: north is row-1, east col+1, south
