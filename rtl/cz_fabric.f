@@ -1,0 +1,49 @@
+// Carrizozo-DIR, default build: every feature
+rtl/common/cz_pkg.sv
+rtl/net/cz_rtr_pkg.sv
+rtl/net/cz_ni_pkg.sv
+rtl/coh/cz_agent_pkg.sv
+rtl/coh/cz_home_pkg.sv
+rtl/top/cz_csr_pkg.sv
+rtl/common/cz_rr_arb.sv
+rtl/common/cz_fifo.sv
+rtl/common/cz_ram_sp.sv
+rtl/common/cz_ram_1r1w.sv
+rtl/net/cz_route.sv
+rtl/net/cz_rtr_input.sv
+rtl/net/cz_rtr_valloc.sv
+rtl/net/cz_rtr_salloc.sv
+rtl/net/cz_rtr_output.sv
+rtl/net/cz_rtr.sv
+rtl/net/cz_ni_src.sv
+rtl/net/cz_ni_tx.sv
+rtl/net/cz_ni_rx.sv
+rtl/net/cz_ni.sv
+rtl/net/cz_reach.sv
+rtl/coh/cz_agent_rx.sv
+rtl/coh/cz_agent_tx.sv
+rtl/coh/cz_agent_mshr.sv
+rtl/coh/cz_agent_wb.sv
+rtl/coh/cz_agent_probe.sv
+rtl/coh/cz_agent_fill.sv
+rtl/coh/cz_agent.sv
+rtl/coh/cz_dir_ecc_enc.sv
+rtl/coh/cz_dir_ecc_chk.sv
+rtl/coh/cz_dir_ecc_fix.sv
+rtl/coh/cz_dir_match.sv
+rtl/coh/cz_dir_victim.sv
+rtl/coh/cz_dir.sv
+rtl/coh/cz_home_lbuf.sv
+rtl/coh/cz_home_trk.sv
+rtl/coh/cz_home_seq.sv
+rtl/coh/cz_home_tx.sv
+rtl/coh/cz_home_action.sv
+rtl/coh/cz_home_resp.sv
+rtl/coh/cz_home_pipe.sv
+rtl/coh/cz_home.sv
+rtl/coh/cz_mem.sv
+rtl/top/cz_axi_decerr.sv
+rtl/top/cz_csr.sv
+rtl/top/cz_cfg_rx.sv
+rtl/top/cz_tile.sv
+rtl/top/cz_fabric.sv

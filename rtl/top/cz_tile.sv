@@ -1,0 +1,448 @@
+// One mesh tile: request and response routers, the network interface, the
+// coherence agent, the home slice and, at bridge tiles, the memory bridge.
+// The tile keeps its own copy of the configuration, fed by the broadcast
+// bus, and reports its first error since reset through the readback bus.
+module cz_tile #(
+    parameter int unsigned K = 8,
+    parameter logic [5:0] NODE = 6'd0,
+    parameter bit IS_BRIDGE = 1'b0,
+    parameter int unsigned DIR_SETS = cz_pkg::DIR_SETS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration and readback
+    input  cz_pkg::cz_cfg_bus_t i_cfg,
+    input  logic                i_rb_valid,
+    input  logic [         5:0] i_rb_node,
+    input  logic [         3:0] i_rb_reg,
+    output logic [        31:0] o_rb_data,
+    output logic                o_err_sum,
+    output logic                o_unreach_sum,
+    output logic                o_wave_done,
+
+    // Reach vectors to and from the neighbours, index = direction
+    output logic [cz_pkg::MAX_NODES-1:0] o_reach,
+    input  logic [cz_pkg::MAX_NODES-1:0] i_nbr_reach[4],
+
+    // Request network links, index = direction (cz_pkg DIR_*)
+    input  cz_pkg::cz_link_t   i_req_link  [4],
+    output cz_pkg::cz_credit_t o_req_credit[4],
+    output cz_pkg::cz_link_t   o_req_link  [4],
+    input  cz_pkg::cz_credit_t i_req_credit[4],
+
+    // Response network links
+    input  cz_pkg::cz_link_t   i_rsp_link  [4],
+    output cz_pkg::cz_credit_t o_rsp_credit[4],
+    output cz_pkg::cz_link_t   o_rsp_link  [4],
+    input  cz_pkg::cz_credit_t i_rsp_credit[4],
+
+    // L2 port
+    input  logic                 i_l2_req_valid,
+    output logic                 o_l2_req_ready,
+    input  cz_pkg::cz_l2_req_t   i_l2_req,
+    output logic                 o_l2_fill_valid,
+    input  logic                 i_l2_fill_ready,
+    output cz_pkg::cz_l2_fill_t  o_l2_fill,
+    output logic                 o_l2_probe_valid,
+    input  logic                 i_l2_probe_ready,
+    output cz_pkg::cz_l2_probe_t o_l2_probe,
+    input  logic                 i_l2_presp_valid,
+    output logic                 o_l2_presp_ready,
+    input  cz_pkg::cz_l2_presp_t i_l2_presp,
+
+    // Memory AXI master, used at bridge tiles only
+    output logic               o_mem_aw_valid,
+    input  logic               i_mem_aw_ready,
+    output cz_pkg::cz_axi_ax_t o_mem_aw,
+    output logic               o_mem_w_valid,
+    input  logic               i_mem_w_ready,
+    output cz_pkg::cz_axi_w_t  o_mem_w,
+    input  logic               i_mem_b_valid,
+    output logic               o_mem_b_ready,
+    input  cz_pkg::cz_axi_b_t  i_mem_b,
+    output logic               o_mem_ar_valid,
+    input  logic               i_mem_ar_ready,
+    output cz_pkg::cz_axi_ax_t o_mem_ar,
+    input  logic               i_mem_r_valid,
+    output logic               o_mem_r_ready,
+    input  cz_pkg::cz_axi_r_t  i_mem_r
+);
+
+  import cz_pkg::*;
+
+  localparam cz_node_t NODE_ID = cz_node_t'(NODE);
+
+  // Configuration copy
+  logic [MAX_NODES-1:0][5:0] remap;
+  logic [MAX_NODES-1:0] live;
+  cz_tile_links_t links;
+  logic inject_en;
+  logic wave_start;
+  logic wave_busy;
+  logic ni_inject_en;
+  logic [MAX_NODES-1:0][1:0] usable;
+  logic [MAX_NODES-1:0] reach;
+  logic [MAX_NODES-1:0] unreach;
+
+  // Error sources
+  logic ni_err_valid;
+  cz_err_rec_t ni_err;
+  logic agent_err_valid;
+  cz_err_rec_t agent_err;
+  logic home_err_valid;
+  cz_err_rec_t home_err;
+  logic home_sbe;
+  logic mem_err_valid;
+  cz_err_rec_t mem_err;
+  logic err_valid;
+  cz_err_rec_t err;
+
+  // Router local ports and links
+  cz_link_t req_in_link[NUM_PORTS];
+  cz_credit_t req_in_credit[NUM_PORTS];
+  cz_link_t req_out_link[NUM_PORTS];
+  cz_credit_t req_out_credit[NUM_PORTS];
+  cz_link_t rsp_in_link[NUM_PORTS];
+  cz_credit_t rsp_in_credit[NUM_PORTS];
+  cz_link_t rsp_out_link[NUM_PORTS];
+  cz_credit_t rsp_out_credit[NUM_PORTS];
+
+  // Unit streams
+  logic agent_txq_valid;
+  logic agent_txq_ready;
+  cz_flit_t agent_txq_flit;
+  logic agent_txr_valid;
+  logic agent_txr_ready;
+  cz_flit_t agent_txr_flit;
+  logic agent_rxf_valid;
+  logic agent_rxf_ready;
+  cz_flit_t agent_rxf_flit;
+  logic agent_rxr_valid;
+  logic agent_rxr_ready;
+  cz_flit_t agent_rxr_flit;
+  logic home_rxq_valid;
+  logic home_rxq_ready;
+  cz_flit_t home_rxq_flit;
+  logic home_rxr_valid;
+  logic home_rxr_ready;
+  cz_flit_t home_rxr_flit;
+  logic home_txf_valid;
+  logic home_txf_ready;
+  cz_flit_t home_txf_flit;
+  logic home_txr_valid;
+  logic home_txr_ready;
+  cz_flit_t home_txr_flit;
+  logic mem_rxf_valid;
+  logic mem_rxf_ready;
+  cz_flit_t mem_rxf_flit;
+  logic mem_txr_valid;
+  logic mem_txr_ready;
+  cz_flit_t mem_txr_flit;
+  logic iop_rxr_ready;
+
+  // The I/O port is not built: its transmit streams stay idle and whatever
+  // reaches its receive stream is sunk, so these are read by nothing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic iop_txq_ready;
+  logic iop_txr_ready;
+  logic iop_rxr_valid;
+  cz_flit_t iop_rxr_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cz_cfg_rx #(
+      .K(K)
+  ) u_cfg_rx (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_node     (NODE_ID),
+      .i_cfg      (i_cfg),
+      .o_remap    (remap),
+      .o_live     (live),
+      .o_links    (links),
+      .o_inject_en(inject_en),
+      .o_wave_start(wave_start),
+      .i_err_valid(err_valid),
+      .i_err      (err),
+      .i_sbe      (home_sbe),
+      .i_unreach  (unreach),
+      .i_rb_valid (i_rb_valid),
+      .i_rb_node  (i_rb_node),
+      .i_rb_reg   (i_rb_reg),
+      .o_rb_data  (o_rb_data),
+      .o_err_sum  (o_err_sum)
+  );
+
+  // Usable-port table and reach vector
+`ifndef CZ_NO_FT
+  cz_reach #(
+      .K(K)
+  ) u_reach (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_node      (NODE_ID),
+      .i_links     (links),
+      .i_live      (live),
+      .i_wave_start(wave_start),
+      .i_nbr_reach (i_nbr_reach),
+      .o_reach     (reach),
+      .o_usable    (usable),
+      .o_busy      (wave_busy),
+      .o_unreach   (unreach)
+  );
+`else
+  // Plain minimal routing: every productive port is usable and every
+  // destination is reachable, and the neighbours' vectors are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MAX_NODES-1:0] unused_nbr_reach[4];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_nbr_reach = i_nbr_reach;
+  assign usable = '1;
+  assign reach = '1;
+  assign unreach = '0;
+  assign wave_busy = 1'b0;
+`endif
+
+  assign o_reach = reach;
+  assign ni_inject_en = inject_en && !wave_busy;
+  assign o_unreach_sum = |unreach;
+  assign o_wave_done = !wave_busy;
+
+  // Errors, one per cycle; the rest are rare enough to drop from the record
+  always_comb begin
+    err_valid = 1'b1;
+    err = home_err;
+    if (home_err_valid) begin
+      err = home_err;
+    end else if (agent_err_valid) begin
+      err = agent_err;
+    end else if (ni_err_valid) begin
+      err = ni_err;
+    end else if (mem_err_valid) begin
+      err = mem_err;
+    end else begin
+      err_valid = 1'b0;
+    end
+  end
+
+  // Router ports: local from the NI, directions from the links
+  always_comb begin
+    for (int unsigned d = 0; d < 4; d++) begin
+      req_in_link[d+1] = i_req_link[d];
+      req_out_credit[d+1] = i_req_credit[d];
+      o_req_link[d] = req_out_link[d+1];
+      o_req_credit[d] = req_in_credit[d+1];
+      rsp_in_link[d+1] = i_rsp_link[d];
+      rsp_out_credit[d+1] = i_rsp_credit[d];
+      o_rsp_link[d] = rsp_out_link[d+1];
+      o_rsp_credit[d] = rsp_in_credit[d+1];
+    end
+  end
+
+  cz_rtr #(
+      .NUM_VC(REQ_VCS),
+      .K     (K)
+  ) u_req_rtr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_node      (NODE_ID),
+      .i_link_good (links.link_good),
+      .i_in_link   (req_in_link),
+      .o_in_credit (req_in_credit),
+      .o_out_link  (req_out_link),
+      .i_out_credit(req_out_credit),
+      .i_usable    (usable),
+      .i_nbr_pf    (links.nbr_pf)
+  );
+
+  cz_rtr #(
+      .NUM_VC(RSP_VCS),
+      .K     (K)
+  ) u_rsp_rtr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_node      (NODE_ID),
+      .i_link_good (links.link_good),
+      .i_in_link   (rsp_in_link),
+      .o_in_credit (rsp_in_credit),
+      .o_out_link  (rsp_out_link),
+      .i_out_credit(rsp_out_credit),
+      .i_usable    (usable),
+      .i_nbr_pf    (links.nbr_pf)
+  );
+
+  cz_ni u_ni (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_node            (NODE_ID),
+      .i_inject_en       (ni_inject_en),
+      .i_reach           (reach),
+      .o_err_valid       (ni_err_valid),
+      .o_err             (ni_err),
+      .o_req_link        (req_in_link[PORT_LOCAL]),
+      .i_req_credit      (req_in_credit[PORT_LOCAL]),
+      .i_req_eject_link  (req_out_link[PORT_LOCAL]),
+      .o_req_eject_credit(req_out_credit[PORT_LOCAL]),
+      .o_rsp_link        (rsp_in_link[PORT_LOCAL]),
+      .i_rsp_credit      (rsp_in_credit[PORT_LOCAL]),
+      .i_rsp_eject_link  (rsp_out_link[PORT_LOCAL]),
+      .o_rsp_eject_credit(rsp_out_credit[PORT_LOCAL]),
+      .i_agent_q_valid   (agent_txq_valid),
+      .o_agent_q_ready   (agent_txq_ready),
+      .i_agent_q_flit    (agent_txq_flit),
+      .i_agent_r_valid   (agent_txr_valid),
+      .o_agent_r_ready   (agent_txr_ready),
+      .i_agent_r_flit    (agent_txr_flit),
+      .i_home_f_valid    (home_txf_valid),
+      .o_home_f_ready    (home_txf_ready),
+      .i_home_f_flit     (home_txf_flit),
+      .i_home_r_valid    (home_txr_valid),
+      .o_home_r_ready    (home_txr_ready),
+      .i_home_r_flit     (home_txr_flit),
+      .i_mem_r_valid     (mem_txr_valid),
+      .o_mem_r_ready     (mem_txr_ready),
+      .i_mem_r_flit      (mem_txr_flit),
+      .i_iop_q_valid     (1'b0),
+      .o_iop_q_ready     (iop_txq_ready),
+      .i_iop_q_flit      ('0),
+      .i_iop_r_valid     (1'b0),
+      .o_iop_r_ready     (iop_txr_ready),
+      .i_iop_r_flit      ('0),
+      .o_home_q_valid    (home_rxq_valid),
+      .i_home_q_ready    (home_rxq_ready),
+      .o_home_q_flit     (home_rxq_flit),
+      .o_home_r_valid    (home_rxr_valid),
+      .i_home_r_ready    (home_rxr_ready),
+      .o_home_r_flit     (home_rxr_flit),
+      .o_agent_f_valid   (agent_rxf_valid),
+      .i_agent_f_ready   (agent_rxf_ready),
+      .o_agent_f_flit    (agent_rxf_flit),
+      .o_agent_r_valid   (agent_rxr_valid),
+      .i_agent_r_ready   (agent_rxr_ready),
+      .o_agent_r_flit    (agent_rxr_flit),
+      .o_mem_f_valid     (mem_rxf_valid),
+      .i_mem_f_ready     (mem_rxf_ready),
+      .o_mem_f_flit      (mem_rxf_flit),
+      .o_iop_r_valid     (iop_rxr_valid),
+      .i_iop_r_ready     (iop_rxr_ready),
+      .o_iop_r_flit      (iop_rxr_flit)
+  );
+
+  // Nothing is addressed to the I/O port's unit until it is built; the
+  // stream is sunk so that a stray message cannot block its VC.
+  assign iop_rxr_ready = 1'b1;
+
+  cz_agent u_agent (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_node          (NODE_ID),
+      .i_remap         (remap),
+      .i_l2_req_valid  (i_l2_req_valid),
+      .o_l2_req_ready  (o_l2_req_ready),
+      .i_l2_req        (i_l2_req),
+      .o_l2_fill_valid (o_l2_fill_valid),
+      .i_l2_fill_ready (i_l2_fill_ready),
+      .o_l2_fill       (o_l2_fill),
+      .o_l2_probe_valid(o_l2_probe_valid),
+      .i_l2_probe_ready(i_l2_probe_ready),
+      .o_l2_probe      (o_l2_probe),
+      .i_l2_presp_valid(i_l2_presp_valid),
+      .o_l2_presp_ready(o_l2_presp_ready),
+      .i_l2_presp      (i_l2_presp),
+      .o_txq_valid     (agent_txq_valid),
+      .i_txq_ready     (agent_txq_ready),
+      .o_txq_flit      (agent_txq_flit),
+      .o_txr_valid     (agent_txr_valid),
+      .i_txr_ready     (agent_txr_ready),
+      .o_txr_flit      (agent_txr_flit),
+      .i_rxf_valid     (agent_rxf_valid),
+      .o_rxf_ready     (agent_rxf_ready),
+      .i_rxf_flit      (agent_rxf_flit),
+      .i_rxr_valid     (agent_rxr_valid),
+      .o_rxr_ready     (agent_rxr_ready),
+      .i_rxr_flit      (agent_rxr_flit),
+      .o_err_valid     (agent_err_valid),
+      .o_err           (agent_err)
+  );
+
+  cz_home #(
+      .K       (K),
+      .DIR_SETS(DIR_SETS)
+  ) u_home (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_node     (NODE_ID),
+      .i_live     (live),
+      .i_rxq_valid(home_rxq_valid),
+      .o_rxq_ready(home_rxq_ready),
+      .i_rxq_flit (home_rxq_flit),
+      .i_rxr_valid(home_rxr_valid),
+      .o_rxr_ready(home_rxr_ready),
+      .i_rxr_flit (home_rxr_flit),
+      .o_txf_valid(home_txf_valid),
+      .i_txf_ready(home_txf_ready),
+      .o_txf_flit (home_txf_flit),
+      .o_txr_valid(home_txr_valid),
+      .i_txr_ready(home_txr_ready),
+      .o_txr_flit (home_txr_flit),
+      .o_err_valid(home_err_valid),
+      .o_err      (home_err),
+      .o_sbe      (home_sbe)
+  );
+
+  // Memory bridge
+  if (IS_BRIDGE) begin : g_bridge
+    cz_mem u_mem (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_node     (NODE_ID),
+        .i_f_valid  (mem_rxf_valid),
+        .o_f_ready  (mem_rxf_ready),
+        .i_f_flit   (mem_rxf_flit),
+        .o_r_valid  (mem_txr_valid),
+        .i_r_ready  (mem_txr_ready),
+        .o_r_flit   (mem_txr_flit),
+        .o_aw_valid (o_mem_aw_valid),
+        .i_aw_ready (i_mem_aw_ready),
+        .o_aw       (o_mem_aw),
+        .o_w_valid  (o_mem_w_valid),
+        .i_w_ready  (i_mem_w_ready),
+        .o_w        (o_mem_w),
+        .i_b_valid  (i_mem_b_valid),
+        .o_b_ready  (o_mem_b_ready),
+        .i_b        (i_mem_b),
+        .o_ar_valid (o_mem_ar_valid),
+        .i_ar_ready (i_mem_ar_ready),
+        .o_ar       (o_mem_ar),
+        .i_axr_valid(i_mem_r_valid),
+        .o_axr_ready(o_mem_r_ready),
+        .i_axr      (i_mem_r),
+        .o_err_valid(mem_err_valid),
+        .o_err      (mem_err)
+    );
+  end else begin : g_no_bridge
+    // The memory port of a tile that is not a bridge is left open at the
+    // fabric, so its inputs and the bridge streams are read by nothing.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_mem;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_mem = ^{i_mem_aw_ready, i_mem_w_ready, i_mem_b_valid, i_mem_b, i_mem_ar_ready,
+                          i_mem_r_valid, i_mem_r, mem_rxf_valid, mem_rxf_flit, mem_txr_ready};
+
+    // A MemRead or MemWrite can only reach a bridge tile; sink strays
+    assign mem_rxf_ready = 1'b1;
+    assign mem_txr_valid = 1'b0;
+    assign mem_txr_flit = '0;
+    assign mem_err_valid = 1'b0;
+    assign mem_err = '0;
+    assign o_mem_aw_valid = 1'b0;
+    assign o_mem_aw = '0;
+    assign o_mem_w_valid = 1'b0;
+    assign o_mem_w = '0;
+    assign o_mem_b_ready = 1'b0;
+    assign o_mem_ar_valid = 1'b0;
+    assign o_mem_ar = '0;
+    assign o_mem_r_ready = 1'b0;
+  end
+
+endmodule
