@@ -227,15 +227,19 @@ hop latency, multi-flit head               3 cycles, both networks
 hop latency, single-flit packet            2 cycles, both networks
 NI to NI through one router (0 hops)       5 cycles multi-flit, 4 single-flit
 single-flit stream, one source             1.00 flit per cycle
-five-flit stream over 14 hops              0.76 to 0.78 flit per cycle
-8 by 8 uniform random single-flit class R  0.246 flits per node per cycle
-                                           (target 0.30, not met)
+five-flit stream over 14 hops              0.76 to 0.79 flit per cycle
+8 by 8 uniform random single-flit class R  0.347 flits per node per cycle
+                                           (0.349 without fault tolerance,
+                                           target 0.30)
 synthesis, one NI, slow corner             2,767 flip-flops, 2.5 ns met
 =========================================  ==================================
 
-The throughput figure is set by the routers. Offered loads just under
-saturation reach about 0.28, and the links through the middle of the mesh run
-at no more than three quarters of their capacity at saturation. Synthesis
-used 0.5 ns input and output delays on every port. Its longest path runs
-from an R source's valid through the class arbitration to the F source's
-ready.
+The throughput figure is set by the routers, which hold back an injected
+head while a packet already in the mesh needs the last buffer slot of its
+output VC (see the router document, section Allocation). An offered load of
+0.28 flits per node per cycle is accepted in full, and past saturation the
+accepted rate keeps rising to the figure above instead of falling. The links
+through the middle of the mesh then run at about two thirds of their
+capacity, equally in both directions. Synthesis used 0.5 ns input and output
+delays on every port. Its longest path runs from an R source's valid through
+the class arbitration to the F source's ready.

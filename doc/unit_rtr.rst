@@ -152,6 +152,33 @@ one input port. A single-flit packet and a new head can take the same free
 output VC in the same cycle. That is harmless, since the single flit leaves
 first and forms a whole packet on that VC.
 
+Entry into the mesh
+~~~~~~~~~~~~~~~~~~~
+
+A head from the local port must not take the last buffer slot that a packet
+already in the mesh is waiting for. When the output VC it would use has only
+one credit left, counting a credit that arrives in the same cycle, the head
+bids for the switch only in a cycle in which no other input bids for that
+output. A single-flit packet from the local port picks a VC with two or more
+credits when its port has one. The local output is exempt. A local port that
+has bid for 15 cycles without winning the switch bids like any other input
+until it wins, so injection can be slowed but never shut out.
+
+At zero load every output VC holds three credits, so the rule changes
+neither latency nor the one-flit-per-cycle stream from a single source. It
+matters at saturation, when every NI keeps its local input full. With plain
+round robin the local input wins an output as often as a through port, and
+an injected flit then often fills the slot that the next flit of a through
+packet needed. That packet stalls with its input buffer full, the input
+behind it stalls in turn, and the blocking spreads back across the mesh. For
+example, without the rule the 8 by 8 response network under uniform random
+single-flit traffic left even the busiest links through the middle of the
+mesh idle more than a quarter of the time at saturation. The half of the double-Y network that
+also carries same-column packets (X+ and Y0) backed up first, so westbound
+packets took most of the remaining capacity. With the rule both directions
+carry the same load and the accepted rate rises past the target (see the
+network interface document, section Results).
+
 Credits
 -------
 
@@ -162,6 +189,10 @@ allocator in the cycle it arrives, so the loop is 3 cycles: the switch
 cycle, the link cycle, and the downstream switch cycle that frees the slot
 and registers the credit.
 
+The output port also reports which VCs have a spare credit, which means two
+or more counting one that arrives in the cycle. Only the entry rule above
+uses it.
+
 Receiver isolation and reset
 ----------------------------
 
@@ -171,10 +202,10 @@ edge. A dead neighbour or failed link therefore writes nothing and returns
 no credit, even when it drives X. The local port is always good.
 
 Reset is synchronous. It clears every buffer count, pointer, allocation
-state, credit counter (to 3), held bit, arbiter pointer and tie bit, and the
-valid bits of the output links and credits. Buffer contents and link
-payloads are not reset. The router accepts a flit in the first cycle after
-reset.
+state, credit counter (to 3), held bit, arbiter pointer, tie bit and the
+entry wait counter, and the valid bits of the output links and credits.
+Buffer contents and link payloads are not reset. The router accepts a flit
+in the first cycle after reset.
 
 Area
 ----
@@ -192,10 +223,11 @@ credit registers                  10        15
 output VC state                   30        60
 input VC state                    90        180
 arbiter and tie pointers          70        110
-total after synthesis             4,760     8,830
+entry wait counter                4         4
+total after synthesis             4,764     8,834
 ================================  ========  ========
 
-The two routers take 13,590 flops. An input VC keeps a 2-bit read pointer,
+The two routers take 13,598 flops. An input VC keeps a 2-bit read pointer,
 a 2-bit count, its held flag, its output port and the VC within its class.
 The output VC number itself is rebuilt from the input VC's class.
 
@@ -218,6 +250,9 @@ assertion                   checks
 ``a_lone_request_granted``  a lone request to an allocator is granted at once
 ``a_route_known``           every head written has a usable productive port
 ``a_port_good``             nothing is sent on a masked port
+``a_entry_yields``          a local head takes the last credit of a mesh
+                            output VC only while no other input bids for
+                            that output, or once its wait has run out
 ==========================  =================================================
 
 The grant bound is stated as the lone-request property of each allocator.

@@ -3,7 +3,8 @@
 // output VC in stage 1 and the switch in stage 2, which loads the output link
 // register, while a single-flit packet goes straight to the switch on a free
 // output VC. The request network uses two VCs and the response network four,
-// one pair per message class.
+// one pair per message class. A head from the local port yields the last
+// credit of an output VC to traffic already in the mesh.
 module cz_rtr #(
     parameter int unsigned NUM_VC = 2,
     parameter int unsigned K = 8
@@ -25,6 +26,9 @@ module cz_rtr #(
 
   localparam int unsigned VC_IDX_W = $clog2(NUM_VC);
   localparam int unsigned NUM_CLASSES = NUM_VC / VCS_PER_CLASS;
+  localparam int unsigned ENTRY_WAIT_W = 4;
+
+  typedef logic [ENTRY_WAIT_W-1:0] entry_wait_t;
 
   logic           [NUM_PORTS-1:0]             port_good;
   cz_ivc_status_t                             status        [  NUM_PORTS] [NUM_VC];
@@ -32,8 +36,10 @@ module cz_rtr #(
   // Output VC state
   logic           [NUM_PORTS-1:0][NUM_VC-1:0] credit_ok;
   logic           [NUM_PORTS-1:0][NUM_VC-1:0] free;
+  logic           [NUM_PORTS-1:0][NUM_VC-1:0] spare;
   logic           [NUM_PORTS-1:0][NUM_VC-1:0] held;
   cz_sub_mask_t   [NUM_PORTS-1:0]             class_free    [NUM_CLASSES];
+  cz_sub_mask_t   [NUM_PORTS-1:0]             class_spare   [NUM_CLASSES];
 
   // Allocator requests
   cz_pick_t                                   pick          [  NUM_PORTS] [NUM_VC];
@@ -41,10 +47,17 @@ module cz_rtr #(
   cz_port_e                                   va_port       [  NUM_PORTS] [NUM_VC];
   cz_port_mask_t                              va_port_mask  [  NUM_PORTS] [NUM_VC];
   cz_sub_mask_t                               va_subs       [  NUM_PORTS] [NUM_VC];
+  logic           [NUM_PORTS-1:0][NUM_VC-1:0] sa_bid;
   logic           [NUM_PORTS-1:0][NUM_VC-1:0] sa_req;
   logic           [NUM_PORTS-1:0][NUM_VC-1:0] sa_single;
   cz_port_mask_t                              sa_port_mask  [  NUM_PORTS] [NUM_VC];
   logic                                       sa_sub        [  NUM_PORTS] [NUM_VC];
+  cz_sub_mask_t                               sa_subs       [  NUM_PORTS] [NUM_VC];
+
+  // Entry into the mesh
+  cz_port_mask_t                              through_bid;
+  entry_wait_t                                entry_wait_r;
+  logic                                       entry_due;
 
   // VC allocation results
   logic           [NUM_PORTS-1:0]             va_grant;
@@ -106,7 +119,8 @@ module cz_rtr #(
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       for (int unsigned o = 0; o < NUM_PORTS; o++) begin
-        class_free[c][o] = free[o][c*VCS_PER_CLASS+:VCS_PER_CLASS];
+        class_free[c][o]  = free[o][c*VCS_PER_CLASS+:VCS_PER_CLASS];
+        class_spare[c][o] = spare[o][c*VCS_PER_CLASS+:VCS_PER_CLASS];
       end
     end
   end
@@ -120,6 +134,7 @@ module cz_rtr #(
       logic                          waiting;
       logic           [VC_IDX_W-1:0] held_vc;
       logic                          held_credit;
+      logic                          last_credit;
       cz_ivc_status_t                s;
 
       assign s = status[p][v];
@@ -140,10 +155,61 @@ module cz_rtr #(
         end
       end
 
-      assign sa_req[p][v] = s.active ? s.has_flit && held_credit : waiting && s.tail;
+      // Entry into the mesh
+      // A local head that would take the last credit of its output VC waits
+      // while another input bids for that output, until the local port has
+      // waited 15 cycles. Otherwise injection fills the slots that packets
+      // already in the mesh need, and at saturation the mesh backs up.
+      if (cz_port_e'(p) == PORT_LOCAL) begin : g_entry
+        logic         held_spare;
+        cz_sub_mask_t pick_spare;
+
+        always_comb begin
+          held_spare = 1'b0;
+          pick_spare = '0;
+          for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+            if (s.out_port == cz_port_e'(o)) held_spare = spare[o][held_vc];
+            if (pick[p][v].port_mask[o]) pick_spare = pick[p][v].subs & class_spare[CLASS][o];
+          end
+        end
+
+        assign last_credit   = s.head && (s.active ? !held_spare : pick_spare == '0);
+        assign sa_subs[p][v] = pick_spare != '0 ? pick_spare : pick[p][v].subs;
+      end else begin : g_through
+        assign last_credit   = 1'b0;
+        assign sa_subs[p][v] = pick[p][v].subs;
+      end
+
+      assign sa_bid[p][v] = s.active ? s.has_flit && held_credit : waiting && s.tail;
+      assign sa_req[p][v] = sa_bid[p][v] &&
+          !(last_credit && !entry_due && (through_bid & sa_port_mask[p][v]) != '0);
       assign sa_port_mask[p][v] = s.active ? cz_port_mask_t'(1) << s.out_port
                                            : pick[p][v].port_mask;
       assign sa_sub[p][v] = s.out_sub;
+    end
+  end
+
+  // Bids for the mesh outputs from every input but the local one
+  always_comb begin
+    through_bid = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned v = 0; v < NUM_VC; v++) begin
+        if (cz_port_e'(p) != PORT_LOCAL && sa_bid[p][v]) through_bid |= sa_port_mask[p][v];
+      end
+    end
+    through_bid[PORT_LOCAL] = 1'b0;
+  end
+
+  // Cycles the local port has bid without winning the switch
+  assign entry_due = entry_wait_r == '1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_wait_r <= '0;
+    end else if (sa_in_grant[PORT_LOCAL] || sa_bid[PORT_LOCAL] == '0) begin
+      entry_wait_r <= '0;
+    end else if (!entry_due) begin
+      entry_wait_r <= entry_wait_r + 1'b1;
     end
   end
 
@@ -171,7 +237,7 @@ module cz_rtr #(
       .i_req       (sa_req),
       .i_single    (sa_single),
       .i_port_mask (sa_port_mask),
-      .i_subs      (va_subs),
+      .i_subs      (sa_subs),
       .i_sub       (sa_sub),
       .o_in_vc     (sa_in_vc),
       .o_in_vc_mask(sa_in_vc_mask),
@@ -205,6 +271,7 @@ module cz_rtr #(
         .i_credit   (i_out_credit[o]),
         .o_credit_ok(credit_ok[o]),
         .o_free     (free[o]),
+        .o_spare    (spare[o]),
         .o_held     (held[o]),
         .i_claim    (va_claim[o]),
         .i_send     (sa_out_valid[o]),
@@ -242,6 +309,16 @@ module cz_rtr #(
     assert property (@(posedge i_clk) i_rst_n && out_head && Y_PORT |-> o_out_link[o].vc[0] == out_ybit);
     a_port_good :
     assert property (@(posedge i_clk) i_rst_n && o_out_link[o].valid |-> port_good[o]);
+  end
+
+  // Entry into the mesh
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_entry_checks
+    if (cz_port_e'(o) != PORT_LOCAL) begin : g_mesh
+      a_entry_yields :
+      assert property (@(posedge i_clk)
+          i_rst_n && sa_out_grant[o][PORT_LOCAL] && sa_flit[PORT_LOCAL].head &&
+          !spare[o][sa_out_vc[o]] |-> !through_bid[o] || entry_due);
+    end
   end
 
   // Allocation

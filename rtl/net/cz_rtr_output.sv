@@ -1,6 +1,7 @@
 // Output port of the router: the output link register and, per output VC,
 // a credit counter and a held bit. A credit that arrives can be spent by the
-// switch allocator in the same cycle.
+// switch allocator in the same cycle. A VC has a spare credit when it could
+// take a flit and still have one left.
 module cz_rtr_output #(
     parameter int unsigned NUM_VC = 2
 ) (
@@ -10,6 +11,7 @@ module cz_rtr_output #(
     input  cz_pkg::cz_credit_t                      i_credit,
     output logic               [        NUM_VC-1:0] o_credit_ok,
     output logic               [        NUM_VC-1:0] o_free,
+    output logic               [        NUM_VC-1:0] o_spare,
     output logic               [        NUM_VC-1:0] o_held,
     input  logic               [        NUM_VC-1:0] i_claim,
     input  logic                                    i_send,
@@ -47,6 +49,7 @@ module cz_rtr_output #(
     assign spend[u] = i_send && i_send_vc == VC_IDX_W'(u);
     assign o_credit_ok[u] = credits_r[u] != '0 || credit_in[u];
     assign o_free[u] = o_credit_ok[u] && !held_r[u];
+    assign o_spare[u] = credits_r[u] > credit_count_t'(1) || credits_r[u] != '0 && credit_in[u];
     assign o_held[u] = held_r[u];
 
     always_ff @(posedge i_clk) begin
