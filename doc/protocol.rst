@@ -1,0 +1,1104 @@
+Coherence protocol
+==================
+
+Carrizozo-DIR keeps the private L2s of all tiles coherent with MESI and a
+sparse directory. Every line has one home slice, chosen by
+``remap[cz_fold6(line)]``, and that home serializes the line. It takes one
+transaction per line at a time, sends the commands the transaction needs,
+and keeps the line busy until the transaction has finished everywhere. The
+requester closes a transaction with Unblock once it holds its data, every
+acknowledgement it was promised, and the L2's acceptance of the fill. Because
+of this, any forward, invalidation or recall that reaches an agent belongs to
+the transaction the home is running for that line, and a memory read of a
+line has finished before a later write of it is issued.
+
+The directory entry is written exactly once per transaction, in the home
+pipeline, and it is written with the line's next stable state. Nothing at
+home waits for a response before it can decide what the entry becomes.
+
+This document is the reference for the agent (``cz_agent``), the home
+(``cz_home``, ``cz_dir``, ``cz_amo``) and their tests. The header fields,
+types and data flit counts are those of ``rtl/common/cz_pkg.sv``. The
+signals at the L2 port are specified in doc/interface.rst.
+
+Message classes
+---------------
+
+There are three classes. Class Q travels on the request network. Classes F
+and R share the response network on separate VCs (F on VCs 0 and 1, R on
+VCs 2 and 3), and a packet never leaves its class's VCs. The order is
+Q < F < R, and every consumer sinks a class while waiting only on the
+injection of later classes (see `Deadlock freedom`_).
+
+Messages
+--------
+
+Every header carries ``dst``, ``src``, ``msg``, ``ybit`` (set by the NI),
+``route`` (owned by the router, zero from senders), ``dunit`` and ``line``.
+The table lists the other fields each message uses. Fields a message does
+not use are sent as zero and ignored at the receiver. ``txn`` always names
+the requester's own entry (a miss tracker, a writeback buffer or an I/O-port
+entry) and ``trk`` always names the home tracker. ``req`` is the node that
+receives the data or the acknowledgements of a command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 5 20 20 33 8
+
+   * - message
+     - class
+     - sender
+     - consumer (``dunit``)
+     - fields used
+     - data flits
+   * - GetS
+     - Q
+     - agent
+     - home
+     - ``txn``
+     - 0
+   * - GetM
+     - Q
+     - agent
+     - home
+     - ``txn``
+     - 0
+   * - Upgrade
+     - Q
+     - agent
+     - home
+     - ``txn``
+     - 0
+   * - PutE
+     - Q
+     - agent
+     - home
+     - ``txn`` (writeback buffer)
+     - 0
+   * - PutM
+     - Q
+     - agent
+     - home
+     - ``txn`` (writeback buffer)
+     - 4
+   * - AMO
+     - Q
+     - agent
+     - home
+     - ``txn``, ``amo_op``, ``amo_dw``, ``offset``
+     - 1
+   * - ReadOnce
+     - Q
+     - I/O port
+     - home
+     - ``txn``
+     - 0
+   * - WriteLine
+     - Q
+     - I/O port
+     - home
+     - ``txn``
+     - 4
+   * - WritePartial
+     - Q
+     - I/O port
+     - home
+     - ``txn``, ``partial`` = 1
+     - 5
+   * - FwdGetS
+     - F
+     - home
+     - owner agent
+     - ``req``, ``txn``, ``trk``
+     - 0
+   * - FwdGetM
+     - F
+     - home
+     - owner agent
+     - ``req``, ``txn``, ``trk``
+     - 0
+   * - FwdReadOnce
+     - F
+     - home
+     - owner agent
+     - ``req`` (I/O port node), ``txn``, ``trk``
+     - 0
+   * - Inv
+     - F
+     - home
+     - sharer agent
+     - ``req``, ``txn``
+     - 0
+   * - Recall
+     - F
+     - home
+     - agent
+     - ``trk``, ``owner``
+     - 0
+   * - MemRead
+     - F
+     - home
+     - bridge
+     - ``req``, ``dunit`` (unit that takes the Data), ``txn``, ``trk``,
+       ``grant``, ``acks``
+     - 0
+   * - MemWrite
+     - F
+     - home
+     - bridge
+     - ``trk``, ``partial``
+     - 4, or 5 with ``partial``
+   * - Data
+     - R
+     - bridge, owner agent or home
+     - agent, home or I/O port
+     - ``txn``, ``trk``, ``grant``, ``acks``, ``err``
+     - 4
+   * - Grant
+     - R
+     - home
+     - agent
+     - ``txn``, ``trk``, ``grant`` = M, ``acks``
+     - 0
+   * - InvAck
+     - R
+     - sharer agent
+     - requester agent
+     - ``txn``
+     - 0
+   * - RecallAck
+     - R
+     - agent
+     - home
+     - ``trk``
+     - 0
+   * - RecallData
+     - R
+     - agent
+     - home
+     - ``trk``, ``dirty``
+     - 4
+   * - CopyBack
+     - R
+     - owner agent
+     - home
+     - ``trk``, ``dirty``
+     - 4
+   * - PutAck
+     - R
+     - home
+     - agent
+     - ``txn``, ``err``
+     - 0
+   * - Unblock
+     - R
+     - agent or I/O port
+     - home
+     - ``trk``
+     - 0
+   * - MemWriteAck
+     - R
+     - bridge
+     - home
+     - ``trk``, ``err``
+     - 0
+   * - AmoResult
+     - R
+     - home
+     - agent
+     - ``txn``, ``err``
+     - 1
+   * - WriteDone
+     - R
+     - home
+     - I/O port
+     - ``txn``, ``err``
+     - 0
+
+A few conventions need a word. The NI delivers MemRead and MemWrite to the
+bridge by message type, so the ``dunit`` of a MemRead names the unit that
+will consume the Data, and the bridge copies it, with ``req``, ``txn``,
+``trk``, ``grant`` and ``acks``, into the Data header. A bridge sends
+MemWriteAck to the MemWrite's ``src``. The owner that answers a forward
+copies ``txn`` and ``trk`` into its Data and sets ``acks`` to zero. The
+mask flit of a partial MemWrite or WritePartial comes first and holds the
+byte mask in ``payload[63:0]`` (bit i is byte i). The AMO operand and the
+AmoResult value sit in ``payload[63:0]`` of their one data flit.
+
+Directory states
+----------------
+
+An entry (``cz_dir_state_e``) is invalid (I), owned by one tile (O, pointer 0
+names the owner), shared with one to four tiles named by pointers (S1 to S4),
+coarse (C, a 16-bit vector with one bit per group of four nodes, group
+``node >> 2``), or retired (X) after a double-bit error. A way in state I
+is free. An O entry covers both E and M at the owner, because the home never
+needs to know which.
+
+A sharer is added by naming it in the next free pointer. A sharer that is
+already named changes nothing. A fifth sharer turns the entry coarse, with
+the groups of the four pointers and of the new sharer set. A coarse entry
+only gains groups, and it leaves C only through a GetM, an Upgrade, a
+victim recall or a DMA write or AMO.
+
+The targets of a coarse entry are the live nodes in its groups, where live
+means set in the tile-live mask. Dead tiles in a group get no message and
+are not counted. For example, with tiles 8 to 11 in group 2 and tile 10
+fused off, a GetM by tile 8 on an entry with only group 2 set sends Inv to
+tiles 9 and 11 and tells tile 8 to expect 2 acknowledgements.
+
+Transactions at home
+--------------------
+
+The home decides each request from the entry it reads, and the entry's next
+state is written in the same pass. The tracker then waits for the messages
+listed in the last column and retires when all have arrived, which frees
+the line. An Upgrade whose requester is not named by a pointer is handled
+exactly as a GetM, and a coarse entry never names anyone, so an Upgrade to
+a coarse entry always gets data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 15 37 15 20
+
+   * - request
+     - entry
+     - home sends
+     - next entry
+     - line is free after
+   * - GetS
+     - I (miss)
+     - MemRead (grant E)
+     - O (requester)
+     - Unblock
+   * - GetS
+     - S1-S4, C
+     - MemRead (grant S)
+     - requester added
+     - Unblock
+   * - GetS
+     - O
+     - FwdGetS to the owner, line buffer bound
+     - S2 (owner, requester)
+     - Unblock, CopyBack, and MemWriteAck if the CopyBack was dirty
+   * - GetM
+     - I (miss)
+     - MemRead (grant M, acks 0)
+     - O (requester)
+     - Unblock
+   * - GetM
+     - S1-S4, C
+     - MemRead (grant M, acks n), Inv to the n targets other than the
+       requester
+     - O (requester)
+     - Unblock
+   * - GetM
+     - O
+     - FwdGetM to the owner
+     - O (requester)
+     - Unblock
+   * - Upgrade
+     - S1-S4 naming the requester
+     - Grant (acks n), Inv to the n other sharers
+     - O (requester)
+     - Unblock
+   * - Upgrade
+     - any other
+     - as GetM
+     - O (requester)
+     - Unblock
+   * - PutE
+     - O naming the requester
+     - PutAck
+     - I
+     - at once
+   * - PutM
+     - O naming the requester
+     - PutAck, MemWrite from the line buffer
+     - I
+     - MemWriteAck
+   * - PutE, PutM
+     - any other, or a miss
+     - PutAck, data dropped
+     - unchanged
+     - at once
+   * - ReadOnce
+     - O
+     - FwdReadOnce to the owner
+     - unchanged
+     - Unblock from the I/O port
+   * - ReadOnce
+     - any other, or a miss
+     - MemRead (``dunit`` home, line buffer bound), then Data to the I/O
+       port
+     - unchanged
+     - Unblock from the I/O port
+   * - WriteLine
+     - any
+     - Recall to every copy, then MemWrite of the new line
+     - I
+     - every recall answer and MemWriteAck, then WriteDone
+   * - WritePartial
+     - any
+     - Recall to every copy, then MemWrite (merged full line, or partial
+       with the byte mask)
+     - I
+     - every recall answer and MemWriteAck, then WriteDone
+   * - AMO
+     - any
+     - Recall to every copy including the requester's, MemRead (``dunit``
+       home) unless the entry is O, then MemWrite and AmoResult
+     - I
+     - every recall answer, the line, and MemWriteAck
+
+A GetS that misses gets E, because nobody else can hold the line. A GetS to
+an S or C entry is granted S even when the only named sharer is the
+requester itself, which can happen after a silent eviction.
+
+Puts never take a way. A Put that misses, or finds an entry that does not
+name the sender as owner, is stale: its line was already handed to someone
+else by a forward or a recall, and the buffer that sent it has given its
+data away. The home answers PutAck, drops the data and keeps the entry.
+
+Recalls carry the ``owner`` bit only when the entry is O and the Recall goes
+to the owner. For WriteLine the owner's RecallData is consumed and
+discarded. For WritePartial dirty RecallData is merged under the byte mask
+and written as a full line, and otherwise the new bytes are written with the
+mask. For an AMO the line comes from the owner's RecallData or from the
+MemRead, the operation is applied in the line buffer, the new line is
+written to memory and the old value goes back in AmoResult. AmoResult and
+WriteDone can be sent before MemWriteAck, but the line stays busy until it
+arrives.
+
+In a build without the I/O port or AMOs the corresponding requests never
+reach the home. An AMO request from an L2 is then answered by its agent
+with an error completion.
+
+Directory victims
+-----------------
+
+A GetS, GetM, Upgrade, ReadOnce, WriteLine, WritePartial or AMO that misses
+needs a way. The home takes an invalid way first. Otherwise it takes a
+victim among the ways whose line has no tracker, with the fewest recall
+targets first and ties broken by a rotating pointer. The victim's way is
+given to the new line at once, in the same entry write, and a second
+tracker (the victim tracker) keeps the old line busy while it recalls every
+copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - victim entry
+     - victim tracker sends
+     - victim tracker retires after
+   * - O
+     - Recall with ``owner`` to the owner, line buffer bound
+     - RecallData, and MemWriteAck if it was dirty
+   * - S1-S4
+     - Recall to each pointer
+     - one RecallAck per Recall
+   * - C
+     - Recall to each live node of each set group
+     - one RecallAck per Recall
+
+When no way is usable (every way's line has a tracker) the request sleeps
+until a tracker retires. When a victim needs a tracker and none is free, or
+an owned victim needs a line buffer and none is free, the request sleeps in
+the same way, and it is woken by the next release.
+
+Agent
+-----
+
+The agent owns misses, forwards and writebacks, while the L2 owns lookups
+and its stable state. The agent learns the L2's state from the probe
+response (the state before the probe), so the stable states below are the
+L2's. The agent keeps its own transient state in a miss tracker (one per
+outstanding request) or a writeback buffer (one per accepted PutE or PutM).
+The L2 never has two requests to one line and never issues a request for a
+line while that line's writeback is pending. An L2 keeps an S line for
+which it has an Upgrade outstanding until the Upgrade completes or a probe
+invalidates it, and an L2 that is evicting a line keeps answering probes
+for it until the agent accepts the eviction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - state
+     - meaning
+   * - I, S, E, M
+     - stable, as reported by the L2
+   * - IS_D
+     - GetS sent, waiting for Data
+   * - IM_AD
+     - GetM sent, or an Upgrade whose S copy was invalidated while it was
+       pending, waiting for Data and acknowledgements
+   * - IM_A
+     - Data received, waiting for acknowledgements
+   * - SM_AD
+     - Upgrade sent, S copy still valid, waiting for Grant or Data and
+       acknowledgements
+   * - SM_A
+     - Grant or Data received, waiting for acknowledgements
+   * - FILL
+     - everything received, fill offered to the L2, Unblock follows the
+       fill handshake
+   * - AMO_R
+     - AMO sent, waiting for AmoResult (the L2's copy, if any, keeps its
+       own state)
+   * - EI_A, MI_A
+     - PutE or PutM sent, the writeback buffer holds clean or dirty data,
+       waiting for PutAck
+   * - II_A
+     - writeback buffer data given to a forward or an owner recall,
+       waiting for PutAck
+
+Acknowledgements are counted as a signed number. InvAcks can arrive before
+the Data or Grant that states how many to expect, so the count goes
+negative and the miss tracker is complete when the data is in and the
+count equals the number in the Data or Grant. Miss data waits in the miss
+buffer until then, and only a complete transaction is offered to the L2.
+
+Class F at the agent
+~~~~~~~~~~~~~~~~~~~~
+
+F messages are served in arrival order, with up to four L2 probes in
+flight. A forward or an owner Recall for a line held in a writeback buffer
+in EI_A or MI_A is served from the buffer without a probe. Every other F
+message probes the L2: FwdGetS with PROBE_SHARE, FwdReadOnce with
+PROBE_READ, and FwdGetM, Inv and Recall with PROBE_INV.
+
+In the table, "x" means the message is not expected in that state. It is
+logged with its type and line, raises the interrupt, and is dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 16 15 15 15 15 13
+
+   * - state
+     - FwdGetS
+     - FwdGetM
+     - FwdReadOnce
+     - Inv
+     - Recall, ``owner``
+     - Recall
+   * - I
+     - x
+     - x
+     - x
+     - InvAck
+     - x
+     - RecallAck
+   * - S
+     - x
+     - x
+     - x
+     - InvAck, to I
+     - x
+     - RecallAck, to I
+   * - E
+     - Data (S) to ``req``, clean CopyBack, to S
+     - Data (M) to ``req``, to I
+     - Data to ``req``, stays E
+     - x
+     - clean RecallData, to I
+     - x
+   * - M
+     - Data (S) to ``req``, dirty CopyBack, to S
+     - Data (M) to ``req``, to I
+     - Data to ``req``, stays M
+     - x
+     - dirty RecallData, to I
+     - x
+   * - IS_D, IM_AD
+     - x
+     - x
+     - x
+     - InvAck
+     - x
+     - RecallAck
+   * - SM_AD
+     - x
+     - x
+     - x
+     - InvAck, to IM_AD
+     - x
+     - RecallAck, to IM_AD
+   * - IM_A, SM_A, FILL
+     - x
+     - x
+     - x
+     - x
+     - x
+     - x
+   * - EI_A
+     - Data (S) and clean CopyBack from the buffer, to II_A
+     - Data (M) from the buffer, to II_A
+     - Data from the buffer, stays EI_A
+     - InvAck
+     - clean RecallData from the buffer, to II_A
+     - RecallAck
+   * - MI_A
+     - Data (S) and dirty CopyBack from the buffer, to II_A
+     - Data (M) from the buffer, to II_A
+     - Data from the buffer, stays MI_A
+     - InvAck
+     - dirty RecallData from the buffer, to II_A
+     - RecallAck
+   * - II_A
+     - x
+     - x
+     - x
+     - InvAck
+     - x
+     - RecallAck
+
+An AMO_R line follows the row of the L2's copy state (I, S, E or M). The
+FwdGetS, FwdGetM and owner Recall cells of E and M apply equally to a line
+that the L2 is still evicting.
+
+An Inv and a Recall without the ``owner`` bit never take data from a
+writeback buffer and never change it. A coarse entry names groups rather
+than tiles, so such a message can reach a tile whose writeback the home has
+already taken (EI_A or MI_A with the PutAck still in flight), and the buffer
+is stale by then. An owner Recall is always answered with RecallData, dirty
+when the line was M, because the owner always has the line (in the L2 or in
+a writeback buffer), and home then always has the data for an AMO or a
+partial write without a memory read.
+
+If the L2 reports E or M to an Inv or to a Recall without the ``owner`` bit,
+the agent logs the message as unexpected and still sends the
+acknowledgement, so the home does not hang on a fault that has already lost
+data.
+
+Class R at the agent
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 22 18 18
+
+   * - state
+     - Data
+     - Grant
+     - InvAck
+     - PutAck
+   * - IS_D
+     - grant S or E, to FILL
+     - x
+     - x
+     - x
+   * - IM_AD
+     - grant M, to IM_A (or FILL when the count is met)
+     - x
+     - counted
+     - x
+   * - IM_A
+     - x
+     - x
+     - counted, to FILL at the last
+     - x
+   * - SM_AD
+     - grant M, the data replaces the copy, to SM_A (or FILL)
+     - to SM_A (or FILL)
+     - counted
+     - x
+   * - SM_A
+     - x
+     - x
+     - counted, to FILL at the last
+     - x
+   * - EI_A, MI_A, II_A
+     - x
+     - x
+     - x
+     - buffer freed, to I
+   * - others
+     - x
+     - x
+     - x
+     - x
+
+AmoResult completes an AMO_R line and is not expected anywhere else. An
+Upgrade that ends with Data is filled as FILL_M with the data, and one that
+ends with Grant is filled as FILL_UPGRADE. A Data or Grant with the wrong
+grant (M for a GetS, S or E for a GetM or Upgrade) is not expected. Data,
+AmoResult, PutAck or WriteDone with ``err`` set completes its request with
+the error bit passed to the L2 or the DMA port, and no Unblock is sent for
+an erroneous Data.
+
+Home tracker
+------------
+
+Each tracker holds one request (or one victim) from intake to retirement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - tracker state
+     - meaning
+   * - free
+     - available
+   * - reserved
+     - released while a request waited for a victim tracker, and held for
+       that request
+   * - pipe
+     - in home pipeline cycles 1 to 5
+   * - sleep line
+     - behind the youngest tracker of its line, woken when that tracker
+       retires
+   * - sleep resource
+     - waiting for a victim tracker, a line buffer or a usable way, woken by
+       any retirement
+   * - replay
+     - woken, waiting for pipeline cycle 1
+   * - active
+     - request transaction running, waiting for the messages of its row in
+       the transaction table
+   * - victim
+     - recalling a victim line
+
+An active or victim tracker takes the R messages addressed to it by
+``trk``. Unblock, CopyBack, RecallAck, RecallData, MemWriteAck, a Data with
+``dunit`` home, and the I/O port's Unblock are each expected only by a
+tracker whose transaction is waiting for that message, and from the node it
+was expected from. Anything else is not expected: it is logged, raises the
+interrupt and is dropped. The data flits of an R message always go into the
+line buffer that the tracker bound before it sent the message that caused
+the response.
+
+Home pipeline
+-------------
+
+A request passes through five cycles. The table gives the work of each and
+the rules that connect them. The array has two banks, selected by the low
+set bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - cycle
+     - work
+   * - 1
+     - The NI hands over a header. A woken tracker (replay) goes first, and
+       otherwise the head of the ejection VC is taken if at least two
+       trackers were free at the start of the cycle and, for a PutM, AMO,
+       WriteLine or WritePartial, a line buffer other than the last free one
+       can be bound. The line is matched against the trackers registered at
+       the start of the cycle. A match puts the new tracker to sleep behind
+       the youngest tracker of the line, and the request leaves the
+       pipeline. If that tracker retires in this same cycle, the new tracker
+       goes straight to replay. The RAM address is issued.
+   * - 2
+     - RAM read. If a row write to the same bank happens in this cycle, the
+       read and cycle 1 wait one cycle and a bubble enters cycle 3. A replay
+       that owns the held row takes it instead of reading, and does not
+       wait.
+   * - 3
+     - Tag compare on every way, SECDED syndromes and per-way recall target
+       counts. If the request in cycle 5 writes the same set in this clock,
+       its row replaces the row read.
+   * - 4
+     - The cycle 5 write of the same set in this clock replaces the row
+       again, in the same way. A nonzero single-bit syndrome ends the pass as a replay. A
+       double-bit syndrome marks its way retired. The line is matched again,
+       against every other tracker that is active, recalling a victim or in
+       the pipeline, so that a victim chosen by an older request while this
+       one was already in the pipeline is seen, and a match puts the tracker
+       to sleep behind the youngest tracker of the line. Otherwise hit or
+       victim select, resources and next state.
+   * - 5
+     - SECDED encode and row write (only when the row changed, or after a
+       corrected error or a retirement), acknowledgement count and message
+       header.
+
+A sleeping request never stalls the pipeline, and the only stall is the
+one-cycle read wait of cycle 2. When consecutive requests alternate banks,
+home takes one request per cycle. Requests to one bank that all write their
+row take one cycle each for the read and the write, so the sustained rate
+into one bank is one request every two cycles.
+
+Home takes a request from the NI only while at least two trackers are free,
+so the last free tracker is always available to a victim, and a victim
+needs only F and R progress to retire. A tracker released while a request
+is waiting for a victim tracker is reserved for that request, which replays
+and finds it at cycle 4, so new requests cannot starve a waiting victim.
+
+There are eight line buffers per slice. PutM, AMO, WriteLine and
+WritePartial bind a line buffer before they are taken from the NI, and
+their flits wait in the ejection VC until then. They can never bind the last
+free buffer. A GetS to an O entry (for its CopyBack), an owned victim (for
+its RecallData) and a ReadOnce served from memory bind a buffer at cycle 4
+and may take the last one. Every one of these later bindings completes with
+F and R progress alone, so the last buffer always comes back, and
+data-carrying requests that sleep while holding buffers cannot starve the
+CopyBack that the line they sleep on is waiting for.
+
+After reset the directory writes every row invalid, and home takes no
+request until that sweep has finished.
+
+Directory errors
+~~~~~~~~~~~~~~~~
+
+A single-bit error found at cycle 3 is corrected. The corrected row is kept
+in the slice's held-row register and written back at cycle 5, the error is
+counted, and the request replays. The replay takes the held row at cycle 2
+instead of reading the RAM, so a stuck bit that shows up on every read
+cannot make a request replay forever. The held row is updated by every row
+write to its set, like a row in the pipeline. The register belongs to the
+first request that loaded it until that request's replay reads it. A second
+single-bit error while it is taken replays through the RAM.
+
+A double-bit error retires its way. At cycle 5 the way is written in state X
+with fresh check bits, the error is logged and the interrupt raised. A
+retired way is never used again until reset. A request that misses in a set
+holding a retired way may be for the line the way had, so it is answered
+with an error and never with a normal grant or unmarked memory data. A
+GetS, GetM, Upgrade or ReadOnce gets Data with ``err`` set, an AMO gets
+AmoResult with ``err``, a DMA write gets WriteDone with ``err`` and a Put gets
+PutAck with ``err`` (its data is dropped). The tracker retires at once and
+the entry does not change. A hit in another way of the same set is served
+normally.
+
+Races
+-----
+
+The home serializes each line, so the races that remain are between
+messages already in flight when the home decides. Every one of them is
+covered by the message model.
+
+PutM crossing FwdGetM
+  Tile A holds M and evicts, so its agent sends PutM and keeps the line in
+  a writeback buffer (MI_A). Tile B's GetM reaches home first, and home
+  sends FwdGetM to A and records B as owner. A serves the forward from the
+  buffer (Data to B, II_A). When A's PutM reaches home, the entry names B,
+  so the Put is stale. Home answers PutAck and drops the data, and A frees
+  the buffer.
+
+PutE or PutM crossing FwdGetS
+  As above, but B sends GetS. A serves FwdGetS from the buffer with Data (S)
+  to B and CopyBack (dirty for MI_A) to home, and the entry becomes S2 (A,
+  B) although A keeps no copy. A's Put is stale because the entry is not O,
+  and A's pointer is a stale sharer that later Invs and Recalls simply
+  acknowledge.
+
+Inv or Recall reaching a pending Upgrade
+  Tile A holds S and has sent an Upgrade. An older GetM by B, or a victim
+  recall, invalidates A first. A's agent invalidates the L2 copy with a
+  probe, acknowledges, and turns the Upgrade into a GetM (IM_AD). By the
+  time the Upgrade reaches home no pointer names A, so home handles it as a
+  GetM and sends data, which A fills as FILL_M.
+
+Victim whose sharer has an Upgrade in flight
+  The entry is S1 (A) and A's Upgrade is in flight when a miss to another
+  line takes the way. The victim tracker recalls A, which invalidates its
+  copy and answers RecallAck. The Upgrade then misses, and home serves it
+  as a GetM from memory.
+
+Coarse Upgrade
+  A coarse entry cannot tell whether the requester still holds the line. A
+  and B share X (coarse), both send Upgrade, and B's is served first and
+  invalidates A. A GetS by a tile in A's group then makes X coarse again
+  with A's group set. A's Upgrade must now get data, and it does, because
+  only a pointer naming the requester earns a Grant.
+
+Coarse groups with dead tiles
+  The Inv sequencer and the acknowledgement count skip every node that is
+  clear in the tile-live mask, so the requester never waits for a dead
+  tile. Victim and DMA recalls skip them in the same way.
+
+Recall of a coarse entry meeting an old writeback buffer
+  A holds M, evicts (MI_A) and is forwarded a GetM from B before its PutM
+  is processed, so A's buffer has given its data (v1) away. B writes v2,
+  and later GetS requests make the entry coarse with A's group set. An AMO
+  or a victim recall now sends a Recall without the ``owner`` bit to A, and
+  A answers RecallAck. Had A answered from its buffer, v1 would have been
+  written over v2. The same holds for a buffer whose Put the home has
+  already taken: the entry no longer names A, and the buffer is stale.
+
+Deadlock freedom
+----------------
+
+Within a class, deadlock freedom comes from minimal routing and double-Y.
+The NI sets ``ybit`` at injection (0 when the destination lies east, 1 when
+west, and its own choice within a column) and it never changes. Every Y hop
+uses the VC of the packet's class that matches ``ybit``, while X and
+ejection hops may use either VC of the class. In each class the channels
+therefore split into two subnetworks:
+
+* eastbound: the X+ channels (both VCs of the class) and the Y0 channels,
+* westbound: the X- channels (both VCs of the class) and the Y1 channels.
+
+A packet stays in one subnetwork, because ``ybit`` is fixed and X+ and X-
+are used only by eastbound and westbound packets respectively. Within the
+eastbound subnetwork a channel dependency goes from X+ to X+ further east,
+from X+ to Y0, from Y0 to Y0 further in the same Y direction and from Y0 to
+X+. Numbering channels by column, and within a column by distance along
+their Y direction, every dependency goes to a higher number, since a
+minimal packet never moves west and never reverses its Y direction. The
+westbound graph is the mirror image. A same-column packet only adds Y to Y
+edges in one direction and never turns. Both graphs are acyclic, so every
+class drains as long as its ejection channels drain. A ``ybit`` recomputed
+per hop would let a same-column packet change VCs and join the two graphs
+into a cycle.
+
+Across classes the argument is the consumption assumption: each consumer
+sinks a class while waiting only on the injection of later classes.
+
+* R is always sunk. Every R message goes to a miss tracker, a writeback
+  buffer, a home tracker, a line buffer or an I/O-port entry that was
+  reserved before the message that causes it was sent, and its data flits
+  go straight into that storage. Home never waits to sink an R message. A
+  MemWrite that follows a CopyBack or RecallData is sent later from the
+  line buffer, so R consumption does not wait on F injection.
+* F waits only on R. An agent answers a forward, Inv or Recall with R
+  messages and needs the L2's probe response, and the L2 answers probes
+  without waiting on any request of its own. A bridge answers MemRead and
+  MemWrite with R messages and may stop taking F while its R output or its
+  AXI resources are full.
+* Q waits only on F and R. Home takes a request when two trackers are free
+  and, for a data-carrying request, a line buffer other than the last. Both
+  are released by transactions that need only F and R progress, and a
+  sleeping request never blocks the pipeline.
+
+The L2 port keeps the same order. Fills (R) and probes (F) are accepted
+without waiting on the L2's own requests (Q). The agent sends Unblock only
+after the fill handshake, so a probe presented after that handshake sees
+the filled line.
+
+Models
+------
+
+Two Murphi models, checked with rumur, cover the protocol. ``make model``
+runs both in every configuration below, and each configuration must finish
+in under five minutes on eight cores with no error, assertion, invariant
+failure or deadlock.
+
+The message model (``model/msg.m``) has three caches, two lines, one home
+and memory. Node 3 is a dead tile in coarse group 1 with tile 2, and group
+0 holds caches 0 and 1. The directory has a single way, so each line's
+misses take the other's way and victims are frequent. The network delivers
+every message in any order. Each channel (requests from a cache for a
+line, F messages to an agent for a line, R messages to an agent for a line,
+InvAcks as a count, and home and memory channels) holds at most one
+message, and sending into a full channel is an error, which also checks
+that an agent never has two F messages for one line outstanding. Line 0 is
+loaded, stored, upgraded and evicted (silently from S, with PutE and PutM)
+by all three caches. Line 1 is only loaded and evicted by one cache.
+
+It checks:
+
+* single writer (at most one E or M copy, and no S copy beside it),
+* every valid copy holds the last value written to its line (two data
+  values, with a store changing the value),
+* memory holds the last write whenever no cache owns the line and no
+  transaction is open on it,
+* every message is expected by its receiver (the "x" cells above are
+  assertions),
+* deadlock: a drain rule stops all new L2 activity, and the model must then
+  reach the state with no transaction open, so a transaction that cannot
+  finish shows as a deadlock.
+
+The home pipeline model (``model/pipe.m``) runs the home slice cycle by
+cycle with three trackers, two line buffers (one of them the last), one set
+with one way and two lines. Each step is one clock. The environment offers
+at most one request per cycle at the head of the ejection VC (GetS, GetM,
+or a PutM from the owner or a stale one), completes at most one active or
+victim tracker per cycle, and can inject a transient single-bit error, a
+stuck bit that shows on every later read, or one double-bit error. It
+checks that no two trackers ever work on one line, that a decision never
+misses a line whose copies still exist (which is what a younger request
+that missed an older victim would do), that line buffers are conserved, and
+that once requests stop the home drains. While no transaction is waiting
+on the environment, some tracker must start or retire at least once every
+11 cycles, which catches replay loops as well as deadlock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 14
+
+   * - configuration
+     - states
+     - time (s)
+   * - message model, one pointer
+     - 4,607,452
+     - 26
+   * - message model, two pointers
+     - 4,095,412
+     - 23
+   * - home pipeline model, three trackers, two line buffers
+     - 3,223,324
+     - 36
+
+The times are for the check alone on eight cores. Generating and compiling
+each verifier adds about 20 seconds.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The message model leaves out AMO, ReadOnce, WriteLine and WritePartial, the
+error responses, the L2 port handshakes (a fill and its Unblock are one
+step) and the network's finite buffers, whose deadlock freedom rests on the
+argument above rather than on the model. With one pointer, S1 entries are
+not reachable (two sharers already make the entry coarse), so the Grant path
+of Upgrade is covered by the two-pointer configuration. Line 1 is
+restricted because all three caches on both lines give more than 30
+million states. Line 1's misses still take line 0's way in every state of
+line 0, which is where the victim races are. Which cache uses line 1 makes
+no difference, because an agent shares nothing between lines in the model,
+and all three choices give the same state count.
+
+The pipeline model leaves out Upgrade, PutE, the DMA requests and AMO
+(their resource needs are those of GetM and PutM), the second bank (with one
+set every write stalls the next read, the worst case), and the message
+exchanges behind each transaction, which it replaces by a completion at an
+arbitrary later cycle. With three trackers and two line buffers it cannot
+build the case where sleeping data-carrying requests hold every buffer but
+the last, which needs at least four trackers. With four trackers the
+model passed 15 million states without finishing in five minutes. The
+reservation of the last buffer rests on the argument in `Home pipeline`_.
+
+Decisions the models forced
+---------------------------
+
+* An Inv, and a Recall without the ``owner`` bit, are acknowledged in every
+  writeback state without touching the buffer (EI_A and MI_A included),
+  because a coarse entry can name a tile whose Put the home has already
+  taken.
+* The cycle 1 match uses the trackers registered at the start of the
+  cycle, so a victim chosen at cycle 4 in the same cycle is invisible to it.
+  The cycle 4 match is what catches it, and it also covers two replays of
+  one line that are in the pipeline together.
+* A request whose cycle 1 match names a tracker that retires in the same
+  cycle goes straight to replay instead of sleeping behind a tracker that
+  no longer exists.
+* The directory bypass is taken from the cycle 5 row write into cycles 3
+  and 4 and into the held row. With the one-cycle read wait of cycle 2 this
+  covers every row a request can miss.
+* A replay after a corrected error uses the held row, and the held row has
+  one owner at a time.
+* An owner Recall is always answered with RecallData.
+* The L2 keeps an S line while its Upgrade is outstanding. Without this a
+  silent eviction lets a Grant reach a tile with no copy.
+* Puts never take a way, and a Put that misses is stale.
+
+Counterexamples
+---------------
+
+Every counterexample found while building the models is listed, with the
+fix taken. Each one that is not a modelling slip becomes a directed test
+with the name given here. The faulty variants were made by changing one
+rule of a passing model, and they are not part of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - test name
+     - sequence
+     - fix
+   * - inv_to_acked_wb
+     - Cache 0 gets X in E and evicts (PutE, EI_A). Home takes the PutE and
+       sends PutAck, which is still in flight. Cache 1 gets E, cache 2's
+       GetS makes the entry coarse with group 0 set, cache 1 upgrades, and
+       the GetM path sends Inv to cache 0, which is still in EI_A.
+     - The agent acknowledged only Invs it expected. An Inv (and a Recall
+       without ``owner``) is now acknowledged in every writeback state,
+       leaving the buffer alone.
+   * - coarse_upgrade_grant
+     - Caches 0 and 2 share X (coarse) and both send Upgrade. Cache 2's is
+       served and invalidates cache 0. Cache 1's GetS makes X coarse with
+       group 0 set. Cache 0's Upgrade meets group 0 set and, in the faulty
+       variant, gets Grant with no copy.
+     - Only a pointer naming the requester earns a Grant (design review 1).
+       The variant fails "Grant after the copy was invalidated" and then
+       single writer.
+   * - recall_stale_wb
+     - Cache 0 holds X in M with v0 and evicts (PutM, MI_A). Home takes the
+       PutM, writes v0 and sends PutAck, which is still in flight. Cache 2
+       gets X, writes v1 and evicts, and cache 1's GetS is served from cache
+       2's buffer, so the CopyBack writes v1 and the entry is coarse with
+       both groups set. A miss on line Y takes X's way, and its Recall
+       without ``owner`` reaches cache 0, still in MI_A.
+     - In the faulty variant the buffer answers with dirty RecallData and
+       memory goes back to v0. A Recall without ``owner`` never reads a
+       writeback buffer.
+   * - dead_tile_ack
+     - Cache 2 (group 1 with dead node 3) and cache 0 share X, coarse with
+       both groups set. Cache 1's GetM counts node 3 and waits for an InvAck
+       that never comes.
+     - The count and the Inv sequencer skip dead tiles. The variant
+       deadlocks.
+   * - upgrade_after_silent_evict
+     - With two pointers, cache 0 holds S, sends Upgrade and silently drops
+       the line. Home still names cache 0 and sends Grant.
+     - The L2 keeps an S line while its Upgrade is outstanding.
+   * - inv_keeps_upgrade_copy
+     - With two pointers, caches 0 and 2 share X (S2) and both upgrade.
+       Cache 0's Upgrade is served with Grant and Inv to cache 2, whose
+       pending Upgrade in the faulty variant keeps its copy. Cache 0 fills
+       M while cache 2 still holds S.
+     - An Inv or Recall reaching a pending Upgrade invalidates the copy
+       and turns the Upgrade into a GetM. The variant fails single writer.
+   * - pute_waits_memack
+     - Cache 0 evicts E with PutE, and home waits for a MemWriteAck that no
+       MemWrite will produce.
+     - PutE retires at once (design review 7). The variant deadlocks.
+   * - put_miss_allocates
+     - Cache 2 evicts X from E (PutE, EI_A). Before home takes the PutE, a
+       miss on line Y takes X's way and the owner Recall is served from the
+       buffer. The PutE then misses, and in the faulty variant it takes the
+       way back from Y, whose owner is still waiting for its data, so the
+       owner Recall for Y finds no copy.
+     - Puts never take a way.
+   * - copyback_unwaited
+     - Home frees the line after Unblock without waiting for the CopyBack,
+       which then reaches a tracker that no longer expects it.
+     - A FwdGetS transaction waits for both Unblock and CopyBack.
+   * - victim_same_cycle
+     - Pipeline model. A tracker for line 1 retires at the start of a
+       cycle. In that cycle a replayed GetS of line 0 takes line 1's way at
+       cycle 4, reusing the released tracker as victim tracker, while a
+       GetS of line 1 is matched at cycle 1 against the registered trackers
+       and finds none. Without the cycle 4 match both trackers work on
+       line 1.
+     - The cycle 4 match (design review 4).
+   * - held_row_replay
+     - Pipeline model. A stuck bit makes every read of the set show a
+       single-bit error. Without the held row the request replays forever.
+     - The replay takes the held row instead of reading the RAM.
+   * - intake_one_free
+     - Pipeline model. With requests taken while one tracker is free, a
+       GetS needing a victim sleeps while the other trackers sleep behind
+       it, and nothing can retire.
+     - Intake needs two free trackers (design review 3).
+   * - match_retiring_tracker
+     - Pipeline model. A request's cycle 1 match names a tracker that
+       retires in the same cycle, so it sleeps behind a tracker that will
+       never wake it.
+     - The new tracker goes straight to replay.
+   * - match_self_reuse
+     - Pipeline model. A request's cycle 1 match names a tracker that
+       retires in the same cycle, and that tracker is the one allocated to
+       the request, which would then sleep behind itself.
+     - Whether the matched tracker retired is decided before the new
+       tracker is allocated, and the request then goes to replay.
+   * - pipe_request_encoding
+     - Pipeline model, a modelling slip. The request choice ranged over
+       twice the encodings, so a line number out of range was offered.
+     - Range corrected.
+   * - variant_slips
+     - Slips in the faulty variants themselves (an acknowledgement count
+       range too narrow for the dead-tile variant, a PutE variant reading
+       data a PutE does not carry, a coarse Grant variant reading the
+       pointers of a coarse entry).
+     - Each variant was corrected until it failed for the reason it was
+       built to show.
+   * - recall_undefined_req
+     - Message model, a modelling slip. The agent read the ``req`` field
+       of every F message, and a Recall has none.
+     - ``req`` is read only for forwards and Invs. In the RTL a Recall's
+       ``req`` is zero and ignored.

@@ -1,0 +1,836 @@
+-- Carrizozo-DIR coherence protocol, message level
+
+const
+  NODES: 4;            -- node 3 is a dead tile in coarse group 1
+  CACHES: 3;
+  LINES: 2;
+  VALUES: 2;
+  MAX_ACKS: 2;
+  LINE1_CACHE: 0;      -- the one cache that loads line 1
+  PTRS: 1;             -- sharer pointers before an entry turns coarse
+
+type
+  Node: 0..NODES-1;
+  Cache: 0..CACHES-1;
+  Line: 0..LINES-1;
+  Value: 0..VALUES-1;
+  Group: 0..1;
+  AckCount: 0..MAX_ACKS;
+  AckBalance: -MAX_ACKS..MAX_ACKS;
+  RecallCount: 0..CACHES;
+
+  MsgType: enum {
+    -- class Q
+    GetS, GetM, Upgrade, PutE, PutM,
+    -- class F
+    FwdGetS, FwdGetM, Inv, Recall, MemRead, MemWrite,
+    -- class R
+    Data, Grant, InvAck, RecallAck, RecallData, CopyBack, PutAck, Unblock,
+    MemWriteAck
+  };
+
+  GrantKind: enum { GrantS, GrantE, GrantM };
+
+  -- The network is a set of channels, one message each, delivered in any
+  -- order. The blocking home bounds every channel to one message (InvAck
+  -- is a count), and an attempt to send into a full channel is an error.
+  Msg: record
+    mtype: MsgType;
+    req: Cache;
+    grant: GrantKind;
+    acks: AckCount;
+    owner: boolean;
+    dirty: boolean;
+    val: Value;
+  end;
+
+  CopyState: enum { CopyI, CopyS, CopyE, CopyM };
+  Pending: enum { PendNone, PendGetS, PendGetM, PendUpgrade };
+  WbState: enum { WbNone, WbE, WbM, WbServed };
+
+  AgentLine: record
+    copy: CopyState;
+    val: Value;
+    pend: Pending;
+    have: boolean;
+    granted: boolean;
+    grant: GrantKind;
+    dval: Value;
+    acks: AckBalance;
+    wb: WbState;
+    wbval: Value;
+  end;
+
+  DirState: enum { DirO, DirS, DirC };
+
+  DirEntry: record
+    valid: boolean;
+    line: Line;
+    state: DirState;
+    owner: Cache;
+    sh: array [Cache] of boolean;     -- the sharer pointers, as a set
+    vec: array [Group] of boolean;
+  end;
+
+  Tracker: record
+    busy: boolean;
+    victim: boolean;
+    req: Cache;
+    wait_unblock: boolean;
+    wait_copyback: boolean;
+    wait_memack: boolean;
+    recalls: RecallCount;
+  end;
+
+var
+  -- class Q, agent to home
+  to_home_q: array [Cache] of array [Line] of Msg;
+  -- class F, home to agent and home to memory
+  to_agent_f: array [Cache] of array [Line] of Msg;
+  to_mem_read: array [Line] of Msg;
+  to_mem_write: array [Line] of Msg;
+  -- class R
+  to_agent_r: array [Cache] of array [Line] of Msg;
+  to_agent_invacks: array [Cache] of array [Line] of AckCount;
+  to_home_r: array [Cache] of array [Line] of Msg;
+  to_home_copyback: array [Line] of Msg;
+  to_home_memack: array [Line] of boolean;
+
+  agent: array [Cache] of array [Line] of AgentLine;
+  dir: DirEntry;
+  trk: array [Line] of Tracker;
+  mem: array [Line] of Value;
+  last_write: array [Line] of Value;
+  draining: boolean;   -- no new L2 activity until every transaction ends
+
+-- Helpers
+
+function GroupOf(n: Node): Group;
+begin
+  return n / 2;
+end;
+
+function Live(n: Node): boolean;
+begin
+  return n < CACHES;
+end;
+
+-- Line 0 is used by every cache. Line 1 is only loaded, by one cache, so
+-- that each line's misses take the other's way.
+function Uses(c: Cache; l: Line): boolean;
+begin
+  return l = 0 | c = LINE1_CACHE;
+end;
+
+function Stores(c: Cache; l: Line): boolean;
+begin
+  return l = 0;
+end;
+
+function Quiet(): boolean;
+begin
+  return forall l: Line do
+           !trk[l].busy
+           & forall c: Cache do
+               agent[c][l].pend = PendNone & agent[c][l].wb = WbNone
+               & isundefined(to_home_q[c][l].mtype)
+             end
+         end;
+end;
+
+function Empty(m: Msg): boolean;
+begin
+  return isundefined(m.mtype);
+end;
+
+function NewMsg(t: MsgType): Msg;
+var m: Msg;
+begin
+  undefine m;
+  m.mtype := t;
+  return m;
+end;
+
+procedure Post(var slot: Msg; m: Msg);
+begin
+  assert Empty(slot) "second message in one channel";
+  slot := m;
+end;
+
+procedure SendData(dst: Cache; l: Line; g: GrantKind; a: AckCount; v: Value);
+var m: Msg;
+begin
+  m := NewMsg(Data);
+  m.grant := g;
+  m.acks := a;
+  m.val := v;
+  Post(to_agent_r[dst][l], m);
+end;
+
+procedure SendFwd(t: MsgType; dst: Cache; l: Line; r: Cache);
+var m: Msg;
+begin
+  m := NewMsg(t);
+  m.req := r;
+  Post(to_agent_f[dst][l], m);
+end;
+
+procedure SendRecall(dst: Cache; l: Line; own: boolean);
+var m: Msg;
+begin
+  m := NewMsg(Recall);
+  m.owner := own;
+  Post(to_agent_f[dst][l], m);
+end;
+
+procedure SendMemRead(l: Line; r: Cache; g: GrantKind; a: AckCount);
+var m: Msg;
+begin
+  m := NewMsg(MemRead);
+  m.req := r;
+  m.grant := g;
+  m.acks := a;
+  Post(to_mem_read[l], m);
+end;
+
+procedure SendMemWrite(l: Line; v: Value);
+var m: Msg;
+begin
+  m := NewMsg(MemWrite);
+  m.val := v;
+  Post(to_mem_write[l], m);
+end;
+
+procedure SendInvAck(dst: Cache; l: Line);
+begin
+  assert to_agent_invacks[dst][l] < MAX_ACKS "InvAck channel overflow";
+  to_agent_invacks[dst][l] := to_agent_invacks[dst][l] + 1;
+end;
+
+procedure ClearPending(c: Cache; l: Line);
+begin
+  agent[c][l].pend := PendNone;
+  undefine agent[c][l].have;
+  undefine agent[c][l].granted;
+  undefine agent[c][l].grant;
+  undefine agent[c][l].dval;
+  undefine agent[c][l].acks;
+end;
+
+procedure DropCopy(c: Cache; l: Line);
+begin
+  agent[c][l].copy := CopyI;
+  undefine agent[c][l].val;
+end;
+
+procedure StartPending(c: Cache; l: Line; p: Pending);
+begin
+  agent[c][l].pend := p;
+  agent[c][l].have := false;
+  agent[c][l].acks := 0;
+end;
+
+procedure FreeTracker(l: Line);
+begin
+  undefine trk[l];
+  trk[l].busy := false;
+end;
+
+procedure MaybeRetire(l: Line);
+begin
+  if trk[l].busy & !trk[l].wait_unblock & !trk[l].wait_copyback
+     & !trk[l].wait_memack & trk[l].recalls = 0 then
+    FreeTracker(l);
+  endif;
+end;
+
+procedure StartTracker(l: Line; victim: boolean);
+begin
+  undefine trk[l];
+  trk[l].busy := true;
+  trk[l].victim := victim;
+  trk[l].wait_unblock := false;
+  trk[l].wait_copyback := false;
+  trk[l].wait_memack := false;
+  trk[l].recalls := 0;
+end;
+
+function SharerCount(): 0..CACHES;
+var n: 0..CACHES;
+begin
+  n := 0;
+  for c: Cache do
+    if dir.sh[c] then
+      n := n + 1;
+    endif;
+  end;
+  return n;
+end;
+
+-- A sharer past the last free pointer turns the entry coarse
+procedure AddSharer(r: Cache);
+begin
+  if dir.state = DirC then
+    dir.vec[GroupOf(r)] := true;
+  elsif !dir.sh[r] & SharerCount() < PTRS then
+    dir.sh[r] := true;
+  elsif !dir.sh[r] then
+    for g: Group do
+      dir.vec[g] := GroupOf(r) = g;
+    end;
+    for c: Cache do
+      if dir.sh[c] then
+        dir.vec[GroupOf(c)] := true;
+      endif;
+    end;
+    dir.state := DirC;
+    undefine dir.sh;
+  endif;
+end;
+
+procedure SetSharers(a: Cache; b: Cache);
+begin
+  dir.state := DirS;
+  undefine dir.owner;
+  undefine dir.vec;
+  for c: Cache do
+    dir.sh[c] := c = a;
+  end;
+  AddSharer(b);
+end;
+
+procedure SetOwner(l: Line; r: Cache);
+begin
+  dir.valid := true;
+  dir.line := l;
+  dir.state := DirO;
+  dir.owner := r;
+  undefine dir.sh;
+  undefine dir.vec;
+end;
+
+-- Home: directory victim
+-- The victim's way goes to the new line at once, and a tracker of its own
+-- recalls every live copy of the old line.
+procedure StartVictim(v: Line);
+var count: RecallCount;
+begin
+  StartTracker(v, true);
+  count := 0;
+  if dir.state = DirO then
+    SendRecall(dir.owner, v, true);
+    count := 1;
+  elsif dir.state = DirS then
+    for c: Cache do
+      if dir.sh[c] then
+        SendRecall(c, v, false);
+        count := count + 1;
+      endif;
+    end;
+  else
+    for n: Node do
+      if Live(n) & dir.vec[GroupOf(n)] then
+        SendRecall(n, v, false);
+        count := count + 1;
+      endif;
+    end;
+  endif;
+  trk[v].recalls := count;
+  MaybeRetire(v);
+end;
+
+-- Home: can the request be taken now, or must it sleep
+function HomeCanTake(t: MsgType; l: Line): boolean;
+begin
+  if trk[l].busy then
+    return false;
+  endif;
+  if t = PutE | t = PutM then
+    return true;
+  endif;
+  -- a miss in a full set needs a way whose line has no tracker
+  if dir.valid & dir.line != l & trk[dir.line].busy then
+    return false;
+  endif;
+  return true;
+end;
+
+-- GetM, and any Upgrade that a pointer does not name
+procedure HomeGetM(l: Line; r: Cache; hit: boolean);
+var count: AckCount;
+begin
+  StartTracker(l, false);
+  trk[l].req := r;
+  trk[l].wait_unblock := true;
+  if !hit then
+    SendMemRead(l, r, GrantM, 0);
+  elsif dir.state = DirO then
+    assert dir.owner != r "GetM from the owner";
+    SendFwd(FwdGetM, dir.owner, l, r);
+  elsif dir.state = DirS then
+    count := 0;
+    for c: Cache do
+      if dir.sh[c] & c != r then
+        SendFwd(Inv, c, l, r);
+        count := count + 1;
+      endif;
+    end;
+    SendMemRead(l, r, GrantM, count);
+  else
+    count := 0;
+    for n: Node do
+      if Live(n) & n != r & dir.vec[GroupOf(n)] then
+        SendFwd(Inv, n, l, r);
+        count := count + 1;
+      endif;
+    end;
+    SendMemRead(l, r, GrantM, count);
+  endif;
+  SetOwner(l, r);
+end;
+
+procedure HomeRequest(r: Cache; l: Line; m: Msg);
+var t: MsgType; hit: boolean; a: Msg;
+begin
+  t := m.mtype;
+  hit := dir.valid & dir.line = l;
+
+  -- writebacks: only the owner's Put changes the entry, and a Put that
+  -- misses takes no way
+  if t = PutE | t = PutM then
+    if hit & dir.state = DirO & dir.owner = r then
+      undefine dir;
+      dir.valid := false;
+      if t = PutM then
+        StartTracker(l, false);
+        trk[l].req := r;
+        trk[l].wait_memack := true;
+        SendMemWrite(l, m.val);
+      endif;
+    endif;
+    Post(to_agent_r[r][l], NewMsg(PutAck));
+    return;
+  endif;
+
+  -- a miss takes the way, recalling its old line
+  if !hit & dir.valid then
+    StartVictim(dir.line);
+  endif;
+
+  if t = GetS then
+    StartTracker(l, false);
+    trk[l].req := r;
+    trk[l].wait_unblock := true;
+    if !hit then
+      SendMemRead(l, r, GrantE, 0);
+      SetOwner(l, r);
+    elsif dir.state = DirO then
+      assert dir.owner != r "GetS from the owner";
+      SendFwd(FwdGetS, dir.owner, l, r);
+      trk[l].wait_copyback := true;
+      SetSharers(dir.owner, r);
+    else
+      SendMemRead(l, r, GrantS, 0);
+      AddSharer(r);
+    endif;
+  elsif t = Upgrade & hit & dir.state = DirS & dir.sh[r] then
+    -- a pointer names the requester, so its copy is still valid
+    StartTracker(l, false);
+    trk[l].req := r;
+    trk[l].wait_unblock := true;
+    a := NewMsg(Grant);
+    a.acks := 0;
+    for c: Cache do
+      if dir.sh[c] & c != r then
+        SendFwd(Inv, c, l, r);
+        a.acks := a.acks + 1;
+      endif;
+    end;
+    Post(to_agent_r[r][l], a);
+    SetOwner(l, r);
+  else
+    HomeGetM(l, r, hit);
+  endif;
+end;
+
+-- Home: class R from agents
+procedure HomeResponse(c: Cache; l: Line; m: Msg);
+begin
+  if m.mtype = Unblock then
+    assert trk[l].busy & !trk[l].victim & trk[l].wait_unblock & trk[l].req = c
+      "unexpected Unblock";
+    trk[l].wait_unblock := false;
+  elsif m.mtype = CopyBack then
+    assert trk[l].busy & !trk[l].victim & trk[l].wait_copyback "unexpected CopyBack";
+    trk[l].wait_copyback := false;
+    if m.dirty then
+      SendMemWrite(l, m.val);
+      trk[l].wait_memack := true;
+    endif;
+  elsif m.mtype = RecallAck | m.mtype = RecallData then
+    assert trk[l].busy & trk[l].victim & trk[l].recalls > 0 "unexpected recall answer";
+    trk[l].recalls := trk[l].recalls - 1;
+    if m.mtype = RecallData & m.dirty then
+      SendMemWrite(l, m.val);
+      trk[l].wait_memack := true;
+    endif;
+  else
+    error "unexpected message at home";
+  endif;
+  MaybeRetire(l);
+end;
+
+-- Agent: class F
+-- A forward or an owner Recall is served from the L2 copy, or from a
+-- writeback buffer that has not yet given its data away.
+procedure AgentForward(c: Cache; l: Line; m: Msg);
+var v: Value; d: boolean; owned: boolean; from_wb: boolean; a: Msg;
+begin
+  assert agent[c][l].pend = PendNone | !agent[c][l].have "probe after data";
+  owned := agent[c][l].copy = CopyE | agent[c][l].copy = CopyM;
+  from_wb := !owned & (agent[c][l].wb = WbE | agent[c][l].wb = WbM);
+
+  if m.mtype = FwdGetS | m.mtype = FwdGetM | (m.mtype = Recall & m.owner) then
+    if owned then
+      v := agent[c][l].val;
+      d := agent[c][l].copy = CopyM;
+      if m.mtype = FwdGetS then
+        agent[c][l].copy := CopyS;
+      else
+        DropCopy(c, l);
+      endif;
+    elsif from_wb then
+      v := agent[c][l].wbval;
+      d := agent[c][l].wb = WbM;
+      agent[c][l].wb := WbServed;
+      undefine agent[c][l].wbval;
+    else
+      error "forward or owner Recall without an owned copy";
+    endif;
+    if m.mtype = FwdGetS then
+      SendData(m.req, l, GrantS, 0, v);
+      a := NewMsg(CopyBack);
+      a.dirty := d;
+      a.val := v;
+      Post(to_home_copyback[l], a);
+    elsif m.mtype = FwdGetM then
+      SendData(m.req, l, GrantM, 0, v);
+    else
+      a := NewMsg(RecallData);
+      a.dirty := d;
+      a.val := v;
+      Post(to_home_r[c][l], a);
+    endif;
+
+  elsif m.mtype = Inv then
+    -- a coarse Inv can reach a writeback that home has already taken, so
+    -- the buffer is left alone
+    assert !owned "Inv to an owner";
+    DropCopy(c, l);
+    SendInvAck(m.req, l);
+
+  elsif m.mtype = Recall then
+    -- a writeback buffer never answers a Recall without the owner bit
+    assert !owned "non-owner Recall to an owner";
+    DropCopy(c, l);
+    Post(to_home_r[c][l], NewMsg(RecallAck));
+
+  else
+    error "unexpected F message at agent";
+  endif;
+end;
+
+-- Agent: class R
+procedure AgentResponse(c: Cache; l: Line; m: Msg);
+begin
+  if m.mtype = Data then
+    assert agent[c][l].pend != PendNone & !agent[c][l].have "unexpected Data";
+    if agent[c][l].pend = PendGetS then
+      assert m.grant != GrantM "GetS granted M";
+    else
+      assert m.grant = GrantM "GetM or Upgrade not granted M";
+    endif;
+    agent[c][l].have := true;
+    agent[c][l].granted := false;
+    agent[c][l].grant := m.grant;
+    agent[c][l].dval := m.val;
+    agent[c][l].acks := agent[c][l].acks + m.acks;
+  elsif m.mtype = Grant then
+    assert agent[c][l].pend = PendUpgrade & !agent[c][l].have "unexpected Grant";
+    assert agent[c][l].copy = CopyS "Grant after the copy was invalidated";
+    agent[c][l].have := true;
+    agent[c][l].granted := true;
+    agent[c][l].grant := GrantM;
+    agent[c][l].acks := agent[c][l].acks + m.acks;
+  elsif m.mtype = PutAck then
+    assert agent[c][l].wb != WbNone "unexpected PutAck";
+    agent[c][l].wb := WbNone;
+    undefine agent[c][l].wbval;
+  else
+    error "unexpected R message at agent";
+  endif;
+end;
+
+startstate
+begin
+  undefine to_home_q;
+  undefine to_agent_f;
+  undefine to_mem_read;
+  undefine to_mem_write;
+  undefine to_agent_r;
+  undefine to_home_r;
+  undefine to_home_copyback;
+  for l: Line do
+    to_home_memack[l] := false;
+    for c: Cache do
+      to_agent_invacks[c][l] := 0;
+      undefine agent[c][l];
+      agent[c][l].copy := CopyI;
+      agent[c][l].pend := PendNone;
+      agent[c][l].wb := WbNone;
+    end;
+    undefine trk[l];
+    trk[l].busy := false;
+    mem[l] := 0;
+    last_write[l] := 0;
+  end;
+  undefine dir;
+  dir.valid := false;
+  draining := false;
+end;
+
+-- L2 and agent
+
+ruleset c: Cache; l: Line do
+
+  rule "load miss"
+    Uses(c, l) & !draining &
+    agent[c][l].copy = CopyI & agent[c][l].pend = PendNone & agent[c][l].wb = WbNone
+  ==>
+  begin
+    StartPending(c, l, PendGetS);
+    Post(to_home_q[c][l], NewMsg(GetS));
+  end;
+
+  rule "store miss"
+    Stores(c, l) & !draining &
+    agent[c][l].copy = CopyI & agent[c][l].pend = PendNone & agent[c][l].wb = WbNone
+  ==>
+  begin
+    StartPending(c, l, PendGetM);
+    Post(to_home_q[c][l], NewMsg(GetM));
+  end;
+
+  rule "store to shared"
+    Stores(c, l) & !draining &
+    agent[c][l].copy = CopyS & agent[c][l].pend = PendNone
+  ==>
+  begin
+    StartPending(c, l, PendUpgrade);
+    Post(to_home_q[c][l], NewMsg(Upgrade));
+  end;
+
+  rule "store hit"
+    Stores(c, l) & !draining &
+    agent[c][l].copy = CopyE | agent[c][l].copy = CopyM
+  ==>
+  begin
+    agent[c][l].copy := CopyM;
+    agent[c][l].val := (agent[c][l].val + 1) % VALUES;
+    last_write[l] := agent[c][l].val;
+  end;
+
+  -- the L2 keeps an S line while its Upgrade is pending
+  rule "silent S eviction"
+    Uses(c, l) & !draining &
+    agent[c][l].copy = CopyS & agent[c][l].pend = PendNone
+  ==>
+  begin
+    DropCopy(c, l);
+  end;
+
+  rule "E eviction"
+    Uses(c, l) & !draining &
+    agent[c][l].copy = CopyE & agent[c][l].pend = PendNone
+  ==>
+  begin
+    agent[c][l].wb := WbE;
+    agent[c][l].wbval := agent[c][l].val;
+    DropCopy(c, l);
+    Post(to_home_q[c][l], NewMsg(PutE));
+  end;
+
+  rule "M eviction"
+    Uses(c, l) & !draining &
+    agent[c][l].copy = CopyM & agent[c][l].pend = PendNone
+  ==>
+  var m: Msg;
+  begin
+    agent[c][l].wb := WbM;
+    agent[c][l].wbval := agent[c][l].val;
+    m := NewMsg(PutM);
+    m.val := agent[c][l].val;
+    Post(to_home_q[c][l], m);
+    DropCopy(c, l);
+  end;
+
+  -- Unblock follows the L2's acceptance of the fill
+  rule "fill"
+    agent[c][l].pend != PendNone & agent[c][l].have & agent[c][l].acks = 0
+  ==>
+  begin
+    if agent[c][l].pend = PendGetS then
+      agent[c][l].copy := (agent[c][l].grant = GrantE ? CopyE : CopyS);
+      agent[c][l].val := agent[c][l].dval;
+    elsif !agent[c][l].granted then
+      agent[c][l].copy := CopyM;
+      agent[c][l].val := agent[c][l].dval;
+    else
+      agent[c][l].copy := CopyM;
+    endif;
+    assert agent[c][l].val = last_write[l] "fill with stale data";
+    ClearPending(c, l);
+    Post(to_home_r[c][l], NewMsg(Unblock));
+  end;
+
+  -- Delivery
+
+  rule "home takes request"
+    !Empty(to_home_q[c][l]) & HomeCanTake(to_home_q[c][l].mtype, l)
+  ==>
+  var m: Msg;
+  begin
+    m := to_home_q[c][l];
+    undefine to_home_q[c][l];
+    HomeRequest(c, l, m);
+  end;
+
+  rule "home takes response"
+    !Empty(to_home_r[c][l])
+  ==>
+  var m: Msg;
+  begin
+    m := to_home_r[c][l];
+    undefine to_home_r[c][l];
+    HomeResponse(c, l, m);
+  end;
+
+  rule "agent takes F"
+    !Empty(to_agent_f[c][l])
+  ==>
+  var m: Msg;
+  begin
+    m := to_agent_f[c][l];
+    undefine to_agent_f[c][l];
+    AgentForward(c, l, m);
+  end;
+
+  rule "agent takes R"
+    !Empty(to_agent_r[c][l])
+  ==>
+  var m: Msg;
+  begin
+    m := to_agent_r[c][l];
+    undefine to_agent_r[c][l];
+    AgentResponse(c, l, m);
+  end;
+
+  rule "agent takes InvAck"
+    to_agent_invacks[c][l] > 0
+  ==>
+  begin
+    assert agent[c][l].pend = PendGetM | agent[c][l].pend = PendUpgrade "unexpected InvAck";
+    to_agent_invacks[c][l] := to_agent_invacks[c][l] - 1;
+    agent[c][l].acks := agent[c][l].acks - 1;
+  end;
+
+end;
+
+ruleset l: Line do
+
+  rule "home takes CopyBack"
+    !Empty(to_home_copyback[l])
+  ==>
+  var m: Msg;
+  begin
+    m := to_home_copyback[l];
+    undefine to_home_copyback[l];
+    HomeResponse(0, l, m);
+  end;
+
+  rule "home takes MemWriteAck"
+    to_home_memack[l]
+  ==>
+  begin
+    to_home_memack[l] := false;
+    assert trk[l].busy & trk[l].wait_memack "unexpected MemWriteAck";
+    trk[l].wait_memack := false;
+    MaybeRetire(l);
+  end;
+
+  rule "memory takes MemRead"
+    !Empty(to_mem_read[l])
+  ==>
+  var m: Msg;
+  begin
+    m := to_mem_read[l];
+    undefine to_mem_read[l];
+    SendData(m.req, l, m.grant, m.acks, mem[l]);
+  end;
+
+  rule "memory takes MemWrite"
+    !Empty(to_mem_write[l])
+  ==>
+  begin
+    mem[l] := to_mem_write[l].val;
+    undefine to_mem_write[l];
+    assert !to_home_memack[l] "second MemWriteAck";
+    to_home_memack[l] := true;
+  end;
+
+end;
+
+-- Drain: with no new L2 activity every transaction must end, so a hang
+-- shows as a deadlock
+
+rule "start drain"
+  !draining
+==>
+begin
+  draining := true;
+end;
+
+rule "end drain"
+  draining & Quiet()
+==>
+begin
+  draining := false;
+end;
+
+-- Properties
+
+invariant "single writer"
+  forall l: Line do
+    forall a: Cache do
+      (agent[a][l].copy = CopyE | agent[a][l].copy = CopyM) ->
+        forall b: Cache do
+          b != a -> agent[b][l].copy = CopyI
+        end
+    end
+  end;
+
+invariant "every copy holds the last write"
+  forall l: Line do
+    forall c: Cache do
+      agent[c][l].copy != CopyI -> agent[c][l].val = last_write[l]
+    end
+  end;
+
+invariant "memory is current when no cache owns the line"
+  forall l: Line do
+    (!trk[l].busy
+     & forall c: Cache do
+         agent[c][l].copy != CopyM & agent[c][l].wb != WbM & agent[c][l].pend = PendNone
+       end)
+    -> mem[l] = last_write[l]
+  end;

@@ -1,0 +1,63 @@
+#!/bin/sh
+# Check the protocol models with rumur, one line per configuration.
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+out="$root/build/model"
+limit=300
+status=0
+
+mkdir -p "$out"
+
+# check NAME MODEL [CONST=VALUE ...]
+check() {
+  name=$1
+  model=$2
+  shift 2
+
+  src="$out/$name.m"
+  cp "$root/model/$model" "$src"
+  for setting in "$@"; do
+    const=${setting%%=*}
+    value=${setting#*=}
+    sed -i "s/^\(  $const: \)[^;]*;/\1$value;/" "$src"
+    if ! grep -q "^  $const: $value;" "$src"; then
+      echo "$name: FAIL (no constant $const in $model)"
+      status=1
+      return
+    fi
+  done
+
+  if ! rumur --pack-state off --output "$out/$name.c" "$src" > "$out/$name.gen.log" 2>&1; then
+    echo "$name: FAIL (rumur, see $out/$name.gen.log)"
+    status=1
+    return
+  fi
+  if ! cc -O2 -mcx16 -pthread -o "$out/$name" "$out/$name.c" > "$out/$name.cc.log" 2>&1; then
+    echo "$name: FAIL (compile, see $out/$name.cc.log)"
+    status=1
+    return
+  fi
+
+  start=$(date +%s)
+  timeout "$limit" "$out/$name" > "$out/$name.log" 2>&1
+  rc=$?
+  elapsed=$(( $(date +%s) - start ))
+  states=$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' "$out/$name.log" | tail -n 1)
+
+  if [ "$rc" -eq 124 ]; then
+    echo "$name: FAIL (over ${limit} s)"
+    status=1
+  elif [ "$rc" -ne 0 ] || ! grep -q "No error found" "$out/$name.log"; then
+    echo "$name: FAIL (${states:-?} states, ${elapsed} s, see $out/$name.log)"
+    status=1
+  else
+    echo "$name: PASS (${states} states, ${elapsed} s)"
+  fi
+}
+
+check msg_ptr1_line1_cache0 msg.m PTRS=1 LINE1_CACHE=0
+check msg_ptr2_line1_cache0 msg.m PTRS=2 LINE1_CACHE=0
+check pipe_trk3_buf2 pipe.m TRACKERS=3 LINE_BUFS=2
+
+exit $status
