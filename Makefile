@@ -13,6 +13,7 @@ SIM_DEFINES :=
 endif
 
 include tools/flow.mk
+include tools/synth.mk
 
 .PHONY: all lint test elab model formal mutants ci clean
 
