@@ -201,13 +201,14 @@ The L2 must follow these rules:
 * It accepts fills and probes without waiting for any request of its own to
   be accepted or completed.
 * It sends GetS and GetM only for a line it does not hold, and Upgrade only
-  for a line it holds in S. A line silently leaves S (no request). A line
+  for a line it holds in S. It keeps that S line (no silent eviction) until
+  the Upgrade completes or a probe invalidates the line. A line silently leaves S (no request). A line
   leaves E by PutE and M by PutM. A store to a line in E makes it M without
   any request.
 * While a PutE or PutM waits to be accepted, the L2 keeps the line and
   answers probes for it. If a probe takes the line away (PROBE_INV), or
-  downgrades it (PROBE_SHARE), the L2 still completes the Put unchanged,
-  and the fabric discards it. Once the last beat of the Put is accepted, the
+  downgrades it (PROBE_SHARE), the L2 still completes the Put unchanged.
+  The agent forwards it, and home discards it as stale. Once the last beat of the Put is accepted, the
   L2 no longer holds the line and answers any probe for it with state I.
 
 Fills

@@ -353,7 +353,11 @@ a coarse entry always gets data.
 
 A GetS that misses gets E, because nobody else can hold the line. A GetS to
 an S or C entry is granted S even when the only named sharer is the
-requester itself, which can happen after a silent eviction.
+requester itself, which can happen after a silent eviction. A GetS, GetM
+or Upgrade from the node that the entry names as owner cannot occur under
+the L2 rules. Home logs it as unexpected and answers it as for a retired
+way (Data with ``err``, entry unchanged), so that the requester does not
+hang.
 
 Puts never take a way. A Put that misses, or finds an entry that does not
 name the sender as owner, is stale: its line was already handed to someone
@@ -562,10 +566,12 @@ An Inv and a Recall without the ``owner`` bit never take data from a
 writeback buffer and never change it. A coarse entry names groups rather
 than tiles, so such a message can reach a tile whose writeback the home has
 already taken (EI_A or MI_A with the PutAck still in flight), and the buffer
-is stale by then. An owner Recall is always answered with RecallData, dirty
-when the line was M, because the owner always has the line (in the L2 or in
-a writeback buffer), and home then always has the data for an AMO or a
-partial write without a memory read.
+is stale by then. An owner Recall is answered with RecallData, dirty when
+the line was M, because the owner always has the line (in the L2 or in a
+writeback buffer), and home then has the data for an AMO or a partial
+write without a memory read. Should neither hold it, which these rules
+exclude, the agent answers RecallAck and home leaves memory as it is, so
+nothing hangs.
 
 If the L2 reports E or M to an Inv or to a Recall without the ``owner`` bit,
 the agent logs the message as unexpected and still sends the
@@ -625,8 +631,10 @@ Upgrade that ends with Data is filled as FILL_M with the data, and one that
 ends with Grant is filled as FILL_UPGRADE. A Data or Grant with the wrong
 grant (M for a GetS, S or E for a GetM or Upgrade) is not expected. Data,
 AmoResult, PutAck or WriteDone with ``err`` set completes its request with
-the error bit passed to the L2 or the DMA port, and no Unblock is sent for
-an erroneous Data.
+the error bit passed to the L2 or the DMA port. An erroneous Data is
+followed by Unblock like any other, because home keeps the line busy until
+the requester has its fill, whether the error came from memory or from
+home.
 
 Home tracker
 ------------
@@ -759,9 +767,11 @@ holding a retired way may be for the line the way had, so it is answered
 with an error and never with a normal grant or unmarked memory data. A
 GetS, GetM, Upgrade or ReadOnce gets Data with ``err`` set, an AMO gets
 AmoResult with ``err``, a DMA write gets WriteDone with ``err`` and a Put gets
-PutAck with ``err`` (its data is dropped). The tracker retires at once and
-the entry does not change. A hit in another way of the same set is served
-normally.
+PutAck (its data is dropped). A Data answer is sent by home itself, with
+four zero data flits, the grant that was asked for and no acknowledgements,
+and its tracker waits for the Unblock. A Put's tracker retires at once. The
+entry does not change and the requester is not recorded. A hit in another
+way of the same set is served normally.
 
 Races
 -----
@@ -980,7 +990,8 @@ Decisions the models forced
   covers every row a request can miss.
 * A replay after a corrected error uses the held row, and the held row has
   one owner at a time.
-* An owner Recall is always answered with RecallData.
+* An owner Recall is answered with RecallData (RecallAck only in the
+  excluded case that neither the L2 nor a writeback buffer has the line).
 * The L2 keeps an S line while its Upgrade is outstanding. Without this a
   silent eviction lets a Grant reach a tile with no copy.
 * Puts never take a way, and a Put that misses is stale.
