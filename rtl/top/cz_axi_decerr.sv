@@ -47,7 +47,7 @@ module cz_axi_decerr (
   // Write channel
   assign o_aw_ready = i_rst_n && wr_state_r == WR_IDLE;
   assign o_w_ready = i_rst_n && wr_state_r == WR_DATA;
-  assign o_b_valid = wr_state_r == WR_RESP;
+  assign o_b_valid = i_rst_n && wr_state_r == WR_RESP;
   assign o_b.id = wr_id_r;
   assign o_b.resp = AXI_RESP_DECERR;
 
@@ -77,7 +77,7 @@ module cz_axi_decerr (
 
   // Read channel
   assign o_ar_ready = i_rst_n && !rd_busy_r;
-  assign o_r_valid = rd_busy_r;
+  assign o_r_valid = i_rst_n && rd_busy_r;
   assign o_r.id = rd_id_r;
   assign o_r.data = '0;
   assign o_r.resp = AXI_RESP_DECERR;
