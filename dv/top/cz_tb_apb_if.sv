@@ -14,7 +14,7 @@ interface cz_tb_apb_if (
   logic        irq;
 
   a_reset_ready :
-  assert property (@(posedge clk) $past(!rst_n) |-> !pready);
+  assert property (@(posedge clk) !rst_n |-> !pready);
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> !$isunknown(pready));
   a_irq_known :

@@ -49,19 +49,17 @@ interface cz_tb_axi_if #(
 
   // Under reset every valid is low, and the fabric asserts no ready
   a_reset_valid :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) |-> !aw_valid && !w_valid && !b_valid && !ar_valid && !r_valid);
+  assert property (@(posedge clk) !rst_n |-> !aw_valid && !w_valid && !b_valid && !ar_valid && !r_valid);
   if (DUT_MASTER) begin : g_master
     a_reset_ready :
-    assert property (@(posedge clk) $past(!rst_n) |-> !b_ready && !r_ready);
+    assert property (@(posedge clk) !rst_n |-> !b_ready && !r_ready);
     a_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
         {aw_valid, w_valid, ar_valid, b_ready, r_ready}
     ));
   end else begin : g_slave
     a_reset_ready :
-    assert property (@(posedge clk) $past(!rst_n) |-> !aw_ready && !w_ready && !ar_ready);
+    assert property (@(posedge clk) !rst_n |-> !aw_ready && !w_ready && !ar_ready);
     a_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
         {aw_ready, w_ready, ar_ready, b_valid, r_valid}

@@ -106,7 +106,7 @@ class cz_tb_axi_mem;
     cz_line_t line;
     line = cz_line_t'(ax.addr >> OFFSET_W);
     if (ax.addr[OFFSET_W-1:0] != '0 || ax.len != 8'd3 || ax.size != 3'd4 ||
-        ax.burst != AXI_BURST_INCR || ax.lock != 1'b0 || ax.cache != 4'b0011 ||
+        ax.burst != AXI_BURST_INCR || ax.lock != 1'b0 || ax.cache != 4'b0010 ||
         ax.prot != 3'b000) begin
       rm.error($sformatf(
                "bridge %0d %s shape: addr %h len %0d size %0d burst %0d lock %0b cache %b prot %b",

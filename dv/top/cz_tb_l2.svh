@@ -168,7 +168,7 @@ class cz_tb_l2;
     beat.op = req;
     beat.line = op.line;
     beat.last = 1'b1;
-    if (req == L2_PUTM) begin
+    if (req == L2_PUTM || req == L2_PUTE) begin
       for (int b = 0; b < BEATS_PER_LINE; b++) begin
         beat.data = dat[op.line][b*PAYLOAD_W+:PAYLOAD_W];
         beat.last = (b == BEATS_PER_LINE - 1);

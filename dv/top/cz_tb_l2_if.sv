@@ -44,9 +44,7 @@ interface cz_tb_l2_if (
 
   // Nothing is accepted or presented under reset
   a_reset_quiet :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) |-> !req_ready && !presp_ready && !fill_valid && !probe_valid);
+  assert property (@(posedge clk) !rst_n |-> !req_ready && !presp_ready && !fill_valid && !probe_valid);
 
   // No unknown control values out of reset
   a_known :
