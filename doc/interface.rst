@@ -154,8 +154,8 @@ things then hold traffic back:
   until the sweep ends.
 
 Neither drops anything. An L2 may send requests from the first cycle after
-reset. The fabric accepts them while it has room (up to 16 per tile) and
-holds the rest with ready low. All of them complete after the commit. A
+reset. The fabric accepts them while it has room (up to 16 misses and 4
+evictions per tile) and holds the rest with ready low. All of them complete after the commit. A
 testbench or the boot firmware must therefore write any fault map it needs
 and then CONTROL.COMMIT before it can expect a completion. With the reset
 values, writing CONTROL.COMMIT = 1 alone is enough.

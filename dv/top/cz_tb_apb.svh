@@ -33,6 +33,7 @@ class cz_tb_apb;
 
   localparam int unsigned STATUS_COMMITTED = 0;
   localparam int unsigned STATUS_BUSY = 1;
+  localparam int unsigned STATUS_WAVE_DONE = 2;
   localparam int unsigned STATUS_IRQ = 3;
   localparam int unsigned CAUSE_AXI = 4;
   localparam int unsigned CONFIG_WAVE = 19;
@@ -124,12 +125,12 @@ class cz_tb_apb;
   // Commit and wait for it to end
   // Commit and wait for it to end; the commit takes K*K + 67 cycles, which
   // the polling brackets to within one read
-  task commit(int unsigned tiles);
+  task commit(int unsigned tiles, bit wave = 1'b0);
     logic [31:0] status;
     int polls;
     longint unsigned start;
     longint unsigned last_busy;
-    write(REG_CONTROL, 32'h1);
+    write(REG_CONTROL, wave ? 32'h3 : 32'h1);
     start = rm.cycle;
     last_busy = start;
     polls = 0;
@@ -148,6 +149,18 @@ class cz_tb_apb;
                rm.cycle - start,
                tiles + 67
                ));
+    end
+
+    // The wave follows the commit and takes 2(K-1) rounds
+    if (wave) begin
+      polls = 0;
+      do begin
+        read(REG_STATUS, status);
+        polls++;
+      end while (!status[STATUS_WAVE_DONE] && polls < 100);
+      if (!status[STATUS_WAVE_DONE]) begin
+        rm.error($sformatf("the wave did not end: STATUS %h", status));
+      end
     end
   endtask
 endclass

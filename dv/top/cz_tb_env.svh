@@ -137,7 +137,7 @@ class cz_tb_env;
   logic [63:0] south_failed = '0;
 
   // Fault map, remap table and commit; interrupts enabled for every cause
-  task configure(bit write_remap = 1'b0);
+  task configure(bit write_remap = 1'b0, bit wave = 1'b0);
     logic [63:0] live;
     logic [63:0] alive;
     wait_reset_done();
@@ -157,7 +157,7 @@ class cz_tb_env;
       end
     end
     apb.write(apb.REG_IRQ_ENABLE, 32'h3f);
-    apb.commit(tiles);
+    apb.commit(tiles, wave);
     committed = 1'b1;
     foreach (l2[t]) l2[t].enabled = rm.tile_live[t];
   endtask

@@ -431,12 +431,12 @@ class cz_tb_tests;
         end
         accepted[t] = 0;
         foreach (env.l2[t].pend[line]) accepted[t] += env.l2[t].pend[line].op.accept_cycle != 0;
-        if (accepted[t] > AGENT_MSHRS) begin
+        if (accepted[t] > AGENT_MSHRS + AGENT_WBS) begin
           rm.error($sformatf(
                    "tile %0d took %0d requests before the commit, more than %0d",
                    t,
                    accepted[t],
-                   AGENT_MSHRS
+                   AGENT_MSHRS + AGENT_WBS
                    ));
         end
       end
@@ -488,7 +488,7 @@ class cz_tb_tests;
 `ifdef CZ_NO_FT
     ft = 1'b0;
 `endif
-    config_value = 32'(env.k) | (32'(env.tiles) << 8) | (32'(ft) << 16);
+    config_value = 32'(env.k) | (32'(env.tiles) << 8) | (32'(ft) << 16) | (32'(ft) << 19);
     env.apb.read_check(env.apb.REG_ID, 32'h435a_0100, '1, 1);
     env.apb.read_check(env.apb.REG_CONFIG, config_value, '1, 1);
     env.apb.read_check(env.apb.REG_STATUS, 32'h4, '1, 1);
@@ -930,11 +930,13 @@ class cz_tb_tests;
     rm.note($sformatf("tiles fused off beside the dead one: %p", fused));
     rm.hit("paths_counted");
 
-    // The hardware's unreachable report, once the reachability wave exists
+    // The hardware's unreachable report after a wave
     env.plan_remap();
-    env.configure(1'b1);
+    env.configure(1'b1, 1'b1);
     env.apb.read(env.apb.REG_CONFIG, config_value);
-    alive = env.node_mask(1'b0) & ~env.router_dead;
+    // The report names live destinations only (interface specification,
+    // UNREACH_LO and UNREACH_HI)
+    alive = env.node_mask(1'b1) & ~env.router_dead;
     if (!config_value[env.apb.CONFIG_WAVE]) begin
       rm.error("the reachability wave is not built, so its report cannot be compared");
     end else begin
@@ -948,13 +950,13 @@ class cz_tb_tests;
         env.apb.write(env.apb.REG_RB_NODE, 32'(node));
         env.apb.read(env.apb.REG_UNREACH_LO, low);
         env.apb.read(env.apb.REG_UNREACH_HI, high);
-        report = {high, low} & alive;
-        if (report !== unreach[node]) begin
+        report = {high, low};
+        if (report !== (unreach[node] & alive)) begin
           rm.error($sformatf(
                    "node %0d reports unreachable %h, the path count gives %h",
                    node,
                    report,
-                   unreach[node]
+                   unreach[node] & alive
                    ));
         end
       end
