@@ -16,6 +16,14 @@ unit_files() {
     mem) echo rtl/coh/cz_mem.sv ;;
     csr) echo rtl/top/cz_csr.sv ;;
     cfg_rx) echo rtl/top/cz_cfg_rx.sv ;;
+    agent) echo rtl/coh/cz_agent.sv rtl/coh/cz_agent_rx.sv rtl/coh/cz_agent_tx.sv rtl/coh/cz_agent_mshr.sv \
+      rtl/coh/cz_agent_wb.sv rtl/coh/cz_agent_probe.sv rtl/coh/cz_agent_fill.sv ;;
+    home) echo rtl/coh/cz_home.sv rtl/coh/cz_home_pipe.sv rtl/coh/cz_home_trk.sv rtl/coh/cz_home_seq.sv \
+      rtl/coh/cz_home_tx.sv rtl/coh/cz_home_action.sv rtl/coh/cz_home_resp.sv rtl/coh/cz_home_lbuf.sv ;;
+    dir) echo rtl/coh/cz_dir.sv rtl/coh/cz_dir_match.sv rtl/coh/cz_dir_victim.sv rtl/coh/cz_dir_ecc_enc.sv \
+      rtl/coh/cz_dir_ecc_chk.sv rtl/coh/cz_dir_ecc_fix.sv ;;
+    reach) echo rtl/net/cz_reach.sv ;;
+    tile) echo rtl/top/cz_tile.sv ;;
     *)
       echo "draw: unit $1 has no file list" >&2
       return 1
@@ -33,6 +41,10 @@ unit_test() {
     mem) echo mem_mixed ;;
     csr) echo csr_commit_k8 ;;
     cfg_rx) echo csr_errors_k8 ;;
+    agent) echo agent_stalls ;;
+    home | dir) echo home_random_hot ;;
+    reach) echo reach_fv_k4 ;;
+    tile) echo top_random_k2 ;;
     *)
       echo "draw: unit $1 has no test" >&2
       return 1
@@ -242,9 +254,125 @@ def is_control(stmt_first, lhs):
     return bool(parts & CONTROL_WORDS)
 
 
+def base_name(name):
+    return name.split(".")[0]
+
+
+def check_only_lines(lines):
+    """Lines of logic whose results reach only assertions, or nothing at all.
+
+    Each always statement and continuous assignment is owned by the names it
+    assigns, and a condition by every name its block assigns. A name stays
+    check-only until some line read by real logic (a statement owned by a
+    name that is not check-only, an instance, a function) mentions it. The
+    lines owned by check-only names alone are returned.
+    """
+    code = []
+    in_block = False
+    for number, raw in enumerate(lines, start=1):
+        text, in_block = strip_comments(raw, in_block)
+        text = text.strip()
+        if text:
+            code.append((number, text))
+
+    REAL = None
+    owner = {}           # line -> set of names, or REAL
+    block_lines = []     # lines of the open always block that take its names
+    block_names = set()
+    block_depth = None
+    block_single = False
+    stmt_names = None    # names of an open multi-line statement
+    skip_until = None    # ";" or an end keyword: assertion or declaration text
+    depth = 0
+    assigned = set()
+    for number, text in code:
+        depth_before = depth
+        for word in re.findall(r"\b(begin|end)\b", text):
+            depth += 1 if word == "begin" else -1
+        if skip_until:
+            if (skip_until == ";" and text.endswith(";")) or re.search(r"\b" + skip_until + r"\b", text):
+                skip_until = None
+            continue
+        if text.startswith("`"):
+            continue
+        m = re.match(r"^(property|sequence)\b", text)
+        if m:
+            skip_until = "end" + m.group(1)
+            continue
+        if LABEL_ONLY.match(text) or re.search(r"\b(assert|assume|cover|restrict)\b", text):
+            if not text.endswith(";") and not LABEL_ONLY.match(text):
+                skip_until = ";"
+            continue
+        if DECL.match(text) or (USER_DECL.match(text) and USER_DECL.match(text).group(1) not in KEYWORDS):
+            if not text.endswith(";") and not text.endswith(","):
+                skip_until = ";"
+            continue
+
+        if block_depth is None and re.match(r"^(always_ff|always_comb|always_latch|always)\b", text):
+            block_depth = depth_before
+            block_lines = [number]
+            block_names = set()
+            stmt_names = None
+            # a block without begin is one statement
+            block_single = depth <= block_depth
+            continue
+        if block_depth is not None:
+            if stmt_names is not None:
+                owner[number] = stmt_names
+            else:
+                lhs = base_name(lhs_name(text))
+                if lhs:
+                    stmt_names = {lhs}
+                    owner[number] = stmt_names
+                    block_names.add(lhs)
+                    assigned.add(lhs)
+                else:
+                    block_lines.append(number)
+            if text.endswith(";") or text.endswith("begin") or re.search(r"\bbegin\s*:\s*\w+$", text):
+                stmt_names = None
+            if (depth <= block_depth and not block_single) or (block_single and text.endswith(";")):
+                for line in block_lines:
+                    owner[line] = block_names if block_names else REAL
+                block_depth = None
+            continue
+
+        if stmt_names is not None:
+            owner[number] = stmt_names
+        elif re.match(r"^assign\b", text):
+            lhs = base_name(lhs_name(text))
+            if lhs:
+                stmt_names = {lhs}
+                assigned.add(lhs)
+            else:
+                stmt_names = REAL
+            owner[number] = stmt_names
+            if text.endswith(";"):
+                stmt_names = None
+            continue
+        else:
+            owner[number] = REAL
+        if text.endswith(";"):
+            stmt_names = None
+
+    only = {name for name in assigned if not name.startswith("o_")}
+    texts = dict(code)
+    changed = True
+    while changed:
+        changed = False
+        for number, names in owner.items():
+            if names is not REAL and names <= only:
+                continue
+            read = set(re.findall(r"\b[A-Za-z_]\w*\b", texts[number])) & only
+            if read:
+                only -= read
+                changed = True
+    return {number for number, names in owner.items() if names is not REAL and names and names <= only}
+
+
 for path in sys.argv[2:]:
     with open(path) as handle:
         lines = handle.read().split("\n")
+    check_only = check_only_lines(lines)
     in_block = False
     cond_stack = []      # True where the enclosing `ifdef branch is compiled in the full build
     skip_until_semi = False  # module headers, instances, assertions, declarations
@@ -406,6 +534,8 @@ for path in sys.argv[2:]:
         if re.match(r"^(end|begin|else|endcase)(\s+(begin|else))*(\s*:\s*\w+)?$", text):
             continue
         if re.match(r"^(always_ff|always_comb)\b", text):
+            continue
+        if number in check_only:
             continue
 
         cls = "control" if is_control(stmt_first, stmt_lhs) else "data"
