@@ -195,8 +195,10 @@ module cz_tile #(
   // destination is reachable, and the neighbours' vectors are not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MAX_NODES-1:0] unused_nbr_reach[4];
+  logic unused_wave;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_nbr_reach = i_nbr_reach;
+  assign unused_wave = ^{wave_start, links.alive, links.pf};
   assign usable = '1;
   assign reach = '1;
   assign unreach = '0;
