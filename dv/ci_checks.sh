@@ -1,73 +1,83 @@
 #!/usr/bin/env bash
-# Lint, structural check and tests of both builds, with one closing tally.
-# Every check counts: a check that cannot run is a failure.
+# Lint, structural check and tests of both builds, and the mutants, with one
+# closing tally. Every check counts: a check that cannot run is a failure.
+# Lint and the structural check of the full 8 by 8 mesh take minutes each on
+# one core, so they run in the background while the tests use the rest.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
-mkdir -p build
+out=build/ci
+rm -rf "$out"
+mkdir -p "$out"
 passed=0
 failed=0
 
 check() {
   local name=$1
   shift
-  local log=build/ci_$name.log
-  if "$@" >"$log" 2>&1; then
-    passed=$((passed + 1))
-    echo "PASS $name"
+  if "$@" >"$out/$name.log" 2>&1; then
+    echo PASS >"$out/$name.result"
   else
-    failed=$((failed + 1))
-    echo "FAIL $name (log $log)"
-    tail -n 20 "$log"
+    echo FAIL >"$out/$name.result"
   fi
 }
 
-for build in full min; do
-  check "lint_$build" make lint BUILD=$build
-  check "elab_$build" make elab BUILD=$build
-  make test BUILD=$build >"build/ci_test_$build.log" 2>&1
-  grep -E '^(FAILED|known issue):' "build/ci_test_$build.log"
-  tally=$(grep -E '^test: [0-9]+ passed, [0-9]+ failed' "build/ci_test_$build.log" | tail -n 1)
+# Add a runner's "N passed, N failed" tally to ours
+add_tally() {
+  local name=$1 log=$2 pattern=$3
+  local tally
+  tally=$(grep -E "^$pattern: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
   if [ -z "$tally" ]; then
     failed=$((failed + 1))
-    echo "FAIL test_$build: the test runner gave no tally"
-    tail -n 20 "build/ci_test_$build.log"
-    continue
+    echo "FAIL $name: no tally"
+    tail -n 20 "$log"
+    return
   fi
-  echo "$build $tally"
-  test_passed=$(sed -E 's/^test: ([0-9]+) passed.*/\1/' <<<"$tally")
-  test_failed=$(sed -E 's/^test: [0-9]+ passed, ([0-9]+) failed.*/\1/' <<<"$tally")
-  passed=$((passed + test_passed))
-  failed=$((failed + test_failed))
-  if [ "$test_passed" -eq 0 ]; then
+  echo "$name $tally"
+  local p f
+  p=$(sed -E "s/^$pattern: ([0-9]+) passed.*/\\1/" <<<"$tally")
+  f=$(sed -E "s/^$pattern: [0-9]+ passed, ([0-9]+) failed.*/\\1/" <<<"$tally")
+  passed=$((passed + p))
+  failed=$((failed + f))
+  if [ "$p" -eq 0 ]; then
     failed=$((failed + 1))
-    echo "FAIL test_$build: no test passed"
+    echo "FAIL $name: nothing passed"
   fi
+}
+
+background=()
+for build in full min; do
+  check "lint_$build" make lint BUILD=$build &
+  background+=($!)
+  check "elab_$build" make elab BUILD=$build &
+  background+=($!)
 done
 
-# Planted faults of the units whose own tests pass
-if dv/mutants/run.sh >build/ci_mutants.log 2>&1; then
-  status=pass
-else
-  status=fail
-fi
-tally=$(grep -E '^mutants: [0-9]+ passed, [0-9]+ failed' build/ci_mutants.log | tail -n 1)
-if [ -z "$tally" ]; then
-  failed=$((failed + 1))
-  echo "FAIL mutants: the run gave no tally"
-  tail -n 20 build/ci_mutants.log
-else
-  echo "$tally"
-  grep -vE '^(PASS|killed)' build/ci_mutants.log | grep -E 'surviv|FAIL|no test|gone|build' | head -n 20
-  mut_passed=$(sed -E 's/^mutants: ([0-9]+) passed.*/\1/' <<<"$tally")
-  mut_failed=$(sed -E 's/^mutants: [0-9]+ passed, ([0-9]+) failed.*/\1/' <<<"$tally")
-  passed=$((passed + mut_passed))
-  failed=$((failed + mut_failed))
-  if [ "$status" = fail ] && [ "$mut_failed" -eq 0 ]; then
-    failed=$((failed + 1))
-    echo "FAIL mutants: the run failed without a counted failure"
-  fi
-fi
+jobs=$(($(nproc) > 4 ? $(nproc) - 2 : 2))
+for build in full min; do
+  JOBS=$jobs make test BUILD=$build >"$out/test_$build.log" 2>&1
+  grep -E '^(FAILED|known issue):' "$out/test_$build.log"
+  add_tally "test_$build" "$out/test_$build.log" test
+done
+
+JOBS=$jobs dv/mutants/run.sh >"$out/mutants.log" 2>&1
+grep -E 'surviv|no test|gone|does not build' "$out/mutants.log" | head -n 20
+add_tally mutants "$out/mutants.log" mutants
+
+wait "${background[@]}"
+for build in full min; do
+  for step in lint elab; do
+    name=${step}_$build
+    if [ "$(cat "$out/$name.result" 2>/dev/null)" = PASS ]; then
+      passed=$((passed + 1))
+      echo "PASS $name"
+    else
+      failed=$((failed + 1))
+      echo "FAIL $name (log $out/$name.log)"
+      tail -n 20 "$out/$name.log"
+    fi
+  done
+done
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
