@@ -1,0 +1,189 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in
+it. They worked concrete cases through it and reported only faults they
+could show with a failing case. A second review of the plan later added the
+cases R1 to R6. The table keeps each case, how severe it was, what was
+changed (or why nothing was), and the test or run that covers it. A test
+named here is in a ``tests.list`` under ``dv/`` and runs in ``make test``
+unless the row says otherwise.
+
+Where the covering test does not exist yet, or fails, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A coarse line gets a delayed Upgrade from a tile that was invalidated
+       meanwhile and whose group bit was set again by later readers. A
+       dataless Grant then leaves the tile hanging or in M without data.
+     - high
+     - A dataless Grant is sent only when a pointer names the requester. A
+       coarse entry handles an Upgrade as GetM, and the agent accepts Grant
+       or Data for any Upgrade.
+     - ``top_coarse_k3`` and the home unit tests ``home_races`` and
+       ``home_random_coarse``; the message model runs with one pointer and
+       coarse groups of two. ``top_dr1_k3`` aims at the exact sequence but
+       does not reach it yet and is in the known-issues list.
+   * - 2
+     - The requester sends Unblock while the L2 still holds the fill back.
+       Home starts the next GetM, whose Inv reaches the L2 before the fill,
+       and the fill then installs a stale copy.
+     - high
+     - Unblock leaves only after the L2 accepts the fill's last beat. A
+       probe presented after a fill handshake sees the fill (Coherence
+       protocol and the interface specification).
+     - ``top_dr2_k2`` (fill backpressure while GetM, FwdGetM and a victim
+       Recall hit the line).
+   * - 3
+     - With full sets and 31 busy trackers, every released tracker is taken
+       by a request that sleeps behind a victim that can never start, and
+       the request network backs up.
+     - high
+     - Home takes a request only while two trackers are free, and a waiting
+       victim has first claim on every released tracker.
+     - ``home_trackers``, ``home_random_small``, ``home_random_hot``,
+       ``top_hot_k8``, and the home pipeline model.
+   * - 4
+     - A younger request passes its busy check one cycle before an older
+       request picks the younger one's line as its victim.
+     - high
+     - The busy check sees every older request's effects, including a
+       victim chosen while the younger one was in the pipeline, and the
+       younger request sleeps behind the victim's tracker.
+     - ``home_victim_b2b``; the home pipeline model (its counterexample
+       ``victim_same_cycle`` in "Coherence protocol").
+   * - 5
+     - Reset leaves the reach table empty, so an L2 request in the first
+       cycle is dropped as unreachable. A firmware wave does the same to
+       live traffic.
+     - high
+     - The table resets to the fault-free answer. Injection is held (never
+       dropped) until the first commit and during a wave. Messages are
+       dropped only against a settled table.
+     - ``top_first_cycle_k2``, ``mesh2_hold``, ``ft_none_k7`` and
+       ``ft_none_k8`` (traffic from reset, then a wave).
+   * - 6
+     - A dead router drives valid and credit at 1, so its neighbour takes
+       junk flits and false credits. A stuck readback or summary bit of a
+       dead tile corrupts register reads.
+     - high
+     - Every receiver masks valid, credit and reach inputs with its own
+       link-good bit. The readback and summary reductions sit outside the
+       tiles and are gated with the register block's alive mask.
+     - ``rtr_req_deadlink``, ``rtr_rsp_deadlink``, ``ft_paper_k7`` (random
+       values and X on every failed link and the dead node),
+       ``csr_commit_k7`` and ``csr_errors_k7`` (a dead tile driving junk
+       on its readback and summary bits).
+   * - 7
+     - A clean eviction (PutE) waits at home for a memory write
+       acknowledgement that never comes, so a tracker leaks per eviction.
+     - medium
+     - PutE retires at once with the entry written invalid. Only PutM waits
+       for MemWriteAck.
+     - ``top_txn_k2`` (PutE then GetS to the line, and the idle check at
+       the end of every top-level test).
+   * - 8
+     - Single-flit packets that need VC allocation, one Y channel per
+       direction and fixed tie-breaks cap the response network below the
+       throughput target.
+     - high
+     - Single-flit packets skip VC allocation. Every arbiter and tie
+       rotates, and the fault-tolerant ranking yields to the other usable
+       port when the preferred one has no free VC or credit.
+     - ``mesh8_latency`` (3 and 2 cycles per hop) and ``mesh8_throughput``
+       (0.347 flits per node per cycle). The first fix alone gave 0.246.
+       Local heads are now also held off the last credit of a mesh
+       output, so that injection cannot choke through traffic.
+   * - 9
+     - Cycle 4 of the directory pipeline chained way select, next state,
+       SECDED encode and row merge, about 3.2 ns against 2.5 ns.
+     - high
+     - Raw tag compare and per-way counts move to cycle 3 beside the
+       syndromes, cycle 4 selects and computes the next state, and cycle 5
+       encodes and builds the header.
+     - ``home_latency`` (5 cycles inside home, 7 with the NI) and
+       ``make syn-unit UNIT=cz_home`` (met at 2.5 ns). The tile misses by
+       4 ps in a path through the bridge (known issues).
+   * - 10
+     - One read and one whole-row write per request make a single-port
+       array take a request only every other cycle.
+     - medium
+     - Two banks by the low set bit, so a write and a read of the other
+       bank proceed together. The sustained rate is stated in "Home slice
+       and directory".
+     - ``home_rate`` (1.00 per cycle across banks, 0.51 in one bank).
+   * - 11
+     - The router flop estimate summed exactly to the budget and left out
+       per-slot route state.
+     - medium
+     - The route is kept in reserved header bits of the buffered head, and
+       the pointers are binary.
+     - ``make syn-routers`` (both routers of a tile against 14,000 flops).
+   * - 12
+     - A line buffer needs a byte mask or AMO operand beside its 512 data
+       bits, which breaks the flop threshold for RAMs.
+     - medium
+     - 512 data bits per buffer in flops and a separate 64-bit side field.
+     - Not covered yet: partial writes and AMOs arrive with the I/O port
+       and the AMO unit, which are not built.
+   * - R1
+     - A dead tile drives flits and credits between reset and the
+       fault-map write, because the reset map marks every link good.
+     - high
+     - Every link-good bit resets to 0, so all links are masked until the
+       first COMMIT opens the good ones. The fabric needs that one write
+       after reset.
+     - ``csr_commit_k8``, ``csr_commit_k7`` (no link opens before COMMIT),
+       ``rtr_*_deadlink`` and ``ft_paper_k7``.
+   * - R2
+     - A recall of a coarse entry reaches a tile whose old writeback
+       buffer still holds the line, and its stale data overwrites a newer
+       write.
+     - high
+     - Recall carries an owner bit, set only when the directory names the
+       tile as owner. Without it the agent invalidates its L2 copy and
+       answers RecallAck, never with writeback-buffer data.
+     - ``agent_recall_stale_wb``; the message model's
+       ``recall_stale_wb`` variant. The AMO recall of the original case
+       arrives with the AMO unit.
+   * - R3
+     - Sleeping data-carrying requests take every line buffer while the
+       requests they sleep behind wait for a buffer, and home deadlocks.
+     - high
+     - A data-carrying request is taken from the network only after it has
+       bound its buffer, and one buffer is reserved for CopyBacks and
+       victim recalls.
+     - ``home_buffers``. The pipeline model could not reach the four
+       trackers this case needs within five minutes (see "Coherence
+       protocol").
+   * - R4
+     - One fault in column 0 cuts the I/O port off from a memory bridge,
+       and a DMA read's data could never arrive.
+     - medium
+     - ReadOnce memory data returns to home, which sends it to the I/O
+       port, because the fault map only guarantees paths between live
+       tiles.
+     - Not built: the rule is in "Coherence protocol"; the test is in the
+       test plan for the I/O port.
+   * - R5
+     - A double-bit directory error makes home miss, so a second owner is
+       granted stale memory data while the first still holds M.
+     - high
+     - The way is rewritten as retired, and until reset every request that
+       misses in a set holding a retired way gets an error completion.
+     - ``home_dbe``.
+   * - R6
+     - A stuck RAM bit makes a corrected request replay forever.
+     - medium
+     - The replay uses the corrected row held in a register, not a new RAM
+       read.
+     - ``home_ecc`` (single error and stuck bit); the pipeline model's
+       ``held_row_replay``.
