@@ -19,7 +19,7 @@ home waits for a response before it can decide what the entry becomes.
 This document is the reference for the agent (``cz_agent``), the home
 (``cz_home``, ``cz_dir``, ``cz_amo``) and their tests. The header fields,
 types and data flit counts are those of ``rtl/common/cz_pkg.sv``. The
-signals at the L2 port are specified in doc/interface.rst.
+signals at the L2 port are specified in "Carrizozo-DIR interface specification".
 
 Message classes
 ---------------

@@ -45,10 +45,11 @@ masters, an AXI4 DMA slave and APB3 for configuration and errors.
 - APB3 register block with remap table, fault map, error log and interrupt;
   C header in `sw/cz_regs.h`.
 
-The specifications are in `doc/`: `interface.rst` (ports and registers),
-`protocol.rst` (coherence protocol), `architecture.rst` and the unit
-documents, `verification.rst` (test plan), `design_review.rst`,
-`mutants.rst` and `synthesis.rst`.
+The documents are in `doc/`: "Carrizozo-DIR interface specification"
+(ports and registers), "Coherence protocol", "Carrizozo-DIR
+microarchitecture" with a document per unit, "Carrizozo-DIR verification
+plan", "Design review", "Planted faults (mutants)" and the synthesis
+report.
 
 ## Build and test
 
@@ -70,7 +71,7 @@ command that CI runs is `make ci`.
 
 Each figure names the make target that measured it. Synthesis figures are
 at ASAP7's slow corner with a 2.5 ns clock and the RAM wrappers as black
-boxes; `doc/synthesis.rst` has the details.
+boxes; the synthesis report in `doc/` has the details.
 
 | target | requirement | measured | by |
 |---|---|---|---|
