@@ -21,7 +21,13 @@ comments, declarations, port lists, instance connections, generate
 conditions, loop headers and assertions are left out. So is logic that only
 feeds assertions, which we recognise as everything from a module's first
 assertion to the end of its block, and generate blocks whose name contains
-``check``.
+``check``. Some modules build their check registers above the first
+assertion (a delayed copy of a bus, or a flag that two trackers hold one
+line), and some keep a lint sink that nothing reads. The script therefore
+also follows names. Each statement belongs to the names it assigns, and a
+condition to the names its block assigns. A name that no other logic, port
+or instance reads, only assertions, is check-only. The lines that belong
+to check-only names alone are left out.
 
 Each candidate is classed as control or data. A line is control when it
 holds a condition (``if``, ``case``, a case item or ``?:``) or when the name
@@ -102,6 +108,30 @@ it exercises. The test runs in the full build.
    * - cfg_rx
      - ``rtl/top/cz_cfg_rx.sv``
      - ``csr_errors_k8``
+   * - agent
+     - ``rtl/coh/cz_agent.sv`` and its rx, tx, mshr, wb, probe and fill files
+     - ``agent_stalls``
+   * - home
+     - ``rtl/coh/cz_home.sv`` and its pipe, trk, seq, tx, action, resp and
+       lbuf files
+     - ``home_random_hot``
+   * - dir
+     - ``rtl/coh/cz_dir.sv`` and its match, victim and three ECC files
+     - ``home_random_hot``
+   * - reach
+     - ``rtl/net/cz_reach.sv``
+     - ``reach_fv_k4``
+   * - tile
+     - ``rtl/top/cz_tile.sv``
+     - ``top_random_k2`` (no rows)
+
+The agent test is random traffic with AMOs, long L2 stalls and Data
+messages that carry the error bit. The home test runs random traffic on the small home build with 48
+lines in two sets, so that victims, recalls and sleeping trackers are
+common, with outputs ready half the time. The directory has no testbench of
+its own and is tested inside home. The reachability test runs the wave's
+proof harness in simulation on a 4 by 4 mesh, which compares every table
+with path existence in every cycle, so the runner also copies ``formal/``.
 
 A unit's rows join CI in the landing where the unit's own tests first pass.
 Until then they are drawn with ``active`` set to ``no`` and no test. To
@@ -113,14 +143,22 @@ Running the rows
 
 ``dv/mutants/run.sh`` (or ``make mutants``) first runs each chosen test on
 an unchanged copy, because a test that already fails would kill every
-mutant. Then, in parallel, it copies ``rtl/``, ``dv/``, ``tools/`` and the
-Makefile into ``build/mutants/<id>/`` for each active row. It finds the old
-text at or nearest the recorded line and replaces it with the new text.
-When the line has moved, the verdict also names the recorded line, so that
-a wrong match is easy to spot where the same text occurs twice in a file. It
-elaborates the test's file list with slang to check that the copy builds,
-and then runs the test through the copy's ``dv/run_tests.sh``. Give row ids
-as arguments to run only those rows, active or not.
+mutant. Then, in parallel, it copies ``rtl/``, ``dv/``, ``tools/``,
+``formal/`` and the Makefile into ``build/mutants/<id>/`` for each active
+row and changes one line of the copy. It elaborates the test's file list
+with slang to check that the copy builds, and then runs the test through
+the copy's ``dv/run_tests.sh``. Give row ids as arguments to run only those
+rows, active or not.
+
+A row keeps the line number it was drawn with, even after edits above it
+move the line. The runner locates the line by its old text, and where the
+text occurs more than once in the file it takes the occurrence nearest the
+recorded number. When the line has moved, the verdict also names the
+recorded line, so that a wrong match is easy to spot. For example, M14 was
+drawn at line 55 of ``cz_rtr_output.sv``, on the reset value of
+``held_r``. Its text is now at lines 58 and 64, and the runner takes line
+58, which is still the reset value. The rows that have moved so far are
+M04, M05, M07, M10, M13, M14 and M15.
 
 ==============================  ===========================================  ===========
 verdict                         meaning                                      counts as
@@ -134,7 +172,16 @@ equivalent, proved              proof repeated with ``PROVE=1``              pas
 does not build                  elaboration failed, so the row is dropped    fail
 line gone                       the old text is no longer in the file        fail
 timed out                       the run reached ``MUTANT_TIMEOUT`` (180 s)   fail
+log limit                       the log reached ``MUTANT_LOG_MB`` (1 GB)     fail
 ==============================  ===========================================  ===========
+
+A test that logs an error every cycle and does not stop can write gigabytes
+in three minutes, so the runner caps the size of every file a test writes
+and stops the test at the cap. Like a time-out, this is no kill, because
+the test did not end by itself. A test that does end by itself stays well
+under the cap. M23, for example, logs about 400 MB of failed assertions
+before the home testbench's cycle watchdog ends it. Of every log over
+64 MB only the first and last megabyte are kept.
 
 The script prints one line per row, a tally, and a closing
 ``mutants: N passed, N failed`` line, and it exits non-zero on any failure.
@@ -182,7 +229,7 @@ or option of the product.
      - ``if (!i_rst_n) begin``
      - ``if (i_rst_n) begin``
      - ``csr_commit_k8``
-     - survived
+     - killed
    * - M02
      - csr
      - ``cz_csr.sv:260``
@@ -254,7 +301,7 @@ or option of the product.
      - ``assign head_sent[c] = class_grant[c] && send && !busy_r[c];``
      - ``assign head_sent[c] = class_grant[c] || send && !busy_r[c];``
      - ``ni_unit_s1``
-     - survived
+     - killed
    * - M11
      - ni
      - ``cz_ni_rx.sv:170``
@@ -270,7 +317,7 @@ or option of the product.
      - ``tie_flip_r <= 1'b0;``
      - ``tie_flip_r <= 1'b1;``
      - ``rtr_rsp_random_stall``
-     - survived
+     - killed
    * - M13
      - ni
      - ``cz_ni_src.sv:135``
@@ -296,8 +343,10 @@ or option of the product.
      - ``rtr_rsp_route``
      - killed
 
-Of the 15 rows, 10 were killed, one is proved equivalent, one is waived and
-three survived. All of them ran in about 20 seconds on eight cores.
+The result column gives the result of the latest run. In the first run, 10
+of the 15 rows were killed, one was proved equivalent, one was waived and
+three survived (M01, M10 and M12). All of them ran in about 20 seconds on
+eight cores.
 
 Survivors
 ~~~~~~~~~
@@ -340,14 +389,21 @@ is set. Both tests pass on the RTL in both builds and fail on the mutant.
 
 M10 advances the NI's VC pointer of a class on every grant to the class
 and on every send while the class is between packets, not only when one of
-its heads is sent. New packets still take a VC with a
-credit, but the choice no longer rotates between the two VCs as the NI's
-description requires. The NI test accepts any VC of the class, so it
-passes. A check that consecutive heads of a class alternate VCs while both
-have credits would kill it.
+its heads is sent. New packets still take a VC with a credit, but the
+choice no longer rotates between the two VCs as the NI's description
+requires. The NI test accepted any VC of the class, so it passed. The NI
+testbench now counts the credits of each VC from its links, so that a head
+seen on the link is judged by the credits of the cycle in which it was
+chosen. When a head and the previous head of its class both found a credit
+on each of the class's VCs, the two heads must be on different VCs. A head
+that finds one VC without a credit must take the other, so it is not
+checked and does not count as the previous head. Each seed checks about
+2,500 pairs, and the test fails if it checks fewer than 100. The RTL passes
+all three seeds in both builds, and the mutant fails all three with several
+hundred reports each. M10 keeps ``ni_unit_s1``, which now holds the check.
 
-With the commit test's new phase and ``rtr_rsp_tie``, a rerun of the 15
-rows gives 12 killed, one equivalent, one waived and one survivor (M10).
+With the commit test's new phase, ``rtr_rsp_tie`` and the NI rotation
+check, every row of the first draw is killed, proved equivalent or waived.
 
 Waivers
 ~~~~~~~
@@ -362,11 +418,196 @@ does differ, so we waive the row.
 Second draw
 -----------
 
-When the agent, home, directory and reachability units pass their own
-tests, their files and tests are added to the maps in ``draw.sh`` and the
-other 15 rows are drawn with a new seed, for example::
+The second draw (seed ``part2``) gave the other 15 rows to the agent, home,
+directory and reachability units once their own tests passed::
 
    dv/mutants/draw.sh part2 15 agent home dir reach
 
-The script keeps the whole table half control. The new rows are committed
-before they are run.
+By candidate lines (agent 462, home 713, directory 65, reachability 41) the
+shares came to 5, 8, 1 and 1 rows. The first draw had 8 control rows, so
+the script asked for 7 control rows here to bring the table to 15 of 30.
+The agent got 3 control and 2 data rows, home 4 and 4, and the directory
+and the wave one data row each. The tile was left out. Its 37 candidate
+lines would have given it 0.4 of the 15 rows, which rounds to none, and at
+the time only some of the top-level tests that cover it passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - unit
+     - line
+     - class
+     - old text
+     - new text
+     - test
+     - result
+   * - M16
+     - home
+     - ``cz_home_seq.sv:82``
+     - data
+     - ``txn_r <= i_txn;``
+     - ``txn_r <= txn_r;``
+     - ``home_random_hot``
+     - survived
+   * - M17
+     - home
+     - ``cz_home_pipe.sv:179``
+     - control
+     - ``assign s5_write = s5_valid_r && (s5_act_r.kind == ACT_FIX || (s5_act_r.kind == ACT_DO``
+     - ``assign s5_write = s5_valid_r && (s5_act_r.kind != ACT_FIX || (s5_act_r.kind == ACT_DO``
+     - ``home_random_hot``
+     - killed
+   * - M18
+     - agent
+     - ``cz_agent.sv:242``
+     - data
+     - ``assign rsp_keep = !rsp_head_is_ack && mshr_keep;``
+     - ``assign rsp_keep = !rsp_head_is_ack || mshr_keep;``
+     - ``agent_stalls``
+     - survived
+   * - M19
+     - agent
+     - ``cz_agent_wb.sv:209``
+     - control
+     - ``out_beat_r   <= out_beat_r + 1'b1;``
+     - ``out_beat_r   <= out_beat_r + 1'b0;``
+     - ``agent_stalls``
+     - log limit
+   * - M20
+     - home
+     - ``cz_home_trk.sv:498``
+     - control
+     - ``if (i_pf_taken && pf_idx == trk_idx_t'(i)) begin``
+     - ``if (i_pf_taken && pf_idx != trk_idx_t'(i)) begin``
+     - ``home_random_hot``
+     - killed
+   * - M21
+     - dir
+     - ``cz_dir.sv:57``
+     - data
+     - ``assign wr_here = i_wr_valid && i_wr_set[0] == 1'(b);``
+     - ``assign wr_here = i_wr_valid && i_wr_set[0] != 1'(b);``
+     - ``home_random_hot``
+     - killed
+   * - M22
+     - agent
+     - ``cz_agent_mshr.sv:156``
+     - control
+     - ``assign alloc = i_alloc_valid && free_any;``
+     - ``assign alloc = i_alloc_valid || free_any;``
+     - ``agent_stalls``
+     - log limit
+   * - M23
+     - home
+     - ``cz_home.sv:172``
+     - control
+     - ``assign wake_take = wake_valid && !pipe_own;``
+     - ``assign wake_take = wake_valid || !pipe_own;``
+     - ``home_random_hot``
+     - killed
+   * - M24
+     - agent
+     - ``cz_agent_mshr.sv:148``
+     - control
+     - ``if (!valid_r[i-1]) begin``
+     - ``if (valid_r[i-1]) begin``
+     - ``agent_stalls``
+     - timed out
+   * - M25
+     - home
+     - ``cz_home_resp.sv:46``
+     - data
+     - ``o_expected = request && i_trk.wait_unblock && i_hdr.src == i_trk.req.req;``
+     - ``o_expected = request && i_trk.wait_unblock && i_hdr.src != i_trk.req.req;``
+     - ``home_random_hot``
+     - killed
+   * - M26
+     - home
+     - ``cz_home_tx.sv:148``
+     - control
+     - ``assign r_free = !r_valid_r || i_txr_ready;``
+     - ``assign r_free = !r_valid_r && i_txr_ready;``
+     - ``home_random_hot``
+     - killed
+   * - M27
+     - agent
+     - ``cz_agent.sv:357``
+     - data
+     - ``err_r <= '{code: ERR_UNEXPECTED, msg: rsp_head.msg, line: rsp_head.line};``
+     - ``err_r <= err_r;``
+     - ``agent_stalls``
+     - survived
+   * - M28
+     - home
+     - ``cz_home_trk.sv:489``
+     - data
+     - ``t.filling = 1'b1;``
+     - ``t.filling = 1'b0;``
+     - ``home_random_hot``
+     - killed
+   * - M29
+     - home
+     - ``cz_home_trk.sv:508``
+     - data
+     - ``t.send_seq = 1'b0;``
+     - ``t.send_seq = 1'b1;``
+     - ``home_random_hot``
+     - killed
+   * - M30
+     - reach
+     - ``cz_reach.sv:116``
+     - data
+     - ``round_r  <= round_r + 1'b1;``
+     - ``round_r  <= round_r + 1'b0;``
+     - ``reach_fv_k4``
+     - killed
+
+The line of M17 is the first of a statement that runs over two lines, and
+only that line changes. Of the 15 rows, 9 were killed and 3 survived. Three
+more ran until the runner stopped them, and those count as failures too.
+
+Survivors
+~~~~~~~~~
+
+M16 never loads the transaction number into the invalidation sequencer, so
+every Inv and Recall that home sends carries a stale or unknown ``txn``.
+The protocol says that ``txn`` always names the requester's own entry, and
+the sharer copies it into its InvAck. The home testbench's agent model does
+copy it, but its requester model finds the line's state by node and line
+and never compares ``txn`` in a Data, Grant or InvAck with the request it
+answers. None of the 19 home tests fails on the mutant. A check in the
+requester model that every answer carries the ``txn`` of its request would
+kill it, and would also cover the forwards. Tried in a copy, such a check
+passed every home test on the RTL and failed 13 of them on the mutant.
+
+M18 keeps the data flits of every response whose head the miss trackers
+turn down, not only those of an accepted Data. The flits are then written
+into the miss data RAM at the slot of the tracker that the header's ``txn``
+names. The only headers that the trackers turn down and that carry data are
+unexpected Data. The random test sends none, and the directed case for
+unexpected messages sends one Data to a free tracker, whose slot a later
+fill writes again before anyone reads it. None of the 14 agent tests fails.
+A duplicate Data to a tracker that already has its data and still waits for
+acknowledgements should show the fault as a corrupted fill.
+
+M27 never loads the error record of a PutAck that names no busy writeback
+buffer, so the agent reports the event with an unknown record. The random
+test never sends such a PutAck. The directed case for unexpected messages
+sends one and expects code, message and line, but the testbench compares
+the record with ``!=``, which is not true when the record is unknown, so
+the report passes. With ``!==`` in a copy, every agent test passed on the
+RTL and ``agent_unexpected`` failed on the mutant.
+
+M19 (the writeback buffer's beat counter never advances) and M22 (a miss
+tracker is allocated whenever one is free, request or not) are found by the
+agent test at once. Assertions fail and the testbench reports wrong head
+bits or messages for unknown lines in every cycle, but the test does not
+stop, and its progress watchdog does not fire while flits keep moving. The
+runner stopped both at the log limit in under half a minute. M24 takes a busy
+tracker as the free one and finds none after reset, so the L2 request port
+is never ready. The test reports nothing and runs until the 180 s limit.
+All three need the agent testbench to end by itself, by stopping after its
+first errors and by failing at a cycle limit scaled to the operation count.
+Once it does, these three rows should become kills that take seconds
+instead of three minutes.

@@ -7,6 +7,7 @@ table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 out=${MUTANT_OUT:-$root/build/mutants}
 jobs=${JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-180}
+log_limit=${MUTANT_LOG_MB:-1024}
 cd "$root"
 
 rows() {
@@ -41,6 +42,7 @@ if [ -z "$selected" ]; then
 fi
 
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 rm -rf "${out:?}"/base "${out:?}"/M[0-9]*
 
 # Copy of the repository as the tests see it
@@ -48,6 +50,9 @@ make_copy() {
   local dir=$1
   mkdir -p "$dir"
   cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$dir/"
+  # the reachability test runs the proof harness
+  [ -d "$root/formal" ] && cp -r "$root/formal" "$dir/"
+  return 0
 }
 
 # FILELIST TOP of a test, from the copy's lists
@@ -56,27 +61,39 @@ test_entry() {
   sed -e 's/#.*//' "$dir"/dv/*/tests.list | awk -v t="$test" '$1 == t && ($2 == "all" || $2 == "full") {print $4, $3; exit}'
 }
 
-# Elaborate the testbench around the changed RTL
+# Elaborate the testbench around the changed RTL. The home testbench forces
+# one bit of a RAM's read data, which the simulator accepts and slang does
+# not, so that check is off.
 build_check() {
   local dir=$1 filelist=$2 top=$3 log=$4
-  (cd "$dir" && slang -q -f "$filelist" +incdir+rtl/common --top "$top") >"$log" 2>&1
+  (cd "$dir" && slang -q -Wno-bad-procedural-force -f "$filelist" +incdir+rtl/common --top "$top") >"$log" 2>&1
 }
 
-# Run one test in a copy; prints PASS, FAIL or TIMEOUT
+# Run one test in a copy; prints PASS, FAIL, TIMEOUT or LOGLIMIT. A test
+# that keeps running while it logs an error every cycle can fill the disk in
+# minutes, so the file size is capped and such a run is stopped.
 run_test() {
-  local dir=$1 test=$2 start elapsed verdict
+  local dir=$1 test=$2 start elapsed verdict log size
+  log=$dir/test/$test.log
   start=$(date +%s)
-  (cd "$dir" && BUILD=full SIM_DEFINES= TESTS="^$test[[:space:]]" TEST_OUT="$dir/test" \
-    TEST_TIMEOUT="$limit" JOBS=1 dv/run_tests.sh) >"$dir/run.log" 2>&1
+  (cd "$dir" && ulimit -f $((log_limit * 1024)) && BUILD=full SIM_DEFINES= TESTS="^$test[[:space:]]" \
+    TEST_OUT="$dir/test" TEST_TIMEOUT="$limit" JOBS=1 dv/run_tests.sh) >"$dir/run.log" 2>&1
   elapsed=$(($(date +%s) - start))
   verdict=$(awk '{print $1}' "$dir/test/$test.result" 2>/dev/null)
-  if [ "$verdict" = FAIL ] && [ "$elapsed" -ge "$limit" ]; then
+  size=$(stat -c %s "$log" 2>/dev/null || echo 0)
+  if [ "$verdict" = FAIL ] && [ "$size" -ge $((log_limit * 1024 * 1024)) ]; then
+    verdict=LOGLIMIT
+  elif [ "$verdict" = FAIL ] && [ "$elapsed" -ge "$limit" ]; then
     verdict=TIMEOUT
+  fi
+  # Keep the start and the end of a long log
+  if [ "$size" -gt $((64 * 1024 * 1024)) ]; then
+    { head -c 1M "$log" && echo "[log cut]" && tail -c 1M "$log"; } >"$log.cut" && mv "$log.cut" "$log"
   fi
   echo "${verdict:-NONE} $elapsed"
 }
 export -f make_copy test_entry build_check run_test
-export root out limit table
+export root out limit log_limit table
 
 # One mutant: copy, change one line, build, run
 mutant_one() {
@@ -134,6 +151,7 @@ mutant_one() {
     FAIL) status=killed ;;
     PASS) status=survived ;;
     TIMEOUT) status="timed out" ;;
+    LOGLIMIT) status="log limit" ;;
     *) status="no result" ;;
   esac
   moved=""
@@ -200,7 +218,7 @@ for id in $selected; do
 done
 summary=""
 for status in killed "equivalent, proved" "equivalent, proof not rerun" "survived, waived" "survived, known issue" \
-  survived "equivalent, proof fails" "does not build" "line gone" "timed out" "not applied" "no test" "no result" "no such row"; do
+  survived "equivalent, proof fails" "does not build" "line gone" "timed out" "log limit" "not applied" "no test" "no result" "no such row"; do
   [ -n "${count[$status]:-}" ] && summary="$summary${summary:+; }${count[$status]} $status"
 done
 echo "mutants: $summary"
