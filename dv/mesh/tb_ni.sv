@@ -149,6 +149,70 @@ module tb_ni;
     end
   end
 
+  // VC rotation of heads
+  // We count the credits the NI holds from its links, so that a head seen on
+  // the link in cycle t is judged by the credits of cycle t - 1, when it was
+  // chosen. A head is checked only when both VCs of its class had a credit
+  // for it and for the previous head of the class, because a head that finds
+  // one VC without credit must take the other.
+  localparam int REQ_PORT = 0;
+  localparam int RSP_PORT = 1;
+
+  int link_credits[2][RSP_VCS];
+  int last_free_vc[2][2];
+  int rotations_checked = 0;
+
+  function automatic void check_rotation(int port, cz_link_t link);
+    int vc;
+    int first_vc;
+    int cls;
+    bit both_free;
+    if (!link.valid || !link.flit.head) begin
+      return;
+    end
+    vc = int'(link.vc);
+    cls = port == REQ_PORT ? 0 : vc / 2;
+    first_vc = 2 * cls;
+    both_free = link_credits[port][first_vc] > 0 && link_credits[port][first_vc+1] > 0;
+    if (both_free && last_free_vc[port][cls] >= 0) begin
+      rotations_checked++;
+      if (vc == last_free_vc[port][cls]) begin
+        fail($sformatf(
+             "%s class %0d: two heads in a row on VC %0d while both VCs had credits",
+             port == REQ_PORT ? "request" : "response",
+             cls,
+             vc
+             ));
+      end
+    end
+    last_free_vc[port][cls] = both_free ? vc : -1;
+  endfunction
+
+  function automatic void count_credits(int port, cz_link_t link, cz_credit_t credit);
+    if (link.valid) begin
+      link_credits[port][link.vc]--;
+    end
+    if (credit.valid) begin
+      link_credits[port][credit.vc]++;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < 2; port++) begin
+        for (int v = 0; v < RSP_VCS; v++) begin
+          link_credits[port][v] = VC_DEPTH;
+        end
+        last_free_vc[port] = '{-1, -1};
+      end
+    end else begin
+      check_rotation(REQ_PORT, req_link);
+      check_rotation(RSP_PORT, rsp_link);
+      count_credits(REQ_PORT, req_link, req_credit);
+      count_credits(RSP_PORT, rsp_link, rsp_credit);
+    end
+  end
+
   task automatic wait_cycles(int n);
     repeat (n) @(negedge clk);
   endtask
@@ -241,8 +305,12 @@ module tb_ni;
     if (delivered == 0 || dropped == 0) begin
       fail($sformatf("delivered %0d dropped %0d", delivered, dropped));
     end
+    if (rotations_checked < 100) begin
+      fail($sformatf("only %0d head pairs checked for VC rotation", rotations_checked));
+    end
     $display("packets: %0d offered, %0d delivered, %0d dropped as unreachable", created, delivered,
              dropped);
+    $display("VC rotation: %0d head pairs checked", rotations_checked);
     if (failures == 0) begin
       $display("TEST PASSED");
     end else begin
