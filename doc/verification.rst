@@ -7,7 +7,8 @@ reference model. It is written from "Carrizozo-DIR interface specification"
 and "Coherence protocol" alone, never from the RTL. Where the two disagree,
 the specification decides which one is fixed. The testbench uses plain
 SystemVerilog classes, mailboxes and tasks, and it also compiles with
-Verilator for coverage.
+Verilator, which is where line and branch coverage will be measured (not
+run yet).
 
 Testbench
 ---------
@@ -189,10 +190,10 @@ meets. The second walks the quadrant hop by hop. The two must agree. Of the
 2,256 ordered pairs, 484 have no minimal fault-free path. The test then
 fuses off tiles the way firmware would, always the tile with the most
 unreachable partners, until every pair of live tiles is connected, and
-commits that map. The hardware's unreachable report (UNREACH_LO and
-UNREACH_HI of every alive node) must then equal the pairs whose count is
-zero. That report comes with the reachability wave, which this release does
-not build, so the comparison cannot run and the test fails.
+commits that map with WAVE_START. After the wave, the hardware's
+unreachable report (UNREACH_LO and UNREACH_HI of every alive node, which
+name live destinations only) must equal the live destinations whose count
+is zero.
 
 Cover points
 ------------
@@ -254,22 +255,21 @@ directory hit, first message within 8 cycles     inside the home slice, from the
                                                  local router in both directions and the bridge. It is reported,
                                                  not checked against a number, because the specification gives
                                                  none at the ports.
-zero-load hop latency, 3 cycles (2 single-flit)  router and mesh testbenches
-0.30 flits per node per cycle                    8 by 8 response network under uniform random single-flit
-                                                 traffic, in the mesh testbench
-7 by 7 fault set                                 delivery in the Manhattan distance is a mesh test with the
-                                                 reference fault set. top_paths_k7 checks which pairs are
-                                                 minimally connected. Both need the reachability wave, which
-                                                 this release does not build.
-router flip-flops, at most 14,000 per tile       synthesis report of one tile
-coverage, 90% of lines and branches              Verilator build of the same testbenches
+zero-load hop latency, 3 cycles (2 single-flit)  mesh8_latency and rtr_*_latency (make test)
+0.30 flits per node per cycle                    mesh8_throughput (make test), 8 by 8 response network under
+                                                 uniform random single-flit traffic
+7 by 7 fault set                                 ft_paper_k7 and ft_paper_bp_k7 (make test): delivery in the
+                                                 Manhattan distance with the reference fault set.
+                                                 top_paths_k7 (make test) compares the hardware's unreachable
+                                                 report after a wave with the path count.
+router flip-flops, at most 14,000 per tile       make syn-routers
+coverage, 90% of lines and branches              Verilator build of the same testbenches (not run yet)
 ===============================================  ==============================================================
 
 Not run yet
 -----------
 
-The comparison of the path counts with the hardware waits for the
-reachability wave. AMO results, the I/O port's coherent DMA and the reachability wave are
-planned features, and their tests follow them. A random initial state needs
-the simulator option that ``+random_init`` stands for, which the test runner
-does not pass on yet.
+AMO results and the I/O port's coherent DMA are planned features, and their
+tests follow them. Line and branch coverage has not been measured.
+``+random_init`` starts the fabric's registers from random two-state values
+(top_random_init_k2).
