@@ -52,16 +52,20 @@ cz_ni          packetizing, class queues, injection hold, ejection buffers      
 cz_agent       16 miss trackers, 4 writeback buffers, L2 port, probes            "Coherence agent microarchitecture"
 cz_home        32 trackers, 8 line buffers, line serialization, victims          "Directory and home microarchitecture"
 cz_dir         16 ways by 512 sets with SECDED, init sweep                       "Directory and home microarchitecture"
+cz_reach       fault map, reachability wave, usable-port table                    "Reachability wave"
 cz_mem         AXI4 master, 32 reads and 16 writes outstanding (bridge tiles)    "Memory bridge microarchitecture"
 cz_cfg_rx      configuration copies, error log, readback word                    this document
 =============  ================================================================  ====================================
 
 Node numbers are ``8*y + x`` everywhere inside the fabric, so a tile index
-is converted only at the L2 port array of ``cz_fabric``. The reachability
-wave (``cz_reach``), the AMO unit (``cz_amo``) and the I/O port
-(``cz_iop``) are not built in this release. The tile ties the usable-port
-table and the reachable mask to all ones, which is the fault-free answer
-that the wave also starts from.
+is converted only at the L2 port array of ``cz_fabric``. The AMO unit
+(``cz_amo``) and the I/O port (``cz_iop``) are not built in this release.
+The reachability wave (``cz_reach``, "Reachability wave") sits in every
+tile of the default build and feeds both routers' usable-port table and the
+NI's reachable mask. Each tile's reach vector goes to its four neighbours
+over registered sideband wires. In builds with ``CZ_NO_FT`` the tile ties
+the table and the mask to all ones, the fault-free answer that the wave
+also resets to.
 
 Networks and message classes
 ----------------------------

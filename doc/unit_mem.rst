@@ -1,5 +1,5 @@
-Memory bridge (cz_mem)
-======================
+Memory bridge microarchitecture
+===============================
 
 The memory bridge is the AXI4 master of a bridge tile. It takes MemRead and
 MemWrite messages from the class F stream of the tile's NI, turns each into
