@@ -285,6 +285,16 @@ module tb_home_env #(
     return hdr;
   endfunction
 
+  // Every request of the model names its line index as txn, so a reply is
+  // matched to its request by line. The compare uses !== so that an unknown
+  // txn fails.
+  function automatic void check_txn(input cz_hdr_t h, input int l);
+    if (h.txn !== TXN_W'(l)) begin
+      fail($sformatf("node %0d: %s for %h carries txn %h, the request has %h", h.dst,
+                     h.msg.name(), h.line, h.txn, TXN_W'(l)));
+    end
+  endfunction
+
   // Requests and responses to home go through the two input streams, with
   // a node's requests held back while a test asks for it
   function automatic void send_home_q(input cz_hdr_t hdr, input line_data_t data);
@@ -510,6 +520,7 @@ module tb_home_env #(
           fail($sformatf("node %0d: unexpected Data for %h", n, h.line));
           return;
         end
+        check_txn(h, l);
         if (!h.err && !data_ok(h.line, m.data)) fail($sformatf("node %0d: Data for %h corrupt", n, h.line));
         ag[n][l].have = 1'b1;
         ag[n][l].granted = 1'b0;
@@ -525,6 +536,7 @@ module tb_home_env #(
           fail($sformatf("node %0d: unexpected Grant for %h", n, h.line));
           return;
         end
+        check_txn(h, l);
         ag[n][l].have = 1'b1;
         ag[n][l].granted = 1'b1;
         ag[n][l].grant = GRANT_M;
@@ -538,6 +550,7 @@ module tb_home_env #(
                          n, h.line));
           return;
         end
+        check_txn(h, l);
         ag[n][l].acks = a.acks - 1;
         try_fill(n, l);
       end
@@ -546,6 +559,7 @@ module tb_home_env #(
           fail($sformatf("node %0d: unexpected PutAck for %h", n, h.line));
           return;
         end
+        check_txn(h, l);
         if (a.wb == WB_SERVED) stale_puts++;
         ag[n][l].wb = WB_NONE;
         outstanding[n]--;
