@@ -29,6 +29,7 @@ module tb_agent;
   int unsigned num_resets;
   string scenario;
   longint unsigned idle_limit;
+  longint unsigned cycle_limit;
 
   logic clk;
   logic rst_n;
@@ -126,6 +127,14 @@ module tb_agent;
     end
   end
 
+  // Overall limit, far above the longest listed test. The progress watchdog
+  // misses a hang in which the network keeps moving.
+  always @(posedge clk) begin
+    if (cycle > cycle_limit) begin
+      $fatal(1, "cycle limit of %0d reached, %0d requests open", cycle_limit, l2_out_count);
+    end
+  end
+
   task automatic get_settings();
     if (!$value$plusargs("OPS=%d", num_ops)) num_ops = 2000;
     if (!$value$plusargs("LINES=%d", num_lines)) num_lines = 12;
@@ -150,6 +159,7 @@ module tb_agent;
     if (!$value$plusargs("RESETS=%d", num_resets)) num_resets = 0;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "random";
     if (!$value$plusargs("IDLE_LIMIT=%d", idle_limit)) idle_limit = 20000;
+    if (!$value$plusargs("CYCLE_LIMIT=%d", cycle_limit)) cycle_limit = 400000;
     if (num_lines > MAX_LINES) num_lines = MAX_LINES;
   endtask
 

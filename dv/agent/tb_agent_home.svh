@@ -254,7 +254,7 @@ task automatic home_take_q(input int unsigned idx, input pkt_t pkt);
   req = pkt.hdr;
   if (req.msg == MSG_PUTE || req.msg == MSG_PUTM) begin
     if (h_own[idx] == OWN_DUT) begin
-      if (req.msg == MSG_PUTM && pkt.data != gold[idx]) begin
+      if (req.msg == MSG_PUTM && pkt.data !== gold[idx]) begin
         fail($sformatf("PutM data of line %h differs from the latest value", req.line));
       end
       h_own[idx] = OWN_NONE;
@@ -457,7 +457,7 @@ task automatic net_on_r(input cz_hdr_t hdr, input line_bits_t data);
   if (hdr.msg == MSG_DATA && (hdr.grant != e.grant || hdr.acks != '0)) begin
     fail($sformatf("Data for line %h with grant %0d acks %0d", hdr.line, hdr.grant, hdr.acks));
   end
-  if (cz_msg_data_flits(hdr.msg, 1'b0) != 0 && data != fwd_expect[idx]) begin
+  if (cz_msg_data_flits(hdr.msg, 1'b0) != 0 && data !== fwd_expect[idx]) begin
     fail($sformatf("message %0d for line %h carries the wrong data", hdr.msg, hdr.line));
   end
   if ((hdr.msg == MSG_COPYBACK || hdr.msg == MSG_RECALLDATA) && hdr.dirty != fwd_dirty[idx]) begin
@@ -511,7 +511,7 @@ task automatic check_err_report(input cz_err_rec_t rec);
     return;
   end
   want = err_expect.pop_front();
-  if (rec != want) begin
+  if (rec !== want) begin
     fail($sformatf("error report code %0d msg %0d line %h, expected msg %0d line %h", rec.code,
                    rec.msg, rec.line, want.msg, want.line));
   end

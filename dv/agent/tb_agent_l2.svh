@@ -232,7 +232,7 @@ task automatic l2_fill_install(input cz_l2_fill_t first, input line_bits_t bits)
     default: fail($sformatf("fill for line %h during its eviction", first.line));
   endcase
   if (fill_is_line(first.kind)) begin
-    if (bits != gold[idx]) begin
+    if (bits !== gold[idx]) begin
       fail($sformatf("fill data of line %h differs from the latest value", first.line));
     end
     if (first.err != expect_fill_err[idx]) begin

@@ -6,6 +6,10 @@ package tb_agent_pkg;
 
   localparam int unsigned MAX_LINES = 64;
 
+  // A broken agent can repeat one error every cycle while traffic still
+  // moves, so the test stops once this many have been logged
+  localparam int unsigned MAX_ERRORS = 10;
+
   // The tile under test and the tiles the network model plays
   localparam cz_node_t DUT_NODE = 6'd27;
   localparam cz_node_t IOP_NODE = 6'd0;
@@ -16,6 +20,9 @@ package tb_agent_pkg;
   function automatic void fail(input string msg);
     error_count++;
     $error("%s", msg);
+    if (error_count >= MAX_ERRORS) begin
+      $fatal(1, "TEST FAILED after %0d errors", error_count);
+    end
   endfunction
 
   function automatic int unsigned rand_range(input int unsigned low, input int unsigned high);

@@ -305,6 +305,34 @@ task automatic case_unexpected();
   send_r(hdr, '0, 0);
   tick(40);
   home_hold[4] = 1'b0;
+
+  // Data again for a tracker that holds its Data and waits for InvAcks. The
+  // second copy carries other data, which must not reach the fill.
+  h_others[5] = 2;
+  h_dut_shr[5] = 1'b0;
+  h_coarse[5] = 1'b0;
+  h_own[5] = OWN_NONE;
+  home_hold[5] = 1'b1;
+  l2_issue(5, L2_GETM);
+  wait_at_home(5, MSG_GETM);
+  hdr = new_hdr(5, MSG_DATA);
+  hdr.txn = hq[5][0].hdr.txn;
+  hdr.grant = GRANT_M;
+  data_delay = 0;
+  ack_delay = 300;
+  home_hold[5] = 1'b0;
+  while (hq[5].size() != 0 || rsp_undelivered[5] > 2) begin
+    tick(1);
+  end
+  check(l2_out[5], "GetM completed before its InvAcks");
+  err_expect.push_back('{code: ERR_UNEXPECTED, msg: MSG_DATA, line: hdr.line});
+  rsp_undelivered[5]++;
+  send_r(hdr, ~gold[5], 0);
+  wait_line_done(5);
+  check(l2_st[5] == L2_STATE_M, "GetM did not end in M");
+  data_delay = -1;
+  ack_delay = -1;
+
   // The stray messages left nothing behind
   for (int unsigned k = 0; k < 4; k++) begin
     l2_issue(k, L2_GETM);
