@@ -449,7 +449,7 @@ the time only some of the top-level tests that cover it passed.
      - ``txn_r <= i_txn;``
      - ``txn_r <= txn_r;``
      - ``home_random_hot``
-     - survived
+     - killed
    * - M17
      - home
      - ``cz_home_pipe.sv:179``
@@ -464,8 +464,8 @@ the time only some of the top-level tests that cover it passed.
      - data
      - ``assign rsp_keep = !rsp_head_is_ack && mshr_keep;``
      - ``assign rsp_keep = !rsp_head_is_ack || mshr_keep;``
-     - ``agent_stalls``
-     - survived
+     - ``agent_unexpected``
+     - killed
    * - M19
      - agent
      - ``cz_agent_wb.sv:209``
@@ -473,7 +473,7 @@ the time only some of the top-level tests that cover it passed.
      - ``out_beat_r   <= out_beat_r + 1'b1;``
      - ``out_beat_r   <= out_beat_r + 1'b0;``
      - ``agent_stalls``
-     - log limit
+     - killed
    * - M20
      - home
      - ``cz_home_trk.sv:498``
@@ -497,7 +497,7 @@ the time only some of the top-level tests that cover it passed.
      - ``assign alloc = i_alloc_valid && free_any;``
      - ``assign alloc = i_alloc_valid || free_any;``
      - ``agent_stalls``
-     - log limit
+     - killed
    * - M23
      - home
      - ``cz_home.sv:172``
@@ -513,7 +513,7 @@ the time only some of the top-level tests that cover it passed.
      - ``if (!valid_r[i-1]) begin``
      - ``if (valid_r[i-1]) begin``
      - ``agent_stalls``
-     - timed out
+     - killed
    * - M25
      - home
      - ``cz_home_resp.sv:46``
@@ -536,8 +536,8 @@ the time only some of the top-level tests that cover it passed.
      - data
      - ``err_r <= '{code: ERR_UNEXPECTED, msg: rsp_head.msg, line: rsp_head.line};``
      - ``err_r <= err_r;``
-     - ``agent_stalls``
-     - survived
+     - ``agent_unexpected``
+     - killed
    * - M28
      - home
      - ``cz_home_trk.sv:489``
@@ -564,8 +564,9 @@ the time only some of the top-level tests that cover it passed.
      - killed
 
 The line of M17 is the first of a statement that runs over two lines, and
-only that line changes. Of the 15 rows, 9 were killed and 3 survived. Three
-more ran until the runner stopped them, and those count as failures too.
+only that line changes. In the first run of the second draw, 9 rows were
+killed, 3 survived and 3 ran until the runner stopped them. After the new
+checks described below, all 15 are killed.
 
 Survivors
 ~~~~~~~~~
@@ -611,3 +612,13 @@ All three need the agent testbench to end by itself, by stopping after its
 first errors and by failing at a cycle limit scaled to the operation count.
 Once it does, these three rows should become kills that take seconds
 instead of three minutes.
+
+Each case then got its test. The home testbench's requester model now
+checks the ``txn`` of every Data, Grant, InvAck and PutAck against its
+request with ``!==`` (M16). The agent testbench sends a duplicate Data to a
+tracker that holds its data and waits for acknowledgements, and expects the
+original data in the fill (M18), compares error records with ``!==``
+(M27), stops after ten of its own errors and fails at a cycle limit (M19,
+M22, M24). Rows M18 and M27 now name ``agent_unexpected``, the only test
+that sends the messages they need. ``make mutants`` on all 30 rows: 28
+killed, M06 proved equivalent, M11 waived.
