@@ -140,11 +140,10 @@ module cz_fabric #(
     for (genvar x = 0; x < K; x++) begin : g_col
       localparam int unsigned T = y * K + x;
       localparam int unsigned N = 8 * y + x;
-      localparam bit WEST_COL = x == 0;
-      localparam bit EAST_COL = x == K - 1;
-      localparam bit UPPER_ROW = y == K / 4;
-      localparam bit LOWER_ROW = y == (3 * K) / 4;
-      localparam bit IS_BRIDGE = (WEST_COL || EAST_COL) && (UPPER_ROW || LOWER_ROW);
+      localparam int unsigned BRIDGE = bridge_at(x, y);
+      localparam bit IS_BRIDGE = BRIDGE < NUM_BRIDGES;
+      // Tiles that are not bridges read port 0's inputs, which they ignore
+      localparam int unsigned PORT = IS_BRIDGE ? BRIDGE : 0;
 
       cz_link_t in_req_link[4];
       cz_credit_t in_req_credit[4];
@@ -248,29 +247,28 @@ module cz_fabric #(
           .o_l2_presp_ready(o_l2_presp_ready[T]),
           .i_l2_presp      (i_l2_presp[T]),
           .o_mem_aw_valid  (tile_aw_valid[T]),
-          .i_mem_aw_ready  (i_mem_aw_ready[bridge_of(x, y)]),
+          .i_mem_aw_ready  (i_mem_aw_ready[PORT]),
           .o_mem_aw        (tile_aw[T]),
           .o_mem_w_valid   (tile_w_valid[T]),
-          .i_mem_w_ready   (i_mem_w_ready[bridge_of(x, y)]),
+          .i_mem_w_ready   (i_mem_w_ready[PORT]),
           .o_mem_w         (tile_w[T]),
-          .i_mem_b_valid   (IS_BRIDGE && i_mem_b_valid[bridge_of(x, y)]),
+          .i_mem_b_valid   (IS_BRIDGE && i_mem_b_valid[PORT]),
           .o_mem_b_ready   (tile_b_ready[T]),
-          .i_mem_b         (i_mem_b[bridge_of(x, y)]),
+          .i_mem_b         (i_mem_b[PORT]),
           .o_mem_ar_valid  (tile_ar_valid[T]),
-          .i_mem_ar_ready  (i_mem_ar_ready[bridge_of(x, y)]),
+          .i_mem_ar_ready  (i_mem_ar_ready[PORT]),
           .o_mem_ar        (tile_ar[T]),
-          .i_mem_r_valid   (IS_BRIDGE && i_mem_r_valid[bridge_of(x, y)]),
+          .i_mem_r_valid   (IS_BRIDGE && i_mem_r_valid[PORT]),
           .o_mem_r_ready   (tile_r_ready[T]),
-          .i_mem_r         (i_mem_r[bridge_of(x, y)])
+          .i_mem_r         (i_mem_r[PORT])
       );
     end
   end
 
   // Bridge b sits at cz_bridge_node(K, b)
   for (genvar b = 0; b < NUM_BRIDGES; b++) begin : g_bridge_port
-    localparam int unsigned BX = (b % 2) != 0 ? K - 1 : 0;
-    localparam int unsigned BY = (b / 2) != 0 ? (3 * K) / 4 : K / 4;
-    localparam int unsigned BT = BY * K + BX;
+    localparam cz_node_t BN = cz_bridge_node(K, 2'(b));
+    localparam int unsigned BT = int'(BN.y) * K + int'(BN.x);
     assign o_mem_aw_valid[b] = tile_aw_valid[BT];
     assign o_mem_aw[b] = tile_aw[BT];
     assign o_mem_w_valid[b] = tile_w_valid[BT];
@@ -302,10 +300,18 @@ module cz_fabric #(
       .o_r       (o_dma_r)
   );
 
-  // Bridge index of a tile position; tiles that are not bridges read port 0
-  // inputs, which they ignore.
-  function automatic int unsigned bridge_of(input int unsigned x, input int unsigned y);
-    return ((y == (3 * K) / 4 && y != K / 4) ? 2 : 0) + ((x == K - 1 && x != 0) ? 1 : 0);
+  // Bridge index at a tile position, or NUM_BRIDGES where there is none.
+  // Placement comes from cz_bridge_node, which home also uses to address
+  // MemRead and MemWrite, so the two cannot disagree.
+  function automatic int unsigned bridge_at(input int unsigned x, input int unsigned y);
+    for (int unsigned b = 0; b < NUM_BRIDGES; b++) begin
+      cz_node_t node;
+      node = cz_bridge_node(K, 2'(b));
+      if (int'(node.x) == int'(x) && int'(node.y) == int'(y)) begin
+        return b;
+      end
+    end
+    return NUM_BRIDGES;
   endfunction
 
 endmodule
