@@ -211,19 +211,17 @@ module cz_tile #(
   assign o_wave_done = !wave_busy;
 
   // Errors, one per cycle; the rest are rare enough to drop from the record
+  assign err_valid = home_err_valid || agent_err_valid || ni_err_valid || mem_err_valid;
+
   always_comb begin
-    err_valid = 1'b1;
-    err = home_err;
     if (home_err_valid) begin
       err = home_err;
     end else if (agent_err_valid) begin
       err = agent_err;
     end else if (ni_err_valid) begin
       err = ni_err;
-    end else if (mem_err_valid) begin
-      err = mem_err;
     end else begin
-      err_valid = 1'b0;
+      err = mem_err;
     end
   end
 
