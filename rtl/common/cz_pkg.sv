@@ -147,6 +147,9 @@ package cz_pkg;
     AMO_MAXU = 4'd8
   } cz_amo_e;
 
+  // Cycles from an operation entering the AMO unit to its merged beat
+  localparam int unsigned AMO_LATENCY = 3;
+
   localparam int unsigned TXN_W = 5;
   localparam int unsigned TRK_W = 5;
   localparam int unsigned ACK_W = 7;
