@@ -27,6 +27,7 @@ rtl/coh/cz_agent_wb.sv
 rtl/coh/cz_agent_probe.sv
 rtl/coh/cz_agent_fill.sv
 rtl/coh/cz_agent.sv
+rtl/coh/cz_amo.sv
 rtl/coh/cz_dir_ecc_enc.sv
 rtl/coh/cz_dir_ecc_chk.sv
 rtl/coh/cz_dir_ecc_fix.sv

@@ -1,0 +1,2 @@
+rtl/common/cz_pkg.sv
+rtl/coh/cz_amo.sv
