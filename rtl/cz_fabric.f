@@ -41,6 +41,7 @@ rtl/coh/cz_home_tx.sv
 rtl/coh/cz_home_action.sv
 rtl/coh/cz_home_resp.sv
 rtl/coh/cz_home_pipe.sv
+rtl/coh/cz_home_amo.sv
 rtl/coh/cz_home.sv
 rtl/coh/cz_mem.sv
 rtl/top/cz_axi_decerr.sv

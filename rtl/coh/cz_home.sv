@@ -1,5 +1,5 @@
-// Home slice: directory pipeline, tracker file, line buffers and the two
-// outgoing streams. A request head is taken from the NI only when it can be
+// Home slice: directory pipeline, tracker file, line buffers, AMO unit and
+// the two outgoing streams. A request head is taken from the NI only when it can be
 // issued into the pipeline this cycle (or sleeps behind its line at once),
 // at least two trackers are free, and a data-carrying request has bound its
 // line buffer. Responses are always taken: each one lands in the tracker
@@ -16,10 +16,7 @@ module cz_home
 ) (
     input  logic        i_clk,
     input  logic        i_rst_n,
-    // Unused: the NI fills the source node of every outgoing header.
-    // verilator lint_off UNUSEDSIGNAL
     input  cz_node_t    i_node,
-    // verilator lint_on UNUSEDSIGNAL
     input  node_mask_t  i_live,
     input  logic        i_rxq_valid,
     output logic        o_rxq_ready,
@@ -104,6 +101,8 @@ module cz_home
   cz_hdr_t                   mw_hdr;
   buf_idx_t                  mw_buf;
   logic                      mw_taken;
+  rdata_e                    pr_src;
+  buf_idx_t                  pr_buf;
   logic                      seq_start;
   trk_idx_t                  seq_trk;
   logic                      seq_idle;
@@ -126,10 +125,32 @@ module cz_home
   logic        [BUF_IDX_W:0] buf_free_count;
   logic                      qwr_valid;
   logic                      rwr_valid;
+  logic                      rwr_start;
   buf_idx_t                  rd_buf;
   logic        [ BEAT_W-1:0] rd_beat;
   cz_payload_t               rd_data;
+  logic        [ SIDE_W-1:0] rd_side;
+  buf_idx_t                  rrd_buf;
+  logic        [ BEAT_W-1:0] rrd_beat;
+  cz_payload_t               rrd_data;
+  logic        [ SIDE_W-1:0] rrd_side;
   buf_mask_t                 buf_full;
+  buf_mask_t                 buf_loaded;
+
+  // AMO unit
+  logic                      amo_valid;
+  pipe_req_t                 amo_req;
+  logic                      amo_take;
+  buf_idx_t                  amo_rd_buf;
+  logic        [ BEAT_W-1:0] amo_rd_beat;
+  cz_payload_t               amo_rd_data;
+  logic        [ SIDE_W-1:0] amo_rd_side;
+  logic                      amo_wr_valid;
+  buf_idx_t                  amo_wr_buf;
+  logic        [ BEAT_W-1:0] amo_wr_beat;
+  cz_payload_t               amo_wr_data;
+  logic        [ SIDE_W-1:0] amo_wr_side;
+  trk_idx_t                  amo_done_trk;
 
   // Fast path headers
   logic                      fast_f_valid;
@@ -153,7 +174,9 @@ module cz_home
   // verilator lint_on UNUSEDSIGNAL
   rx_state_e                 q_state_r;
   buf_idx_t                  q_buf_r;
+  logic                      q_side_r;
   logic                      q_known;
+  logic                      q_data;
   logic                      q_head;
   logic                      q_conflict;
   logic                      q_take;
@@ -162,7 +185,11 @@ module cz_home
   assign q_hdr = cz_hdr_t'(i_rxq_flit.payload);
   assign q_head = q_state_r == RX_HEAD;
   assign q_set = q_hdr.line[SET_W-1:0];
-  assign q_known = q_hdr.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE, MSG_PUTE, MSG_PUTM};
+  // AMO and DMA requests are strays in a build without their unit
+  assign q_known = q_hdr.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE, MSG_PUTE, MSG_PUTM}
+      || (HAS_AMO && q_hdr.msg == MSG_AMO)
+      || (HAS_IOP && q_hdr.msg inside {MSG_READONCE, MSG_WRITELINE, MSG_WRITEPARTIAL});
+  assign q_data = q_hdr.msg inside {MSG_PUTM, MSG_AMO, MSG_WRITELINE, MSG_WRITEPARTIAL};
 
   // Same rules as a replay: the row write of cycle 6, the request one cycle
   // ahead in the same set, and a set whose row is being corrected
@@ -171,7 +198,7 @@ module cz_home
 
   assign wake_take = wake_valid && !pipe_own;
   assign q_take = q_head && i_rxq_valid && q_known && pipe_ready && !pipe_own && !wake_valid
-      && intake_ok && !q_conflict && (q_hdr.msg != MSG_PUTM || q_avail);
+      && intake_ok && !q_conflict && (!q_data || q_avail);
   assign q_err = q_head && i_rxq_valid && !q_known && pipe_ready && !pipe_err && !r_err;
 
   always_comb begin
@@ -185,17 +212,20 @@ module cz_home
     if (!i_rst_n) begin
       q_state_r <= RX_HEAD;
       q_buf_r   <= '0;
+      q_side_r  <= 1'b0;
     end else if (i_rxq_valid && o_rxq_ready) begin
       unique case (q_state_r)
         RX_HEAD: begin
-          if (q_take && q_hdr.msg == MSG_PUTM) begin
+          if (q_take && q_data) begin
             q_state_r <= RX_DATA;
             q_buf_r   <= q_idx;
+            q_side_r  <= q_hdr.msg inside {MSG_AMO, MSG_WRITEPARTIAL};
           end else if (q_err && !i_rxq_flit.tail) begin
             q_state_r <= RX_DROP;
           end
         end
         default: begin
+          q_side_r <= 1'b0;
           if (i_rxq_flit.tail) begin
             q_state_r <= RX_HEAD;
           end
@@ -205,7 +235,7 @@ module cz_home
   end
 
   assign new_valid = q_take;
-  assign q_bind = q_take && q_hdr.msg == MSG_PUTM;
+  assign q_bind = q_take && q_data;
   assign qwr_valid = i_rxq_valid && q_state_r == RX_DATA;
 
   always_comb begin
@@ -215,7 +245,12 @@ module cz_home
     new_req.line = q_hdr.line;
     new_req.req = q_hdr.src;
     new_req.txn = q_hdr.txn;
-    new_req.has_buf = q_hdr.msg == MSG_PUTM;
+    if (HAS_AMO) begin
+      new_req.amo_op = q_hdr.amo_op;
+      new_req.amo_dw = q_hdr.amo_dw;
+      new_req.offset = q_hdr.offset;
+    end
+    new_req.has_buf = q_data;
     new_req.buf_idx = q_idx;
   end
 
@@ -227,6 +262,7 @@ module cz_home
   rx_state_e r_state_r;
   buf_idx_t  r_buf_r;
   logic      r_write_r;
+  logic      r_merge_r;
   logic      r_head;
   logic      r_data_in;
   logic      r_expected;
@@ -258,6 +294,7 @@ module cz_home
       r_state_r <= RX_HEAD;
       r_buf_r   <= '0;
       r_write_r <= 1'b0;
+      r_merge_r <= 1'b0;
     end else if (i_rxr_valid && o_rxr_ready) begin
       unique case (r_state_r)
         RX_HEAD: begin
@@ -265,6 +302,7 @@ module cz_home
             r_state_r <= RX_DATA;
             r_buf_r   <= view.req.buf_idx;
             r_write_r <= r_expected && r_take_data;
+            r_merge_r <= resp.merge;
           end
         end
         default: begin
@@ -277,6 +315,7 @@ module cz_home
   end
 
   assign rwr_valid = i_rxr_valid && r_state_r == RX_DATA && r_write_r;
+  assign rwr_start = i_rxr_valid && r_head && resp.valid && resp.merge;
 
   // Pipeline
   cz_home_pipe #(
@@ -322,6 +361,7 @@ module cz_home
   ) u_trk (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_node        (i_node),
       .i_new_valid   (new_valid),
       .i_new_req     (new_req),
       .o_new_idx     (new_idx),
@@ -365,13 +405,21 @@ module cz_home
       .o_mw_hdr      (mw_hdr),
       .o_mw_buf      (mw_buf),
       .i_mw_taken    (mw_taken),
+      .o_pr_src      (pr_src),
+      .o_pr_buf      (pr_buf),
       .o_seq_start   (seq_start),
       .o_seq_trk     (seq_trk),
       .o_seq_view    (seq_view),
       .i_seq_idle    (seq_idle),
       .i_seq_done    (seq_done),
       .i_seq_done_trk(seq_done_trk),
+      .o_amo_valid   (amo_valid),
+      .o_amo_req     (amo_req),
+      .i_amo_take    (amo_take),
+      .i_amo_done    (amo_wr_valid),
+      .i_amo_done_trk(amo_done_trk),
       .i_buf_full    (buf_full),
+      .i_buf_loaded  (buf_loaded),
       .o_buf_release (buf_release),
       .o_free_count  (trk_free_count),
       .o_active      (trk_active)
@@ -385,34 +433,82 @@ module cz_home
   assign buf_avail = buf_free_count > (BUF_IDX_W + 1)'(p_bind) + (BUF_IDX_W + 1)'(q_bind);
 
   cz_home_lbuf u_lbuf (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .o_q_avail   (q_avail),
-      .o_q_idx     (q_idx),
-      .i_q_bind    (q_bind),
-      .o_p_avail   (p_avail),
-      .o_p_idx     (p_idx),
-      .i_p_bind    (p_bind),
-      .i_release   (buf_release),
-      .o_free_count(buf_free_count),
-      .i_qwr_valid (qwr_valid),
-      .i_qwr_buf   (q_buf_r),
-      .i_qwr_data  (i_rxq_flit.payload),
-      .i_rwr_valid (rwr_valid),
-      .i_rwr_buf   (r_buf_r),
-      .i_rwr_data  (i_rxr_flit.payload),
-      // No message writes a side field in this release
-      .i_side_valid(1'b0),
-      .i_side_buf  ('0),
-      .i_side_data ('0),
-      // verilator lint_off PINCONNECTEMPTY
-      .o_side_data (),
-      // verilator lint_on PINCONNECTEMPTY
-      .i_rd_buf    (rd_buf),
-      .i_rd_beat   (rd_beat),
-      .o_rd_data   (rd_data),
-      .o_full      (buf_full)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_q_avail     (q_avail),
+      .o_q_idx       (q_idx),
+      .i_q_bind      (q_bind),
+      .o_p_avail     (p_avail),
+      .o_p_idx       (p_idx),
+      .i_p_bind      (p_bind),
+      .i_release     (buf_release),
+      .o_free_count  (buf_free_count),
+      .i_qwr_valid   (qwr_valid),
+      .i_qwr_side    (q_side_r),
+      .i_qwr_last    (i_rxq_flit.tail),
+      .i_qwr_buf     (q_buf_r),
+      .i_qwr_data    (i_rxq_flit.payload),
+      .i_rwr_start   (rwr_start),
+      .i_rwr_valid   (rwr_valid),
+      .i_rwr_merge   (r_merge_r),
+      .i_rwr_buf     (rwr_start ? view.req.buf_idx : r_buf_r),
+      .i_rwr_data    (i_rxr_flit.payload),
+      .i_amo_rd_buf  (amo_rd_buf),
+      .i_amo_rd_beat (amo_rd_beat),
+      .o_amo_rd_data (amo_rd_data),
+      .o_amo_rd_side (amo_rd_side),
+      .i_amo_wr_valid(amo_wr_valid),
+      .i_amo_wr_buf  (amo_wr_buf),
+      .i_amo_wr_beat (amo_wr_beat),
+      .i_amo_wr_data (amo_wr_data),
+      .i_amo_wr_side (amo_wr_side),
+      .i_rd_buf      (rd_buf),
+      .i_rd_beat     (rd_beat),
+      .o_rd_data     (rd_data),
+      .o_side_data   (rd_side),
+      .i_rrd_buf     (rrd_buf),
+      .i_rrd_beat    (rrd_beat),
+      .o_rrd_data    (rrd_data),
+      .o_rrd_side    (rrd_side),
+      .o_full        (buf_full),
+      .o_loaded      (buf_loaded)
   );
+
+  // AMO execution, left out of a build without AMOs
+`ifndef CZ_NO_AMO
+  cz_home_amo u_amo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (amo_valid),
+      .i_req     (amo_req),
+      .o_take    (amo_take),
+      .o_rd_buf  (amo_rd_buf),
+      .o_rd_beat (amo_rd_beat),
+      .i_rd_data (amo_rd_data),
+      .i_rd_side (amo_rd_side),
+      .o_wr_valid(amo_wr_valid),
+      .o_wr_buf  (amo_wr_buf),
+      .o_wr_beat (amo_wr_beat),
+      .o_wr_data (amo_wr_data),
+      .o_wr_side (amo_wr_side),
+      .o_done_trk(amo_done_trk)
+  );
+`else
+  // No tracker ever offers an AMO in this build.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_amo;
+  assign unused_amo = amo_valid || (|amo_req) || (|amo_rd_data) || (|amo_rd_side);
+  // verilator lint_on UNUSEDSIGNAL
+  assign amo_take = 1'b0;
+  assign amo_rd_buf = '0;
+  assign amo_rd_beat = '0;
+  assign amo_wr_valid = 1'b0;
+  assign amo_wr_buf = '0;
+  assign amo_wr_beat = '0;
+  assign amo_wr_data = '0;
+  assign amo_wr_side = '0;
+  assign amo_done_trk = '0;
+`endif
 
   // Invalidation and recall sequencer
   cz_home_seq u_seq (
@@ -421,7 +517,7 @@ module cz_home
       .i_live    (i_live),
       .i_start   (seq_start),
       .i_trk     (seq_trk),
-      .i_recall  (seq_view.victim),
+      .i_recall  (seq_view.victim || seq_view.recall),
       .i_rec     (seq_view.seq_rec),
       .i_line    (seq_view.req.line),
       .i_req     (seq_view.req.req),
@@ -440,11 +536,11 @@ module cz_home
     fast_f_hdr = '0;
     fast_f_hdr.dst = s5_act.f_dst;
     fast_f_hdr.msg = s5_act.f_msg;
-    fast_f_hdr.dunit = UNIT_AGENT;
+    fast_f_hdr.dunit = s5_act.home_read ? UNIT_HOME : UNIT_AGENT;
     fast_f_hdr.txn = s5_req.txn;
     fast_f_hdr.trk = s5_req.trk;
     fast_f_hdr.line = s5_req.line;
-    fast_f_hdr.req = s5_req.req;
+    fast_f_hdr.req = s5_act.home_read ? i_node : s5_req.req;
     fast_f_hdr.grant = s5_act.grant;
     fast_f_hdr.acks = s5_acks;
 
@@ -452,7 +548,7 @@ module cz_home
     fast_r_hdr = '0;
     fast_r_hdr.dst = s5_req.req;
     fast_r_hdr.msg = s5_act.r_msg;
-    fast_r_hdr.dunit = UNIT_AGENT;
+    fast_r_hdr.dunit = cz_iop_msg(s5_req.msg) ? UNIT_IOP : UNIT_AGENT;
     fast_r_hdr.txn = s5_req.txn;
     fast_r_hdr.trk = s5_req.trk;
     fast_r_hdr.line = s5_req.line;
@@ -482,11 +578,18 @@ module cz_home
       .o_rd_buf      (rd_buf),
       .o_rd_beat     (rd_beat),
       .i_rd_data     (rd_data),
+      .i_rd_side     (rd_side),
+      .o_rrd_buf     (rrd_buf),
+      .o_rrd_beat    (rrd_beat),
+      .i_rrd_data    (rrd_data),
+      .i_rrd_side    (rrd_side),
       .i_fast_r_valid(fast_r_valid),
       .i_fast_r_hdr  (fast_r_hdr),
       .o_fast_r_taken(s5_r_taken),
       .i_pr_valid    (pr_valid),
       .i_pr_hdr      (pr_hdr),
+      .i_pr_src      (pr_src),
+      .i_pr_buf      (pr_buf),
       .o_pr_taken    (pr_taken),
       .o_txf_valid   (o_txf_valid),
       .i_txf_ready   (i_txf_ready),

@@ -48,9 +48,27 @@ module cz_home_action
   dir_rec_t                  rec_none;
   cz_grant_e                 grant_asked;
 
+  logic                      amo;
+  logic                      amo_bad;
+  logic                      read_once;
+  logic                      dma_write;
+  logic                      partial;
+  logic                      recaller;
+
   assign owner = cz_ptr(i_hit_rec.sharers, 0);
   assign bridge = cz_bridge_node(K, cz_fold2(i_req.line));
   assign put = i_req.msg == MSG_PUTE || i_req.msg == MSG_PUTM;
+
+  // AMO and DMA requests, constant zero in a build without their unit
+  assign amo = HAS_AMO && i_req.msg == MSG_AMO;
+  assign read_once = HAS_IOP && i_req.msg == MSG_READONCE;
+  assign dma_write = HAS_IOP && (i_req.msg == MSG_WRITELINE || i_req.msg == MSG_WRITEPARTIAL);
+  assign partial = HAS_IOP && i_req.msg == MSG_WRITEPARTIAL;
+  assign recaller = amo || dma_write;
+
+  // A word needs offset[1:0] = 0 and a doubleword offset[2:0] = 0
+  assign amo_bad = amo && (i_req.amo_op > AMO_MAXU || i_req.offset[1:0] != '0
+      || (i_req.amo_dw && i_req.offset[2]));
   assign shared = i_hit_rec.state inside {DIR_S1, DIR_S2, DIR_S3, DIR_S4};
   assign owned = i_hit_rec.state == DIR_O;
   assign req_owner = i_hit && owned && owner == i_req.req;
@@ -135,6 +153,80 @@ module cz_home_action
         o_act.write       = 1'b1;
         o_act.entry       = rec_none;
         o_act.wait_memack = i_req.msg == MSG_PUTM;
+      end
+
+    end else if (amo_bad) begin
+      // Rejected before any recall, so no cache is touched
+      o_act.unexpected = 1'b1;
+      o_act.hold_way   = i_hit;
+      o_act.send_r     = 1'b1;
+      o_act.r_msg      = MSG_AMORESULT;
+      o_act.r_err      = 1'b1;
+
+    end else if (recaller && i_hit) begin
+      // Every copy is recalled, the requester's own included, and the
+      // entry is written invalid at once. The tracker keeps the line busy.
+      o_act.recall     = 1'b1;
+      o_act.inv_rec    = i_hit_rec;
+      o_act.wait_owner = owned;
+      o_act.write      = 1'b1;
+      o_act.entry      = rec_none;
+      o_act.home_read  = 1'b1;
+      if (amo) begin
+        // The line comes from the owner's RecallData or from memory
+        o_act.do_amo    = 1'b1;
+        o_act.r_msg     = MSG_AMORESULT;
+        o_act.send_f    = !owned;
+        o_act.wait_data = !owned;
+      end else begin
+        // A partial write to an owned line waits for the owner's data
+        o_act.r_msg       = MSG_WRITEDONE;
+        o_act.pend_r      = 1'b1;
+        o_act.wait_memack = !(partial && owned);
+      end
+
+    end else if ((recaller || read_once) && !i_hit && i_retired_any) begin
+      // The retired way may have held this line
+      o_act.send_r       = 1'b1;
+      o_act.r_err        = 1'b1;
+      o_act.r_msg        = amo ? MSG_AMORESULT : dma_write ? MSG_WRITEDONE : MSG_DATA;
+      o_act.wait_unblock = read_once;
+
+    end else if (recaller) begin
+      // A miss has no copies and takes no way
+      o_act.home_read = 1'b1;
+      if (amo) begin
+        o_act.do_amo    = 1'b1;
+        o_act.r_msg     = MSG_AMORESULT;
+        o_act.send_f    = 1'b1;
+        o_act.wait_data = 1'b1;
+      end else begin
+        o_act.r_msg       = MSG_WRITEDONE;
+        o_act.pend_r      = 1'b1;
+        o_act.wait_memack = 1'b1;
+      end
+
+    end else if (read_once) begin
+      // An owner sends the line to the I/O port and keeps its state.
+      // Otherwise memory answers to home, which passes the line on.
+      o_act.hold_way     = i_hit;
+      o_act.wait_unblock = 1'b1;
+      o_act.send_f       = 1'b1;
+      o_act.r_msg        = MSG_DATA;
+      if (i_hit && owned) begin
+        o_act.f_msg = MSG_FWDREADONCE;
+        o_act.f_dst = owner;
+      end else begin
+        o_act.home_read = 1'b1;
+        o_act.bind_buf  = 1'b1;
+        o_act.wait_data = 1'b1;
+        if (!i_buf_avail) begin
+          o_act          = '0;
+          o_act.kind     = ACT_SLEEP;
+          o_act.wait_on  = WAIT_BUF;
+          o_act.hold_way = i_hit;
+          o_act.way      = i_hit_way;
+        end
       end
 
     end else if (req_owner) begin

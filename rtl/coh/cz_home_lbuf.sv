@@ -1,7 +1,9 @@
 // Line buffers of the home slice: eight lines of data in flops, each with a
-// 64-bit side field (byte mask or AMO operand). A buffer is bound on demand
-// and filled beat by beat in line order from the request or the response
-// stream, and its full bit tells the tracker that the line can go out.
+// 64-bit side field (byte mask, AMO operand, then the AMO's old value). A
+// buffer is bound on demand and filled beat by beat in line order from the
+// request or the response stream, and its full bit tells the tracker that
+// the line can go out. A partial write merges dirty recall data under its
+// mask, and the AMO unit reads and writes back one beat.
 // Intake of a data-carrying request takes the lowest free buffer and must
 // leave one free; the pipeline takes the highest and may take the last.
 module cz_home_lbuf
@@ -19,30 +21,48 @@ module cz_home_lbuf
     input  logic                      i_p_bind,
     input  buf_mask_t                 i_release,
     output logic        [BUF_IDX_W:0] o_free_count,
-    // Beats from the request stream
+    // Flits from the request stream: the side field or the next beat
     input  logic                      i_qwr_valid,
+    input  logic                      i_qwr_side,
+    input  logic                      i_qwr_last,
     input  buf_idx_t                  i_qwr_buf,
     input  cz_payload_t               i_qwr_data,
-    // Beats from the response stream
+    // Beats from the response stream, merged under the mask or whole
+    input  logic                      i_rwr_start,
     input  logic                      i_rwr_valid,
+    input  logic                      i_rwr_merge,
     input  buf_idx_t                  i_rwr_buf,
     input  cz_payload_t               i_rwr_data,
-    // Side field
-    input  logic                      i_side_valid,
-    input  buf_idx_t                  i_side_buf,
-    input  logic        [ SIDE_W-1:0] i_side_data,
-    output logic        [ SIDE_W-1:0] o_side_data,
-    // Beat read for outgoing data
+    // AMO beat read and write back
+    input  buf_idx_t                  i_amo_rd_buf,
+    input  logic        [ BEAT_W-1:0] i_amo_rd_beat,
+    output cz_payload_t               o_amo_rd_data,
+    output logic        [ SIDE_W-1:0] o_amo_rd_side,
+    input  logic                      i_amo_wr_valid,
+    input  buf_idx_t                  i_amo_wr_buf,
+    input  logic        [ BEAT_W-1:0] i_amo_wr_beat,
+    input  cz_payload_t               i_amo_wr_data,
+    input  logic        [ SIDE_W-1:0] i_amo_wr_side,
+    // Reads for the class F and class R outputs
     input  buf_idx_t                  i_rd_buf,
     input  logic        [ BEAT_W-1:0] i_rd_beat,
     output cz_payload_t               o_rd_data,
-    output buf_mask_t                 o_full
+    output logic        [ SIDE_W-1:0] o_side_data,
+    input  buf_idx_t                  i_rrd_buf,
+    input  logic        [ BEAT_W-1:0] i_rrd_beat,
+    output cz_payload_t               o_rrd_data,
+    output logic        [ SIDE_W-1:0] o_rrd_side,
+    output buf_mask_t                 o_full,
+    output buf_mask_t                 o_loaded
 );
+
+  localparam int unsigned BEAT_BYTES = PAYLOAD_W / 8;
 
   typedef logic [BEAT_W-1:0] beat_t;
 
   buf_mask_t                                     busy_r;
   buf_mask_t                                     full_r;
+  buf_mask_t                                     loaded_r;
   beat_t                                         wr_beat_r  [HOME_LINE_BUFS];
   logic      [BEATS_PER_LINE-1:0][PAYLOAD_W-1:0] data_r     [HOME_LINE_BUFS];
   logic      [        SIDE_W-1:0]                side_r     [HOME_LINE_BUFS];
@@ -84,16 +104,19 @@ module cz_home_lbuf
   assign o_free_count = free_count;
 
   // Binding state and fill pointers
+  // A merge refills a full buffer, so full drops until its last beat
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= '0;
-      full_r <= '0;
+      busy_r   <= '0;
+      full_r   <= '0;
+      loaded_r <= '0;
       for (int i = 0; i < HOME_LINE_BUFS; i++) begin
         wr_beat_r[i] <= '0;
       end
     end else begin
-      busy_r <= busy_r & ~i_release;
-      full_r <= full_r & ~i_release;
+      busy_r   <= busy_r & ~i_release;
+      full_r   <= full_r & ~i_release;
+      loaded_r <= loaded_r & ~i_release;
       if (i_q_bind) begin
         busy_r[low_idx] <= 1'b1;
         wr_beat_r[low_idx] <= '0;
@@ -102,7 +125,14 @@ module cz_home_lbuf
         busy_r[high_idx] <= 1'b1;
         wr_beat_r[high_idx] <= '0;
       end
-      if (i_qwr_valid) begin
+      if (i_rwr_start) begin
+        full_r[i_rwr_buf] <= 1'b0;
+        wr_beat_r[i_rwr_buf] <= '0;
+      end
+      if (i_qwr_valid && i_qwr_last) begin
+        loaded_r[i_qwr_buf] <= 1'b1;
+      end
+      if (i_qwr_valid && !i_qwr_side) begin
         wr_beat_r[i_qwr_buf] <= wr_beat_r[i_qwr_buf] + 1'b1;
         if (wr_beat_r[i_qwr_buf] == beat_t'(BEATS_PER_LINE - 1)) begin
           full_r[i_qwr_buf] <= 1'b1;
@@ -118,21 +148,40 @@ module cz_home_lbuf
   end
 
   // Line storage
+  logic [BEAT_BYTES-1:0] keep;
+
+  assign keep = i_rwr_merge ? side_r[i_rwr_buf][wr_beat_r[i_rwr_buf]*BEAT_BYTES+:BEAT_BYTES] : '0;
+
   always_ff @(posedge i_clk) begin
-    if (i_qwr_valid) begin
+    if (i_qwr_valid && !i_qwr_side) begin
       data_r[i_qwr_buf][wr_beat_r[i_qwr_buf]] <= i_qwr_data;
     end
     if (i_rwr_valid) begin
-      data_r[i_rwr_buf][wr_beat_r[i_rwr_buf]] <= i_rwr_data;
+      for (int b = 0; b < BEAT_BYTES; b++) begin
+        if (!keep[b]) begin
+          data_r[i_rwr_buf][wr_beat_r[i_rwr_buf]][b*8+:8] <= i_rwr_data[b*8+:8];
+        end
+      end
     end
-    if (i_side_valid) begin
-      side_r[i_side_buf] <= i_side_data;
+    if (i_amo_wr_valid) begin
+      data_r[i_amo_wr_buf][i_amo_wr_beat] <= i_amo_wr_data;
+    end
+    if (i_qwr_valid && i_qwr_side) begin
+      side_r[i_qwr_buf] <= i_qwr_data[SIDE_W-1:0];
+    end
+    if (i_amo_wr_valid) begin
+      side_r[i_amo_wr_buf] <= i_amo_wr_side;
     end
   end
 
   assign o_rd_data = data_r[i_rd_buf][i_rd_beat];
   assign o_side_data = side_r[i_rd_buf];
+  assign o_rrd_data = data_r[i_rrd_buf][i_rrd_beat];
+  assign o_rrd_side = side_r[i_rrd_buf];
+  assign o_amo_rd_data = data_r[i_amo_rd_buf][i_amo_rd_beat];
+  assign o_amo_rd_side = side_r[i_amo_rd_buf];
   assign o_full = full_r;
+  assign o_loaded = loaded_r;
 
   // Binding rules
   a_q_bind_free :
@@ -144,11 +193,19 @@ module cz_home_lbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_release & ~busy_r) == '0);
   a_write_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!i_qwr_valid || (busy_r[i_qwr_buf] && !full_r[i_qwr_buf]))
+      (!i_qwr_valid || (busy_r[i_qwr_buf] && !full_r[i_qwr_buf] && !loaded_r[i_qwr_buf]))
           && (!i_rwr_valid || (busy_r[i_rwr_buf] && !full_r[i_rwr_buf])));
   a_two_writers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_qwr_valid && i_rwr_valid |-> i_qwr_buf != i_rwr_buf);
+  a_merge_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rwr_valid && i_rwr_merge |-> loaded_r[i_rwr_buf]);
+  a_amo_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_amo_wr_valid |-> busy_r[i_amo_wr_buf] && full_r[i_amo_wr_buf]
+          && !(i_qwr_valid && i_qwr_buf == i_amo_wr_buf)
+          && !(i_rwr_valid && i_rwr_buf == i_amo_wr_buf));
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(free_count) <= HOME_LINE_BUFS);
 

@@ -448,10 +448,10 @@ module cz_home_pipe
   end
 
   // Exact counts: every live node the entry names, less the requester for
-  // an invalidation
+  // an invalidation. A request's own recall counts the requester too.
   assign inv_targets = cz_entry_nodes(
       s5_act_r.inv_rec.state, s5_act_r.inv_rec.sharers
-  ) & i_live & ~(node_mask_t'(1) << s5_req_r.req);
+  ) & i_live & ~(s5_act_r.recall ? '0 : node_mask_t'(1) << s5_req_r.req);
   assign recall_targets = cz_entry_nodes(
       s5_act_r.victim_rec.state, s5_act_r.victim_rec.sharers
   ) & i_live;

@@ -12,6 +12,19 @@ package cz_home_pkg;
   localparam int unsigned GROUP_SHIFT = $clog2(COARSE_GROUP);
   localparam int unsigned GROUP_W = NODE_W - GROUP_SHIFT;
 
+  // Optional requests. A build without the unit never takes them, and the
+  // logic behind these constants folds away.
+`ifdef CZ_NO_AMO
+  localparam bit HAS_AMO = 1'b0;
+`else
+  localparam bit HAS_AMO = 1'b1;
+`endif
+`ifdef CZ_NO_IOP
+  localparam bit HAS_IOP = 1'b0;
+`else
+  localparam bit HAS_IOP = 1'b1;
+`endif
+
   // Data bits of an entry beside the tag: state and sharer field
   localparam int unsigned ENTRY_BODY_W = $bits(cz_dir_state_e) + SHARER_W;
 
@@ -27,14 +40,17 @@ package cz_home_pkg;
   // A request as it moves down the pipeline. Replays come from the
   // tracker file with the same fields.
   typedef struct packed {
-    trk_idx_t         trk;
-    cz_msg_e          msg;
-    cz_line_t         line;
-    cz_node_t         req;
-    logic [TXN_W-1:0] txn;
-    logic             has_buf;
-    buf_idx_t         buf_idx;
-    logic             resv;
+    trk_idx_t            trk;
+    cz_msg_e             msg;
+    cz_line_t            line;
+    cz_node_t            req;
+    logic [TXN_W-1:0]    txn;
+    cz_amo_e             amo_op;
+    logic                amo_dw;
+    logic [OFFSET_W-1:0] offset;
+    logic                has_buf;
+    buf_idx_t            buf_idx;
+    logic                resv;
   } pipe_req_t;
 
   // What the pipeline does with a request, decided in cycle 4
@@ -80,6 +96,14 @@ package cz_home_pkg;
     logic      send_inv;
     dir_rec_t  inv_rec;
     logic      unexpected;
+    // Recall of every copy by the request itself (AMO and DMA writes)
+    logic      recall;
+    logic      wait_owner;
+    // Memory read answered to home, and the message that follows later
+    logic      home_read;
+    logic      wait_data;
+    logic      pend_r;
+    logic      do_amo;
     // Buffer and completion
     logic      bind_buf;
     logic      wait_unblock;
@@ -113,6 +137,15 @@ package cz_home_pkg;
     logic             wait_copyback;
     logic             wait_memack;
     logic [ACK_W-1:0] recalls;
+    // AMO and DMA
+    logic             q_data;
+    logic             recall;
+    logic             wait_owner;
+    logic             home_read;
+    logic             wait_data;
+    logic             do_amo;
+    logic             amo_busy;
+    logic             merged;
     // Messages still to send
     logic             send_f;
     cz_msg_e          f_msg;
@@ -137,7 +170,24 @@ package cz_home_pkg;
     logic     recall_done;
     logic     write_back;
     logic     fill;
+    logic     clear_data;
+    logic     owner_ack;
+    logic     owner_data;
+    logic     merge;
+    logic     err;
   } resp_upd_t;
+
+  // Source of the data flits of an outgoing class R message
+  typedef enum logic [1:0] {
+    RDATA_ZERO = 2'd0,
+    RDATA_LINE = 2'd1,
+    RDATA_SIDE = 2'd2
+  } rdata_e;
+
+  // Requests of the I/O port, answered with dunit UNIT_IOP
+  function automatic logic cz_iop_msg(input cz_msg_e msg);
+    return msg inside {MSG_READONCE, MSG_WRITELINE, MSG_WRITEPARTIAL};
+  endfunction
 
   // Hamming check bits needed for a data width, the overall parity bit
   // comes on top

@@ -26,10 +26,15 @@ module cz_home_resp
   logic       from_owner;
   node_mask_t targets;
 
+  logic       recalling;
+  logic       from_bridge;
+
   assign busy = i_trk.state == TRK_BUSY;
   assign same_line = i_trk.req.line == i_hdr.line;
   assign request = busy && !i_trk.victim && same_line;
   assign victim = busy && i_trk.victim && same_line && i_trk.recalls != '0;
+  assign recalling = victim || (request && i_trk.recall && i_trk.recalls != '0);
+  assign from_bridge = i_hdr.src == cz_bridge_node(K, cz_fold2(i_hdr.line));
 
   // Recall answers come from the nodes that the victim's record names
   assign targets = cz_entry_nodes(i_trk.seq_rec.state, i_trk.seq_rec.sharers);
@@ -55,20 +60,38 @@ module cz_home_resp
         o_upd.write_back = i_hdr.dirty;
       end
       MSG_RECALLACK: begin
-        o_expected = victim && from_target;
+        o_expected = recalling && from_target;
         o_upd.recall_done = 1'b1;
+        o_upd.owner_ack = i_trk.wait_owner && from_owner;
       end
       MSG_RECALLDATA: begin
-        o_expected = victim && from_owner && i_trk.req.has_buf && !i_trk.filling;
-        o_data = 1'b1;
+        // A victim writes dirty data back. A WriteLine drops the data, a
+        // WritePartial merges dirty data under its mask, and an AMO takes
+        // the line as it is.
+        if (i_trk.victim) begin
+          o_expected = victim && from_owner && i_trk.req.has_buf && !i_trk.filling;
+          o_data = 1'b1;
+          o_upd.write_back = i_hdr.dirty;
+        end else begin
+          o_expected = recalling && from_owner && i_trk.wait_owner;
+          o_data = i_trk.req.msg == MSG_AMO || (i_trk.req.msg == MSG_WRITEPARTIAL && i_hdr.dirty);
+          o_upd.owner_data = 1'b1;
+          o_upd.merge = i_trk.req.msg == MSG_WRITEPARTIAL && i_hdr.dirty;
+        end
         o_upd.recall_done = 1'b1;
+        o_upd.fill = o_data;
+      end
+      MSG_DATA: begin
+        o_expected = request && i_trk.wait_data && i_trk.req.has_buf && from_bridge;
+        o_data = 1'b1;
+        o_upd.clear_data = 1'b1;
         o_upd.fill = 1'b1;
-        o_upd.write_back = i_hdr.dirty;
+        o_upd.err = i_hdr.err;
       end
       MSG_MEMWRITEACK: begin
-        o_expected = busy && same_line && i_trk.wait_memack && !i_trk.send_mw
-            && i_hdr.src == cz_bridge_node(K, cz_fold2(i_hdr.line));
+        o_expected = busy && same_line && i_trk.wait_memack && !i_trk.send_mw && from_bridge;
         o_upd.clear_memack = 1'b1;
+        o_upd.err = i_hdr.err;
       end
       default: ;
     endcase

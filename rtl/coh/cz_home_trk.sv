@@ -16,6 +16,7 @@ module cz_home_trk
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
+    input  cz_node_t                         i_node,
     // Intake (cycle 1)
     input  logic                             i_new_valid,
     input  pipe_req_t                        i_new_req,
@@ -68,14 +69,23 @@ module cz_home_trk
     output cz_hdr_t                          o_mw_hdr,
     output buf_idx_t                         o_mw_buf,
     input  logic                             i_mw_taken,
+    output rdata_e                           o_pr_src,
+    output buf_idx_t                         o_pr_buf,
     output logic                             o_seq_start,
     output trk_idx_t                         o_seq_trk,
     output trk_t                             o_seq_view,
     input  logic                             i_seq_idle,
     input  logic                             i_seq_done,
     input  trk_idx_t                         i_seq_done_trk,
+    // AMO unit
+    output logic                             o_amo_valid,
+    output pipe_req_t                        o_amo_req,
+    input  logic                             i_amo_take,
+    input  logic                             i_amo_done,
+    input  trk_idx_t                         i_amo_done_trk,
     // Line buffers
     input  buf_mask_t                        i_buf_full,
+    input  buf_mask_t                        i_buf_loaded,
     output buf_mask_t                        o_buf_release,
     // Status
     output logic      [         TRK_IDX_W:0] o_free_count,
@@ -224,7 +234,8 @@ module cz_home_trk
       t = trk_r[i];
       retire[i] = t.state == TRK_BUSY && !t.wait_unblock && !t.wait_copyback && !t.wait_memack
           && t.recalls == '0 && !t.send_f && !t.send_r && !t.send_seq && !t.send_mw
-          && (!t.req.has_buf || !t.filling || i_buf_full[t.req.buf_idx]);
+          && (!t.req.has_buf || !t.filling || i_buf_full[t.req.buf_idx]) && !t.wait_data
+          && !t.do_amo && !t.amo_busy && (!t.q_data || i_buf_loaded[t.req.buf_idx]);
     end
   end
 
@@ -252,18 +263,38 @@ module cz_home_trk
   trk_mask_t pr_req;
   trk_mask_t mw_req;
   trk_mask_t seq_req;
+  trk_mask_t amo_req;
+  rdata_e    r_src   [HOME_TRACKERS];
   trk_idx_t  pf_idx;
   trk_idx_t  pr_idx;
   trk_idx_t  mw_idx;
   trk_idx_t  seq_idx;
+  trk_idx_t  amo_idx;
   logic      seq_any;
 
   always_comb begin
     for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
       pf_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_f;
-      pr_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_r;
+      // Data flits of the answer: the line, the AMO's old value, or zeros
+      if (trk_r[i].r_msg == MSG_DATA && trk_r[i].req.has_buf) begin
+        r_src[i] = RDATA_LINE;
+      end else if (trk_r[i].r_msg == MSG_AMORESULT && !trk_r[i].r_err) begin
+        r_src[i] = RDATA_SIDE;
+      end else begin
+        r_src[i] = RDATA_ZERO;
+      end
+      // An AMO or DMA answer leaves only after every copy is gone, and a
+      // WriteDone only after memory has answered.
+      pr_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_r && trk_r[i].recalls == '0
+          && !trk_r[i].send_seq && (r_src[i] != RDATA_LINE || i_buf_full[trk_r[i].req.buf_idx])
+          && !(trk_r[i].r_msg == MSG_WRITEDONE && (trk_r[i].wait_memack || trk_r[i].send_mw));
       mw_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_mw && i_buf_full[trk_r[i].req.buf_idx];
-      seq_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_seq;
+      // A recall waits until the request's own flits are in its buffer
+      seq_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_seq
+          && (!trk_r[i].recall || i_buf_loaded[trk_r[i].req.buf_idx]);
+      amo_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].do_amo && !trk_r[i].amo_busy
+          && !trk_r[i].wait_data && !trk_r[i].wait_owner && i_buf_full[trk_r[i].req.buf_idx]
+          && i_buf_loaded[trk_r[i].req.buf_idx];
     end
   end
 
@@ -315,7 +346,24 @@ module cz_home_trk
       .o_grant_idx(seq_idx),
       .o_valid    (seq_any)
   );
+
+  cz_rr_arb #(
+      .N(HOME_TRACKERS)
+  ) u_amo_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (amo_req),
+      .i_advance  (i_amo_take),
+      .o_grant    (),
+      .o_grant_idx(amo_idx),
+      .o_valid    (o_amo_valid)
+  );
   // verilator lint_on PINCONNECTEMPTY
+
+  always_comb begin
+    o_amo_req = trk_r[amo_idx].req;
+    o_amo_req.trk = amo_idx;
+  end
 
   assign o_seq_start = seq_any && i_seq_idle;
   assign o_seq_trk = seq_idx;
@@ -331,11 +379,11 @@ module cz_home_trk
     o_pf_hdr = '0;
     o_pf_hdr.dst = t.f_dst;
     o_pf_hdr.msg = t.f_msg;
-    o_pf_hdr.dunit = UNIT_AGENT;
+    o_pf_hdr.dunit = t.home_read ? UNIT_HOME : UNIT_AGENT;
     o_pf_hdr.txn = t.req.txn;
     o_pf_hdr.trk = pf_idx;
     o_pf_hdr.line = t.req.line;
-    o_pf_hdr.req = t.req.req;
+    o_pf_hdr.req = t.home_read ? i_node : t.req.req;
     o_pf_hdr.grant = t.grant;
     o_pf_hdr.acks = t.acks;
   end
@@ -349,7 +397,7 @@ module cz_home_trk
     o_pr_hdr = '0;
     o_pr_hdr.dst = t.req.req;
     o_pr_hdr.msg = t.r_msg;
-    o_pr_hdr.dunit = UNIT_AGENT;
+    o_pr_hdr.dunit = cz_iop_msg(t.req.msg) ? UNIT_IOP : UNIT_AGENT;
     o_pr_hdr.txn = t.req.txn;
     o_pr_hdr.trk = pr_idx;
     o_pr_hdr.line = t.req.line;
@@ -357,6 +405,8 @@ module cz_home_trk
     o_pr_hdr.grant = t.grant;
     o_pr_hdr.acks = t.acks;
     o_pr_hdr.err = t.r_err;
+    o_pr_src = r_src[pr_idx];
+    o_pr_buf = t.req.buf_idx;
   end
 
   always_comb begin
@@ -371,6 +421,7 @@ module cz_home_trk
     o_mw_hdr.dunit = UNIT_MEM;
     o_mw_hdr.trk = mw_idx;
     o_mw_hdr.line = t.req.line;
+    o_mw_hdr.partial = t.req.msg == MSG_WRITEPARTIAL && !t.merged;
     o_mw_buf = t.req.buf_idx;
   end
 
@@ -395,7 +446,8 @@ module cz_home_trk
         t.tail = 1'b1;
         t.req = i_new_req;
         t.req.trk = trk_idx_t'(i);
-        t.filling = i_new_req.has_buf;
+        t.q_data = i_new_req.has_buf;
+        t.filling = i_new_req.has_buf && i_new_req.msg != MSG_AMO;
       end
       if (i_new_valid && cam_hit[i]) begin
         t.tail = 1'b0;
@@ -443,11 +495,29 @@ module cz_home_trk
           t.f_dst = i_s5_act.f_dst;
           t.grant = i_s5_act.grant;
           t.acks = i_s5_acks;
-          t.send_r = i_s5_act.send_r && !i_s5_r_taken;
+          t.send_r = (i_s5_act.send_r && !i_s5_r_taken) || i_s5_act.pend_r;
           t.r_msg = i_s5_act.r_msg;
           t.r_err = i_s5_act.r_err;
-          t.send_seq = i_s5_act.send_inv && i_s5_acks != '0;
+          t.send_seq = (i_s5_act.send_inv || i_s5_act.recall) && i_s5_acks != '0;
           t.seq_rec = i_s5_act.inv_rec;
+          t.recall = i_s5_act.recall;
+          t.recalls = i_s5_act.recall ? i_s5_acks : '0;
+          t.wait_owner = i_s5_act.wait_owner;
+          t.home_read = i_s5_act.home_read;
+          t.wait_data = i_s5_act.wait_data;
+          t.do_amo = i_s5_act.do_amo;
+          // An owner that is not live has no copy to send, so the request
+          // goes on as if the owner had answered without data.
+          if (i_s5_act.wait_owner && i_s5_acks == '0) begin
+            t.wait_owner = 1'b0;
+            if (t.do_amo) begin
+              t.send_f    = 1'b1;
+              t.wait_data = 1'b1;
+            end else begin
+              t.send_mw     = 1'b1;
+              t.wait_memack = 1'b1;
+            end
+          end
           if (i_s5_act.bind_buf) begin
             t.req.has_buf = 1'b1;
             t.req.buf_idx = i_s5_buf;
@@ -492,6 +562,46 @@ module cz_home_trk
           t.send_mw = 1'b1;
           t.wait_memack = 1'b1;
         end
+        if (i_resp.clear_data) begin
+          t.wait_data = 1'b0;
+          t.r_err = t.r_err || i_resp.err;
+          if (i_resp.err) begin
+            t.do_amo = 1'b0;
+          end
+          if (!t.do_amo) begin
+            t.send_r = 1'b1;
+          end
+        end
+        // The owner of an AMO's line had no data: read memory instead. A
+        // partial write goes to memory with its byte mask unless the owner's
+        // dirty data was merged.
+        if (i_resp.owner_ack || i_resp.owner_data) begin
+          t.wait_owner = 1'b0;
+          if (t.do_amo && i_resp.owner_ack) begin
+            t.send_f    = 1'b1;
+            t.wait_data = 1'b1;
+          end
+          if (t.req.msg == MSG_WRITEPARTIAL) begin
+            t.send_mw     = 1'b1;
+            t.wait_memack = 1'b1;
+            t.merged      = i_resp.merge;
+          end
+        end
+        if (i_resp.clear_memack && i_resp.err && cz_iop_msg(t.req.msg)) begin
+          t.r_err = 1'b1;
+        end
+      end
+
+      // AMO issued and written back
+      if (i_amo_take && amo_idx == trk_idx_t'(i)) begin
+        t.amo_busy = 1'b1;
+      end
+      if (i_amo_done && i_amo_done_trk == trk_idx_t'(i)) begin
+        t.amo_busy    = 1'b0;
+        t.do_amo      = 1'b0;
+        t.send_mw     = 1'b1;
+        t.wait_memack = 1'b1;
+        t.send_r      = 1'b1;
       end
 
       // Messages sent
@@ -575,6 +685,12 @@ module cz_home_trk
   a_wake_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wake_take |-> wake_any && ready[wake_idx]);
+  a_amo_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_amo_done |-> trk_r[i_amo_done_trk].state == TRK_BUSY && trk_r[i_amo_done_trk].amo_busy);
+  a_recall_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_seq_start && o_seq_view.recall |-> o_seq_view.req.has_buf && o_seq_view.q_data);
   a_resp_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_resp.valid |-> trk_r[i_resp.trk].state == TRK_BUSY);

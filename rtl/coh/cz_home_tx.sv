@@ -3,8 +3,9 @@
 // into it when the register is free and no packet is half sent; otherwise
 // the tracker keeps the message pending and it comes back through the
 // round-robin sources. Data flits follow their header without a gap in
-// the sender's order, read from a line buffer (MemWrite) or zero (an error
-// Data, whose data is not defined).
+// the sender's order: a MemWrite's from its line buffer (a partial one with
+// the byte mask first), a Data or AmoResult's from the line or the side
+// field, and zeros for an error answer, whose data is not defined.
 module cz_home_tx
   import cz_pkg::*;
   import cz_home_pkg::*;
@@ -25,16 +26,23 @@ module cz_home_tx
     input  logic                     i_seq_valid,
     input  cz_hdr_t                  i_seq_hdr,
     output logic                     o_seq_taken,
-    // Line buffer read for data flits
+    // Line buffer reads for data flits
     output buf_idx_t                 o_rd_buf,
     output logic        [BEAT_W-1:0] o_rd_beat,
     input  cz_payload_t              i_rd_data,
+    input  logic        [SIDE_W-1:0] i_rd_side,
+    output buf_idx_t                 o_rrd_buf,
+    output logic        [BEAT_W-1:0] o_rrd_beat,
+    input  cz_payload_t              i_rrd_data,
+    input  logic        [SIDE_W-1:0] i_rrd_side,
     // Class R sources
     input  logic                     i_fast_r_valid,
     input  cz_hdr_t                  i_fast_r_hdr,
     output logic                     o_fast_r_taken,
     input  logic                     i_pr_valid,
     input  cz_hdr_t                  i_pr_hdr,
+    input  rdata_e                   i_pr_src,
+    input  buf_idx_t                 i_pr_buf,
     output logic                     o_pr_taken,
     // Streams
     output logic                     o_txf_valid,
@@ -53,6 +61,7 @@ module cz_home_tx
   flits_t                f_left_r;
   buf_idx_t              f_buf_r;
   logic     [BEAT_W-1:0] f_beat_r;
+  logic                  f_mask_r;
   logic                  f_free;
   logic                  f_mid;
   logic     [       2:0] f_req;
@@ -107,16 +116,21 @@ module cz_home_tx
       f_left_r  <= '0;
       f_beat_r  <= '0;
       f_buf_r   <= '0;
+      f_mask_r  <= 1'b0;
     end else if (f_free) begin
       if (f_mid) begin
         f_valid_r <= 1'b1;
         f_left_r  <= f_left_r - 1'b1;
-        f_beat_r  <= f_beat_r + 1'b1;
+        f_mask_r  <= 1'b0;
+        if (!f_mask_r) begin
+          f_beat_r <= f_beat_r + 1'b1;
+        end
       end else if (o_fast_f_taken || f_start) begin
         f_valid_r <= 1'b1;
         f_left_r  <= f_hdr_flits;
         f_beat_r  <= '0;
         f_buf_r   <= i_mw_buf;
+        f_mask_r  <= f_hdr.partial;
       end else begin
         f_valid_r <= 1'b0;
       end
@@ -126,7 +140,11 @@ module cz_home_tx
   always_ff @(posedge i_clk) begin
     if (f_free) begin
       if (f_mid) begin
-        f_flit_r <= '{head: 1'b0, tail: f_left_r == flits_t'(1), payload: i_rd_data};
+        f_flit_r <= '{
+            head: 1'b0,
+            tail: f_left_r == flits_t'(1),
+            payload: f_mask_r ? cz_payload_t'(i_rd_side) : i_rd_data
+        };
       end else begin
         f_flit_r <= '{head: 1'b1, tail: f_hdr_flits == '0, payload: cz_payload_t'(f_hdr)};
       end
@@ -137,13 +155,17 @@ module cz_home_tx
   assign o_txf_flit  = f_flit_r;
 
   // Class R
-  logic     r_valid_r;
-  cz_flit_t r_flit_r;
-  flits_t   r_left_r;
-  logic     r_free;
-  logic     r_mid;
-  cz_hdr_t  r_hdr;
-  flits_t   r_hdr_flits;
+  logic                     r_valid_r;
+  cz_flit_t                 r_flit_r;
+  flits_t                   r_left_r;
+  rdata_e                   r_src_r;
+  buf_idx_t                 r_buf_r;
+  logic        [BEAT_W-1:0] r_beat_r;
+  cz_payload_t              r_data;
+  logic                     r_free;
+  logic                     r_mid;
+  cz_hdr_t                  r_hdr;
+  flits_t                   r_hdr_flits;
 
   assign r_free = !r_valid_r || i_txr_ready;
   assign r_mid = r_left_r != '0;
@@ -156,24 +178,41 @@ module cz_home_tx
     if (!i_rst_n) begin
       r_valid_r <= 1'b0;
       r_left_r  <= '0;
+      r_src_r   <= RDATA_ZERO;
+      r_buf_r   <= '0;
+      r_beat_r  <= '0;
     end else if (r_free) begin
       if (r_mid) begin
         r_valid_r <= 1'b1;
         r_left_r  <= r_left_r - 1'b1;
+        r_beat_r  <= r_beat_r + 1'b1;
       end else if (o_fast_r_taken || o_pr_taken) begin
         r_valid_r <= 1'b1;
         r_left_r  <= r_hdr_flits;
+        r_src_r   <= i_fast_r_valid ? RDATA_ZERO : i_pr_src;
+        r_buf_r   <= i_pr_buf;
+        r_beat_r  <= '0;
       end else begin
         r_valid_r <= 1'b0;
       end
     end
   end
 
-  // The only R packet with data in this release is an error Data
+  assign o_rrd_buf  = r_buf_r;
+  assign o_rrd_beat = r_beat_r;
+
+  always_comb begin
+    unique case (r_src_r)
+      RDATA_LINE: r_data = i_rrd_data;
+      RDATA_SIDE: r_data = cz_payload_t'(i_rrd_side);
+      default: r_data = '0;
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
     if (r_free) begin
       if (r_mid) begin
-        r_flit_r <= '{head: 1'b0, tail: r_left_r == flits_t'(1), payload: '0};
+        r_flit_r <= '{head: 1'b0, tail: r_left_r == flits_t'(1), payload: r_data};
       end else begin
         r_flit_r <= '{head: 1'b1, tail: r_hdr_flits == '0, payload: cz_payload_t'(r_hdr)};
       end
