@@ -15,6 +15,8 @@ rtl/coh/cz_home_tx.sv
 rtl/coh/cz_home_action.sv
 rtl/coh/cz_home_resp.sv
 rtl/coh/cz_home_pipe.sv
+rtl/coh/cz_amo.sv
+rtl/coh/cz_home_amo.sv
 rtl/coh/cz_home.sv
 +incdir+dv/home
 dv/home/tb_home_pkg.sv

@@ -2,7 +2,8 @@
 // memory bridge and an unordered network with random delays. The agent and
 // bridge models follow the coherence protocol specification, and a checker
 // watches single ownership, data values, acknowledgement counts and the
-// completion of every request.
+// completion of every request. Node 0 also hosts a modelled I/O port, and
+// the AMO results are checked against the testbench's own AMO model.
 module tb_home_env #(
     parameter int unsigned DIR_SETS = 64
 ) ();
@@ -13,6 +14,7 @@ module tb_home_env #(
   localparam cz_node_t HOME = cz_node_t'(6'd27);
   localparam int unsigned SET_W = $clog2(DIR_SETS);
   localparam int unsigned MAX_LINES = 256;
+  localparam cz_node_t IOP = cz_node_t'(6'd0);
 
   typedef enum int {
     COPY_I,
@@ -25,8 +27,15 @@ module tb_home_env #(
     PEND_NONE,
     PEND_GETS,
     PEND_GETM,
-    PEND_UPGRADE
+    PEND_UPGRADE,
+    PEND_AMO
   } pend_e;
+
+  typedef enum int {
+    IOP_NONE,
+    IOP_READ,
+    IOP_WRITE
+  } iop_e;
 
   typedef enum int {
     WB_NONE,
@@ -49,6 +58,8 @@ module tb_home_env #(
     wb_e         wb;
     int unsigned wbval;
     longint      since;
+    logic        amo_err;
+    logic [63:0] amo_old;
   } agent_line_t;
 
   // Settings
@@ -212,6 +223,22 @@ module tb_home_env #(
   int unsigned  err_fills;
   int unsigned  stale_puts;
 
+  // Line contents that are not a plain version pattern (after an AMO or a
+  // partial write), by line index and version
+  line_data_t   custom[longint];
+  int unsigned  custom_vers[MAX_LINES][$];
+  // I/O port at node 0
+  iop_e         iop_pend[MAX_LINES];
+  logic         iop_err[MAX_LINES];
+  int unsigned  iop_ver[MAX_LINES];
+  // Memory errors injected on the next read or write of a line
+  logic         mem_rd_err[MAX_LINES];
+  logic         mem_wr_err[MAX_LINES];
+  int unsigned  amo_done;
+  int unsigned  dma_done;
+  int unsigned  partial_writes;
+  logic         amo_recalls[MAX_LINES];
+
   function automatic int unsigned rand_range(input int unsigned lo, input int unsigned hi);
     return lo + ($urandom % (hi - lo + 1));
   endfunction
@@ -238,7 +265,30 @@ module tb_home_env #(
     gold[lines.size()] = 0;
     mem[lines.size()] = 0;
     mem_busy[lines.size()] = 0;
+    custom_vers[lines.size()].delete();
     lines.push_back(line);
+  endfunction
+
+  // Contents of a version of a line, and the version that some data is
+  // (-1 when it is none of them)
+  function automatic line_data_t line_value(input int l, input int unsigned v);
+    longint key;
+    key = (longint'(l) << 32) | longint'(v);
+    if (custom.exists(key)) return custom[key];
+    return line_data(lines[l], v);
+  endfunction
+
+  function automatic int find_version(input int l, input line_data_t data);
+    if (line_value(l, data_version(data)) == data) return int'(data_version(data));
+    foreach (custom_vers[l][i]) begin
+      if (line_value(l, custom_vers[l][i]) == data) return int'(custom_vers[l][i]);
+    end
+    return -1;
+  endfunction
+
+  function automatic void set_custom(input int l, input int unsigned v, input line_data_t data);
+    custom[(longint'(l) << 32) | longint'(v)] = data;
+    custom_vers[l].push_back(v);
   endfunction
 
   function automatic void reset_world();
@@ -259,12 +309,18 @@ module tb_home_env #(
             trk: '0,
             wb: WB_NONE,
             wbval: 0,
-            since: 0
+            since: 0,
+            amo_err: 1'b0,
+            amo_old: '0
         };
       end
     end
     for (int l = 0; l < int'(MAX_LINES); l++) begin
       mem_busy[l] = 0;
+      iop_pend[l] = IOP_NONE;
+      iop_err[l] = 1'b0;
+      mem_rd_err[l] = 1'b0;
+      mem_wr_err[l] = 1'b0;
     end
     to_agent.delete();
     to_mem.delete();
@@ -363,7 +419,7 @@ module tb_home_env #(
     end
     outstanding[n]++;
     ops_issued++;
-    send_home_q(hdr, line_data(lines[l], ag[n][l].wbval));
+    send_home_q(hdr, line_value(l, ag[n][l].wbval));
   endfunction
 
   // One random step of one agent
@@ -449,6 +505,11 @@ module tb_home_env #(
       return;
     end
     l = line_index[h.line];
+    if (h.dunit == UNIT_IOP) begin
+      iop_take(m);
+      return;
+    end
+    if (h.dunit != UNIT_AGENT) fail($sformatf("%s for %h with dunit %0d", h.msg.name(), h.line, h.dunit));
     a = ag[n][l];
     if (!live[n]) fail($sformatf("%s for %h sent to dead node %0d", h.msg.name(), h.line, n));
     owned = a.copy == COPY_E || a.copy == COPY_M;
@@ -471,14 +532,57 @@ module tb_home_env #(
         out.txn = h.txn;
         out.trk = h.trk;
         out.grant = h.msg == MSG_FWDGETS ? GRANT_S : GRANT_M;
-        send_agent(out, line_data(h.line, value));
+        send_agent(out, line_value(l, value));
         if (h.msg == MSG_FWDGETS) begin
           out = hdr_of(MSG_COPYBACK, HOME, n, h.line);
           out.trk = h.trk;
           out.dirty = dirty;
-          send_home_r(out, line_data(h.line, value));
+          send_home_r(out, line_value(l, value));
         end
         check_line(l);
+      end
+      MSG_FWDREADONCE: begin
+        // The owner sends the line to the I/O port and keeps its state
+        if (owned) value = a.val;
+        else if (from_wb) value = a.wbval;
+        else begin
+          fail($sformatf("node %0d: FwdReadOnce for %h without an owned copy", n, h.line));
+          return;
+        end
+        if (h.req != IOP) fail($sformatf("FwdReadOnce for %h names node %0d", h.line, h.req));
+        out = hdr_of(MSG_DATA, h.req, n, h.line);
+        out.dunit = UNIT_IOP;
+        out.txn = h.txn;
+        out.trk = h.trk;
+        send_agent(out, line_value(l, value));
+      end
+      MSG_AMORESULT: begin
+        logic [63:0] got;
+        if (a.pend != PEND_AMO) begin
+          fail($sformatf("node %0d: unexpected AmoResult for %h", n, h.line));
+          return;
+        end
+        check_txn(h, l);
+        got = m.data[63:0];
+        // Every copy was recalled before the result left home
+        if (amo_recalls[l]) begin
+          foreach (nodes[i]) begin
+            if (ag[nodes[i]][l].copy != COPY_I) begin
+              fail($sformatf("AmoResult for %h while node %0d still holds a copy", h.line, nodes[i]));
+            end
+          end
+        end
+        if (h.err != a.amo_err) begin
+          fail($sformatf("node %0d: AmoResult for %h with err %0d, expected %0d", n, h.line,
+                         h.err, a.amo_err));
+        end else if (!h.err && got != a.amo_old) begin
+          fail($sformatf("node %0d: AmoResult for %h returned %h, expected %h", n, h.line, got,
+                         a.amo_old));
+        end
+        ag[n][l].pend = PEND_NONE;
+        outstanding[n]--;
+        ops_done++;
+        amo_done++;
       end
       MSG_INV: begin
         if (owned) fail($sformatf("node %0d: Inv for %h while owner", n, h.line));
@@ -506,7 +610,7 @@ module tb_home_env #(
           out = hdr_of(MSG_RECALLDATA, HOME, n, h.line);
           out.trk = h.trk;
           out.dirty = dirty;
-          send_home_r(out, line_data(h.line, value));
+          send_home_r(out, line_value(l, value));
         end else begin
           if (owned) fail($sformatf("node %0d: sharer Recall for %h while owner", n, h.line));
           ag[n][l].copy = COPY_I;
@@ -521,11 +625,12 @@ module tb_home_env #(
           return;
         end
         check_txn(h, l);
-        if (!h.err && !data_ok(h.line, m.data)) fail($sformatf("node %0d: Data for %h corrupt", n, h.line));
+        value = find_version(l, m.data);
+        if (!h.err && int'(value) < 0) fail($sformatf("node %0d: Data for %h corrupt", n, h.line));
         ag[n][l].have = 1'b1;
         ag[n][l].granted = 1'b0;
         ag[n][l].grant = h.grant;
-        ag[n][l].dval = data_version(m.data);
+        ag[n][l].dval = int'(value) < 0 ? 0 : value;
         ag[n][l].derr = h.err;
         ag[n][l].acks = a.acks + int'(h.acks);
         ag[n][l].trk = h.trk;
@@ -569,6 +674,169 @@ module tb_home_env #(
     endcase
   endfunction
 
+  // I/O port model: one ReadOnce, WriteLine or WritePartial per line
+  function automatic void iop_take(input msg_c m);
+    cz_hdr_t h;
+    cz_hdr_t out;
+    int l;
+    int v;
+    h = m.hdr;
+    l = line_index[h.line];
+    if (h.dst != IOP) fail($sformatf("%s for the I/O port sent to node %0d", h.msg.name(), h.dst));
+    check_txn(h, l);
+    unique case (h.msg)
+      MSG_DATA: begin
+        if (iop_pend[l] != IOP_READ) begin
+          fail($sformatf("I/O port: unexpected Data for %h", h.line));
+          return;
+        end
+        if (h.err != iop_err[l]) fail($sformatf("ReadOnce of %h ended with err %0d", h.line, h.err));
+        v = find_version(l, m.data);
+        if (!h.err && v != int'(iop_ver[l])) begin
+          fail($sformatf("ReadOnce of %h returned version %0d, expected %0d", h.line, v,
+                         iop_ver[l]));
+        end
+        iop_pend[l] = IOP_NONE;
+        dma_done++;
+        ops_done++;
+        out = hdr_of(MSG_UNBLOCK, HOME, IOP, h.line);
+        out.trk = h.trk;
+        send_home_r(out, '0);
+      end
+      MSG_WRITEDONE: begin
+        if (iop_pend[l] != IOP_WRITE) begin
+          fail($sformatf("I/O port: unexpected WriteDone for %h", h.line));
+          return;
+        end
+        if (h.err != iop_err[l]) fail($sformatf("DMA write of %h ended with err %0d", h.line, h.err));
+        foreach (nodes[i]) begin
+          if (ag[nodes[i]][l].copy != COPY_I) begin
+            fail($sformatf("WriteDone for %h while node %0d still holds a copy", h.line, nodes[i]));
+          end
+        end
+        if (!h.err && mem[l] != iop_ver[l]) begin
+          fail($sformatf("memory holds version %0d of %h at WriteDone, expected %0d", mem[l],
+                         h.line, iop_ver[l]));
+        end
+        if (h.err) gold[l] = mem[l];
+        iop_pend[l] = IOP_NONE;
+        dma_done++;
+        ops_done++;
+      end
+      default: fail($sformatf("I/O port: unexpected %s", h.msg.name()));
+    endcase
+  endfunction
+
+  // I/O port requests
+  function automatic void iop_read(input int l, input logic expect_err);
+    cz_hdr_t hdr;
+    hdr = hdr_of(MSG_READONCE, HOME, IOP, lines[l]);
+    iop_pend[l] = IOP_READ;
+    iop_err[l] = expect_err;
+    iop_ver[l] = gold[l];
+    ops_issued++;
+    send_home_q(hdr, '0);
+  endfunction
+
+  // A full mask sends WriteLine, any other WritePartial. The bytes outside
+  // the mask carry junk that must never reach memory.
+  function automatic void iop_write(input int l, input logic [63:0] mask, input logic expect_err);
+    cz_hdr_t hdr;
+    msg_c m;
+    line_data_t fresh;
+    line_data_t junk;
+    int unsigned v;
+    longint due;
+    v = gold[l] + 1;
+    if (mask == '1) begin
+      hdr = hdr_of(MSG_WRITELINE, HOME, IOP, lines[l]);
+      fresh = line_data(lines[l], v);
+    end else begin
+      hdr = hdr_of(MSG_WRITEPARTIAL, HOME, IOP, lines[l]);
+      hdr.partial = 1'b1;
+      fresh = line_data(lines[l], v + 32'h4000_0000);
+      set_custom(l, v, merge_bytes(line_value(l, gold[l]), fresh, mask));
+    end
+    for (int w = 0; w < int'(LINE_BITS / 32); w++) junk[w*32+:32] = $urandom;
+    gold[l] = v;
+    iop_pend[l] = IOP_WRITE;
+    iop_err[l] = expect_err;
+    iop_ver[l] = v;
+    ops_issued++;
+    due = due_in();
+    if (hold_until[IOP] > due) due = hold_until[IOP];
+    m = new(hdr, merge_bytes(junk, fresh, mask), due);
+    m.mask = mask;
+    u_q.post(m);
+  endfunction
+
+  // Reference AMO: the old value (a word sign-extended) and the new line
+  function automatic void amo_model(input line_data_t line, input cz_amo_e op, input logic dw,
+                                    input logic [5:0] offset, input logic [63:0] operand,
+                                    output line_data_t line_out, output logic [63:0] old);
+    logic [63:0] cur;
+    logic [63:0] arg;
+    logic [63:0] res;
+    int size;
+    size = dw ? 8 : 4;
+    cur = '0;
+    for (int b = 0; b < size; b++) cur[b*8+:8] = line[(int'(offset) + b)*8+:8];
+    arg = operand;
+    if (!dw) begin
+      cur = 64'(signed'(cur[31:0]));
+      arg = 64'(signed'(arg[31:0]));
+    end
+    unique case (op)
+      AMO_SWAP: res = arg;
+      AMO_ADD:  res = cur + arg;
+      AMO_XOR:  res = cur ^ arg;
+      AMO_AND:  res = cur & arg;
+      AMO_OR:   res = cur | arg;
+      AMO_MIN:  res = $signed(cur) < $signed(arg) ? cur : arg;
+      AMO_MAX:  res = $signed(cur) > $signed(arg) ? cur : arg;
+      AMO_MINU: res = (dw ? cur < arg : cur[31:0] < arg[31:0]) ? cur : arg;
+      default:  res = (dw ? cur > arg : cur[31:0] > arg[31:0]) ? cur : arg;
+    endcase
+    line_out = line;
+    for (int b = 0; b < size; b++) line_out[(int'(offset) + b)*8+:8] = res[b*8+:8];
+    old = cur;
+  endfunction
+
+  // An AMO from an agent. A good one changes the line at once in the
+  // model, since nothing else touches the line while it runs. A rejected
+  // one recalls nothing.
+  function automatic void amo_issue(input cz_node_t n, input int l, input cz_amo_e op,
+                                    input logic dw, input logic [5:0] offset,
+                                    input logic [63:0] operand, input logic expect_err,
+                                    input logic rejected);
+    cz_hdr_t hdr;
+    line_data_t flit;
+    line_data_t line_new;
+    logic [63:0] old;
+    hdr = hdr_of(MSG_AMO, HOME, n, lines[l]);
+    hdr.amo_op = op;
+    hdr.amo_dw = dw;
+    hdr.offset = offset;
+    if (!expect_err) begin
+      // An operation that leaves the line as it was makes no new version
+      amo_model(line_value(l, gold[l]), op, dw, offset, operand, line_new, old);
+      if (line_new != line_value(l, gold[l])) begin
+        set_custom(l, gold[l] + 1, line_new);
+        gold[l]++;
+      end
+      ag[n][l].amo_old = old;
+    end
+    ag[n][l].pend = PEND_AMO;
+    ag[n][l].amo_err = expect_err;
+    amo_recalls[l] = !rejected;
+    outstanding[n]++;
+    ops_issued++;
+    flit = '0;
+    flit[127:64] = {$urandom, $urandom};
+    flit[63:0] = operand;
+    send_home_q(hdr, flit);
+  endfunction
+
   // Memory bridge model
   function automatic void mem_take(input msg_c m);
     cz_hdr_t h;
@@ -586,18 +854,30 @@ module tb_home_env #(
       out.trk = h.trk;
       out.grant = h.grant;
       out.acks = h.acks;
+      out.err = mem_rd_err[l];
+      mem_rd_err[l] = 1'b0;
       if (h.dunit == UNIT_HOME) begin
         msg_c r;
-        r = new(out, line_data(h.line, mem[l]), due_in());
+        if (h.req != HOME) fail($sformatf("MemRead for home names node %0d", h.req));
+        r = new(out, line_value(l, mem[l]), due_in());
         u_r.post(r);
       end else begin
-        send_agent(out, line_data(h.line, mem[l]));
+        if (h.dunit != UNIT_AGENT) fail($sformatf("MemRead of %h for dunit %0d", h.line, h.dunit));
+        send_agent(out, line_value(l, mem[l]));
       end
     end else begin
-      if (!data_ok(h.line, m.data)) fail($sformatf("MemWrite of %h with corrupt data", h.line));
-      mem[l] = data_version(m.data);
+      // A partial write changes only the bytes under its mask
+      line_data_t data;
+      int v;
+      data = h.partial ? merge_bytes(line_value(l, mem[l]), m.data, m.mask) : m.data;
+      if (h.partial) partial_writes++;
+      v = find_version(l, data);
+      if (v < 0) fail($sformatf("MemWrite of %h (partial %0d) leaves memory corrupt", h.line, h.partial));
       out = hdr_of(MSG_MEMWRITEACK, HOME, h.dst, h.line);
       out.trk = h.trk;
+      out.err = mem_wr_err[l];
+      if (!mem_wr_err[l] && v >= 0) mem[l] = v;
+      mem_wr_err[l] = 1'b0;
       send_home_r(out, '0);
     end
     mem_busy[l]--;
@@ -712,6 +992,9 @@ module tb_home_env #(
   endfunction
 
   function automatic void final_checks();
+    foreach (lines[l]) begin
+      if (iop_pend[l] != IOP_NONE) fail($sformatf("I/O port request for %h never completed", lines[l]));
+    end
     foreach (nodes[i]) begin
       for (int l = 0; l < lines.size(); l++) begin
         if (ag[nodes[i]][l].pend != PEND_NONE || ag[nodes[i]][l].wb != WB_NONE) begin
@@ -746,6 +1029,7 @@ module tb_home_env #(
     final_checks();
     $display("ops %0d done %0d, stale puts %0d, error fills %0d, errors logged %0d, sbe %0d",
              ops_issued, ops_done, stale_puts, err_fills, errors_seen.size(), sbe_seen);
+    $display("amo %0d, dma %0d", amo_done, dma_done);
     if (error_count == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", error_count);
     $finish;

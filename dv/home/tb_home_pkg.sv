@@ -5,17 +5,30 @@ package tb_home_pkg;
   typedef logic [LINE_BITS-1:0] line_data_t;
 
   // One message in flight in the modelled network
+  // A partial write's byte mask travels in its first data flit.
   class msg_c;
-    cz_hdr_t    hdr;
-    line_data_t data;
-    longint     due;
+    cz_hdr_t     hdr;
+    line_data_t  data;
+    logic [63:0] mask;
+    longint      due;
 
     function new(input cz_hdr_t hdr_in, input line_data_t data_in, input longint due_in);
       hdr  = hdr_in;
       data = data_in;
+      mask = '0;
       due  = due_in;
     endfunction
   endclass
+
+  // Bytes of new under the mask, the rest from old
+  function automatic line_data_t merge_bytes(input line_data_t old, input line_data_t new_data,
+                                             input logic [63:0] mask);
+    line_data_t out;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      out[b*8+:8] = mask[b] ? new_data[b*8+:8] : old[b*8+:8];
+    end
+    return out;
+  endfunction
 
   int unsigned error_count;
 

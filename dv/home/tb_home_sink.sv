@@ -11,10 +11,11 @@ module tb_home_sink
     input  cz_flit_t i_flit
 );
 
-  msg_c       done[$];
-  cz_hdr_t    hdr;
-  line_data_t data;
-  int         beat;
+  msg_c        done[$];
+  cz_hdr_t     hdr;
+  line_data_t  data;
+  logic [63:0] mask;
+  int          beat;
   int         expect_beats;
   logic       in_packet;
 
@@ -43,16 +44,20 @@ module tb_home_sink
           end
         end else begin
           if (i_flit.head) fail("head inside a packet");
-          data[beat*PAYLOAD_W+:PAYLOAD_W] = i_flit.payload;
+          // A five-flit packet starts with its byte mask
+          if (expect_beats == 5 && beat == 0) begin
+            mask = i_flit.payload[63:0];
+          end else begin
+            data[(beat-(expect_beats == 5 ? 1 : 0))*PAYLOAD_W+:PAYLOAD_W] = i_flit.payload;
+          end
           beat++;
           if (i_flit.tail != (beat == expect_beats)) fail("data tail bit wrong");
           if (beat == expect_beats) begin
-            in_packet = 1'b0;
-            begin
             msg_c m;
+            in_packet = 1'b0;
             m = new(hdr, data, 0);
+            m.mask = expect_beats == 5 ? mask : '0;
             done.push_back(m);
-          end
           end
         end
       end

@@ -46,6 +46,10 @@ module tb_home_src
     pool.delete(pick);
     beats = cz_msg_data_flits(m.hdr.msg, m.hdr.partial);
     flits.push_back('{head: 1'b1, tail: beats == 0, payload: cz_payload_t'(m.hdr)});
+    if (beats == 5) begin
+      flits.push_back('{head: 1'b0, tail: 1'b0, payload: cz_payload_t'(m.mask)});
+      beats = 4;
+    end
     for (int b = 0; b < int'(beats); b++) begin
       flits.push_back('{head: 1'b0, tail: b == int'(beats) - 1,
                         payload: m.data[b*PAYLOAD_W+:PAYLOAD_W]});

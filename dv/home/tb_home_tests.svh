@@ -495,14 +495,39 @@ task automatic test_stray();
   cz_hdr_t h;
   int unsigned count0;
   int busy_trk;
+  int unsigned strays;
   use_nodes(4);
   use_lines(4, 4);
+  // AMO and DMA requests are strays only in a build without their unit.
+  // Responses on the request stream are strays in every build.
+  strays = 2;
+`ifdef CZ_NO_AMO
   h = hdr_of(MSG_AMO, HOME, 1, lines[0]);
   m = new(h, '0, cycle + 1);
   u_q.post(m);
+  strays++;
+`endif
+`ifdef CZ_NO_IOP
   h = hdr_of(MSG_WRITELINE, HOME, 1, lines[1]);
   m = new(h, line_data(lines[1], 7), cycle + 1);
   u_q.post(m);
+  h = hdr_of(MSG_WRITEPARTIAL, HOME, 0, lines[3]);
+  h.partial = 1'b1;
+  m = new(h, line_data(lines[3], 7), cycle + 1);
+  m.mask = 64'hff;
+  u_q.post(m);
+  h = hdr_of(MSG_READONCE, HOME, 0, lines[1]);
+  m = new(h, '0, cycle + 1);
+  u_q.post(m);
+  strays += 3;
+`endif
+  h = hdr_of(MSG_INVACK, HOME, 1, lines[0]);
+  m = new(h, '0, cycle + 1);
+  u_q.post(m);
+  h = hdr_of(MSG_COPYBACK, HOME, 1, lines[1]);
+  m = new(h, line_data(lines[1], 7), cycle + 1);
+  u_q.post(m);
+  strays += 2;
   h = hdr_of(MSG_UNBLOCK, HOME, 2, lines[2]);
   h.trk = 5;
   h.dunit = UNIT_HOME;
@@ -513,7 +538,9 @@ task automatic test_stray();
   m = new(h, line_data(lines[2], 3), cycle + 1);
   u_r.post(m);
   repeat (100) @(posedge clk);
-  if (errors_seen.size() != 4) fail($sformatf("%0d errors logged for 4 strays", errors_seen.size()));
+  if (errors_seen.size() != strays) begin
+    fail($sformatf("%0d errors logged for %0d strays", errors_seen.size(), strays));
+  end
   foreach (errors_seen[i]) if (errors_seen[i].code != ERR_UNEXPECTED) fail("stray logged with a wrong code");
   op(1, 0, MSG_GETS);
   errors_seen.delete();
@@ -577,9 +604,17 @@ task automatic test_random();
   wait_quiet(50000);
 endtask
 
+`include "tb_home_amo.svh"
+
 task automatic tb_home_tests();
   wait_init();
   case (test_name)
+    "amo": test_amo();
+    "amo_err": test_amo_err();
+    "amo_parallel": test_amo_parallel();
+    "dma_read": test_dma_read();
+    "dma_write": test_dma_write();
+    "dma_amo_buffers": test_dma_amo_buffers();
     "txn": test_txn();
     "races": test_races();
     "victims": test_victims();
