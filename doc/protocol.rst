@@ -324,32 +324,63 @@ a coarse entry always gets data.
      - at once
    * - ReadOnce
      - O
-     - FwdReadOnce to the owner
+     - FwdReadOnce to the owner, with ``req`` the I/O port
      - unchanged
      - Unblock from the I/O port
    * - ReadOnce
-     - any other, or a miss
+     - S1-S4, C, or a miss
      - MemRead (``dunit`` home, line buffer bound), then Data to the I/O
        port
      - unchanged
      - Unblock from the I/O port
    * - WriteLine
-     - any
-     - Recall to every copy, then MemWrite of the new line
+     - O, S1-S4, C
+     - Recall to every copy, MemWrite of the new line
+     - I
+     - every recall answer and MemWriteAck, then WriteDone
+   * - WriteLine
+     - a miss
+     - MemWrite of the new line
+     - unchanged
+     - MemWriteAck, then WriteDone
+   * - WritePartial
+     - O
+     - Recall to every copy, then MemWrite of the merged line if the
+       RecallData was dirty, else a partial MemWrite
      - I
      - every recall answer and MemWriteAck, then WriteDone
    * - WritePartial
-     - any
-     - Recall to every copy, then MemWrite (merged full line, or partial
-       with the byte mask)
+     - S1-S4, C
+     - Recall to every copy, partial MemWrite
      - I
      - every recall answer and MemWriteAck, then WriteDone
+   * - WritePartial
+     - a miss
+     - partial MemWrite
+     - unchanged
+     - MemWriteAck, then WriteDone
    * - AMO
-     - any
-     - Recall to every copy including the requester's, MemRead (``dunit``
-       home) unless the entry is O, then MemWrite and AmoResult
+     - O
+     - Recall to every copy including the requester's, then MemWrite and
+       AmoResult
      - I
-     - every recall answer, the line, and MemWriteAck
+     - every recall answer and MemWriteAck
+   * - AMO
+     - S1-S4, C
+     - Recall to every copy including the requester's, MemRead
+       (``dunit`` home), then MemWrite and AmoResult
+     - I
+     - every recall answer, the Data and MemWriteAck
+   * - AMO
+     - a miss
+     - MemRead (``dunit`` home), then MemWrite and AmoResult
+     - unchanged
+     - the Data and MemWriteAck
+   * - AMO, misaligned or with an unknown operation
+     - any, or a miss
+     - AmoResult with ``err``, logged as unexpected
+     - unchanged
+     - at once
 
 A GetS that misses gets E, because nobody else can hold the line. A GetS to
 an S or C entry is granted S even when the only named sharer is the
@@ -364,25 +395,78 @@ name the sender as owner, is stale: its line was already handed to someone
 else by a forward or a recall, and the buffer that sent it has given its
 data away. The home answers PutAck, drops the data and keeps the entry.
 
-Recalls carry the ``owner`` bit only when the entry is O and the Recall goes
-to the owner. For WriteLine the owner's RecallData is consumed and
-discarded. For WritePartial dirty RecallData is merged under the byte mask
-and written as a full line, and otherwise the new bytes are written with the
-mask. For an AMO the line comes from the owner's RecallData or from the
-MemRead, the operation is applied in the line buffer, the new line is
-written to memory and the old value goes back in AmoResult. AmoResult and
-WriteDone can be sent before MemWriteAck, but the line stays busy until it
-arrives.
+AMOs and DMA requests
+~~~~~~~~~~~~~~~~~~~~~
 
-In a build without the I/O port or AMOs the corresponding requests never
-reach the home. An AMO request from an L2 is then answered by its agent
-with an error completion.
+An AMO, a WriteLine or a WritePartial is a transaction on its line like any
+other, and it never takes a way. When it hits, the entry is written invalid
+in the same pass and every copy is recalled, the requester's own included.
+A miss has no copies to recall and leaves the directory alone, since the
+entry would end invalid anyway. A ReadOnce leaves the entry as it is. The
+I/O port's node may also be a tile, so a ReadOnce from the node that owns
+the line is forwarded like any other and is not an error.
+
+Recalls carry the ``owner`` bit only when the entry is O and the Recall goes
+to the owner. The owner answers with RecallData, and sharers and coarse
+groups answer RecallAck, with dead tiles masked out of the count as for
+invalidations. The request's own flits (the AMO operand, the byte mask and
+the data of a DMA write) are in its line buffer before the first Recall
+leaves.
+
+* WriteLine writes the new line to memory at once. The owner's RecallData
+  is consumed and discarded, because the line is overwritten.
+* WritePartial merges the new bytes into the owner's dirty RecallData under
+  the byte mask and writes the full line. With clean RecallData, or no
+  owner, it writes the new bytes alone, as a partial MemWrite whose mask
+  flit holds the byte mask.
+* An AMO takes the line from the owner's RecallData, or else from a MemRead
+  whose Data returns to home (``req`` the home node, ``dunit`` home). The
+  operand is held in the line buffer's side field. Home applies the
+  operation to the line buffer, writes the line to memory with MemWrite
+  and returns the old value in ``payload[63:0]`` of the AmoResult (a word
+  sign-extended to 64 bits). An owner that answers its Recall with
+  RecallAck (the excluded case below) makes home read memory instead.
+
+AmoResult and WriteDone leave only after every recall answer is in, so that
+no tile can still read the old line once the requester has its answer.
+WriteDone also waits for MemWriteAck and carries its ``err``. AmoResult
+does not wait for memory, and a write error behind it is logged by the
+bridge like any other write error. The line stays busy until MemWriteAck
+in both cases.
+
+A misaligned AMO (a word needs ``offset[1:0]`` = 0, a doubleword
+``offset[2:0]`` = 0) or one whose ``amo_op`` is not a RISC-V AMO is
+rejected in the pipeline before any recall. It gets AmoResult with ``err``,
+no cache or memory is touched, and home logs ERR_UNEXPECTED with type AMO
+and the line. The size is the single bit ``amo_dw``, which has no illegal
+value.
+
+Memory errors at home:
+
+* A ReadOnce whose Data comes back with ``err`` passes it on to the I/O
+  port with ``err`` set, and the line is free after the Unblock as usual.
+* An AMO whose Data comes back with ``err`` gets AmoResult with ``err`` and
+  writes nothing to memory. The recalls have already left by then, so every
+  copy is still invalidated and the entry ends invalid. Memory keeps its
+  contents (whatever the failed read saw there), and no cache holds the
+  line afterwards.
+* A DMA write whose MemWriteAck carries ``err`` gets WriteDone with
+  ``err``. Every copy was recalled and the entry ends invalid, so the next
+  access reads whatever memory holds.
+
+A DMA request and an L2 request to one line are serialized at home in the
+order home takes them. In a build without AMOs or without the I/O port
+those requests never reach the home, and an AMO from an L2 is answered by
+its agent with an error completion. If one arrives anyway it is a message
+the home does not expect: it is logged as ERR_UNEXPECTED and dropped with
+its flits.
 
 Directory victims
 -----------------
 
-A GetS, GetM, Upgrade, ReadOnce, WriteLine, WritePartial or AMO that misses
-needs a way. The home takes an invalid way first. Otherwise it takes a
+A GetS, GetM or Upgrade that misses needs a way. Puts, ReadOnce, DMA
+writes and AMOs never take one, because their entry ends invalid or
+unchanged. The home takes an invalid way first. Otherwise it takes a
 victim among the ways whose line has no tracker, with the fewest recall
 targets first and ties broken by a rotating pointer. The victim's way is
 given to the new line at once, in the same entry write, and a second
@@ -675,7 +759,10 @@ tracker whose transaction is waiting for that message, and from the node it
 was expected from. Anything else is not expected: it is logged, raises the
 interrupt and is dropped. The data flits of an R message always go into the
 line buffer that the tracker bound before it sent the message that caused
-the response.
+the response, or are dropped when the transaction has no use for them (a
+WriteLine's RecallData, and clean RecallData for a WritePartial). Dirty
+RecallData for a WritePartial is written only to the bytes outside the
+byte mask.
 
 Home pipeline
 -------------
@@ -769,7 +856,9 @@ GetS, GetM, Upgrade or ReadOnce gets Data with ``err`` set, an AMO gets
 AmoResult with ``err``, a DMA write gets WriteDone with ``err`` and a Put gets
 PutAck (its data is dropped). A Data answer is sent by home itself, with
 four zero data flits, the grant that was asked for and no acknowledgements,
-and its tracker waits for the Unblock. A Put's tracker retires at once. The
+and its tracker waits for the Unblock. An AmoResult carries one zero data
+flit. The tracker of a Put, an AMO or a DMA write retires at once, after
+its own flits are in. The
 entry does not change and the requester is not recorded. A hit in another
 way of the same set is served normally.
 

@@ -25,6 +25,7 @@ module                 job
 ``cz_home_resp``       the protocol step of a response
 ``cz_home_trk``        32 trackers, line chains, wakes, pending messages
 ``cz_home_lbuf``       eight line buffers
+``cz_home_amo``        AMO execution around ``cz_amo``
 ``cz_home_seq``        the Inv and Recall sequencer
 ``cz_home_tx``         the class F and class R output registers
 ``cz_home_pkg``        types private to the slice
@@ -194,6 +195,19 @@ Upgrade named by a pointer    S1 to S4               Grant with acks, Invs      
 PutE or PutM from the owner   owned by requester     PutAck (PutM also MemWrite)     I, nothing (PutM MemWriteAck)
 PutE or PutM from others      anything or miss       PutAck, data dropped            unchanged, nothing
 GetS, GetM or Upgrade         owned by requester     Data with ``err``, logged       unchanged, Unblock
+ReadOnce                      owned                  FwdReadOnce to the owner        unchanged, Unblock
+ReadOnce                      S1 to S4, C or miss    MemRead to home, then Data      unchanged, Data and Unblock
+WriteLine                     hit                    Recalls, MemWrite               I, recalls and MemWriteAck
+WritePartial                  owned                  Recalls, MemWrite after the     I, recalls and MemWriteAck
+                                                     owner's answer
+WritePartial                  S1 to S4 or C          Recalls, partial MemWrite       I, recalls and MemWriteAck
+WriteLine or WritePartial     miss                   MemWrite                        unchanged, MemWriteAck
+AMO                           owned                  Recalls                         I, recalls, the AMO, MemWriteAck
+AMO                           S1 to S4 or C          Recalls, MemRead to home        I, recalls, Data, the AMO,
+                                                                                     MemWriteAck
+AMO                           miss                   MemRead to home                 unchanged, Data, the AMO,
+                                                                                     MemWriteAck
+AMO misaligned or unknown op  anything or miss       AmoResult with ``err``, logged  unchanged, nothing
 ============================  =====================  ==============================  =================================
 
 A GetS to an entry with a requester already named leaves the pointers
@@ -206,9 +220,18 @@ and a coarse group counts only its live nodes (``i_live``). A CopyBack
 with ``dirty`` set is written to memory before the tracker retires, and a
 clean one is dropped once its flits are in.
 
-The last row cannot happen under the L2 rules (an owner never asks for
-its own line), so it is logged as ERR_UNEXPECTED. The requester still
-gets an error fill, so that it does not hang.
+The owner's own GetS, GetM or Upgrade cannot happen under the L2 rules (an
+owner never asks for its own line), so it is logged as ERR_UNEXPECTED. The
+requester still gets an error fill, so that it does not hang. A ReadOnce
+from the node that owns the line is not such a case, because the I/O port
+shares node 0 with a tile.
+
+An AMO or DMA request that misses takes no way and writes no entry: the
+line has no copies, and its entry would end invalid. One that hits writes
+the entry invalid at once and frees the way, like a PutM, while its
+tracker keeps the line busy. In a set with a retired way, a miss is
+answered with ``err`` (Data, AmoResult or WriteDone) without touching
+memory.
 
 Responses
 ~~~~~~~~~
@@ -223,14 +246,22 @@ message           accepted from
 ================  ================================================================
 Unblock           the requester
 CopyBack          the owner the FwdGetS went to
-RecallAck         a node that the victim's entry names (the owner included)
-RecallData        the owner named by the victim's entry, once
+RecallAck         a node that the recalled entry names (the owner included)
+RecallData        the owner named by the recalled entry, once
+Data              the bridge of the line, for a tracker that read memory to home
 MemWriteAck       the bridge of the line
 ================  ================================================================
 
+The recalled entry is a victim's, or the hit entry of an AMO or DMA write
+that recalls its own line. The flits of RecallData go to the line buffer for
+a victim and an AMO. A WriteLine drops them. A WritePartial drops clean
+data and merges dirty data, writing only the bytes outside its byte mask,
+and its MemWrite is then a full line instead of a partial one.
+
 Anything else is logged as unexpected and dropped with all its flits. An
 owner that answers a Recall with RecallAck had no data anywhere, and
-home then leaves memory as it is.
+home then leaves memory as it is (a victim), writes the new bytes alone (a
+WritePartial), or reads memory (an AMO).
 
 Trackers
 --------
@@ -300,10 +331,55 @@ Intake binds a buffer only while two are free, so the last buffer is
 always left for CopyBacks and recalls, which need nothing but class F and
 R progress to finish. A buffer is released when its tracker retires, and
 a tracker whose buffer is filling retires only after the last data flit.
-The side field and a MemRead answered to home (``dunit`` UNIT_HOME) are
-the hooks for AMOs, ReadOnce, WriteLine and WritePartial, which this
-release does not build. Those requests are logged as unexpected and
-dropped for now.
+
+The request stream writes the buffer of a PutM, AMO, WriteLine or
+WritePartial. The first data flit of an AMO (the operand) and of a
+WritePartial (the byte mask) goes to the side field, and the rest go to the
+line beats in order. A buffer is loaded once the request's tail flit is in.
+A tracker sends no Recall before its buffer is loaded and never retires
+before, so a request stream that stalls between flits cannot have its
+buffer rebound, and a merge always finds the mask in place.
+
+A merge refills a full buffer: the head of dirty RecallData clears the full
+bit and the beat pointer, and each beat writes the bytes whose mask bit is
+clear. The MemWrite waits for the full bit as usual.
+
+The buffer of a ReadOnce from memory is bound in cycle 5 like a CopyBack's,
+and the Data from the bridge fills it. Home then sends Data to the I/O port
+from the buffer.
+
+AMO execution
+-------------
+
+``cz_home_amo`` runs the arithmetic of every AMO of the slice through one
+``cz_amo``, which takes one operation per cycle and returns it exactly
+three cycles later. A tracker offers its AMO once its buffer is full and
+loaded and no Data or owner answer is outstanding. A round-robin choice
+among the trackers feeds it:
+
+=====  ============================================================================
+cycle  work
+=====  ============================================================================
+1      choice among the offering trackers, registered with the buffer, beat
+       (``offset[5:4]``), byte offset and operation
+2      beat and side field read from the buffer into the operand register
+3-5    ``cz_amo``: operation at the operand's size, merge into the beat
+6      merged beat written back, old value written to the side field
+=====  ============================================================================
+
+A 64-bit add or compare with the lane select and the merge does not fit one
+2.5 ns cycle with the buffer read and write around it, so the read and the
+write have cycles of their own. Nothing else writes a buffer whose AMO is
+in flight, because its line is in and its owner has answered. The tracker
+then sends the MemWrite, and the AmoResult carries the side field as its
+data flit. AMOs to different lines run in parallel, as many as trackers
+and buffers allow, and the last buffer stays reserved for CopyBacks and
+recalls, since an AMO binds its buffer at intake.
+
+In the ``CZ_NO_AMO`` build ``cz_home_amo`` and ``cz_amo`` are not built.
+The package constants ``HAS_AMO`` and ``HAS_IOP`` are 0 when their unit is
+left out, so the decoding of those requests in the pipeline folds away,
+and such a request is a stray.
 
 Outputs
 -------
@@ -316,8 +392,17 @@ recalls come from ``cz_home_seq``, which takes one tracker at a time,
 expands its sharer record into a mask of live nodes (less the requester
 for an invalidation) and offers one header per cycle. The ack count sent
 to a requester is the population count of that same mask, computed in
-cycle 5. MemWrite data flits follow their header straight from the line
-buffer.
+cycle 5. For a recall by an AMO or DMA write the mask keeps the requester,
+and its count is the number of recall answers the tracker waits for.
+
+MemWrite data flits follow their header straight from the line buffer, and
+a partial MemWrite sends the side field (the byte mask) first. Class R data
+flits come from a second read port: the line for a Data to the I/O port,
+the side field for an AmoResult, and zeros for an error answer. An
+AmoResult or WriteDone leaves only after every recall answer, and a
+WriteDone only after MemWriteAck, whose ``err`` it carries. Messages to
+the I/O port carry ``dunit`` UNIT_IOP, and a MemRead whose Data returns to
+home carries ``dunit`` UNIT_HOME and the home node in ``req``.
 
 Errors
 ------
@@ -330,10 +415,15 @@ code                msg                         line
 ERR_DIR_DBE         type of the request         line of the request
 ERR_UNEXPECTED      type of the stray message   line of the stray message
 ERR_UNEXPECTED      type of the request         line of a request from the owner
+ERR_UNEXPECTED      AMO                         line of a misaligned AMO or one with
+                                                an unknown operation
 ==================  ==========================  ==================================
 
-A stray request or response is dropped with all its flits. AMO, ReadOnce,
-WriteLine and WritePartial count as strays in this release. An error
+A stray request or response is dropped with all its flits. AMO counts as a
+stray in the ``CZ_NO_AMO`` build, and ReadOnce, WriteLine and WritePartial
+in the ``CZ_NO_IOP`` build. Memory errors are logged by the bridge, and
+home passes them on in the ``err`` bit of Data, AmoResult or WriteDone as
+the protocol specification describes. An error
 found in cycle 5 cannot wait, so a stray message waits one cycle at its
 input when it meets one, and a stray response goes before a stray
 request.
@@ -349,7 +439,7 @@ port             dir   type                 meaning
 ===============  ====  ===================  ==============================================
 i_clk            in    logic                clock
 i_rst_n          in    logic                synchronous reset, active low
-i_node           in    ``cz_node_t``        own node (unused, the NI fills ``src``)
+i_node           in    ``cz_node_t``        own node, the ``req`` of a MemRead answered to home
 i_live           in    logic [64]           tile-live mask by node
 i_rxq_valid      in    logic                class Q flit from the NI
 o_rxq_ready      out   logic                flit taken
@@ -362,7 +452,7 @@ i_txf_ready      in    logic                flit taken
 o_txf_flit       out   ``cz_flit_t``        forward, Inv, Recall, MemRead or MemWrite
 o_txr_valid      out   logic                class R flit to the NI
 i_txr_ready      in    logic                flit taken
-o_txr_flit       out   ``cz_flit_t``        Grant, PutAck or Data
+o_txr_flit       out   ``cz_flit_t``        Grant, PutAck, Data, AmoResult or WriteDone
 o_err_valid      out   logic                error report, one cycle
 o_err            out   ``cz_err_rec_t``     code, message type and line
 o_sbe            out   logic                corrected directory error, one cycle
@@ -379,7 +469,12 @@ network delays, random gaps between input flits and random ready on both
 outputs. A checker follows every line: one owner or any number of
 sharers, the data version of every fill against the last store, the exact
 ack count (an extra InvAck or a missing one is an error), and the end of
-every request with no tracker or line buffer left bound. ``tb_home`` runs
+every request with no tracker or line buffer left bound. Node 0 also hosts
+a model of the I/O port, and the testbench computes every AMO result with
+its own AMO model. An AmoResult or WriteDone that arrives while some tile
+still holds a copy is an error, and so is a memory image that matches no
+value the line has had, which catches a partial write with the wrong mask
+or a merge that lost bytes. ``tb_home`` runs
 at 64 sets, ``tb_home_small`` at 4 sets so that sets fill and ways run
 out, and ``tb_home_full`` at 512.
 
@@ -401,7 +496,19 @@ test                   case
 ``home_dbe``           a double error, then misses and a hit in that set
 ``home_reset``         reset in mid-traffic, and a request waiting through the init sweep
 ``home_stray``         stray requests and responses, an Unblock from the wrong node, requests
-                       from the owner
+                       from the owner (AMO and DMA requests are strays in the minimum build)
+``home_amo``           every operation at both sizes on an uncached line, AMOs to lines in M and
+                       E at another tile, shared, held by the requester in M, E and S, and a
+                       coarse line with a dead tile in a marked group (exact Recall count)
+``home_amo_err``       misaligned and unknown AMOs (no Recall, no memory access, logged), a
+                       memory read error on an uncached and a shared line, a memory write error
+``home_amo_parallel``  20 AMOs at once on lines in every state, at least 4 running together
+``home_dma_read``      ReadOnce from memory, from owners in E and M (state kept), from an owner
+                       on the I/O port's node, from shared and coarse lines, and read errors
+``home_dma_write``     WriteLine to owned, shared, coarse and uncached lines, WritePartial with
+                       and without dirty owner data (merged or partial MemWrite), write errors
+``home_dma_amo_buffers``  partial DMA writes and AMOs while PutMs and CopyBacks with slow memory
+                       hold all eight line buffers
 ``home_random*``       random traffic on fixed seeds: 64 sets, 4 sets, dead nodes in coarse
                        groups, heavy backpressure, 512 sets
 =====================  =====================================================================
