@@ -32,6 +32,8 @@ rtl/coh/cz_home_seq.sv
 rtl/coh/cz_home_lbuf.sv
 rtl/coh/cz_home_resp.sv
 rtl/coh/cz_home_tx.sv
+rtl/coh/cz_amo.sv
+rtl/coh/cz_home_amo.sv
 rtl/coh/cz_home.sv
 rtl/coh/cz_agent_rx.sv
 rtl/coh/cz_agent_mshr.sv
