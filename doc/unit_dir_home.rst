@@ -509,6 +509,8 @@ test                   case
                        and without dirty owner data (merged or partial MemWrite), write errors
 ``home_dma_amo_buffers``  partial DMA writes and AMOs while PutMs and CopyBacks with slow memory
                        hold all eight line buffers
+``home_dbe_dma``       AMO, WriteLine, WritePartial and ReadOnce misses beside a retired way (error
+                       answers, no memory access), and an AMO that hits in that set
 ``home_random*``       random traffic on fixed seeds: 64 sets, 4 sets, dead nodes in coarse
                        groups, heavy backpressure, 512 sets
 =====================  =====================================================================

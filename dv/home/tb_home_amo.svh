@@ -500,3 +500,38 @@ task automatic test_dma_amo_buffers();
     if (ag[15][l].copy == COPY_I) read_back(15, l);
   end
 endtask
+
+// AMO and DMA requests that miss in a set with a retired way are answered
+// with err and touch no memory, while a hit in that set is served
+task automatic test_dbe_dma();
+  int unsigned mr0;
+  int unsigned mw0;
+  use_nodes(8);
+  use_lines(24, 2);
+  for (int l = 0; l < 8; l += 2) op(cz_node_t'(l), l, MSG_GETS);
+  wait_quiet(2000);
+  flip(0, 3, 1);
+  flip(0, 3, 9);
+  op(1, 10, MSG_GETS);
+  if (errors_seen.size() == 0 || errors_seen[0].code != ERR_DIR_DBE) fail("double error not logged");
+  errors_seen.delete();
+  wait_quiet(2000);
+  mr0 = sent(MSG_MEMREAD);
+  mw0 = sent(MSG_MEMWRITE);
+  amo_issue(2, 12, AMO_ADD, 1'b1, 6'd0, 64'd1, 1'b1, 1'b1);
+  wait_done(2, 12, 5000);
+  iop_write(14, '1, 1'b1);
+  wait_iop(14, 5000);
+  iop_write(16, 64'hff00, 1'b1);
+  wait_iop(16, 5000);
+  iop_read(18, 1'b1);
+  wait_iop(18, 5000);
+  wait_quiet(2000);
+  if (sent(MSG_MEMREAD) != mr0 || sent(MSG_MEMWRITE) != mw0) begin
+    fail("a request that missed beside a retired way reached memory");
+  end
+  if (errors_seen.size() != 0) fail("error answers beside a retired way were logged again");
+  amo(3, 0, AMO_ADD, 1'b1, 6'd8, 64'd5);
+  expect_copy(0, 0, COPY_I);
+  read_back(4, 0);
+endtask

@@ -615,6 +615,7 @@ task automatic tb_home_tests();
     "dma_read": test_dma_read();
     "dma_write": test_dma_write();
     "dma_amo_buffers": test_dma_amo_buffers();
+    "dbe_dma": test_dbe_dma();
     "txn": test_txn();
     "races": test_races();
     "victims": test_victims();
