@@ -331,6 +331,9 @@ Intake binds a buffer only while two are free, so the last buffer is
 always left for CopyBacks and recalls, which need nothing but class F and
 R progress to finish. A buffer is released when its tracker retires, and
 a tracker whose buffer is filling retires only after the last data flit.
+A tracker can also retire as soon as the header of its last message has
+left, for example an AmoResult after MemWriteAck, so it retires only once
+the output has read the last data flit from its buffer.
 
 The request stream writes the buffer of a PutM, AMO, WriteLine or
 WritePartial. The first data flit of an AMO (the operand) and of a
@@ -511,6 +514,10 @@ test                   case
                        hold all eight line buffers
 ``home_dbe_dma``       AMO, WriteLine, WritePartial and ReadOnce misses beside a retired way (error
                        answers, no memory access), and an AMO that hits in that set
+``home_random_amo*``   random traffic with AMOs and DMA requests mixed in, at 64 sets, at 4 sets
+                       (victims and full sets), and with dead nodes and heavy backpressure. A
+                       line takes no other request while one of these is in flight, so the
+                       model knows the value each starts from.
 ``home_random*``       random traffic on fixed seeds: 64 sets, 4 sets, dead nodes in coarse
                        groups, heavy backpressure, 512 sets
 =====================  =====================================================================

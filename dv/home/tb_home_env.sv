@@ -74,6 +74,7 @@ module tb_home_env #(
   int unsigned num_sets;
   int unsigned outstanding_max;
   int unsigned stall_pct;
+  int unsigned amo_pct;
   logic        trace;
 
   logic        clk;
@@ -116,6 +117,7 @@ module tb_home_env #(
     if (!$value$plusargs("SETS=%d", num_sets)) num_sets = 4;
     if (!$value$plusargs("OUTSTANDING=%d", outstanding_max)) outstanding_max = 4;
     if (!$value$plusargs("STALL_PCT=%d", stall_pct)) stall_pct = 0;
+    if (!$value$plusargs("AMO_PCT=%d", amo_pct)) amo_pct = 0;
     trace = $test$plusargs("TRACE");
     sink_ready_pct = ready_pct;
     in_order = 1'b0;
@@ -237,6 +239,9 @@ module tb_home_env #(
   int unsigned  amo_done;
   int unsigned  dma_done;
   int unsigned  partial_writes;
+  // A line with an AMO or DMA request in flight takes no other request in
+  // random traffic, so the model knows the value each one starts from
+  logic         line_locked[MAX_LINES];
   logic         amo_recalls[MAX_LINES];
 
   function automatic int unsigned rand_range(input int unsigned lo, input int unsigned hi);
@@ -321,6 +326,7 @@ module tb_home_env #(
       iop_err[l] = 1'b0;
       mem_rd_err[l] = 1'b0;
       mem_wr_err[l] = 1'b0;
+      line_locked[l] = 1'b0;
     end
     to_agent.delete();
     to_mem.delete();
@@ -429,7 +435,11 @@ module tb_home_env #(
     if (outstanding[n] >= outstanding_max || !live[n]) return;
     l = $urandom % lines.size();
     a = ag[n][l];
-    if (a.pend != PEND_NONE || a.wb != WB_NONE) return;
+    if (a.pend != PEND_NONE || a.wb != WB_NONE || line_locked[l]) return;
+    if (amo_pct != 0 && chance(amo_pct)) begin
+      random_amo_dma(n, l);
+      return;
+    end
     unique case (a.copy)
       COPY_I: issue(n, l, chance(50) ? MSG_GETS : MSG_GETM);
       COPY_S: begin
@@ -449,6 +459,31 @@ module tb_home_env #(
         end
       end
     endcase
+  endfunction
+
+  // An AMO from n, or a DMA request, on a line with nothing else in flight
+  function automatic void random_amo_dma(input cz_node_t n, input int l);
+    logic dw;
+    logic [5:0] offset;
+    foreach (nodes[i]) begin
+      if (ag[nodes[i]][l].pend != PEND_NONE || ag[nodes[i]][l].wb != WB_NONE) return;
+    end
+    if (iop_pend[l] != IOP_NONE) return;
+    if (chance(50)) begin
+      dw = chance(50);
+      offset = dw ? 6'(8 * ($urandom % 8)) : 6'(4 * ($urandom % 16));
+      if (chance(5)) begin
+        amo_issue(n, l, AMO_ADD, dw, offset | 6'd2, 64'd1, 1'b1, 1'b1);
+      end else begin
+        amo_issue(n, l, cz_amo_e'($urandom % 9), dw, offset, {$urandom, $urandom}, 1'b0, 1'b0);
+      end
+    end else if (chance(40)) begin
+      iop_read(l, 1'b0);
+    end else if (chance(50)) begin
+      iop_write(l, '1, 1'b0);
+    end else begin
+      iop_write(l, {$urandom, $urandom}, 1'b0);
+    end
   endfunction
 
   // Fill: all data and acknowledgements are in
@@ -580,6 +615,7 @@ module tb_home_env #(
                          a.amo_old));
         end
         ag[n][l].pend = PEND_NONE;
+        line_locked[l] = 1'b0;
         outstanding[n]--;
         ops_done++;
         amo_done++;
@@ -697,6 +733,7 @@ module tb_home_env #(
                          iop_ver[l]));
         end
         iop_pend[l] = IOP_NONE;
+        line_locked[l] = 1'b0;
         dma_done++;
         ops_done++;
         out = hdr_of(MSG_UNBLOCK, HOME, IOP, h.line);
@@ -720,6 +757,7 @@ module tb_home_env #(
         end
         if (h.err) gold[l] = mem[l];
         iop_pend[l] = IOP_NONE;
+        line_locked[l] = 1'b0;
         dma_done++;
         ops_done++;
       end
@@ -732,6 +770,7 @@ module tb_home_env #(
     cz_hdr_t hdr;
     hdr = hdr_of(MSG_READONCE, HOME, IOP, lines[l]);
     iop_pend[l] = IOP_READ;
+    line_locked[l] = 1'b1;
     iop_err[l] = expect_err;
     iop_ver[l] = gold[l];
     ops_issued++;
@@ -760,6 +799,7 @@ module tb_home_env #(
     for (int w = 0; w < int'(LINE_BITS / 32); w++) junk[w*32+:32] = $urandom;
     gold[l] = v;
     iop_pend[l] = IOP_WRITE;
+    line_locked[l] = 1'b1;
     iop_err[l] = expect_err;
     iop_ver[l] = v;
     ops_issued++;
@@ -829,6 +869,7 @@ module tb_home_env #(
     ag[n][l].pend = PEND_AMO;
     ag[n][l].amo_err = expect_err;
     amo_recalls[l] = !rejected;
+    line_locked[l] = !rejected;
     outstanding[n]++;
     ops_issued++;
     flit = '0;

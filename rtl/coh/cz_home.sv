@@ -136,6 +136,7 @@ module cz_home
   logic        [ SIDE_W-1:0] rrd_side;
   buf_mask_t                 buf_full;
   buf_mask_t                 buf_loaded;
+  buf_mask_t                 buf_busy;
 
   // AMO unit
   logic                      amo_valid;
@@ -420,6 +421,7 @@ module cz_home
       .i_amo_done_trk(amo_done_trk),
       .i_buf_full    (buf_full),
       .i_buf_loaded  (buf_loaded),
+      .i_buf_busy    (buf_busy),
       .o_buf_release (buf_release),
       .o_free_count  (trk_free_count),
       .o_active      (trk_active)
@@ -596,7 +598,8 @@ module cz_home
       .o_txf_flit    (o_txf_flit),
       .o_txr_valid   (o_txr_valid),
       .i_txr_ready   (i_txr_ready),
-      .o_txr_flit    (o_txr_flit)
+      .o_txr_flit    (o_txr_flit),
+      .o_buf_busy    (buf_busy)
   );
 
   // Error reports

@@ -86,6 +86,7 @@ module cz_home_trk
     // Line buffers
     input  buf_mask_t                        i_buf_full,
     input  buf_mask_t                        i_buf_loaded,
+    input  buf_mask_t                        i_buf_busy,
     output buf_mask_t                        o_buf_release,
     // Status
     output logic      [         TRK_IDX_W:0] o_free_count,
@@ -235,7 +236,8 @@ module cz_home_trk
       retire[i] = t.state == TRK_BUSY && !t.wait_unblock && !t.wait_copyback && !t.wait_memack
           && t.recalls == '0 && !t.send_f && !t.send_r && !t.send_seq && !t.send_mw
           && (!t.req.has_buf || !t.filling || i_buf_full[t.req.buf_idx]) && !t.wait_data
-          && !t.do_amo && !t.amo_busy && (!t.q_data || i_buf_loaded[t.req.buf_idx]);
+          && !t.do_amo && !t.amo_busy && (!t.q_data || i_buf_loaded[t.req.buf_idx])
+          && !(t.req.has_buf && i_buf_busy[t.req.buf_idx]);
     end
   end
 

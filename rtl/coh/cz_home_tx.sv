@@ -50,7 +50,9 @@ module cz_home_tx
     output cz_flit_t                 o_txf_flit,
     output logic                     o_txr_valid,
     input  logic                     i_txr_ready,
-    output cz_flit_t                 o_txr_flit
+    output cz_flit_t                 o_txr_flit,
+    // Buffers whose data flits are still to be read
+    output buf_mask_t                o_buf_busy
 );
 
   typedef logic [2:0] flits_t;
@@ -221,6 +223,18 @@ module cz_home_tx
 
   assign o_txr_valid = i_rst_n && r_valid_r;
   assign o_txr_flit  = r_flit_r;
+
+  // A tracker can retire once its header has left, so its buffer stays
+  // bound until the last data flit is read from it.
+  always_comb begin
+    o_buf_busy = '0;
+    if (f_mid) begin
+      o_buf_busy[f_buf_r] = 1'b1;
+    end
+    if (r_mid && r_src_r != RDATA_ZERO) begin
+      o_buf_busy[r_buf_r] = 1'b1;
+    end
+  end
 
   // Stream rules
   // verilog_format: off
