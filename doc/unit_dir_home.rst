@@ -481,46 +481,46 @@ or a merge that lost bytes. ``tb_home`` runs
 at 64 sets, ``tb_home_small`` at 4 sets so that sets fill and ways run
 out, and ``tb_home_full`` at 512.
 
-=====================  =====================================================================
-test                   case
-=====================  =====================================================================
-``home_txn``           every row of the transaction table, pointer overflow to coarse
-``home_races``         PutM crossing FwdGetM, PutE crossing FwdGetS, Upgrade meeting an Inv,
-                       two Upgrades, a burst of every request on one line
-``home_victims``       a full set recalled (owned, shared, coarse victims), and a victim
-                       whose sharer has an Upgrade in flight
-``home_victim_b2b``    a GetM right behind the miss that takes its line as a victim
-``home_trackers``      48 requests on one line, then 40 lines of one set (intake rule, all
-                       ways busy)
-``home_buffers``       PutMs and CopyBacks together with slow memory (all line buffers busy)
-``home_latency``       hit and miss latency at zero load
-``home_rate``          accepted rate over both banks, one bank and one set
-``home_ecc``           single errors once, and a stuck read bit on a bank
-``home_dbe``           a double error, then misses and a hit in that set
-``home_reset``         reset in mid-traffic, and a request waiting through the init sweep
-``home_stray``         stray requests and responses, an Unblock from the wrong node, requests
-                       from the owner (AMO and DMA requests are strays in the minimum build)
-``home_amo``           every operation at both sizes on an uncached line, AMOs to lines in M and
-                       E at another tile, shared, held by the requester in M, E and S, and a
-                       coarse line with a dead tile in a marked group (exact Recall count)
-``home_amo_err``       misaligned and unknown AMOs (no Recall, no memory access, logged), a
-                       memory read error on an uncached and a shared line, a memory write error
-``home_amo_parallel``  20 AMOs at once on lines in every state, at least 4 running together
-``home_dma_read``      ReadOnce from memory, from owners in E and M (state kept), from an owner
-                       on the I/O port's node, from shared and coarse lines, and read errors
-``home_dma_write``     WriteLine to owned, shared, coarse and uncached lines, WritePartial with
-                       and without dirty owner data (merged or partial MemWrite), write errors
+========================  =====================================================================
+test                      case
+========================  =====================================================================
+``home_txn``              every row of the transaction table, pointer overflow to coarse
+``home_races``            PutM crossing FwdGetM, PutE crossing FwdGetS, Upgrade meeting an Inv,
+                          two Upgrades, a burst of every request on one line
+``home_victims``          a full set recalled (owned, shared, coarse victims), and a victim
+                          whose sharer has an Upgrade in flight
+``home_victim_b2b``       a GetM right behind the miss that takes its line as a victim
+``home_trackers``         48 requests on one line, then 40 lines of one set (intake rule, all
+                          ways busy)
+``home_buffers``          PutMs and CopyBacks together with slow memory (all line buffers busy)
+``home_latency``          hit and miss latency at zero load
+``home_rate``             accepted rate over both banks, one bank and one set
+``home_ecc``              single errors once, and a stuck read bit on a bank
+``home_dbe``              a double error, then misses and a hit in that set
+``home_reset``            reset in mid-traffic, and a request waiting through the init sweep
+``home_stray``            stray requests and responses, an Unblock from the wrong node, requests
+                          from the owner (AMO and DMA requests are strays in the minimum build)
+``home_amo``              every operation at both sizes on an uncached line, AMOs to lines in M and
+                          E at another tile, shared, held by the requester in M, E and S, and a
+                          coarse line with a dead tile in a marked group (exact Recall count)
+``home_amo_err``          misaligned and unknown AMOs (no Recall, no memory access, logged), a
+                          memory read error on an uncached and a shared line, a memory write error
+``home_amo_parallel``     20 AMOs at once on lines in every state, at least 4 running together
+``home_dma_read``         ReadOnce from memory, from owners in E and M (state kept), from an owner
+                          on the I/O port's node, from shared and coarse lines, and read errors
+``home_dma_write``        WriteLine to owned, shared, coarse and uncached lines, WritePartial with
+                          and without dirty owner data (merged or partial MemWrite), write errors
 ``home_dma_amo_buffers``  partial DMA writes and AMOs while PutMs and CopyBacks with slow memory
-                       hold all eight line buffers
-``home_dbe_dma``       AMO, WriteLine, WritePartial and ReadOnce misses beside a retired way (error
-                       answers, no memory access), and an AMO that hits in that set
-``home_random_amo*``   random traffic with AMOs and DMA requests mixed in, at 64 sets, at 4 sets
-                       (victims and full sets), and with dead nodes and heavy backpressure. A
-                       line takes no other request while one of these is in flight, so the
-                       model knows the value each starts from.
-``home_random*``       random traffic on fixed seeds: 64 sets, 4 sets, dead nodes in coarse
-                       groups, heavy backpressure, 512 sets
-=====================  =====================================================================
+                          hold all eight line buffers
+``home_dbe_dma``          AMO, WriteLine, WritePartial and ReadOnce misses beside a retired way (error
+                          answers, no memory access), and an AMO that hits in that set
+``home_random_amo*``      random traffic with AMOs and DMA requests mixed in, at 64 sets, at 4 sets
+                          (victims and full sets), and with dead nodes and heavy backpressure. A
+                          line takes no other request while one of these is in flight, so the
+                          model knows the value each starts from.
+``home_random*``          random traffic on fixed seeds: 64 sets, 4 sets, dead nodes in coarse
+                          groups, heavy backpressure, 512 sets
+========================  =====================================================================
 
 Measured on the current design:
 
