@@ -514,6 +514,8 @@ test                      case
                           hold all eight line buffers
 ``home_dbe_dma``          AMO, WriteLine, WritePartial and ReadOnce misses beside a retired way (error
                           answers, no memory access), and an AMO that hits in that set
+``home_owner_ack``        an owner that answers its Recall without data (excluded by the agent
+                          rules): the AMO reads memory, the WritePartial writes with its mask
 ``home_random_amo*``      random traffic with AMOs and DMA requests mixed in, at 64 sets, at 4 sets
                           (victims and full sets), and with dead nodes and heavy backpressure. A
                           line takes no other request while one of these is in flight, so the

@@ -535,3 +535,33 @@ task automatic test_dbe_dma();
   expect_copy(0, 0, COPY_I);
   read_back(4, 0);
 endtask
+
+// An owner that answers its Recall without data, which the agent rules
+// exclude: an AMO then reads memory, a WritePartial writes its bytes with
+// the mask, and a WriteLine writes its line
+task automatic test_owner_ack();
+  int unsigned mr0;
+  int unsigned pw0;
+  use_nodes(8);
+  use_lines(8, 4);
+  for (int l = 0; l < 3; l++) begin
+    op(cz_node_t'(l + 1), l, MSG_GETM);
+    store(cz_node_t'(l + 1), l);
+    ag[l+1][l].copy = COPY_I;
+    gold[l] = mem[l];
+    lost_ok[l] = 1'b1;
+  end
+  mr0 = sent(MSG_MEMREAD);
+  amo(5, 0, AMO_ADD, 1'b1, 6'd16, 64'd12345);
+  if (sent(MSG_MEMREAD) != mr0 + 1) fail("AMO did not read memory after an owner answered without data");
+  pw0 = partial_writes;
+  iop_write(1, 64'h00f0_0000_0000_0f0f, 1'b0);
+  wait_iop(1, 5000);
+  if (partial_writes != pw0 + 1) fail("WritePartial not written with its mask after an owner answered without data");
+  iop_write(2, '1, 1'b0);
+  wait_iop(2, 5000);
+  for (int l = 0; l < 3; l++) begin
+    lost_ok[l] = 1'b0;
+    read_back(6, l);
+  end
+endtask

@@ -242,6 +242,8 @@ module tb_home_env #(
   // A line with an AMO or DMA request in flight takes no other request in
   // random traffic, so the model knows the value each one starts from
   logic         line_locked[MAX_LINES];
+  // Lines whose owner may answer its Recall without data
+  logic         lost_ok[MAX_LINES];
   logic         amo_recalls[MAX_LINES];
 
   function automatic int unsigned rand_range(input int unsigned lo, input int unsigned hi);
@@ -327,6 +329,7 @@ module tb_home_env #(
       mem_rd_err[l] = 1'b0;
       mem_wr_err[l] = 1'b0;
       line_locked[l] = 1'b0;
+      lost_ok[l] = 1'b0;
     end
     to_agent.delete();
     to_mem.delete();
@@ -639,6 +642,12 @@ module tb_home_env #(
             value = a.wbval;
             dirty = a.wb == WB_M;
             ag[n][l].wb = WB_SERVED;
+          end else if (lost_ok[l]) begin
+            // The excluded case of an owner with no data anywhere
+            out = hdr_of(MSG_RECALLACK, HOME, n, h.line);
+            out.trk = h.trk;
+            send_home_r(out, '0);
+            return;
           end else begin
             fail($sformatf("node %0d: owner Recall for %h without an owned copy", n, h.line));
             return;

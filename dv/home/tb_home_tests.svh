@@ -616,6 +616,7 @@ task automatic tb_home_tests();
     "dma_write": test_dma_write();
     "dma_amo_buffers": test_dma_amo_buffers();
     "dbe_dma": test_dbe_dma();
+    "owner_ack": test_owner_ack();
     "txn": test_txn();
     "races": test_races();
     "victims": test_victims();
