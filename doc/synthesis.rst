@@ -21,8 +21,7 @@ top                 what it holds                                  make target
 a unit              one of ``cz_ni``, ``cz_reach``, ``cz_mem``,     ``make syn-unit UNIT=cz_mem``
                     ``cz_csr``, ``cz_home`` and ``cz_agent``,
                     K = 8
-``cz_tile``         a memory bridge tile (node 16), the largest    ``make syn-unit UNIT=cz_tile``
-                    kind
+``cz_tile``         a memory bridge tile, the largest kind         ``make syn-unit UNIT=cz_tile``
 ``cz_fabric``       the whole 8 by 8 design                        ``make synth``
 ==================  =============================================  ================================
 
@@ -34,9 +33,9 @@ that does not exist yet is reported as not run, and the tally never counts
 it as passed.
 
 The wrapper ``syn/cz_syn_routers.sv`` instantiates both routers as a tile
-does, with the node number fixed at 27 (row 3, column 3). An inside node
-keeps all five ports, so its count is the largest any tile has. Edge and
-corner tiles lose the logic of their missing ports.
+does, with the node number as an input. A tile takes its node number as a
+strap (``i_node``) that the fabric ties to constants, so one netlist serves
+every tile of a kind and no logic is trimmed at edge or corner tiles.
 
 The RAM wrappers ``cz_ram_sp`` and ``cz_ram_1r1w`` stay black boxes in every
 run, because layout maps the large ones to macros. Their bits are not in the
@@ -204,8 +203,8 @@ Not run
   instantiates a module that ``rtl/cz_fabric.f`` does not list). When it
   does, note that the tile took 1.2 GB and under two minutes of processor
   time, so a flat run of 64 tiles needs far more memory than our 24 GB build
-  machine has. The tiles differ by their node parameter, so none of them is
-  shared.
+  machine has. Since the node number is a strap, every tile of a kind can
+  share one netlist.
 * Layout of one tile with its SRAM macros and of the 2 by 2 mesh with a
   1,024-entry directory, and the equivalence check of a routed netlist
   against the RTL. These need timing and layout views of the macros behind

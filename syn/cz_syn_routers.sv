@@ -1,10 +1,12 @@
 // One tile's request and response routers, for synthesis on their own.
 module cz_syn_routers #(
-    parameter int unsigned K = 8,
-    parameter logic [cz_pkg::NODE_W-1:0] NODE = 6'd27
+    parameter int unsigned K = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    // Node strap, as at a tile
+    input cz_pkg::cz_node_t i_node,
 
     // Link configuration and the usable-port table
     input logic [                  3:0]      i_link_good,
@@ -24,15 +26,13 @@ module cz_syn_routers #(
     input  cz_pkg::cz_credit_t i_rsp_out_credit[cz_pkg::NUM_PORTS]
 );
 
-  localparam cz_pkg::cz_node_t NODE_ID = cz_pkg::cz_node_t'(NODE);
-
   cz_rtr #(
       .NUM_VC(cz_pkg::REQ_VCS),
       .K     (K)
   ) u_req_rtr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_node      (NODE_ID),
+      .i_node      (i_node),
       .i_link_good (i_link_good),
       .i_in_link   (i_req_in_link),
       .o_in_credit (o_req_in_credit),
@@ -48,7 +48,7 @@ module cz_syn_routers #(
   ) u_rsp_rtr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_node      (NODE_ID),
+      .i_node      (i_node),
       .i_link_good (i_link_good),
       .i_in_link   (i_rsp_in_link),
       .o_in_credit (o_rsp_in_credit),

@@ -210,12 +210,12 @@ module cz_fabric #(
 
       cz_tile #(
           .K        (K),
-          .NODE     (6'(N)),
           .IS_BRIDGE(IS_BRIDGE),
           .DIR_SETS (DIR_SETS)
       ) u_tile (
           .i_clk           (i_clk),
           .i_rst_n         (i_rst_n),
+          .i_node          (cz_node_t'(N)),
           .i_cfg           (cfg),
           .i_rb_valid      (rb_valid),
           .i_rb_node       (rb_node),

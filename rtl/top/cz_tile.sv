@@ -2,14 +2,18 @@
 // coherence agent, the home slice and, at bridge tiles, the memory bridge.
 // The tile keeps its own copy of the configuration, fed by the broadcast
 // bus, and reports its first error since reset through the readback bus.
+// The node number is a strap tied off in the fabric, so one netlist serves
+// every tile of a kind.
 module cz_tile #(
     parameter int unsigned K = 8,
-    parameter logic [5:0] NODE = 6'd0,
     parameter bit IS_BRIDGE = 1'b0,
     parameter int unsigned DIR_SETS = cz_pkg::DIR_SETS
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    // Node number, tied to constants in the fabric
+    input cz_pkg::cz_node_t i_node,
 
     // Configuration and readback
     input  cz_pkg::cz_cfg_bus_t i_cfg,
@@ -70,8 +74,6 @@ module cz_tile #(
 );
 
   import cz_pkg::*;
-
-  localparam cz_node_t NODE_ID = cz_node_t'(NODE);
 
   // Configuration copy
   logic [MAX_NODES-1:0][5:0] remap;
@@ -155,7 +157,7 @@ module cz_tile #(
   ) u_cfg_rx (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_node     (NODE_ID),
+      .i_node     (i_node),
       .i_cfg      (i_cfg),
       .o_remap    (remap),
       .o_live     (live),
@@ -180,7 +182,7 @@ module cz_tile #(
   ) u_reach (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_node      (NODE_ID),
+      .i_node      (i_node),
       .i_links     (links),
       .i_live      (live),
       .i_wave_start(wave_start),
@@ -245,7 +247,7 @@ module cz_tile #(
   ) u_req_rtr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_node      (NODE_ID),
+      .i_node      (i_node),
       .i_link_good (links.link_good),
       .i_in_link   (req_in_link),
       .o_in_credit (req_in_credit),
@@ -261,7 +263,7 @@ module cz_tile #(
   ) u_rsp_rtr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_node      (NODE_ID),
+      .i_node      (i_node),
       .i_link_good (links.link_good),
       .i_in_link   (rsp_in_link),
       .o_in_credit (rsp_in_credit),
@@ -274,7 +276,7 @@ module cz_tile #(
   cz_ni u_ni (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_node            (NODE_ID),
+      .i_node            (i_node),
       .i_inject_en       (ni_inject_en),
       .i_reach           (reach),
       .o_err_valid       (ni_err_valid),
@@ -335,7 +337,7 @@ module cz_tile #(
   cz_agent u_agent (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_node          (NODE_ID),
+      .i_node          (i_node),
       .i_remap         (remap),
       .i_l2_req_valid  (i_l2_req_valid),
       .o_l2_req_ready  (o_l2_req_ready),
@@ -371,7 +373,7 @@ module cz_tile #(
   ) u_home (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_node     (NODE_ID),
+      .i_node     (i_node),
       .i_live     (live),
       .i_rxq_valid(home_rxq_valid),
       .o_rxq_ready(home_rxq_ready),
@@ -395,7 +397,7 @@ module cz_tile #(
     cz_mem u_mem (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_node     (NODE_ID),
+        .i_node     (i_node),
         .i_f_valid  (mem_rxf_valid),
         .o_f_ready  (mem_rxf_ready),
         .i_f_flit   (mem_rxf_flit),
