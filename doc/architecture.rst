@@ -233,8 +233,13 @@ The error log lives in ``cz_cfg_rx``. It keeps the first record since the
 last clear, a 16-bit saturating count of all errors, a separate 16-bit
 count of corrected directory errors (which never take the record) and a
 sticky bit per cause. ``o_err_sum`` is the registered OR of the causes
-that are enabled. The tile merges its units' error pulses into one
-report per cycle before the receiver.
+that are enabled. The units' error pulses arrive as a vector, one entry
+per source (home, agent, NI, bridge, and the I/O port at node 0), and
+several can arrive in one cycle. All of them are counted and set their
+causes. The lowest-numbered one becomes the record if none is held, and
+``o_err_lost`` is set once the count is past one, which means that some
+report is counted but not recorded. A unit that reports an error is added
+as one more entry of the vector and of the parameter ``ERR_SOURCES``.
 
 Ports of cz_csr (parameter ``K``):
 
@@ -249,18 +254,18 @@ o_apb_pready    out   logic                          APB3 PREADY, registered
 o_apb_pslverr   out   logic                          APB3 PSLVERR, registered
 o_irq           out   logic                          interrupt, registered
 o_cfg           out   cz_cfg_bus_t                   configuration broadcast, registered
-o_router_alive  out   logic [63:0]                   ROUTER_ALIVE, for gating outside the tiles
 o_rb_valid      out   logic                          readback request, one cycle
 o_rb_node       out   logic [5:0]                    node of the request
 o_rb_reg        out   logic [3:0]                    word code of the request
 i_rb_data       in    logic [63:0][31:0]             every node's readback word, raw
 i_err_sum       in    logic [63:0]                   every node's error summary bit, raw
+i_err_lost      in    logic [63:0]                   every node's lost-error bit, raw
 i_unreach_sum   in    logic [63:0]                   every node's unreachable summary bit, raw
 i_wave_done     in    logic [63:0]                   every node's wave-done bit, raw
 ==============  ====  =============================  ==============================================
 
 Ports of cz_cfg_rx (parameter ``K``, which sets the reset remap table and
-live mask):
+live mask, and ``ERR_SOURCES``, the number of error sources):
 
 ===========  ====  ==========================  =================================================
 port         dir   type                        meaning
@@ -273,8 +278,8 @@ o_remap      out   logic [63:0][5:0]           remap table copy, reset to the in
 o_live       out   logic [63:0]                tile-live copy, reset to every real node
 o_links      out   cz_tile_links_t             own link record, alive with every link masked
 o_inject_en  out   logic                       injection enable, low until a commit ends
-i_err_valid  in    logic                       error report, one-cycle pulse
-i_err        in    cz_err_rec_t                the report: code, message type, line
+i_err_valid  in    logic [ERR_SOURCES-1:0]     error reports by source, one-cycle pulses
+i_err        in    cz_err_rec_t [ERR_SOURCES]  the reports: code, message type, line
 i_sbe        in    logic                       corrected directory error, one-cycle pulse
 i_unreach    in    logic [63:0]                destinations this tile cannot reach
 i_rb_valid   in    logic                       readback request
@@ -282,6 +287,7 @@ i_rb_node    in    logic [5:0]                 node of the request
 i_rb_reg     in    logic [3:0]                 word code of the request
 o_rb_data    out   logic [31:0]                registered word, zero unless selected
 o_err_sum    out   logic                       an enabled cause is set
+o_err_lost   out   logic                       an error was counted but not recorded
 ===========  ====  ==========================  =================================================
 
 The unit testbench in ``dv/csr`` runs the register block with one receiver
@@ -289,7 +295,9 @@ per tile at K = 8, 7 and 2, in both builds. It checks every register's
 reset value and access, PSLVERR across the whole address space, the
 commit's messages and every tile's copies against its own computation of
 the link rules (the K = 7 case has node 27 dead and eight failed links),
-the error log, the interrupt, a dead tile driving random values and X on
+the error log (with two, three and five sources reporting in one cycle,
+and reports in the cycle of a clear), the interrupt, a dead tile driving
+random values and X on
 its readback and summary bits, and reset in the middle of a readback, a
 commit and a held write, each followed by an access in the first cycle
 after reset.

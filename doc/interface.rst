@@ -378,7 +378,7 @@ word holding nodes 32 to 63.
 offset  name                access  contents                                        reset
 ======  ==================  ======  ==============================================  ===========
 0x000   ID                  RO      part and version                                0x435A0100
-0x004   CONFIG              RO      mesh size and build                             0x00014008
+0x004   CONFIG              RO      mesh size and build                             0x000F4008
 0x008   CONTROL             WO      COMMIT, WAVE_START                              0x00000000
 0x00C   STATUS              RO      commit and summary status                       0x00000004
 0x010   IRQ_ENABLE          RW      interrupt enable by cause                       0x00000000
@@ -404,6 +404,8 @@ offset  name                access  contents                                    
 0x064   ERR_PENDING_HI      RO                                                      0x00000000
 0x068   UNREACH_PENDING_LO  RO      tile reports unreachable nodes, by node         0x00000000
 0x06C   UNREACH_PENDING_HI  RO                                                      0x00000000
+0x078   ERR_LOST_LO         RO      tile counted errors its record does not hold    0x00000000
+0x07C   ERR_LOST_HI         RO                                                      0x00000000
 0x100   REMAP[i]            RW      home node of remap index i, at 0x100 + 4*i      see below
 ======  ==================  ======  ==============================================  ===========
 
@@ -430,8 +432,8 @@ bits     field     value
 3:0      MESH_K    K
 14:8     TILES     K*K
 16       FT        1 unless the build has ``CZ_NO_FT``
-17       AMO       1 when the AMO unit is built (0 in this release)
-18       IOP       1 when the I/O port is built (0 in this release)
+17       AMO       1 unless the build has ``CZ_NO_AMO``
+18       IOP       1 unless the build has ``CZ_NO_IOP``
 19       WAVE      1 when the reachability wave is built (as FT)
 =======  ========  =====================================================
 
@@ -471,6 +473,8 @@ bit    field       meaning
 2      WAVE_DONE   every alive tile reports its reachability wave done
 3      IRQ         value of ``o_irq``
 4      UNREACH     some alive tile reports unreachable live nodes
+5      ERR_LOST    some alive tile has counted an error that its record does
+                   not hold (ERR_LOST is not zero)
 =====  ==========  ===========================================================
 
 WAVE_DONE resets to 1 and reads 0 while any alive tile runs a wave.
@@ -521,9 +525,10 @@ ERR_INFO (0x020):
 bits     field     meaning
 =======  ========  ===============================================================
 0        VALID     the tile holds an error record
+1        LOST      COUNT is 2 or more, so an error was counted but not recorded
 7:4      CODE      ``cz_err_e`` code of the first error since the last clear
 12:8     MSG       ``cz_msg_e`` type of the message that was being handled
-31:16    COUNT     errors logged since the last clear, first included, saturating
+31:16    COUNT     errors reported since the last clear, first included, saturating
 =======  ========  ===============================================================
 
 ERR_LINE_LO (0x024) holds bits [31:0] of the recorded line (address bits
@@ -554,7 +559,9 @@ link is removed from both networks.
 ERR_PENDING (0x060, 0x064) bit ``n`` is set while node ``n`` is alive and has
 a cause set whose IRQ_ENABLE bit is 1. UNREACH_PENDING (0x068, 0x06C) bit
 ``n`` is set while node ``n`` is alive and reports unreachable live nodes
-(always zero in builds with ``CZ_NO_FT``).
+(always zero in builds with ``CZ_NO_FT``). ERR_LOST (0x078, 0x07C) bit ``n``
+is set while node ``n`` is alive and its ERR_INFO.LOST is set. It follows
+the tile within three cycles and is cleared by ERR_CLEAR of that node.
 
 REMAP[i] (0x100 + 4*i, i = 0 to 63) holds in bits 5:0 the home node of remap
 index ``i``. Its reset value is the node of tile ``j = i mod (K*K)``, which
@@ -583,6 +590,30 @@ Each tile keeps its own error record and cause bits:
   and line), and a count of all errors since then;
 * a count of corrected directory errors (SBE_COUNT);
 * one cause bit per error code, cleared through IRQ_STATUS.
+
+Several units of a tile can report an error in the same cycle. Every
+report is counted in ERR_INFO.COUNT and sets its own cause bit. When the
+tile holds no record, the report of the first source in the table below
+becomes the record. Every other report of that cycle, and every report
+while a record is held, is counted only, and ERR_INFO.LOST and the tile's
+bit in ERR_LOST are set. For example, an unexpected message at the agent in
+the same cycle as an unreachable drop at the network interface of a tile
+with no record leaves the agent's record, COUNT 2, LOST 1 and cause bits 2
+and 3 set.
+
+======  =======================  ==============================================
+source  unit                     reports
+======  =======================  ==============================================
+0       home (``cz_home``)       DIR_DBE, UNEXPECTED
+1       agent (``cz_agent``)     UNEXPECTED
+2       network interface        UNREACHABLE
+3       memory bridge            AXI, UNEXPECTED (bridge tiles only)
+4       I/O port                 DMA (node 0 only, planned)
+======  =======================  ==============================================
+
+Each unit reports at most one error a cycle. Corrected directory errors are
+counted in SBE_COUNT and set cause DIR_SBE, and never take the record or
+count in COUNT.
 
 =========================================  ==============================================
 error                                      what the fabric does

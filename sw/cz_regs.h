@@ -32,6 +32,8 @@
 #define CZ_ERR_PENDING_HI       0x064u
 #define CZ_UNREACH_PENDING_LO   0x068u
 #define CZ_UNREACH_PENDING_HI   0x06Cu
+#define CZ_ERR_LOST_LO          0x078u
+#define CZ_ERR_LOST_HI          0x07Cu
 #define CZ_REMAP_BASE           0x100u
 #define CZ_REMAP(i)             (CZ_REMAP_BASE + 4u * (uint32_t)(i))
 #define CZ_REMAP_ENTRIES        64u
@@ -55,7 +57,7 @@
 #define CZ_CONFIG_AMO           (1u << 17)
 #define CZ_CONFIG_IOP           (1u << 18)
 #define CZ_CONFIG_WAVE          (1u << 19)
-#define CZ_CONFIG_RESET_K8      0x00014008u
+#define CZ_CONFIG_RESET_K8      0x000F4008u  /* default build */
 
 /* CONTROL, write-only */
 #define CZ_CONTROL_COMMIT       (1u << 0)
@@ -67,6 +69,7 @@
 #define CZ_STATUS_WAVE_DONE     (1u << 2)
 #define CZ_STATUS_IRQ           (1u << 3)
 #define CZ_STATUS_UNREACH       (1u << 4)
+#define CZ_STATUS_ERR_LOST      (1u << 5)
 #define CZ_STATUS_RESET         0x00000004u
 
 /* Error causes: IRQ_ENABLE, IRQ_STATUS and ERR_CAUSE */
@@ -88,6 +91,7 @@
 
 /* ERR_INFO */
 #define CZ_ERR_INFO_VALID       (1u << 0)
+#define CZ_ERR_INFO_LOST        (1u << 1)
 #define CZ_ERR_INFO_CODE_SHIFT  4u
 #define CZ_ERR_INFO_CODE_MASK   0x000000F0u
 #define CZ_ERR_INFO_MSG_SHIFT   8u

@@ -32,11 +32,15 @@ module tb_csr #(
   localparam logic [11:0] R_FAULT_V_LO = 12'h058;
   localparam logic [11:0] R_ERR_PEND_LO = 12'h060;
   localparam logic [11:0] R_UNREACH_PEND_LO = 12'h068;
+  localparam logic [11:0] R_ERR_LOST_LO = 12'h078;
   localparam logic [11:0] R_REMAP = 12'h100;
 
   localparam int unsigned LOCAL_WAITS = 1;
   localparam int unsigned TILE_WAITS = 4;
   localparam int unsigned COMMIT_CYCLES = K * K + 67;
+
+  // Error sources of a tile: home, agent, NI, bridge, I/O port
+  localparam int unsigned SOURCES = 5;
 
   logic clk;
   logic rst_n;
@@ -59,18 +63,20 @@ module tb_csr #(
   logic [3:0] rb_reg;
   logic [N_NODES-1:0][31:0] rb_data;
   logic [N_NODES-1:0] err_sum;
+  logic [N_NODES-1:0] err_lost;
   logic [N_NODES-1:0] unreach_sum;
   logic [N_NODES-1:0] wave_done;
 
   // Tile side
   logic [N_NODES-1:0][31:0] tile_rb_data;
   logic [N_NODES-1:0] tile_err_sum;
+  logic [N_NODES-1:0] tile_err_lost;
   logic [N_NODES-1:0][N_NODES-1:0][5:0] tile_remap;
   logic [N_NODES-1:0][N_NODES-1:0] tile_live;
   cz_tile_links_t [N_NODES-1:0] tile_links;
   logic [N_NODES-1:0] tile_inject;
-  logic [N_NODES-1:0] err_valid;
-  cz_err_rec_t [N_NODES-1:0] err_rec;
+  logic [N_NODES-1:0][SOURCES-1:0] err_valid;
+  cz_err_rec_t [N_NODES-1:0][SOURCES-1:0] err_rec;
   logic [N_NODES-1:0] sbe;
   logic [N_NODES-1:0][N_NODES-1:0] unreach;
   logic [N_NODES-1:0] tile_wave_done;
@@ -135,6 +141,7 @@ module tb_csr #(
       .o_rb_reg      (rb_reg),
       .i_rb_data     (rb_data),
       .i_err_sum     (err_sum),
+      .i_err_lost    (err_lost),
       .i_unreach_sum (unreach_sum),
       .i_wave_done   (wave_done)
   );
@@ -142,7 +149,8 @@ module tb_csr #(
   for (genvar n = 0; n < N_NODES; n++) begin : g_node
     if ((n % 8) < K && (n / 8) < K) begin : g_tile
       cz_cfg_rx #(
-          .K(K)
+          .K          (K),
+          .ERR_SOURCES(SOURCES)
       ) u_rx (
           .i_clk      (clk),
           .i_rst_n    (rst_n),
@@ -160,15 +168,18 @@ module tb_csr #(
           .i_rb_node  (rb_node),
           .i_rb_reg   (rb_reg),
           .o_rb_data  (tile_rb_data[n]),
-          .o_err_sum  (tile_err_sum[n])
+          .o_err_sum  (tile_err_sum[n]),
+          .o_err_lost (tile_err_lost[n])
       );
       assign rb_data[n] = junk_en[n] ? (junk_x ? 'x : junk_data[n]) : tile_rb_data[n];
       assign err_sum[n] = junk_en[n] ? (junk_x ? 1'bx : junk_bits[n]) : tile_err_sum[n];
+      assign err_lost[n] = junk_en[n] ? (junk_x ? 1'bx : !junk_bits[n]) : tile_err_lost[n];
       assign unreach_sum[n] = junk_en[n] ? (junk_x ? 1'bx : !junk_bits[n]) : |unreach[n];
       assign wave_done[n] = junk_en[n] ? (junk_x ? 1'bx : 1'b0) : tile_wave_done[n];
     end else begin : g_pad
       assign rb_data[n] = '0;
       assign err_sum[n] = 1'b0;
+      assign err_lost[n] = 1'b0;
       assign unreach_sum[n] = 1'b0;
       assign wave_done[n] = 1'b1;
       assign tile_remap[n] = '0;
@@ -177,6 +188,7 @@ module tb_csr #(
       assign tile_inject[n] = 1'b0;
       assign tile_rb_data[n] = '0;
       assign tile_err_sum[n] = 1'b0;
+      assign tile_err_lost[n] = 1'b0;
     end
   end
 
@@ -394,6 +406,12 @@ module tb_csr #(
     value[16] = 1'b1;
     value[19] = 1'b1;
 `endif
+`ifndef CZ_NO_AMO
+    value[17] = 1'b1;
+`endif
+`ifndef CZ_NO_IOP
+    value[18] = 1'b1;
+`endif
     return value;
   endfunction
 
@@ -403,6 +421,13 @@ module tb_csr #(
       if (m_alive[n]) causes |= m_cause[n];
     end
     return causes;
+  endfunction
+
+  // Tiles that counted an error their record does not hold
+  function automatic logic [N_NODES-1:0] lost_tiles();
+    logic [N_NODES-1:0] lost = '0;
+    for (int n = 0; n < N_NODES; n++) lost[n] = m_alive[n] && m_err_count[n] > 1;
+    return lost;
   endfunction
 
   function automatic logic [N_NODES-1:0] pending_tiles();
@@ -425,6 +450,7 @@ module tb_csr #(
     for (int n = 0; n < N_NODES; n++) begin
       if (is_real(n) && m_alive[n] && unreach[n] != '0) status[4] = 1'b1;
     end
+    status[5] = lost_tiles() != '0;
     rd_check(R_STATUS, status, "STATUS");
   endtask
 
@@ -446,6 +472,7 @@ module tb_csr #(
     logic [31:0] info;
     info = '0;
     info[0] = m_rec_valid[n];
+    info[1] = m_err_count[n] > 1;
     info[7:4] = m_rec[n].code;
     info[12:8] = m_rec[n].msg;
     info[31:16] = 16'(m_err_count[n] > 32'hFFFF ? 32'hFFFF : m_err_count[n]);
@@ -468,11 +495,15 @@ module tb_csr #(
 
   task automatic check_summaries();
     logic [N_NODES-1:0] pending;
+    logic [N_NODES-1:0] lost;
     idle(8);
     pending = pending_tiles();
+    lost = lost_tiles();
     rd_check(R_IRQ_STATUS, 32'(all_causes()), "IRQ_STATUS");
     rd_check(R_ERR_PEND_LO, pending[31:0], "ERR_PENDING_LO");
     rd_check(R_ERR_PEND_LO + 4, pending[63:32], "ERR_PENDING_HI");
+    rd_check(R_ERR_LOST_LO, lost[31:0], "ERR_LOST_LO");
+    rd_check(R_ERR_LOST_LO + 4, lost[63:32], "ERR_LOST_HI");
     if (irq !== (pending != '0)) begin
       $error("o_irq %b, expected %b", irq, pending != '0);
       errors++;
@@ -581,17 +612,21 @@ module tb_csr #(
     check_status(1'b1);
   endtask
 
-  // Error pulses into one tile, modelled as the specification states
-  task automatic log_error(int n, cz_err_e code, bit with_sbe, bit clear_now);
-    cz_err_rec_t rec;
-    rec.code = code;
-    rec.msg = cz_msg_e'($urandom_range(0, 26));
-    rec.line = {$urandom, $urandom};
-    err_valid[n] = code != ERR_NONE;
-    err_rec[n] = rec;
+  // Error pulses into one tile in one cycle, one code per source (ERR_NONE
+  // for a source that reports nothing), modelled as the specification
+  // states: the lowest-numbered source is recorded, every report counts.
+  task automatic log_errors(int n, cz_err_e codes[SOURCES], bit with_sbe, bit clear_now);
+    cz_err_rec_t rec[SOURCES];
+    for (int s = 0; s < SOURCES; s++) begin
+      rec[s].code = codes[s];
+      rec[s].msg = cz_msg_e'($urandom_range(0, 26));
+      rec[s].line = {$urandom, $urandom};
+      err_valid[n][s] = codes[s] != ERR_NONE;
+      err_rec[n][s] = rec[s];
+    end
     sbe[n] = with_sbe;
     @(negedge clk);
-    err_valid[n] = 1'b0;
+    err_valid[n] = '0;
     sbe[n] = 1'b0;
     if (clear_now) begin
       m_rec_valid[n] = 1'b0;
@@ -599,18 +634,27 @@ module tb_csr #(
       m_err_count[n] = 0;
       m_sbe_count[n] = 0;
     end
-    if (code != ERR_NONE) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      if (codes[s] == ERR_NONE) continue;
       if (!m_rec_valid[n]) begin
         m_rec_valid[n] = 1'b1;
-        m_rec[n] = rec;
+        m_rec[n] = rec[s];
       end
       m_err_count[n]++;
-      m_cause[n][code-1] = 1'b1;
+      m_cause[n][codes[s]-1] = 1'b1;
     end
     if (with_sbe) begin
       m_sbe_count[n]++;
       m_cause[n][0] = 1'b1;
     end
+  endtask
+
+  // One report from a random source
+  task automatic log_error(int n, cz_err_e code, bit with_sbe, bit clear_now);
+    cz_err_e codes[SOURCES];
+    foreach (codes[s]) codes[s] = ERR_NONE;
+    codes[$urandom_range(0, SOURCES - 1)] = code;
+    log_errors(n, codes, with_sbe, clear_now);
   endtask
 
   function automatic int random_tile();
@@ -640,6 +684,8 @@ module tb_csr #(
     rd_check(R_ERR_PEND_LO + 4, '0, "ERR_PENDING_HI");
     rd_check(R_UNREACH_PEND_LO, '0, "UNREACH_PENDING_LO");
     rd_check(R_UNREACH_PEND_LO + 4, '0, "UNREACH_PENDING_HI");
+    rd_check(R_ERR_LOST_LO, '0, "ERR_LOST_LO");
+    rd_check(R_ERR_LOST_LO + 4, '0, "ERR_LOST_HI");
     check_tables();
     for (int n = 0; n < N_NODES; n++) begin
       if (is_real(n)) check_tile(n);
@@ -692,13 +738,15 @@ module tb_csr #(
     wr(R_STATUS, '1);
     wr(R_ERR_PEND_LO, '1);
     wr(R_UNREACH_PEND_LO + 4, '1);
+    wr(R_ERR_LOST_LO, '1);
     rd_check(R_ID, 32'h435A0100, "ID after a write");
     rd_check(R_CONFIG, expected_config(), "CONFIG after a write");
     check_status(1'b0);
 
     // Every word address, and unaligned ones
     for (int word = 0; word < 1024; word++) begin
-      defined = word <= 14 || (word >= 16 && word <= 27) || (word >= 64 && word <= 127);
+      defined = word <= 14 || (word >= 16 && word <= 27) || word == 30 || word == 31 ||
+          (word >= 64 && word <= 127);
       apb(1'b0, 12'(4 * word), '0, rdata, slverr, waits);
       if (slverr != !defined || (!defined && rdata != '0)) begin
         $error("read of %h: PSLVERR %b data %h", 12'(4 * word), slverr, rdata);
@@ -982,15 +1030,15 @@ module tb_csr #(
 
     // Both counts saturate
     n = random_tile();
-    err_valid[n] = 1'b1;
-    err_rec[n] = '{code: ERR_AXI, msg: MSG_MEMREAD, line: 42'h2AB_CDEF_0123};
+    err_valid[n][3] = 1'b1;
+    err_rec[n][3] = '{code: ERR_AXI, msg: MSG_MEMREAD, line: 42'h2AB_CDEF_0123};
     sbe[n] = 1'b1;
     idle(70000);
-    err_valid[n] = 1'b0;
+    err_valid[n] = '0;
     sbe[n] = 1'b0;
     if (!m_rec_valid[n]) begin
       m_rec_valid[n] = 1'b1;
-      m_rec[n] = err_rec[n];
+      m_rec[n] = err_rec[n][3];
     end
     m_err_count[n] += 70000;
     m_sbe_count[n] += 70000;
@@ -1021,6 +1069,113 @@ module tb_csr #(
     check_summaries();
     check_tile(n);
     junk_en[victim] = 1'b0;
+  endtask
+
+  task automatic clear_tile(int n);
+    wr(R_ERR_CLEAR, 32'(n));
+    idle(4);
+    m_rec_valid[n] = 1'b0;
+    m_rec[n] = '0;
+    m_err_count[n] = 0;
+    m_sbe_count[n] = 0;
+  endtask
+
+  // Reports from several units of one tile in one cycle
+  task automatic test_multi();
+    cz_err_e codes[SOURCES];
+    int n;
+    int other;
+
+    m_irq_en = 6'h3F;
+    wr(R_IRQ_ENABLE, 32'(m_irq_en));
+    n = random_tile();
+    do other = random_tile(); while (other == n && K > 1);
+
+    // Two units: the agent's report is kept, the NI's is counted and lost
+    codes = '{ERR_NONE, ERR_UNEXPECTED, ERR_UNREACHABLE, ERR_NONE, ERR_NONE};
+    log_errors(n, codes, 1'b0, 1'b0);
+    check_tile(n);
+    check_summaries();
+    check_status(1'b0);
+
+    // Three units, home among them
+    clear_tile(n);
+    check_tile(n);
+    codes = '{ERR_DIR_DBE, ERR_NONE, ERR_UNREACHABLE, ERR_AXI, ERR_NONE};
+    log_errors(n, codes, 1'b1, 1'b0);
+    check_tile(n);
+    check_summaries();
+
+    // Three units without home, the I/O port last
+    clear_tile(n);
+    codes = '{ERR_NONE, ERR_UNEXPECTED, ERR_NONE, ERR_AXI, ERR_DMA};
+    log_errors(n, codes, 1'b0, 1'b0);
+    check_tile(n);
+    check_summaries();
+
+    // A single report is kept and nothing is lost, a second one is lost
+    clear_tile(n);
+    check_summaries();
+    codes = '{ERR_NONE, ERR_NONE, ERR_NONE, ERR_AXI, ERR_NONE};
+    log_errors(other, codes, 1'b0, 1'b0);
+    check_tile(other);
+    check_summaries();
+    codes = '{ERR_NONE, ERR_NONE, ERR_UNREACHABLE, ERR_NONE, ERR_NONE};
+    log_errors(other, codes, 1'b0, 1'b0);
+    check_tile(other);
+    check_summaries();
+
+    // Every unit at once
+    codes = '{ERR_DIR_DBE, ERR_UNEXPECTED, ERR_UNREACHABLE, ERR_AXI, ERR_DMA};
+    log_errors(n, codes, 1'b1, 1'b0);
+    check_tile(n);
+    check_summaries();
+
+    // Two reports in the cycle that a clear reaches the tile
+    fork
+      begin
+        @(negedge clk);
+        wr(R_ERR_CLEAR, 32'(n));
+      end
+      begin
+        @(negedge clk);
+        while (!(cfg.valid && cfg.kind == CFG_CTRL && cfg.index == 6'd2)) @(negedge clk);
+        codes = '{ERR_NONE, ERR_NONE, ERR_UNREACHABLE, ERR_AXI, ERR_NONE};
+        log_errors(n, codes, 1'b0, 1'b1);
+      end
+    join
+    check_tile(n);
+    check_summaries();
+
+    // Random bursts over a few tiles, with the counts checked on the way
+    for (int i = 0; i < 60; i++) begin
+      int t;
+      t = $urandom_range(0, 2) == 0 ? n : random_tile();
+      foreach (codes[s]) begin
+        codes[s] = $urandom_range(0, 1) ? cz_err_e'($urandom_range(1, 6)) : ERR_NONE;
+      end
+      log_errors(t, codes, $urandom_range(0, 1), 1'b0);
+      if (i % 10 == 9) begin
+        check_tile(t);
+        clear_tile(t);
+      end
+    end
+    check_tile(n);
+    check_summaries();
+    check_status(1'b0);
+
+    // Clearing every tile drops the lost flags from the summary
+    wr(R_ERR_CLEAR, 32'h100);
+    idle(4);
+    for (int t = 0; t < N_NODES; t++) begin
+      m_rec_valid[t] = 1'b0;
+      m_rec[t] = '0;
+      m_err_count[t] = 0;
+      m_sbe_count[t] = 0;
+    end
+    check_summaries();
+    check_status(1'b0);
+    check_tile(n);
   endtask
 
   function automatic logic [31:0] unreach_mask_lo(int dead);
@@ -1131,6 +1286,10 @@ module tb_csr #(
     if (test_name == "errors" || test_name == "all") begin
       do_reset();
       test_errors();
+    end
+    if (test_name == "multi" || test_name == "all") begin
+      do_reset();
+      test_multi();
     end
     if (test_name == "reset" || test_name == "all") begin
       do_reset();

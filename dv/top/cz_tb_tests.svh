@@ -482,13 +482,24 @@ class cz_tb_tests;
     logic [63:0] real_nodes;
     logic [31:0] config_value;
     bit ft;
+    bit amo;
+    bit iop;
     env.wait_reset_done();
     real_nodes = env.node_mask(1'b0);
     ft = 1'b1;
+    amo = 1'b1;
+    iop = 1'b1;
 `ifdef CZ_NO_FT
     ft = 1'b0;
 `endif
-    config_value = 32'(env.k) | (32'(env.tiles) << 8) | (32'(ft) << 16) | (32'(ft) << 19);
+`ifdef CZ_NO_AMO
+    amo = 1'b0;
+`endif
+`ifdef CZ_NO_IOP
+    iop = 1'b0;
+`endif
+    config_value = 32'(env.k) | (32'(env.tiles) << 8) | (32'(ft) << 16) | (32'(amo) << 17) |
+        (32'(iop) << 18) | (32'(ft) << 19);
     env.apb.read_check(env.apb.REG_ID, 32'h435a_0100, '1, 1);
     env.apb.read_check(env.apb.REG_CONFIG, config_value, '1, 1);
     env.apb.read_check(env.apb.REG_STATUS, 32'h4, '1, 1);

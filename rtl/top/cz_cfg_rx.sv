@@ -1,8 +1,12 @@
 // Tile end of the configuration broadcast. It keeps the tile's copies of
 // the remap table, the live mask and its own link record, and it logs the
-// tile's errors (first record, counts and cause bits) for the readback bus.
+// tile's errors for the readback bus. The units' error reports come in as a
+// vector. The lowest-numbered source that reports in a cycle is recorded
+// when no record is held, every report is counted and sets its cause, and
+// a report that does not become the record sets the lost flag.
 module cz_cfg_rx #(
-    parameter int unsigned K = 8
+    parameter int unsigned K = 8,
+    parameter int unsigned ERR_SOURCES = 4
 ) (
     input logic                i_clk,
     input logic                i_rst_n,
@@ -17,9 +21,9 @@ module cz_cfg_rx #(
     output logic                                                               o_wave_start,
 
     // Error reports of the tile's units, one-cycle pulses
-    input logic                i_err_valid,
-    input cz_pkg::cz_err_rec_t i_err,
-    input logic                i_sbe,
+    input logic                [ERR_SOURCES-1:0] i_err_valid,
+    input cz_pkg::cz_err_rec_t [ERR_SOURCES-1:0] i_err,
+    input logic                                  i_sbe,
 
     // Destinations this tile cannot reach
     input logic [cz_pkg::MAX_NODES-1:0] i_unreach,
@@ -29,7 +33,8 @@ module cz_cfg_rx #(
     input  logic [cz_pkg::NODE_W-1:0] i_rb_node,
     input  logic [               3:0] i_rb_reg,
     output logic [              31:0] o_rb_data,
-    output logic                      o_err_sum
+    output logic                      o_err_sum,
+    output logic                      o_err_lost
 );
 
   import cz_pkg::*;
@@ -39,6 +44,7 @@ module cz_cfg_rx #(
   localparam logic [MAX_NODES-1:0][NODE_W-1:0] REMAP_RESET = cz_remap_reset(K);
   localparam int unsigned LINK_REC_W = $bits(cz_tile_links_t);
   localparam logic [ERR_COUNT_W-1:0] COUNT_MAX = '1;
+  localparam int unsigned NEW_W = $clog2(ERR_SOURCES + 1);
 
   // Configuration copies
   logic [MAX_NODES-1:0][NODE_W-1:0] remap_r;
@@ -54,6 +60,14 @@ module cz_cfg_rx #(
   logic [ERR_COUNT_W-1:0] sbe_count_r;
   cz_cause_t cause_r;
   logic err_sum_r;
+  logic lost;
+
+  // Reports of this cycle
+  logic err_any;
+  logic [NEW_W-1:0] err_new;
+  cz_err_rec_t err_first;
+  logic [ERR_COUNT_W:0] err_count_sum;
+  logic [ERR_COUNT_W-1:0] err_count_nxt;
 
   // Decoded commands
   logic cmd_ctrl;
@@ -75,13 +89,26 @@ module cz_cfg_rx #(
       (i_cfg.data[CTRL_CLEAR_ALL_BIT] || i_cfg.data[NODE_W-1:0] == i_node);
   assign clear_mask = cmd_clear_cause ? i_cfg.data[NUM_CAUSES-1:0] : '0;
 
+  // Reports of this cycle: count, causes and the first by source number
   always_comb begin
+    err_new = '0;
+    err_first = '0;
     new_cause = '0;
-    if (i_err_valid) begin
-      new_cause = cz_cause_of(i_err.code);
+    for (int s = ERR_SOURCES - 1; s >= 0; s--) begin
+      if (i_err_valid[s]) begin
+        err_new = err_new + NEW_W'(1);
+        err_first = i_err[s];
+        new_cause = new_cause | cz_cause_of(i_err[s].code);
+      end
     end
     new_cause[CAUSE_DIR_SBE] = new_cause[CAUSE_DIR_SBE] || i_sbe;
   end
+
+  assign err_any = |i_err_valid;
+
+  // Saturating error count, restarted by a clear
+  assign err_count_sum = (cmd_clear_err ? '0 : {1'b0, err_count_r}) + (ERR_COUNT_W + 1)'(err_new);
+  assign err_count_nxt = err_count_sum[ERR_COUNT_W] ? COUNT_MAX : err_count_sum[ERR_COUNT_W-1:0];
 
   // Tables and controls
   always_ff @(posedge i_clk) begin
@@ -134,29 +161,28 @@ module cz_cfg_rx #(
       cause_r   <= (cause_r & ~clear_mask) | new_cause;
       err_sum_r <= |(cause_r & irq_en_r);
 
-      if (i_err_valid && (cmd_clear_err || !rec_valid_r)) begin
+      if (err_any && (cmd_clear_err || !rec_valid_r)) begin
         rec_valid_r <= 1'b1;
-        rec_r <= i_err;
+        rec_r <= err_first;
       end else if (cmd_clear_err) begin
         rec_valid_r <= 1'b0;
         rec_r <= '0;
       end
 
+      err_count_r <= err_count_nxt;
       if (cmd_clear_err) begin
-        err_count_r <= ERR_COUNT_W'(i_err_valid);
         sbe_count_r <= ERR_COUNT_W'(i_sbe);
-      end else begin
-        if (i_err_valid && err_count_r != COUNT_MAX) begin
-          err_count_r <= err_count_r + 1'b1;
-        end
-        if (i_sbe && sbe_count_r != COUNT_MAX) begin
-          sbe_count_r <= sbe_count_r + 1'b1;
-        end
+      end else if (i_sbe && sbe_count_r != COUNT_MAX) begin
+        sbe_count_r <= sbe_count_r + 1'b1;
       end
     end
   end
 
-  assign o_err_sum   = err_sum_r;
+  // Every report after the first is one that the record does not hold
+  assign lost = err_count_r > ERR_COUNT_W'(1);
+
+  assign o_err_sum  = err_sum_r;
+  assign o_err_lost = lost;
 
   // Readback word
   assign rb_selected = i_rb_valid && (i_rb_reg == RB_CAUSE_ALL || i_rb_node == i_node);
@@ -164,7 +190,7 @@ module cz_cfg_rx #(
   always_comb begin
     unique case (i_rb_reg)
       RB_ERR_INFO: begin
-        rb_word = {err_count_r, 3'd0, rec_r.msg, rec_r.code, 3'd0, rec_valid_r};
+        rb_word = {err_count_r, 3'd0, rec_r.msg, rec_r.code, 2'd0, lost, rec_valid_r};
       end
       RB_ERR_LINE_LO: rb_word = rec_r.line[31:0];
       RB_ERR_LINE_HI: rb_word = 32'(rec_r.line[LINE_W-1:32]);
@@ -188,9 +214,11 @@ module cz_cfg_rx #(
 
   a_rb_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !rb_selected |=> o_rb_data == '0);
-  a_err_code :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_err_valid |-> i_err.code != ERR_NONE && i_err.code <= ERR_DMA);
+  for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_code
+    a_err_code :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_err_valid[s] |-> i_err[s].code != ERR_NONE && i_err[s].code <= ERR_DMA);
+  end
   a_ctrl_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_ctrl |-> i_cfg.index <= CTRL_CLEAR_ERR);
@@ -199,5 +227,10 @@ module cz_cfg_rx #(
       i_cfg.valid && i_cfg.kind == CFG_LIVE |-> (i_cfg.data & ~REAL_MASK) == '0);
   a_count_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid_r == (err_count_r != '0));
+  a_count_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !cmd_clear_err && err_count_r != COUNT_MAX |=>
+      err_count_r == $past(err_count_r) + ERR_COUNT_W'($past(err_new)) ||
+      err_count_r == COUNT_MAX);
 
 endmodule

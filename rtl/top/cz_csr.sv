@@ -29,6 +29,7 @@ module cz_csr #(
     output logic [                  3:0]       o_rb_reg,
     input  logic [cz_pkg::MAX_NODES-1:0][31:0] i_rb_data,
     input  logic [cz_pkg::MAX_NODES-1:0]       i_err_sum,
+    input  logic [cz_pkg::MAX_NODES-1:0]       i_err_lost,
     input  logic [cz_pkg::MAX_NODES-1:0]       i_unreach_sum,
     input  logic [cz_pkg::MAX_NODES-1:0]       i_wave_done
 );
@@ -69,6 +70,8 @@ module cz_csr #(
   localparam logic [WORD_ADDR_W-1:0] A_ERR_PEND_HI = 10'h019;
   localparam logic [WORD_ADDR_W-1:0] A_UNREACH_PEND_LO = 10'h01A;
   localparam logic [WORD_ADDR_W-1:0] A_UNREACH_PEND_HI = 10'h01B;
+  localparam logic [WORD_ADDR_W-1:0] A_ERR_LOST_LO = 10'h01E;
+  localparam logic [WORD_ADDR_W-1:0] A_ERR_LOST_HI = 10'h01F;
   localparam logic [3:0] A_REMAP_PAGE = 4'h1;
 
   // Identification
@@ -80,10 +83,17 @@ module cz_csr #(
 `else
   localparam logic HAS_FT = 1'b1;
 `endif
-  // The AMO unit and the I/O port are not part of this release; the wave
-  // comes with fault-tolerant routing
+`ifdef CZ_NO_AMO
   localparam logic HAS_AMO = 1'b0;
+`else
+  localparam logic HAS_AMO = 1'b1;
+`endif
+`ifdef CZ_NO_IOP
   localparam logic HAS_IOP = 1'b0;
+`else
+  localparam logic HAS_IOP = 1'b1;
+`endif
+  // The wave comes with fault-tolerant routing
   localparam logic HAS_WAVE = HAS_FT;
   localparam logic [31:0] ID_VALUE = {ID_PART, ID_MAJOR, ID_MINOR};
   localparam logic [31:0] CONFIG_VALUE = {
@@ -142,6 +152,8 @@ module cz_csr #(
 
   // Summaries
   logic [MAX_NODES-1:0] err_pend_r;
+  logic [MAX_NODES-1:0] err_lost_r;
+  logic err_lost_any_r;
   logic [MAX_NODES-1:0] unreach_pend_r;
   logic [MAX_NODES-1:0] wave_ok_r;
   logic irq_r;
@@ -176,7 +188,8 @@ module cz_csr #(
       unique case (word_addr)
         A_ID, A_CONFIG, A_CONTROL, A_STATUS, A_IRQ_ENABLE, A_IRQ_STATUS, A_ERR_CLEAR, A_RB_NODE,
             A_ALIVE_LO, A_ALIVE_HI, A_LIVE_LO, A_LIVE_HI, A_FAULT_H_LO, A_FAULT_H_HI, A_FAULT_V_LO,
-            A_FAULT_V_HI, A_ERR_PEND_LO, A_ERR_PEND_HI, A_UNREACH_PEND_LO, A_UNREACH_PEND_HI:
+            A_FAULT_V_HI, A_ERR_PEND_LO, A_ERR_PEND_HI, A_UNREACH_PEND_LO, A_UNREACH_PEND_HI,
+            A_ERR_LOST_LO, A_ERR_LOST_HI:
         addr_defined = 1'b1;
         default: addr_defined = addr_tile || addr_remap;
       endcase
@@ -202,7 +215,11 @@ module cz_csr #(
     unique case (word_addr)
       A_ID: local_rdata = ID_VALUE;
       A_CONFIG: local_rdata = CONFIG_VALUE;
-      A_STATUS: local_rdata = {27'd0, unreach_any_r, irq_r, wave_done_r, seq_busy, committed_r};
+      A_STATUS: begin
+        local_rdata = {
+          26'd0, err_lost_any_r, unreach_any_r, irq_r, wave_done_r, seq_busy, committed_r
+        };
+      end
       A_IRQ_ENABLE: local_rdata = 32'(irq_en_r);
       A_RB_NODE: local_rdata = 32'(rb_sel_r);
       A_ALIVE_LO: local_rdata = alive_r[31:0];
@@ -217,6 +234,8 @@ module cz_csr #(
       A_ERR_PEND_HI: local_rdata = err_pend_r[63:32];
       A_UNREACH_PEND_LO: local_rdata = unreach_pend_r[31:0];
       A_UNREACH_PEND_HI: local_rdata = unreach_pend_r[63:32];
+      A_ERR_LOST_LO: local_rdata = err_lost_r[31:0];
+      A_ERR_LOST_HI: local_rdata = err_lost_r[63:32];
       default: begin
         if (addr_remap) begin
           local_rdata = 32'(remap_r[remap_index]);
@@ -329,6 +348,8 @@ module cz_csr #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_pend_r <= '0;
+      err_lost_r <= '0;
+      err_lost_any_r <= 1'b0;
       unreach_pend_r <= '0;
       wave_ok_r <= '1;
       irq_r <= 1'b0;
@@ -336,6 +357,8 @@ module cz_csr #(
       wave_done_r <= 1'b1;
     end else begin
       err_pend_r <= i_err_sum & alive_r;
+      err_lost_r <= i_err_lost & alive_r;
+      err_lost_any_r <= |err_lost_r;
       unreach_pend_r <= i_unreach_sum & alive_r;
       wave_ok_r <= i_wave_done | ~alive_r;
       irq_r <= |err_pend_r;

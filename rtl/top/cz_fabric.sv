@@ -80,6 +80,7 @@ module cz_fabric #(
   logic [3:0] rb_reg;
   logic [MAX_NODES-1:0][31:0] rb_data;
   logic [MAX_NODES-1:0] err_sum;
+  logic [MAX_NODES-1:0] err_lost;
   logic [MAX_NODES-1:0] unreach_sum;
   logic [MAX_NODES-1:0] wave_done;
 
@@ -122,6 +123,7 @@ module cz_fabric #(
       .o_rb_reg      (rb_reg),
       .i_rb_data     (rb_data),
       .i_err_sum     (err_sum),
+      .i_err_lost    (err_lost),
       .i_unreach_sum (unreach_sum),
       .i_wave_done   (wave_done)
   );
@@ -131,6 +133,7 @@ module cz_fabric #(
     if ((n % 8) >= K || (n / 8) >= K) begin : g_pad
       assign rb_data[n] = '0;
       assign err_sum[n] = 1'b0;
+      assign err_lost[n] = 1'b0;
       assign unreach_sum[n] = 1'b0;
       assign wave_done[n] = 1'b1;
     end
@@ -222,6 +225,7 @@ module cz_fabric #(
           .i_rb_reg        (rb_reg),
           .o_rb_data       (rb_data[N]),
           .o_err_sum       (err_sum[N]),
+          .o_err_lost      (err_lost[N]),
           .o_unreach_sum   (unreach_sum[N]),
           .o_wave_done     (wave_done[N]),
           .o_reach         (reach[T]),

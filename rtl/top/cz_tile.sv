@@ -22,6 +22,7 @@ module cz_tile #(
     input  logic [         3:0] i_rb_reg,
     output logic [        31:0] o_rb_data,
     output logic                o_err_sum,
+    output logic                o_err_lost,
     output logic                o_unreach_sum,
     output logic                o_wave_done,
 
@@ -75,6 +76,13 @@ module cz_tile #(
 
   import cz_pkg::*;
 
+  // Error sources, in the order the log prefers them for its record
+  localparam int unsigned ERR_SRC_HOME = 0;
+  localparam int unsigned ERR_SRC_AGENT = 1;
+  localparam int unsigned ERR_SRC_NI = 2;
+  localparam int unsigned ERR_SRC_MEM = 3;
+  localparam int unsigned ERR_SOURCES = 4;
+
   // Configuration copy
   logic [MAX_NODES-1:0][5:0] remap;
   logic [MAX_NODES-1:0] live;
@@ -97,8 +105,8 @@ module cz_tile #(
   logic home_sbe;
   logic mem_err_valid;
   cz_err_rec_t mem_err;
-  logic err_valid;
-  cz_err_rec_t err;
+  logic [ERR_SOURCES-1:0] err_valid;
+  cz_err_rec_t [ERR_SOURCES-1:0] err;
 
   // Router local ports and links
   cz_link_t req_in_link[NUM_PORTS];
@@ -153,7 +161,8 @@ module cz_tile #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   cz_cfg_rx #(
-      .K(K)
+      .K          (K),
+      .ERR_SOURCES(ERR_SOURCES)
   ) u_cfg_rx (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -172,7 +181,8 @@ module cz_tile #(
       .i_rb_node  (i_rb_node),
       .i_rb_reg   (i_rb_reg),
       .o_rb_data  (o_rb_data),
-      .o_err_sum  (o_err_sum)
+      .o_err_sum  (o_err_sum),
+      .o_err_lost (o_err_lost)
   );
 
   // Usable-port table and reach vector
@@ -212,20 +222,15 @@ module cz_tile #(
   assign o_unreach_sum = |unreach;
   assign o_wave_done = !wave_busy;
 
-  // Errors, one per cycle; the rest are rare enough to drop from the record
-  assign err_valid = home_err_valid || agent_err_valid || ni_err_valid || mem_err_valid;
-
-  always_comb begin
-    if (home_err_valid) begin
-      err = home_err;
-    end else if (agent_err_valid) begin
-      err = agent_err;
-    end else if (ni_err_valid) begin
-      err = ni_err;
-    end else begin
-      err = mem_err;
-    end
-  end
+  // Error sources
+  assign err_valid[ERR_SRC_HOME] = home_err_valid;
+  assign err[ERR_SRC_HOME] = home_err;
+  assign err_valid[ERR_SRC_AGENT] = agent_err_valid;
+  assign err[ERR_SRC_AGENT] = agent_err;
+  assign err_valid[ERR_SRC_NI] = ni_err_valid;
+  assign err[ERR_SRC_NI] = ni_err;
+  assign err_valid[ERR_SRC_MEM] = mem_err_valid;
+  assign err[ERR_SRC_MEM] = mem_err;
 
   // Router ports: local from the NI, directions from the links
   always_comb begin
