@@ -942,6 +942,17 @@ module tb_home_env #(
       if (trace) $display("%0d home -> %0d %s line %h trk %0d req %0d", cycle, m.hdr.dst,
                           m.hdr.msg.name(), m.hdr.line, m.hdr.trk, m.hdr.req);
       if (cz_msg_class(m.hdr.msg) != cls) fail($sformatf("%s on the wrong stream", m.hdr.msg.name()));
+      // Fields a message does not use are sent as zero
+      if (m.hdr.msg == MSG_RECALL && (m.hdr.req != '0 || m.hdr.txn != '0)) begin
+        fail($sformatf("Recall for %h with req or txn set", m.hdr.line));
+      end
+      if (m.hdr.msg inside {MSG_AMORESULT, MSG_WRITEDONE, MSG_PUTACK, MSG_RECALL, MSG_INV}
+          && (m.hdr.grant != GRANT_S || m.hdr.acks != '0)) begin
+        fail($sformatf("%s for %h with grant or acks set", m.hdr.msg.name(), m.hdr.line));
+      end
+      if ((m.hdr.dunit == UNIT_HOME || m.hdr.dunit == UNIT_IOP) && (m.hdr.grant != GRANT_S || m.hdr.acks != '0)) begin
+        fail($sformatf("%s for %h to home or the I/O port with grant or acks set", m.hdr.msg.name(), m.hdr.line));
+      end
       if (m.hdr.msg == MSG_MEMREAD || m.hdr.msg == MSG_MEMWRITE) begin
         int l;
         l = line_index[m.hdr.line];

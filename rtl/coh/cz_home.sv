@@ -543,8 +543,10 @@ module cz_home
     fast_f_hdr.trk = s5_req.trk;
     fast_f_hdr.line = s5_req.line;
     fast_f_hdr.req = s5_act.home_read ? i_node : s5_req.req;
-    fast_f_hdr.grant = s5_act.grant;
-    fast_f_hdr.acks = s5_acks;
+    // A read for home, and answers other than Grant or an agent's Data,
+    // send their unused grant and count as zero
+    fast_f_hdr.grant = s5_act.home_read ? GRANT_S : s5_act.grant;
+    fast_f_hdr.acks = s5_act.home_read ? '0 : s5_acks;
 
     fast_r_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_r;
     fast_r_hdr = '0;
@@ -555,8 +557,10 @@ module cz_home
     fast_r_hdr.trk = s5_req.trk;
     fast_r_hdr.line = s5_req.line;
     fast_r_hdr.req = s5_req.req;
-    fast_r_hdr.grant = s5_act.grant;
-    fast_r_hdr.acks = s5_acks;
+    if (s5_act.r_msg == MSG_GRANT || (s5_act.r_msg == MSG_DATA && !cz_iop_msg(s5_req.msg))) begin
+      fast_r_hdr.grant = s5_act.grant;
+      fast_r_hdr.acks  = s5_acks;
+    end
     fast_r_hdr.err = s5_act.r_err;
   end
 

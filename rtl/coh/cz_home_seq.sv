@@ -93,10 +93,11 @@ module cz_home_seq
     o_hdr.dst = target;
     o_hdr.msg = recall_r ? MSG_RECALL : MSG_INV;
     o_hdr.dunit = UNIT_AGENT;
-    o_hdr.txn = txn_r;
+    // A Recall uses neither field
+    o_hdr.txn = recall_r ? '0 : txn_r;
     o_hdr.trk = trk_r;
     o_hdr.line = line_r;
-    o_hdr.req = req_r;
+    o_hdr.req = recall_r ? '0 : req_r;
     o_hdr.owner = owner_r;
   end
 

@@ -386,8 +386,10 @@ module cz_home_trk
     o_pf_hdr.trk = pf_idx;
     o_pf_hdr.line = t.req.line;
     o_pf_hdr.req = t.home_read ? i_node : t.req.req;
-    o_pf_hdr.grant = t.grant;
-    o_pf_hdr.acks = t.acks;
+    if (!t.home_read) begin
+      o_pf_hdr.grant = t.grant;
+      o_pf_hdr.acks  = t.acks;
+    end
   end
 
   always_comb begin
@@ -404,8 +406,10 @@ module cz_home_trk
     o_pr_hdr.trk = pr_idx;
     o_pr_hdr.line = t.req.line;
     o_pr_hdr.req = t.req.req;
-    o_pr_hdr.grant = t.grant;
-    o_pr_hdr.acks = t.acks;
+    if (t.r_msg == MSG_GRANT || (t.r_msg == MSG_DATA && !cz_iop_msg(t.req.msg))) begin
+      o_pr_hdr.grant = t.grant;
+      o_pr_hdr.acks  = t.acks;
+    end
     o_pr_hdr.err = t.r_err;
     o_pr_src = r_src[pr_idx];
     o_pr_buf = t.req.buf_idx;
