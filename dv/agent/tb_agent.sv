@@ -142,6 +142,7 @@ module tb_agent;
     if (!$value$plusargs("REQ_PCT=%d", req_pct)) req_pct = 50;
     if (!$value$plusargs("GETM_PCT=%d", getm_pct)) getm_pct = 40;
     if (!$value$plusargs("AMO_PCT=%d", amo_pct)) amo_pct = 3;
+    if (!$value$plusargs("AMO_BAD_PCT=%d", amo_bad_pct)) amo_bad_pct = 10;
     if (!$value$plusargs("STORE_PCT=%d", store_pct)) store_pct = 20;
     if (!$value$plusargs("GAP_PCT=%d", gap_pct)) gap_pct = 10;
     if (!$value$plusargs("FILL_READY_PCT=%d", fill_ready_pct)) fill_ready_pct = 70;

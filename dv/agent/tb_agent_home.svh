@@ -36,6 +36,9 @@ cz_node_t h_owner_node[MAX_LINES];
 // The transaction home is running on each line
 bit h_busy[MAX_LINES];
 bit h_wait_unblock[MAX_LINES];
+bit h_amo_wait[MAX_LINES];
+pkt_t h_amo[MAX_LINES];
+cz_msg_e h_last_answer[MAX_LINES];
 logic [TRK_W-1:0] h_trk[MAX_LINES];
 exp_t h_exp[MAX_LINES][$];
 
@@ -85,6 +88,8 @@ task automatic home_line_reset(input int unsigned idx);
   h_others[idx] = 0;
   h_busy[idx] = 1'b0;
   h_wait_unblock[idx] = 1'b0;
+  h_amo_wait[idx] = 1'b0;
+  h_last_answer[idx] = MSG_DATA;
   h_exp[idx].delete();
   hq[idx].delete();
   put_pending[idx] = 0;
@@ -154,7 +159,7 @@ task automatic send_fwd(input int unsigned idx, input cz_hdr_t hdr, input cz_pro
 endtask
 
 task automatic line_settle(input int unsigned idx);
-  if (h_exp[idx].size() == 0 && !h_wait_unblock[idx]) begin
+  if (h_exp[idx].size() == 0 && !h_wait_unblock[idx] && !h_amo_wait[idx]) begin
     h_busy[idx] = 1'b0;
   end
 endtask
@@ -245,6 +250,101 @@ function automatic tx_e random_tx();
   return chance(50) ? TX_GETS : TX_GETM;
 endfunction
 
+// RISC-V AMO on a line held as bits: returns the old value, a word
+// sign-extended, and writes the new one into the line
+function automatic logic [63:0] amo_apply(input cz_hdr_t req, input logic [63:0] operand,
+                                          ref line_bits_t line);
+  int unsigned at;
+  at = 8 * int'(req.offset);
+  if (req.amo_dw) begin
+    longint unsigned a;
+    longint unsigned b;
+    longint unsigned r;
+    a = line[at+:64];
+    b = operand;
+    case (req.amo_op)
+      AMO_SWAP: r = b;
+      AMO_ADD: r = a + b;
+      AMO_XOR: r = a ^ b;
+      AMO_AND: r = a & b;
+      AMO_OR: r = a | b;
+      AMO_MIN: r = longint'(a) < longint'(b) ? a : b;
+      AMO_MAX: r = longint'(a) > longint'(b) ? a : b;
+      AMO_MINU: r = a < b ? a : b;
+      default: r = a > b ? a : b;
+    endcase
+    line[at+:64] = r;
+    return a;
+  end else begin
+    int unsigned a;
+    int unsigned b;
+    int unsigned r;
+    a = line[at+:32];
+    b = operand[31:0];
+    case (req.amo_op)
+      AMO_SWAP: r = b;
+      AMO_ADD: r = a + b;
+      AMO_XOR: r = a ^ b;
+      AMO_AND: r = a & b;
+      AMO_OR: r = a | b;
+      AMO_MIN: r = int'(a) < int'(b) ? a : b;
+      AMO_MAX: r = int'(a) > int'(b) ? a : b;
+      AMO_MINU: r = a < b ? a : b;
+      default: r = a > b ? a : b;
+    endcase
+    line[at+:32] = r;
+    return longint'(int'(a));
+  end
+endfunction
+
+// Home takes an AMO: every copy is recalled, the requester's included
+task automatic home_take_amo(input int unsigned idx, input pkt_t pkt);
+  cz_hdr_t hdr;
+  hdr = new_hdr(idx, MSG_RECALL);
+  hdr.trk = TRK_W'($urandom);
+  h_trk[idx] = hdr.trk;
+  h_busy[idx] = 1'b1;
+  h_amo_wait[idx] = 1'b1;
+  h_amo[idx] = pkt;
+  if (h_own[idx] == OWN_DUT) begin
+    hdr.owner = 1'b1;
+    send_fwd(idx, hdr, PROBE_INV);
+    expect_msg(idx, MSG_RECALLDATA, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+  end else if (h_dut_shr[idx] || h_coarse[idx] || chance(20)) begin
+    send_fwd(idx, hdr, PROBE_INV);
+    expect_msg(idx, MSG_RECALLACK, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+  end
+  h_own[idx] = OWN_NONE;
+  h_dut_shr[idx] = 1'b0;
+  h_coarse[idx] = 1'b0;
+  h_others[idx] = 0;
+endtask
+
+// Every recall answered: apply the AMO to memory and answer. A misaligned
+// AMO, an unknown operation and a memory read error leave memory alone.
+task automatic home_finish_amo(input int unsigned idx);
+  cz_hdr_t req;
+  cz_hdr_t rsp;
+  line_bits_t result;
+  bit misaligned;
+  req = h_amo[idx].hdr;
+  misaligned = req.amo_dw ? req.offset[2:0] != 0 : req.offset[1:0] != 0;
+  rsp = new_hdr(idx, MSG_AMORESULT);
+  rsp.txn = req.txn;
+  rsp.trk = h_trk[idx];
+  rsp.err = misaligned || req.amo_op > AMO_MAXU || chance(err_pct);
+  result = '0;
+  if (!rsp.err) begin
+    result[63:0] = amo_apply(req, h_amo[idx].data[63:0], gold[idx]);
+    expect_amo_old[idx] = result[63:0];
+  end
+  expect_fill_err[idx] = rsp.err;
+  send_r(rsp, result, net_delay());
+  rsp_undelivered[idx]++;
+  h_amo_wait[idx] = 1'b0;
+  line_settle(idx);
+endtask
+
 // Home serves a request or writeback from the agent
 task automatic home_take_q(input int unsigned idx, input pkt_t pkt);
   cz_hdr_t req;
@@ -263,6 +363,10 @@ task automatic home_take_q(input int unsigned idx, input pkt_t pkt);
     rsp.txn = req.txn;
     rsp.trk = TRK_W'($urandom);
     send_r(rsp, '0, net_delay());
+    return;
+  end
+  if (req.msg == MSG_AMO) begin
+    home_take_amo(idx, pkt);
     return;
   end
 
@@ -330,6 +434,9 @@ endtask
 task automatic net_home_step();
   pkt_t pkt;
   for (int unsigned i = 0; i < num_lines; i++) begin
+    if (h_amo_wait[i] && h_exp[i].size() == 0) begin
+      home_finish_amo(i);
+    end
     if (h_busy[i]) begin
       continue;
     end
@@ -388,6 +495,31 @@ task automatic net_on_q(input cz_hdr_t hdr, input line_bits_t data);
                        l2_out_op[idx]));
       end
     end
+`ifndef CZ_NO_AMO
+    MSG_AMO: begin
+      if (hdr.txn >= TXN_W'(AGENT_MSHRS)) begin
+        fail($sformatf("AMO for line %h with txn %0d", hdr.line, hdr.txn));
+      end
+      if (put_pending[idx] != 0) begin
+        fail($sformatf("AMO for line %h while its writeback is pending", hdr.line));
+      end
+      if (!l2_out[idx] || l2_out_op[idx] != L2_AMO) begin
+        fail($sformatf("AMO for line %h the L2 did not ask for", hdr.line));
+      end else if (hdr.amo_op != l2_amo[idx].amo_op || hdr.amo_dw != l2_amo[idx].amo_dw
+                   || hdr.offset != l2_amo[idx].offset) begin
+        fail($sformatf("AMO for line %h with op %0d dw %0d offset %0d, the L2 asked for %0d %0d %0d",
+                       hdr.line, hdr.amo_op, hdr.amo_dw, hdr.offset, l2_amo[idx].amo_op,
+                       l2_amo[idx].amo_dw, l2_amo[idx].offset));
+      end else if (data[PAYLOAD_W-1:0] !== {64'd0, l2_amo[idx].data[63:0]}) begin
+        fail($sformatf("AMO for line %h carries operand flit %h, the L2 sent %h", hdr.line,
+                       data[PAYLOAD_W-1:0], l2_amo[idx].data[63:0]));
+      end
+      if (hdr.trk != '0 || hdr.req != '0 || hdr.grant != GRANT_S || hdr.acks != '0 || hdr.err
+          || hdr.owner || hdr.dirty || hdr.partial) begin
+        fail($sformatf("AMO for line %h sets fields it does not use", hdr.line));
+      end
+    end
+`endif
     MSG_PUTE, MSG_PUTM: begin
       if (hdr.txn < TXN_W'(AGENT_MSHRS) || hdr.txn >= TXN_W'(AGENT_MSHRS + AGENT_WBS)) begin
         fail($sformatf("Put for line %h with txn %0d", hdr.line, hdr.txn));
@@ -444,6 +576,7 @@ task automatic net_on_r(input cz_hdr_t hdr, input line_bits_t data);
   end
   e = h_exp[idx][found];
   h_exp[idx].delete(found);
+  h_last_answer[idx] = hdr.msg;
   if (hdr.dst != e.dst || hdr.dunit != e.dunit || hdr.trk != e.trk) begin
     fail($sformatf("message %0d for line %h with dst %0d unit %0d trk %0d", hdr.msg, hdr.line,
                    hdr.dst, hdr.dunit, hdr.trk));
@@ -474,7 +607,8 @@ task automatic net_delivered_r(input cz_hdr_t hdr);
   if (hdr.msg == MSG_PUTACK && idx >= 0 && put_pending[idx] > 0) begin
     put_pending[idx]--;
   end
-  if (hdr.msg inside {MSG_DATA, MSG_GRANT, MSG_INVACK} && idx >= 0 && rsp_undelivered[idx] > 0) begin
+  if (hdr.msg inside {MSG_DATA, MSG_GRANT, MSG_INVACK, MSG_AMORESULT} && idx >= 0
+      && rsp_undelivered[idx] > 0) begin
     rsp_undelivered[idx]--;
   end
 endtask

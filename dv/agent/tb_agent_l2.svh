@@ -17,9 +17,17 @@ line_bits_t given[MAX_LINES];
 bit given_dirty[MAX_LINES];
 
 // Error bit home set on the Data of each line's current request, and the
-// Data, Grant and InvAck messages for it not yet handed to the agent
+// Data, Grant, InvAck and AmoResult messages for it not yet handed to the
+// agent
 bit expect_fill_err[MAX_LINES];
 int unsigned rsp_undelivered[MAX_LINES];
+
+// The AMO each line has outstanding, and the old value home returned for it
+cz_l2_req_t l2_amo[MAX_LINES];
+logic [63:0] expect_amo_old[MAX_LINES];
+
+// Share of AMOs that are misaligned or name no operation
+int unsigned amo_bad_pct;
 
 // Request channel
 cz_l2_req_t req_beats[$];
@@ -102,6 +110,14 @@ task automatic l2_issue(input int unsigned idx, input cz_l2_op_e op);
     beat.amo_dw = 1'($urandom % 2);
     beat.offset = beat.amo_dw ? 6'(($urandom % 8) << 3) : 6'(($urandom % 16) << 2);
     beat.data = {$urandom, $urandom, $urandom, $urandom};
+    if (chance(amo_bad_pct)) begin
+      if (chance(50)) begin
+        beat.amo_op = cz_amo_e'(rand_range(9, 15));
+      end else begin
+        beat.offset = beat.offset | 6'(rand_range(1, beat.amo_dw ? 7 : 3));
+      end
+    end
+    l2_amo[idx] = beat;
   end
   if (op == L2_PUTE || op == L2_PUTM) begin
     for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
@@ -224,10 +240,24 @@ task automatic l2_fill_install(input cz_l2_fill_t first, input line_bits_t bits)
       end
     end
     L2_AMO: begin
+`ifdef CZ_NO_AMO
       if (first.kind != FILL_AMO || !first.err) begin
         fail($sformatf("AMO of line %h completed by fill kind %0d err %0d", first.line,
                        first.kind, first.err));
       end
+`else
+      if (first.kind != FILL_AMO || first.err != expect_fill_err[idx]) begin
+        fail($sformatf("AMO of line %h completed by fill kind %0d err %0d, expected err %0d",
+                       first.line, first.kind, first.err, expect_fill_err[idx]));
+      end else if (!first.err && bits[63:0] !== expect_amo_old[idx]) begin
+        fail($sformatf("AMO of line %h returned %h, expected %h", first.line, bits[63:0],
+                       expect_amo_old[idx]));
+      end
+      if (l2_st[idx] != L2_STATE_I) begin
+        fail($sformatf("L2 kept line %h in %s across its own AMO", first.line,
+                       state_name(l2_st[idx])));
+      end
+`endif
     end
     default: fail($sformatf("fill for line %h during its eviction", first.line));
   endcase
@@ -268,8 +298,10 @@ task automatic l2_fill_step();
                  || l2_fill.err != fill_first.err) begin
       fail("fill beats of one transfer differ in kind, line or err");
     end
-    if (fill_is_line(l2_fill.kind)) begin
+    if (fill_beat < BEATS_PER_LINE) begin
       fill_bits[fill_beat*PAYLOAD_W+:PAYLOAD_W] = l2_fill.data;
+    end
+    if (fill_is_line(l2_fill.kind)) begin
       if (l2_fill.last != (fill_beat == BEATS_PER_LINE - 1)) begin
         fail("line fill with a misplaced last beat");
       end

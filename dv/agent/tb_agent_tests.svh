@@ -340,8 +340,26 @@ task automatic case_unexpected();
   wait_all_done();
 endtask
 
-// AMOs in every line state, including one behind a pending writeback
+// One AMO with chosen fields
+task automatic issue_amo(input int unsigned idx, input cz_amo_e op, input bit dw,
+                         input logic [OFFSET_W-1:0] offset, input logic [63:0] operand);
+  int unsigned bad_pct;
+  bad_pct = amo_bad_pct;
+  amo_bad_pct = 0;
+  l2_issue(idx, L2_AMO);
+  amo_bad_pct = bad_pct;
+  req_beats[$].amo_op = op;
+  req_beats[$].amo_dw = dw;
+  req_beats[$].offset = offset;
+  req_beats[$].data = {64'(~operand), operand};
+  l2_amo[idx] = req_beats[$];
+endtask
+
+// AMOs with the L2 holding the line in M, E, S and I. Home recalls the
+// requester's own copy before it answers, so the agent must serve that
+// Recall while its AMO waits.
 task automatic case_amo();
+  line_bits_t kept;
   own_line(0, 1'b1);
   own_line(1, 1'b0);
   share_line(2);
@@ -349,12 +367,89 @@ task automatic case_amo();
     l2_issue(k, L2_AMO);
   end
   wait_all_done();
+`ifndef CZ_NO_AMO
+  check(h_last_answer[0] == MSG_RECALLDATA, "own M copy not recalled with RecallData");
+  check(h_last_answer[1] == MSG_RECALLDATA, "own E copy not recalled with RecallData");
+  check(h_last_answer[2] == MSG_RECALLACK, "own S copy not recalled with RecallAck");
+`endif
+
+  // Behind a pending writeback: the AMO waits in the agent for the PutAck
+  if (l2_st[0] != L2_STATE_M) begin
+    l2_st[0] = L2_STATE_I;
+    own_line(0, 1'b1);
+  end
   evict_held(0);
   l2_issue(0, L2_AMO);
   tick(100);
   check(l2_out[0], "AMO completed while the writeback of its line was pending");
+  check(hq[0].size() == 1, "AMO left the agent while the writeback of its line was pending");
   home_hold[0] = 1'b0;
   wait_all_done();
+
+  // Extremes at both sizes, upper and lower word of a doubleword
+  for (int unsigned k = 0; k < 8; k++) begin
+    gold[4+k][255:0] = {64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF,
+                        64'hFFFF_FFFF_8000_0000, 64'h7FFF_FFFF_FFFF_FFFF};
+  end
+  issue_amo(4, AMO_ADD, 1'b1, 6'd0, 64'd1);
+  issue_amo(5, AMO_MIN, 1'b1, 6'd8, 64'd5);
+  issue_amo(6, AMO_MAXU, 1'b1, 6'd24, 64'd1);
+  issue_amo(7, AMO_ADD, 1'b0, 6'd0, 64'd1);
+  issue_amo(8, AMO_MIN, 1'b0, 6'd4, 64'h0000_0000_7FFF_FFFF);
+  issue_amo(9, AMO_MAX, 1'b0, 6'd12, 64'hFFFF_FFFF_0000_0001);
+  issue_amo(10, AMO_SWAP, 1'b0, 6'd60, 64'h1234_5678_9ABC_DEF0);
+  issue_amo(11, AMO_XOR, 1'b1, 6'd56, 64'hFFFF_0000_FFFF_0000);
+  wait_all_done();
+
+`ifndef CZ_NO_AMO
+  // Error outcomes leave memory alone: misaligned at each size, an
+  // unknown operation, and a memory read error
+  for (int unsigned k = 0; k < 4; k++) begin
+    kept = gold[12+k];
+    unique case (k)
+      0: issue_amo(12 + k, AMO_ADD, 1'b0, 6'd6, 64'd1);
+      1: issue_amo(12 + k, AMO_ADD, 1'b1, 6'd12, 64'd1);
+      2: issue_amo(12 + k, cz_amo_e'(4'd12), 1'b1, 6'd0, 64'd1);
+      default: begin
+        err_pct = 100;
+        issue_amo(12 + k, AMO_SWAP, 1'b1, 6'd0, 64'd1);
+      end
+    endcase
+    wait_line_done(12 + k);
+    err_pct = 0;
+    check(expect_fill_err[12+k], "AMO error outcome without err");
+    check(gold[12+k] == kept, "AMO with an error outcome changed memory");
+  end
+`endif
+  wait_all_done();
+endtask
+
+// FwdReadOnce for the I/O port, from the L2 and from a writeback buffer.
+// The owner keeps its state, and so does the buffer, which then still
+// serves a FwdGetM.
+task automatic case_readonce();
+  for (int unsigned dirty = 0; dirty < 2; dirty++) begin
+    int unsigned idx;
+    idx = dirty;
+    own_line(idx, dirty[0]);
+    wait_other(idx, TX_READONCE);
+    check(h_last_answer[idx] == MSG_DATA, "FwdReadOnce not answered with Data");
+    check(l2_st[idx] == (dirty ? L2_STATE_M : L2_STATE_E), "FwdReadOnce changed the L2 state");
+    check(h_own[idx] == OWN_DUT, "FwdReadOnce changed the owner");
+    // The owner still serves a later forward
+    wait_other(idx, TX_GETS);
+    check(l2_st[idx] == L2_STATE_S, "FwdGetS after FwdReadOnce did not leave S");
+
+    idx = 2 + dirty;
+    own_line(idx, dirty[0]);
+    evict_held(idx);
+    wait_other(idx, TX_READONCE);
+    check(h_last_answer[idx] == MSG_DATA, "FwdReadOnce not answered with Data from the buffer");
+    wait_other(idx, TX_GETM);
+    check(h_last_answer[idx] == MSG_DATA, "FwdGetM after FwdReadOnce not served from the buffer");
+    home_hold[idx] = 1'b0;
+    wait_all_done();
+  end
 endtask
 
 task automatic run_scenario(input string name);
@@ -367,6 +462,7 @@ task automatic run_scenario(input string name);
     "put_loses": case_put_loses();
     "unexpected": case_unexpected();
     "amo": case_amo();
+    "readonce": case_readonce();
     default: $fatal(1, "unknown scenario %s", name);
   endcase
   wait_all_done();

@@ -1,9 +1,10 @@
 // Miss trackers of the agent. Each L2 miss, upgrade or AMO takes one of 16
-// trackers, which sends the request to the line's home, collects the Data
-// or Grant and the invalidation acknowledgements in any order, and asks the
-// fill sequencer for the fill once nothing is missing. Unblock leaves only
-// after the L2 has accepted the last beat of the fill, and the tracker is
-// freed when its Unblock is taken by the class R multiplexer.
+// trackers, which sends the request to the line's home, collects the Data,
+// Grant or AmoResult and the invalidation acknowledgements in any order, and
+// asks the fill sequencer for the fill once nothing is missing. Unblock
+// leaves only after the L2 has accepted the last beat of a line fill, and the
+// tracker is freed when its Unblock is taken by the class R multiplexer. An
+// AMO needs no Unblock and is freed with its one-beat fill.
 module cz_agent_mshr
   import cz_pkg::*;
   import cz_agent_pkg::*;
@@ -60,6 +61,14 @@ module cz_agent_mshr
     output cz_err_rec_t                   o_err
 );
 
+  // In a build without the AMO unit an AMO sends nothing and is answered
+  // here with an error fill, so its tracker is complete from the start
+`ifdef CZ_NO_AMO
+  localparam logic AMO_LOCAL = 1'b1;
+`else
+  localparam logic AMO_LOCAL = 1'b0;
+`endif
+
   typedef enum logic [1:0] {
     OP_GETS    = 2'd0,
     OP_GETM    = 2'd1,
@@ -110,6 +119,16 @@ module cz_agent_mshr
   // Inv or Recall hits
   logic        [AGENT_MSHRS-1:0] inv_hit;
 
+  // AMO operand, held from allocation until its flit has left. One AMO at a
+  // time waits to be sent, so the 16 trackers need no operand storage.
+  logic                          amo_wait;
+  logic                          amo_staged;
+  cz_amo_e                       amo_op;
+  logic                          amo_dw;
+  logic        [   OFFSET_W-1:0] amo_offset;
+  logic        [           63:0] amo_operand;
+  logic                          amo_ok;
+
   // Request output
   logic        [AGENT_MSHRS-1:0] q_want;
   // Only the grant index is used
@@ -120,6 +139,9 @@ module cz_agent_mshr
   logic                          q_grant_valid;
   logic                          q_load;
   logic                          q_valid_r;
+  logic                          q_amo_r;
+  logic                          q_second_r;
+  logic                          q_last;
   cz_hdr_t                       q_hdr_r;
   cz_hdr_t                       q_hdr;
 
@@ -131,9 +153,11 @@ module cz_agent_mshr
   mshr_id_t                      r_grant_id;
   logic                          r_grant_valid;
   logic                          r_load;
-  logic                          r_valid_r;
-  mshr_id_t                      r_id_r;
+  logic                          r_fifo_ready;
+  logic                          r_valid;
+  mshr_id_t                      r_id;
   logic                          r_take;
+  logic        [AGENT_MSHRS-1:0] queued_r;
   cz_hdr_t                       r_hdr;
 
   // Error report
@@ -152,8 +176,8 @@ module cz_agent_mshr
     end
   end
 
-  assign o_alloc_ready = free_any;
-  assign alloc = i_alloc_valid && free_any;
+  assign o_alloc_ready = free_any && !amo_wait;
+  assign alloc = i_alloc_valid && o_alloc_ready;
 
   always_comb begin
     unique case (i_alloc_req.op)
@@ -186,9 +210,11 @@ module cz_agent_mshr
       && rsp_op == OP_UPGRADE;
   assign invack_ok = i_rsp_head.msg == MSG_INVACK && rsp_live && !started_r[rsp_id]
       && (rsp_op == OP_GETM || rsp_op == OP_UPGRADE);
-  assign rsp_ok = data_ok || grant_ok || invack_ok;
+  assign rsp_ok = data_ok || grant_ok || invack_ok || amo_ok;
 
-  assign o_rsp_keep_data = i_rsp_head_valid && data_ok;
+  // AmoResult's one data flit is kept in the tracker's first miss data row,
+  // where the fill sequencer reads the old value
+  assign o_rsp_keep_data = i_rsp_head_valid && (data_ok || amo_ok);
   assign rsp_acks = ack_bal_t'({1'b0, i_rsp_head.acks});
   assign data_end = i_rsp_tail_valid && !i_rsp_head_valid && data_open_r;
 
@@ -196,7 +222,7 @@ module cz_agent_mshr
     if (!i_rst_n) begin
       data_open_r <= 1'b0;
       data_id_r   <= '0;
-    end else if (i_rsp_head_valid && data_ok) begin
+    end else if (i_rsp_head_valid && (data_ok || amo_ok)) begin
       data_open_r <= 1'b1;
       data_id_r   <= rsp_id;
     end else if (data_end) begin
@@ -211,8 +237,9 @@ module cz_agent_mshr
     end
   end
 
-  // A probe never meets a fill of its own line at the L2 port. Only the AMO
-  // answer, which no home orders, can otherwise run into one.
+  // A probe never meets a fill of its own line at the L2 port. Home orders
+  // its own messages, but the local AMO error answer of a build without the
+  // AMO unit can otherwise run into one.
   always_comb begin
     o_probe_hold = 1'b0;
     for (int unsigned i = 0; i < AGENT_MSHRS; i++) begin
@@ -229,6 +256,7 @@ module cz_agent_mshr
       sent_r      <= '0;
       lost_r      <= '0;
       have_r      <= '0;
+      queued_r    <= '0;
       data_wait_r <= '0;
       granted_r   <= '0;
       started_r   <= '0;
@@ -240,10 +268,9 @@ module cz_agent_mshr
       lost_r <= lost_r | inv_hit;
       if (alloc) begin
         valid_r[free_id]     <= 1'b1;
-        // An AMO is answered here, without a message, until the AMO unit
-        // exists: its tracker is complete from the start.
-        sent_r[free_id]      <= alloc_op == OP_AMO;
-        have_r[free_id]      <= alloc_op == OP_AMO;
+        sent_r[free_id]      <= AMO_LOCAL && alloc_op == OP_AMO;
+        have_r[free_id]      <= AMO_LOCAL && alloc_op == OP_AMO;
+        queued_r[free_id]    <= 1'b0;
         lost_r[free_id]      <= 1'b0;
         data_wait_r[free_id] <= 1'b0;
         granted_r[free_id]   <= 1'b0;
@@ -259,7 +286,7 @@ module cz_agent_mshr
           bal_r[rsp_id] <= bal_r[rsp_id] - ack_bal_t'(1);
         end else begin
           have_r[rsp_id]      <= 1'b1;
-          data_wait_r[rsp_id] <= data_ok;
+          data_wait_r[rsp_id] <= data_ok || amo_ok;
           granted_r[rsp_id]   <= grant_ok;
           bal_r[rsp_id]       <= bal_r[rsp_id] + rsp_acks;
         end
@@ -276,8 +303,11 @@ module cz_agent_mshr
           valid_r[i_fill_done_id] <= 1'b0;
         end
       end
+      if (r_load) begin
+        queued_r[r_grant_id] <= 1'b1;
+      end
       if (r_take) begin
-        valid_r[r_id_r] <= 1'b0;
+        valid_r[r_id] <= 1'b0;
       end
     end
   end
@@ -288,9 +318,9 @@ module cz_agent_mshr
       op_r[free_id]   <= alloc_op;
       line_r[free_id] <= i_alloc_req.line;
       home_r[free_id] <= i_alloc_home;
-      err_r[free_id]  <= alloc_op == OP_AMO;
+      err_r[free_id]  <= AMO_LOCAL && alloc_op == OP_AMO;
     end
-    if (i_rsp_head_valid && (data_ok || grant_ok)) begin
+    if (i_rsp_head_valid && (data_ok || grant_ok || amo_ok)) begin
       grant_r[rsp_id] <= i_rsp_head.grant;
       err_r[rsp_id]   <= i_rsp_head.err;
       trk_r[rsp_id]   <= i_rsp_head.trk;
@@ -315,9 +345,11 @@ module cz_agent_mshr
 
   // Requests to home
   // The header is captured when the tracker is picked. An Upgrade whose S
-  // copy was taken by an Inv or Recall before that point leaves as GetM.
+  // copy was taken by an Inv or Recall before that point leaves as GetM. An
+  // AMO is the only two-flit request, with its operand in the second flit.
   assign q_want = valid_r & ~sent_r;
-  assign q_load = q_grant_valid && (!q_valid_r || i_txq_ready);
+  assign q_last = !q_amo_r || q_second_r;
+  assign q_load = q_grant_valid && (!q_valid_r || (i_txq_ready && q_last));
 
   cz_rr_arb #(
       .N(AGENT_MSHRS)
@@ -340,17 +372,28 @@ module cz_agent_mshr
     unique case (op_r[q_grant_id])
       OP_GETM: q_hdr.msg = MSG_GETM;
       OP_UPGRADE: q_hdr.msg = lost_r[q_grant_id] || inv_hit[q_grant_id] ? MSG_GETM : MSG_UPGRADE;
+      OP_AMO: begin
+        q_hdr.msg = MSG_AMO;
+        q_hdr.amo_op = amo_op;
+        q_hdr.amo_dw = amo_dw;
+        q_hdr.offset = amo_offset;
+      end
       default: q_hdr.msg = MSG_GETS;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      q_valid_r <= 1'b0;
+      q_valid_r  <= 1'b0;
+      q_amo_r    <= 1'b0;
+      q_second_r <= 1'b0;
     end else if (q_load) begin
-      q_valid_r <= 1'b1;
-    end else if (i_txq_ready) begin
-      q_valid_r <= 1'b0;
+      q_valid_r  <= 1'b1;
+      q_amo_r    <= op_r[q_grant_id] == OP_AMO;
+      q_second_r <= 1'b0;
+    end else if (q_valid_r && i_txq_ready) begin
+      q_valid_r  <= !q_last;
+      q_second_r <= !q_last;
     end
   end
 
@@ -361,12 +404,68 @@ module cz_agent_mshr
   end
 
   assign o_txq_valid = q_valid_r;
-  assign o_txq_flit = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(q_hdr_r)};
+
+  always_comb begin
+    o_txq_flit.head = !q_second_r;
+    o_txq_flit.tail = q_last;
+    o_txq_flit.payload = cz_payload_t'(q_hdr_r);
+    if (q_second_r) begin
+      o_txq_flit.payload = cz_payload_t'(amo_operand);
+    end
+  end
+
+  // AMO staging
+`ifdef CZ_NO_AMO
+  assign amo_wait = 1'b0;
+  assign amo_ok = 1'b0;
+  assign amo_staged = 1'b0;
+  assign amo_op = AMO_SWAP;
+  assign amo_dw = 1'b0;
+  assign amo_offset = '0;
+  assign amo_operand = '0;
+`else
+  logic                   amo_staged_r;
+  cz_amo_e                amo_op_r;
+  logic                   amo_dw_r;
+  logic    [OFFSET_W-1:0] amo_offset_r;
+  logic    [        63:0] amo_operand_r;
+
+  assign amo_wait = amo_staged_r && i_alloc_req.op == L2_AMO;
+  assign amo_ok = i_rsp_head.msg == MSG_AMORESULT && rsp_live && !have_r[rsp_id]
+      && rsp_op == OP_AMO;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      amo_staged_r <= 1'b0;
+    end else if (alloc && alloc_op == OP_AMO) begin
+      amo_staged_r <= 1'b1;
+    end else if (q_valid_r && q_second_r && i_txq_ready) begin
+      amo_staged_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc && alloc_op == OP_AMO) begin
+      amo_op_r      <= i_alloc_req.amo_op;
+      amo_dw_r      <= i_alloc_req.amo_dw;
+      amo_offset_r  <= i_alloc_req.offset;
+      amo_operand_r <= i_alloc_req.data[63:0];
+    end
+  end
+
+  assign amo_staged = amo_staged_r;
+  assign amo_op = amo_op_r;
+  assign amo_dw = amo_dw_r;
+  assign amo_offset = amo_offset_r;
+  assign amo_operand = amo_operand_r;
+`endif
 
   // Unblock to home
-  assign r_want = filled_r & valid_r & ~(r_valid_r ? (AGENT_MSHRS'(1) << r_id_r) : '0);
-  assign r_load = r_grant_valid && (!r_valid_r || i_txr_ready);
-  assign r_take = r_valid_r && i_txr_ready;
+  // Picked trackers queue their number in a two-entry FIFO. Its ready is a
+  // flop, so the NI's ready never reaches this arbiter's pointer.
+  assign r_want = filled_r & valid_r & ~queued_r;
+  assign r_load = r_grant_valid && r_fifo_ready;
+  assign r_take = r_valid && i_txr_ready;
 
   cz_rr_arb #(
       .N(AGENT_MSHRS)
@@ -380,29 +479,35 @@ module cz_agent_mshr
       .o_valid    (r_grant_valid)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_valid_r <= 1'b0;
-      r_id_r    <= '0;
-    end else if (r_load) begin
-      r_valid_r <= 1'b1;
-      r_id_r    <= r_grant_id;
-    end else if (i_txr_ready) begin
-      r_valid_r <= 1'b0;
-    end
-  end
+  // The count is not needed
+  // verilator lint_off PINCONNECTEMPTY
+  cz_fifo #(
+      .WIDTH(MSHR_W),
+      .DEPTH(2)
+  ) u_unblock_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(r_load),
+      .o_ready(r_fifo_ready),
+      .i_data (r_grant_id),
+      .o_valid(r_valid),
+      .i_ready(i_txr_ready),
+      .o_data (r_id),
+      .o_count()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   always_comb begin
     r_hdr = '0;
-    r_hdr.dst = home_r[r_id_r];
+    r_hdr.dst = home_r[r_id];
     r_hdr.msg = MSG_UNBLOCK;
     r_hdr.dunit = UNIT_HOME;
-    r_hdr.txn = TXN_W'(r_id_r);
-    r_hdr.trk = trk_r[r_id_r];
-    r_hdr.line = line_r[r_id_r];
+    r_hdr.txn = TXN_W'(r_id);
+    r_hdr.trk = trk_r[r_id];
+    r_hdr.line = line_r[r_id];
   end
 
-  assign o_txr_valid = r_valid_r;
+  assign o_txr_valid = r_valid;
   assign o_txr_flit = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(r_hdr)};
 
   assign o_busy = valid_r;
@@ -442,7 +547,14 @@ module cz_agent_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       r_load |-> filled_r[r_grant_id] && op_r[r_grant_id] != OP_AMO);
   a_data_framing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_end |-> i_rsp_tail.msg == MSG_DATA);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_end |-> i_rsp_tail.msg == MSG_DATA || i_rsp_tail.msg == MSG_AMORESULT);
+  a_amo_one_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      q_load && op_r[q_grant_id] == OP_AMO |-> amo_staged && !(q_valid_r && q_amo_r));
+  a_unblock_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_valid |-> valid_r[r_id] && queued_r[r_id] && filled_r[r_id]);
   a_q_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_txq_valid && !i_txq_ready |=> o_txq_valid && $stable(
