@@ -89,8 +89,8 @@ module cz_agent
 
   // Fills
   logic        [             AGENT_MSHRS-1:0] fill_ready;
-  cz_fill_e                                   fill_kind       [AGENT_MSHRS];
-  cz_line_t                                   fill_line       [AGENT_MSHRS];
+  cz_fill_e                                   fill_kind        [AGENT_MSHRS];
+  cz_line_t                                   fill_line        [AGENT_MSHRS];
   logic        [             AGENT_MSHRS-1:0] fill_err;
   logic                                       fill_start;
   mshr_id_t                                   fill_start_id;
@@ -103,6 +103,7 @@ module cz_agent
   logic                                       probe_hold;
   cz_line_t                                   wb_probe_line;
   logic                                       wb_probe_hit;
+  logic                                       wb_probe_filling;
   logic                                       wb_probe_dirty;
   line_data_t                                 wb_probe_data;
 
@@ -198,26 +199,27 @@ module cz_agent
 
   // Writeback buffers
   cz_agent_wb u_wb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_put_valid  (put_valid),
-      .o_put_ready  (put_ready),
-      .i_put        (req),
-      .i_put_home   (req_home),
-      .i_req_line   (req.line),
-      .o_req_hit    (wb_req_hit),
-      .i_probe_line (wb_probe_line),
-      .o_probe_hit  (wb_probe_hit),
-      .o_probe_dirty(wb_probe_dirty),
-      .o_probe_data (wb_probe_data),
-      .i_ack_valid  (rsp_head_valid && rsp_head_is_ack),
-      .i_ack_id     (wb_id_t'(rsp_head.txn)),
-      .i_ack_line   (rsp_head.line),
-      .o_ack_ok     (ack_ok),
-      .o_tx_valid   (q_valid[Q_SRC_WB]),
-      .i_tx_ready   (q_ready[Q_SRC_WB]),
-      .o_tx_flit    (q_flit[Q_SRC_WB]),
-      .o_busy       (wb_busy)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_put_valid    (put_valid),
+      .o_put_ready    (put_ready),
+      .i_put          (req),
+      .i_put_home     (req_home),
+      .i_req_line     (req.line),
+      .o_req_hit      (wb_req_hit),
+      .i_probe_line   (wb_probe_line),
+      .o_probe_hit    (wb_probe_hit),
+      .o_probe_filling(wb_probe_filling),
+      .o_probe_dirty  (wb_probe_dirty),
+      .o_probe_data   (wb_probe_data),
+      .i_ack_valid    (rsp_head_valid && rsp_head_is_ack),
+      .i_ack_id       (wb_id_t'(rsp_head.txn)),
+      .i_ack_line     (rsp_head.line),
+      .o_ack_ok       (ack_ok),
+      .o_tx_valid     (q_valid[Q_SRC_WB]),
+      .i_tx_ready     (q_ready[Q_SRC_WB]),
+      .o_tx_flit      (q_flit[Q_SRC_WB]),
+      .o_busy         (wb_busy)
   );
 
   // Response intake
@@ -297,6 +299,7 @@ module cz_agent
       .i_presp      (i_l2_presp),
       .o_wb_line    (wb_probe_line),
       .i_wb_hit     (wb_probe_hit),
+      .i_wb_filling (wb_probe_filling),
       .i_wb_dirty   (wb_probe_dirty),
       .i_wb_data    (wb_probe_data),
       .o_tx_valid   (r_valid[R_SRC_PROBE]),

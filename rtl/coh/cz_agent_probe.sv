@@ -1,9 +1,10 @@
-// Probe engine of the agent. Class F messages take one of four slots in
-// arrival order, and each slot sends one L2 probe whose id is the slot number,
-// so up to four probes are in flight. Probe responses may return in any order
-// and are stored in their slot. Slots then answer in arrival order on class
-// R, with data from the L2 or, when the L2 no longer holds the line, from the
-// writeback buffer that took its eviction.
+// Probe engine of the agent. Class F messages take one of four slots and are
+// probed in arrival order with the slot number as the probe id, so up to four
+// probes are in flight. The reply to each probe response is built as that
+// response arrives: its line data goes straight from the L2 to class R, or
+// comes from the writeback buffer that took the line's eviction, so no slot
+// stores a line. Only a FwdGetS keeps a copy, for the CopyBack that follows
+// its Data.
 module cz_agent_probe
   import cz_pkg::*;
   import cz_agent_pkg::*;
@@ -28,6 +29,7 @@ module cz_agent_probe
     // Writeback buffer lookup
     output cz_line_t     o_wb_line,
     input  logic         i_wb_hit,
+    input  logic         i_wb_filling,
     input  logic         i_wb_dirty,
     input  line_data_t   i_wb_data,
     // Responses to the class R multiplexer
@@ -55,14 +57,7 @@ module cz_agent_probe
   // Slots
   logic        [     SLOTS-1:0] valid_r;
   logic        [     SLOTS-1:0] probed_r;
-  logic        [     SLOTS-1:0] answered_r;
-  logic        [     SLOTS-1:0] has_data_r;
-  logic        [     SLOTS-1:0] dirty_r;
-  fwd_t                         fwd_r         [SLOTS];
-  line_data_t                   data_r        [SLOTS];
-  probe_id_t                    alloc_ptr_r;
-  probe_id_t                    issue_ptr_r;
-  probe_id_t                    emit_ptr_r;
+  fwd_t                         fwd_r        [         SLOTS];
 
   // Intake, which keeps only the fields its replies need
   // verilator lint_off UNUSEDSIGNAL
@@ -71,28 +66,56 @@ module cz_agent_probe
   logic                         in_known;
   logic                         in_take;
   logic                         in_store;
+  logic                         free_any;
+  probe_id_t                    free_id;
 
-  // Probe responses
+  // Probe issue order
+  logic                         issue_valid;
+  probe_id_t                    issue_id;
+  logic                         issue_take;
+
+  // Reply to the response on the probe response channel
+  logic                         reply_r;
+  probe_id_t                    slot_r;
+  logic                         owned_r;
+  logic                         from_l2_r;
+  logic                         from_wb_r;
+  logic                         dirty_r;
+  logic                         drain_r;
+  logic                         second_r;
+  logic        [OUT_BEAT_W-1:0] beat_r;
+  logic                         sent_r;
+  logic                         presp_done_r;
   beat_t                        presp_beat_r;
-  logic                         presp_take;
-  logic                         presp_owned;
-
-  // Emission
-  logic                         emit_active_r;
-  logic                         emit_begin;
-  logic                         emit_msg_r;
-  logic        [OUT_BEAT_W-1:0] emit_beat_r;
-  fwd_t                         emit_fwd;
-  logic                         emit_ready;
-  logic                         emit_take;
-  logic                         emit_tail;
-  logic                         emit_done;
-  logic                         emit_second;
-  cz_hdr_t                      emit_hdr;
-  logic                         emit_has_data;
+  cz_payload_t                  copy_r       [BEATS_PER_LINE];
+  fwd_t                         reply_fwd;
+  // Only the message, owner bit and line pick the data source
+  // verilator lint_off UNUSEDSIGNAL
+  fwd_t                         start_fwd;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                         start;
+  logic                         start_owned;
+  logic                         start_wants;
   logic                         wants_data;
-  logic                         wb_take;
-  logic        [           2:0] emit_flits;
+  logic                         has_data;
+  logic                         two_messages;
+  logic                         stream_beat;
+  logic                         presp_take;
+  logic                         presp_last;
+  logic                         finish;
+  logic                         reply_err;
+
+  // Reply flits
+  cz_hdr_t                      hdr;
+  logic        [           2:0] hdr_flits;
+  logic                         gen_valid;
+  logic                         gen_take;
+  logic                         gen_tail;
+  cz_flit_t                     gen_flit;
+  cz_payload_t                  gen_data;
+  logic                         out_valid_r;
+  cz_flit_t                     out_flit_r;
+  logic                         out_free;
 
   // Error report
   logic                         err_valid_r;
@@ -102,16 +125,27 @@ module cz_agent_probe
   assign in_hdr = cz_hdr_t'(i_rxf_flit.payload);
   assign in_known = in_hdr.msg == MSG_FWDGETS || in_hdr.msg == MSG_FWDGETM
       || in_hdr.msg == MSG_FWDREADONCE || in_hdr.msg == MSG_INV || in_hdr.msg == MSG_RECALL;
-  assign o_rxf_ready = i_rst_n && !valid_r[alloc_ptr_r];
+  assign o_rxf_ready = i_rst_n && free_any;
   assign in_take = i_rxf_valid && o_rxf_ready;
   assign in_store = in_take && in_known;
 
   assign o_inv_valid = in_store && (in_hdr.msg == MSG_INV || in_hdr.msg == MSG_RECALL);
   assign o_inv_line = in_hdr.line;
 
+  always_comb begin
+    free_any = 1'b0;
+    free_id  = '0;
+    for (int unsigned i = SLOTS; i > 0; i--) begin
+      if (!valid_r[i-1]) begin
+        free_any = 1'b1;
+        free_id  = probe_id_t'(i - 1);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (in_store) begin
-      fwd_r[alloc_ptr_r] <= '{
+      fwd_r[free_id] <= '{
           msg: in_hdr.msg,
           home: in_hdr.src,
           line: in_hdr.line,
@@ -123,179 +157,255 @@ module cz_agent_probe
     end
   end
 
-  // Probe issue, in slot order
-  assign o_probe_valid = valid_r[issue_ptr_r] && !probed_r[issue_ptr_r] && !i_probe_hold;
-  assign o_probe.id = issue_ptr_r;
-  assign o_probe.line = fwd_r[issue_ptr_r].line;
+  // Probe issue, in arrival order
+  // The queue holds at most one entry per slot, so it never refuses one.
+  // verilator lint_off PINCONNECTEMPTY
+  cz_fifo #(
+      .WIDTH(PROBE_ID_W),
+      .DEPTH(SLOTS)
+  ) u_issue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(in_store),
+      .o_ready(),
+      .i_data (free_id),
+      .o_valid(issue_valid),
+      .i_ready(issue_take),
+      .o_data (issue_id),
+      .o_count()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign o_probe_valid = issue_valid && !i_probe_hold;
+  assign issue_take = o_probe_valid && i_probe_ready;
+  assign o_probe.id = issue_id;
+  assign o_probe.line = fwd_r[issue_id].line;
+
   always_comb begin
-    unique case (fwd_r[issue_ptr_r].msg)
+    unique case (fwd_r[issue_id].msg)
       MSG_FWDGETS: o_probe.kind = PROBE_SHARE;
       MSG_FWDREADONCE: o_probe.kind = PROBE_READ;
       default: o_probe.kind = PROBE_INV;
     endcase
   end
 
-  // Probe responses
-  assign o_presp_ready = i_rst_n;
-  assign presp_take = i_presp_valid && o_presp_ready;
-  assign presp_owned = i_presp.state == L2_STATE_E || i_presp.state == L2_STATE_M;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      presp_beat_r <= '0;
-    end else if (presp_take) begin
-      presp_beat_r <= i_presp.last ? '0 : presp_beat_r + 1'b1;
-    end
-  end
-
   // Slot state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r     <= '0;
-      probed_r    <= '0;
-      answered_r  <= '0;
-      has_data_r  <= '0;
-      dirty_r     <= '0;
-      alloc_ptr_r <= '0;
-      issue_ptr_r <= '0;
-      emit_ptr_r  <= '0;
+      valid_r  <= '0;
+      probed_r <= '0;
     end else begin
       if (in_store) begin
-        valid_r[alloc_ptr_r]    <= 1'b1;
-        probed_r[alloc_ptr_r]   <= 1'b0;
-        answered_r[alloc_ptr_r] <= 1'b0;
-        has_data_r[alloc_ptr_r] <= 1'b0;
-        dirty_r[alloc_ptr_r]    <= 1'b0;
-        alloc_ptr_r             <= alloc_ptr_r + 1'b1;
+        valid_r[free_id]  <= 1'b1;
+        probed_r[free_id] <= 1'b0;
       end
-      if (o_probe_valid && i_probe_ready) begin
-        probed_r[issue_ptr_r] <= 1'b1;
-        issue_ptr_r           <= issue_ptr_r + 1'b1;
+      if (issue_take) begin
+        probed_r[issue_id] <= 1'b1;
       end
-      if (presp_take && i_presp.last) begin
-        answered_r[i_presp.id] <= 1'b1;
-        has_data_r[i_presp.id] <= presp_owned;
-        dirty_r[i_presp.id]    <= i_presp.state == L2_STATE_M;
-      end
-      if (emit_begin && wb_take) begin
-        has_data_r[emit_ptr_r] <= 1'b1;
-        dirty_r[emit_ptr_r]    <= i_wb_dirty;
-      end
-      if (emit_done) begin
-        valid_r[emit_ptr_r] <= 1'b0;
-        emit_ptr_r          <= emit_ptr_r + 1'b1;
+      if (finish) begin
+        valid_r[slot_r] <= 1'b0;
       end
     end
   end
 
-  // Slot data
-  always_ff @(posedge i_clk) begin
-    if (presp_take) begin
-      data_r[i_presp.id][presp_beat_r] <= i_presp.data;
-    end
-    if (emit_begin && wb_take) begin
-      data_r[emit_ptr_r] <= i_wb_data;
-    end
-  end
-
-  // Emission
-  assign emit_fwd = fwd_r[emit_ptr_r];
-  assign o_wb_line = emit_fwd.line;
-  assign emit_ready = valid_r[emit_ptr_r] && answered_r[emit_ptr_r];
-
-  // A slot whose response is complete first takes the writeback data it
-  // needs, then sends its messages. Only a forward or an owner Recall may
-  // take a writeback buffer's line, because an Inv or a plain Recall can
-  // meet a buffer that home has already retired as stale.
-  assign emit_begin = !emit_active_r && emit_ready;
-  assign wants_data = emit_fwd.msg != MSG_INV && (emit_fwd.msg != MSG_RECALL || emit_fwd.owner);
-  assign wb_take = wants_data && !has_data_r[emit_ptr_r] && i_wb_hit;
+  // Reply start
+  // A reply starts on the first beat of a response, which it leaves on the
+  // channel for a cycle while the data source is chosen. Only a forward or
+  // an owner Recall may take a writeback buffer's line, because an Inv or a
+  // plain Recall can meet a buffer that home has already retired as stale.
+  // The buffer keeps its line until PutAck, and home sends PutAck only after
+  // the answer served from it has arrived, so the line stays put while it
+  // streams.
+  //
+  // The L2 hands an eviction over with its last beat, which can still sit in
+  // the request FIFO while the probe response arrives. The FIFO holds two
+  // beats, so by then the buffer has taken the first beat, and the reply
+  // waits the cycle or two until the buffer is full.
+  assign start = !reply_r && i_presp_valid && !i_wb_filling;
+  assign start_fwd = fwd_r[i_presp.id];
+  assign start_owned = i_presp.state == L2_STATE_E || i_presp.state == L2_STATE_M;
+  assign start_wants = start_fwd.msg != MSG_INV && (start_fwd.msg != MSG_RECALL || start_fwd.owner);
+  assign o_wb_line = reply_r ? reply_fwd.line : start_fwd.line;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      emit_active_r <= 1'b0;
-      emit_msg_r    <= 1'b0;
-      emit_beat_r   <= '0;
-    end else if (emit_begin) begin
-      emit_active_r <= 1'b1;
-      emit_msg_r    <= 1'b0;
-      emit_beat_r   <= '0;
-    end else if (emit_take) begin
-      emit_active_r <= !emit_done;
-      emit_msg_r    <= emit_msg_r || emit_tail;
-      emit_beat_r   <= emit_tail ? '0 : emit_beat_r + 1'b1;
+      reply_r <= 1'b0;
+    end else if (start) begin
+      reply_r <= 1'b1;
+    end else if (finish) begin
+      reply_r <= 1'b0;
     end
   end
 
-  assign o_tx_valid = emit_active_r;
-  assign emit_take = o_tx_valid && i_tx_ready;
-  assign emit_flits = cz_msg_data_flits(emit_hdr.msg, 1'b0);
-  assign emit_tail = emit_beat_r == OUT_BEAT_W'(emit_flits);
-  assign emit_done = emit_take && emit_tail && (emit_msg_r || !emit_second);
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      slot_r    <= i_presp.id;
+      owned_r   <= start_owned;
+      from_l2_r <= start_wants && start_owned;
+      from_wb_r <= start_wants && !start_owned && i_wb_hit;
+      dirty_r   <= start_owned ? i_presp.state == L2_STATE_M : i_wb_dirty;
+      drain_r   <= !start_wants && start_owned;
+    end
+  end
 
-  // Replies
+  assign reply_fwd = fwd_r[slot_r];
+  assign wants_data = reply_fwd.msg != MSG_INV && (reply_fwd.msg != MSG_RECALL || reply_fwd.owner);
+  assign has_data = from_l2_r || from_wb_r;
+  assign two_messages = reply_fwd.msg == MSG_FWDGETS;
+
+  // Probe response intake
+  // The beats of a response with data move only as its data flits leave, so
+  // the L2 holds them while class R is busy. A one-beat response, and the
+  // beats of an owned line that the reply does not carry, are taken at once.
+  assign stream_beat = from_l2_r && !second_r && beat_r != '0;
+  assign o_presp_ready = i_rst_n && reply_r && !presp_done_r && (!from_l2_r || (stream_beat && out_free));
+  assign presp_take = i_presp_valid && o_presp_ready;
+  assign presp_last = presp_take && i_presp.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      presp_done_r <= 1'b0;
+      presp_beat_r <= '0;
+    end else if (start) begin
+      presp_done_r <= 1'b0;
+      presp_beat_r <= '0;
+    end else if (presp_take) begin
+      presp_done_r <= i_presp.last;
+      presp_beat_r <= presp_beat_r + 1'b1;
+    end
+  end
+
+  // Reply messages
   // FwdGetS is the only message with two replies: Data to the requester,
   // then CopyBack to home. A forward that finds no owned copy anywhere
   // still answers, with err set and zero data, so neither side hangs.
-  assign emit_has_data = has_data_r[emit_ptr_r];
-  assign emit_second = emit_fwd.msg == MSG_FWDGETS;
-
   always_comb begin
-    emit_hdr      = '0;
-    emit_hdr.dst  = emit_fwd.home;
-    emit_hdr.line = emit_fwd.line;
-    emit_hdr.txn  = emit_fwd.txn;
-    emit_hdr.trk  = emit_fwd.trk;
-    emit_hdr.req  = emit_fwd.req;
-    unique case (emit_fwd.msg)
+    hdr      = '0;
+    hdr.dst  = reply_fwd.home;
+    hdr.line = reply_fwd.line;
+    hdr.txn  = reply_fwd.txn;
+    hdr.trk  = reply_fwd.trk;
+    hdr.req  = reply_fwd.req;
+    unique case (reply_fwd.msg)
       MSG_FWDGETS, MSG_FWDGETM, MSG_FWDREADONCE: begin
-        emit_hdr.dst   = emit_fwd.req;
-        emit_hdr.msg   = MSG_DATA;
-        emit_hdr.dunit = emit_fwd.msg == MSG_FWDREADONCE ? UNIT_IOP : UNIT_AGENT;
-        emit_hdr.grant = emit_fwd.msg == MSG_FWDGETM ? GRANT_M : GRANT_S;
-        emit_hdr.err   = !emit_has_data;
-        if (emit_msg_r) begin
-          emit_hdr.dst   = emit_fwd.home;
-          emit_hdr.msg   = MSG_COPYBACK;
-          emit_hdr.dunit = UNIT_HOME;
-          emit_hdr.grant = GRANT_S;
-          emit_hdr.dirty = dirty_r[emit_ptr_r];
+        hdr.dst   = reply_fwd.req;
+        hdr.msg   = MSG_DATA;
+        hdr.dunit = reply_fwd.msg == MSG_FWDREADONCE ? UNIT_IOP : UNIT_AGENT;
+        hdr.grant = reply_fwd.msg == MSG_FWDGETM ? GRANT_M : GRANT_S;
+        hdr.err   = !has_data;
+        if (second_r) begin
+          hdr.dst   = reply_fwd.home;
+          hdr.msg   = MSG_COPYBACK;
+          hdr.dunit = UNIT_HOME;
+          hdr.grant = GRANT_S;
+          hdr.err   = 1'b0;
+          hdr.dirty = has_data && dirty_r;
         end
       end
       MSG_INV: begin
-        emit_hdr.dst   = emit_fwd.req;
-        emit_hdr.msg   = MSG_INVACK;
-        emit_hdr.dunit = UNIT_AGENT;
+        hdr.dst   = reply_fwd.req;
+        hdr.msg   = MSG_INVACK;
+        hdr.dunit = UNIT_AGENT;
       end
       default: begin
-        emit_hdr.dunit = UNIT_HOME;
-        emit_hdr.msg   = emit_fwd.owner && emit_has_data ? MSG_RECALLDATA : MSG_RECALLACK;
-        emit_hdr.dirty = emit_fwd.owner && emit_has_data && dirty_r[emit_ptr_r];
+        hdr.dunit = UNIT_HOME;
+        hdr.msg   = reply_fwd.owner && has_data ? MSG_RECALLDATA : MSG_RECALLACK;
+        hdr.dirty = reply_fwd.owner && has_data && dirty_r;
       end
     endcase
   end
 
+  assign hdr_flits = cz_msg_data_flits(hdr.msg, 1'b0);
+
   always_comb begin
-    o_tx_flit.head = emit_beat_r == '0;
-    o_tx_flit.tail = emit_tail;
-    o_tx_flit.payload = emit_hdr;
-    if (emit_beat_r != '0) begin
-      o_tx_flit.payload = emit_has_data ? data_r[emit_ptr_r][beat_t'(emit_beat_r-1'b1)] : '0;
+    gen_data = '0;
+    if (second_r) begin
+      gen_data = copy_r[beat_t'(beat_r-1'b1)];
+    end else if (from_l2_r) begin
+      gen_data = i_presp.data;
+    end else if (from_wb_r) begin
+      gen_data = i_wb_data[beat_t'(beat_r-1'b1)];
     end
   end
 
+  assign gen_valid = reply_r && !sent_r && (!stream_beat || i_presp_valid);
+  assign gen_tail = beat_r == OUT_BEAT_W'(hdr_flits);
+  assign gen_flit = '{
+          head: beat_r == '0,
+          tail: gen_tail,
+          payload: beat_r == '0 ? cz_payload_t'(hdr) : gen_data
+      };
+  assign gen_take = gen_valid && out_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_r <= 1'b0;
+      beat_r   <= '0;
+      sent_r   <= 1'b0;
+    end else if (start) begin
+      second_r <= 1'b0;
+      beat_r   <= '0;
+      sent_r   <= 1'b0;
+    end else if (gen_take) begin
+      beat_r <= gen_tail ? '0 : beat_r + 1'b1;
+      if (gen_tail) begin
+        second_r <= two_messages && !second_r;
+        sent_r   <= !(two_messages && !second_r);
+      end
+    end
+  end
+
+  // The Data of a FwdGetS is kept for its CopyBack
+  always_ff @(posedge i_clk) begin
+    if (gen_take && two_messages && !second_r && beat_r != '0) begin
+      copy_r[beat_t'(beat_r-1'b1)] <= gen_data;
+    end
+  end
+
+  // A reply ends when its last flit has been taken and its response consumed
+  assign finish = reply_r && (sent_r || (gen_take && gen_tail && (second_r || !two_messages)))
+      && (presp_done_r || presp_last);
+
+  // Output register
+  assign out_free = !out_valid_r || i_tx_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_free) begin
+      out_valid_r <= gen_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (gen_take) begin
+      out_flit_r <= gen_flit;
+    end
+  end
+
+  assign o_tx_valid = out_valid_r;
+  assign o_tx_flit  = out_flit_r;
+
   // Error report
+  // Class F types the agent does not serve are reported at intake. A
+  // forward that finds no owned copy, and an owned line reported to an Inv
+  // or a plain Recall, are reported when their reply ends. An intake report
+  // in the same cycle wins.
+  assign reply_err  = finish && (wants_data && reply_fwd.msg != MSG_RECALL ? !has_data : drain_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
     end else begin
-      err_valid_r <= in_take && !in_known;
+      err_valid_r <= (in_take && !in_known) || reply_err;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (in_take && !in_known) begin
       err_r <= '{code: ERR_UNEXPECTED, msg: in_hdr.msg, line: in_hdr.line};
+    end else if (reply_err) begin
+      err_r <= '{code: ERR_UNEXPECTED, msg: reply_fwd.msg, line: reply_fwd.line};
     end
   end
 
@@ -308,10 +418,21 @@ module cz_agent_probe
       i_rxf_valid |-> i_rxf_flit.head && i_rxf_flit.tail);
   a_presp_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      presp_take |-> valid_r[i_presp.id] && probed_r[i_presp.id] && !answered_r[i_presp.id]);
+      start |-> valid_r[i_presp.id] && probed_r[i_presp.id]);
+  a_presp_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      presp_take |-> i_presp.id == slot_r
+          && (i_presp.state == L2_STATE_E || i_presp.state == L2_STATE_M) == owned_r);
   a_presp_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      presp_take |-> i_presp.last == (presp_owned ? presp_beat_r == BEAT_LAST : presp_beat_r == '0));
+      presp_take |-> i_presp.last == (owned_r ? presp_beat_r == BEAT_LAST : presp_beat_r == '0));
+  a_stream_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_beat |-> presp_take == gen_take);
+  a_wb_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reply_r && from_wb_r && !sent_r |-> i_wb_hit);
+  a_drain_only_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r |-> !wants_data);
   a_probe_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_probe_valid && !i_probe_ready |=> o_probe_valid && $stable(

@@ -23,6 +23,7 @@ module cz_agent_wb
     // Line lookup for the probe engine
     input  cz_line_t                   i_probe_line,
     output logic                       o_probe_hit,
+    output logic                       o_probe_filling,
     output logic                       o_probe_dirty,
     output line_data_t                 o_probe_data,
     // PutAck from the response decoder
@@ -63,6 +64,7 @@ module cz_agent_wb
   // Lookups
   logic       [ AGENT_WBS-1:0] req_match;
   logic       [ AGENT_WBS-1:0] probe_match;
+  logic       [ AGENT_WBS-1:0] probe_filling;
   wb_id_t                      probe_id;
 
   // Put output
@@ -155,8 +157,9 @@ module cz_agent_wb
   // Lookups
   always_comb begin
     for (int unsigned i = 0; i < AGENT_WBS; i++) begin
-      req_match[i]   = valid_r[i] && line_r[i] == i_req_line;
+      req_match[i] = valid_r[i] && line_r[i] == i_req_line;
       probe_match[i] = full_r[i] && line_r[i] == i_probe_line;
+      probe_filling[i] = valid_r[i] && !full_r[i] && line_r[i] == i_probe_line;
     end
   end
 
@@ -171,6 +174,7 @@ module cz_agent_wb
 
   assign o_req_hit = |req_match;
   assign o_probe_hit = |probe_match;
+  assign o_probe_filling = |probe_filling;
   assign o_probe_dirty = dirty_r[probe_id];
   assign o_probe_data = data_r[probe_id];
 
