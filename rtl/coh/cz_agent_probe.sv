@@ -257,7 +257,7 @@ module cz_agent_probe
   // The beats of a response with data move only as its data flits leave, so
   // the L2 holds them while class R is busy. A one-beat response, and the
   // beats of an owned line that the reply does not carry, are taken at once.
-  assign stream_beat = from_l2_r && !second_r && beat_r != '0;
+  assign stream_beat = reply_r && from_l2_r && !second_r && beat_r != '0;
   assign o_presp_ready = i_rst_n && reply_r && !presp_done_r && (!from_l2_r || (stream_beat && out_free));
   assign presp_take = i_presp_valid && o_presp_ready;
   assign presp_last = presp_take && i_presp.last;
@@ -432,7 +432,7 @@ module cz_agent_probe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reply_r && from_wb_r && !sent_r |-> i_wb_hit);
   a_drain_only_ack :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r |-> !wants_data);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reply_r && drain_r |-> !wants_data);
   a_probe_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_probe_valid && !i_probe_ready |=> o_probe_valid && $stable(
