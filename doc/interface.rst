@@ -233,9 +233,7 @@ set in three cases:
 * the memory read behind the data ended with SLVERR or DECERR on some beat.
   The L2 installs the line in the granted state as usual, and the data is
   not to be trusted;
-* an AMO in a build without the AMO unit. In this release no build contains
-  the AMO unit, so every AMO completes with FILL_AMO and ``err`` set, and
-  ``data`` must be ignored. The line is not touched by the fabric;
+* an AMO that fails (see AMOs). ``data`` must then be ignored;
 * a request that home cannot serve because its directory set holds a
   retired way (see Errors). GetS then completes with FILL_S, GetM and
   Upgrade with FILL_M, and the data is not defined.
@@ -276,13 +274,47 @@ at that moment.
 AMOs
 ~~~~
 
-In this release every AMO completes with FILL_AMO and ``err`` set, whatever
-the build, and has no effect on memory or on any cache. The planned AMO unit
-executes AMOSWAP, AMOADD, AMOAND, AMOOR, AMOXOR, AMOMIN, AMOMAX, AMOMINU and
-AMOMAXU on words and doublewords at the line's home. Home first recalls every
-copy of the line, the requester's included, then applies the operation,
-writes the line to memory and returns the old value in FILL_AMO. A build
-with ``CZ_NO_AMO`` will keep answering with ``err`` set.
+An L2 may send an AMO for a line in any state, I included. The agent
+forwards it to the line's home, which serializes it with every other
+request for the line. Home recalls every copy of the line, the requester's
+own included, so while its AMO is outstanding the L2 may get a PROBE_INV for
+the line and must answer it like any other probe, with the data when it
+holds the line in E or M. Home then reads the line from that answer or from
+memory, applies the operation, writes the line to memory and returns the
+old value, and the agent completes the AMO with a one-beat FILL_AMO. The L2
+holds no copy of the line when FILL_AMO arrives and installs nothing from
+it. A later load or store of the line misses as usual.
+
+The operation is AMOSWAP, AMOADD, AMOXOR, AMOAND, AMOOR, AMOMIN, AMOMAX
+(signed), AMOMINU or AMOMAXU (unsigned), added or compared at the size of
+the operand. A word AMO reads and writes the 4 bytes at ``offset`` and a
+doubleword AMO the 8 bytes there, and no other byte of the line changes.
+The old value comes back in ``data[63:0]``, a word sign-extended to 64 bits.
+The rest of ``data`` is not defined.
+
+=================================================  ==========================  ===================
+AMO                                                FILL_AMO                    memory
+=================================================  ==========================  ===================
+aligned, known ``amo_op``, memory read good        ``err`` 0, old value        new value written
+``offset`` not a multiple of the size              ``err`` 1                   unchanged
+(``offset[1:0]`` of a word, ``offset[2:0]`` of a
+doubleword)
+``amo_op`` not one of the nine operations          ``err`` 1                   unchanged
+memory read behind the line ended with SLVERR or   ``err`` 1                   unchanged
+DECERR
+line whose directory set holds a retired way,      ``err`` 1                   unchanged
+on a miss (see Errors)
+any AMO in a build with ``CZ_NO_AMO``              ``err`` 1                   unchanged
+=================================================  ==========================  ===================
+
+``amo_dw`` is one bit, so every AMO has a known size. The L2 must be ready
+for a PROBE_INV of the line while any AMO is outstanding, whatever its
+outcome. In a build with ``CZ_NO_AMO`` the agent answers at once, sends no
+message and leaves every copy of the line, the L2's own included, as it
+is. Like any request, an AMO to a line
+waits in the fabric while the tile's eviction of that line has not been
+acknowledged by home, and it cannot be sent while the L2 has another
+request outstanding for the line.
 
 Memory masters
 --------------
@@ -629,7 +661,9 @@ probe for a line whose Put waits           L2 answers from the line it kept, the
 probe for a line with a request pending    answered from the L2's present state (I for a GetS or GetM)
 PutM crossing another tile's GetM          the other tile gets the PutM's data, the PutM is discarded
 Upgrade whose S copy was invalidated       completes with FILL_M and current data
-AMO, any build of this release             FILL_AMO with ``err`` set, no other effect
+AMO and other requests to one line         serialized at home in arrival order, which is free. The AMO
+                                           reads the value the earlier requests left.
+AMO from an L2 that holds the line         PROBE_INV for the line before FILL_AMO
 request to a set with a retired way        hit: served. Miss: error fill, see Fills.
 unreachable destination                    message dropped and logged, its transaction does not finish
 two writes or a read and a write to one    never outstanding together on the memory masters
@@ -680,6 +714,6 @@ CZ_NO_IOP               the DMA slave answers every request with DECERR
 CZ_NO_FT                routers use plain minimal adaptive routing, CONFIG.FT reads 0
 ======================  ================================================================
 
-The port list is the same in every build. In this release the AMO unit and
-the I/O port are not built in any build, so the first two rows describe the
-default build as well.
+The port list is the same in every build. In this release the I/O port is
+not built in any build, so the CZ_NO_IOP row describes the default build as
+well.

@@ -449,8 +449,8 @@ for it until the agent accepts the eviction.
      - everything received, fill offered to the L2, Unblock follows the
        fill handshake
    * - AMO_R
-     - AMO sent, waiting for AmoResult (the L2's copy, if any, keeps its
-       own state)
+     - AMO sent, waiting for AmoResult. The agent keeps no copy of the
+       line, and home recalls the L2's copy, if any, before it answers
    * - EI_A, MI_A
      - PutE or PutM sent, the writeback buffer holds clean or dirty data,
        waiting for PutAck
@@ -467,8 +467,10 @@ buffer until then, and only a complete transaction is offered to the L2.
 Class F at the agent
 ~~~~~~~~~~~~~~~~~~~~
 
-F messages are served in arrival order, with up to four L2 probes in
-flight. A forward or an owner Recall for a line held in a writeback buffer
+F messages are probed in arrival order, with up to four L2 probes in
+flight, and each is answered as its probe response arrives. The F messages
+in flight at one agent are for different lines, because home keeps a line
+busy until the answer has arrived, so the order of the answers is free. A forward or an owner Recall for a line held in a writeback buffer
 in EI_A or MI_A is served from the buffer without a probe. Every other F
 message probes the L2: FwdGetS with PROBE_SHARE, FwdReadOnce with
 PROBE_READ, and FwdGetM, Inv and Recall with PROBE_INV.
@@ -559,8 +561,12 @@ logged with its type and line, raises the interrupt, and is dropped.
      - RecallAck
 
 An AMO_R line follows the row of the L2's copy state (I, S, E or M). The
-FwdGetS, FwdGetM and owner Recall cells of E and M apply equally to a line
-that the L2 is still evicting.
+only F message it can meet is the Recall of its own AMO, because home
+serializes the AMO with every other request for the line. An S copy is
+answered with RecallAck and an E or M copy with RecallData (dirty for M),
+so the L2 keeps no copy across its own AMO. The FwdGetS, FwdGetM and owner
+Recall cells of E and M apply equally to a line that the L2 is still
+evicting.
 
 An Inv and a Recall without the ``owner`` bit never take data from a
 writeback buffer and never change it. A coarse entry names groups rather
@@ -576,7 +582,17 @@ nothing hangs.
 If the L2 reports E or M to an Inv or to a Recall without the ``owner`` bit,
 the agent logs the message as unexpected and still sends the
 acknowledgement, so the home does not hang on a fault that has already lost
-data.
+data. In the same way a forward that finds the line neither in the L2 (E or
+M) nor in a writeback buffer is logged and answered with Data with ``err``
+set and four zero data flits (and, for FwdGetS, a clean CopyBack with zero
+data), so that neither the requester nor home hangs.
+
+FwdReadOnce comes from home for a ReadOnce of the I/O port when the entry is
+O. The owner sends Data with grant S, ``dunit`` UNIT_IOP and ``txn`` and
+``trk`` copied to the node in ``req``, and keeps its state. PROBE_READ leaves
+the L2's E or M copy as it is, and a writeback buffer that serves it stays in
+EI_A or MI_A, so a later forward or owner Recall still finds the line
+there.
 
 Class R at the agent
 ~~~~~~~~~~~~~~~~~~~~
@@ -626,7 +642,11 @@ Class R at the agent
      - x
      - x
 
-AmoResult completes an AMO_R line and is not expected anywhere else. An
+AmoResult completes an AMO_R line and is not expected anywhere else. The
+agent passes the old value in ``payload[63:0]`` of its data flit, and its
+``err``, to the L2 in a one-beat FILL_AMO and frees the tracker when the L2
+takes it. No Unblock follows, because home frees the line on its own
+MemWriteAck. An
 Upgrade that ends with Data is filled as FILL_M with the data, and one that
 ends with Grant is filled as FILL_UPGRADE. A Data or Grant with the wrong
 grant (M for a GetS, S or E for a GetM or Upgrade) is not expected. Data,

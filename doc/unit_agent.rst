@@ -8,8 +8,8 @@ It has 16 miss trackers, 4 writeback buffers, a probe engine with four L2
 probes in flight, and a 64 x 128 RAM that holds miss data until the fill can
 go to the L2. The agent emits class Q (requests) and class R (responses)
 and sinks class F (forwards, Inv, Recall) and class R (Data, Grant, InvAck,
-PutAck). It never holds the class R input, and nothing it does on class F
-waits for class Q.
+AmoResult, PutAck). It never holds the class R input, and nothing it does
+on class F waits for class Q.
 
 ::
 
@@ -23,6 +23,7 @@ waits for class Q.
               +--> RAM write  (64 x 128)
    NI F --> cz_agent_probe (4 slots) --> L2 probe
                   ^    +-- L2 probe response, writeback data --> R mux
+                  |        (streamed, one FwdGetS copy kept)
 
 The unit is split by function:
 
@@ -30,9 +31,9 @@ The unit is split by function:
 module                 contents
 =====================  ==========================================================
 ``cz_agent``           request FIFO, home lookup, error report, RAM, assertions
-``cz_agent_mshr``      miss trackers, request and Unblock packets
+``cz_agent_mshr``      miss trackers, request, AMO and Unblock packets
 ``cz_agent_wb``        writeback buffers and Put packets
-``cz_agent_probe``     class F slots, L2 probes, responses to forwards
+``cz_agent_probe``     class F slots, L2 probes, streamed answers to class F
 ``cz_agent_rx``        class R intake and miss data writes
 ``cz_agent_fill``      fill sequencer from the miss data RAM
 ``cz_agent_tx``        packet multiplexer with a two-flit output FIFO, per class
@@ -115,14 +116,18 @@ GetS          Data, grant S           FILL_S
 GetM          Data, grant M           FILL_M
 Upgrade       Grant                   FILL_UPGRADE
 Upgrade       Data, grant M           FILL_M
-AMO           none                    FILL_AMO, err
+AMO           AmoResult               FILL_AMO
 ============  ======================  ============
 
-When the L2 accepts the last beat of the fill the tracker queues Unblock to
-the line's home with the ``trk`` of the Data or Grant. Home learns nothing
-from the fill itself, so a probe that home sends after the Unblock always
-finds the filled line (see the specification, "Coherence protocol"). The
-tracker is freed when its Unblock is taken by the class R multiplexer.
+When the L2 accepts the last beat of a line fill or of FILL_UPGRADE, the
+tracker queues Unblock to the line's home with the ``trk`` of the Data or
+Grant. Home learns nothing from the fill itself, so a probe that home sends
+after the Unblock always finds the filled line (see the specification,
+"Coherence protocol"). Trackers whose fill is done are picked round robin
+into a two-entry FIFO of tracker numbers in front of the class R
+multiplexer. The FIFO's ready is a flop, so the NI's ready does not reach
+the arbiter, and the FIFO still passes one Unblock per cycle. The tracker
+is freed when its Unblock leaves the FIFO.
 
 The home of a line is looked up in the remap table when the tracker is
 allocated, and Unblock goes there too, whoever sent the Data (home, a
@@ -134,10 +139,37 @@ If it has, home sees an Upgrade from a tile that it no longer names and
 treats it as GetM, so either way exactly one request reaches home and the
 answer is Data with grant M.
 
-AMOs are not executed in this release. An AMO takes a tracker that is
-complete from the start, sends nothing, and is answered with a one-beat
-FILL_AMO with ``err`` set. When the AMO unit arrives, the tracker will send
-the AMO message and wait for AmoResult like any other answer.
+AMOs
+----
+
+An AMO is executed at the line's home. It takes a tracker like a miss and
+waits for the same checks, so it never leaves while a writeback of its line
+is pending or while an older tracker of the line has not sent its Unblock.
+The tracker sends the AMO message, a header with ``amo_op``, ``amo_dw`` and
+``offset`` and one flit with the L2's ``data[63:0]`` in ``payload[63:0]``
+and zeros above. The 16 trackers hold no operands. The operand, the
+operation, the size and the offset wait in one staging register from
+allocation until the operand flit has left, and an AMO behind it in the
+request FIFO waits for that register. Home answers with AmoResult, whose
+data flit is written into the tracker's first row of the miss data RAM
+like a line beat. The fill sequencer reads it back into a one-beat FILL_AMO
+with the old value in ``data[63:0]`` and the ``err`` of the AmoResult, or
+sends zero data when ``err`` is set. The tracker is freed when the L2 takes
+that beat, and no Unblock is sent.
+
+The agent keeps no copy of the line while the AMO is pending, and home
+recalls the L2's copy first. That Recall reaches the probe engine like any
+other and probes the L2 with PROBE_INV while the AMO's tracker waits. An S
+copy answers RecallAck, and an E or M copy answers RecallData from the L2's
+probe response, clean or dirty. The tracker does not react to it, because
+its answer comes only after home has had the recall answer.
+
+In a build with ``CZ_NO_AMO`` an AMO takes a tracker that is complete from
+the start, sends nothing, and is answered with a one-beat FILL_AMO with
+``err`` set, and the staging register is left out. Such an answer has no
+order against home's probes, which is why a probe waits while a fill of its
+line is under way, and a fill does not start while a probe of its line is
+presented.
 
 Writeback buffers
 -----------------
@@ -157,45 +189,71 @@ then no longer names the tile as owner and drops the Put as stale.
 Probe engine
 ------------
 
-Class F messages are single flits. Each takes the next of four slots in
-arrival order, and each slot sends one probe with the slot number as its
-id. The L2 can answer in any order, and a full response (four beats when
-the line was E or M) is stored in its slot. Slots then answer in arrival
-order on class R. The intake stops only when all four slots are busy, and a
-slot needs nothing but class R and the L2 probe channels to finish, so
-class F never waits on class Q.
+Class F messages are single flits. Each takes the lowest free of four slots,
+which keeps the fields its answer needs, and its slot number joins a
+four-entry queue from which the probes leave in arrival order, with the slot
+number as the probe id. The intake stops only when all four slots are busy.
+The answers go out in the order in which the L2 returns its probe
+responses. The F messages in flight are for different lines, because home
+keeps a line busy until the answer has arrived, so the answers need no
+order among themselves.
 
-=============  ==========  =============================================  ============
-message        probe       answer                                         destination
-=============  ==========  =============================================  ============
-FwdGetS        PROBE_SHARE Data (grant S), then CopyBack with ``dirty``   req, home
-FwdGetM        PROBE_INV   Data (grant M)                                 req
-FwdReadOnce    PROBE_READ  Data (grant S), ``dunit`` UNIT_IOP             req
-Inv            PROBE_INV   InvAck                                         req
-Recall, owner  PROBE_INV   RecallData with ``dirty``, or RecallAck        home
-Recall         PROBE_INV   RecallAck                                      home
-=============  ==========  =============================================  ============
+=============  ===========  =============================================  ============
+message        probe        answer                                         destination
+=============  ===========  =============================================  ============
+FwdGetS        PROBE_SHARE  Data (grant S), then CopyBack with ``dirty``   req, home
+FwdGetM        PROBE_INV    Data (grant M)                                 req
+FwdReadOnce    PROBE_READ   Data (grant S), ``dunit`` UNIT_IOP             req
+Inv            PROBE_INV    InvAck                                         req
+Recall, owner  PROBE_INV    RecallData with ``dirty``, or RecallAck        home
+Recall         PROBE_INV    RecallAck                                      home
+=============  ===========  =============================================  ============
 
 Data to a requester copies ``txn`` and ``trk`` from the forward and has
 ``acks`` zero. Every answer to home copies ``trk``. An InvAck copies ``txn``
-and ``trk`` from the Inv.
+and ``trk`` from the Inv. The ``req`` of a FwdReadOnce is the I/O port's
+node, and the owner keeps its state: PROBE_READ leaves the L2's copy alone,
+and a writeback buffer that serves it keeps its line for later forwards.
+
+No slot stores a line. An answer is built while its probe response arrives.
+The first beat of a response starts it and stays on the channel for one
+cycle while the data source is chosen: the L2, when it reports E or M and
+the message carries data, the writeback buffer that holds the line, when
+the L2 reports S or I to a forward or an owner Recall, or none. The header
+then leaves, and the data flits follow one a cycle through a one-flit output
+register. The L2's beats move only as their flits leave, so the L2 holds
+them while class R is busy, and a buffer's line is read a beat at a time.
+Home sends PutAck only after the answer served from a buffer has arrived,
+so the buffer keeps its line until the last beat has been read. The Data
+flits of a FwdGetS are copied into a 512-bit register as they leave, and
+the CopyBack is sent from it. A one-beat response, and the four beats of an
+E or M line that an Inv or a plain Recall does not carry, are taken at once.
+
+The L2 hands an eviction over with its last beat, which can still sit in
+the request FIFO when the probe response arrives with state I. The FIFO
+holds two beats, so by then the buffer holds the first beat and is full
+within two cycles, and the answer waits until it is. The engine waits for
+nothing else, so class F still waits only on class R.
+
+Four slots keep four probes in flight, as the L2 port allows. An earlier
+version also held a whole line in each slot, so that responses could be
+taken while class R was busy. The rate of answers is set by the class R
+output, one flit a cycle, either way, and no credit loop needs the L2's
+responses to be taken early, so streaming keeps the probe throughput and
+saves three lines of flops. The cost is that the L2's probe response
+channel sees ready low while class R is busy, which the handshake rules
+allow.
 
 When the L2 answers a forward or an owner Recall with state S or I, the
-slot takes the line from a writeback buffer that holds it. This is the
-PutM crossing a FwdGetM: the L2 gave the line to the buffer before the
-probe arrived. An Inv and a Recall without the owner bit never take data
-from a buffer. The buffer may hold a line that home has already given
-away (a FwdGetS that the buffer served leaves the tile a sharer), and a
-later Recall must not return that copy as if it were owned. An owner
-Recall that finds the line nowhere is answered with RecallAck. A forward
-that finds it nowhere cannot happen under the protocol, and it is answered
-with ``err`` set and zero data so that the requester does not hang.
-
-The fill and probe channels must never carry the same line at once. Under
-the protocol this holds by itself for line fills, because home sends no
-probe for a line between its Data and the Unblock. The local AMO answer
-has no such order, so a probe waits while a fill of its line is under way,
-and a fill does not start while a probe of its line is presented.
+answer comes from a writeback buffer that holds the line. This is the PutM
+crossing a FwdGetM: the L2 gave the line to the buffer before the probe
+arrived. An Inv and a Recall without the owner bit never take data from a
+buffer. The buffer may hold a line that home has already given away (a
+FwdGetS that the buffer served leaves the tile a sharer), and a later
+Recall must not return that copy as if it were owned. An owner Recall that
+finds the line nowhere is answered with RecallAck. A forward that finds it
+nowhere cannot happen under the protocol, and it is answered with ``err``
+set and zero data so that the requester does not hang.
 
 Errors
 ------
@@ -203,10 +261,13 @@ Errors
 A class R message that no tracker or buffer expects is dropped with its
 data flits, and so is a class F message type that the agent does not
 serve. Each raises ``o_err_valid`` for one cycle with ERR_UNEXPECTED, the
-message type and the line. A tracker expects Data only before it has Data
+message type and the line. The probe engine also reports, when its answer
+ends, a forward that found no owned copy and an Inv or plain Recall to
+which the L2 reported E or M, and it still answers both. A tracker expects Data only before it has Data
 or Grant, with grant M for GetM and Upgrade and grant S or E for GetS. It
-expects Grant only for an Upgrade, and InvAck only for GetM and Upgrade
-before the fill starts. A PutAck must name a buffer whose Put has left, with
+expects Grant only for an Upgrade, InvAck only for GetM and Upgrade
+before the fill starts, and AmoResult only for an AMO that has been sent
+and not yet answered. A PutAck must name a buffer whose Put has left, with
 the same line. When two units report in one cycle the probe engine wins,
 then the trackers, and the other report is lost.
 
@@ -219,12 +280,18 @@ the probe, keeps evicting lines until their last beat is taken and checks
 every fill against the latest value of the line. A home model serves the
 agent's requests as a blocking home and plays the other tiles: it sends
 forwards, Inv and Recall at random times, InvAcks in any order against
-their Data, stale PutAcks, and Data with ``err`` set. It checks every
-header field of every message the agent sends, the data of every Data,
-CopyBack, RecallData and PutM, that no request leaves while the line's
-writeback is pending, that no fill starts before its Data and every InvAck
-have been delivered, and that Unblock follows the fill. Every test runs a
-cycle watchdog.
+their Data, stale PutAcks, and Data with ``err`` set. It executes each AMO
+on its own copy of memory, after recalling every copy of the line, the
+agent's included, and answers a misaligned AMO, an unknown operation and a
+share of the rest with ``err``. It checks every header field of every
+message the agent sends, the data of every Data, CopyBack, RecallData and
+PutM, the operand flit of every AMO, that no request or AMO leaves while
+the line's writeback is pending, that no fill starts before its Data, every
+InvAck or its AmoResult have been delivered, that Unblock follows every
+line fill and no AMO, and that every FILL_AMO carries the old value and
+``err`` that home sent and finds the L2 without a copy of the line. Every
+test runs a cycle watchdog. In a build with ``CZ_NO_AMO`` the model expects
+the agent's own error answer instead.
 
 =====================  ========================================================
 test                   case
@@ -251,9 +318,35 @@ agent_put_loses        a Put held at the L2 port while FwdGetM, FwdGetS and an
                        owner Recall take its line
 agent_unexpected       stray Data, InvAck, PutAck, Grant and a class F type
                        the agent does not serve
-agent_amo              AMOs in M, E, S and I, and behind a pending writeback
+agent_amo              AMOs with the L2 in M, E, S and I (the Recall of the
+                       requester's own copy answered with RecallData, clean or
+                       dirty, or RecallAck), behind a pending writeback, on
+                       extreme values at both sizes, and the error outcomes
+agent_readonce         FwdReadOnce from the L2 in E and M and from a
+                       writeback buffer (PutE and PutM): Data to the I/O
+                       port, the state kept, then a forward served again
+agent_amo_random       random traffic with a quarter of the requests AMOs,
+                       Data and AmoResult errors
 =====================  ========================================================
 
-All 14 tests pass in the default and the minimum build, and the testbench
-also builds and passes under Verilator. Line and branch coverage of the unit
-has not been measured yet.
+All 16 tests pass in the default and the minimum build (``make test
+TESTS=agent_`` with ``BUILD=full`` and ``BUILD=min``). The testbench also
+builds with ``verilator --binary --timing --assert`` from ``dv/agent/tb.f``,
+with and without ``+define+CZ_NO_AMO``, and the 16 tests pass there with
+their plusargs. Line and branch coverage of the unit has not been measured
+yet.
+
+Synthesis
+---------
+
+``make syn-unit UNIT=cz_agent`` gives 6,622 flip-flops, 29,946 cells and
+4,309 um2 with the miss data RAM as a black box, and a worst setup slack
+of 4 ps. Before the probe engine streamed its answers it had 7,893
+flip-flops and 5,033 um2. The slowest paths are the 16-way round-robin
+searches of the tracker arbiters (``cz_rr_arb``), from the pointer through
+the search to the registers loaded with the picked tracker. None of them
+crosses a unit boundary. The Unblock arbiter's pointer used to depend on
+the class R multiplexer's ready and on the tracker number in the Unblock
+register, and the Unblock FIFO now cuts both. The request arbiter still
+advances on the class Q multiplexer's ready, a shallow path from that
+module's registers.
