@@ -467,13 +467,15 @@ buffer until then, and only a complete transaction is offered to the L2.
 Class F at the agent
 ~~~~~~~~~~~~~~~~~~~~
 
-F messages are probed in arrival order, with up to four L2 probes in
-flight, and each is answered as its probe response arrives. The F messages
-in flight at one agent are for different lines, because home keeps a line
-busy until the answer has arrived, so the order of the answers is free. A forward or an owner Recall for a line held in a writeback buffer
-in EI_A or MI_A is served from the buffer without a probe. Every other F
-message probes the L2: FwdGetS with PROBE_SHARE, FwdReadOnce with
-PROBE_READ, and FwdGetM, Inv and Recall with PROBE_INV.
+Every F message probes the L2: FwdGetS with PROBE_SHARE, FwdReadOnce with
+PROBE_READ, and FwdGetM, Inv and Recall with PROBE_INV. The probes leave in
+arrival order, with up to four in flight, and each message is answered as
+its probe response arrives. The F messages in flight at one agent are for
+different lines, because home keeps a line busy until the answer has
+arrived, so the order of the answers is free. A forward or an owner Recall
+whose probe finds the line in S or I is served from the writeback buffer
+that holds the line in EI_A or MI_A, because the L2 has already handed the
+line over.
 
 In the table, "x" means the message is not expected in that state. It is
 logged with its type and line, raises the interrupt, and is dropped.
