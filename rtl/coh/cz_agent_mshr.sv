@@ -76,6 +76,12 @@ module cz_agent_mshr
     OP_AMO     = 2'd3
   } mshr_op_e;
 
+  // A request picked for sending, and whether an Upgrade leaves as GetM
+  typedef struct packed {
+    mshr_id_t id;
+    logic     as_getm;
+  } q_entry_t;
+
   // Tracker control
   logic        [AGENT_MSHRS-1:0] valid_r;
   logic        [AGENT_MSHRS-1:0] sent_r;
@@ -138,11 +144,14 @@ module cz_agent_mshr
   mshr_id_t                      q_grant_id;
   logic                          q_grant_valid;
   logic                          q_load;
-  logic                          q_valid_r;
-  logic                          q_amo_r;
+  logic                          q_fifo_ready;
+  q_entry_t                      q_entry;
+  q_entry_t                      q_head;
+  logic                          q_valid;
+  logic                          q_amo;
   logic                          q_second_r;
   logic                          q_last;
-  cz_hdr_t                       q_hdr_r;
+  logic                          q_pop;
   cz_hdr_t                       q_hdr;
 
   // Unblock output
@@ -344,12 +353,14 @@ module cz_agent_mshr
   end
 
   // Requests to home
-  // The header is captured when the tracker is picked. An Upgrade whose S
-  // copy was taken by an Inv or Recall before that point leaves as GetM. An
-  // AMO is the only two-flit request, with its operand in the second flit.
-  assign q_want = valid_r & ~sent_r;
-  assign q_last = !q_amo_r || q_second_r;
-  assign q_load = q_grant_valid && (!q_valid_r || (i_txq_ready && q_last));
+  // Picked trackers queue in a two-entry FIFO whose ready is a flop, so the
+  // NI's ready never reaches this arbiter. An Upgrade whose S copy was taken
+  // by an Inv or Recall before it was picked leaves as GetM, and the choice
+  // is queued with it so that the presented header never changes. An AMO is
+  // the only two-flit request, with its operand in the second flit.
+  assign q_want  = valid_r & ~sent_r;
+  assign q_load  = q_grant_valid && q_fifo_ready;
+  assign q_entry = '{id: q_grant_id, as_getm: lost_r[q_grant_id] || inv_hit[q_grant_id]};
 
   cz_rr_arb #(
       .N(AGENT_MSHRS)
@@ -363,15 +374,32 @@ module cz_agent_mshr
       .o_valid    (q_grant_valid)
   );
 
+  // verilator lint_off PINCONNECTEMPTY
+  cz_fifo #(
+      .WIDTH($bits(q_entry_t)),
+      .DEPTH(2)
+  ) u_request_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(q_load),
+      .o_ready(q_fifo_ready),
+      .i_data (q_entry),
+      .o_valid(q_valid),
+      .i_ready(q_pop),
+      .o_data (q_head),
+      .o_count()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   always_comb begin
     q_hdr = '0;
-    q_hdr.dst = home_r[q_grant_id];
+    q_hdr.dst = home_r[q_head.id];
     q_hdr.dunit = UNIT_HOME;
-    q_hdr.txn = TXN_W'(q_grant_id);
-    q_hdr.line = line_r[q_grant_id];
-    unique case (op_r[q_grant_id])
+    q_hdr.txn = TXN_W'(q_head.id);
+    q_hdr.line = line_r[q_head.id];
+    unique case (op_r[q_head.id])
       OP_GETM: q_hdr.msg = MSG_GETM;
-      OP_UPGRADE: q_hdr.msg = lost_r[q_grant_id] || inv_hit[q_grant_id] ? MSG_GETM : MSG_UPGRADE;
+      OP_UPGRADE: q_hdr.msg = q_head.as_getm ? MSG_GETM : MSG_UPGRADE;
       OP_AMO: begin
         q_hdr.msg = MSG_AMO;
         q_hdr.amo_op = amo_op;
@@ -382,33 +410,24 @@ module cz_agent_mshr
     endcase
   end
 
+  assign q_amo  = op_r[q_head.id] == OP_AMO;
+  assign q_last = !q_amo || q_second_r;
+  assign q_pop  = q_valid && i_txq_ready && q_last;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      q_valid_r  <= 1'b0;
-      q_amo_r    <= 1'b0;
       q_second_r <= 1'b0;
-    end else if (q_load) begin
-      q_valid_r  <= 1'b1;
-      q_amo_r    <= op_r[q_grant_id] == OP_AMO;
-      q_second_r <= 1'b0;
-    end else if (q_valid_r && i_txq_ready) begin
-      q_valid_r  <= !q_last;
+    end else if (q_valid && i_txq_ready) begin
       q_second_r <= !q_last;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (q_load) begin
-      q_hdr_r <= q_hdr;
-    end
-  end
-
-  assign o_txq_valid = q_valid_r;
+  assign o_txq_valid = q_valid;
 
   always_comb begin
     o_txq_flit.head = !q_second_r;
     o_txq_flit.tail = q_last;
-    o_txq_flit.payload = cz_payload_t'(q_hdr_r);
+    o_txq_flit.payload = cz_payload_t'(q_hdr);
     if (q_second_r) begin
       o_txq_flit.payload = cz_payload_t'(amo_operand);
     end
@@ -439,7 +458,7 @@ module cz_agent_mshr
       amo_staged_r <= 1'b0;
     end else if (alloc && alloc_op == OP_AMO) begin
       amo_staged_r <= 1'b1;
-    end else if (q_valid_r && q_second_r && i_txq_ready) begin
+    end else if (q_valid && q_second_r && i_txq_ready) begin
       amo_staged_r <= 1'b0;
     end
   end
@@ -551,7 +570,10 @@ module cz_agent_mshr
       data_end |-> i_rsp_tail.msg == MSG_DATA || i_rsp_tail.msg == MSG_AMORESULT);
   a_amo_one_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      q_load && op_r[q_grant_id] == OP_AMO |-> amo_staged && !(q_valid_r && q_amo_r));
+      q_load && op_r[q_grant_id] == OP_AMO |-> amo_staged);
+  a_request_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      q_valid |-> valid_r[q_head.id] && sent_r[q_head.id] && !have_r[q_head.id]);
   a_unblock_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       r_valid |-> valid_r[r_id] && queued_r[r_id] && filled_r[r_id]);
