@@ -68,6 +68,7 @@ module cz_agent
   logic                                       put_ready;
   logic                                       wb_req_hit;
   logic                                       mshr_line_hit;
+  logic                                       amo_busy;
 
   // Response intake
   logic                                       rsp_head_valid;
@@ -154,9 +155,11 @@ module cz_agent
   assign req_is_put = req.op == L2_PUTE || req.op == L2_PUTM;
   assign req_home = cz_node_t'(i_remap[cz_fold6(req.line)]);
 
-  // A miss for a line whose writeback is pending waits for the PutAck, and
-  // any request for a line whose tracker has not yet sent Unblock waits for it
-  assign alloc_valid = req_valid && !req_is_put && !wb_req_hit && !mshr_line_hit;
+  // A miss for a line whose writeback is pending waits for the PutAck, any
+  // request for a line whose tracker has not yet sent Unblock waits for it,
+  // and an AMO waits while the previous AMO's operand has not left
+  assign alloc_valid = req_valid && !req_is_put && !wb_req_hit && !mshr_line_hit
+      && !(req.op == L2_AMO && amo_busy);
   assign put_valid = req_valid && req_is_put && !mshr_line_hit;
   assign req_pop = (alloc_valid && alloc_ready) || (put_valid && put_ready);
 
@@ -166,6 +169,7 @@ module cz_agent
       .i_rst_n         (i_rst_n),
       .i_alloc_valid   (alloc_valid),
       .o_alloc_ready   (alloc_ready),
+      .o_amo_busy      (amo_busy),
       .i_alloc_req     (req),
       .i_alloc_home    (req_home),
       .o_line_hit      (mshr_line_hit),

@@ -14,6 +14,8 @@ module cz_agent_mshr
     // Allocation from the L2 request channel
     input  logic                          i_alloc_valid,
     output logic                          o_alloc_ready,
+    // An AMO waits to be sent, and the next AMO must wait for it
+    output logic                          o_amo_busy,
     // Only the fields of a one-beat request are read
     // verilator lint_off UNUSEDSIGNAL
     input  cz_l2_req_t                    i_alloc_req,
@@ -127,7 +129,6 @@ module cz_agent_mshr
 
   // AMO operand, held from allocation until its flit has left. One AMO at a
   // time waits to be sent, so the 16 trackers need no operand storage.
-  logic                          amo_wait;
   logic                          amo_staged;
   cz_amo_e                       amo_op;
   logic                          amo_dw;
@@ -185,8 +186,8 @@ module cz_agent_mshr
     end
   end
 
-  assign o_alloc_ready = free_any && !amo_wait;
-  assign alloc = i_alloc_valid && o_alloc_ready;
+  assign o_alloc_ready = free_any;
+  assign alloc = i_alloc_valid && free_any;
 
   always_comb begin
     unique case (i_alloc_req.op)
@@ -435,7 +436,6 @@ module cz_agent_mshr
 
   // AMO staging
 `ifdef CZ_NO_AMO
-  assign amo_wait = 1'b0;
   assign amo_ok = 1'b0;
   assign amo_staged = 1'b0;
   assign amo_op = AMO_SWAP;
@@ -449,7 +449,6 @@ module cz_agent_mshr
   logic    [OFFSET_W-1:0] amo_offset_r;
   logic    [        63:0] amo_operand_r;
 
-  assign amo_wait = amo_staged_r && i_alloc_req.op == L2_AMO;
   assign amo_ok = i_rsp_head.msg == MSG_AMORESULT && rsp_live && !have_r[rsp_id]
       && rsp_op == OP_AMO;
 
@@ -530,6 +529,7 @@ module cz_agent_mshr
   assign o_txr_flit = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(r_hdr)};
 
   assign o_busy = valid_r;
+  assign o_amo_busy = amo_staged;
 
   // Error report
   always_ff @(posedge i_clk) begin
@@ -568,6 +568,8 @@ module cz_agent_mshr
   a_data_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_end |-> i_rsp_tail.msg == MSG_DATA || i_rsp_tail.msg == MSG_AMORESULT);
+  a_amo_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc && alloc_op == OP_AMO |-> !amo_staged);
   a_amo_one_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       q_load && op_r[q_grant_id] == OP_AMO |-> amo_staged);
