@@ -281,9 +281,10 @@ own included, so while its AMO is outstanding the L2 may get a PROBE_INV for
 the line and must answer it like any other probe, with the data when it
 holds the line in E or M. Home then reads the line from that answer or from
 memory, applies the operation, writes the line to memory and returns the
-old value, and the agent completes the AMO with a one-beat FILL_AMO. The L2
-holds no copy of the line when FILL_AMO arrives and installs nothing from
-it. A later load or store of the line misses as usual.
+old value, and the agent completes the AMO with a one-beat FILL_AMO.
+FILL_AMO installs nothing. The line stays in the state the probes left it
+in, which after a successful AMO is I, so a later load or store of the line
+misses as usual.
 
 The operation is AMOSWAP, AMOADD, AMOXOR, AMOAND, AMOOR, AMOMIN, AMOMAX
 (signed), AMOMINU or AMOMAXU (unsigned), added or compared at the size of
@@ -311,10 +312,9 @@ any AMO in a build with ``CZ_NO_AMO``              ``err`` 1                   u
 for a PROBE_INV of the line while any AMO is outstanding, whatever its
 outcome. In a build with ``CZ_NO_AMO`` the agent answers at once, sends no
 message and leaves every copy of the line, the L2's own included, as it
-is. Like any request, an AMO to a line
-waits in the fabric while the tile's eviction of that line has not been
-acknowledged by home, and it cannot be sent while the L2 has another
-request outstanding for the line.
+is. Like any request, an AMO waits in the fabric while the tile's eviction
+of its line has not been acknowledged by home, and the L2 must not send it
+while it has another request outstanding for the line.
 
 Memory masters
 --------------

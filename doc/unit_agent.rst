@@ -93,9 +93,12 @@ old tracker's Unblock has left, and the new request then waits for it. A
 PutE or PutM waits for the same tracker check, but not for the writeback
 check.
 
-A tracker sends its request once, picked round robin into a one-flit
-register in front of the class Q multiplexer. The transaction number is the
-tracker index (0 to 15). Home answers with Data or, for an Upgrade, Grant,
+A tracker sends its request once. Trackers with a request to send are
+picked round robin into a two-entry FIFO of tracker numbers in front of the
+class Q multiplexer, and the header is built from the tracker at the FIFO's
+head. The FIFO's ready is a flop, so the NI's ready does not reach the
+arbiter, and one request still leaves per cycle. The transaction number is
+the tracker index (0 to 15). Home answers with Data or, for an Upgrade, Grant,
 and the sharers answer with InvAck. The tracker keeps a signed balance:
 Data and Grant add their ``acks`` field, and every InvAck subtracts one, so
 the acknowledgements may arrive before or after the message that carries
@@ -134,7 +137,9 @@ allocated, and Unblock goes there too, whoever sent the Data (home, a
 memory bridge or an owner). The table only changes while the fabric is idle.
 
 An Inv or Recall for a line with a pending Upgrade marks the Upgrade as
-lost. If the Upgrade has not yet been picked for sending, it leaves as GetM.
+lost. If the Upgrade has not yet been picked for sending, it leaves as GetM,
+and that choice is queued with the tracker number so that a presented
+header never changes.
 If it has, home sees an Upgrade from a tile that it no longer names and
 treats it as GetM, so either way exactly one request reaches home and the
 answer is Data with grant M.
@@ -339,14 +344,14 @@ yet.
 Synthesis
 ---------
 
-``make syn-unit UNIT=cz_agent`` gives 6,622 flip-flops, 29,946 cells and
-4,309 um2 with the miss data RAM as a black box, and a worst setup slack
-of 4 ps. Before the probe engine streamed its answers it had 7,893
-flip-flops and 5,033 um2. The slowest paths are the 16-way round-robin
-searches of the tracker arbiters (``cz_rr_arb``), from the pointer through
-the search to the registers loaded with the picked tracker. None of them
-crosses a unit boundary. The Unblock arbiter's pointer used to depend on
-the class R multiplexer's ready and on the tracker number in the Unblock
-register, and the Unblock FIFO now cuts both. The request arbiter still
-advances on the class Q multiplexer's ready, a shallow path from that
-module's registers.
+``make syn-unit UNIT=cz_agent`` gives 6,568 flip-flops, 29,603 cells and
+4,276 um2 with the miss data RAM as a black box, and a worst setup slack
+of 4 ps. With a line stored in every probe slot it had 7,893 flip-flops and
+5,033 um2. The slowest paths are the 16-way round-robin searches of the
+tracker arbiters (``cz_rr_arb``) of the fill sequencer and the request
+queue, from the pointer through the search into the register loaded with
+the picked tracker. None of them crosses a unit boundary. The Unblock
+arbiter's pointer used to depend on the class R multiplexer's ready and on
+the tracker number held in the Unblock register, and the request arbiter's
+on the class Q multiplexer's ready. The two FIFOs of tracker numbers now
+cut both.
