@@ -1,5 +1,4 @@
-// AMO datapath testbench: boundary operands on every operation, size and
-// offset, then random operations back to back, against a reference model.
+// AMO datapath testbench with its own reference model.
 module tb_amo;
   import cz_pkg::*;
 
