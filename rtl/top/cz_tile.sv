@@ -2,14 +2,18 @@
 // coherence agent, the home slice and, at bridge tiles, the memory bridge.
 // The tile keeps its own copy of the configuration, fed by the broadcast
 // bus, and reports its first error since reset through the readback bus.
+// The node number is a strap tied off in the fabric, so one netlist serves
+// every tile of a kind.
 module cz_tile #(
     parameter int unsigned K = 8,
-    parameter logic [5:0] NODE = 6'd0,
     parameter bit IS_BRIDGE = 1'b0,
     parameter int unsigned DIR_SETS = cz_pkg::DIR_SETS
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    // Node number, tied to constants in the fabric
+    input cz_pkg::cz_node_t i_node,
 
     // Configuration and readback
     input  cz_pkg::cz_cfg_bus_t i_cfg,
@@ -18,6 +22,7 @@ module cz_tile #(
     input  logic [         3:0] i_rb_reg,
     output logic [        31:0] o_rb_data,
     output logic                o_err_sum,
+    output logic                o_err_lost,
     output logic                o_unreach_sum,
     output logic                o_wave_done,
 
@@ -71,7 +76,12 @@ module cz_tile #(
 
   import cz_pkg::*;
 
-  localparam cz_node_t NODE_ID = cz_node_t'(NODE);
+  // Error sources, in the order the log prefers them for its record
+  localparam int unsigned ERR_SRC_HOME = 0;
+  localparam int unsigned ERR_SRC_AGENT = 1;
+  localparam int unsigned ERR_SRC_NI = 2;
+  localparam int unsigned ERR_SRC_MEM = 3;
+  localparam int unsigned ERR_SOURCES = 4;
 
   // Configuration copy
   logic [MAX_NODES-1:0][5:0] remap;
@@ -95,8 +105,8 @@ module cz_tile #(
   logic home_sbe;
   logic mem_err_valid;
   cz_err_rec_t mem_err;
-  logic err_valid;
-  cz_err_rec_t err;
+  logic [ERR_SOURCES-1:0] err_valid;
+  cz_err_rec_t [ERR_SOURCES-1:0] err;
 
   // Router local ports and links
   cz_link_t req_in_link[NUM_PORTS];
@@ -151,11 +161,12 @@ module cz_tile #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   cz_cfg_rx #(
-      .K(K)
+      .K          (K),
+      .ERR_SOURCES(ERR_SOURCES)
   ) u_cfg_rx (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_node     (NODE_ID),
+      .i_node     (i_node),
       .i_cfg      (i_cfg),
       .o_remap    (remap),
       .o_live     (live),
@@ -170,7 +181,8 @@ module cz_tile #(
       .i_rb_node  (i_rb_node),
       .i_rb_reg   (i_rb_reg),
       .o_rb_data  (o_rb_data),
-      .o_err_sum  (o_err_sum)
+      .o_err_sum  (o_err_sum),
+      .o_err_lost (o_err_lost)
   );
 
   // Usable-port table and reach vector
@@ -180,7 +192,7 @@ module cz_tile #(
   ) u_reach (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_node      (NODE_ID),
+      .i_node      (i_node),
       .i_links     (links),
       .i_live      (live),
       .i_wave_start(wave_start),
@@ -210,20 +222,15 @@ module cz_tile #(
   assign o_unreach_sum = |unreach;
   assign o_wave_done = !wave_busy;
 
-  // Errors, one per cycle; the rest are rare enough to drop from the record
-  assign err_valid = home_err_valid || agent_err_valid || ni_err_valid || mem_err_valid;
-
-  always_comb begin
-    if (home_err_valid) begin
-      err = home_err;
-    end else if (agent_err_valid) begin
-      err = agent_err;
-    end else if (ni_err_valid) begin
-      err = ni_err;
-    end else begin
-      err = mem_err;
-    end
-  end
+  // Error sources
+  assign err_valid[ERR_SRC_HOME] = home_err_valid;
+  assign err[ERR_SRC_HOME] = home_err;
+  assign err_valid[ERR_SRC_AGENT] = agent_err_valid;
+  assign err[ERR_SRC_AGENT] = agent_err;
+  assign err_valid[ERR_SRC_NI] = ni_err_valid;
+  assign err[ERR_SRC_NI] = ni_err;
+  assign err_valid[ERR_SRC_MEM] = mem_err_valid;
+  assign err[ERR_SRC_MEM] = mem_err;
 
   // Router ports: local from the NI, directions from the links
   always_comb begin
@@ -245,7 +252,7 @@ module cz_tile #(
   ) u_req_rtr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_node      (NODE_ID),
+      .i_node      (i_node),
       .i_link_good (links.link_good),
       .i_in_link   (req_in_link),
       .o_in_credit (req_in_credit),
@@ -261,7 +268,7 @@ module cz_tile #(
   ) u_rsp_rtr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_node      (NODE_ID),
+      .i_node      (i_node),
       .i_link_good (links.link_good),
       .i_in_link   (rsp_in_link),
       .o_in_credit (rsp_in_credit),
@@ -274,7 +281,7 @@ module cz_tile #(
   cz_ni u_ni (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_node            (NODE_ID),
+      .i_node            (i_node),
       .i_inject_en       (ni_inject_en),
       .i_reach           (reach),
       .o_err_valid       (ni_err_valid),
@@ -335,7 +342,7 @@ module cz_tile #(
   cz_agent u_agent (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_node          (NODE_ID),
+      .i_node          (i_node),
       .i_remap         (remap),
       .i_l2_req_valid  (i_l2_req_valid),
       .o_l2_req_ready  (o_l2_req_ready),
@@ -371,7 +378,7 @@ module cz_tile #(
   ) u_home (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_node     (NODE_ID),
+      .i_node     (i_node),
       .i_live     (live),
       .i_rxq_valid(home_rxq_valid),
       .o_rxq_ready(home_rxq_ready),
@@ -395,7 +402,7 @@ module cz_tile #(
     cz_mem u_mem (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_node     (NODE_ID),
+        .i_node     (i_node),
         .i_f_valid  (mem_rxf_valid),
         .o_f_ready  (mem_rxf_ready),
         .i_f_flit   (mem_rxf_flit),
