@@ -344,14 +344,15 @@ yet.
 Synthesis
 ---------
 
-``make syn-unit UNIT=cz_agent`` gives 6,568 flip-flops, 29,603 cells and
-4,276 um2 with the miss data RAM as a black box, and a worst setup slack
-of 4 ps. With a line stored in every probe slot it had 7,893 flip-flops and
-5,033 um2. The slowest paths are the 16-way round-robin searches of the
-tracker arbiters (``cz_rr_arb``) of the fill sequencer and the request
-queue, from the pointer through the search into the register loaded with
-the picked tracker. None of them crosses a unit boundary. The Unblock
-arbiter's pointer used to depend on the class R multiplexer's ready and on
-the tracker number held in the Unblock register, and the request arbiter's
-on the class Q multiplexer's ready. The two FIFOs of tracker numbers now
-cut both.
+``make syn-unit UNIT=cz_agent`` gives 6,568 flip-flops, 29,612 cells and
+4,277 um2 with the miss data RAM as a black box, and a worst setup slack
+of 6 ps. With a line stored in every probe slot it had 7,893 flip-flops and
+5,033 um2. The slowest paths are the allocation of a tracker from the head
+of the request FIFO, where the line is compared with every tracker and
+writeback buffer, and the 16-way round-robin searches of the tracker
+arbiters (``cz_rr_arb``), from the pointer through the search into the
+register loaded with the picked tracker. None of them crosses a unit
+boundary. The Unblock arbiter's pointer used to depend on the class R
+multiplexer's ready and on the tracker number held in the Unblock register,
+and the request arbiter's on the class Q multiplexer's ready. The two FIFOs
+of tracker numbers now cut both.
