@@ -222,10 +222,13 @@ class cz_tb_axi_mem;
       data[b*AXI_DATA_W+:AXI_DATA_W] = w.data;
       strb[b*AXI_STRB_W+:AXI_STRB_W] = w.strb;
     end
-    // Only the planned I/O port sends partial writes
+    // Only the I/O port sends partial writes
     if (strb != '1) begin
       partial_writes++;
-      rm.error($sformatf("bridge %0d write of line %h with partial strobes %h", index, line, strb));
+      rm.hit("mem_partial_write");
+      if (rm.cfg.dma_expect_decerr) begin
+        rm.error($sformatf("bridge %0d write of line %h with partial strobes %h", index, line, strb));
+      end
     end
     entry.id   = aw.id;
     entry.line = line;
@@ -233,6 +236,8 @@ class cz_tb_axi_mem;
     if (chance(cfg.mem_write_err)) begin
       entry.resp = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
       write_errors++;
+      if (rm.write_err_injected.exists(line)) rm.write_err_injected[line]++;
+      else rm.write_err_injected[line] = 1;
       rm.poison(line, "memory write answered with an error and not performed");
       rm.hit("axi_write_error_injected");
     end else begin

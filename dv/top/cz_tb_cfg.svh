@@ -33,6 +33,14 @@ class cz_tb_cfg;
   bit amo_expect_err = 1'b1;
   bit check_irq = 1'b1;
 
+  // Likewise no build answers DMA with anything but DECERR until +iop_built.
+  // With +dma_err_strict a memory error on a DMA line must reach the DMA
+  // response, because no L2 shares those lines.
+  bit dma_expect_decerr = 1'b1;
+  bit dma_err_strict = 1'b0;
+  int dma_gap = 0;
+  int dma_bp = 0;
+
   function void load();
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -59,6 +67,13 @@ class cz_tb_cfg;
 `ifdef CZ_NO_AMO
     amo_expect_err = 1'b1;
 `endif
+    if ($test$plusargs("iop_built")) dma_expect_decerr = 1'b0;
+`ifdef CZ_NO_IOP
+    dma_expect_decerr = 1'b1;
+`endif
+    if ($test$plusargs("dma_err_strict")) dma_err_strict = 1'b1;
+    void'($value$plusargs("dma_gap=%d", dma_gap));
+    void'($value$plusargs("dma_bp=%d", dma_bp));
     if ($test$plusargs("bp_all")) begin
       l2_fill_bp = 30;
       l2_probe_bp = 30;
@@ -67,6 +82,8 @@ class cz_tb_cfg;
       mem_ready_bp = 30;
       mem_valid_gap = 20;
       probe_reorder = 50;
+      dma_gap = 20;
+      dma_bp = 30;
     end
     if (mem_lat_max < mem_lat_min) mem_lat_max = mem_lat_min;
   endfunction

@@ -38,6 +38,8 @@ class cz_tb_env;
     foreach (bridge[b]) bridge[b] = new(b, mem_vif[b], mem, rm, cfg);
     apb = new(apb_vif, rm);
     dma = new(dma_vif, rm);
+    dma.valid_gap = cfg.dma_gap;
+    dma.ready_bp = cfg.dma_bp;
     reset_left = 10;
   endfunction
 
@@ -62,6 +64,7 @@ class cz_tb_env;
         reset_end_cycle = cycle + 1;
         foreach (l2[t]) l2[t].in_reset = 1'b0;
         foreach (bridge[b]) bridge[b].in_reset = 1'b0;
+        dma.in_reset = 1'b0;
       end
       foreach (l2[t]) begin
         l2[t].cycle = cycle;
@@ -75,6 +78,8 @@ class cz_tb_env;
         bridge[b].cycle = cycle;
         bridge[b].step();
       end
+      dma.cycle = cycle;
+      dma.step();
       if (!in_reset && !irq_allowed && apb.vif.irq === 1'b1 && !irq_reported) begin
         irq_reported = 1'b1;
         rm.error("interrupt raised in a test that injects no error");
@@ -98,6 +103,8 @@ class cz_tb_env;
       bridge[b].in_reset = 1'b1;
       bridge[b].reset_state();
     end
+    dma.in_reset = 1'b1;
+    dma.reset_state();
     rm.restart();
   endfunction
 
@@ -181,7 +188,7 @@ class cz_tb_env;
     while (quiet < 50 && waited < timeout) begin
       @(posedge ctl.clk);
       waited++;
-      if (l2_idle() && mem_idle()) quiet++;
+      if (l2_idle() && mem_idle() && dma.idle()) quiet++;
       else quiet = 0;
     end
     if (quiet < 50) begin
@@ -261,6 +268,7 @@ class cz_tb_env;
     flush();
     leak_check();
     check_memory();
+    rm.final_checks();
     reads  = 0;
     writes = 0;
     foreach (bridge[b]) begin

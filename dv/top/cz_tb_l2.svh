@@ -180,8 +180,7 @@ class cz_tb_l2;
         beat.amo_dw = op.amo_dw;
         beat.offset = op.offset;
         beat.data   = {64'b0, op.operand};
-        if (!rm.amo_busy(op.line))
-          rm.amo_issue(tile, op.line, op.amo_op, op.amo_dw, op.offset, op.operand);
+        rm.amo_issue(tile, op.line, op.amo_op, op.amo_dw, op.offset, op.operand);
       end
       beats.push_back(beat);
     end

@@ -15,6 +15,7 @@ package cz_tb_pkg;
 
   typedef class cz_tb_l2;
   typedef class cz_tb_ref;
+  typedef class cz_tb_dma_xfer;
 
   // Tile index and node number
   function automatic cz_node_t tile_node(int unsigned k, int unsigned tile);
@@ -67,4 +68,6 @@ package cz_tb_pkg;
   `include "cz_tb_paths.svh"
   `include "cz_tb_env.svh"
   `include "cz_tb_tests.svh"
+  `include "cz_tb_tests_amo.svh"
+  `include "cz_tb_tests_dma.svh"
 endpackage

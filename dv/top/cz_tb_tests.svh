@@ -29,9 +29,18 @@ class cz_tb_tests;
       "axi_err": t_axi_err();
       "reset_mid": t_reset_mid();
       "paths": t_paths();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        bit found;
+        run_more(name, found);
+        if (!found) $fatal(1, "unknown test %s", name);
+      end
     endcase
     check_covers();
+  endtask
+
+  // Tests of derived classes
+  virtual task run_more(string name, output bit found);
+    found = 1'b0;
   endtask
 
   // Cover points a test line requires, as +cover=a,b,c
