@@ -132,8 +132,11 @@ Where the covering test does not exist yet, or fails, the row says so.
        bits, which breaks the flop threshold for RAMs.
      - medium
      - 512 data bits per buffer in flops and a separate 64-bit side field.
-     - Not covered yet: partial writes and AMOs arrive with the I/O port
-       and the AMO unit, which are not built.
+     - ``top_mix_bp_k2`` and ``top_mix_bp_k3`` (partial DMA writes and AMOs
+       among L2 traffic on a few lines, so line buffers fill up),
+       ``top_dma_cases_k3`` (partial writes merged with dirty data) and
+       ``top_amo_contention_k8`` (64 tiles on one line). None of them can
+       see from the ports that all eight buffers were busy at once.
    * - R1
      - A dead tile drives flits and credits between reset and the
        fault-map write, because the reset map marks every link good.
@@ -152,8 +155,8 @@ Where the covering test does not exist yet, or fails, the row says so.
        tile as owner. Without it the agent invalidates its L2 copy and
        answers RecallAck, never with writeback-buffer data.
      - ``agent_recall_stale_wb``; the message model's
-       ``recall_stale_wb`` variant. The AMO recall of the original case
-       arrives with the AMO unit.
+       ``recall_stale_wb`` variant; ``top_amo_stale_wb_k3`` (the AMO recall
+       of the original case at the top level).
    * - R3
      - Sleeping data-carrying requests take every line buffer while the
        requests they sleep behind wait for a buffer, and home deadlocks.
@@ -171,8 +174,8 @@ Where the covering test does not exist yet, or fails, the row says so.
      - ReadOnce memory data returns to home, which sends it to the I/O
        port, because the fault map only guarantees paths between live
        tiles.
-     - Not built: the rule is in "Coherence protocol"; the test is in the
-       test plan for the I/O port.
+     - ``top_dma_column0_k8`` (router 8 dead, DMA reads of lines on the
+       bridges of tiles 16 and 48).
    * - R5
      - A double-bit directory error makes home miss, so a second owner is
        granted stale memory data while the first still holds M.

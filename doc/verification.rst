@@ -27,7 +27,9 @@ L2 (per tile)    holds lines in I, S, E or M with their data, issues GetS, GetM,
                  on every channel
 memory (per      AXI4 slave with random latency, out-of-order responses on distinct IDs,
 bridge)          interleaved read beats, random ready, injected SLVERR and DECERR
-DMA              AXI4 master on the I/O port
+DMA              AXI4 master on the I/O port: INCR, WRAP and FIXED bursts of any length, size
+                 and alignment, random strobes, several IDs outstanding, W beats from the
+                 cycle their AW is presented, random gaps and ready on R and B
 APB              APB3 master with the register map of the specification
 reference        golden memory, single-writer check, AMO results, cover counts
 ===============  ===========================================================================
@@ -99,11 +101,49 @@ Its data is not checked, and the line is left out of the data checks for
 the rest of the test. The same holds for a line whose memory write was
 answered with an error, because the memory model then does not perform it.
 
-In this release every AMO completes with FILL_AMO and ``err`` set, and the
-testbench checks that nothing else happens (no probe, no memory access).
-With ``+amo_built`` the reference model checks AMO results instead. It
-applies an AMO to the golden memory when the first evidence of it appears,
-either the AMO's own result or another tile's fill that shows the new value.
+AMOs and DMA writes
+~~~~~~~~~~~~~~~~~~~
+
+Without ``+amo_built`` (and always in the build with ``CZ_NO_AMO``) every AMO
+must complete with FILL_AMO and ``err`` set, and the testbench checks that
+nothing else happens. With ``+amo_built`` the reference model computes every
+AMO itself. It keeps the AMOs of a line that have not been answered, and it
+learns the order in which home performed them from the evidence:
+
+* an AMO result whose old value equals the AMO's word in the golden line
+  places that AMO next (after any pending DMA writes that the value shows);
+* a copy of the line seen by an L2 (fill, load hit, store or probe) or a
+  DMA read that equals no known value is searched for an order of the
+  pending AMOs and DMA writes that produces it.
+
+The old value of a word AMO must be its word sign-extended to 64 bits. MIN
+and MAX compare signed, MINU and MAXU unsigned, at the operand's size, and
+a word operand is the low half of ``data[63:0]`` (the test fills the high
+half with noise). A misaligned AMO or an unknown operation must complete
+with ``err`` and leave the line as it was. An AMO with ``err`` must follow
+an injected memory read error on its line. Contended AMOs need no evidence
+from other tiles: their old values chain one AMO to the next, and an old
+value that fits no order is reported once every AMO of the line has been
+answered.
+
+Without ``+iop_built`` (and always with ``CZ_NO_IOP``) every DMA burst must be
+answered with DECERR. With it, the model splits each write burst into one
+piece per line (data and byte mask) when its AW is accepted. A piece is
+applied to the golden memory when an L2 copy or the B response shows it.
+Seeing a piece also applies every earlier write of the same AWID, because
+those are performed in order. Two writes of different AWIDs never share a
+line while pending, so the model knows their order. A DMA read beat must
+equal, on the bytes it carries, one value that its line held between the
+AR handshake and the beat, so a read may return the value before or after
+a concurrent store or DMA write, never a mix within the beat. FIXED bursts
+expect SLVERR, exclusive accesses OKAY. A beat of a line whose memory read
+failed expects SLVERR, and a write to a line whose memory write failed
+expects SLVERR on B. With ``+dma_err_strict`` (lines that only the DMA port
+uses) an OKAY is an error then. R beats are matched to the oldest read of
+their RID and B to the oldest write of its BID, so responses out of order
+within an ID fail on data or shape. While the port is in reset the driver
+keeps its requests and checks that no ready is asserted, and it presents
+them again in the first cycle after reset.
 
 Tests
 -----
@@ -149,7 +189,47 @@ top_hot_k8             8      design review 3 at the top: all 64 tiles on one li
 top_smoke_k8           8      the full mesh elaborated, 8 random operations per tile
 top_paths_k7           7      the reference fault set: path counts, fused tiles, the hardware's
                               unreachable report (see below)
+top_amo_ops_k2         2      all nine operations at both sizes on boundary operands (0, 1, the
+                              signed and unsigned extremes, carries out of bits 31 and 63), each
+                              word offset of a 16-byte beat and both halves of a doubleword, then
+                              misaligned AMOs and unknown operations, which must end in ``err``
+top_amo_cases_k3       3      an AMO to a line in M or E at another tile, to a coarse line shared
+                              by every live tile (tile 4 not live), from a tile holding the line in
+                              S, E or M, and against the owner's PutM over 12 offsets
+top_amo_stale_wb_k3    3      second review case R2 at the top, below
+top_amo_contention_k3  3      every tile adds to one word 6 times at once, the final value exact,
+                              all old values different
+top_amo_contention_k8  8      the same with 64 tiles, twice each
+top_amo_random_bp_k2   2      random loads, stores, evictions and 15% AMOs with backpressure
+top_amo_random_bp_k3   3      the same at K = 3
+top_amo_axi_err_k2     2      random traffic with 25% AMOs and 8% memory read errors
+top_amo_reset_k2       2      three resets in AMO traffic, an AMO from every tile in the first
+                              cycle after each
+top_dma_bursts_k2      2      400 random bursts on two 4 KB pages: INCR, WRAP and FIXED, every size
+                              up to 16 bytes, lengths up to 256 beats, starts and ends inside lines,
+                              line-crossing, random strobes, exclusive accesses, backpressure on
+                              every DMA and memory channel
+top_dma_cases_k3       3      full-line write to a coarse line with tile 4 not live and to a line in
+                              M, partial write to a line in M and to an uncached line, reads of
+                              lines in M and E (the owner keeps the line and hits, its eviction
+                              writes the right data), a write crossing the owner's PutM and a read
+                              crossing a FwdGetM over 12 offsets
+top_dma_order_k2       2      six writes on one AWID to lines of different homes, the last line
+                              polled by an L2 until the data shows and then the earlier ones read;
+                              five reads on one ARID with the first one's memory data held back
+top_dma_column0_k8     8      router 8 dead and the tiles that the path count asks for fused off,
+                              DMA reads of lines on the bridges of tiles 16 and 48 (review case R4)
+top_dma_err_k2         2      DMA bursts on lines of their own with 20% memory read and write errors
+top_dma_reset_k2       2      three resets in DMA and L2 traffic, the port refusing every transfer
+                              in reset, DMA bursts from the first cycle after each
+top_mix_bp_k2          2      random L2 loads, stores and AMOs and DMA bursts on one line pool with
+                              backpressure on every port
+top_mix_bp_k3          3      the same at K = 3
 =====================  =====  ======================================================================
+
+Tests that name a unit (``+amo_built``, ``+iop_built``) run in the full
+build. top_amo_err_k2 and top_dma_decerr_k2 check the build without the
+AMO unit and the I/O port.
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
@@ -173,6 +253,15 @@ Design review 3 needs a tiny directory, which is a parameter of the home
 slice and not of ``cz_fabric``. At the top we load one set of one slice
 with 41 lines from all 64 tiles (top_hot_k8), which fills the set and keeps
 the slice's trackers busy.
+
+Second review R2 (top_amo_stale_wb_k3). Tile 0 holds X in M. Tile 4 writes
+X, tiles 1, 2, 3, 5, 6 and 7 read it and tile 8 sends an AMO to it, and only
+then does tile 0 evict X, over 12 offsets. Tile 0's PutM reaches home after
+all of them, so its writeback buffer keeps the old data while the line
+becomes coarse with tile 0's group set (tile 1 shares it) and the AMO's
+recall reaches tile 0. The AMO's old value and the memory must hold tile 4's
+newer data. The cover point counts rounds where tile 0's L2 saw no probe
+with data, its PutM was accepted after the AMO and before tile 4's fill.
 
 Design review 7 is the PutE then GetS sequence in top_txn_k2, and the
 tracker-leak check runs at the end of every test.
@@ -234,6 +323,45 @@ first_cycle_requests_done               requests from the first cycle completed 
 reset_in_traffic                        reset in traffic and recovery                    top_reset_mid_k2
 latency_measured                        zero-load latency reported                       top_latency_k2
 paths_counted                           path counts taken for the fault set              top_paths_k7
+amo_OP_w, amo_OP_dw (each operation)    AMO result checked, by operation and size        top_amo_ops_k2
+amo_add_carry_31, amo_add_carry_63      AMOADD with a carry out of bit 31 or 63          top_amo_ops_k2
+amo_word_at_beat_offset_0 (4, 8, 12)    word AMO at each word of a 16-byte beat          top_amo_ops_k2
+amo_error_bad_request                   misaligned AMO or unknown operation got ``err``  top_amo_ops_k2
+amo_line_in_m_elsewhere                 AMO to a line another tile holds in M            top_amo_cases_k3
+amo_coarse_with_dead_tile               AMO to a coarse line with a dead tile in a       top_amo_cases_k3
+                                        marked group
+amo_requester_in_s, amo_requester_in_m  AMO from a tile holding the line                 top_amo_cases_k3
+amo_crossing_putm                       AMO took the line from the PutM's buffer         top_amo_cases_k3
+amo_recall_stale_writeback              review case R2 reached                           top_amo_stale_wb_k3
+amo_contention_exact                    contended AMOADDs exact and all old values       top_amo_contention_*
+                                        different
+amo_result, line_seen_before_answer     AMO checked; a copy showed an AMO or DMA write   AMO random tests
+                                        before its answer
+amo_error_from_memory                   AMO with ``err`` after a memory read error       top_amo_axi_err_k2
+amo_reset_in_traffic,                   reset in AMO traffic, AMO from the first cycle   top_amo_reset_k2
+amo_first_cycle_after_reset
+dma_read_incr, dma_write_wrap, ...      burst type, ``_size0`` to ``_size4``,            top_dma_bursts_k2
+                                        ``_crosses_line``, ``_starts_inside_line``,
+                                        ``_len256`` for reads and writes
+dma_fixed_slverr, dma_exclusive_okay    FIXED answered SLVERR, exclusive answered OKAY   top_dma_bursts_k2
+mem_partial_write                       partial write on a memory master                 top_dma_bursts_k2
+dma_line_write_coarse_dead_tile         full-line write to a coarse line with a dead     top_dma_cases_k3
+                                        tile in a marked group
+dma_line_write_on_m,                    writes to a line in M                            top_dma_cases_k3
+dma_partial_write_on_m
+dma_partial_write_uncached              partial write to a line no one holds             top_dma_cases_k3
+dma_read_owner_m, dma_read_owner_e      read of an owned line by PROBE_READ              top_dma_cases_k3
+dma_write_crossing_putm                 write took the line from the PutM's buffer       top_dma_cases_k3
+dma_read_crossing_fwdgetm               read accepted while a FwdGetM was under way      top_dma_cases_k3
+dma_write_order_polled                  an L2 saw the last write of an AWID before B     top_dma_order_k2
+dma_write_order_inferred                seeing a write applied the earlier ones          top_dma_order_k2
+dma_read_order_one_id                   reads on one ARID returned in order              top_dma_order_k2
+dma_column0_read                        read of a bridge-16 or bridge-48 line completed  top_dma_column0_k8
+dma_read_slverr, dma_write_slverr       memory errors reached the DMA responses          top_dma_err_k2
+dma_refused_in_reset                    no ready while transfers waited in reset         top_dma_reset_k2
+dma_first_cycle_after_reset,            burst from the first cycle after reset done,     top_dma_reset_k2
+dma_reset_in_traffic                    recovery after reset in DMA traffic
+dma_mixed_with_l2, dma_write_applied    DMA and L2 traffic on one pool                   top_mix_bp_*
 ======================================  ===============================================  ==================
 
 Entries marked "check" are also asserted directly by the test, which

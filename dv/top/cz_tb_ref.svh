@@ -36,6 +36,7 @@ class cz_tb_ref;
     logic [63:0] old;
     bit arrived;
     logic [63:0] seen;
+    int read_err_at;
   } amo_t;
   amo_t amo_pend[cz_line_t][$];
 
@@ -224,18 +225,27 @@ class cz_tb_ref;
   // Perform the operations of the path found, in its order
   function void take_path(cz_line_t line);
     int steps[$];
+    bit answered[int];
     steps = path;
     foreach (steps[s]) begin
       if (steps[s] == 0) begin
         take_pieces(line, 1);
       end else begin
         int i;
+        amo_t amo;
         i = steps[s] - 1;
+        amo = amo_pend[line][i];
         amo_pend[line][i].applied = 1'b1;
-        amo_pend[line][i].old = amo_old(gold(line), amo_pend[line][i]);
-        set_gold(line, amo_apply(gold(line), amo_pend[line][i]));
+        amo_pend[line][i].old = amo_old(gold(line), amo);
+        if (amo.arrived) begin
+          amo_check(amo.tile, line, amo, amo.seen, amo_old(gold(line), amo));
+          answered[i] = 1'b1;
+        end
+        set_gold(line, amo_apply(gold(line), amo));
       end
     end
+    // Answered AMOs leave the list, the highest index first
+    for (int i = amo_pend[line].size() - 1; i >= 0; i--) if (answered.exists(i)) amo_pend[line].delete(i);
     amo_settle(line);
   endfunction
 
@@ -303,12 +313,15 @@ class cz_tb_ref;
     amo.offset = offset;
     amo.operand = operand;
     amo.bad = amo_misaligned(dw, offset) || int'(op) > int'(AMO_MAXU);
+    if (amo.bad) hit("amo_bad_request");
+    // Without the unit every AMO is answered like a bad one
+    amo.bad |= cfg.amo_expect_err;
     amo.applied = 1'b0;
     amo.old = '0;
     amo.arrived = 1'b0;
     amo.seen = '0;
+    amo.read_err_at = read_err_injected.exists(line) ? read_err_injected[line] : 0;
     touched[line] = 1'b1;
-    if (amo.bad) hit("amo_bad_request");
     if (!poisoned.exists(line)) amo_pend[line].push_back(amo);
   endfunction
 
@@ -342,10 +355,16 @@ class cz_tb_ref;
       amo_pend[line].delete(index);
       return;
     end
+    // A memory read error ends the AMO with err and leaves the line as it was
     if (err) begin
-      if (read_err_injected.exists(line)) hit("amo_error_from_memory");
-      else error($sformatf("tile %0d line %h: AMO result with err set", tile, line));
-      poison(line, "AMO with an error");
+      if (read_err_injected.exists(line) && read_err_injected[line] > amo.read_err_at) begin
+        hit("amo_error_from_memory");
+        amo_pend[line].delete(index);
+        amo_settle(line);
+      end else begin
+        error($sformatf("tile %0d line %h: AMO result with err set", tile, line));
+        poison(line, "AMO with an error");
+      end
       return;
     end
     if (amo.applied) begin
@@ -396,7 +415,7 @@ class cz_tb_ref;
         line_data_t cur;
         int pieces;
         amo = amo_pend[line][i];
-        if (!amo.arrived) continue;
+        if (!amo.arrived || amo.applied) continue;
         cur = gold(line);
         pieces = dma_pend.exists(line) ? dma_pend[line].size() : 0;
         for (int p = 0; p <= pieces; p++) begin
@@ -416,13 +435,18 @@ class cz_tb_ref;
     waiting = 0;
     for (int i = 0; i < amo_pend[line].size(); i++) waiting += !amo_pend[line][i].arrived && !amo_pend[line][i].bad;
     if (waiting == 0) begin
+      amo_t keep[$];
       while (amo_pend[line].size() > 0) begin
         amo_t amo;
         amo = amo_pend[line].pop_front();
-        if (amo.bad) continue;
+        if (amo.bad) begin
+          keep.push_back(amo);
+          continue;
+        end
         amo_check(amo.tile, line, amo, amo.seen, amo_old(gold(line), amo));
         set_gold(line, amo_apply(gold(line), amo));
       end
+      amo_pend[line] = keep;
     end
     if (amo_pend[line].size() == 0) amo_pend.delete(line);
     take_performed(line);
