@@ -17,6 +17,7 @@ class cz_tb_dma_xfer;
   bit dropped;
   longint unsigned submit_cycle;
   longint unsigned present_cycle;
+  bit first_after_reset;
   longint unsigned accept_cycle;
   longint unsigned done_cycle;
 
@@ -128,6 +129,7 @@ class cz_tb_dma;
   bit r_rdy;
   bit b_rdy;
 
+  longint unsigned release_cycle;
   int reads_done;
   int writes_done;
   int max_reads_out;
@@ -224,6 +226,12 @@ class cz_tb_dma;
       lanes = x.beat_lanes(n);
       x.wdata.push_back({$urandom, $urandom, $urandom, $urandom});
       x.wstrb.push_back(full ? lanes : lanes & AXI_STRB_W'($urandom));
+    end
+    begin
+      logic [AXI_STRB_W-1:0] any;
+      any = '0;
+      foreach (x.wstrb[n]) any |= x.wstrb[n];
+      if (any == '0) x.wstrb[0] = x.beat_lanes(0);
     end
   endfunction
 
@@ -363,6 +371,7 @@ class cz_tb_dma;
       x.done = 1'b1;
       x.done_cycle = cycle;
       reads_done++;
+      if (x.first_after_reset) rm.hit("dma_first_cycle_after_reset");
       rm.dma_read_done(x);
     end
   endfunction
@@ -384,6 +393,7 @@ class cz_tb_dma;
     x.done = 1'b1;
     x.done_cycle = cycle;
     writes_done++;
+    if (x.first_after_reset) rm.hit("dma_first_cycle_after_reset");
     rm.dma_write_done(x);
   endfunction
 
@@ -402,9 +412,11 @@ class cz_tb_dma;
           rm.hit("dma_refused_in_reset");
         end
       end
+      release_cycle = 0;
       drive_idle();
       return;
     end
+    if (release_cycle == 0) release_cycle = cycle;
     ar_hs = ar_v && vif.ar_ready === 1'b1;
     aw_hs = aw_v && vif.aw_ready === 1'b1;
     w_hs  = w_v && vif.w_ready === 1'b1;
@@ -421,13 +433,15 @@ class cz_tb_dma;
   // W beats of a burst may go out as soon as its AW is presented
   function void drive();
     cz_axi_w_t w;
-    if (!ar_v && ar_q.size() > 0 && !chance(valid_gap)) begin
+    if (!ar_v && ar_q.size() > 0 && (cycle == release_cycle || !chance(valid_gap))) begin
       ar_v = 1'b1;
       ar_q[0].present_cycle = cycle;
+      ar_q[0].first_after_reset = cycle == release_cycle;
     end
-    if (!aw_v && aw_q.size() > 0 && !chance(valid_gap)) begin
+    if (!aw_v && aw_q.size() > 0 && (cycle == release_cycle || !chance(valid_gap))) begin
       aw_v = 1'b1;
       aw_q[0].present_cycle = cycle;
+      aw_q[0].first_after_reset = cycle == release_cycle;
     end
     if (!w_v && w_q.size() > 0 && (w_q[0].accepted || (aw_q.size() > 0 && aw_q[0] == w_q[0] && aw_v))
         && !chance(valid_gap)) begin

@@ -87,17 +87,21 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
     return 1'b1;
   endfunction
 
-  function cz_tb_dma_xfer random_xfer(cz_line_t line, bit write, int max_beats, bit allow_fixed);
+  // A write that would share a line with a pending write of another AWID
+  // goes out as a read instead
+  function cz_tb_dma_xfer submit_ax(cz_axi_ax_t ax, bit write, bit full);
     cz_tb_dma_xfer x;
-    x = env.dma.new_xfer(write, random_ax(line, max_beats, allow_fixed));
+    x = env.dma.new_xfer(write, ax);
     if (write) begin
-      env.dma.fill_random(x, $urandom_range(2) != 0);
-      if (!pick_write_id(x)) begin
-        x = env.dma.new_xfer(1'b0, x.ax);
-      end
+      env.dma.fill_random(x, full);
+      if (!pick_write_id(x)) x = env.dma.new_xfer(1'b0, x.ax);
     end
     env.dma.submit(x);
     return x;
+  endfunction
+
+  function cz_tb_dma_xfer random_xfer(cz_line_t line, bit write, int max_beats, bit allow_fixed);
+    return submit_ax(random_ax(line, max_beats, allow_fixed), write, $urandom_range(2) != 0);
   endfunction
 
   bit dma_stop;
@@ -124,7 +128,8 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
       if (i % 64 == 0) begin
         // The longest burst: a whole page
         wait_dma_below(8);
-        void'(random_xfer(base + cz_line_t'(64 * $urandom_range(1)), $urandom_range(1), 256, 1'b0));
+        void'(submit_ax(env.dma.make_ax(AXI_ID_W'($urandom), line_addr(base + cz_line_t'(64 * $urandom_range(1))),
+                                        255, AXI_BURST_INCR), $urandom_range(1), 1'b1));
       end
     end
     env.dma.wait_idle(cfg.max_cycles);
@@ -208,8 +213,13 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
         if (probes(owner, line, PROBE_READ) == 1) begin
           rm.hit(kind == 0 ? "dma_read_owner_m" : "dma_read_owner_e");
         end
-        store(owner, line);
-        expect_count("requests for a store after a DMA read", env.l2[owner].pend.size(), 0);
+        begin
+          int requests;
+          requests = rm.covered("req_L2_GETM") + rm.covered("req_L2_UPGRADE");
+          store(owner, line);
+          expect_count("requests for a store after a DMA read",
+                       rm.covered("req_L2_GETM") + rm.covered("req_L2_UPGRADE"), requests);
+        end
         evict(owner, line);
         dma_line_read(line);
         load(2, line, FILL_E);
@@ -220,11 +230,11 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
     for (int offset = -6; offset < 30; offset += 3) begin
       cz_tb_dma_xfer x;
       cz_tb_op op;
-      int reads_before;
+      int writes_before;
       int probes_before;
       line = new_line();
       store(0, line, FILL_M);
-      reads_before = rm.reads_of(line);
+      writes_before = rm.writes_of(line);
       probes_before = env.l2[0].probes_with_copy(line);
       if (offset < 0) begin
         x = env.dma.write_start(5'd6, line_addr(line) + 48'd8, 1, AXI_BURST_INCR, 3, 1'b0);
@@ -238,8 +248,9 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
       env.dma.wait_xfer(x);
       env.wait_op(op);
       env.wait_idle();
+      // Taken from the PutM's buffer, the merged line is written once
       if (env.l2[0].probes_with_copy(line) > probes_before) rm.hit("dma_write_probe_before_putm");
-      else if (rm.reads_of(line) == reads_before) rm.hit("dma_write_crossing_putm");
+      else if (rm.writes_of(line) - writes_before == 1) rm.hit("dma_write_crossing_putm");
       else rm.hit("dma_write_after_putm");
       load(1, line, FILL_E);
 
@@ -274,11 +285,11 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
       foreach (lines[i]) load((poller + 1) % env.tiles, lines[i]);
       // B is taken late, so the polls see the data before the model learns
       // of it from the response
-      env.dma.ready_bp = 95;
+      env.dma.ready_bp = 100;
       foreach (lines[i]) xs.push_back(env.dma.write_start(5'd9, line_addr(lines[i]), 3, AXI_BURST_INCR));
       seen_new = 1'b0;
       polls = 0;
-      while (!seen_new && polls < 200) begin
+      while (!seen_new && polls < 60) begin
         load(poller, lines[$]);
         seen_new = !rm.dma_pend.exists(lines[$]);
         if (seen_new && !xs[$].done) rm.hit("dma_write_order_polled");
@@ -375,7 +386,7 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
     foreach (lines[i]) begin
       if (i % 3 == 1) begin
         int tile;
-        tile = fused.size() > 0 && rm.tile_live[1] ? 1 : 2;
+        tile = rm.tile_live[1] ? 1 : 2;
         store(tile, lines[i], FILL_M);
         evict(tile, lines[i]);
       end
@@ -450,16 +461,11 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
           wait fork;
         end
       join
-      first.push_back(env.dma.read_start(5'd1, line_addr(pool[0]), 3, AXI_BURST_INCR));
-      first.push_back(env.dma.write_start(5'd2, line_addr(pool[1]), 3, AXI_BURST_INCR));
+      first.push_back(submit_ax(env.dma.make_ax(5'd1, line_addr(pool[0]), 3, AXI_BURST_INCR), 1'b0, 1'b1));
+      first.push_back(submit_ax(env.dma.make_ax(5'd2, line_addr(pool[1]), 3, AXI_BURST_INCR), 1'b1, 1'b1));
       env.wait_reset_done();
       env.configure();
-      foreach (first[i]) begin
-        env.dma.wait_xfer(first[i]);
-        if (first[i].done && !first[i].dropped && first[i].present_cycle <= env.reset_end_cycle + 1) begin
-          rm.hit("dma_first_cycle_after_reset");
-        end
-      end
+      foreach (first[i]) env.dma.wait_xfer(first[i]);
       line_pool(cfg.lines, pool);
       start_random(cfg.ops / 4, pool);
       env.wait_idle(cfg.max_cycles, "traffic after reset");
