@@ -296,12 +296,13 @@ class cz_tb_dma;
     end
   endtask
 
-  // Blocking read and write with a demanded response, as the older tests use
+  // Blocking read and write. The response given is demanded only where the
+  // port answers everything with DECERR; otherwise the model decides.
   task read(logic [AXI_ID_W-1:0] id, logic [PADDR_W-1:0] addr, int len, logic [1:0] burst,
             logic [1:0] expect_resp);
     cz_tb_dma_xfer x;
     x = read_start(id, addr, len, burst);
-    x.expect_resp = int'(expect_resp);
+    x.expect_resp = rm.cfg.dma_expect_decerr ? int'(expect_resp) : -1;
     wait_xfer(x);
     if (x.done && !x.dropped) rm.hit("dma_read_answered");
   endtask
@@ -310,7 +311,7 @@ class cz_tb_dma;
              logic [1:0] expect_resp);
     cz_tb_dma_xfer x;
     x = write_start(id, addr, len, burst);
-    x.expect_resp = int'(expect_resp);
+    x.expect_resp = rm.cfg.dma_expect_decerr ? int'(expect_resp) : -1;
     wait_xfer(x);
     if (x.done && !x.dropped) rm.hit("dma_write_answered");
   endtask

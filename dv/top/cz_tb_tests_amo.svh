@@ -79,6 +79,40 @@ class cz_tb_tests_amo extends cz_tb_tests;
     return "";
   endfunction
 
+  // Hand-worked results, so that the model's own operations are checked too
+  function void check_model_ops();
+    typedef struct {
+      cz_amo_e op;
+      bit dw;
+      logic [63:0] old;
+      logic [63:0] operand;
+      logic [63:0] result;
+    } case_t;
+    case_t cases[$];
+    cases = '{
+        '{AMO_ADD, 1'b0, 64'hffff_ffff_ffff_ffff, 64'h1, 64'h0},
+        '{AMO_ADD, 1'b1, 64'hffff_ffff_ffff_ffff, 64'h1, 64'h0},
+        '{AMO_ADD, 1'b1, 64'h0000_0000_ffff_ffff, 64'h1, 64'h0000_0001_0000_0000},
+        '{AMO_MIN, 1'b0, 64'hffff_ffff_8000_0000, 64'h1, 64'hffff_ffff_8000_0000},
+        '{AMO_MINU, 1'b0, 64'hffff_ffff_8000_0000, 64'hffff_ffff_0000_0001, 64'h1},
+        '{AMO_MAX, 1'b1, 64'h8000_0000_0000_0000, 64'h0, 64'h0},
+        '{AMO_MAXU, 1'b1, 64'h8000_0000_0000_0000, 64'h0, 64'h8000_0000_0000_0000},
+        '{AMO_MAXU, 1'b0, 64'h0000_0000_7fff_ffff, 64'h0000_0000_8000_0000, 64'hffff_ffff_8000_0000},
+        '{AMO_SWAP, 1'b0, 64'h5, 64'hdead_beef_0000_0007, 64'h7},
+        '{AMO_XOR, 1'b1, 64'hff00, 64'h0ff0, 64'hf0f0},
+        '{AMO_AND, 1'b1, 64'hff00, 64'h0ff0, 64'h0f00},
+        '{AMO_OR, 1'b1, 64'hff00, 64'h0ff0, 64'hfff0}
+    };
+    foreach (cases[i]) begin
+      logic [63:0] got;
+      got = rm.amo_calc(cases[i].op, cases[i].dw, cases[i].old, cases[i].operand);
+      if (!cases[i].dw) got = {32'b0, got[31:0]};
+      if (got !== (cases[i].dw ? cases[i].result : {32'b0, cases[i].result[31:0]})) begin
+        rm.error($sformatf("model AMO %s: %h", cases[i].op.name(), got));
+      end
+    end
+  endfunction
+
   // Every operation at both sizes on boundary operands, each word offset of
   // a beat, both halves of a doubleword; then misaligned and unknown ones
   task t_amo_ops();
@@ -89,6 +123,7 @@ class cz_tb_tests_amo extends cz_tb_tests;
     line_data_t data;
     int slot;
     int per_line;
+    check_model_ops();
     env.configure();
     edges_dw = '{64'h0, 64'h1, 64'h7fff_ffff_ffff_ffff, 64'h8000_0000_0000_0000, '1,
                  64'h0000_0000_ffff_ffff, 64'h0000_0000_8000_0000};
