@@ -14,6 +14,7 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
       "dma_err": t_dma_err();
       "dma_reset": t_dma_reset();
       "random_mix": t_random_mix();
+      "model_check": t_model_check();
       default: super.run_more(name, found);
     endcase
   endtask
@@ -414,6 +415,76 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
     cfg.mem_read_err  = 0;
     cfg.mem_write_err = 0;
     env.finish();
+  endtask
+
+  // The reference model's ordering rules on made-up events, no traffic
+  task t_model_check();
+    cz_line_t line;
+    cz_line_t other;
+    line_data_t data;
+    cz_tb_dma_xfer first;
+    cz_tb_dma_xfer second;
+    cz_tb_dma_xfer read;
+    int expect_errors;
+    env.wait_reset_done();
+    expect_errors = rm.errors;
+    cfg.amo_expect_err = 1'b0;
+    cfg.dma_expect_decerr = 1'b0;
+
+    // Three AMOADDs answered in another order than home performed them
+    line = new_line();
+    data = env.mem.pattern(line);
+    data[63:0] = 64'd10;
+    preset(line, data);
+    rm.amo_issue(0, line, AMO_ADD, 1'b1, 6'd0, 64'd5);
+    rm.amo_issue(1, line, AMO_ADD, 1'b1, 6'd0, 64'd7);
+    rm.amo_issue(2, line, AMO_ADD, 1'b1, 6'd0, 64'd100);
+    rm.amo_result(2, line, 1'b0, 64'd22);
+    rm.amo_result(0, line, 1'b0, 64'd17);
+    if (!rm.amo_busy(line)) rm.error("model: AMOs settled before the first one was answered");
+    rm.amo_result(1, line, 1'b0, 64'd10);
+    data = rm.gold(line);
+    if (rm.amo_busy(line) || data[63:0] !== 64'd122) rm.error("model: AMO chain");
+
+    // A copy shows a DMA write and then an AMO, neither answered yet
+    first = env.dma.write_start(5'd3, line_addr(line) + 48'd16, 0, AXI_BURST_INCR);
+    env.dma.aw_q.delete();
+    env.dma.w_q.delete();
+    rm.dma_write_accepted(first);
+    rm.amo_issue(0, line, AMO_SWAP, 1'b0, 6'd20, 64'h42);
+    data = rm.merge(rm.gold(line), {first.wdata[0], 128'b0}, {16'hffff, 16'h0});
+    data[20*8+:32] = 32'h42;
+    rm.check_data(0, line, data, "model check");
+    rm.amo_result(0, line, 1'b0, {{32{first.wdata[0][4*8+31]}}, first.wdata[0][4*8+:32]});
+    rm.dma_write_done(first);
+    if (rm.gold(line) !== data || rm.dma_pend.exists(line)) rm.error("model: DMA write and AMO");
+
+    // Seeing the later of two writes on one AWID applies the earlier one
+    other = new_line();
+    first = env.dma.write_start(5'd4, line_addr(other), 3, AXI_BURST_INCR);
+    second = env.dma.write_start(5'd4, line_addr(line), 3, AXI_BURST_INCR);
+    env.dma.aw_q.delete();
+    env.dma.w_q.delete();
+    rm.dma_write_accepted(first);
+    rm.dma_write_accepted(second);
+    read = env.dma.read_start(5'd5, line_addr(other), 0, AXI_BURST_INCR);
+    env.dma.ar_q.delete();
+    rm.dma_read_accepted(read);
+    data = {second.wdata[3], second.wdata[2], second.wdata[1], second.wdata[0]};
+    rm.check_data(1, line, data, "model check");
+    if (rm.dma_pend.exists(other)) rm.error("model: earlier write on the AWID still pending");
+    read.rdata.push_back(first.wdata[0]);
+    read.rresp.push_back(AXI_RESP_OKAY);
+    rm.dma_read_beat(read, 0);
+    rm.dma_read_done(read);
+    rm.dma_write_done(first);
+    rm.dma_write_done(second);
+    if (rm.errors == expect_errors) rm.hit("model_checked");
+
+    // Nothing of this reached the fabric
+    rm.restart();
+    rm.touched.delete();
+    env.dma.next_seq = 0;
   endtask
 
   // Random DMA bursts over a line pool while the L2s work on it
