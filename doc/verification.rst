@@ -225,6 +225,9 @@ top_dma_reset_k2       2      three resets in DMA and L2 traffic, the port refus
 top_mix_bp_k2          2      random L2 loads, stores and AMOs and DMA bursts on one line pool with
                               backpressure on every port
 top_mix_bp_k3          3      the same at K = 3
+top_model_check_k2     2      the reference model alone on made-up events: AMO answers out of
+                              order, a copy showing a DMA write and an AMO before either is
+                              answered, a later write on an AWID applying the earlier one
 =====================  =====  ======================================================================
 
 Tests that name a unit (``+amo_built``, ``+iop_built``) run in the full
@@ -362,6 +365,7 @@ dma_refused_in_reset                    no ready while transfers waited in reset
 dma_first_cycle_after_reset,            burst from the first cycle after reset done,     top_dma_reset_k2
 dma_reset_in_traffic                    recovery after reset in DMA traffic
 dma_mixed_with_l2, dma_write_applied    DMA and L2 traffic on one pool                   top_mix_bp_*
+model_checked                           the model's ordering rules gave no error         top_model_check_k2
 ======================================  ===============================================  ==================
 
 Entries marked "check" are also asserted directly by the test, which
