@@ -28,9 +28,12 @@ class cz_tb_cfg;
   int max_out = 8;
   int active_tiles = 0;
 
-  // No build of this release has the AMO unit, so every AMO ends in an error
-  // completion; +amo_built checks the results instead
+  // A build without the AMO unit answers every AMO with an error completion
+`ifdef CZ_NO_AMO
   bit amo_expect_err = 1'b1;
+`else
+  bit amo_expect_err = 1'b0;
+`endif
   bit check_irq = 1'b1;
 
   // Likewise no build answers DMA with anything but DECERR until +iop_built.
@@ -63,10 +66,6 @@ class cz_tb_cfg;
     void'($value$plusargs("amo_pct=%d", amo_pct));
     void'($value$plusargs("max_out=%d", max_out));
     void'($value$plusargs("active_tiles=%d", active_tiles));
-    if ($test$plusargs("amo_built")) amo_expect_err = 1'b0;
-`ifdef CZ_NO_AMO
-    amo_expect_err = 1'b1;
-`endif
     if ($test$plusargs("iop_built")) dma_expect_decerr = 1'b0;
 `ifdef CZ_NO_IOP
     dma_expect_decerr = 1'b1;
