@@ -21,6 +21,7 @@ class cz_tb_tests_amo extends cz_tb_tests;
       "amo_contention": t_amo_contention();
       "amo_stale_wb": t_amo_stale_wb();
       "amo_reset": t_amo_reset();
+      "amo_single": t_amo_single();
       default: found = 1'b0;
     endcase
   endtask
@@ -403,6 +404,25 @@ class cz_tb_tests_amo extends cz_tb_tests;
         rm.hit("amo_recall_stale_writeback");
       end
       load(2, line, FILL_E);
+    end
+    env.finish();
+  endtask
+
+  // One AMO at a time from each tile at each word of a line no tile holds
+  task t_amo_single();
+    env.configure();
+    for (int t = 0; t < int'(env.tiles); t++) begin
+      for (int offset = 0; offset < LINE_BYTES; offset += 4) begin
+        cz_tb_op op;
+        cz_line_t line;
+        int errors_before;
+        line = new_line();
+        errors_before = rm.errors;
+        op = amo(t, line, AMO_ADD, 1'b0, 6'(offset), 64'h1);
+        env.wait_op(op);
+        load(t, line);
+        if (rm.errors == errors_before) rm.hit("amo_single_uncached");
+      end
     end
     env.finish();
   endtask
