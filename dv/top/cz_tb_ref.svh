@@ -321,7 +321,8 @@ class cz_tb_ref;
     amo.arrived = 1'b0;
     amo.seen = '0;
     amo.read_err_at = read_err_injected.exists(line) ? read_err_injected[line] : 0;
-    touched[line] = 1'b1;
+    // Take the line's value now, before home can perform the AMO
+    void'(gold(line));
     if (!poisoned.exists(line)) amo_pend[line].push_back(amo);
   endfunction
 
@@ -394,7 +395,7 @@ class cz_tb_ref;
             ));
     end else begin
       hit("amo_result");
-      hit($sformatf("amo_%s_%s", amo.op.name(), amo.dw ? "dw" : "w"));
+      hit($sformatf("amo_%s_%s", amo.op.name().substr(4, amo.op.name().len() - 1), amo.dw ? "dw" : "w"));
     end
   endfunction
 
@@ -482,7 +483,7 @@ class cz_tb_ref;
       cz_line_t line;
       dma_piece_t piece;
       line = x.lines[i];
-      touched[line] = 1'b1;
+      void'(gold(line));
       x.write_err_at[line] = write_err_injected.exists(line) ? write_err_injected[line] : 0;
       if (dma_decerr() || x.ax.burst == AXI_BURST_FIXED || poisoned.exists(line)) continue;
       dma_line_piece(x, line, piece.data, piece.strb);

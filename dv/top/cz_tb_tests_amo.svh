@@ -167,7 +167,9 @@ class cz_tb_tests_amo extends cz_tb_tests;
     run_jobs(jobs, int'(env.tiles));
     rm.note($sformatf("%0d AMOs on boundary operands", jobs.size()));
 
-    // Requests that must end with err set and leave the line alone
+    // Requests that must end with err set and leave the line alone. Home
+    // may log them, which the interface specification leaves open.
+    env.irq_allowed = 1'b1;
     jobs.delete();
     for (int i = 0; i < 12; i++) begin
       amo_job_t job;
