@@ -104,11 +104,12 @@ answered with an error, because the memory model then does not perform it.
 AMOs and DMA writes
 ~~~~~~~~~~~~~~~~~~~
 
-Without ``+amo_built`` (and always in the build with ``CZ_NO_AMO``) every AMO
-must complete with FILL_AMO and ``err`` set, and the testbench checks that
-nothing else happens. With ``+amo_built`` the reference model computes every
-AMO itself. It keeps the AMOs of a line that have not been answered, and it
-learns the order in which home performed them from the evidence:
+In the build with ``CZ_NO_AMO`` every AMO must complete with FILL_AMO and
+``err`` set, and the testbench checks that nothing else happens. Otherwise
+the reference model computes every AMO itself. When an AMO is issued it
+takes the line's golden value, keeps the AMO until it is answered, and
+learns the order in which home performed the AMOs of a line from the
+evidence:
 
 * an AMO result whose old value equals the AMO's word in the golden line
   places that AMO next (after any pending DMA writes that the value shows);
@@ -120,7 +121,9 @@ The old value of a word AMO must be its word sign-extended to 64 bits. MIN
 and MAX compare signed, MINU and MAXU unsigned, at the operand's size, and
 a word operand is the low half of ``data[63:0]`` (the test fills the high
 half with noise). A misaligned AMO or an unknown operation must complete
-with ``err`` and leave the line as it was. An AMO with ``err`` must follow
+with ``err`` and leave the line as it was (home may log it, which the
+interface specification leaves open, so the test allows the interrupt
+there). An AMO with ``err`` must follow
 an injected memory read error on its line. Contended AMOs need no evidence
 from other tiles: their old values chain one AMO to the next, and an old
 value that fits no order is reported once every AMO of the line has been
@@ -230,9 +233,8 @@ top_model_check_k2     2      the reference model alone on made-up events: AMO a
                               answered, a later write on an AWID applying the earlier one
 =====================  =====  ======================================================================
 
-Tests that name a unit (``+amo_built``, ``+iop_built``) run in the full
-build. top_amo_err_k2 and top_dma_decerr_k2 check the build without the
-AMO unit and the I/O port.
+The AMO and DMA tests run in the full build. top_amo_err_k2 and
+top_dma_decerr_k2 check the build without the AMO unit and the I/O port.
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
