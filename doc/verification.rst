@@ -260,13 +260,16 @@ with 41 lines from all 64 tiles (top_hot_k8), which fills the set and keeps
 the slice's trackers busy.
 
 Second review R2 (top_amo_stale_wb_k3). Tile 0 holds X in M. Tile 4 writes
-X, tiles 1, 2, 3, 5, 6 and 7 read it and tile 8 sends an AMO to it, and only
-then does tile 0 evict X, over 12 offsets. Tile 0's PutM reaches home after
+X, 6 cycles later tiles 1, 2, 3, 5, 6 and 7 read it, 4 cycles later tile 8
+sends an AMO to it, and only then does tile 0 evict X, over 12 offsets. Tile 0's PutM reaches home after
 all of them, so its writeback buffer keeps the old data while the line
 becomes coarse with tile 0's group set (tile 1 shares it) and the AMO's
 recall reaches tile 0. The AMO's old value and the memory must hold tile 4's
 newer data. The cover point counts rounds where tile 0's L2 saw no probe
-with data, its PutM was accepted after the AMO and before tile 4's fill.
+with data, its PutM was accepted after the AMO and before both tile 4's fill
+and the AMO's answer, and memory saw exactly two writes of X (tile 4's
+copy-back and the AMO's), so the PutM was stale. With the test's seed 11 of
+the 12 rounds reach the case.
 
 Design review 7 is the PutE then GetS sequence in top_txn_k2, and the
 tracker-leak check runs at the end of every test.

@@ -391,18 +391,23 @@ class cz_tb_tests_amo extends cz_tb_tests;
       store(a_tile, line, FILL_M);
       writes_before = rm.writes_of(line);
       b_op = start(b_tile, OP_STORE, line, FILL_M);
+      env.wait_cycles(6);
       foreach (readers[i]) reads.push_back(start(readers[i], OP_LOAD, line));
       env.wait_cycles(4);
       amo_op = amo_random(amo_tile, line);
-      env.wait_cycles(2 + round);
+      env.wait_cycles(1 + round);
       a_op = start(a_tile, OP_EVICT, line);
       env.wait_op(a_op);
       env.wait_op(b_op);
       foreach (reads[i]) env.wait_op(reads[i]);
       env.wait_op(amo_op);
       env.wait_idle();
+      // Reached when A's buffer served B's forward, so its PutM was stale
+      // and never written (one copy-back and the AMO's write remain), and
+      // the buffer was still held when home answered the AMO
       if (env.l2[a_tile].probes_with_copy(line) == 0 && a_op.accept_cycle > amo_op.accept_cycle &&
-          a_op.accept_cycle < b_op.fill_valid_cycle) begin
+          a_op.accept_cycle < b_op.fill_valid_cycle && a_op.accept_cycle < amo_op.fill_valid_cycle &&
+          rm.writes_of(line) - writes_before == 2) begin
         rm.hit("amo_recall_stale_writeback");
       end
       load(2, line, FILL_E);
