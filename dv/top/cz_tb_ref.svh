@@ -485,6 +485,7 @@ class cz_tb_ref;
       line = x.lines[i];
       void'(gold(line));
       x.write_err_at[line] = write_err_injected.exists(line) ? write_err_injected[line] : 0;
+      x.read_err_at[line] = read_err_injected.exists(line) ? read_err_injected[line] : 0;
       if (dma_decerr() || x.ax.burst == AXI_BURST_FIXED || poisoned.exists(line)) continue;
       dma_line_piece(x, line, piece.data, piece.strb);
       piece.seq = x.seq;
@@ -538,21 +539,29 @@ class cz_tb_ref;
     end
   endfunction
 
+  // A write whose memory write failed must end in SLVERR. Home may also
+  // read memory for a partial write, so a read error may end in either.
   function void dma_write_done(cz_tb_dma_xfer x);
     int expect_resp;
     bit err_seen;
+    bit read_err_seen;
     err_seen = 1'b0;
+    read_err_seen = 1'b0;
     foreach (x.lines[i]) begin
       cz_line_t line;
       line = x.lines[i];
       if (write_err_injected.exists(line) && write_err_injected[line] > x.write_err_at[line]) begin
         err_seen = 1'b1;
       end
+      if (read_err_injected.exists(line) && read_err_injected[line] > x.read_err_at[line]) begin
+        read_err_seen = 1'b1;
+      end
     end
     if (x.expect_resp >= 0) expect_resp = x.expect_resp;
     else if (dma_decerr()) expect_resp = AXI_RESP_DECERR;
     else if (x.ax.burst == AXI_BURST_FIXED) expect_resp = AXI_RESP_SLVERR;
     else if (err_seen) expect_resp = cfg.dma_err_strict || x.bresp != AXI_RESP_OKAY ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    else if (read_err_seen) expect_resp = x.bresp != AXI_RESP_OKAY ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     else expect_resp = AXI_RESP_OKAY;
     if (x.bresp != 2'(expect_resp)) begin
       error($sformatf("DMA %s: BRESP %0d, expected %0d", x.describe(), x.bresp, expect_resp));
@@ -567,6 +576,10 @@ class cz_tb_ref;
     foreach (x.lines[i]) begin
       cz_line_t line;
       line = x.lines[i];
+      if (x.bresp == AXI_RESP_SLVERR && read_err_injected.exists(line) &&
+          read_err_injected[line] > x.read_err_at[line]) begin
+        poison(line, "DMA write answered SLVERR after a memory read error");
+      end
       if (!dma_pend.exists(line)) continue;
       for (int p = 0; p < dma_pend[line].size(); p++) if (dma_pend[line][p].seq == x.seq) dma_pend[line][p].performed = 1'b1;
       take_performed(line);
