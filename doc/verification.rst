@@ -406,7 +406,10 @@ coverage, 90% of lines and branches              Verilator build of the same tes
 Not run yet
 -----------
 
-AMO results and the I/O port's coherent DMA are planned features, and their
-tests follow them. Line and branch coverage has not been measured.
+The DMA tests (top_dma_*, top_mix_bp_*) are written and run, but the I/O
+port is not in the build yet, so they fail on DECERR responses and are in
+the known-issues list. Their reference model has been run only on the
+made-up events of top_model_check_k2. Line and branch coverage has not been
+measured.
 ``+random_init`` starts the fabric's registers from random two-state values
 (top_random_init_k2).
