@@ -90,9 +90,12 @@ class cz_tb_dma_xfer;
   endfunction
 
   function string describe();
+    string kind;
+    if (write) kind = "write";
+    else kind = "read";
     return $sformatf(
         "%s #%0d id %0d addr %h len %0d size %0d burst %0d lock %0b",
-        write ? "write" : "read",
+        kind,
         seq,
         ax.id,
         ax.addr,

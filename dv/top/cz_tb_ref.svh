@@ -80,6 +80,12 @@ class cz_tb_ref;
     $display("[cycle %0d] %s", cycle, msg);
   endfunction
 
+  // A string picked by a condition. A ?: of two literals of different
+  // lengths pads the shorter one in some simulators.
+  function string choose(bit which, string if_true, string if_false);
+    return which ? if_true : if_false;
+  endfunction
+
   function void hit(string name);
     if (cover_count.exists(name)) cover_count[name]++;
     else cover_count[name] = 1;
@@ -351,7 +357,7 @@ class cz_tb_ref;
               amo.offset
               ));
       end else begin
-        hit(cfg.amo_expect_err ? "amo_error_completion" : "amo_error_bad_request");
+        hit(choose(cfg.amo_expect_err, "amo_error_completion", "amo_error_bad_request"));
       end
       amo_pend[line].delete(index);
       return;
@@ -387,7 +393,7 @@ class cz_tb_ref;
             tile,
             line,
             amo.op.name(),
-            amo.dw ? "dw" : "w",
+            choose(amo.dw, "dw", "w"),
             amo.offset,
             amo.operand,
             seen,
@@ -395,7 +401,8 @@ class cz_tb_ref;
             ));
     end else begin
       hit("amo_result");
-      hit($sformatf("amo_%s_%s", amo.op.name().substr(4, amo.op.name().len() - 1), amo.dw ? "dw" : "w"));
+      hit($sformatf("amo_%s_%s", amo.op.name().substr(4, amo.op.name().len() - 1),
+                    choose(amo.dw, "dw", "w")));
     end
   endfunction
 
@@ -568,7 +575,7 @@ class cz_tb_ref;
     end else begin
       hit("dma_write_answered");
       if (x.bresp == AXI_RESP_SLVERR) begin
-        hit(x.ax.burst == AXI_BURST_FIXED ? "dma_fixed_slverr" : "dma_write_slverr");
+        hit(choose(x.ax.burst == AXI_BURST_FIXED, "dma_fixed_slverr", "dma_write_slverr"));
       end
       if (x.ax.lock && x.bresp == AXI_RESP_OKAY) hit("dma_exclusive_okay");
     end
@@ -631,7 +638,7 @@ class cz_tb_ref;
       return;
     end
     if (resp == AXI_RESP_SLVERR) begin
-      hit(x.ax.burst == AXI_BURST_FIXED ? "dma_fixed_slverr" : "dma_read_slverr");
+      hit(choose(x.ax.burst == AXI_BURST_FIXED, "dma_fixed_slverr", "dma_read_slverr"));
       return;
     end
     if (poisoned.exists(line)) return;
@@ -691,7 +698,7 @@ class cz_tb_ref;
 
   function void dma_shape_covers(cz_tb_dma_xfer x);
     string kind;
-    kind = x.write ? "write" : "read";
+    kind = choose(x.write, "write", "read");
     case (x.ax.burst)
       AXI_BURST_WRAP: hit($sformatf("dma_%s_wrap", kind));
       AXI_BURST_INCR: hit($sformatf("dma_%s_incr", kind));

@@ -212,7 +212,7 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
         dma_line_read(line);
         expect_state(owner, line, kind == 0 ? L2_STATE_M : L2_STATE_E, "DMA read of an owned line");
         if (probes(owner, line, PROBE_READ) == 1) begin
-          rm.hit(kind == 0 ? "dma_read_owner_m" : "dma_read_owner_e");
+          rm.hit(rm.choose(kind == 0, "dma_read_owner_m", "dma_read_owner_e"));
         end
         begin
           int requests;
