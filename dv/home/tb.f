@@ -1,6 +1,10 @@
 rtl/common/cz_pkg.sv
 rtl/coh/cz_home_pkg.sv
 rtl/common/cz_rr_arb.sv
+rtl/ram/fakeram7_256x256.sv
+rtl/ram/fakeram_256x64.sv
+rtl/ram/fakeregfile_64x64.sv
+rtl/ram/fakeregfile_128x64.sv
 rtl/common/cz_ram_sp.sv
 rtl/coh/cz_dir_ecc_enc.sv
 rtl/coh/cz_dir_ecc_chk.sv

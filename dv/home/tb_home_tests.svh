@@ -412,9 +412,9 @@ function automatic void flip(input int unsigned set, input int unsigned way, inp
   int unsigned pos;
   pos = way * ENTRY_BITS + bit_pos;
   if (set % 2 == 0) begin
-    u_dut.u_pipe.u_dir.g_bank[0].u_ram.mem_r[set/2][pos] = !u_dut.u_pipe.u_dir.g_bank[0].u_ram.mem_r[set/2][pos];
+    u_dut.u_pipe.u_dir.g_bank[0].u_ram.flip_bit(set / 2, pos);
   end else begin
-    u_dut.u_pipe.u_dir.g_bank[1].u_ram.mem_r[set/2][pos] = !u_dut.u_pipe.u_dir.g_bank[1].u_ram.mem_r[set/2][pos];
+    u_dut.u_pipe.u_dir.g_bank[1].u_ram.flip_bit(set / 2, pos);
   end
 endfunction
 

@@ -1,0 +1,26 @@
+// Simulation model of the PDK's fakeram_256x64 macro: single port, 256 words of
+// 64 bits, read data the cycle after a read, held until the next read. The
+// module and pin names are the macro's own, so synthesis and layout put the
+// macro in its place.
+module fakeram_256x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  logic [63:0] mem_r[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_r[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem_r[addr_in];
+      end
+    end
+  end
+
+endmodule
