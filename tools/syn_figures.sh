@@ -10,6 +10,7 @@ out=$2
 budget=${3:-}
 flop_cells=${SYN_FLOP_CELLS:-^(DFF|ASYNC_DFF|SDF)}
 latch_cells=${SYN_LATCH_CELLS:-^(DHL|DLL)}
+macro_cells=${SYN_MACRO_CELLS:-^(fakeram|fakeregfile)}
 
 fail() {
   echo "SYN FAIL $top: $*" >&2
@@ -70,6 +71,8 @@ count_cells() {
 }
 flops=$(count_cells "$flop_cells")
 latches=$(count_cells "$latch_cells")
+macros=$(awk -v pattern="$macro_cells" '$3 ~ pattern { printf "%s x%d ", $3, $1 }' <<<"$cell_lines")
+macro_area=$(awk -v pattern="$macro_cells" '$3 ~ pattern { sum += $2 } END { printf "%.1f", sum }' <<<"$cell_lines")
 boxes=""
 while read -r box; do
   [ -n "$box" ] || continue
@@ -91,6 +94,8 @@ flops=$flops
 latches=$latches
 flop_budget=$budget
 black_boxes=${boxes% }
+macros=${macros% }
+macro_area=$macro_area
 period_ps=$period
 slack_ps=$slack
 path_start=$path_start
@@ -99,6 +104,7 @@ ideal_slack_ps=$ideal_slack
 EOF
 
 echo "$top: $flops flip-flops${budget:+ (budget $budget)}, $latches latches, $cells cells, area $area um2${boxes:+, black boxes ${boxes% }}"
+[ -z "$macros" ] || echo "$top: macros ${macros% }, $macro_area um2 of the area"
 echo "$top: worst setup slack $slack ps at $period ps by the layout estimate, from $path_start to $path_end"
 echo "$top: worst setup slack $ideal_slack ps with ideal clocks and unrepaired nets (paths.rpt)"
 

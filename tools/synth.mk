@@ -3,20 +3,26 @@
 
 SYN_OUT := build/syn
 SYN_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+# RAM macros behind the wrappers. They come last because the first library
+# sets the time unit, and the kit gives them one timing table, not a corner.
+SYN_MACROS := fakeram7_256x256 fakeram_256x64 fakeregfile_64x64 fakeregfile_128x64
+SYN_MACRO_LIBS := $(foreach macro,$(SYN_MACROS),$(SYN_LIB_DIR)/$(macro).lib)
 SYN_LIBS := \
 	$(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	$(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
 	$(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	$(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-	$(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+	$(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	$(SYN_MACRO_LIBS)
 SYN_SDC := syn/cz.sdc
 # The platform's own list of cells kept out of synthesis
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_FLOP_CELLS := ^(DFF|ASYNC_DFF|SDF)
 SYN_LATCH_CELLS := ^(DHL|DLL)
-# RAM wrappers stay black boxes; they become macros or flops in layout
-SYN_BOXES := cz_ram_sp cz_ram_1r1w
-SYN_THREADS := $(shell nproc)
+SYN_MACRO_CELLS := ^(fakeram|fakeregfile)
+SYN_BOXES :=
+# The build machine is shared: at most 4 threads
+SYN_THREADS := $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 SYN_EFFORT := medium
 SYN_ROUTER_FLOPS := 14000
 
@@ -26,7 +32,8 @@ SYN_PARAMS_cz_tile := IS_BRIDGE=1
 
 SYN_ENV = SYN_LIBS='$(SYN_LIBS)' SYN_SDC='$(SYN_SDC)' SYN_DONT_USE='$(SYN_DONT_USE)' \
 	SYN_BOXES='$(SYN_BOXES)' SYN_THREADS='$(SYN_THREADS)' SYN_EFFORT='$(SYN_EFFORT)' \
-	SYN_FLOP_CELLS='$(SYN_FLOP_CELLS)' SYN_LATCH_CELLS='$(SYN_LATCH_CELLS)'
+	SYN_FLOP_CELLS='$(SYN_FLOP_CELLS)' SYN_LATCH_CELLS='$(SYN_LATCH_CELLS)' \
+	SYN_MACRO_CELLS='$(SYN_MACRO_CELLS)'
 SYN_RUN = $(SYN_ENV) tools/syn_run.sh
 syn_unit_run = SYN_PARAMS='$(SYN_PARAMS_$(1))' $(SYN_RUN) $(1) syn/$(1).f $(SYN_OUT)/$(1)
 
