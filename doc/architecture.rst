@@ -110,7 +110,7 @@ Home pipeline and budgets
 The directory is two banks selected by the low set bit. A set is one
 1,088-bit row (16 entries of 68 bits) read in one cycle, and every write
 rewrites the whole row from the pipeline's update stage. A request reads
-its bank in cycle 2 and writes it in cycle 5.
+its bank in cycle 2 and writes it in cycle 6.
 
 =====  ==============================================================================
 cycle  work
@@ -120,9 +120,10 @@ cycle  work
 2      SRAM read
 3      tag compare on 16 ways beside the SECDED syndromes, recall target counts
 4      hit and victim select, next state
-5      SECDED encode and row write, ack count, message header
-6      NI forms the header flit
-7      flit valid at the router's injection input (one cycle of margin)
+5      SECDED encode, ack count, message header into home's output register
+6      row write, first message offered to the NI
+7      header flit in the NI's input register, source and Y-channel bit filled
+8      flit valid at the router's injection input (no cycle of margin)
 =====  ==============================================================================
 
 A read and a write of different banks proceed in the same cycle, and a
@@ -137,7 +138,7 @@ budget                                               figure
 ===================================================  ==========================================
 both routers of a tile                               at most 14,000 flip-flops (estimate 13,635)
 zero-load hop                                        3 cycles, 2 for a single-flit packet
-directory hit to first message                       at most 8 cycles (7 by the table above)
+directory hit to first message                       at most 8 cycles (8 by the table above)
 8x8 response network, uniform single-flit traffic    0.30 flits per node per cycle accepted
 clock                                                2.5 ns at ASAP7's slow corner
 ===================================================  ==========================================

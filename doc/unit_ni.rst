@@ -7,15 +7,15 @@ source node and Y-channel bit into each header, drops packets whose
 destination cannot be reached, and sends class Q into the request router
 and classes F and R into the response router. On the way in it buffers
 every VC exactly as a router input would and hands whole packets to six
-consumer streams. The NI holds no packet storage beyond these VC buffers
-and its two link registers.
+consumer streams. The NI holds no packet storage beyond a one-flit input
+register per unit stream, these VC buffers and its two link registers.
 
 ::
 
-   agent Q, iop Q ----------> cz_ni_src (Q) --> cz_ni_tx (2 VCs) --> request router
-   home F ------------------> cz_ni_src (F) --+
-   agent R, home R,                           +-> cz_ni_tx (4 VCs) --> response router
-   mem R, iop R ------------> cz_ni_src (R) --+
+   agent Q, iop Q --> stages -> cz_ni_src (Q) --> cz_ni_tx (2 VCs) --> request router
+   home F ----------> stage --> cz_ni_src (F) --+
+   agent R, home R,                             +-> cz_ni_tx (4 VCs) --> response router
+   mem R, iop R ----> stages -> cz_ni_src (R) --+
                                    |
                           drop reports -> o_err
 
@@ -23,7 +23,8 @@ and its two link registers.
    response router -> cz_ni_rx (4 VC buffers) --> agent F, mem F,
                                                   agent R, home R, iop R
 
-The unit is split into ``cz_ni_src`` (source selection of one class),
+The unit is split into ``cz_ni_stage`` (the input register of one unit
+stream), ``cz_ni_src`` (source selection of one class),
 ``cz_ni_tx`` (credits, VC choice and link register of one router),
 ``cz_ni_rx`` (ejection buffers and consumer streams of one router) and
 ``cz_ni_pkg`` (consumer numbering and the response decode). It uses the
@@ -34,10 +35,12 @@ Ports
 
 Every unit stream is a ``valid``, ``ready`` and ``flit`` triple, and a flit
 moves in a cycle in which both ``valid`` and ``ready`` are high. The table
-names the valid signal of each stream. A ready depends combinationally on
-the valids of every stream that feeds the same router and on the credits
-that arrive in the same cycle, so a unit must not derive its valid from
-the NI's ready.
+names the valid signal of each stream. The ready of a transmit stream
+depends on the NI's own registers and on the head bit of the stream's own
+flit, never on another stream, so no path runs combinationally from one
+unit through the NI into another. The ready of a receive stream may still
+depend on the unit's own ready and valid, and a unit must not derive its
+valid from the NI's ready.
 
 =========================  ===  ==================  ==================================================
 port                       dir  type                meaning
@@ -81,6 +84,17 @@ streams.
 Injection
 ---------
 
+Every transmit stream enters through ``cz_ni_stage``, a register of one
+flit. It takes a flit whenever it is empty or its flit moves on in the
+same cycle, so a stream still passes one flit a cycle. The register keeps
+the source selection, the reachability lookup and the link arbitration,
+which depend on several streams at once, away from the units' own logic.
+Before it was added, a bridge's read data ran through the reachability
+lookup into the bridge's own RAM read enable in one cycle. The register
+costs one cycle of latency on every packet. A directory hit's first
+message therefore reaches the router's local input 8 cycles after the
+request's head flit, which is the budget of the requirements.
+
 Each class has a ``cz_ni_src`` that grants its sources round robin at packet
 boundaries. The granted source keeps the class path until its tail flit
 has moved, so packets never interleave inside a class. When the head passes
@@ -96,11 +110,12 @@ the same VC. On the response router, F and R share the link flit by flit
 under a rotating grant, as they would at a router output, and a class whose
 next flit has no credit does not hold up the other. The winner goes into
 the link register, so a flit accepted from a unit in cycle t is on the link
-in cycle t + 1. With 3 credits and a 3-cycle credit loop one VC alone can
+in cycle t + 2 at the earliest. With 3 credits and a 3-cycle credit loop one VC alone can
 carry a flit every cycle.
 
 ``i_inject_en`` gates only the start of a packet. While it is low no head
-is accepted and nothing is dropped. A packet whose head has already gone
+is accepted, by the input register or past it, and nothing is dropped. A
+head that entered the register before the enable fell waits there. A packet whose head has already gone
 is finished, because its head already holds VCs in the network. Firmware
 lowers the enable only while the fabric is idle, so in practice it gates
 heads only.
@@ -111,13 +126,14 @@ Unreachable destinations
 While ``i_inject_en`` is high, a head whose ``i_reach[dst]`` bit is clear is
 not sent. The NI accepts it and every following flit of the packet from
 the unit and discards them, and ``o_err_valid`` pulses in the cycle after
-the head was accepted, with ``o_err`` holding ERR_UNREACHABLE, the message
+the head was taken from the input register, with ``o_err`` holding ERR_UNREACHABLE, the message
 type and the line. One report leaves per cycle. When two classes find an
 unreachable head in the same cycle they take turns, and the other head
 waits a cycle with ready low. For example, if tile 9 has ``i_reach[12]``
 clear and the agent offers a four-beat PutM to node 12, the agent sees five
 flits accepted in five cycles, no flit reaches the request router, and one
-report with ``msg`` MSG_PUTM appears.
+report with ``msg`` MSG_PUTM appears. The report pulses in the cycle after
+the head leaves the input register.
 
 Ejection
 --------
@@ -207,8 +223,8 @@ test            what it checks
 
 The latency test asserts that a multi-flit head takes exactly 3 cycles per
 hop and a single-flit packet exactly 2, on both networks. It also reports
-the latency through the NIs and one router (0 hops), which is 4 cycles for
-a single-flit packet and 5 for a head of a multi-flit packet, from the
+the latency through the NIs and one router (0 hops), which is 5 cycles for
+a single-flit packet and 6 for a head of a multi-flit packet, from the
 cycle the head leaves the sending unit to the cycle it reaches the
 consumer. The stream test asserts that a stream of single-flit packets from one
 unit reaches its consumer at one flit per cycle, which holds only if the
@@ -225,7 +241,7 @@ measurement                                result
 =========================================  ==================================
 hop latency, multi-flit head               3 cycles, both networks
 hop latency, single-flit packet            2 cycles, both networks
-NI to NI through one router (0 hops)       5 cycles multi-flit, 4 single-flit
+NI to NI through one router (0 hops)       6 cycles multi-flit, 5 single-flit
 single-flit stream, one source             1.00 flit per cycle
 five-flit stream over 14 hops              0.76 to 0.79 flit per cycle
 8 by 8 uniform random single-flit class R  0.347 flits per node per cycle

@@ -19,6 +19,7 @@ rtl/net/cz_rtr_valloc.sv
 rtl/net/cz_rtr_salloc.sv
 rtl/net/cz_rtr_output.sv
 rtl/net/cz_rtr.sv
+rtl/net/cz_ni_stage.sv
 rtl/net/cz_ni_src.sv
 rtl/net/cz_ni_tx.sv
 rtl/net/cz_ni_rx.sv

@@ -2,6 +2,7 @@ rtl/common/cz_pkg.sv
 rtl/net/cz_ni_pkg.sv
 rtl/common/cz_fifo.sv
 rtl/common/cz_rr_arb.sv
+rtl/net/cz_ni_stage.sv
 rtl/net/cz_ni_src.sv
 rtl/net/cz_ni_tx.sv
 rtl/net/cz_ni_rx.sv

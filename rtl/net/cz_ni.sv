@@ -1,6 +1,7 @@
-// Network interface of a tile. Each injection class has its own source
-// selection, which fills in the source node and Y-channel bit and drops
-// packets to unreachable nodes. Class Q feeds the request router, and F and R
+// Network interface of a tile. Every source enters through an input
+// register. Each injection class has its own source selection, which fills
+// in the source node and Y-channel bit and drops packets to unreachable
+// nodes. Class Q feeds the request router, and F and R
 // share the response router's local input flit by flit. On ejection every VC
 // is buffered like a router input and reassembled per VC for its consumer.
 module cz_ni
@@ -76,6 +77,23 @@ module cz_ni
   localparam int unsigned INJECT_CLASSES = 3;
   localparam int unsigned RSP_CLASSES = 2;
 
+  // Transmit sources, each behind an input register
+  localparam int unsigned SOURCES = Q_SOURCES + F_SOURCES + R_SOURCES;
+  localparam int unsigned SRC_AGENT_Q = 0;
+  localparam int unsigned SRC_IOP_Q = 1;
+  localparam int unsigned SRC_HOME_F = 2;
+  localparam int unsigned SRC_AGENT_R = 3;
+  localparam int unsigned SRC_HOME_R = 4;
+  localparam int unsigned SRC_MEM_R = 5;
+  localparam int unsigned SRC_IOP_R = 6;
+
+  logic     [  SOURCES-1:0] unit_valid;
+  logic     [  SOURCES-1:0] unit_ready;
+  cz_flit_t                 unit_flit   [  SOURCES];
+  logic     [  SOURCES-1:0] stage_valid;
+  logic     [  SOURCES-1:0] stage_ready;
+  cz_flit_t                 stage_flit  [  SOURCES];
+
   // Transmit sources per class
   logic     [Q_SOURCES-1:0] q_src_valid;
   logic     [Q_SOURCES-1:0] q_src_ready;
@@ -87,25 +105,67 @@ module cz_ni
   logic     [R_SOURCES-1:0] r_src_ready;
   cz_flit_t                 r_src_flit  [R_SOURCES];
 
-  assign q_src_valid = {i_iop_q_valid, i_agent_q_valid};
-  assign q_src_flit[0] = i_agent_q_flit;
-  assign q_src_flit[1] = i_iop_q_flit;
-  assign o_agent_q_ready = q_src_ready[0];
-  assign o_iop_q_ready = q_src_ready[1];
+  assign unit_valid[SRC_AGENT_Q] = i_agent_q_valid;
+  assign unit_flit[SRC_AGENT_Q] = i_agent_q_flit;
+  assign o_agent_q_ready = unit_ready[SRC_AGENT_Q];
+  assign unit_valid[SRC_IOP_Q] = i_iop_q_valid;
+  assign unit_flit[SRC_IOP_Q] = i_iop_q_flit;
+  assign o_iop_q_ready = unit_ready[SRC_IOP_Q];
+  assign unit_valid[SRC_HOME_F] = i_home_f_valid;
+  assign unit_flit[SRC_HOME_F] = i_home_f_flit;
+  assign o_home_f_ready = unit_ready[SRC_HOME_F];
+  assign unit_valid[SRC_AGENT_R] = i_agent_r_valid;
+  assign unit_flit[SRC_AGENT_R] = i_agent_r_flit;
+  assign o_agent_r_ready = unit_ready[SRC_AGENT_R];
+  assign unit_valid[SRC_HOME_R] = i_home_r_valid;
+  assign unit_flit[SRC_HOME_R] = i_home_r_flit;
+  assign o_home_r_ready = unit_ready[SRC_HOME_R];
+  assign unit_valid[SRC_MEM_R] = i_mem_r_valid;
+  assign unit_flit[SRC_MEM_R] = i_mem_r_flit;
+  assign o_mem_r_ready = unit_ready[SRC_MEM_R];
+  assign unit_valid[SRC_IOP_R] = i_iop_r_valid;
+  assign unit_flit[SRC_IOP_R] = i_iop_r_flit;
+  assign o_iop_r_ready = unit_ready[SRC_IOP_R];
 
-  assign f_src_valid = i_home_f_valid;
-  assign f_src_flit[0] = i_home_f_flit;
-  assign o_home_f_ready = f_src_ready[0];
+  for (genvar s = 0; s < SOURCES; s++) begin : g_stage
+    cz_ni_stage u_stage (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_inject_en(i_inject_en),
+        .i_valid    (unit_valid[s]),
+        .o_ready    (unit_ready[s]),
+        .i_flit     (unit_flit[s]),
+        .o_valid    (stage_valid[s]),
+        .i_ready    (stage_ready[s]),
+        .o_flit     (stage_flit[s])
+    );
+  end
 
-  assign r_src_valid = {i_iop_r_valid, i_mem_r_valid, i_home_r_valid, i_agent_r_valid};
-  assign r_src_flit[0] = i_agent_r_flit;
-  assign r_src_flit[1] = i_home_r_flit;
-  assign r_src_flit[2] = i_mem_r_flit;
-  assign r_src_flit[3] = i_iop_r_flit;
-  assign o_agent_r_ready = r_src_ready[0];
-  assign o_home_r_ready = r_src_ready[1];
-  assign o_mem_r_ready = r_src_ready[2];
-  assign o_iop_r_ready = r_src_ready[3];
+  // Sources by class, in the order of their arbiters
+  assign q_src_valid = {stage_valid[SRC_IOP_Q], stage_valid[SRC_AGENT_Q]};
+  assign q_src_flit[0] = stage_flit[SRC_AGENT_Q];
+  assign q_src_flit[1] = stage_flit[SRC_IOP_Q];
+  assign stage_ready[SRC_AGENT_Q] = q_src_ready[0];
+  assign stage_ready[SRC_IOP_Q] = q_src_ready[1];
+
+  assign f_src_valid = stage_valid[SRC_HOME_F];
+  assign f_src_flit[0] = stage_flit[SRC_HOME_F];
+  assign stage_ready[SRC_HOME_F] = f_src_ready[0];
+
+  assign r_src_valid = {
+    stage_valid[SRC_IOP_R],
+    stage_valid[SRC_MEM_R],
+    stage_valid[SRC_HOME_R],
+    stage_valid[SRC_AGENT_R]
+  };
+  assign r_src_flit[0] = stage_flit[SRC_AGENT_R];
+  assign r_src_flit[1] = stage_flit[SRC_HOME_R];
+  assign r_src_flit[2] = stage_flit[SRC_MEM_R];
+  assign r_src_flit[3] = stage_flit[SRC_IOP_R];
+  assign stage_ready[SRC_AGENT_R] = r_src_ready[0];
+  assign stage_ready[SRC_HOME_R] = r_src_ready[1];
+  assign stage_ready[SRC_MEM_R] = r_src_ready[2];
+  assign stage_ready[SRC_IOP_R] = r_src_ready[3];
 
   // Class paths into the links
   logic                                     q_valid;
