@@ -76,7 +76,7 @@ macro_area=$(awk -v pattern="$macro_cells" '$3 ~ pattern { sum += $2 } END { pri
 boxes=""
 while read -r box; do
   [ -n "$box" ] || continue
-  boxes+="$box x$(count_cells "^$box\$") "
+  boxes+="$box x$(count_cells "^$box(__[0-9a-f]+)?\$") "
 done <"$out/boxes.txt"
 
 # The reports must agree with each other

@@ -60,15 +60,12 @@ syn-units:
 	echo "syn: $$passed passed, $$failed failed, $$not_run not run"; \
 	test $$failed -eq 0 -a $$not_run -eq 0
 
-# The full 8 by 8 design, once its file list exists and lints
+# The full 8 by 8 design by hierarchy: each kind of tile once, then the
+# fabric with the tiles as cells of their timing models
+SYN_TILE_KINDS := plain:IS_BRIDGE=0 bridge:IS_BRIDGE=1
+
 synth:
-	@test -f rtl/cz_fabric.f || { \
-	  echo "SYN NOT RUN cz_fabric: rtl/cz_fabric.f does not exist yet (the agent and home are not integrated)"; \
-	  exit 1; }
-	@$(MAKE) --no-print-directory lint BUILD=full || { \
-	  echo "SYN NOT RUN cz_fabric: the full design does not lint yet"; \
-	  exit 1; }
-	@$(SYN_RUN) cz_fabric rtl/cz_fabric.f $(SYN_OUT)/cz_fabric
+	@$(SYN_ENV) SYN_TILE_KINDS='$(SYN_TILE_KINDS)' tools/syn_fabric.sh $(SYN_OUT)/cz_fabric
 
 # First layout of the router pair: laypnr under the stock OpenROAD flow,
 # from the netlist of syn-routers. A release step, outside per-landing CI.

@@ -57,7 +57,9 @@ set_thread_count $arg(threads)
 
 # Design
 # A black box applies only where a source declares the module, so one list
-# of RAM wrappers serves every top. The boxes used go to boxes.txt.
+# serves every top. The boxes used go to boxes.txt. A box is named by its
+# parameters (box__hash, told by SV-071 in the log), so that tiles of
+# different kinds stay apart in the netlist.
 set boxes {}
 foreach box $arg(blackbox) {
   foreach source $sources {
@@ -73,6 +75,9 @@ foreach box $arg(blackbox) {
 set read_options [list -top $arg(top)]
 foreach box $boxes {
   lappend read_options -blackbox $box
+}
+if {[llength $boxes] > 0} {
+  lappend read_options -boxes_by_parameters
 }
 foreach param $arg(param) {
   lappend read_options -parameter $param
@@ -94,6 +99,6 @@ close $boxes_file
 report_results > $arg(out)/results.rpt
 report_cell_usage -flat > $arg(out)/cells.rpt
 report_checks -path_count 5 -digits 1 > $arg(out)/paths.rpt
-report_estimate > $arg(out)/estimate.rpt
+report_estimate -path_count 4 > $arg(out)/estimate.rpt
 report_memories > $arg(out)/memories.rpt
 write_netlist $arg(out)/netlist.v
