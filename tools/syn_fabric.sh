@@ -24,6 +24,46 @@ command -v laypnr >/dev/null || fail "laypnr is not on PATH"
 rm -rf "$out"
 mkdir -p "$out"
 
+# A pin-only LEF of a timing model, so that laypnr can link the fabric and
+# buffer its nets. The outline is a square of the tile's area, and the pins
+# sit on its edge in the order of the model; their places do not matter
+# before placement.
+model_lef() {
+  local lib=$1 cell=$2 area=$3 lef=$4
+  awk -v cell="$cell" -v area="$area" '
+    /^ *pin\("/ { name = $0; sub(/^ *pin\("/, "", name); sub(/"\).*$/, "", name); next }
+    /^ *direction *:/ && name != "" {
+      dir = $3; sub(/;/, "", dir); pins[++n] = name; dirs[n] = toupper(dir); name = ""
+    }
+    END {
+      side = sprintf("%.3f", sqrt(area))
+      pitch = 4 * side / (n + 1)
+      print "VERSION 5.8 ;"
+      print "BUSBITCHARS \"[]\" ;"
+      print "DIVIDERCHAR \"/\" ;"
+      print "MACRO " cell
+      print "  CLASS BLOCK ;"
+      print "  ORIGIN 0 0 ;"
+      print "  SIZE " side " BY " side " ;"
+      for (i = 1; i <= n; i++) {
+        at = i * pitch
+        if (at < side) { x = at; y = 0 } else if (at < 2 * side) { x = side; y = at - side }
+        else if (at < 3 * side) { x = 3 * side - at; y = side } else { x = 0; y = 4 * side - at }
+        print "  PIN " pins[i]
+        print "    DIRECTION " dirs[i] " ;"
+        print "    USE " (pins[i] == "i_clk" ? "CLOCK" : "SIGNAL") " ;"
+        print "    PORT"
+        print "      LAYER M4 ;"
+        printf "        RECT %.3f %.3f %.3f %.3f ;\n", x, y, x + 0.024, y + 0.024
+        print "    END"
+        print "  END " pins[i]
+      }
+      print "END " cell
+      print "END LIBRARY"
+    }' "$lib" >"$lef"
+  grep -q "^  PIN " "$lef" || fail "no pins in the timing model $lib"
+}
+
 # Figure NAME of a figures.txt
 figure() {
   local value
@@ -52,6 +92,7 @@ status=$?
 box_notes=$(grep -E '\[SV-071\].* cz_tile__[0-9a-f]+ stands for cz_tile' "$out/fabric/synth.log")
 [ -n "$box_notes" ] || fail "no tile boxes named in $out/fabric/synth.log"
 models=()
+model_lefs=()
 summary=()
 total_flops=$(figure "$out/fabric/figures.txt" flops)
 total_cells=$(figure "$out/fabric/figures.txt" cells)
@@ -91,6 +132,8 @@ while read -r note; do
     fail "timing model of the $match tile failed (log $out/model_$match.log)"
   [ -s "$out/$box.lib" ] || fail "no timing model $out/$box.lib"
   models+=("$out/$box.lib")
+  model_lef "$out/$box.lib" "$box" "$(figure "$figures" area)" "$out/$box.lef"
+  model_lefs+=("$out/$box.lef")
 
   flops=$(figure "$figures" flops)
   cells=$(figure "$figures" cells)
@@ -108,8 +151,8 @@ while read -r note; do
 done <<<"$box_notes"
 
 # The whole netlist, with the tiles as cells
-SYN_LIBS=$SYN_LIBS SYN_SDC=$SYN_SDC TOP_NETLIST=$out/fabric/netlist.v TOP_MODELS="${models[*]}" \
-  TOP_OUT=$out/top_slack.txt laypnr -exit tools/syn_top.tcl >"$out/top.log" 2>&1 ||
+SYN_LIBS=$SYN_LIBS SYN_SDC=$SYN_SDC SYN_DONT_USE=${SYN_DONT_USE:-} TOP_NETLIST=$out/fabric/netlist.v TOP_MODELS="${models[*]}" \
+  TOP_LEFS="$SYN_LEFS ${model_lefs[*]}" TOP_OUT=$out/top_slack.txt laypnr -exit tools/syn_top.tcl >"$out/top.log" 2>&1 ||
   fail "timing of the fabric with the tile models failed (log $out/top.log)"
 [ -s "$out/top_slack.txt" ] || fail "no $out/top_slack.txt"
 timed_tiles=$(sed -n -E 's/^tiles ([0-9]+)$/\1/p' "$out/top_slack.txt")

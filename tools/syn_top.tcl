@@ -1,10 +1,14 @@
 # Timing of the fabric netlist with the tiles as cells of their timing
 # models, run as: laypnr -exit tools/syn_top.tcl  with SYN_LIBS, SYN_SDC,
-# TOP_NETLIST, TOP_MODELS and TOP_OUT in the environment
-foreach name {SYN_LIBS SYN_SDC TOP_NETLIST TOP_MODELS TOP_OUT} {
+# TOP_NETLIST, TOP_MODELS, TOP_LEFS and TOP_OUT in the environment. The
+# tiles' LEFs hold pins only, for the link.
+foreach name {SYN_LIBS SYN_SDC TOP_NETLIST TOP_MODELS TOP_LEFS TOP_OUT} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     error "syn_top.tcl: $name is not set"
   }
+}
+foreach lef $::env(TOP_LEFS) {
+  read_lef $lef
 }
 foreach lib [concat $::env(SYN_LIBS) $::env(TOP_MODELS)] {
   read_liberty $lib
@@ -12,6 +16,18 @@ foreach lib [concat $::env(SYN_LIBS) $::env(TOP_MODELS)] {
 read_verilog $::env(TOP_NETLIST)
 link_design cz_fabric
 read_sdc $::env(SYN_SDC)
+
+if {[info exists ::env(SYN_DONT_USE)]} {
+  foreach pattern $::env(SYN_DONT_USE) {
+    set_dont_use [get_lib_cells $pattern]
+  }
+}
+
+# Synthesis leaves the buffering of nets with many readers to layout. The
+# register block's broadcast reaches every tile, so it is buffered here by
+# fanout before it is timed.
+set_max_fanout 8 [current_design]
+repair_design -pre_placement
 
 set tiles [get_cells -filter "ref_name =~ cz_tile*"]
 if {[llength $tiles] == 0} {

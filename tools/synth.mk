@@ -15,6 +15,8 @@ SYN_LIBS := \
 	$(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
 	$(SYN_MACRO_LIBS)
 SYN_SDC := syn/cz.sdc
+SYN_LEF_DIR := $(FLOW_HOME)/platforms/asap7/lef
+SYN_LEFS := $(SYN_LEF_DIR)/asap7_tech_1x_201209.lef $(SYN_LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef
 # The platform's own list of cells kept out of synthesis
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_FLOP_CELLS := ^(DFF|ASYNC_DFF|SDF)
@@ -65,7 +67,8 @@ syn-units:
 SYN_TILE_KINDS := plain:IS_BRIDGE=0 bridge:IS_BRIDGE=1
 
 synth:
-	@$(SYN_ENV) SYN_TILE_KINDS='$(SYN_TILE_KINDS)' tools/syn_fabric.sh $(SYN_OUT)/cz_fabric
+	@$(SYN_ENV) SYN_LEFS='$(SYN_LEFS)' SYN_TILE_KINDS='$(SYN_TILE_KINDS)' \
+	  tools/syn_fabric.sh $(SYN_OUT)/cz_fabric
 
 # First layout of the router pair: laypnr under the stock OpenROAD flow,
 # from the netlist of syn-routers. A release step, outside per-landing CI.
