@@ -146,22 +146,87 @@ clock                                                2.5 ns at ASAP7's slow corn
 RAM mapping
 -----------
 
-Arrays over 4,096 bits sit behind the RAM wrappers, which map them onto
-the kit's macros in the layout build. ASAP7's macros are single-port
-without write masks, or one read and one write port for register files,
-so every RAM here writes whole words.
+An array of up to 4,096 bits behind a RAM wrapper stays in flip-flops.
+A larger one is built from ASAP7's fakeram and fakeregfile macros.
+``cz_ram_sp`` places columns of fakeram7_256x256 (256 words of 256 bits,
+single port, no write mask), takes fakeram_256x64 for a last column of 64
+bits or fewer, and adds a row of macros per 256 words. ``cz_ram_1r1w``
+places columns of 64 bits in fakeregfile_64x64 (one read and one write
+port) for up to 64 words, or in rows of fakeregfile_128x64 for more. The
+register files' write masks are tied to all ones, so every RAM writes
+whole words. Behavioural models of the four macros are in ``rtl/ram`` and
+carry the macros' own module and pin names, so synthesis and layout put
+the macros in their place.
 
-===========================  ==============================  ==============  ==============================
-array                        size                            wrapper         mapping
-===========================  ==============================  ==============  ==============================
-directory, per slice         512 x 1,088 (2 banks of 256)    cz_ram_sp       single-port macros side by side
-agent miss data, per tile    64 x 128                        cz_ram_1r1w     one register-file macro
-bridge read lines            128 x 128                       cz_ram_1r1w     one register-file macro
-home line buffers            8 x 512 data, 8 x 64 side       none            flip-flops (4,096 and 512)
-===========================  ==============================  ==============  ==============================
+=============================  ==============  ==============  ===================================  =========
+array                          words x bits    wrapper         macros per instance                  per tile
+=============================  ==============  ==============  ===================================  =========
+directory bank (2 per slice)   256 x 1,088     cz_ram_sp       4 fakeram7_256x256, 1 fakeram_256x64  10
+agent miss data                64 x 128        cz_ram_1r1w     2 fakeregfile_64x64                  2
+bridge read lines              128 x 128       cz_ram_1r1w     2 fakeregfile_128x64                 2 (bridge)
+bridge read metadata           32 x 69         cz_ram_1r1w     none, 2,208 flip-flops               0
+home line buffers              8 x 576         none            none, flip-flops                     0
+=============================  ==============  ==============  ===================================  =========
 
-The directory RAM is not reset. After reset each slice writes every row
-as invalid and takes no request until that sweep ends.
+A plain tile therefore holds 12 macros and a bridge tile 14. The
+1,024-set directory of the layout build has 512-word banks, which take
+two rows of five macros each. The directory RAM is not reset. After reset
+each slice writes every row as invalid and takes no request until that
+sweep ends.
+
+Buffers and their sizes
+-----------------------
+
+Every buffer is sized by the credit loop or the rate that it serves. The
+table lists each buffer and queue of a tile, with its storage, and what
+sets its size. Entries are flits of 130 bits (128 payload, head, tail)
+unless stated otherwise.
+
+=================================  ===================  ==============  =======================================================
+buffer                             entries x bits       storage         what sets the size
+=================================  ===================  ==============  =======================================================
+router input VC, request router    5 ports x 2 VCs x 3  flip-flops      3-cycle credit loop at one flit a cycle per VC
+router input VC, response router   5 ports x 4 VCs x 3  flip-flops      as above
+router output link register        1 per port           flip-flops      one link stage, part of the 3-cycle loop
+NI input register                  1 per unit stream    flip-flops      one pipeline stage, one flit a cycle with a pass-through
+                                                                        ready (7 streams, of which the I/O port's and the
+                                                                        bridge's are removed where the unit is absent)
+NI ejection VC buffer              3 x 6 VCs            flip-flops      3-cycle credit loop with the router's local output
+NI injection link register         1 per router         flip-flops      one link stage, part of the 3-cycle loop
+agent L2 request queue             2 x 185              flip-flops      one request a cycle behind a registered ready
+agent class Q and R output queues  2 x 130 each         flip-flops      one flit a cycle behind a registered ready
+agent fill queue                   4 x 179              flip-flops      RAM reads are issued against free entries so that the
+                                                                        L2's ready stays out of the RAM enable, and a beat a
+                                                                        cycle needs the entries of that loop
+agent miss trackers                16                   flip-flops      misses in flight (requirements)
+agent writeback buffers            4 x 512 data         flip-flops      writebacks in flight (requirements)
+agent probe slots                  4 x 70 fields        flip-flops      four L2 probes in flight. The agent engineer chose to
+                                                                        keep no line in a slot and stream the answer, with one
+                                                                        line copy (4 x 128) for the CopyBack after a FwdGetS
+agent miss data                    64 x 128             2 macros        16 trackers x 4 beats
+home trackers                      32                   flip-flops      transactions in flight per slice (requirements)
+home line buffers                  8 x 576              flip-flops      8 of the 32 trackers hold data at home (plan)
+home output registers              1 flit each, F, R    flip-flops      one stage per class stream
+directory                          512 x 1,088          10 macros       8,192 entries per slice (requirements)
+bridge class F input register      1                    flip-flops      one pipeline stage, pass-through ready
+bridge read metadata               32 x 69              flip-flops      32 reads in flight (requirements)
+bridge read lines                  128 x 128            2 macros        32 reads x 4 beats, beats interleave across IDs
+bridge done queue                  32 x 5               flip-flops      every read may complete before the output drains
+bridge write slots                 16 x 53              flip-flops      16 writes in flight (requirements)
+bridge W queue                     2 x 145              flip-flops      one beat a cycle behind a registered ready
+bridge AR, AW and B queues         1 each (47, 47, 5)   flip-flops      one entry per line of four beats, so half rate is
+                                                                        enough
+bridge AXI R input register        1 x 137              flip-flops      registered AXI input
+bridge output stage                1                    flip-flops and  one flit a cycle, data held in the RAM outputs
+                                                        RAM outputs
+register block readback            1 word per tile      flip-flops      registered readback bus
+=================================  ===================  ==============  =======================================================
+
+The bridge's AR, AW and B queues held two entries before. A queue of one
+entry takes a new entry every other cycle, which is twice the rate these
+channels need, so the second entry was removed. The router buffers are
+the largest item. The routers' flip-flop count is checked against the
+budget by ``make syn-routers``.
 
 Configuration and readback
 --------------------------

@@ -12,7 +12,7 @@ stream, so 32 reads keep that stream busy for read latencies of up to about
 ::
 
                   +--------------------------------------------------+
-   class F   ---> | input decode --+--> AR queue ----------------------> AR
+   class F   ---> | reg, decode ---+--> AR queue ----------------------> AR
    (NI)           |   |            |                                 |
                   |   |   read slots (32) + metadata RAM             |
                   |   |                      line buffer RAM <-- reg <--- R
@@ -24,13 +24,22 @@ stream, so 32 reads keep that stream busy for read latencies of up to about
    class R   <--- | output stage <-- Data / MemWriteAck <-- B queue <--- B
    (NI)           +--------------------------------------------------+
 
+Every class F flit enters through a one-flit input register, and the
+decode works on the register. The register takes a flit whenever it is
+empty or its flit is taken in the same cycle, so the input still moves a
+flit a cycle, and ``o_f_ready`` depends on the bridge's own registers only.
+The NI's ready to its consumers therefore never waits on the same-line
+search below.
+
 Reads
 -----
 
 A MemRead is a single header flit. When it is accepted, it takes the lowest
 free read slot, and the slot number is its ARID. The header fields that the
 Data packet needs are written into the metadata RAM at that slot, and the AR
-goes into a two-entry queue in front of the AR port.
+goes into a one-entry queue in front of the AR port. One entry takes an AR
+every other cycle, and a read needs four cycles of the R channel, so a
+deeper queue would not add rate.
 
 Read data is always accepted, because every slot owns four words of the line
 buffer from its AR on. Each beat is registered at the port. Its slot comes
@@ -49,18 +58,19 @@ Writes
 
 A MemWrite is a header, then a mask flit if ``partial`` is set, then four
 data flits. The header takes the lowest free write slot, whose number is the
-AWID, and the AW goes into a two-entry queue. The mask flit carries the byte
+AWID, and the AW goes into a one-entry queue. The mask flit carries the byte
 mask of the line in ``payload[63:0]`` (bit i is byte i). Each data flit goes
 into a two-entry W queue as one beat, with WSTRB taken from the mask for a
 partial write and all ones otherwise. AW and W drain independently, so the
 slave may take W beats before their AW.
 
-A B response goes into a two-entry queue, and the output stage turns it into
-a MemWriteAck and frees the write slot.
+A B response goes into a one-entry queue, and the output stage turns it into
+a MemWriteAck and frees the write slot. A write needs four W beats, so B
+responses come at a quarter of the rate that one entry takes.
 
 Writes to one line are kept in order at the input. A MemWrite header whose
-line matches a write slot still in use is held (``o_f_ready`` low) until that
-slot is freed, which happens when its MemWriteAck enters the output stage.
+line matches a write slot still in use is held in the input register (and
+``o_f_ready`` is low from the next flit on) until that slot is freed, which happens when its MemWriteAck enters the output stage.
 Everything behind it on the F stream waits too. For example, two MemWrites
 to line 0x40 arriving back to back produce one AW, and the second AW is
 issued only after the first write's B has been answered. Home never has a
@@ -158,13 +168,14 @@ Storage
 ================  ===========  ===========================================
 structure         size         kind
 ================  ===========  ===========================================
-line buffer       128 x 128    one-read one-write RAM (macro in layout)
-read metadata     32 x 69      one-read one-write RAM wrapper (flops)
+class F input     130          flops
+line buffer       128 x 128    one-read one-write RAM, 2 fakeregfile_128x64
+read metadata     32 x 69      one-read one-write RAM wrapper, flops
 write slots       16 x 53      flops, searched by line on every header
 done queue        32 x 5       flop FIFO
-AR and AW queues  2 x 47 each  flop FIFOs
+AR and AW queues  1 x 47 each  flop FIFOs
 W queue           2 x 145      flop FIFO
-B queue           2 x 5        flop FIFO
+B queue           1 x 5        flop FIFO
 R input register  137          flops
 ================  ===========  ===========================================
 

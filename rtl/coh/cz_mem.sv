@@ -5,7 +5,8 @@
 // MemWrite takes one of 16 write IDs and streams its data flits onto W, and
 // its B becomes a MemWriteAck. A MemWrite to a line with a write still
 // outstanding is held at the input until that write's B, so writes to one
-// line reach memory in order.
+// line reach memory in order. Class F flits enter through a register, so
+// the NI's ready never waits on the line search.
 module cz_mem
   import cz_pkg::*;
 (
@@ -46,7 +47,12 @@ module cz_mem
   localparam int unsigned WR_ID_W = $clog2(WR_SLOTS);
   localparam int unsigned BEAT_W = $clog2(BEATS_PER_LINE);
   localparam int unsigned BUF_DEPTH = RD_SLOTS * BEATS_PER_LINE;
-  localparam int unsigned FIFO_DEPTH = 2;
+  // Queue depths by the rate each channel needs. W carries a beat a cycle,
+  // which a two-entry queue sustains. AR, AW and B carry one entry per
+  // line of four beats, so one entry, which moves every other cycle, is
+  // enough for them.
+  localparam int unsigned BEAT_Q_DEPTH = 2;
+  localparam int unsigned LINE_Q_DEPTH = 1;
 
   localparam logic [BEAT_W-1:0] BEAT_LAST = BEAT_W'(BEATS_PER_LINE - 1);
 
@@ -99,6 +105,10 @@ module cz_mem
     OUT_BEAT = 2'd1,
     OUT_ACK  = 2'd2
   } out_kind_e;
+
+  // Input register
+  logic                         f_valid_r;
+  cz_flit_t                     f_flit_r;
 
   // Input decode
   // Only the fields that a MemRead or MemWrite carries are read.
@@ -192,8 +202,27 @@ module cz_mem
   cz_err_rec_t                  err_rec_r;
 
   // Input side
+  // The register takes a flit whenever it is empty or its flit is taken in
+  // the same cycle, so the input still moves a flit a cycle.
+  assign o_f_ready = i_rst_n && (!f_valid_r || in_take);
 
-  assign in_hdr = cz_hdr_t'(i_f_flit.payload);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f_valid_r <= 1'b0;
+    end else if (i_f_valid && o_f_ready) begin
+      f_valid_r <= 1'b1;
+    end else if (in_take) begin
+      f_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_f_valid && o_f_ready) begin
+      f_flit_r <= i_f_flit;
+    end
+  end
+
+  assign in_hdr = cz_hdr_t'(f_flit_r.payload);
   assign in_is_read = in_state_r == IN_HEAD && in_hdr.msg == MSG_MEMREAD;
   assign in_is_write = in_state_r == IN_HEAD && in_hdr.msg == MSG_MEMWRITE;
   assign in_is_other = in_state_r == IN_HEAD && !in_is_read && !in_is_write;
@@ -216,11 +245,10 @@ module cz_mem
     endcase
   end
 
-  assign o_f_ready = i_rst_n && in_ready;
-  assign in_take = i_f_valid && o_f_ready;
+  assign in_take  = f_valid_r && in_ready;
   assign rd_alloc = in_take && in_is_read;
   assign wr_alloc = in_take && in_is_write;
-  assign w_push = in_take && in_state_r == IN_DATA;
+  assign w_push   = in_take && in_state_r == IN_DATA;
 
   always_comb begin
     in_state_nxt = in_state_r;
@@ -229,7 +257,7 @@ module cz_mem
         IN_HEAD: begin
           if (in_is_write) begin
             in_state_nxt = in_hdr.partial ? IN_MASK : IN_DATA;
-          end else if (in_is_other && !i_f_flit.tail) begin
+          end else if (in_is_other && !f_flit_r.tail) begin
             in_state_nxt = IN_DROP;
           end
         end
@@ -240,7 +268,7 @@ module cz_mem
           end
         end
         IN_DROP: begin
-          if (i_f_flit.tail) begin
+          if (f_flit_r.tail) begin
             in_state_nxt = IN_HEAD;
           end
         end
@@ -266,7 +294,7 @@ module cz_mem
 
   always_ff @(posedge i_clk) begin
     if (in_take && in_state_r == IN_MASK) begin
-      in_mask_r <= i_f_flit.payload[LINE_BYTES-1:0];
+      in_mask_r <= f_flit_r.payload[LINE_BYTES-1:0];
     end
   end
 
@@ -354,7 +382,7 @@ module cz_mem
 
   cz_fifo #(
       .WIDTH($bits(ax_entry_t)),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(LINE_Q_DEPTH)
   ) u_ar_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -387,7 +415,7 @@ module cz_mem
 
   cz_fifo #(
       .WIDTH($bits(ax_entry_t)),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(LINE_Q_DEPTH)
   ) u_aw_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -417,14 +445,14 @@ module cz_mem
 
   // W queue
   always_comb begin
-    w_in.data = i_f_flit.payload;
+    w_in.data = f_flit_r.payload;
     w_in.strb = in_partial_r ? in_mask_r[in_beat_r*AXI_STRB_W+:AXI_STRB_W] : '1;
     w_in.last = in_beat_r == BEAT_LAST;
   end
 
   cz_fifo #(
       .WIDTH($bits(cz_axi_w_t)),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(BEAT_Q_DEPTH)
   ) u_w_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -445,7 +473,7 @@ module cz_mem
 
   cz_fifo #(
       .WIDTH($bits(b_entry_t)),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(LINE_Q_DEPTH)
   ) u_b_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -695,14 +723,14 @@ module cz_mem
   // Input packet framing
   a_in_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_f_valid |-> i_f_flit.head == (in_state_r == IN_HEAD));
+      f_valid_r |-> f_flit_r.head == (in_state_r == IN_HEAD));
   a_in_read_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_f_valid && in_is_read |-> i_f_flit.tail);
+      f_valid_r && in_is_read |-> f_flit_r.tail);
   a_in_write_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_f_valid && in_state_r != IN_HEAD && in_state_r != IN_DROP
-          |-> i_f_flit.tail == (in_state_r == IN_DATA && in_beat_r == BEAT_LAST));
+      f_valid_r && in_state_r != IN_HEAD && in_state_r != IN_DROP
+          |-> f_flit_r.tail == (in_state_r == IN_DATA && in_beat_r == BEAT_LAST));
 
   // IDs unique among outstanding transfers
   a_rd_alloc_free :

@@ -22,6 +22,18 @@ package cz_ni_pkg;
   localparam int unsigned F_SOURCES = 1;
   localparam int unsigned R_SOURCES = 4;
 
+  // Whether consumer stream c can take packets from VC v. Response VCs 0
+  // and 1 carry class F and VCs 2 and 3 class R, so each stream reads half
+  // of them, and logic that pairs a stream with a VC of the other class is
+  // left out.
+  function automatic bit cz_ni_can_own(input bit response, input int unsigned c,
+                                       input int unsigned v);
+    if (!response) begin
+      return 1'b1;
+    end
+    return (v < 2) == (c == CONS_AGENT_F || c == CONS_MEM_F);
+  endfunction
+
   // Consumer of a head flit waiting in a response VC. The VC gives the class,
   // so class F is split by message type and class R by the unit field.
   function automatic logic [CONS_W-1:0] cz_ni_rsp_consumer(

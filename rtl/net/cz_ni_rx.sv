@@ -88,7 +88,7 @@ module cz_ni_rx
     always_comb begin
       pop[v] = 1'b0;
       for (int c = 0; c < CONSUMERS; c++) begin
-        if (cons_move[c] && cons_vc[c] == VC_IDX_W'(v)) begin
+        if (cz_ni_can_own(RESPONSE, c, v) && cons_move[c] && cons_vc[c] == VC_IDX_W'(v)) begin
           pop[v] = 1'b1;
         end
       end
@@ -107,7 +107,9 @@ module cz_ni_rx
     /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar v = 0; v < NUM_VC; v++) begin : g_req
-      assign head_req[v] = buf_valid[v] && buf_flit[v].head && buf_consumer[v] == CONS_W'(c);
+      assign head_req[v] = cz_ni_can_own(
+          RESPONSE, c, v
+      ) && buf_valid[v] && buf_flit[v].head && buf_consumer[v] == CONS_W'(c);
     end
 
     cz_rr_arb #(
