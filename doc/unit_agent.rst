@@ -322,7 +322,8 @@ agent_full             16 trackers busy with fills stalled, 4 buffers busy
 agent_put_loses        a Put held at the L2 port while FwdGetM, FwdGetS and an
                        owner Recall take its line
 agent_unexpected       stray Data, InvAck, PutAck, Grant and a class F type
-                       the agent does not serve
+                       the agent does not serve, a forward for a line the
+                       tile does not hold, and an Inv that finds M
 agent_amo              AMOs with the L2 in M, E, S and I (the Recall of the
                        requester's own copy answered with RecallData, clean or
                        dirty, or RecallAck), behind a pending writeback, on

@@ -51,6 +51,7 @@ int unsigned f_out[MAX_LINES];
 cz_probe_e f_kind[MAX_LINES];
 line_bits_t fwd_expect[MAX_LINES];
 bit fwd_dirty[MAX_LINES];
+bit fwd_err_expect[MAX_LINES];
 
 // Fill state of the agent's current request, per line
 bit l2_filled[MAX_LINES];
@@ -95,6 +96,7 @@ task automatic home_line_reset(input int unsigned idx);
   put_pending[idx] = 0;
   rsp_undelivered[idx] = 0;
   f_out[idx] = 0;
+  fwd_err_expect[idx] = 1'b0;
   l2_filled[idx] = 1'b0;
   expect_fill_err[idx] = 1'b0;
   home_hold[idx] = 1'b0;
@@ -581,8 +583,8 @@ task automatic net_on_r(input cz_hdr_t hdr, input line_bits_t data);
     fail($sformatf("message %0d for line %h with dst %0d unit %0d trk %0d", hdr.msg, hdr.line,
                    hdr.dst, hdr.dunit, hdr.trk));
   end
-  if (hdr.err) begin
-    fail($sformatf("message %0d for line %h with err set", hdr.msg, hdr.line));
+  if (hdr.err != (fwd_err_expect[idx] && hdr.msg == MSG_DATA)) begin
+    fail($sformatf("message %0d for line %h with err %0d", hdr.msg, hdr.line, hdr.err));
   end
   if ((hdr.msg == MSG_DATA || hdr.msg == MSG_INVACK) && hdr.txn != e.txn) begin
     fail($sformatf("message %0d for line %h with txn %0d", hdr.msg, hdr.line, hdr.txn));
@@ -590,7 +592,8 @@ task automatic net_on_r(input cz_hdr_t hdr, input line_bits_t data);
   if (hdr.msg == MSG_DATA && (hdr.grant != e.grant || hdr.acks != '0)) begin
     fail($sformatf("Data for line %h with grant %0d acks %0d", hdr.line, hdr.grant, hdr.acks));
   end
-  if (cz_msg_data_flits(hdr.msg, 1'b0) != 0 && data !== fwd_expect[idx]) begin
+  if (cz_msg_data_flits(hdr.msg, 1'b0) != 0
+      && data !== (fwd_err_expect[idx] ? line_bits_t'(0) : fwd_expect[idx])) begin
     fail($sformatf("message %0d for line %h carries the wrong data", hdr.msg, hdr.line));
   end
   if ((hdr.msg == MSG_COPYBACK || hdr.msg == MSG_RECALLDATA) && hdr.dirty != fwd_dirty[idx]) begin

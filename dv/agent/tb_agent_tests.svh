@@ -338,6 +338,24 @@ task automatic case_unexpected();
     l2_issue(k, L2_GETM);
   end
   wait_all_done();
+
+  // A forward for a line that is nowhere in the tile is answered with err
+  // and zero data, and reported
+  check(l2_st[6] == L2_STATE_I, "line 6 held before the stray forward");
+  h_own[6] = OWN_DUT;
+  fwd_err_expect[6] = 1'b1;
+  err_expect.push_back('{code: ERR_UNEXPECTED, msg: MSG_FWDGETM, line: line_of(6)});
+  wait_other(6, TX_GETM);
+  fwd_err_expect[6] = 1'b0;
+
+  // An Inv that finds the line in M is acknowledged and reported
+  own_line(7, 1'b1);
+  h_own[7] = OWN_NONE;
+  h_dut_shr[7] = 1'b1;
+  err_expect.push_back('{code: ERR_UNEXPECTED, msg: MSG_INV, line: line_of(7)});
+  wait_other(7, TX_GETM);
+  check(l2_st[7] == L2_STATE_I, "Inv left the L2 a copy");
+  tick(20);
 endtask
 
 // One AMO with chosen fields
