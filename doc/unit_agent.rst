@@ -339,8 +339,13 @@ All 16 tests pass in the default and the minimum build (``make test
 TESTS=agent_`` with ``BUILD=full`` and ``BUILD=min``). The testbench also
 builds with ``verilator --binary --timing --assert`` from ``dv/agent/tb.f``,
 with and without ``+define+CZ_NO_AMO``, and the 16 tests pass there with
-their plusargs. Line and branch coverage of the unit has not been measured
-yet.
+their plusargs. Built that way with ``--coverage-line`` and merged with
+``verilator_coverage``, the 16 tests of the default build reach every line
+and branch point of ``cz_agent_mshr``, ``cz_agent_probe``, ``cz_agent_wb``,
+``cz_agent_fill``, ``cz_agent_rx`` and ``cz_agent_tx``. In ``cz_agent`` the
+only points missed are the three lines of the handshake property
+declaration. There is no make target for this run yet, and the figure is
+not checked in CI.
 
 Synthesis
 ---------

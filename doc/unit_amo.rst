@@ -107,7 +107,8 @@ amo_gaps             the boundary runs, then 5,000 random operations with idle c
 
 Both tests pass in the simulator (``make test TESTS=amo_``) and, built
 with ``verilator --binary --timing --assert`` from ``dv/amo/tb.f``, in
-Verilator. Four faults planted by hand in a copy of the unit (a word
+Verilator. Built with ``--coverage-line`` as well, the two tests together
+reach every line and branch point of the unit. Four faults planted by hand in a copy of the unit (a word
 compare without sign extension, AMOMINU taken as a maximum, a word's old
 value without sign extension, and a word written over its neighbour) each
 fail ``amo_edges_random``.
