@@ -105,7 +105,7 @@ amo_edges_random     the boundary runs, then 20,000 random operations back to ba
 amo_gaps             the boundary runs, then 5,000 random operations with idle cycles
 ===================  ==============================================================
 
-Both tests pass in the simulator (``make test TESTS=amo_``) and, built
+Both tests pass in the simulator (``make test TESTS=^amo_``) and, built
 with ``verilator --binary --timing --assert`` from ``dv/amo/tb.f``, in
 Verilator. Built with ``--coverage-line`` as well, the two tests together
 reach every line and branch point of the unit. Four faults planted by hand in a copy of the unit (a word
