@@ -322,7 +322,8 @@ agent_full             16 trackers busy with fills stalled, 4 buffers busy
 agent_put_loses        a Put held at the L2 port while FwdGetM, FwdGetS and an
                        owner Recall take its line
 agent_unexpected       stray Data, InvAck, PutAck, Grant and a class F type
-                       the agent does not serve
+                       the agent does not serve, a forward for a line the
+                       tile does not hold, and an Inv that finds M
 agent_amo              AMOs with the L2 in M, E, S and I (the Recall of the
                        requester's own copy answered with RecallData, clean or
                        dirty, or RecallAck), behind a pending writeback, on
@@ -338,8 +339,13 @@ All 16 tests pass in the default and the minimum build (``make test
 TESTS=agent_`` with ``BUILD=full`` and ``BUILD=min``). The testbench also
 builds with ``verilator --binary --timing --assert`` from ``dv/agent/tb.f``,
 with and without ``+define+CZ_NO_AMO``, and the 16 tests pass there with
-their plusargs. Line and branch coverage of the unit has not been measured
-yet.
+their plusargs. Built that way with ``--coverage-line`` and merged with
+``verilator_coverage``, the 16 tests of the default build reach every line
+and branch point of ``cz_agent_mshr``, ``cz_agent_probe``, ``cz_agent_wb``,
+``cz_agent_fill``, ``cz_agent_rx`` and ``cz_agent_tx``. In ``cz_agent`` the
+only points missed are the three lines of the handshake property
+declaration. There is no make target for this run yet, and the figure is
+not checked in CI.
 
 Synthesis
 ---------
