@@ -108,7 +108,10 @@ module cz_home_tx
     end
   end
 
-  assign f_hdr_flits = cz_msg_data_flits(f_hdr.msg, f_hdr.partial);
+  // Only a MemWrite carries data on class F, so the flit count comes from
+  // the grant and the partial bit instead of decoding the chosen header.
+  assign f_hdr_flits = (!i_fast_f_valid && f_grant[0]) ? (i_mw_hdr.partial ? flits_t'(5) : flits_t'(4))
+      : '0;
   assign o_rd_buf = f_buf_r;
   assign o_rd_beat = f_beat_r;
 
@@ -248,6 +251,11 @@ module cz_home_tx
   assert property (p_hold(o_txf_valid, i_txf_ready, o_txf_flit));
   a_r_hold :
   assert property (p_hold(o_txr_valid, i_txr_ready, o_txr_flit));
+  a_f_data_mw_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_fast_f_taken || f_start) |-> f_hdr_flits == cz_msg_data_flits(
+      f_hdr.msg, f_hdr.partial
+  ));
   a_f_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_fast_f_taken, o_mw_taken, o_pf_taken, o_seq_taken}
