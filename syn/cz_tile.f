@@ -6,6 +6,10 @@ rtl/coh/cz_agent_pkg.sv
 rtl/top/cz_csr_pkg.sv
 rtl/common/cz_fifo.sv
 rtl/common/cz_rr_arb.sv
+rtl/ram/fakeram7_256x256.sv
+rtl/ram/fakeram_256x64.sv
+rtl/ram/fakeregfile_64x64.sv
+rtl/ram/fakeregfile_128x64.sv
 rtl/common/cz_ram_sp.sv
 rtl/common/cz_ram_1r1w.sv
 rtl/net/cz_route.sv
@@ -15,6 +19,7 @@ rtl/net/cz_rtr_salloc.sv
 rtl/net/cz_rtr_output.sv
 rtl/net/cz_rtr.sv
 rtl/net/cz_reach.sv
+rtl/net/cz_ni_stage.sv
 rtl/net/cz_ni_src.sv
 rtl/net/cz_ni_tx.sv
 rtl/net/cz_ni_rx.sv
