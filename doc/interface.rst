@@ -318,33 +318,158 @@ ever sends lines ``L`` with ``cz_fold2(L)`` equal to its own bridge number.
 DMA slave
 ---------
 
-The I/O port is not built in this release. In every build the DMA slave
-answers every request with DECERR and has no other effect:
+In the default build the DMA slave is the I/O port at node 0. It is an AXI4
+slave with 128-bit data and 48-bit addresses, and its reads and writes are
+coherent with every L2. A read returns the current value of each line, taken
+from the cache that holds it in E or M (which keeps its copy and state) or
+else from memory. A write takes every cached copy of its line away before
+the new bytes reach memory.
+
+The port cuts every burst into line runs. A run is a maximal sequence of
+consecutive beats of the burst whose addresses fall in one 64-byte line,
+and the port reads or writes each run as a whole line. Up to 8 runs of read
+bursts and 8 runs of write bursts are in flight at once. The AR and AW
+channels each hold two bursts that have not yet been cut, so the port can
+accept AR and AW while all its runs are busy.
+
+Bursts
+~~~~~~
+
+The port serves INCR and WRAP bursts with AxSIZE 0 to 4 (1 to 16 bytes a
+beat). Beat addresses, the wrap boundary and the byte lanes of each beat are
+those of the AXI specification. An INCR burst may have any AxLEN and may
+start at an address that is not aligned to its size. A WRAP burst has 2, 4,
+8 or 16 beats and starts at an address aligned to its size. An INCR burst
+must not cross a 4 KB boundary, as AXI requires. If one does, its addresses
+wrap to the start of its 4 KB page.
+
+Some examples with 16-byte beats:
+
+* INCR at 0x1030 with ARLEN 4 reads 0x1030 (line 0x40) and 0x1040 to 0x1070
+  (line 0x41), which is two runs.
+* INCR at 0x1038 with ARLEN 0 reads the chunk at 0x1030, and the beat's
+  byte lanes are 8 to 15.
+* WRAP at 0x1020 with ARLEN 3 is one run (its 64-byte container is the
+  line 0x40) with beats at 0x1020, 0x1030, 0x1000 and 0x1010.
+* WRAP at 0x1050 with ARLEN 7 has a 128-byte container (lines 0x40 and
+  0x41) and gives three runs: 0x1050 to 0x1070, then 0x1000 to 0x1030, then
+  0x1040. The line of the first run is read a second time for the last.
+
+The port does not serve these bursts:
+
+* FIXED bursts and the reserved burst type 0b11,
+* AxSIZE above 4,
+* WRAP bursts with another length, or with a start address that is not
+  aligned to AxSIZE.
+
+Such a burst sends nothing into the fabric and changes no memory. A read
+gets ARLEN+1 beats with RRESP SLVERR, RDATA zero and RLAST on the last. A
+write takes AWLEN+1 W beats and gets BRESP SLVERR. Either is logged with
+code ERR_DMA, the message type ReadOnce for a read or WritePartial for a
+write, and the line of AxADDR. It keeps its place in the order of its ID
+like any other burst.
+
+An exclusive access (AxLOCK 1) is performed as a normal access and answered
+OKAY, never EXOKAY, which tells the master that the exclusive access
+failed. AxCACHE and AxPROT are ignored.
+
+Reads
+~~~~~
+
+The R beat of an address carries the whole 16-byte chunk of the line that
+holds the address, on all 16 byte lanes, whatever the size of the beat.
+Each run is read with one ReadOnce, so every beat of a run comes from one
+copy of the line, taken at one moment between the acceptance of the AR and
+the beat.
+
+Bursts with one ARID return their beats in the order in which the bursts
+were accepted. Bursts with different ARIDs may return in any order, and
+their beats may interleave at run boundaries. The beats of one run are
+never separated by other beats. The port may hold RVALID low between runs
+and between beats.
+
+Writes
+~~~~~~
+
+W beats follow the order of the AWs. A master may offer W beats before or
+after their AW. The port takes the W beats of a run only once the AW of its
+burst has been accepted and the run has an entry, so WREADY stays low until
+then. The port counts AWLEN+1 beats per burst and does not check WLAST.
+
+A byte is written when its WSTRB bit is set and it lies in the byte lanes of
+its beat. Strobes outside the beat's lanes are ignored. A run that writes
+all 64 bytes of its line is sent as a full-line write, which invalidates
+every cached copy and writes the line. Any other run is a partial write,
+which recalls every copy and merges the written bytes into the latest data
+of the line. A run with no strobe set is still performed as a partial write
+that changes no byte.
+
+Writes with one AWID are performed in order. The port sends a run to the
+line's home only after every earlier run with its AWID has been completed
+there. Runs with different AWIDs overlap. BRESP comes once every run of the
+burst has been completed, so the whole burst is visible to every access
+that starts after the B handshake. Responses with one AWID come in the
+order of the AWs, and responses with different AWIDs in any order.
+
+Errors
+~~~~~~
+
+=====================================  ==============================================
+event                                  at the port
+=====================================  ==============================================
+unsupported burst                      SLVERR on every beat or on B, logged (ERR_DMA)
+a line read ends in error at home      RRESP SLVERR and RDATA zero on every beat of
+(memory error, retired directory way)  the run, logged once per run (ERR_DMA, Data)
+a line write ends in error at home     BRESP SLVERR for the burst, logged once per
+                                       run (ERR_DMA, WriteDone)
+=====================================  ==============================================
+
+The other runs of a burst are performed normally, and whether a failed line
+write reached memory is not defined. The port's errors go to the error
+record of node 0. A message that reaches the port and that no run waits for
+is dropped and logged with code ERR_UNEXPECTED, like any unexpected message.
+
+Reset
+~~~~~
+
+While ``i_rst_n`` is low, AWREADY, WREADY and ARREADY are low and BVALID
+and RVALID are low, so no transfer moves. Bursts in progress are lost
+without a response, and a write burst may have been performed for some of
+its runs and not for others. In the first cycle after reset AWREADY and
+ARREADY are high, so an AW and an AR offered then are accepted at once.
+
+Where DMA requests meet
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=============================================  =================================================
+case                                           outcome
+=============================================  =================================================
+DMA read and an L2 store to the line           the run returns the line before or after the
+                                               store, never a mix within one 16-byte beat
+DMA write and an L2 access to the line         serialized at the home in arrival order, which
+                                               is free
+DMA read and DMA write to one line             no order unless the read is issued after the
+                                               write's B, then the read sees the write
+two DMA writes to one line, one AWID           performed in AW order
+two DMA writes to one line, different AWIDs    performed in either order, each run whole, so
+                                               every byte ends with one of the two values
+runs of one burst                              each run is atomic, the burst is not. Runs can
+                                               see different versions of memory
+=============================================  =================================================
+
+Builds without the I/O port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``CZ_NO_IOP`` the DMA slave answers every request with DECERR and has
+no other effect:
 
 * a write burst is accepted (AW first, then its W beats up to WLAST) and
   answered on B with BRESP DECERR and BID equal to AWID;
 * a read burst is accepted and answered with ARLEN+1 R beats, each with
   RRESP DECERR, RDATA zero and RID equal to ARID, and RLAST on the last.
 
-The port handles one write and one read at a time, and each is answered in
-the order it was accepted. Nothing is logged.
-
-Planned behaviour of the I/O port (not in this release):
-
-* INCR and WRAP bursts are split into line requests, with up to 8 line
-  reads and 8 line writes in flight, and responses return in AXI order per
-  ID.
-* A read of a line gets the current value, from its owner's cache if a tile
-  holds it in E or M (the owner keeps its state) or else from memory.
-* A write that covers a whole line invalidates every cached copy and writes
-  the line. Any other write recalls every copy and merges its bytes into
-  the latest data. Writes with one AWID are performed in order.
-* FIXED bursts are answered with SLVERR and logged (ERR_DMA). An exclusive
-  access is performed as a normal access and answered OKAY, which tells
-  the master that the exclusive failed.
-* A DMA write and an L2 access to one line are serialized at the line's
-  home in arrival order, which is free. A DMA read returns either the value
-  before or after a concurrent store, never a mix within a 16-byte beat.
+That port handles one write and one read at a time, answers each in the
+order it was accepted and logs nothing.
 
 APB3 and registers
 ------------------

@@ -278,18 +278,19 @@ module cz_iop
 
   // Assertions
   a_one_error_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({rx_err, ar_err, aw_err}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n |-> $onehot0({rx_err, ar_err, aw_err}));
   a_err_codes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_err_valid |-> o_err.code inside {ERR_DMA, ERR_UNEXPECTED});
+      i_rst_n && o_err_valid |-> o_err.code inside {ERR_DMA, ERR_UNEXPECTED});
   a_no_ready_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_aw_ready && !o_w_ready && !o_ar_ready && !o_rxr_ready && !o_b_valid
       && !o_r_valid && !o_txq_valid && !o_txr_valid && !o_err_valid);
   a_rx_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rx_take |-> i_rxr_flit.head == !rx_body_r);
+      i_rst_n && rx_take |-> i_rxr_flit.head == !rx_body_r);
   a_rx_sunk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rxr_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> o_rxr_ready);
 
 endmodule

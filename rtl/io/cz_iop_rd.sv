@@ -333,19 +333,19 @@ module cz_iop_rd
   // Assertions
   a_r_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_r_valid && !i_r_ready |=> o_r_valid && $stable(o_r));
+      i_rst_n && o_r_valid && !i_r_ready |=> o_r_valid && $stable(o_r));
   a_txr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_txr_valid && !i_txr_ready |=> o_txr_valid && $stable(o_txr_flit));
+      i_rst_n && o_txr_valid && !i_txr_ready |=> o_txr_valid && $stable(o_txr_flit));
   a_data_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_data_head |-> o_wait_data[i_data_entry]);
+      i_rst_n && i_data_head |-> o_wait_data[i_data_entry]);
   a_dep_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (dep_r[r_idx_r] == '0) || !r_active_r);
+      i_rst_n && r_active_r |-> dep_r[r_idx_r] == '0);
   a_play_after_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      r_active_r |-> valid_r[r_idx_r] && arrived_r[r_idx_r]);
+      i_rst_n && r_active_r |-> valid_r[r_idx_r] && arrived_r[r_idx_r]);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_desc_ready && !o_r_valid && !o_txr_valid);
 

@@ -175,10 +175,10 @@ module cz_iop_split
   // Assertions
   a_desc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(o_desc));
+      i_rst_n && o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(o_desc));
   a_run_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_desc_valid && !single_r |-> 32'(run_beats) < 32'(LINE_BYTES) >> size_r);
+      i_rst_n && o_desc_valid && !single_r |-> 32'(run_beats) < 32'(LINE_BYTES) >> size_r);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_ax_ready);
 

@@ -111,11 +111,11 @@ module cz_iop_tx
   // Assertions
   a_txq_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_txq_valid && !i_txq_ready |=> o_txq_valid && $stable(o_txq_flit));
+      i_rst_n && o_txq_valid && !i_txq_ready |=> o_txq_valid && $stable(o_txq_flit));
   a_one_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pick_read && pick_write));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> !(pick_read && pick_write));
   a_body_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      body_r |-> 32'(beat_r) <= BEATS_PER_LINE);
+      i_rst_n && body_r |-> 32'(beat_r) <= BEATS_PER_LINE);
 
 endmodule

@@ -375,18 +375,18 @@ module cz_iop_wr
   // Assertions
   a_b_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_b_valid && !i_b_ready |=> o_b_valid && $stable(o_b));
+      i_rst_n && o_b_valid && !i_b_ready |=> o_b_valid && $stable(o_b));
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_done_valid |-> o_wait_done[i_done_entry]);
+      i_rst_n && i_done_valid |-> o_wait_done[i_done_entry]);
   a_fill_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> fill_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && alloc |-> fill_ready);
   a_no_self_dep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc |-> (same_id & alloc_onehot) == '0);
+      i_rst_n && alloc |-> (same_id & alloc_onehot) == '0);
   a_issue_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_q_take |-> older_done[q_idx] && filled_r[q_idx]);
+      i_rst_n && i_q_take |-> older_done[q_idx] && filled_r[q_idx]);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_w_ready && !o_b_valid && !o_desc_ready);
 
