@@ -170,9 +170,11 @@ Errors
 
 ``o_err_valid`` pulses for one cycle with the record in ``o_err``. The
 receive stream can report one error per cycle, and so can each splitter.
-The receive stream goes first. A bad run is taken from its splitter only in
-a cycle in which its report can go out (reads before writes), so no report
-is lost and the receive stream is never held.
+Each source has a report register, and the output takes the receive
+stream's first, then the read splitter's, then the write splitter's. The
+receive stream's register is emptied every cycle, so it never holds the
+stream. A bad run is taken from its splitter only while that splitter's
+register is empty, so no report is lost.
 
 ===========================  ==============  ============  =======================
 cause                        code            msg           line
@@ -259,19 +261,21 @@ Timing
 ------
 
 Every output comes from registers, gated with reset, and no input reaches
-an output in the same cycle except through reset. The splitter
-does one compare, one shift and one subtract per run. The longest paths are
-the request choice (an arbiter over eight entries, the header muxes and the
-packet-boundary choice into the output register) and the R path (a 32 to 1
-chunk mux into the R register). ``make syn-unit UNIT=cz_iop`` reports:
+an output in the same cycle except through reset. The chosen ReadOnce and
+write headers wait in registers in front of the request stream, so the
+entry arbiters are not on the stream's choice path. The splitter keeps the
+beats left in the current line in a register, so its run choice is one
+compare, and the error reports leave from registers. ``make syn-unit
+UNIT=cz_iop`` reports:
 
 =========================================  ==================
 figure                                     result
 =========================================  ==================
-flip-flops                                 11,112
-cells                                      43,572
-area                                       6,250 um2
-worst setup slack at 2,500 ps (estimate)   117 ps
+flip-flops                                 11,331
+cells                                      44,750
+area                                       6,415 um2
+worst setup slack at 2,500 ps (estimate)   239 ps, from the reset input
+worst internal path (ideal clocks)         294 ps, R playback state
 =========================================  ==================
 
 Verification

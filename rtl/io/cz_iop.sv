@@ -93,8 +93,12 @@ module cz_iop
   logic                        rx_err;
   logic                        ar_err;
   logic                        aw_err;
-  logic                        err_valid_r;
-  cz_err_rec_t                 err_r;
+  logic                        rx_err_r;
+  cz_err_rec_t                 rx_rec_r;
+  logic                        ar_pend_r;
+  cz_err_rec_t                 ar_rec_r;
+  logic                        aw_pend_r;
+  cz_err_rec_t                 aw_rec_r;
 
   // Address channels
   cz_iop_split u_ar_split (
@@ -119,10 +123,10 @@ module cz_iop
       .o_desc      (aw_desc)
   );
 
-  // An unsupported burst is taken only in a cycle in which its error can be
-  // recorded: the receive stream goes first, then reads, then writes.
-  assign ar_err = ar_desc_valid && ar_desc.bad && rd_desc_ready && !rx_err;
-  assign aw_err = aw_desc_valid && aw_desc.bad && wr_desc_ready && !rx_err && !ar_err;
+  // An unsupported burst is taken only while its side's error report is
+  // free, so no report is lost and the receive stream is never held.
+  assign ar_err = ar_desc_valid && ar_desc.bad && rd_desc_ready && !ar_pend_r;
+  assign aw_err = aw_desc_valid && aw_desc.bad && wr_desc_ready && !aw_pend_r;
   assign ar_desc_ready = rd_desc_ready && (!ar_desc.bad || ar_err);
   assign aw_desc_ready = wr_desc_ready && (!aw_desc.bad || aw_err);
 
@@ -246,40 +250,52 @@ module cz_iop
     end
   end
 
-  // Error record, one a cycle
+  // Error reports, one a cycle. A receive error is reported in the next
+  // cycle, ahead of the others, and a splitter's report waits for a cycle
+  // without one.
   assign rx_err = rx_head && (!(rx_data_ok || rx_done_ok) || rx_hdr.err);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
+      rx_err_r <= 1'b0;
+      ar_pend_r <= 1'b0;
+      aw_pend_r <= 1'b0;
     end else begin
-      err_valid_r <= rx_err || ar_err || aw_err;
+      rx_err_r <= rx_err;
+      if (ar_err) begin
+        ar_pend_r <= 1'b1;
+      end else if (!rx_err_r) begin
+        ar_pend_r <= 1'b0;
+      end
+      if (aw_err) begin
+        aw_pend_r <= 1'b1;
+      end else if (!rx_err_r && !ar_pend_r) begin
+        aw_pend_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rx_err) begin
-      err_r.code <= rx_data_ok || rx_done_ok ? ERR_DMA : ERR_UNEXPECTED;
-      err_r.msg <= rx_hdr.msg;
-      err_r.line <= rx_hdr.line;
-    end else if (ar_err) begin
-      err_r.code <= ERR_DMA;
-      err_r.msg <= MSG_READONCE;
-      err_r.line <= ar_desc.line;
-    end else if (aw_err) begin
-      err_r.code <= ERR_DMA;
-      err_r.msg <= MSG_WRITEPARTIAL;
-      err_r.line <= aw_desc.line;
+      rx_rec_r.code <= rx_data_ok || rx_done_ok ? ERR_DMA : ERR_UNEXPECTED;
+      rx_rec_r.msg <= rx_hdr.msg;
+      rx_rec_r.line <= rx_hdr.line;
+    end
+    if (ar_err) begin
+      ar_rec_r <= '{code: ERR_DMA, msg: MSG_READONCE, line: ar_desc.line};
+    end
+    if (aw_err) begin
+      aw_rec_r <= '{code: ERR_DMA, msg: MSG_WRITEPARTIAL, line: aw_desc.line};
     end
   end
 
-  assign o_err_valid = i_rst_n && err_valid_r;
-  assign o_err = err_r;
+  assign o_err_valid = i_rst_n && (rx_err_r || ar_pend_r || aw_pend_r);
+  assign o_err = rx_err_r ? rx_rec_r : (ar_pend_r ? ar_rec_r : aw_rec_r);
 
   // Assertions
-  a_one_error_source :
+  a_report_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n |-> $onehot0({rx_err, ar_err, aw_err}));
+      i_rst_n |-> !(ar_err && ar_pend_r) && !(aw_err && aw_pend_r));
   a_err_codes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_err_valid |-> o_err.code inside {ERR_DMA, ERR_UNEXPECTED});

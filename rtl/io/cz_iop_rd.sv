@@ -79,7 +79,9 @@ module cz_iop_rd
   /* verilator lint_on UNUSEDSIGNAL */
   iop_idx_t                         q_idx;
   logic                             q_any;
-  logic                             q_take;
+  logic                             q_load;
+  logic                             q_valid_r;
+  cz_hdr_t                          q_hdr_r;
 
   // Unblock
   entry_mask_t                      u_want;
@@ -156,7 +158,7 @@ module cz_iop_rd
         played_r[alloc_idx] <= 1'b0;
         dep_r[alloc_idx] <= same_id;
       end
-      if (q_take) begin
+      if (q_load) begin
         sent_r[q_idx] <= 1'b1;
       end
       if (i_data_head) begin
@@ -201,24 +203,40 @@ module cz_iop_rd
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (q_want),
-      .i_advance  (q_take),
+      .i_advance  (q_load),
       .o_grant    (q_grant),
       .o_grant_idx(q_idx),
       .o_valid    (q_any)
   );
 
-  assign o_q_valid = q_any;
-  assign q_take = q_any && i_q_ready;
+  // The chosen header waits in a register, which keeps the arbiter off the
+  // request stream's choice path.
+  assign q_load = q_any && (!q_valid_r || i_q_ready);
 
-  always_comb begin
-    o_q_hdr = '0;
-    o_q_hdr.dst = home_r[q_idx];
-    o_q_hdr.msg = MSG_READONCE;
-    o_q_hdr.dunit = UNIT_HOME;
-    o_q_hdr.txn = TXN_READ_BASE | TXN_W'(q_idx);
-    o_q_hdr.line = desc_r[q_idx].line;
-    o_q_hdr.req = i_node;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_valid_r <= 1'b0;
+    end else if (q_load) begin
+      q_valid_r <= 1'b1;
+    end else if (i_q_ready) begin
+      q_valid_r <= 1'b0;
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (q_load) begin
+      q_hdr_r <= '0;
+      q_hdr_r.dst <= home_r[q_idx];
+      q_hdr_r.msg <= MSG_READONCE;
+      q_hdr_r.dunit <= UNIT_HOME;
+      q_hdr_r.txn <= TXN_READ_BASE | TXN_W'(q_idx);
+      q_hdr_r.line <= desc_r[q_idx].line;
+      q_hdr_r.req <= i_node;
+    end
+  end
+
+  assign o_q_valid = q_valid_r;
+  assign o_q_hdr = q_hdr_r;
 
   // Unblock to the tracker named in the Data
   assign u_want = unblock_r;

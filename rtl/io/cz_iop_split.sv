@@ -44,6 +44,8 @@ module cz_iop_split
   logic                               head_single;
   iop_offset_t                        head_wrap;
   line_index_t                        head_line_step;
+  iop_offset_t                        head_step;
+  logic       [OFFSET_W:0]            head_room;
 
   // Burst state
   logic                               busy_r;
@@ -56,12 +58,9 @@ module cz_iop_split
   logic                               bad_r;
   iop_offset_t                        wrap_r;
   line_index_t                        line_step_r;
+  logic       [7:0]                   room_r;
 
   // Current run
-  iop_offset_t                        step;
-  iop_offset_t                        aligned;
-  logic       [OFFSET_W:0]            room;
-  logic       [7:0]                   room_beats;
   logic       [7:0]                   run_beats;
   logic                               run_last;
   logic                               take;
@@ -114,12 +113,14 @@ module cz_iop_split
     end
   end
 
+  // Beats that fit in the rest of the first line, minus one. Later lines
+  // start at offset zero. The count is kept in a register so that the run
+  // choice is only a compare.
+  assign head_step = iop_offset_t'(1) << head.size;
+  assign head_room = (OFFSET_W + 1)'(LINE_BYTES) - {1'b0, head.addr[OFFSET_W-1:0] & ~(head_step - 1'b1)};
+
   // Run of the current line
-  assign step = iop_offset_t'(1) << size_r;
-  assign aligned = offset_r & ~(step - 1'b1);
-  assign room = (OFFSET_W + 1)'(LINE_BYTES) - {1'b0, aligned};
-  assign room_beats = 8'(room >> size_r) - 1'b1;
-  assign run_beats = (single_r || room_beats >= left_r) ? left_r : room_beats;
+  assign run_beats = (single_r || room_r >= left_r) ? left_r : room_r;
   assign run_last = run_beats == left_r;
 
   assign o_desc_valid = busy_r;
@@ -165,10 +166,12 @@ module cz_iop_split
       bad_r <= head_bad;
       wrap_r <= head_wrap;
       line_step_r <= head_line_step;
+      room_r <= 8'(head_room >> head.size) - 1'b1;
     end else if (take) begin
       line_r[LINE_INDEX_W-1:0] <= next_index;
       offset_r <= '0;
       left_r <= left_r - run_beats - 1'b1;
+      room_r <= 8'(LINE_BYTES >> size_r) - 1'b1;
     end
   end
 

@@ -110,6 +110,10 @@ module cz_iop_wr
   iop_idx_t                      q_idx;
   logic                          q_any;
   logic                          q_full;
+  logic                          q_load;
+  logic                          q_valid_r;
+  iop_idx_t                      q_idx_r;
+  cz_hdr_t                       q_hdr_r;
 
   // B
   entry_mask_t                   b_want;
@@ -261,7 +265,7 @@ module cz_iop_wr
       if (w_take) begin
         mask_r[w_idx_r][w_chunk*LANES+:LANES] <= mask_r[w_idx_r][w_chunk*LANES+:LANES] | w_lanes;
       end
-      if (i_q_take) begin
+      if (q_load) begin
         issued_r[q_idx] <= 1'b1;
       end
 
@@ -302,26 +306,43 @@ module cz_iop_wr
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (q_want),
-      .i_advance  (i_q_take),
+      .i_advance  (q_load),
       .o_grant    (q_grant),
       .o_grant_idx(q_idx),
       .o_valid    (q_any)
   );
 
+  // The chosen header waits in a register for the request stream
   assign q_full = &mask_r[q_idx];
-  assign o_q_valid = q_any;
-  assign o_q_idx = q_idx;
+  assign q_load = q_any && (!q_valid_r || i_q_take);
 
-  always_comb begin
-    o_q_hdr = '0;
-    o_q_hdr.dst = home_r[q_idx];
-    o_q_hdr.msg = q_full ? MSG_WRITELINE : MSG_WRITEPARTIAL;
-    o_q_hdr.dunit = UNIT_HOME;
-    o_q_hdr.txn = TXN_WRITE_BASE | TXN_W'(q_idx);
-    o_q_hdr.line = desc_r[q_idx].line;
-    o_q_hdr.req = i_node;
-    o_q_hdr.partial = !q_full;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_valid_r <= 1'b0;
+    end else if (q_load) begin
+      q_valid_r <= 1'b1;
+    end else if (i_q_take) begin
+      q_valid_r <= 1'b0;
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (q_load) begin
+      q_idx_r <= q_idx;
+      q_hdr_r <= '0;
+      q_hdr_r.dst <= home_r[q_idx];
+      q_hdr_r.msg <= q_full ? MSG_WRITELINE : MSG_WRITEPARTIAL;
+      q_hdr_r.dunit <= UNIT_HOME;
+      q_hdr_r.txn <= TXN_WRITE_BASE | TXN_W'(q_idx);
+      q_hdr_r.line <= desc_r[q_idx].line;
+      q_hdr_r.req <= i_node;
+      q_hdr_r.partial <= !q_full;
+    end
+  end
+
+  assign o_q_valid = q_valid_r;
+  assign o_q_idx = q_idx_r;
+  assign o_q_hdr = q_hdr_r;
 
   // Packet data read port
   always_comb begin
@@ -386,7 +407,7 @@ module cz_iop_wr
       i_rst_n && alloc |-> (same_id & alloc_onehot) == '0);
   a_issue_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_q_take |-> older_done[q_idx] && filled_r[q_idx]);
+      i_rst_n && q_load |-> older_done[q_idx] && filled_r[q_idx]);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_w_ready && !o_b_valid && !o_desc_ready);
 
