@@ -235,6 +235,13 @@ o_err         out   cz_err_rec_t             error record
 Every ready and valid output is low while ``i_rst_n`` is low. In the first
 cycle after reset AWREADY and ARREADY are high.
 
+The tile instantiates the port when its ``IS_IO`` parameter is set, which
+the fabric does for tile 0, and the build does not define ``CZ_NO_IOP``.
+The port's streams are the NI's I/O-port streams, its remap table is the
+tile's configuration copy, and its error output is one more source of the
+tile's error log. The fabric connects its DMA ports to tile 0 and, with
+``CZ_NO_IOP``, to the DECERR responder ``cz_axi_decerr`` instead.
+
 Storage
 -------
 

@@ -43,6 +43,12 @@ rtl/coh/cz_home_resp.sv
 rtl/coh/cz_home_pipe.sv
 rtl/coh/cz_home.sv
 rtl/coh/cz_mem.sv
+rtl/io/cz_iop_pkg.sv
+rtl/io/cz_iop_split.sv
+rtl/io/cz_iop_rd.sv
+rtl/io/cz_iop_wr.sv
+rtl/io/cz_iop_tx.sv
+rtl/io/cz_iop.sv
 rtl/top/cz_axi_decerr.sv
 rtl/top/cz_csr.sv
 rtl/top/cz_cfg_rx.sv

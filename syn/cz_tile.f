@@ -41,5 +41,11 @@ rtl/coh/cz_agent_fill.sv
 rtl/coh/cz_agent_tx.sv
 rtl/coh/cz_agent.sv
 rtl/coh/cz_mem.sv
+rtl/io/cz_iop_pkg.sv
+rtl/io/cz_iop_split.sv
+rtl/io/cz_iop_rd.sv
+rtl/io/cz_iop_wr.sv
+rtl/io/cz_iop_tx.sv
+rtl/io/cz_iop.sv
 rtl/top/cz_cfg_rx.sv
 rtl/top/cz_tile.sv

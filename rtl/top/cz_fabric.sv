@@ -103,6 +103,18 @@ module cz_fabric #(
   cz_axi_ax_t tile_ar[TILES];
   logic tile_r_ready[TILES];
 
+  // DMA port outputs by tile; only the I/O tile drives them, and builds
+  // without the I/O port read none of them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tile_dma_aw_ready[TILES];
+  logic tile_dma_w_ready[TILES];
+  logic tile_dma_b_valid[TILES];
+  cz_axi_b_t tile_dma_b[TILES];
+  logic tile_dma_ar_ready[TILES];
+  logic tile_dma_r_valid[TILES];
+  cz_axi_r_t tile_dma_r[TILES];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   cz_csr #(
       .K(K)
   ) u_csr (
@@ -214,6 +226,7 @@ module cz_fabric #(
       cz_tile #(
           .K        (K),
           .IS_BRIDGE(IS_BRIDGE),
+          .IS_IO    (T == 0),
           .DIR_SETS (DIR_SETS)
       ) u_tile (
           .i_clk           (i_clk),
@@ -264,7 +277,22 @@ module cz_fabric #(
           .o_mem_ar        (tile_ar[T]),
           .i_mem_r_valid   (IS_BRIDGE && i_mem_r_valid[PORT]),
           .o_mem_r_ready   (tile_r_ready[T]),
-          .i_mem_r         (i_mem_r[PORT])
+          .i_mem_r         (i_mem_r[PORT]),
+          .i_dma_aw_valid  (i_dma_aw_valid),
+          .o_dma_aw_ready  (tile_dma_aw_ready[T]),
+          .i_dma_aw        (i_dma_aw),
+          .i_dma_w_valid   (i_dma_w_valid),
+          .o_dma_w_ready   (tile_dma_w_ready[T]),
+          .i_dma_w         (i_dma_w),
+          .o_dma_b_valid   (tile_dma_b_valid[T]),
+          .i_dma_b_ready   (i_dma_b_ready),
+          .o_dma_b         (tile_dma_b[T]),
+          .i_dma_ar_valid  (i_dma_ar_valid),
+          .o_dma_ar_ready  (tile_dma_ar_ready[T]),
+          .i_dma_ar        (i_dma_ar),
+          .o_dma_r_valid   (tile_dma_r_valid[T]),
+          .i_dma_r_ready   (i_dma_r_ready),
+          .o_dma_r         (tile_dma_r[T])
       );
     end
   end
@@ -283,7 +311,17 @@ module cz_fabric #(
     assign o_mem_r_ready[b] = tile_r_ready[BT];
   end
 
-  // DMA port: the I/O port is not built, so every request gets DECERR
+  // DMA port: the I/O port in tile 0, or a DECERR responder in builds
+  // without it
+`ifndef CZ_NO_IOP
+  assign o_dma_aw_ready = tile_dma_aw_ready[0];
+  assign o_dma_w_ready = tile_dma_w_ready[0];
+  assign o_dma_b_valid = tile_dma_b_valid[0];
+  assign o_dma_b = tile_dma_b[0];
+  assign o_dma_ar_ready = tile_dma_ar_ready[0];
+  assign o_dma_r_valid = tile_dma_r_valid[0];
+  assign o_dma_r = tile_dma_r[0];
+`else
   cz_axi_decerr u_dma_decerr (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -303,6 +341,7 @@ module cz_fabric #(
       .i_r_ready (i_dma_r_ready),
       .o_r       (o_dma_r)
   );
+`endif
 
   // Bridge index at a tile position, or NUM_BRIDGES where there is none.
   // Placement comes from cz_bridge_node, which home also uses to address

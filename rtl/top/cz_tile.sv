@@ -1,5 +1,6 @@
 // One mesh tile: request and response routers, the network interface, the
-// coherence agent, the home slice and, at bridge tiles, the memory bridge.
+// coherence agent, the home slice, at bridge tiles the memory bridge and at
+// the I/O tile the DMA port.
 // The tile keeps its own copy of the configuration, fed by the broadcast
 // bus, and reports its first error since reset through the readback bus.
 // The node number is a strap tied off in the fabric, so one netlist serves
@@ -7,6 +8,7 @@
 module cz_tile #(
     parameter int unsigned K = 8,
     parameter bit IS_BRIDGE = 1'b0,
+    parameter bit IS_IO = 1'b0,
     parameter int unsigned DIR_SETS = cz_pkg::DIR_SETS
 ) (
     input logic i_clk,
@@ -71,7 +73,24 @@ module cz_tile #(
     output cz_pkg::cz_axi_ax_t o_mem_ar,
     input  logic               i_mem_r_valid,
     output logic               o_mem_r_ready,
-    input  cz_pkg::cz_axi_r_t  i_mem_r
+    input  cz_pkg::cz_axi_r_t  i_mem_r,
+
+    // DMA AXI slave, used at the I/O tile only
+    input  logic               i_dma_aw_valid,
+    output logic               o_dma_aw_ready,
+    input  cz_pkg::cz_axi_ax_t i_dma_aw,
+    input  logic               i_dma_w_valid,
+    output logic               o_dma_w_ready,
+    input  cz_pkg::cz_axi_w_t  i_dma_w,
+    output logic               o_dma_b_valid,
+    input  logic               i_dma_b_ready,
+    output cz_pkg::cz_axi_b_t  o_dma_b,
+    input  logic               i_dma_ar_valid,
+    output logic               o_dma_ar_ready,
+    input  cz_pkg::cz_axi_ax_t i_dma_ar,
+    output logic               o_dma_r_valid,
+    input  logic               i_dma_r_ready,
+    output cz_pkg::cz_axi_r_t  o_dma_r
 );
 
   import cz_pkg::*;
@@ -81,7 +100,16 @@ module cz_tile #(
   localparam int unsigned ERR_SRC_AGENT = 1;
   localparam int unsigned ERR_SRC_NI = 2;
   localparam int unsigned ERR_SRC_MEM = 3;
-  localparam int unsigned ERR_SOURCES = 4;
+  localparam int unsigned ERR_SRC_IOP = 4;
+  localparam int unsigned ERR_SOURCES = 5;
+
+  // The DMA port is built at the I/O tile unless the build leaves it out
+`ifndef CZ_NO_IOP
+  localparam bit HAS_IOP = IS_IO;
+`else
+  // IS_IO is read here only so that this build does not leave it unused
+  localparam bit HAS_IOP = IS_IO && 1'b0;
+`endif
 
   // Configuration copy
   logic [MAX_NODES-1:0][5:0] remap;
@@ -105,6 +133,8 @@ module cz_tile #(
   logic home_sbe;
   logic mem_err_valid;
   cz_err_rec_t mem_err;
+  logic iop_err_valid;
+  cz_err_rec_t iop_err;
   logic [ERR_SOURCES-1:0] err_valid;
   cz_err_rec_t [ERR_SOURCES-1:0] err;
 
@@ -149,16 +179,15 @@ module cz_tile #(
   logic mem_txr_valid;
   logic mem_txr_ready;
   cz_flit_t mem_txr_flit;
-  logic iop_rxr_ready;
-
-  // The I/O port is not built: its transmit streams stay idle and whatever
-  // reaches its receive stream is sunk, so these are read by nothing.
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic iop_txq_valid;
   logic iop_txq_ready;
+  cz_flit_t iop_txq_flit;
+  logic iop_txr_valid;
   logic iop_txr_ready;
+  cz_flit_t iop_txr_flit;
   logic iop_rxr_valid;
+  logic iop_rxr_ready;
   cz_flit_t iop_rxr_flit;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cz_cfg_rx #(
       .K          (K),
@@ -231,6 +260,8 @@ module cz_tile #(
   assign err[ERR_SRC_NI] = ni_err;
   assign err_valid[ERR_SRC_MEM] = mem_err_valid;
   assign err[ERR_SRC_MEM] = mem_err;
+  assign err_valid[ERR_SRC_IOP] = iop_err_valid;
+  assign err[ERR_SRC_IOP] = iop_err;
 
   // Router ports: local from the NI, directions from the links
   always_comb begin
@@ -309,12 +340,12 @@ module cz_tile #(
       .i_mem_r_valid     (mem_txr_valid),
       .o_mem_r_ready     (mem_txr_ready),
       .i_mem_r_flit      (mem_txr_flit),
-      .i_iop_q_valid     (1'b0),
+      .i_iop_q_valid     (iop_txq_valid),
       .o_iop_q_ready     (iop_txq_ready),
-      .i_iop_q_flit      ('0),
-      .i_iop_r_valid     (1'b0),
+      .i_iop_q_flit      (iop_txq_flit),
+      .i_iop_r_valid     (iop_txr_valid),
       .o_iop_r_ready     (iop_txr_ready),
-      .i_iop_r_flit      ('0),
+      .i_iop_r_flit      (iop_txr_flit),
       .o_home_q_valid    (home_rxq_valid),
       .i_home_q_ready    (home_rxq_ready),
       .o_home_q_flit     (home_rxq_flit),
@@ -335,9 +366,67 @@ module cz_tile #(
       .o_iop_r_flit      (iop_rxr_flit)
   );
 
-  // Nothing is addressed to the I/O port's unit until it is built; the
-  // stream is sunk so that a stray message cannot block its VC.
-  assign iop_rxr_ready = 1'b1;
+  // DMA port
+  if (HAS_IOP) begin : g_iop
+    cz_iop u_iop (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_node     (i_node),
+        .i_remap    (remap),
+        .i_aw_valid (i_dma_aw_valid),
+        .o_aw_ready (o_dma_aw_ready),
+        .i_aw       (i_dma_aw),
+        .i_w_valid  (i_dma_w_valid),
+        .o_w_ready  (o_dma_w_ready),
+        .i_w        (i_dma_w),
+        .o_b_valid  (o_dma_b_valid),
+        .i_b_ready  (i_dma_b_ready),
+        .o_b        (o_dma_b),
+        .i_ar_valid (i_dma_ar_valid),
+        .o_ar_ready (o_dma_ar_ready),
+        .i_ar       (i_dma_ar),
+        .o_r_valid  (o_dma_r_valid),
+        .i_r_ready  (i_dma_r_ready),
+        .o_r        (o_dma_r),
+        .o_txq_valid(iop_txq_valid),
+        .i_txq_ready(iop_txq_ready),
+        .o_txq_flit (iop_txq_flit),
+        .o_txr_valid(iop_txr_valid),
+        .i_txr_ready(iop_txr_ready),
+        .o_txr_flit (iop_txr_flit),
+        .i_rxr_valid(iop_rxr_valid),
+        .o_rxr_ready(iop_rxr_ready),
+        .i_rxr_flit (iop_rxr_flit),
+        .o_err_valid(iop_err_valid),
+        .o_err      (iop_err)
+    );
+  end else begin : g_no_iop
+    // The DMA port of any other tile is left open at the fabric, so its
+    // inputs and the port's NI streams are read by nothing.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_dma;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_dma = ^{i_dma_aw_valid, i_dma_aw, i_dma_w_valid, i_dma_w, i_dma_b_ready,
+                          i_dma_ar_valid, i_dma_ar, i_dma_r_ready, iop_txq_ready, iop_txr_ready,
+                          iop_rxr_valid, iop_rxr_flit};
+
+    // Nothing is addressed to the DMA port's unit here; the stream is sunk
+    // so that a stray message cannot block its VC.
+    assign iop_rxr_ready = 1'b1;
+    assign iop_txq_valid = 1'b0;
+    assign iop_txq_flit = '0;
+    assign iop_txr_valid = 1'b0;
+    assign iop_txr_flit = '0;
+    assign iop_err_valid = 1'b0;
+    assign iop_err = '0;
+    assign o_dma_aw_ready = 1'b0;
+    assign o_dma_w_ready = 1'b0;
+    assign o_dma_b_valid = 1'b0;
+    assign o_dma_b = '0;
+    assign o_dma_ar_ready = 1'b0;
+    assign o_dma_r_valid = 1'b0;
+    assign o_dma_r = '0;
+  end
 
   cz_agent u_agent (
       .i_clk           (i_clk),
