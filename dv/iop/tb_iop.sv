@@ -17,8 +17,8 @@ module tb_iop;
     logic        write;
     cz_axi_ax_t  ax;
     logic        bad;
-    beat_t       beats[$];
-    cz_axi_w_t   wbeats[$];
+    beat_t       beats     [$];
+    cz_axi_w_t   wbeats    [$];
     int unsigned runs;
     int unsigned runs_done;
     logic        err;
@@ -27,12 +27,12 @@ module tb_iop;
   endclass
 
   class line_write_c;
-    burst_c     burst;
+    burst_c      burst;
     int unsigned run;
-    cz_line_t   line;
-    line_mask_t mask;
-    line_data_t data;
-    logic       matched;
+    cz_line_t    line;
+    line_mask_t  mask;
+    line_data_t  data;
+    logic        matched;
   endclass
 
   class history_c;
@@ -41,12 +41,12 @@ module tb_iop;
 
   // Answers the home model owes the port
   class answer_c;
-    logic             data;
-    logic [TXN_W-1:0] txn;
-    logic [TRK_W-1:0] trk;
-    cz_line_t         line;
-    line_write_c      write;
-    longint           due;
+    logic                    data;
+    logic        [TXN_W-1:0] txn;
+    logic        [TRK_W-1:0] trk;
+    cz_line_t                line;
+    line_write_c             write;
+    longint                  due;
   endclass
 
   // Settings
@@ -208,8 +208,8 @@ module tb_iop;
     if (errors > 20) $fatal(1, "too many errors");
   endfunction
 
-`include "tb_iop_home.svh"
-`include "tb_iop_master.svh"
+  `include "tb_iop_home.svh"
+  `include "tb_iop_master.svh"
 
   initial begin
     if (!$value$plusargs("OPS=%d", num_ops)) num_ops = 400;
@@ -352,11 +352,11 @@ module tb_iop;
     end
 
     if (start_reset || (reset_left != 0)) begin
-      aw_valid <= 1'b0;
-      w_valid <= 1'b0;
-      ar_valid <= 1'b0;
-      b_ready <= 1'b0;
-      r_ready <= 1'b0;
+      aw_valid  <= 1'b0;
+      w_valid   <= 1'b0;
+      ar_valid  <= 1'b0;
+      b_ready   <= 1'b0;
+      r_ready   <= 1'b0;
       txq_ready <= 1'b0;
       txr_ready <= 1'b0;
       rxr_valid <= 1'b0;
@@ -375,18 +375,22 @@ module tb_iop;
   // End of test
   initial begin
     // Poll rather than wait: the condition reads queues and classes
-    do @(posedge clk);
-    while (cycle < 10 || ops_made < num_ops || reset_at.size() != 0 || !rst_n || reset_left != 0
-           || !quiet());
+    do
+    @(posedge clk);
+    while (cycle < 10 || ops_made < num_ops || reset_at.size() != 0 || !rst_n || reset_left != 0 ||
+           !quiet());
     repeat (50) @(posedge clk);
     if (!quiet()) error("traffic after the port had drained");
     if (resets_done != num_resets) error("not every reset was applied");
     if (first_cycle_accepts != resets_done + 1) error("a first-cycle transfer was missed");
-    if (max_reads_home < min_reads_out) error($sformatf("reads at home peaked at %0d", max_reads_home));
-    if (cover_both_full < min_both_full) error($sformatf("both sides were full for %0d cycles", cover_both_full));
-    if (max_writes_home < min_writes_out) error($sformatf("writes at home peaked at %0d", max_writes_home));
-    $display("bursts %0d, beats read %0d, beats written %0d, cycles %0d, resets %0d",
-             ops_made, beats_read, beats_written, cycle, resets_done);
+    if (max_reads_home < min_reads_out)
+      error($sformatf("reads at home peaked at %0d", max_reads_home));
+    if (cover_both_full < min_both_full)
+      error($sformatf("both sides were full for %0d cycles", cover_both_full));
+    if (max_writes_home < min_writes_out)
+      error($sformatf("writes at home peaked at %0d", max_writes_home));
+    $display("bursts %0d, beats read %0d, beats written %0d, cycles %0d, resets %0d", ops_made,
+             beats_read, beats_written, cycle, resets_done);
     $display("cover wrap %0d wrap_lines %0d narrow %0d unaligned %0d long %0d exclusive %0d",
              cover_wrap, cover_wrap_lines, cover_narrow, cover_unaligned, cover_long,
              cover_exclusive);

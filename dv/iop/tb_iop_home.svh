@@ -53,7 +53,8 @@ function automatic void take_read(input cz_hdr_t hdr, input int unsigned flits);
     if (expect_reads[hdr.line] == 0) expect_reads.delete(hdr.line);
   end
   read_txn_busy[hdr.txn] = 1'b1;
-  if (count_ones(32'(read_txn_busy)) > max_reads_home) max_reads_home = count_ones(32'(read_txn_busy));
+  if (count_ones(32'(read_txn_busy)) > max_reads_home)
+    max_reads_home = count_ones(32'(read_txn_busy));
   do trk = rand_range(0, TRACKERS - 1); while (trk_busy[trk]);
   trk_busy[trk] = 1'b1;
   trk_data_sent[trk] = 1'b0;
@@ -114,28 +115,43 @@ function automatic void take_write(input cz_flit_t flits[$]);
       if (mask[k] && run.data[8*k+:8] != data[8*k+:8]) same = 1'b0;
     end
     if (!same) continue;
-    if (found == null || (oldest_of(run.burst.ax.id) == run && oldest_of(found.burst.ax.id) != found)) begin
+    if (found == null || (oldest_of(
+            run.burst.ax.id
+        ) == run && oldest_of(
+            found.burst.ax.id
+        ) != found)) begin
       found = run;
       index = i;
     end
   end
   if (found == null) begin
-    error($sformatf("%s of line %h mask %h matches no write burst", partial ? "WritePartial"
-                    : "WriteLine", hdr.line, mask));
+    error($sformatf(
+          "%s of line %h mask %h matches no write burst",
+          partial ? "WritePartial" : "WriteLine",
+          hdr.line,
+          mask
+          ));
     return;
   end
   if (oldest_of(found.burst.ax.id) != found) begin
-    error($sformatf("write of line %h for AWID %0d overtook an older write of its ID", hdr.line,
-                    found.burst.ax.id));
+    error($sformatf(
+          "write of line %h for AWID %0d overtook an older write of its ID",
+          hdr.line,
+          found.burst.ax.id
+          ));
   end
   if (id_at_home[found.burst.ax.id] != 0) begin
-    error($sformatf("write of line %h for AWID %0d issued before the previous WriteDone",
-                    hdr.line, found.burst.ax.id));
+    error($sformatf(
+          "write of line %h for AWID %0d issued before the previous WriteDone",
+          hdr.line,
+          found.burst.ax.id
+          ));
   end
   expect_writes.delete(index);
   id_at_home[found.burst.ax.id]++;
   write_txn_busy[hdr.txn-READ_TXNS] = 1'b1;
-  if (count_ones(32'(write_txn_busy)) > max_writes_home) max_writes_home = count_ones(32'(write_txn_busy));
+  if (count_ones(32'(write_txn_busy)) > max_writes_home)
+    max_writes_home = count_ones(32'(write_txn_busy));
   if (!poisoned(hdr.line, 1'b1)) write_line(hdr.line, mask, data);
   answer = new();
   answer.data = 1'b0;
@@ -154,8 +170,9 @@ function automatic void take_packet();
   if (hdr.dunit != UNIT_HOME) error($sformatf("request with dunit %0d", hdr.dunit));
   if (hdr.req != NODE) error("request without the port's node in req");
   if (hdr.dst != home_of(hdr.line)) begin
-    error($sformatf("request for line %h sent to node %0d, home is %0d", hdr.line, hdr.dst,
-                    home_of(hdr.line)));
+    error($sformatf(
+          "request for line %h sent to node %0d, home is %0d", hdr.line, hdr.dst, home_of(hdr.line)
+          ));
   end
   check_zero_fields(hdr, "request");
   unique case (hdr.msg)
@@ -175,7 +192,8 @@ function automatic void check_unblock();
     error($sformatf("response stream carries message %0d for unit %0d", hdr.msg, hdr.dunit));
     return;
   end
-  if (hdr.dst != home_of(hdr.line)) error($sformatf("Unblock of line %h to node %0d", hdr.line, hdr.dst));
+  if (hdr.dst != home_of(hdr.line))
+    error($sformatf("Unblock of line %h to node %0d", hdr.line, hdr.dst));
   check_zero_fields(hdr, "Unblock");
   if (hdr.txn != '0 || hdr.req != '0 || hdr.partial) error("Unblock with txn, req or partial set");
   if (!trk_busy[hdr.trk] || !trk_data_sent[hdr.trk] || trk_line[hdr.trk] != hdr.line) begin
@@ -225,7 +243,8 @@ function automatic void observe_home();
   if (txr_valid && txr_ready) check_unblock();
 endfunction
 
-function automatic cz_flit_t make_flit(input logic head, input logic tail, input cz_payload_t payload);
+function automatic cz_flit_t make_flit(input logic head, input logic tail,
+                                       input cz_payload_t payload);
   cz_flit_t flit;
   flit.head = head;
   flit.tail = tail;
@@ -273,8 +292,8 @@ function automatic void next_answer();
     end
   end
   rx_answer = answer;
-  hdr.txn = answer.txn;
-  hdr.line = answer.line;
+  hdr.txn   = answer.txn;
+  hdr.line  = answer.line;
   if (answer.data) begin
     line_data_t data;
     hdr.msg = MSG_DATA;
@@ -310,7 +329,7 @@ function automatic void drive_home();
     if (rx_packet.size() == 0) next_answer();
     if (rx_packet.size() != 0 && !chance(rx_gap_pct)) begin
       rxr_valid <= 1'b1;
-      rxr_flit <= rx_packet[0];
+      rxr_flit  <= rx_packet[0];
     end
   end
 endfunction

@@ -41,7 +41,8 @@ function automatic logic chunk_seen(input logic [PADDR_W-1:0] addr, input chunk_
                                     input longint from);
   longint unsigned key;
   key = longint'(addr >> 4);
-  if (!memory.exists(key) || memory[key].versions.size() == 0) return value == init_chunk(addr, seed);
+  if (!memory.exists(key) || memory[key].versions.size() == 0)
+    return value == init_chunk(addr, seed);
   if (value == init_chunk(addr, seed) && memory[key].versions[0].written > from) return 1'b1;
   for (int i = 0; i < memory[key].versions.size(); i++) begin
     logic alive;
@@ -82,28 +83,28 @@ function automatic burst_c make_burst(input logic write);
       1: ax.burst = 2'b11;
       2: begin
         ax.burst = AXI_BURST_INCR;
-        ax.size = 3'(rand_range(5, 7));
+        ax.size  = 3'(rand_range(5, 7));
       end
       3: begin
         ax.burst = AXI_BURST_WRAP;
-        ax.len = chance(50) ? 8'd0 : 8'(2 * rand_range(1, 7));
+        ax.len   = chance(50) ? 8'd0 : 8'(2 * rand_range(1, 7));
       end
       default: begin
         ax.burst = AXI_BURST_WRAP;
-        ax.len = 8'd3;
-        ax.size = 3'(rand_range(1, 4));
-        ax.addr = ax.addr | 48'd1;
+        ax.len   = 8'd3;
+        ax.size  = 3'(rand_range(1, 4));
+        ax.addr  = ax.addr | 48'd1;
       end
     endcase
   end else if (chance(wrap_pct)) begin
     ax.burst = AXI_BURST_WRAP;
-    ax.len = 8'((2 << rand_range(0, 3)) - 1);
-    ax.addr = random_addr() & ~((48'd1 << ax.size) - 1);
+    ax.len   = 8'((2 << rand_range(0, 3)) - 1);
+    ax.addr  = random_addr() & ~((48'd1 << ax.size) - 1);
   end else begin
     longint unsigned aligned;
     longint unsigned room;
     ax.burst = AXI_BURST_INCR;
-    ax.addr = random_addr();
+    ax.addr  = random_addr();
     if (chance(70)) ax.addr = ax.addr & ~((48'd1 << ax.size) - 1);
     ax.len = chance(long_pct) ? 8'(rand_range(8, 255)) : 8'(rand_range(0, 7));
     aligned = longint'(ax.addr) & ~((64'd1 << ax.size) - 1);
@@ -117,8 +118,8 @@ function automatic burst_c make_burst(input logic write);
   burst.bad = burst_unsupported(ax);
   if (burst.bad) begin
     beat_t beat;
-    beat.addr = ax.addr;
-    beat.line = ax.addr[PADDR_W-1:OFFSET_W];
+    beat.addr  = ax.addr;
+    beat.line  = ax.addr[PADDR_W-1:OFFSET_W];
     beat.chunk = 0;
     beat.lanes = '0;
     for (int n = 0; n <= int'(ax.len); n++) burst.beats.push_back(beat);
@@ -175,7 +176,7 @@ function automatic void generate_traffic();
   int unsigned budget;
   budget = first_cycle ? 2 : (ops_made < num_ops ? 1 : 0);
   while (budget != 0 && ar_queue.size() + aw_queue.size() < 6) begin
-    logic write;
+    logic   write;
     burst_c burst;
     write = first_cycle ? aw_queue.size() == 0 : !chance(read_pct);
     if (first_cycle && ar_queue.size() != 0 && aw_queue.size() != 0) break;
@@ -205,7 +206,7 @@ function automatic void accept_burst(input burst_c burst);
     if (burst.write) cover_bad_write++;
     else cover_bad_read++;
     expect_errors.push_back('{code: ERR_DMA, msg: burst.write ? MSG_WRITEPARTIAL : MSG_READONCE,
-                              line: burst.ax.addr[PADDR_W-1:OFFSET_W]});
+                            line: burst.ax.addr[PADDR_W-1:OFFSET_W]});
   end else begin
     burst_runs(burst, runs);
     burst.runs = runs.size();
@@ -218,8 +219,8 @@ function automatic void accept_burst(input burst_c burst);
       if (burst.write) begin
         expect_writes.push_back(runs[i]);
       end else begin
-        expect_reads[runs[i].line] =
-            expect_reads.exists(runs[i].line) ? expect_reads[runs[i].line] + 1 : 1;
+        expect_reads[runs[i].line] = expect_reads.exists(runs[i].line) ?
+            expect_reads[runs[i].line] + 1 : 1;
       end
     end
   end
@@ -229,8 +230,8 @@ endfunction
 
 function automatic void check_r();
   burst_c burst;
-  beat_t beat;
-  logic want_err;
+  beat_t  beat;
+  logic   want_err;
   beats_read++;
   last_progress = cycle;
   if (reads_out[r.id].size() == 0) begin
@@ -244,22 +245,38 @@ function automatic void check_r();
   beat = burst.beats[burst.next_beat];
   want_err = burst.bad || poisoned(beat.line, 1'b0);
   if (r.last != (burst.next_beat == int'(burst.ax.len))) begin
-    error($sformatf("RID %0d beat %0d of %0d: RLAST %0b", r.id, burst.next_beat,
-                    burst.ax.len + 1, r.last));
+    error($sformatf(
+          "RID %0d beat %0d of %0d: RLAST %0b", r.id, burst.next_beat, burst.ax.len + 1, r.last));
   end
   if (want_err) begin
     if (r.resp != AXI_RESP_SLVERR || r.data != '0) begin
-      error($sformatf("RID %0d beat %0d at %h: resp %0d data %h, expected SLVERR and zero",
-                      r.id, burst.next_beat, beat.addr, r.resp, r.data));
+      error($sformatf(
+            "RID %0d beat %0d at %h: resp %0d data %h, expected SLVERR and zero",
+            r.id,
+            burst.next_beat,
+            beat.addr,
+            r.resp,
+            r.data
+            ));
     end
   end else begin
     if (r.resp != AXI_RESP_OKAY) begin
-      error($sformatf("RID %0d beat %0d at %h: resp %0d, expected OKAY", r.id, burst.next_beat,
-                      beat.addr, r.resp));
+      error($sformatf(
+            "RID %0d beat %0d at %h: resp %0d, expected OKAY",
+            r.id,
+            burst.next_beat,
+            beat.addr,
+            r.resp
+            ));
     end
     if (!chunk_seen(beat.addr, r.data, burst.accepted)) begin
-      error($sformatf("RID %0d beat %0d at %h: data %h was never in memory while the read ran",
-                      r.id, burst.next_beat, beat.addr, r.data));
+      error($sformatf(
+            "RID %0d beat %0d at %h: data %h was never in memory while the read ran",
+            r.id,
+            burst.next_beat,
+            beat.addr,
+            r.data
+            ));
     end
   end
   burst.next_beat++;
@@ -275,12 +292,15 @@ function automatic void check_b();
   end
   burst = writes_out[b.id].pop_front();
   if (burst.runs_done != burst.runs) begin
-    error($sformatf("B for BID %0d after %0d of %0d WriteDone", b.id, burst.runs_done,
-                    burst.runs));
+    error($sformatf("B for BID %0d after %0d of %0d WriteDone", b.id, burst.runs_done, burst.runs));
   end
   if (b.resp != ((burst.bad || burst.err) ? AXI_RESP_SLVERR : AXI_RESP_OKAY)) begin
-    error($sformatf("B for BID %0d: resp %0d, expected %s", b.id, b.resp,
-                    (burst.bad || burst.err) ? "SLVERR" : "OKAY"));
+    error($sformatf(
+          "B for BID %0d: resp %0d, expected %s",
+          b.id,
+          b.resp,
+          (burst.bad || burst.err) ? "SLVERR" : "OKAY"
+          ));
   end
 endfunction
 
@@ -314,8 +334,7 @@ function automatic void check_error();
       return;
     end
   end
-  error($sformatf("unexpected error record code %0d msg %0d line %h", err.code, err.msg,
-                  err.line));
+  error($sformatf("unexpected error record code %0d msg %0d line %h", err.code, err.msg, err.line));
 endfunction
 
 // Drive the next cycle

@@ -20,14 +20,14 @@ package tb_iop_pkg;
 
   // A burst with its beats, W data and expected outcome
   typedef struct {
-    int unsigned         serial;
-    logic                write;
-    cz_axi_ax_t          ax;
-    logic                bad;
-    beat_t               beats[$];
-    cz_axi_w_t           wbeats[$];
-    int unsigned         runs;
-    longint              accepted;
+    int unsigned serial;
+    logic        write;
+    cz_axi_ax_t  ax;
+    logic        bad;
+    beat_t       beats[$];
+    cz_axi_w_t   wbeats[$];
+    int unsigned runs;
+    longint      accepted;
   } burst_t;
 
   // One line write that the port must send for a burst
@@ -113,8 +113,8 @@ package tb_iop_pkg;
       end else begin
         upper = lower + number_bytes - 1;
       end
-      beat.addr = PADDR_W'(address);
-      beat.line = cz_line_t'(address >> OFFSET_W);
+      beat.addr  = PADDR_W'(address);
+      beat.line  = cz_line_t'(address >> OFFSET_W);
       beat.chunk = int'((address >> 4) & 3);
       for (int b = 0; b < 16; b++) begin
         beat.lanes[b] = 64'(b) >= lower && 64'(b) <= upper;

@@ -8,10 +8,10 @@ module cz_iop
   import cz_pkg::*;
   import cz_iop_pkg::*;
 (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input cz_node_t                        i_node,
-    input logic     [MAX_NODES-1:0][  5:0] i_remap,
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input cz_node_t                      i_node,
+    input logic     [MAX_NODES-1:0][5:0] i_remap,
 
     // AXI4 slave
     input  logic       i_aw_valid,
@@ -47,58 +47,58 @@ module cz_iop
 );
 
   // Line runs
-  logic                        ar_desc_valid;
-  logic                        ar_desc_ready;
-  iop_desc_t                   ar_desc;
-  logic                        aw_desc_valid;
-  logic                        aw_desc_ready;
-  iop_desc_t                   aw_desc;
-  logic                        rd_desc_ready;
-  logic                        wr_desc_ready;
+  logic                         ar_desc_valid;
+  logic                         ar_desc_ready;
+  iop_desc_t                    ar_desc;
+  logic                         aw_desc_valid;
+  logic                         aw_desc_ready;
+  iop_desc_t                    aw_desc;
+  logic                         rd_desc_ready;
+  logic                         wr_desc_ready;
 
   // Transmit
-  logic                        rd_q_valid;
-  logic                        rd_q_take;
-  cz_hdr_t                     rd_q_hdr;
-  logic                        wr_q_valid;
-  logic                        wr_q_take;
-  cz_hdr_t                     wr_q_hdr;
-  iop_idx_t                    wr_q_idx;
-  iop_idx_t                    wr_read_idx;
-  chunk_t                      wr_read_chunk;
-  cz_payload_t                 wr_read_data;
-  logic        [         63:0] wr_read_mask;
+  logic                         rd_q_valid;
+  logic                         rd_q_take;
+  cz_hdr_t                      rd_q_hdr;
+  logic                         wr_q_valid;
+  logic                         wr_q_take;
+  cz_hdr_t                      wr_q_hdr;
+  iop_idx_t                     wr_q_idx;
+  iop_idx_t                     wr_read_idx;
+  chunk_t                       wr_read_chunk;
+  cz_payload_t                  wr_read_data;
+  logic        [          63:0] wr_read_mask;
 
   // Receive
-  logic                        rx_take;
-  logic                        rx_head;
-  cz_hdr_t                     rx_hdr;
-  logic                        rx_body_r;
-  logic                        rx_keep_r;
-  iop_idx_t                    rx_entry_r;
-  chunk_t                      rx_beat_r;
-  logic        [IOP_READS-1:0] rd_wait;
+  logic                         rx_take;
+  logic                         rx_head;
+  cz_hdr_t                      rx_hdr;
+  logic                         rx_body_r;
+  logic                         rx_keep_r;
+  iop_idx_t                     rx_entry_r;
+  chunk_t                       rx_beat_r;
+  logic        [ IOP_READS-1:0] rd_wait;
   logic        [IOP_WRITES-1:0] wr_wait;
-  logic                        rx_for_read;
-  logic                        rx_for_write;
-  logic                        rx_data_ok;
-  logic                        rx_done_ok;
-  iop_idx_t                    rx_idx;
-  logic                        rx_data_head;
-  logic                        rx_data_beat;
-  logic                        rx_data_end;
-  logic                        rx_done;
+  logic                         rx_for_read;
+  logic                         rx_for_write;
+  logic                         rx_data_ok;
+  logic                         rx_done_ok;
+  iop_idx_t                     rx_idx;
+  logic                         rx_data_head;
+  logic                         rx_data_beat;
+  logic                         rx_data_end;
+  logic                         rx_done;
 
   // Errors
-  logic                        rx_err;
-  logic                        ar_err;
-  logic                        aw_err;
-  logic                        rx_err_r;
-  cz_err_rec_t                 rx_rec_r;
-  logic                        ar_pend_r;
-  cz_err_rec_t                 ar_rec_r;
-  logic                        aw_pend_r;
-  cz_err_rec_t                 aw_rec_r;
+  logic                         rx_err;
+  logic                         ar_err;
+  logic                         aw_err;
+  logic                         rx_err_r;
+  cz_err_rec_t                  rx_rec_r;
+  logic                         ar_pend_r;
+  cz_err_rec_t                  ar_rec_r;
+  logic                         aw_pend_r;
+  cz_err_rec_t                  aw_rec_r;
 
   // Address channels
   cz_iop_split u_ar_split (
@@ -244,7 +244,7 @@ module cz_iop
   always_ff @(posedge i_clk) begin
     if (rx_head) begin
       rx_entry_r <= rx_idx;
-      rx_beat_r <= '0;
+      rx_beat_r  <= '0;
     end else if (rx_data_beat) begin
       rx_beat_r <= rx_beat_r + 1'b1;
     end
@@ -257,7 +257,7 @@ module cz_iop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rx_err_r <= 1'b0;
+      rx_err_r  <= 1'b0;
       ar_pend_r <= 1'b0;
       aw_pend_r <= 1'b0;
     end else begin
@@ -278,7 +278,7 @@ module cz_iop
   always_ff @(posedge i_clk) begin
     if (rx_err) begin
       rx_rec_r.code <= rx_data_ok || rx_done_ok ? ERR_DMA : ERR_UNEXPECTED;
-      rx_rec_r.msg <= rx_hdr.msg;
+      rx_rec_r.msg  <= rx_hdr.msg;
       rx_rec_r.line <= rx_hdr.line;
     end
     if (ar_err) begin

@@ -52,7 +52,7 @@ package cz_iop_pkg;
     logic [3:0] low;
     logic [3:0] high;
     lanes_t lanes;
-    low = offset[3:0];
+    low  = offset[3:0];
     high = offset[3:0] | 4'((16'd1 << size) - 1'b1);
     for (int unsigned b = 0; b < LANES; b++) begin
       lanes[b] = 4'(b) >= low && 4'(b) <= high;

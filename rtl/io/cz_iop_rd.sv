@@ -7,10 +7,10 @@ module cz_iop_rd
   import cz_pkg::*;
   import cz_iop_pkg::*;
 (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input cz_node_t                        i_node,
-    input logic     [MAX_NODES-1:0][  5:0] i_remap,
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input cz_node_t                      i_node,
+    input logic     [MAX_NODES-1:0][5:0] i_remap,
 
     // Line runs from the splitter
     input  logic      i_desc_valid,
@@ -49,65 +49,65 @@ module cz_iop_rd
   typedef logic [IOP_READS-1:0] entry_mask_t;
 
   // Entry state
-  entry_mask_t                      valid_r;
-  entry_mask_t                      sent_r;
-  entry_mask_t                      arrived_r;
-  entry_mask_t                      unblock_r;
-  entry_mask_t                      err_r;
-  entry_mask_t                      played_r;
-  entry_mask_t                      dep_r    [IOP_READS];
-  iop_desc_t                        desc_r   [IOP_READS];
-  cz_node_t                         home_r   [IOP_READS];
-  logic        [TRK_W-1:0]          trk_r    [IOP_READS];
-  cz_payload_t                      data_r   [IOP_READS][BEATS_PER_LINE];
+  entry_mask_t             valid_r;
+  entry_mask_t             sent_r;
+  entry_mask_t             arrived_r;
+  entry_mask_t             unblock_r;
+  entry_mask_t             err_r;
+  entry_mask_t             played_r;
+  entry_mask_t             dep_r         [IOP_READS];
+  iop_desc_t               desc_r        [IOP_READS];
+  cz_node_t                home_r        [IOP_READS];
+  logic        [TRK_W-1:0] trk_r         [IOP_READS];
+  cz_payload_t             data_r        [IOP_READS] [BEATS_PER_LINE];
 
   // Allocation
-  entry_mask_t                      free;
-  entry_mask_t                      alloc_onehot;
-  iop_idx_t                         alloc_idx;
-  logic                             alloc;
-  entry_mask_t                      same_id;
-  entry_mask_t                      release_mask;
+  entry_mask_t             free;
+  entry_mask_t             alloc_onehot;
+  iop_idx_t                alloc_idx;
+  logic                    alloc;
+  entry_mask_t             same_id;
+  entry_mask_t             release_mask;
 
   // ReadOnce issue
-  entry_mask_t                      q_want;
+  entry_mask_t             q_want;
   // The arbiters' one-hot grants are not needed beside their indices.
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_mask_t                      q_grant;
-  entry_mask_t                      u_grant;
-  entry_mask_t                      r_grant;
+  entry_mask_t             q_grant;
+  entry_mask_t             u_grant;
+  entry_mask_t             r_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  iop_idx_t                         q_idx;
-  logic                             q_any;
-  logic                             q_load;
-  logic                             q_valid_r;
-  cz_hdr_t                          q_hdr_r;
+  iop_idx_t                q_idx;
+  logic                    q_any;
+  logic                    q_load;
+  logic                    q_valid_r;
+  cz_hdr_t                 q_hdr_r;
 
   // Unblock
-  entry_mask_t                      u_want;
-  iop_idx_t                         u_idx;
-  logic                             u_any;
-  logic                             u_load;
-  logic                             u_valid_r;
-  cz_hdr_t                          u_hdr;
+  entry_mask_t             u_want;
+  iop_idx_t                u_idx;
+  logic                    u_any;
+  logic                    u_load;
+  logic                    u_valid_r;
+  cz_hdr_t                 u_hdr;
 
   // R playback
-  entry_mask_t                      r_want;
-  iop_idx_t                         r_pick;
-  logic                             r_any;
-  logic                             r_start;
-  logic                             r_active_r;
-  iop_idx_t                         r_idx_r;
-  iop_offset_t                      r_offset_r;
-  logic        [7:0]                r_left_r;
-  logic                             r_load;
-  logic                             r_out_valid_r;
-  cz_axi_r_t                        r_out_r;
-  logic                             r_finish;
-  entry_mask_t                      finish_mask;
+  entry_mask_t             r_want;
+  iop_idx_t                r_pick;
+  logic                    r_any;
+  logic                    r_start;
+  logic                    r_active_r;
+  iop_idx_t                r_idx_r;
+  iop_offset_t             r_offset_r;
+  logic        [      7:0] r_left_r;
+  logic                    r_load;
+  logic                    r_out_valid_r;
+  cz_axi_r_t               r_out_r;
+  logic                    r_finish;
+  entry_mask_t             finish_mask;
   // The line, offset and beat count of a playing entry are in r_* registers
   /* verilator lint_off UNUSEDSIGNAL */
-  iop_desc_t                        r_desc;
+  iop_desc_t               r_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Allocation: the lowest free entry
@@ -149,7 +149,7 @@ module cz_iop_rd
         dep_r[i] <= '0;
       end
     end else begin
-      valid_r <= (valid_r & ~release_mask) | (alloc ? alloc_onehot : '0);
+      valid_r  <= (valid_r & ~release_mask) | (alloc ? alloc_onehot : '0);
       played_r <= (played_r | finish_mask) & ~release_mask;
       if (alloc) begin
         sent_r[alloc_idx] <= i_desc.bad;
@@ -276,7 +276,7 @@ module cz_iop_rd
   end
 
   assign o_txr_valid = i_rst_n && u_valid_r;
-  assign o_txr_flit = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(u_hdr)};
+  assign o_txr_flit  = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(u_hdr)};
 
   // R playback: an entry with its data and no older entry of its ID ahead
   // plays all its beats before the next entry starts.
@@ -330,7 +330,7 @@ module cz_iop_rd
       r_left_r <= desc_r[r_pick].beats;
     end else if (r_load) begin
       r_offset_r <= iop_next_offset(r_offset_r, r_desc.size, r_desc.wrap);
-      r_left_r <= r_left_r - 1'b1;
+      r_left_r   <= r_left_r - 1'b1;
     end
   end
 
@@ -338,7 +338,7 @@ module cz_iop_rd
   // with an error carries zero.
   always_ff @(posedge i_clk) begin
     if (r_load) begin
-      r_out_r.id <= r_desc.id;
+      r_out_r.id   <= r_desc.id;
       r_out_r.data <= err_r[r_idx_r] ? '0 : data_r[r_idx_r][r_offset_r[OFFSET_W-1-:CHUNK_W]];
       r_out_r.resp <= err_r[r_idx_r] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       r_out_r.last <= r_left_r == '0 && r_desc.last;
@@ -351,10 +351,14 @@ module cz_iop_rd
   // Assertions
   a_r_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_r_valid && !i_r_ready |=> o_r_valid && $stable(o_r));
+      i_rst_n && o_r_valid && !i_r_ready |=> o_r_valid && $stable(
+      o_r
+  ));
   a_txr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_txr_valid && !i_txr_ready |=> o_txr_valid && $stable(o_txr_flit));
+      i_rst_n && o_txr_valid && !i_txr_ready |=> o_txr_valid && $stable(
+      o_txr_flit
+  ));
   a_data_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_data_head |-> o_wait_data[i_data_entry]);

@@ -22,50 +22,50 @@ module cz_iop_split
   typedef logic [LINE_INDEX_W-1:0] line_index_t;
 
   // Burst queue
-  logic                               queue_ready;
-  logic                               head_valid;
-  logic                               head_pop;
+  logic                                    queue_ready;
+  logic                                    head_valid;
+  logic                                    head_pop;
   // LOCK, CACHE and PROT do not change how a burst is served.
   /* verilator lint_off UNUSEDSIGNAL */
-  cz_axi_ax_t                         head;
+  cz_axi_ax_t                              head;
   /* verilator lint_on UNUSEDSIGNAL */
   // The count is kept for the queue's own checks.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic        [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Head burst decode
-  logic                               head_size_ok;
-  logic                               head_wrap_len_ok;
-  logic                               head_aligned;
-  logic                               head_bad;
-  logic       [3:0]                   head_wrap_log;
-  logic       [3:0]                   head_container_log;
-  logic                               head_single;
-  iop_offset_t                        head_wrap;
-  line_index_t                        head_line_step;
-  iop_offset_t                        head_step;
-  logic       [OFFSET_W:0]            head_room;
+  logic                                    head_size_ok;
+  logic                                    head_wrap_len_ok;
+  logic                                    head_aligned;
+  logic                                    head_bad;
+  logic        [                      3:0] head_wrap_log;
+  logic        [                      3:0] head_container_log;
+  logic                                    head_single;
+  iop_offset_t                             head_wrap;
+  line_index_t                             head_line_step;
+  iop_offset_t                             head_step;
+  logic        [               OFFSET_W:0] head_room;
 
   // Burst state
-  logic                               busy_r;
-  logic       [AXI_ID_W-1:0]          id_r;
-  cz_line_t                           line_r;
-  iop_offset_t                        offset_r;
-  logic       [2:0]                   size_r;
-  logic       [7:0]                   left_r;
-  logic                               single_r;
-  logic                               bad_r;
-  iop_offset_t                        wrap_r;
-  line_index_t                        line_step_r;
-  logic       [7:0]                   room_r;
+  logic                                    busy_r;
+  logic        [             AXI_ID_W-1:0] id_r;
+  cz_line_t                                line_r;
+  iop_offset_t                             offset_r;
+  logic        [                      2:0] size_r;
+  logic        [                      7:0] left_r;
+  logic                                    single_r;
+  logic                                    bad_r;
+  iop_offset_t                             wrap_r;
+  line_index_t                             line_step_r;
+  logic        [                      7:0] room_r;
 
   // Current run
-  logic       [7:0]                   run_beats;
-  logic                               run_last;
-  logic                               take;
-  logic                               load;
-  line_index_t                        next_index;
+  logic        [                      7:0] run_beats;
+  logic                                    run_last;
+  logic                                    take;
+  logic                                    load;
+  line_index_t                             next_index;
 
   cz_fifo #(
       .WIDTH($bits(cz_axi_ax_t)),
@@ -178,7 +178,9 @@ module cz_iop_split
   // Assertions
   a_desc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(o_desc));
+      i_rst_n && o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
+      o_desc
+  ));
   a_run_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_desc_valid && !single_r |-> 32'(run_beats) < 32'(LINE_BYTES) >> size_r);

@@ -15,14 +15,14 @@ module cz_iop_tx
     input  cz_hdr_t i_read_hdr,
 
     // Write packets
-    input  logic                  i_write_valid,
-    output logic                  o_write_take,
-    input  cz_hdr_t               i_write_hdr,
-    input  iop_idx_t              i_write_idx,
-    output iop_idx_t              o_data_idx,
-    output chunk_t                o_data_chunk,
-    input  cz_payload_t           i_data,
-    input  logic        [   63:0] i_mask,
+    input  logic               i_write_valid,
+    output logic               o_write_take,
+    input  cz_hdr_t            i_write_hdr,
+    input  iop_idx_t           i_write_idx,
+    output iop_idx_t           o_data_idx,
+    output chunk_t             o_data_chunk,
+    input  cz_payload_t        i_data,
+    input  logic        [63:0] i_mask,
 
     // NI class Q stream
     output logic     o_txq_valid,
@@ -49,7 +49,7 @@ module cz_iop_tx
 
   // Packet-boundary choice
   always_comb begin
-    pick_read = 1'b0;
+    pick_read  = 1'b0;
     pick_write = 1'b0;
     if (load && !body_r) begin
       if (i_write_valid && (prefer_write_r || !i_read_valid)) begin
@@ -82,7 +82,7 @@ module cz_iop_tx
         body_r <= !body_tail;
       end else if (pick_write) begin
         body_r <= 1'b1;
-        idx_r <= i_write_idx;
+        idx_r  <= i_write_idx;
         beat_r <= i_write_hdr.partial ? '0 : body_t'(1);
       end
       if (pick_read || pick_write) begin
@@ -106,12 +106,14 @@ module cz_iop_tx
   end
 
   assign o_txq_valid = i_rst_n && out_valid_r;
-  assign o_txq_flit = out_flit_r;
+  assign o_txq_flit  = out_flit_r;
 
   // Assertions
   a_txq_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_txq_valid && !i_txq_ready |=> o_txq_valid && $stable(o_txq_flit));
+      i_rst_n && o_txq_valid && !i_txq_ready |=> o_txq_valid && $stable(
+      o_txq_flit
+  ));
   a_one_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> !(pick_read && pick_write));
   a_body_beat :

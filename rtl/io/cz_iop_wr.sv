@@ -7,10 +7,10 @@ module cz_iop_wr
   import cz_pkg::*;
   import cz_iop_pkg::*;
 (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input cz_node_t                        i_node,
-    input logic     [MAX_NODES-1:0][  5:0] i_remap,
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input cz_node_t                      i_node,
+    input logic     [MAX_NODES-1:0][5:0] i_remap,
 
     // Line runs from the splitter
     input  logic      i_desc_valid,
@@ -29,14 +29,14 @@ module cz_iop_wr
     output cz_axi_b_t o_b,
 
     // Write packets to the transmit stage
-    output logic                  o_q_valid,
-    input  logic                  i_q_take,
-    output cz_hdr_t               o_q_hdr,
-    output iop_idx_t              o_q_idx,
-    input  iop_idx_t              i_read_idx,
-    input  chunk_t                i_read_chunk,
-    output cz_payload_t           o_read_data,
-    output logic        [   63:0] o_read_mask,
+    output logic               o_q_valid,
+    input  logic               i_q_take,
+    output cz_hdr_t            o_q_hdr,
+    output iop_idx_t           o_q_idx,
+    input  iop_idx_t           i_read_idx,
+    input  chunk_t             i_read_chunk,
+    output cz_payload_t        o_read_data,
+    output logic        [63:0] o_read_mask,
 
     // WriteDone from the receive stage
     output logic     [IOP_WRITES-1:0] o_wait_done,
@@ -51,77 +51,77 @@ module cz_iop_wr
   typedef logic [LINE_BYTES-1:0] byte_mask_t;
 
   // Entry state
-  entry_mask_t                   valid_r;
-  entry_mask_t                   filled_r;
-  entry_mask_t                   issued_r;
-  entry_mask_t                   done_r;
-  entry_mask_t                   err_r;
-  entry_mask_t                   dep_r       [IOP_WRITES];
-  iop_desc_t                     desc_r      [IOP_WRITES];
-  cz_node_t                      home_r      [IOP_WRITES];
-  byte_mask_t                    mask_r      [IOP_WRITES];
-  logic        [          7:0]   data_r      [IOP_WRITES][LINE_BYTES];
-  logic        [      IDS-1:0]   burst_err_r;
+  entry_mask_t           valid_r;
+  entry_mask_t           filled_r;
+  entry_mask_t           issued_r;
+  entry_mask_t           done_r;
+  entry_mask_t           err_r;
+  entry_mask_t           dep_r        [IOP_WRITES];
+  iop_desc_t             desc_r       [IOP_WRITES];
+  cz_node_t              home_r       [IOP_WRITES];
+  byte_mask_t            mask_r       [IOP_WRITES];
+  logic        [    7:0] data_r       [IOP_WRITES] [LINE_BYTES];
+  logic        [IDS-1:0] burst_err_r;
 
   // Allocation and release
-  entry_mask_t                   alloc_onehot;
-  iop_idx_t                      alloc_idx;
-  logic                          alloc;
-  entry_mask_t                   same_id;
-  entry_mask_t                   release_mask;
-  entry_mask_t                   older_done;
+  entry_mask_t           alloc_onehot;
+  iop_idx_t              alloc_idx;
+  logic                  alloc;
+  entry_mask_t           same_id;
+  entry_mask_t           release_mask;
+  entry_mask_t           older_done;
 
   // Fill order
-  logic                          fill_valid;
-  iop_idx_t                      fill_idx;
-  logic                          fill_pop;
+  logic                  fill_valid;
+  iop_idx_t              fill_idx;
+  logic                  fill_pop;
   // The count is kept for the queue's own checks.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [          3:0]   fill_count;
-  logic                          fill_ready;
+  logic        [    3:0] fill_count;
+  logic                  fill_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // W stage
-  logic                          w_active_r;
-  iop_idx_t                      w_idx_r;
-  iop_offset_t                   w_offset_r;
-  logic        [          7:0]   w_left_r;
-  logic        [          2:0]   w_size_r;
-  iop_offset_t                   w_wrap_r;
-  logic                          w_bad_r;
-  logic                          w_take;
-  logic                          w_finish;
-  lanes_t                        w_lanes;
-  chunk_t                        w_chunk;
+  logic                  w_active_r;
+  iop_idx_t              w_idx_r;
+  iop_offset_t           w_offset_r;
+  logic        [    7:0] w_left_r;
+  logic        [    2:0] w_size_r;
+  iop_offset_t           w_wrap_r;
+  logic                  w_bad_r;
+  logic                  w_take;
+  logic                  w_finish;
+  lanes_t                w_lanes;
+  chunk_t                w_chunk;
 
   // Completion
-  entry_mask_t                   bad_done;
-  entry_mask_t                   write_done;
-  entry_mask_t                   done_now;
-  entry_mask_t                   done_err;
+  entry_mask_t           bad_done;
+  entry_mask_t           write_done;
+  entry_mask_t           done_now;
+  entry_mask_t           done_err;
 
   // Issue
-  entry_mask_t                   q_want;
+  entry_mask_t           q_want;
   // The arbiters' one-hot grants are not needed beside their indices.
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_mask_t                   q_grant;
-  entry_mask_t                   b_grant;
+  entry_mask_t           q_grant;
+  entry_mask_t           b_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  iop_idx_t                      q_idx;
-  logic                          q_any;
-  logic                          q_full;
-  logic                          q_load;
-  logic                          q_valid_r;
-  iop_idx_t                      q_idx_r;
-  cz_hdr_t                       q_hdr_r;
+  iop_idx_t              q_idx;
+  logic                  q_any;
+  logic                  q_full;
+  logic                  q_load;
+  logic                  q_valid_r;
+  iop_idx_t              q_idx_r;
+  cz_hdr_t               q_hdr_r;
 
   // B
-  entry_mask_t                   b_want;
-  iop_idx_t                      b_idx;
-  logic                          b_any;
-  logic                          b_load;
-  logic                          b_valid_r;
-  cz_axi_b_t                     b_r;
+  entry_mask_t           b_want;
+  iop_idx_t              b_idx;
+  logic                  b_any;
+  logic                  b_load;
+  logic                  b_valid_r;
+  cz_axi_b_t             b_r;
 
   // Allocation: the lowest free entry
   always_comb begin
@@ -207,7 +207,7 @@ module cz_iop_wr
       w_bad_r <= desc_r[fill_idx].bad;
     end else if (w_take) begin
       w_offset_r <= iop_next_offset(w_offset_r, w_size_r, w_wrap_r);
-      w_left_r <= w_left_r - 1'b1;
+      w_left_r   <= w_left_r - 1'b1;
     end
   end
 
@@ -229,8 +229,8 @@ module cz_iop_wr
       bad_done[i] = valid_r[i] && desc_r[i].bad && filled_r[i] && !done_r[i] && older_done[i];
     end
     write_done = i_done_valid ? entry_mask_t'(1) << i_done_entry : '0;
-    done_now = bad_done | write_done;
-    done_err = bad_done | (i_done_valid && i_done_err ? write_done : '0);
+    done_now   = bad_done | write_done;
+    done_err   = bad_done | (i_done_valid && i_done_err ? write_done : '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -242,12 +242,12 @@ module cz_iop_wr
       err_r <= '0;
       burst_err_r <= '0;
       for (int i = 0; i < IOP_WRITES; i++) begin
-        dep_r[i] <= '0;
+        dep_r[i]  <= '0;
         mask_r[i] <= '0;
       end
     end else begin
       valid_r <= (valid_r & ~release_mask) | (alloc ? alloc_onehot : '0);
-      done_r <= done_r | done_now;
+      done_r  <= done_r | done_now;
       for (int i = 0; i < IOP_WRITES; i++) begin
         dep_r[i] <= dep_r[i] & ~release_mask;
       end
@@ -341,8 +341,8 @@ module cz_iop_wr
   end
 
   assign o_q_valid = q_valid_r;
-  assign o_q_idx = q_idx_r;
-  assign o_q_hdr = q_hdr_r;
+  assign o_q_idx   = q_idx_r;
+  assign o_q_hdr   = q_hdr_r;
 
   // Packet data read port
   always_comb begin
@@ -385,7 +385,7 @@ module cz_iop_wr
 
   always_ff @(posedge i_clk) begin
     if (b_load) begin
-      b_r.id <= desc_r[b_idx].id;
+      b_r.id   <= desc_r[b_idx].id;
       b_r.resp <= err_r[b_idx] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end
   end
@@ -396,7 +396,9 @@ module cz_iop_wr
   // Assertions
   a_b_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_b_valid && !i_b_ready |=> o_b_valid && $stable(o_b));
+      i_rst_n && o_b_valid && !i_b_ready |=> o_b_valid && $stable(
+      o_b
+  ));
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_done_valid |-> o_wait_done[i_done_entry]);
