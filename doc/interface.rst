@@ -326,11 +326,12 @@ else from memory. A write takes every cached copy of its line away before
 the new bytes reach memory.
 
 The port cuts every burst into line runs. A run is a maximal sequence of
-consecutive beats of the burst whose addresses fall in one 64-byte line,
-and the port reads or writes each run as a whole line. Up to 8 runs of read
-bursts and 8 runs of write bursts are in flight at once. The AR and AW
+consecutive beats of the burst whose addresses fall in one 64-byte line.
+The port reads each run of a read burst as a whole line, and it writes
+every line that a write burst touches once, as a whole line. Up to 8 line
+reads and 8 line writes are in flight at once. The AR and AW
 channels each hold two bursts that have not yet been cut, so the port can
-accept AR and AW while all its runs are busy.
+accept AR and AW while all its line reads and writes are busy.
 
 Bursts
 ~~~~~~
@@ -351,9 +352,11 @@ Some examples with 16-byte beats:
   byte lanes are 8 to 15.
 * WRAP at 0x1020 with ARLEN 3 is one run (its 64-byte container is the
   line 0x40) with beats at 0x1020, 0x1030, 0x1000 and 0x1010.
-* WRAP at 0x1050 with ARLEN 7 has a 128-byte container (lines 0x40 and
-  0x41) and gives three runs: 0x1050 to 0x1070, then 0x1000 to 0x1030, then
-  0x1040. The line of the first run is read a second time for the last.
+* WRAP at 0x1050 with ARLEN 7 has a 128-byte container (lines 0x41 and
+  0x40) and gives three runs: 0x1050 to 0x1070, then 0x1000 to 0x1030, then
+  0x1040. A read reads line 0x41 twice, once for the first run and once for
+  the last. A write with the same AW writes line 0x41 once, with the bytes
+  of both runs, after the last beat.
 
 The port does not serve these bursts:
 
@@ -397,17 +400,17 @@ burst has been accepted and the run has an entry, so WREADY stays low until
 then. The port counts AWLEN+1 beats per burst and does not check WLAST.
 
 A byte is written when its WSTRB bit is set and it lies in the byte lanes of
-its beat. Strobes outside the beat's lanes are ignored. A run that writes
-all 64 bytes of its line is sent as a full-line write, which invalidates
-every cached copy and writes the line. Any other run is a partial write,
+its beat. Strobes outside the beat's lanes are ignored. A line whose 64
+bytes the burst writes is sent as a full-line write, which invalidates
+every cached copy and writes the line. Any other line is a partial write,
 which recalls every copy and merges the written bytes into the latest data
-of the line. A run with no strobe set is still performed as a partial write
-that changes no byte.
+of the line. A line with no strobe set is still performed as a partial
+write that changes no byte.
 
-Writes with one AWID are performed in order. The port sends a run to the
-line's home only after every earlier run with its AWID has been completed
-there. Runs with different AWIDs overlap. BRESP comes once every run of the
-burst has been completed, so the whole burst is visible to every access
+Writes with one AWID are performed in order. The port sends a line write
+to the line's home only after every earlier line write with its AWID has
+been completed there. Line writes with different AWIDs overlap. BRESP comes once every line write of
+the burst has been completed, so the whole burst is visible to every access
 that starts after the B handshake. Responses with one AWID come in the
 order of the AWs, and responses with different AWIDs in any order.
 
@@ -421,10 +424,10 @@ unsupported burst                      SLVERR on every beat or on B, logged (ERR
 a line read ends in error at home      RRESP SLVERR and RDATA zero on every beat of
 (memory error, retired directory way)  the run, logged once per run (ERR_DMA, Data)
 a line write ends in error at home     BRESP SLVERR for the burst, logged once per
-                                       run (ERR_DMA, WriteDone)
+                                       line (ERR_DMA, WriteDone)
 =====================================  ==============================================
 
-The other runs of a burst are performed normally, and whether a failed line
+The other lines of a burst are performed normally, and whether a failed line
 write reached memory is not defined. The port's errors go to the error
 record of node 0. A message that reaches the port and that no run waits for
 is dropped and logged with code ERR_UNEXPECTED, like any unexpected message.
@@ -435,7 +438,7 @@ Reset
 While ``i_rst_n`` is low, AWREADY, WREADY and ARREADY are low and BVALID
 and RVALID are low, so no transfer moves. Bursts in progress are lost
 without a response, and a write burst may have been performed for some of
-its runs and not for others. In the first cycle after reset AWREADY and
+its lines and not for others. In the first cycle after reset AWREADY and
 ARREADY are high, so an AW and an AR offered then are accepted at once.
 
 Where DMA requests meet
@@ -451,10 +454,11 @@ DMA write and an L2 access to the line         serialized at the home in arrival
 DMA read and DMA write to one line             no order unless the read is issued after the
                                                write's B, then the read sees the write
 two DMA writes to one line, one AWID           performed in AW order
-two DMA writes to one line, different AWIDs    performed in either order, each run whole, so
+two DMA writes to one line, different AWIDs    performed in either order, each line whole, so
                                                every byte ends with one of the two values
-runs of one burst                              each run is atomic, the burst is not. Runs can
-                                               see different versions of memory
+lines of one burst                             each read run and each line write is atomic,
+                                               the burst is not. Runs can see different
+                                               versions of memory
 =============================================  =================================================
 
 Builds without the I/O port

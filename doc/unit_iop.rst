@@ -51,6 +51,15 @@ A burst the port does not serve (see the specification) is offered as one
 run marked bad, with the burst's whole beat count. It takes an entry like
 any run, so it keeps its place in the order of its ID, but it sends nothing.
 
+A WRAP burst over two or four lines that starts inside a line comes back to
+that line with its last run. The write splitter (``MERGE_WRAP``) marks the
+first run ``split`` and the last ``cont``, and the run before the last
+carries ``last``, because it takes the burst's last entry. The write side
+fills the split entry from both runs and sends it once, so each line of a
+write burst is written once and a line that the burst covers becomes a
+WriteLine. The read splitter leaves the two runs apart, since reading the
+line twice costs only a ReadOnce and keeps the R playback simple.
+
 A run is described by ``iop_desc_t``:
 
 =======  ====  ===========================================================
@@ -62,8 +71,10 @@ offset   6     byte offset of the first beat in the line
 size     3     AxSIZE
 wrap     6     offset bits that advance from beat to beat
 beats    8     beats in the run, minus one
-last     1     last run of its burst
+last     1     last entry of its burst
 bad      1     the burst is not served
+split    1     first run of a line that the burst's last run comes back to
+cont     1     that last run, which continues the split entry
 =======  ====  ===========================================================
 
 Both sides walk a run's beats with ``iop_next_offset``, which aligns the
@@ -105,13 +116,17 @@ Writes
 
 ``cz_iop_wr`` has eight entries, each with a 512-bit line buffer and a
 64-bit byte mask. A run takes the lowest free entry, clears its mask, and
-its number joins the fill queue (eight entries, three bits each), which
-keeps the order in which runs were taken and therefore the order of the W
-beats. The W stage loads the head of the fill queue and then takes one beat
-per cycle. A beat writes the bytes that are both strobed and in its byte
-lanes into the chunk at ``offset[5:4]`` and sets their mask bits. After the
-run's last beat the entry is filled, and the next run of the queue is
-loaded in the same cycle. WREADY is high only while a run is loaded, so W
+joins the fill queue with its entry number, offset and beat count. The
+queue keeps the order in which runs were taken and therefore the order of
+the W beats. A ``cont`` run takes no entry and joins the queue with the
+number of the split entry, which is kept from the split run. Every entry
+has at most two runs queued, so the queue has sixteen places and never
+refuses a run. The W stage loads the head of the queue and then takes one
+beat per cycle. A beat writes the bytes that are both strobed and in its
+byte lanes into the chunk at ``offset[5:4]`` and sets their mask bits.
+After the run's last beat the entry is filled, unless it is a split entry
+waiting for its continuation, and the next run of the queue is loaded in
+the same cycle. WREADY is high only while a run is loaded, so W
 beats that arrive before their AW wait on the channel.
 
 Each entry has a dependency vector with a bit for every older entry of its
@@ -253,7 +268,7 @@ write line buffers         8 x 512 bits     flops
 write byte masks           8 x 64 bits      flops
 run descriptors            16 x 72 bits     flops
 AR and AW queues           2 x 2 x 74 bits  flops
-fill queue                 8 x 3 bits       flops
+fill queue                 16 x 18 bits     flops
 =========================  ===============  =====
 
 No array exceeds 4,096 bits, so none goes behind a RAM wrapper, which also
@@ -278,11 +293,11 @@ UNIT=cz_iop`` reports:
 =========================================  ==================
 figure                                     result
 =========================================  ==================
-flip-flops                                 11,331
-cells                                      44,750
-area                                       6,415 um2
-worst setup slack at 2,500 ps (estimate)   239 ps, from the reset input
-worst internal path (ideal clocks)         294 ps, R playback state
+flip-flops                                 11,514
+cells                                      45,467
+area                                       6,513 um2
+worst setup slack at 2,500 ps (estimate)   288 ps, write issue choice
+worst internal path (ideal clocks)         310 ps
 =========================================  ==================
 
 Verification
@@ -296,16 +311,18 @@ strobes (sometimes outside the beat's lanes) and random gaps on every
 channel. It offers W beats independently of AW and now and then holds an AW
 back until its W beats have been waiting. Beat addresses and lanes come
 from the formulas of the AXI specification, not from the port's walk, and
-the testbench forms its own line runs from them.
+the testbench forms from them its own list of expected reads (one per run)
+and writes (one per line of a burst).
 
 The home model checks every request flit by flit: head and tail bits, flit
 count, message type, ``dst`` against its own fold of the line, ``dunit``,
 ``req``, ``txn`` range and reuse, zero fields, a ReadOnce against the read
 runs outstanding, a write's type against its mask and its bytes against the
-expected run. A write must be the oldest unsent run of its AWID, and must
-arrive only after the WriteDone of the previous one has been delivered. It
-applies writes to memory when they arrive and answers out of order after a
-random delay, with Data from memory (from a random source node) or WriteDone.
+expected line write. A write must be the oldest unsent line write of its
+AWID, and must arrive only after the WriteDone of the previous one has been
+delivered. It applies writes to memory when they arrive and answers out of
+order after a random delay, with Data from memory (from a random source
+node) or WriteDone.
 Lines chosen by a hash are answered with ``err``. Every Unblock must name a
 tracker whose Data has been delivered in full and the same line, and go to
 the line's home.
@@ -331,6 +348,8 @@ iop_long           long INCR bursts on one page
 iop_same_line      reads and writes on two lines of one page
 iop_errors         30% of lines answered with ``err``, 15% unsupported
                    bursts, messages that no entry waits for
+iop_wrap_lines     mostly WRAP bursts with full strobes, so split lines
+                   become WriteLines
 iop_backpressure   R and B ready at 10%, slow request streams, gaps
 iop_both_full      R and B ready at 2% with AWs held back, and a check that
                    AR and AW were both refused at once
@@ -338,9 +357,9 @@ iop_reset          six resets in mid-traffic
 iop_mixed          resets, errors, unsupported bursts and strays together
 =================  ==========================================================
 
-All eleven tests pass in the simulator (``make test TESTS=iop_``). The same
+All twelve tests pass in the simulator (``make test TESTS=iop_``). The same
 testbench builds and runs under Verilator with ``dv/iop/verilate.sh``, where
-all eleven pass too. With ``COVERAGE=1`` the eleven runs together reach all
+all twelve pass too. With ``COVERAGE=1`` the twelve runs together reach all
 236 line and branch points of ``rtl/io``. Four
 faults planted in copies of the RTL (write order per ID ignored, read order
 per ID ignored, in-line WRAP treated as INCR, burst error not collected)

@@ -181,6 +181,7 @@ module tb_iop;
   int unsigned first_cycle_accepts;
   int unsigned cover_wrap;
   int unsigned cover_wrap_lines;
+  int unsigned cover_wrap_split;
   int unsigned cover_narrow;
   int unsigned cover_unaligned;
   int unsigned cover_long;
@@ -391,9 +392,10 @@ module tb_iop;
       error($sformatf("writes at home peaked at %0d", max_writes_home));
     $display("bursts %0d, beats read %0d, beats written %0d, cycles %0d, resets %0d", ops_made,
              beats_read, beats_written, cycle, resets_done);
-    $display("cover wrap %0d wrap_lines %0d narrow %0d unaligned %0d long %0d exclusive %0d",
-             cover_wrap, cover_wrap_lines, cover_narrow, cover_unaligned, cover_long,
-             cover_exclusive);
+    $display("cover wrap %0d wrap_lines %0d wrap_split %0d narrow %0d unaligned %0d long %0d",
+             cover_wrap, cover_wrap_lines, cover_wrap_split, cover_narrow, cover_unaligned,
+             cover_long);
+    $display("cover exclusive %0d", cover_exclusive);
     $display("cover bad_read %0d bad_write %0d partial %0d full %0d data_err %0d done_err %0d",
              cover_bad_read, cover_bad_write, cover_partial, cover_full, cover_data_err,
              cover_done_err);

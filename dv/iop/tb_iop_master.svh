@@ -141,7 +141,8 @@ function automatic burst_c make_burst(input logic write);
   return burst;
 endfunction
 
-// Line runs of a burst: consecutive beats in one line
+// What the port sends for a burst: a read for every run of consecutive beats
+// in one line, and a write for every line the burst touches
 function automatic void burst_runs(input burst_c burst, ref line_write_c runs[$]);
   line_write_c run;
   runs.delete();
@@ -149,6 +150,10 @@ function automatic void burst_runs(input burst_c burst, ref line_write_c runs[$]
   for (int n = 0; n < burst.beats.size(); n++) begin
     beat_t beat;
     beat = burst.beats[n];
+    if (burst.write) begin
+      run = null;
+      foreach (runs[i]) if (runs[i].line == beat.line) run = runs[i];
+    end
     if (run == null || run.line != beat.line) begin
       run = new();
       run.burst = burst;
@@ -212,6 +217,10 @@ function automatic void accept_burst(input burst_c burst);
     burst.runs = runs.size();
     if (burst.ax.burst == AXI_BURST_WRAP) cover_wrap++;
     if (burst.ax.burst == AXI_BURST_WRAP && runs.size() > 1) cover_wrap_lines++;
+    if (burst.write && burst.ax.burst == AXI_BURST_WRAP && runs.size() > 1
+        && burst.ax.addr[OFFSET_W-1:0] != '0) begin
+      cover_wrap_split++;
+    end
     if (burst.ax.size < 3'd4) cover_narrow++;
     if ((burst.ax.addr & ((48'd1 << burst.ax.size) - 1)) != '0) cover_unaligned++;
     if (burst.ax.len >= 8'd16) cover_long++;

@@ -112,7 +112,9 @@ module cz_iop
       .o_desc      (ar_desc)
   );
 
-  cz_iop_split u_aw_split (
+  cz_iop_split #(
+      .MERGE_WRAP(1'b1)
+  ) u_aw_split (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_ax_valid  (i_aw_valid),

@@ -23,6 +23,10 @@ package cz_iop_pkg;
   // One line's run of beats from a burst. Beat addresses start at offset and
   // advance by the size; only the offset bits set in wrap advance, which
   // keeps a wrapping burst inside its container when that is within a line.
+  // A WRAP burst over several lines that starts inside a line comes back to
+  // that line at its end; on the write side that last run continues the
+  // first run's entry (split on the first, cont on the last), so each line
+  // of a burst is written once. last marks the burst's last entry.
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
     cz_line_t            line;
@@ -32,6 +36,8 @@ package cz_iop_pkg;
     logic [7:0]          beats;
     logic                last;
     logic                bad;
+    logic                split;
+    logic                cont;
   } iop_desc_t;
 
   // Offset of the beat after the one at offset

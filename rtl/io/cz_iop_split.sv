@@ -1,11 +1,15 @@
 // Burst splitter of one address channel of the I/O port. Bursts wait in a
 // two-entry queue, and the head burst is cut into runs of beats that fall in
 // one line, one run a cycle. An unsupported burst becomes a single run marked
-// bad that carries its whole beat count.
+// bad that carries its whole beat count. With MERGE_WRAP, the run that brings
+// a WRAP burst back to its first line is marked as a continuation of the
+// first run.
 module cz_iop_split
   import cz_pkg::*;
   import cz_iop_pkg::*;
-(
+#(
+    parameter bit MERGE_WRAP = 1'b0
+) (
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  logic       i_ax_valid,
@@ -55,6 +59,11 @@ module cz_iop_split
   logic        [                      2:0] size_r;
   logic        [                      7:0] left_r;
   logic                                    single_r;
+  logic                                    split_r;
+  logic                                    first_r;
+  line_index_t                             start_index_r;
+  logic                                    head_split;
+  logic                                    run_cont;
   logic                                    bad_r;
   iop_offset_t                             wrap_r;
   line_index_t                             line_step_r;
@@ -119,9 +128,14 @@ module cz_iop_split
   assign head_step = iop_offset_t'(1) << head.size;
   assign head_room = (OFFSET_W + 1)'(LINE_BYTES) - {1'b0, head.addr[OFFSET_W-1:0] & ~(head_step - 1'b1)};
 
+  // A WRAP burst over several lines that starts inside a line
+  assign head_split = MERGE_WRAP && !head_single && head.burst == AXI_BURST_WRAP
+      && head.addr[OFFSET_W-1:0] != '0;
+
   // Run of the current line
   assign run_beats = (single_r || room_r >= left_r) ? left_r : room_r;
   assign run_last = run_beats == left_r;
+  assign run_cont = split_r && !first_r && line_r[LINE_INDEX_W-1:0] == start_index_r;
 
   assign o_desc_valid = busy_r;
   always_comb begin
@@ -132,8 +146,10 @@ module cz_iop_split
     o_desc.size = size_r;
     o_desc.wrap = wrap_r;
     o_desc.beats = run_beats;
-    o_desc.last = run_last;
+    o_desc.last = run_last || (split_r && !first_r && next_index == start_index_r);
     o_desc.bad = bad_r;
+    o_desc.split = split_r && first_r;
+    o_desc.cont = run_cont;
   end
 
   assign take = busy_r && i_desc_ready;
@@ -167,7 +183,11 @@ module cz_iop_split
       wrap_r <= head_wrap;
       line_step_r <= head_line_step;
       room_r <= 8'(head_room >> head.size) - 1'b1;
+      split_r <= head_split;
+      first_r <= 1'b1;
+      start_index_r <= head.addr[OFFSET_W+:LINE_INDEX_W];
     end else if (take) begin
+      first_r <= 1'b0;
       line_r[LINE_INDEX_W-1:0] <= next_index;
       offset_r <= '0;
       left_r <= left_r - run_beats - 1'b1;
@@ -186,5 +206,8 @@ module cz_iop_split
       i_rst_n && o_desc_valid && !single_r |-> 32'(run_beats) < 32'(LINE_BYTES) >> size_r);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_ax_ready);
+  a_cont_is_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_desc_valid && run_cont |-> run_last && offset_r == '0);
 
 endmodule

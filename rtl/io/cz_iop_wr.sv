@@ -71,15 +71,29 @@ module cz_iop_wr
   entry_mask_t           release_mask;
   entry_mask_t           older_done;
 
-  // Fill order
+  // Fill order: an entry's run, or the continuation of a split entry
+  typedef struct packed {
+    iop_idx_t    idx;
+    iop_offset_t offset;
+    logic [7:0]  beats;
+    logic        cont;
+  } fill_t;
+
+  localparam int unsigned FILL_DEPTH = 2 * IOP_WRITES;
+
+  logic                  fill_push;
+  fill_t                 fill_in;
   logic                  fill_valid;
-  iop_idx_t              fill_idx;
+  fill_t                 fill_head;
   logic                  fill_pop;
+  logic                  fill_ready;
   // The count is kept for the queue's own checks.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [    3:0] fill_count;
-  logic                  fill_ready;
+  logic        [$clog2(FILL_DEPTH+1)-1:0] fill_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  entry_mask_t           wait_cont_r;
+  iop_idx_t              split_idx_r;
+  logic                  w_cont_r;
 
   // W stage
   logic                  w_active_r;
@@ -135,8 +149,9 @@ module cz_iop_wr
     end
   end
 
-  assign o_desc_ready = i_rst_n && valid_r != '1;
-  assign alloc = i_desc_valid && o_desc_ready;
+  // A continuation takes no entry; it goes back to the burst's first one
+  assign o_desc_ready = i_rst_n && fill_ready && (i_desc.cont || valid_r != '1);
+  assign alloc = i_desc_valid && o_desc_ready && !i_desc.cont;
 
   always_comb begin
     for (int i = 0; i < IOP_WRITES; i++) begin
@@ -163,19 +178,34 @@ module cz_iop_wr
     end
   end
 
-  // Fill order
+  // Fill order. Each entry has at most two runs queued, so the queue never
+  // refuses one.
+  assign fill_push = i_desc_valid && o_desc_ready;
+  always_comb begin
+    fill_in.idx = i_desc.cont ? split_idx_r : alloc_idx;
+    fill_in.offset = i_desc.offset;
+    fill_in.beats = i_desc.beats;
+    fill_in.cont = i_desc.cont;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc && i_desc.split) begin
+      split_idx_r <= alloc_idx;
+    end
+  end
+
   cz_fifo #(
-      .WIDTH(IOP_IDX_W),
-      .DEPTH(IOP_WRITES)
+      .WIDTH($bits(fill_t)),
+      .DEPTH(FILL_DEPTH)
   ) u_fill (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(alloc),
+      .i_valid(fill_push),
       .o_ready(fill_ready),
-      .i_data (alloc_idx),
+      .i_data (fill_in),
       .o_valid(fill_valid),
       .i_ready(fill_pop),
-      .o_data (fill_idx),
+      .o_data (fill_head),
       .o_count(fill_count)
   );
 
@@ -199,12 +229,13 @@ module cz_iop_wr
 
   always_ff @(posedge i_clk) begin
     if (fill_pop) begin
-      w_idx_r <= fill_idx;
-      w_offset_r <= desc_r[fill_idx].offset;
-      w_left_r <= desc_r[fill_idx].beats;
-      w_size_r <= desc_r[fill_idx].size;
-      w_wrap_r <= desc_r[fill_idx].wrap;
-      w_bad_r <= desc_r[fill_idx].bad;
+      w_idx_r <= fill_head.idx;
+      w_offset_r <= fill_head.offset;
+      w_left_r <= fill_head.beats;
+      w_size_r <= desc_r[fill_head.idx].size;
+      w_wrap_r <= desc_r[fill_head.idx].wrap;
+      w_bad_r <= desc_r[fill_head.idx].bad;
+      w_cont_r <= fill_head.cont;
     end else if (w_take) begin
       w_offset_r <= iop_next_offset(w_offset_r, w_size_r, w_wrap_r);
       w_left_r   <= w_left_r - 1'b1;
@@ -237,6 +268,7 @@ module cz_iop_wr
     if (!i_rst_n) begin
       valid_r <= '0;
       filled_r <= '0;
+      wait_cont_r <= '0;
       issued_r <= '0;
       done_r <= '0;
       err_r <= '0;
@@ -253,13 +285,15 @@ module cz_iop_wr
       end
       if (alloc) begin
         filled_r[alloc_idx] <= 1'b0;
+        wait_cont_r[alloc_idx] <= i_desc.split;
         issued_r[alloc_idx] <= 1'b0;
         done_r[alloc_idx] <= 1'b0;
         err_r[alloc_idx] <= 1'b0;
         dep_r[alloc_idx] <= same_id;
         mask_r[alloc_idx] <= '0;
       end
-      if (w_finish) begin
+      // A split entry is filled by its continuation
+      if (w_finish && (!wait_cont_r[w_idx_r] || w_cont_r)) begin
         filled_r[w_idx_r] <= 1'b1;
       end
       if (w_take) begin
@@ -403,7 +437,10 @@ module cz_iop_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_done_valid |-> o_wait_done[i_done_entry]);
   a_fill_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && alloc |-> fill_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> fill_ready);
+  a_cont_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_desc_valid && i_desc.cont |-> valid_r[split_idx_r] && wait_cont_r[split_idx_r]);
   a_no_self_dep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && alloc |-> (same_id & alloc_onehot) == '0);
