@@ -360,7 +360,7 @@ iop_mixed          resets, errors, unsupported bursts and strays together
 All twelve tests pass in the simulator (``make test TESTS=iop_``). The same
 testbench builds and runs under Verilator with ``dv/iop/verilate.sh``, where
 all twelve pass too. With ``COVERAGE=1`` the twelve runs together reach all
-236 line and branch points of ``rtl/io``. Four
+268 line and branch points of ``rtl/io``. Four
 faults planted in copies of the RTL (write order per ID ignored, read order
 per ID ignored, in-line WRAP treated as INCR, burst error not collected)
 were each caught by a mixed run.
