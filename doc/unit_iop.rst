@@ -364,3 +364,8 @@ all twelve pass too. With ``COVERAGE=1`` the twelve runs together reach all
 faults planted in copies of the RTL (write order per ID ignored, read order
 per ID ignored, in-line WRAP treated as INCR, burst error not collected)
 were each caught by a mixed run.
+
+In the fabric, the top-level DMA tests ``top_dma_order_k2``,
+``top_dma_err_k2``, ``top_dma_reset_k2`` and ``top_dma_cases_k3`` pass with
+the port built. ``top_dma_decerr_k2`` runs in the build without the port
+only, where the DECERR responder answers.

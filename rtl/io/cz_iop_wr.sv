@@ -81,61 +81,61 @@ module cz_iop_wr
 
   localparam int unsigned FILL_DEPTH = 2 * IOP_WRITES;
 
-  logic                  fill_push;
-  fill_t                 fill_in;
-  logic                  fill_valid;
-  fill_t                 fill_head;
-  logic                  fill_pop;
-  logic                  fill_ready;
+  logic                                   fill_push;
+  fill_t                                  fill_in;
+  logic                                   fill_valid;
+  fill_t                                  fill_head;
+  logic                                   fill_pop;
+  logic                                   fill_ready;
   // The count is kept for the queue's own checks.
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [$clog2(FILL_DEPTH+1)-1:0] fill_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  entry_mask_t           wait_cont_r;
-  iop_idx_t              split_idx_r;
-  logic                  w_cont_r;
+  entry_mask_t                            wait_cont_r;
+  iop_idx_t                               split_idx_r;
+  logic                                   w_cont_r;
 
   // W stage
-  logic                  w_active_r;
-  iop_idx_t              w_idx_r;
-  iop_offset_t           w_offset_r;
-  logic        [    7:0] w_left_r;
-  logic        [    2:0] w_size_r;
-  iop_offset_t           w_wrap_r;
-  logic                  w_bad_r;
-  logic                  w_take;
-  logic                  w_finish;
-  lanes_t                w_lanes;
-  chunk_t                w_chunk;
+  logic                                   w_active_r;
+  iop_idx_t                               w_idx_r;
+  iop_offset_t                            w_offset_r;
+  logic        [                     7:0] w_left_r;
+  logic        [                     2:0] w_size_r;
+  iop_offset_t                            w_wrap_r;
+  logic                                   w_bad_r;
+  logic                                   w_take;
+  logic                                   w_finish;
+  lanes_t                                 w_lanes;
+  chunk_t                                 w_chunk;
 
   // Completion
-  entry_mask_t           bad_done;
-  entry_mask_t           write_done;
-  entry_mask_t           done_now;
-  entry_mask_t           done_err;
+  entry_mask_t                            bad_done;
+  entry_mask_t                            write_done;
+  entry_mask_t                            done_now;
+  entry_mask_t                            done_err;
 
   // Issue
-  entry_mask_t           q_want;
+  entry_mask_t                            q_want;
   // The arbiters' one-hot grants are not needed beside their indices.
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_mask_t           q_grant;
-  entry_mask_t           b_grant;
+  entry_mask_t                            q_grant;
+  entry_mask_t                            b_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  iop_idx_t              q_idx;
-  logic                  q_any;
-  logic                  q_full;
-  logic                  q_load;
-  logic                  q_valid_r;
-  iop_idx_t              q_idx_r;
-  cz_hdr_t               q_hdr_r;
+  iop_idx_t                               q_idx;
+  logic                                   q_any;
+  logic                                   q_full;
+  logic                                   q_load;
+  logic                                   q_valid_r;
+  iop_idx_t                               q_idx_r;
+  cz_hdr_t                                q_hdr_r;
 
   // B
-  entry_mask_t           b_want;
-  iop_idx_t              b_idx;
-  logic                  b_any;
-  logic                  b_load;
-  logic                  b_valid_r;
-  cz_axi_b_t             b_r;
+  entry_mask_t                            b_want;
+  iop_idx_t                               b_idx;
+  logic                                   b_any;
+  logic                                   b_load;
+  logic                                   b_valid_r;
+  cz_axi_b_t                              b_r;
 
   // Allocation: the lowest free entry
   always_comb begin
