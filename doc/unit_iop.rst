@@ -366,6 +366,6 @@ per ID ignored, in-line WRAP treated as INCR, burst error not collected)
 were each caught by a mixed run.
 
 In the fabric, the top-level DMA tests ``top_dma_order_k2``,
-``top_dma_err_k2``, ``top_dma_reset_k2`` and ``top_dma_cases_k3`` pass with
-the port built. ``top_dma_decerr_k2`` runs in the build without the port
+``top_dma_err_k2``, ``top_dma_reset_k2``, ``top_dma_cases_k3`` and
+``top_dma_column0_k8`` pass with the port built. ``top_dma_decerr_k2`` runs in the build without the port
 only, where the DECERR responder answers.
