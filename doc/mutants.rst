@@ -14,69 +14,70 @@ over the units in two parts. ``make mutants`` runs every active row.
 Drawing the rows
 ----------------
 
-``dv/mutants/draw.sh SEED COUNT UNIT...`` draws ``COUNT`` new rows over the
-listed units and appends them to the table. The candidates are the logic
-lines of each unit's RTL files as the full build compiles them. Packages,
-comments, declarations, port lists, instance connections, generate
-conditions, loop headers and assertions are left out. So is logic that only
-feeds assertions, which we recognise as everything from a module's first
-assertion to the end of its block, and generate blocks whose name contains
-``check``. Some modules build their check registers above the first
-assertion (a delayed copy of a bus, or a flag that two trackers hold one
-line), and some keep a lint sink that nothing reads. The script therefore
-also follows names. Each statement belongs to the names it assigns, and a
-condition to the names its block assigns. A name that no other logic, port
-or instance reads, only assertions, is check-only. The lines that belong
-to check-only names alone are left out.
+``dv/mutants/draw.sh SEED COUNT UNIT[=TEST]...`` draws ``COUNT`` new rows
+for each listed unit and appends them to the table. A unit's files are
+``rtl/*/cz_UNIT.sv`` and ``rtl/*/cz_UNIT_*.sv`` without packages, so
+``home`` takes every ``cz_home_*.sv`` file and ``iop`` every
+``cz_iop_*.sv`` file. The test of a unit is the one given after ``=``, or
+else the test of the unit's last row in the table, and it must be listed
+for the full build.
 
-Each candidate is classed as control or data. A line is control when it
-holds a condition (``if``, ``case``, a case item or ``?:``) or when the name
-it assigns contains one of the usual control words (valid, ready, state,
-enable, count, pointer, credit, grant, busy, head, tail and a few more, all
-listed in the script). Every other line is data. Lines of a statement that
-runs over several lines take the class of its first line.
-
-The fault of a line is the first operator in this fixed list that applies to
-it, at its first place in the line. A line that no operator fits is skipped.
+The script picks lines with plain patterns. It leaves out comments, blank
+lines, declarations and port lists, instance connections, ``for`` and
+``case`` headers, lines with a system task, property and sequence blocks,
+and every assertion statement from ``assert``, ``assume`` or ``cover`` to
+its semicolon. It also leaves out code between an ```ifdef`` or ```else``
+and its ```endif``, because in our RTL that code is what the full build
+drops. Of the lines that are left, a line is a candidate when one of the
+operators below applies to it. The first operator in the list that fits
+is used, at its first place in the line.
 
 =====================  ==============================================
 operator               change
 =====================  ==============================================
-``eq-to-ne``           ``==`` becomes ``!=``
-``ne-to-eq``           ``!=`` becomes ``==``
-``lt-to-gt``           ``<`` becomes ``>`` (not ``<=`` or a shift)
-``gt-to-lt``           ``>`` becomes ``<`` (not ``>=`` or a shift)
-``and-to-or``          ``&&`` becomes ``||``
-``or-to-and``          ``||`` becomes ``&&``
+``eq-to-ne``           `` == `` becomes `` != ``
+``ne-to-eq``           `` != `` becomes `` == ``
+``gt-to-lt``           `` > `` becomes `` < ``
+``lt-to-gt``           `` < `` becomes `` > ``
+``and-to-or``          `` && `` becomes `` || ``
+``or-to-and``          `` || `` becomes `` && ``
 ``one-to-zero``        ``1'b1`` becomes ``1'b0``
 ``zero-to-one``        ``1'b0`` becomes ``1'b1``
-``plus-to-minus``      binary ``+`` becomes ``-`` (not inside ``[]``)
-``minus-to-plus``      binary ``-`` becomes ``+`` (not inside ``[]``)
-``band-to-bor``        binary ``&`` becomes ``|``
-``bor-to-band``        binary ``|`` becomes ``&``
-``xor-to-band``        binary ``^`` becomes ``&``
-``drop-not``           a ``!`` is removed
-``drop-invert``        a ``~`` is removed
-``stuck-register``     ``x <= y;`` in ``always_ff`` becomes ``x <= x;``
+``plus-to-minus``      `` + `` becomes `` - ``
+``drop-not``           a ``!`` that is not part of ``!=`` is removed
+``stuck-register``     ``x <= y;`` becomes ``x <= x;``
 =====================  ==============================================
 
-A unit's share of a draw is in proportion to its candidate lines, rounded by
-largest remainder. Each share is split half control and half data. The odd
-rows go to control first in the units with the largest fraction of control
-lines, until the whole table is half control.
+The binary operators are matched with a space on each side, which is how
+Verible formats them, so ``<=`` and ``>>`` are never taken for ``<`` and
+``>``.
 
-The candidates of all units are sorted and shuffled once with ``shuf``,
-which takes its random bytes from an AES stream keyed by the seed. The
-script then walks the shuffled list and takes each line whose unit still
-needs a row of its class. The same RTL and seed always give the same rows.
-A seed is used once, and lines that an earlier draw took are not drawn
-again. ``draw.sh --list UNIT...`` prints the candidates with their class and
-fault, which is useful to check the classification.
+A line is control when it is an ``if``, holds a ``?:``, or assigns a name
+with one of the usual control words as a part (valid, ready, state,
+enable, count, ptr, credit, grant, busy, head, tail and a few more, all
+listed in the script). Every other line is data. Each unit gets half of
+its rows in control and half in data. When ``COUNT`` is odd, the extra row
+goes to control in the first unit, to data in the second, and so on, so
+that the draw stays half control.
+
+The candidates of all listed units are shuffled once with ``shuf``, which
+takes its random bytes from an AES stream keyed by the seed. The script
+walks the shuffled list and takes each line whose unit still needs a row
+of its class, skipping lines whose file and text the table holds already.
+The same RTL and seed always give the same rows, and a seed is used once.
+``draw.sh --list UNIT...`` prints the candidates with their class and
+operator, which is useful to check the patterns.
 
 The rules of the table are strict. It is committed before any run. A row
 leaves it only if it does not build or its line is gone, and later draws
-only add rows. Nothing else in a row changes, except that a unit's rows are
-activated, and a row can be marked as proved equivalent or waived.
+only add rows. Nothing else in a row changes, except that a row can be
+marked as proved equivalent or waived.
+
+The first two draws were made by an earlier version of the script, which
+parsed the RTL to leave out logic that only feeds assertions and shared
+the rows among units in proportion to their candidate lines. Their rows
+stay in the table as drawn. The patterns above find each of those 30
+lines as a candidate, with the same class and operator.
 
 Units and their tests
 ---------------------
@@ -133,10 +134,9 @@ its own and is tested inside home. The reachability test runs the wave's
 proof harness in simulation on a 4 by 4 mesh, which compares every table
 with path existence in every cycle, so the runner also copies ``formal/``.
 
-A unit's rows join CI in the landing where the unit's own tests first pass.
-Until then they are drawn with ``active`` set to ``no`` and no test. To
-activate them, we add the unit's test to the map in ``draw.sh`` and run
-``dv/mutants/draw.sh --activate UNIT``.
+A unit's rows join CI in the landing where the unit's own tests first pass,
+so a unit is drawn only once it has a test. The ``active`` column is ``yes``
+in every new row. Only the first draw has rows that were drawn inactive.
 
 Running the rows
 ----------------
@@ -419,11 +419,7 @@ Second draw
 -----------
 
 The second draw (seed ``part2``) gave the other 15 rows to the agent, home,
-directory and reachability units once their own tests passed::
-
-   dv/mutants/draw.sh part2 15 agent home dir reach
-
-By candidate lines (agent 462, home 713, directory 65, reachability 41) the
+directory and reachability units once their own tests passed. By candidate lines (agent 462, home 713, directory 65, reachability 41) the
 shares came to 5, 8, 1 and 1 rows. The first draw had 8 control rows, so
 the script asked for 7 control rows here to bring the table to 15 of 30.
 The agent got 3 control and 2 data rows, home 4 and 4, and the directory
