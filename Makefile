@@ -19,8 +19,17 @@ include tools/synth.mk
 
 all: lint test elab
 
+# Verilator's lint runs its whole optimizing pipeline on the flattened mesh.
+# These options turn off optimizations that find no fault and leave every
+# module uninlined, which took the 8 by 8 mesh from 598 to 366 CPU seconds
+# with the same warnings. Data-flow optimization stays on, because without
+# it the priority chain of the home trackers is reported as a false loop.
+LINT_FAST := -fno-inline -fno-gate -fno-reorder -fno-life -fno-life-post -fno-subst \
+	-fno-localize -fno-combine -fno-expand -fno-table -fno-merge-cond -fno-func-opt \
+	-fno-dedup -fno-inline-cfuncs -fno-dfg-peephole -fno-dfg-push-down-sels
+
 lint:
-	verilator --lint-only -Wall --top-module cz_fabric -f $(RTL_F) rtl/lint.vlt
+	verilator --lint-only -Wall $(LINT_FAST) --top-module cz_fabric -f $(RTL_F) rtl/lint.vlt
 	slang --top cz_fabric -f $(RTL_F)
 
 test:

@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Lint, structural check and tests of both builds, and the mutants, with one
 # closing tally. Every check counts: a check that cannot run is a failure.
-# Lint and the structural check of the full 8 by 8 mesh take minutes each on
-# one core, so they run in the background while the tests use the rest.
+# The longest jobs start first. Verilator's lint of the 8 by 8 mesh takes
+# minutes on one core for each build, so both lints start at once in the
+# background, and the tests of the two builds share the other cores, each
+# with its longest tests first.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -46,6 +48,7 @@ add_tally() {
 }
 
 background=()
+declare -A tests
 for build in full min; do
   check "lint_$build" make lint BUILD=$build &
   background+=($!)
@@ -53,11 +56,22 @@ for build in full min; do
   background+=($!)
 done
 
+# Longest tests of the last measured run, longest first (NAME.seconds in
+# each build's test folder)
+slow_tests="top_hot_k8 top_random_bp_k3 mesh8_reset mesh8_stream mesh8_throughput top_smoke_k8 mesh8_random
+  top_reset_mid_k2 mesh8_unreach mesh8_transpose mesh8_latency top_random_k2 ft_random_k8 top_axi_err_k2"
 jobs=$(($(nproc) > 4 ? $(nproc) - 2 : 2))
 for build in full min; do
-  JOBS=$jobs make test BUILD=$build >"$out/test_$build.log" 2>&1
+  TEST_FIRST="$slow_tests" JOBS=$(((jobs + 1) / 2)) make test BUILD=$build >"$out/test_$build.log" 2>&1 &
+  tests[$build]=$!
+done
+for build in full min; do
+  wait "${tests[$build]}"
   grep -E '^(FAILED|known issue):' "$out/test_$build.log"
   add_tally "test_$build" "$out/test_$build.log" test
+done
+for build in full min; do
+  echo "longest tests of $build:" $(for f in "build/$build/test"/*.seconds; do echo "$(cat "$f") $(basename "$f" .seconds)"; done | sort -rn | head -n 5 | awk '{printf "%s %ss, ", $2, $1}')
 done
 
 JOBS=$jobs dv/mutants/run.sh >"$out/mutants.log" 2>&1

@@ -4,32 +4,39 @@
 # is full, min or all.
 # A test passes when the simulator exits 0 and its log ends with TEST PASSED.
 # Tests named in dv/known_issues.list still run; their failures are shown but
-# not counted as failures.
+# not counted as failures. Each test's wall time goes to NAME.seconds.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${TEST_OUT:-$root/build/test}
 filter=${TESTS:-.}
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
-rm -f "$out"/*.result
+rm -f "$out"/*.result "$out"/*.seconds
 
 run_one() {
   local name=$1 builds=$2 top=$3 filelist=$4 seed=$5
   shift 5
   case "$builds" in all | "$build") ;; *) return 0 ;; esac
-  local log=$out/$name.log
+  local log=$out/$name.log start=$SECONDS
   if timeout "${TEST_TIMEOUT:-900}" "$root/tools/sim.sh" "$filelist" "$top" "$seed" "$out/$name.build" ${SIM_DEFINES:-} "$@" >"$log" 2>&1 \
       && grep -q '^TEST PASSED' "$log"; then
     echo "PASS $name" >"$out/$name.result"
   else
     echo "FAIL $name" >"$out/$name.result"
   fi
+  echo "$((SECONDS - start))" >"$out/$name.seconds"
 }
 export -f run_one
 build=${BUILD:-full}
 export root out build
 
+# Tests named in TEST_FIRST start first, in that order, so that the longest
+# ones do not start last
 cat "$root"/dv/*/tests.list 2>/dev/null | sed -e 's/#.*//' -e '/^[[:space:]]*$/d' | grep -E -- "$filter" \
+  | awk -v first="${TEST_FIRST:-}" 'BEGIN {n = split(first, name, " "); for (i = 1; i <= n; i++) rank[name[i]] = i}
+      $1 in rank {head[rank[$1]] = $0; next}
+      {tail[++t] = $0}
+      END {for (i = 1; i <= n; i++) if (i in head) print head[i]; for (i = 1; i <= t; i++) print tail[i]}' \
   | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 known=$(sed -e 's/#.*//' "$root/dv/known_issues.list" 2>/dev/null | awk 'NF {print $1}')
