@@ -324,32 +324,63 @@ a coarse entry always gets data.
      - at once
    * - ReadOnce
      - O
-     - FwdReadOnce to the owner
+     - FwdReadOnce to the owner, with ``req`` the I/O port
      - unchanged
      - Unblock from the I/O port
    * - ReadOnce
-     - any other, or a miss
+     - S1-S4, C, or a miss
      - MemRead (``dunit`` home, line buffer bound), then Data to the I/O
        port
      - unchanged
      - Unblock from the I/O port
    * - WriteLine
-     - any
-     - Recall to every copy, then MemWrite of the new line
+     - O, S1-S4, C
+     - Recall to every copy, MemWrite of the new line
+     - I
+     - every recall answer and MemWriteAck, then WriteDone
+   * - WriteLine
+     - a miss
+     - MemWrite of the new line
+     - unchanged
+     - MemWriteAck, then WriteDone
+   * - WritePartial
+     - O
+     - Recall to every copy, then MemWrite of the merged line if the
+       RecallData was dirty, else a partial MemWrite
      - I
      - every recall answer and MemWriteAck, then WriteDone
    * - WritePartial
-     - any
-     - Recall to every copy, then MemWrite (merged full line, or partial
-       with the byte mask)
+     - S1-S4, C
+     - Recall to every copy, partial MemWrite
      - I
      - every recall answer and MemWriteAck, then WriteDone
+   * - WritePartial
+     - a miss
+     - partial MemWrite
+     - unchanged
+     - MemWriteAck, then WriteDone
    * - AMO
-     - any
-     - Recall to every copy including the requester's, MemRead (``dunit``
-       home) unless the entry is O, then MemWrite and AmoResult
+     - O
+     - Recall to every copy including the requester's, then MemWrite and
+       AmoResult
      - I
-     - every recall answer, the line, and MemWriteAck
+     - every recall answer and MemWriteAck
+   * - AMO
+     - S1-S4, C
+     - Recall to every copy including the requester's, MemRead
+       (``dunit`` home), then MemWrite and AmoResult
+     - I
+     - every recall answer, the Data and MemWriteAck
+   * - AMO
+     - a miss
+     - MemRead (``dunit`` home), then MemWrite and AmoResult
+     - unchanged
+     - the Data and MemWriteAck
+   * - AMO, misaligned or with an unknown operation
+     - any, or a miss
+     - AmoResult with ``err``, logged as unexpected
+     - unchanged
+     - at once
 
 A GetS that misses gets E, because nobody else can hold the line. A GetS to
 an S or C entry is granted S even when the only named sharer is the
@@ -364,25 +395,78 @@ name the sender as owner, is stale: its line was already handed to someone
 else by a forward or a recall, and the buffer that sent it has given its
 data away. The home answers PutAck, drops the data and keeps the entry.
 
-Recalls carry the ``owner`` bit only when the entry is O and the Recall goes
-to the owner. For WriteLine the owner's RecallData is consumed and
-discarded. For WritePartial dirty RecallData is merged under the byte mask
-and written as a full line, and otherwise the new bytes are written with the
-mask. For an AMO the line comes from the owner's RecallData or from the
-MemRead, the operation is applied in the line buffer, the new line is
-written to memory and the old value goes back in AmoResult. AmoResult and
-WriteDone can be sent before MemWriteAck, but the line stays busy until it
-arrives.
+AMOs and DMA requests
+~~~~~~~~~~~~~~~~~~~~~
 
-In a build without the I/O port or AMOs the corresponding requests never
-reach the home. An AMO request from an L2 is then answered by its agent
-with an error completion.
+An AMO, a WriteLine or a WritePartial is a transaction on its line like any
+other, and it never takes a way. When it hits, the entry is written invalid
+in the same pass and every copy is recalled, the requester's own included.
+A miss has no copies to recall and leaves the directory alone, since the
+entry would end invalid anyway. A ReadOnce leaves the entry as it is. The
+I/O port's node may also be a tile, so a ReadOnce from the node that owns
+the line is forwarded like any other and is not an error.
+
+Recalls carry the ``owner`` bit only when the entry is O and the Recall goes
+to the owner. The owner answers with RecallData, and sharers and coarse
+groups answer RecallAck, with dead tiles masked out of the count as for
+invalidations. The request's own flits (the AMO operand, the byte mask and
+the data of a DMA write) are in its line buffer before the first Recall
+leaves.
+
+* WriteLine writes the new line to memory at once. The owner's RecallData
+  is consumed and discarded, because the line is overwritten.
+* WritePartial merges the new bytes into the owner's dirty RecallData under
+  the byte mask and writes the full line. With clean RecallData, or no
+  owner, it writes the new bytes alone, as a partial MemWrite whose mask
+  flit holds the byte mask.
+* An AMO takes the line from the owner's RecallData, or else from a MemRead
+  whose Data returns to home (``req`` the home node, ``dunit`` home). The
+  operand is held in the line buffer's side field. Home applies the
+  operation to the line buffer, writes the line to memory with MemWrite
+  and returns the old value in ``payload[63:0]`` of the AmoResult (a word
+  sign-extended to 64 bits). An owner that answers its Recall with
+  RecallAck (the excluded case below) makes home read memory instead.
+
+AmoResult and WriteDone leave only after every recall answer is in, so that
+no tile can still read the old line once the requester has its answer.
+WriteDone also waits for MemWriteAck and carries its ``err``. AmoResult
+does not wait for memory, and a write error behind it is logged by the
+bridge like any other write error. The line stays busy until MemWriteAck
+in both cases.
+
+A misaligned AMO (a word needs ``offset[1:0]`` = 0, a doubleword
+``offset[2:0]`` = 0) or one whose ``amo_op`` is not a RISC-V AMO is
+rejected in the pipeline before any recall. It gets AmoResult with ``err``,
+no cache or memory is touched, and home logs ERR_UNEXPECTED with type AMO
+and the line. The size is the single bit ``amo_dw``, which has no illegal
+value.
+
+Memory errors at home:
+
+* A ReadOnce whose Data comes back with ``err`` passes it on to the I/O
+  port with ``err`` set, and the line is free after the Unblock as usual.
+* An AMO whose Data comes back with ``err`` gets AmoResult with ``err`` and
+  writes nothing to memory. The recalls have already left by then, so every
+  copy is still invalidated and the entry ends invalid. Memory keeps its
+  contents (whatever the failed read saw there), and no cache holds the
+  line afterwards.
+* A DMA write whose MemWriteAck carries ``err`` gets WriteDone with
+  ``err``. Every copy was recalled and the entry ends invalid, so the next
+  access reads whatever memory holds.
+
+A DMA request and an L2 request to one line are serialized at home in the
+order home takes them. In a build without AMOs or without the I/O port
+those requests never reach the home, and an AMO from an L2 is answered by
+its agent with an error completion. If one arrives anyway it is a message
+the home does not expect: it is logged as ERR_UNEXPECTED and dropped with
+its flits.
 
 Directory victims
 -----------------
 
-A GetS, GetM, Upgrade, ReadOnce, WriteLine, WritePartial or AMO that misses
-needs a way. The home takes an invalid way first. Otherwise it takes a
+A GetS, GetM or Upgrade that misses needs a way. Puts, ReadOnce, DMA
+writes and AMOs never take one, because their entry ends invalid or
+unchanged. The home takes an invalid way first. Otherwise it takes a
 victim among the ways whose line has no tracker, with the fewest recall
 targets first and ties broken by a rotating pointer. The victim's way is
 given to the new line at once, in the same entry write, and a second
@@ -449,8 +533,8 @@ for it until the agent accepts the eviction.
      - everything received, fill offered to the L2, Unblock follows the
        fill handshake
    * - AMO_R
-     - AMO sent, waiting for AmoResult (the L2's copy, if any, keeps its
-       own state)
+     - AMO sent, waiting for AmoResult. The agent keeps no copy of the
+       line, and home recalls the L2's copy, if any, before it answers
    * - EI_A, MI_A
      - PutE or PutM sent, the writeback buffer holds clean or dirty data,
        waiting for PutAck
@@ -467,11 +551,15 @@ buffer until then, and only a complete transaction is offered to the L2.
 Class F at the agent
 ~~~~~~~~~~~~~~~~~~~~
 
-F messages are served in arrival order, with up to four L2 probes in
-flight. A forward or an owner Recall for a line held in a writeback buffer
-in EI_A or MI_A is served from the buffer without a probe. Every other F
-message probes the L2: FwdGetS with PROBE_SHARE, FwdReadOnce with
-PROBE_READ, and FwdGetM, Inv and Recall with PROBE_INV.
+Every F message probes the L2: FwdGetS with PROBE_SHARE, FwdReadOnce with
+PROBE_READ, and FwdGetM, Inv and Recall with PROBE_INV. The probes leave in
+arrival order, with up to four in flight, and each message is answered as
+its probe response arrives. The F messages in flight at one agent are for
+different lines, because home keeps a line busy until the answer has
+arrived, so the order of the answers is free. A forward or an owner Recall
+whose probe finds the line in S or I is served from the writeback buffer
+that holds the line in EI_A or MI_A, because the L2 has already handed the
+line over.
 
 In the table, "x" means the message is not expected in that state. It is
 logged with its type and line, raises the interrupt, and is dropped.
@@ -559,8 +647,12 @@ logged with its type and line, raises the interrupt, and is dropped.
      - RecallAck
 
 An AMO_R line follows the row of the L2's copy state (I, S, E or M). The
-FwdGetS, FwdGetM and owner Recall cells of E and M apply equally to a line
-that the L2 is still evicting.
+only F message it can meet is the Recall of its own AMO, because home
+serializes the AMO with every other request for the line. An S copy is
+answered with RecallAck and an E or M copy with RecallData (dirty for M),
+so the L2 keeps no copy across its own AMO. The FwdGetS, FwdGetM and owner
+Recall cells of E and M apply equally to a line that the L2 is still
+evicting.
 
 An Inv and a Recall without the ``owner`` bit never take data from a
 writeback buffer and never change it. A coarse entry names groups rather
@@ -576,7 +668,17 @@ nothing hangs.
 If the L2 reports E or M to an Inv or to a Recall without the ``owner`` bit,
 the agent logs the message as unexpected and still sends the
 acknowledgement, so the home does not hang on a fault that has already lost
-data.
+data. In the same way a forward that finds the line neither in the L2 (E or
+M) nor in a writeback buffer is logged and answered with Data with ``err``
+set and four zero data flits (and, for FwdGetS, a clean CopyBack with zero
+data), so that neither the requester nor home hangs.
+
+FwdReadOnce comes from home for a ReadOnce of the I/O port when the entry is
+O. The owner sends Data with grant S, ``dunit`` UNIT_IOP and ``txn`` and
+``trk`` copied to the node in ``req``, and keeps its state. PROBE_READ leaves
+the L2's E or M copy as it is, and a writeback buffer that serves it stays in
+EI_A or MI_A, so a later forward or owner Recall still finds the line
+there.
 
 Class R at the agent
 ~~~~~~~~~~~~~~~~~~~~
@@ -626,7 +728,11 @@ Class R at the agent
      - x
      - x
 
-AmoResult completes an AMO_R line and is not expected anywhere else. An
+AmoResult completes an AMO_R line and is not expected anywhere else. The
+agent passes the old value in ``payload[63:0]`` of its data flit, and its
+``err``, to the L2 in a one-beat FILL_AMO and frees the tracker when the L2
+takes it. No Unblock follows, because home frees the line on its own
+MemWriteAck. An
 Upgrade that ends with Data is filled as FILL_M with the data, and one that
 ends with Grant is filled as FILL_UPGRADE. A Data or Grant with the wrong
 grant (M for a GetS, S or E for a GetM or Upgrade) is not expected. Data,
@@ -675,7 +781,10 @@ tracker whose transaction is waiting for that message, and from the node it
 was expected from. Anything else is not expected: it is logged, raises the
 interrupt and is dropped. The data flits of an R message always go into the
 line buffer that the tracker bound before it sent the message that caused
-the response.
+the response, or are dropped when the transaction has no use for them (a
+WriteLine's RecallData, and clean RecallData for a WritePartial). Dirty
+RecallData for a WritePartial is written only to the bytes outside the
+byte mask.
 
 Home pipeline
 -------------
@@ -769,7 +878,9 @@ GetS, GetM, Upgrade or ReadOnce gets Data with ``err`` set, an AMO gets
 AmoResult with ``err``, a DMA write gets WriteDone with ``err`` and a Put gets
 PutAck (its data is dropped). A Data answer is sent by home itself, with
 four zero data flits, the grant that was asked for and no acknowledgements,
-and its tracker waits for the Unblock. A Put's tracker retires at once. The
+and its tracker waits for the Unblock. An AmoResult carries one zero data
+flit. The tracker of a Put, an AMO or a DMA write retires at once, after
+its own flits are in. The
 entry does not change and the requester is not recorded. A hit in another
 way of the same set is served normally.
 
