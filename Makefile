@@ -15,7 +15,7 @@ endif
 include tools/flow.mk
 include tools/synth.mk
 
-.PHONY: all lint test elab model formal mutants ci clean
+.PHONY: all lint test elab model formal mutants coverage ci clean
 
 all: lint test elab
 
@@ -46,6 +46,9 @@ formal:
 
 mutants:
 	dv/mutants/run.sh
+
+coverage:
+	dv/coverage.sh
 
 ci:
 	dv/ci_checks.sh
