@@ -1,5 +1,5 @@
 # Credit and buffer safety of the request router, unbounded (run from the
-# repository root: sby -f formal/rtr/rtr.sby -d build/rtr/formal).
+# formal/rtr folder, as formal/run.sh does).
 [options]
 mode prove
 
@@ -12,14 +12,14 @@ read_verilog -formal cz_rtr_fv_top.v
 prep -top cz_rtr_fv_top
 
 [files]
-rtl/common/cz_pkg.sv
-rtl/net/cz_rtr_pkg.sv
-rtl/common/cz_rr_arb.sv
-rtl/net/cz_route.sv
-rtl/net/cz_rtr_input.sv
-rtl/net/cz_rtr_valloc.sv
-rtl/net/cz_rtr_salloc.sv
-rtl/net/cz_rtr_output.sv
-rtl/net/cz_rtr.sv
-formal/rtr/cz_rtr_fv.sv
-formal/rtr/cz_rtr_fv_top.v
+../../rtl/common/cz_pkg.sv
+../../rtl/net/cz_rtr_pkg.sv
+../../rtl/common/cz_rr_arb.sv
+../../rtl/net/cz_route.sv
+../../rtl/net/cz_rtr_input.sv
+../../rtl/net/cz_rtr_valloc.sv
+../../rtl/net/cz_rtr_salloc.sv
+../../rtl/net/cz_rtr_output.sv
+../../rtl/net/cz_rtr.sv
+cz_rtr_fv.sv
+cz_rtr_fv_top.v

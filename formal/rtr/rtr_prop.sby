@@ -1,0 +1,34 @@
+# Router properties at the centre of a 3 by 3 mesh, request router (2 VCs)
+# and response router (4 VCs). The safety properties and the grant bound are
+# separate tasks, each an unbounded proof.
+[tasks]
+req_safe req safe
+rsp_safe rsp safe
+req_grant req grant
+rsp_grant rsp grant
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+req: read_slang --ignore-assertions -G NUM_VC=2 cz_pkg.sv cz_rtr_pkg.sv cz_rr_arb.sv cz_route.sv cz_rtr_input.sv cz_rtr_valloc.sv cz_rtr_salloc.sv cz_rtr_output.sv cz_rtr.sv cz_rtr_prop_fv.sv --top cz_rtr_prop_fv
+rsp: read_slang --ignore-assertions -G NUM_VC=4 cz_pkg.sv cz_rtr_pkg.sv cz_rr_arb.sv cz_route.sv cz_rtr_input.sv cz_rtr_valloc.sv cz_rtr_salloc.sv cz_rtr_output.sv cz_rtr.sv cz_rtr_prop_fv.sv --top cz_rtr_prop_fv
+safe: read_slang -G CHECK_GRANT=0 cz_rtr_prop_top.sv --top cz_rtr_prop_top
+grant: read_slang -G CHECK_SAFETY=0 cz_rtr_prop_top.sv --top cz_rtr_prop_top
+prep -top cz_rtr_prop_top
+
+[files]
+../../rtl/common/cz_pkg.sv
+../../rtl/net/cz_rtr_pkg.sv
+../../rtl/common/cz_rr_arb.sv
+../../rtl/net/cz_route.sv
+../../rtl/net/cz_rtr_input.sv
+../../rtl/net/cz_rtr_valloc.sv
+../../rtl/net/cz_rtr_salloc.sv
+../../rtl/net/cz_rtr_output.sv
+../../rtl/net/cz_rtr.sv
+cz_rtr_prop_fv.sv
+cz_rtr_prop_top.sv
