@@ -24,3 +24,4 @@ dv/home/tb_home_env.sv
 dv/home/tb_home.sv
 dv/home/tb_home_small.sv
 dv/home/tb_home_full.sv
+dv/sva/cz_home_sva.sv

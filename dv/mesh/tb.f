@@ -20,3 +20,4 @@ dv/mesh/tb_ni.sv
 dv/mesh/tb_mesh.sv
 dv/mesh/tb_mesh_k2.sv
 dv/mesh/tb_mesh_k8.sv
+dv/sva/cz_rtr_sva.sv

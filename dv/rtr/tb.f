@@ -11,3 +11,4 @@ dv/rtr/tb_rtr_pkg.sv
 dv/rtr/tb_rtr_env.sv
 dv/rtr/tb_rtr_req.sv
 dv/rtr/tb_rtr_rsp.sv
+dv/sva/cz_rtr_sva.sv

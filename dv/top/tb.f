@@ -9,3 +9,5 @@ dv/top/tb_top.sv
 dv/top/tb_top_k3.sv
 dv/top/tb_top_k7.sv
 dv/top/tb_top_k8.sv
+dv/sva/cz_rtr_sva.sv
+dv/sva/cz_home_sva.sv
