@@ -7,7 +7,11 @@ const
   VALUES: 2;
   MAX_ACKS: 2;
   LINE1_CACHE: 0;      -- the one cache that loads line 1
+  LINE1_USED: 1;       -- 0 leaves line 1 idle, and with it every victim
   PTRS: 1;             -- sharer pointers before an entry turns coarse
+  STORERS: 3;          -- caches 0 to STORERS-1 store to line 0
+  AMO_CACHES: 0;       -- caches 0 to AMO_CACHES-1 send AMOs on line 0
+  IOP_LINES: 0;        -- the I/O port uses lines 0 to IOP_LINES-1
 
 type
   Node: 0..NODES-1;
@@ -21,12 +25,12 @@ type
 
   MsgType: enum {
     -- class Q
-    GetS, GetM, Upgrade, PutE, PutM,
+    GetS, GetM, Upgrade, PutE, PutM, AMO, ReadOnce, WriteLine, WritePartial,
     -- class F
-    FwdGetS, FwdGetM, Inv, Recall, MemRead, MemWrite,
+    FwdGetS, FwdGetM, FwdReadOnce, Inv, Recall, MemRead, MemWrite,
     -- class R
     Data, Grant, InvAck, RecallAck, RecallData, CopyBack, PutAck, Unblock,
-    MemWriteAck
+    MemWriteAck, AmoResult, WriteDone
   };
 
   GrantKind: enum { GrantS, GrantE, GrantM };
@@ -42,10 +46,15 @@ type
     owner: boolean;
     dirty: boolean;
     val: Value;
+    iop: boolean;        -- the data goes to the I/O port (req unused)
+    home: boolean;       -- a MemRead whose Data goes to home
+    partial: boolean;    -- a MemWrite merged under a byte mask
   end;
 
   CopyState: enum { CopyI, CopyS, CopyE, CopyM };
-  Pending: enum { PendNone, PendGetS, PendGetM, PendUpgrade };
+  Pending: enum { PendNone, PendGetS, PendGetM, PendUpgrade, PendAmo };
+  IopPending: enum { IopNone, IopRead, IopWrite };
+  TrackerKind: enum { KindCache, KindAmo, KindReadOnce, KindWriteLine, KindWritePartial };
   WbState: enum { WbNone, WbE, WbM, WbServed };
 
   AgentLine: record
@@ -80,6 +89,16 @@ type
     wait_copyback: boolean;
     wait_memack: boolean;
     recalls: RecallCount;
+    kind: TrackerKind;
+    wait_data: boolean;  -- AMO or ReadOnce line still to come
+    merged: boolean;     -- WritePartial has dirty owner data to merge
+    base: Value;         -- line an AMO or a merge starts from
+    written: boolean;    -- the MemWrite of an AMO or DMA write is out
+  end;
+
+  IopLine: record
+    pend: IopPending;
+    have: boolean;
   end;
 
 var
@@ -95,6 +114,12 @@ var
   to_home_r: array [Cache] of array [Line] of Msg;
   to_home_copyback: array [Line] of Msg;
   to_home_memack: array [Line] of boolean;
+  -- I/O port and memory data for home
+  to_home_iop_q: array [Line] of Msg;
+  to_home_iop_unblock: array [Line] of boolean;
+  to_iop: array [Line] of Msg;
+  to_home_memdata: array [Line] of Msg;
+  iop: array [Line] of IopLine;
 
   agent: array [Cache] of array [Line] of AgentLine;
   dir: DirEntry;
@@ -119,12 +144,22 @@ end;
 -- that each line's misses take the other's way.
 function Uses(c: Cache; l: Line): boolean;
 begin
-  return l = 0 | c = LINE1_CACHE;
+  return l = 0 | c = LINE1_CACHE & LINE1_USED = 1;
 end;
 
 function Stores(c: Cache; l: Line): boolean;
 begin
-  return l = 0;
+  return l = 0 & c < STORERS;
+end;
+
+function SendsAmo(c: Cache; l: Line): boolean;
+begin
+  return l = 0 & c < AMO_CACHES;
+end;
+
+function IopUses(l: Line): boolean;
+begin
+  return l < IOP_LINES;
 end;
 
 function Quiet(): boolean;
@@ -135,6 +170,7 @@ begin
                agent[c][l].pend = PendNone & agent[c][l].wb = WbNone
                & isundefined(to_home_q[c][l].mtype)
              end
+           & iop[l].pend = IopNone & isundefined(to_home_iop_q[l].mtype)
          end;
 end;
 
@@ -190,6 +226,7 @@ begin
   m.req := r;
   m.grant := g;
   m.acks := a;
+  m.home := false;
   Post(to_mem_read[l], m);
 end;
 
@@ -198,6 +235,7 @@ var m: Msg;
 begin
   m := NewMsg(MemWrite);
   m.val := v;
+  m.partial := false;
   Post(to_mem_write[l], m);
 end;
 
@@ -239,7 +277,8 @@ end;
 procedure MaybeRetire(l: Line);
 begin
   if trk[l].busy & !trk[l].wait_unblock & !trk[l].wait_copyback
-     & !trk[l].wait_memack & trk[l].recalls = 0 then
+     & !trk[l].wait_memack & trk[l].recalls = 0 & !trk[l].wait_data
+     & (trk[l].kind = KindCache | trk[l].kind = KindReadOnce | trk[l].written) then
     FreeTracker(l);
   endif;
 end;
@@ -253,6 +292,10 @@ begin
   trk[l].wait_copyback := false;
   trk[l].wait_memack := false;
   trk[l].recalls := 0;
+  trk[l].kind := KindCache;
+  trk[l].wait_data := false;
+  trk[l].merged := false;
+  trk[l].written := false;
 end;
 
 function SharerCount(): 0..CACHES;
@@ -312,14 +355,15 @@ end;
 -- Home: directory victim
 -- The victim's way goes to the new line at once, and a tracker of its own
 -- recalls every live copy of the old line.
-procedure StartVictim(v: Line);
-var count: RecallCount;
+-- Recall every live copy that the entry names, the owner with its data
+procedure RecallEntry(v: Line; var count: RecallCount; var owned: boolean);
 begin
-  StartTracker(v, true);
   count := 0;
+  owned := false;
   if dir.state = DirO then
     SendRecall(dir.owner, v, true);
     count := 1;
+    owned := true;
   elsif dir.state = DirS then
     for c: Cache do
       if dir.sh[c] then
@@ -335,8 +379,114 @@ begin
       endif;
     end;
   endif;
+end;
+
+procedure StartVictim(v: Line);
+var count: RecallCount; owned: boolean;
+begin
+  StartTracker(v, true);
+  RecallEntry(v, count, owned);
   trk[v].recalls := count;
   MaybeRetire(v);
+end;
+
+-- Home: the write of an AMO or a DMA write, once every copy is recalled
+-- and an AMO has its line. AmoResult and WriteDone go with the MemWrite,
+-- and the line stays busy until MemWriteAck.
+procedure HomeWrite(l: Line);
+var m: Msg; a: Msg; nv: Value;
+begin
+  if trk[l].busy & !trk[l].victim & trk[l].kind != KindCache
+     & trk[l].kind != KindReadOnce & !trk[l].written & trk[l].recalls = 0
+     & !trk[l].wait_data then
+    trk[l].written := true;
+    m := NewMsg(MemWrite);
+    m.partial := false;
+    if trk[l].kind = KindAmo then
+      assert trk[l].base = last_write[l] "AMO applied to a stale line";
+      nv := (trk[l].base + 1) % VALUES;
+      m.val := nv;
+      a := NewMsg(AmoResult);
+      a.val := trk[l].base;
+      Post(to_agent_r[trk[l].req][l], a);
+    else
+      if trk[l].kind = KindWriteLine then
+        nv := (last_write[l] + 1) % VALUES;
+        m.val := nv;
+      elsif trk[l].merged then
+        -- dirty owner data merged under the byte mask, full line written
+        nv := (trk[l].base + 1) % VALUES;
+        m.val := nv;
+      else
+        -- memory merges the new bytes into its own copy
+        nv := (last_write[l] + 1) % VALUES;
+        m.partial := true;
+      endif;
+      Post(to_iop[l], NewMsg(WriteDone));
+    endif;
+    last_write[l] := nv;
+    Post(to_mem_write[l], m);
+    trk[l].wait_memack := true;
+  endif;
+end;
+
+-- Home: AMO, WriteLine and WritePartial recall every copy, the requester's
+-- own included, and leave the entry invalid. A miss takes the way.
+procedure HomeRecallRequest(l: Line; k: TrackerKind; r: Cache);
+var hit: boolean; count: RecallCount; owned: boolean; m: Msg;
+begin
+  hit := dir.valid & dir.line = l;
+  if !hit & dir.valid then
+    StartVictim(dir.line);
+  endif;
+  StartTracker(l, false);
+  trk[l].kind := k;
+  if k = KindAmo then
+    trk[l].req := r;
+  endif;
+  count := 0;
+  owned := false;
+  if hit then
+    RecallEntry(l, count, owned);
+  endif;
+  trk[l].recalls := count;
+  if k = KindAmo then
+    trk[l].wait_data := true;
+    if !owned then
+      m := NewMsg(MemRead);
+      m.home := true;
+      Post(to_mem_read[l], m);
+    endif;
+  endif;
+  undefine dir;
+  dir.valid := false;
+  HomeWrite(l);
+end;
+
+-- Home: ReadOnce is forwarded to an owner, which keeps its state, and is
+-- otherwise read from memory through home. The entry is unchanged.
+procedure HomeReadOnce(l: Line);
+var hit: boolean; m: Msg;
+begin
+  hit := dir.valid & dir.line = l;
+  StartTracker(l, false);
+  trk[l].kind := KindReadOnce;
+  trk[l].wait_unblock := true;
+  if hit & dir.state = DirO then
+    m := NewMsg(FwdReadOnce);
+    m.iop := true;
+    Post(to_agent_f[dir.owner][l], m);
+  else
+    if !hit & dir.valid then
+      StartVictim(dir.line);
+      undefine dir;
+      dir.valid := false;
+    endif;
+    trk[l].wait_data := true;
+    m := NewMsg(MemRead);
+    m.home := true;
+    Post(to_mem_read[l], m);
+  endif;
 end;
 
 -- Home: can the request be taken now, or must it sleep
@@ -394,6 +544,11 @@ var t: MsgType; hit: boolean; a: Msg;
 begin
   t := m.mtype;
   hit := dir.valid & dir.line = l;
+
+  if t = AMO then
+    HomeRecallRequest(l, KindAmo, r);
+    return;
+  endif;
 
   -- writebacks: only the owner's Put changes the entry, and a Put that
   -- misses takes no way
@@ -468,12 +623,26 @@ begin
       trk[l].wait_memack := true;
     endif;
   elsif m.mtype = RecallAck | m.mtype = RecallData then
-    assert trk[l].busy & trk[l].victim & trk[l].recalls > 0 "unexpected recall answer";
+    assert trk[l].busy & trk[l].recalls > 0 & !trk[l].written
+      & (trk[l].victim | trk[l].kind = KindAmo | trk[l].kind = KindWriteLine
+         | trk[l].kind = KindWritePartial) "unexpected recall answer";
     trk[l].recalls := trk[l].recalls - 1;
-    if m.mtype = RecallData & m.dirty then
-      SendMemWrite(l, m.val);
-      trk[l].wait_memack := true;
+    if m.mtype = RecallData then
+      if trk[l].victim then
+        if m.dirty then
+          SendMemWrite(l, m.val);
+          trk[l].wait_memack := true;
+        endif;
+      elsif trk[l].kind = KindAmo then
+        trk[l].base := m.val;
+        trk[l].wait_data := false;
+      elsif trk[l].kind = KindWritePartial & m.dirty then
+        trk[l].base := m.val;
+        trk[l].merged := true;
+      endif;
+      -- WriteLine discards the owner's data
     endif;
+    HomeWrite(l);
   else
     error "unexpected message at home";
   endif;
@@ -522,6 +691,20 @@ begin
       Post(to_home_r[c][l], a);
     endif;
 
+  elsif m.mtype = FwdReadOnce then
+    -- the owner keeps its state, a writeback buffer keeps its data
+    if owned then
+      v := agent[c][l].val;
+    elsif from_wb then
+      v := agent[c][l].wbval;
+    else
+      error "FwdReadOnce without an owned copy";
+    endif;
+    assert v = last_write[l] "ReadOnce served stale data";
+    a := NewMsg(Data);
+    a.val := v;
+    Post(to_iop[l], a);
+
   elsif m.mtype = Inv then
     -- a coarse Inv can reach a writeback that home has already taken, so
     -- the buffer is left alone
@@ -562,6 +745,9 @@ begin
     agent[c][l].granted := true;
     agent[c][l].grant := GrantM;
     agent[c][l].acks := agent[c][l].acks + m.acks;
+  elsif m.mtype = AmoResult then
+    assert agent[c][l].pend = PendAmo "unexpected AmoResult";
+    ClearPending(c, l);
   elsif m.mtype = PutAck then
     assert agent[c][l].wb != WbNone "unexpected PutAck";
     agent[c][l].wb := WbNone;
@@ -580,8 +766,14 @@ begin
   undefine to_agent_r;
   undefine to_home_r;
   undefine to_home_copyback;
+  undefine to_home_iop_q;
+  undefine to_iop;
+  undefine to_home_memdata;
   for l: Line do
     to_home_memack[l] := false;
+    to_home_iop_unblock[l] := false;
+    undefine iop[l];
+    iop[l].pend := IopNone;
     for c: Cache do
       to_agent_invacks[c][l] := 0;
       undefine agent[c][l];
@@ -638,6 +830,16 @@ ruleset c: Cache; l: Line do
     agent[c][l].copy := CopyM;
     agent[c][l].val := (agent[c][l].val + 1) % VALUES;
     last_write[l] := agent[c][l].val;
+  end;
+
+  rule "AMO"
+    SendsAmo(c, l) & !draining &
+    agent[c][l].pend = PendNone & agent[c][l].wb = WbNone
+  ==>
+  begin
+    StartPending(c, l, PendAmo);
+    agent[c][l].have := false;
+    Post(to_home_q[c][l], NewMsg(AMO));
   end;
 
   -- the L2 keeps an S line while its Upgrade is pending
@@ -771,21 +973,129 @@ ruleset l: Line do
   rule "memory takes MemRead"
     !Empty(to_mem_read[l])
   ==>
-  var m: Msg;
+  var m: Msg; d: Msg;
   begin
     m := to_mem_read[l];
     undefine to_mem_read[l];
-    SendData(m.req, l, m.grant, m.acks, mem[l]);
+    if m.home then
+      d := NewMsg(Data);
+      d.val := mem[l];
+      Post(to_home_memdata[l], d);
+    else
+      SendData(m.req, l, m.grant, m.acks, mem[l]);
+    endif;
   end;
 
   rule "memory takes MemWrite"
     !Empty(to_mem_write[l])
   ==>
   begin
-    mem[l] := to_mem_write[l].val;
+    if to_mem_write[l].partial then
+      mem[l] := (mem[l] + 1) % VALUES;
+    else
+      mem[l] := to_mem_write[l].val;
+    endif;
     undefine to_mem_write[l];
     assert !to_home_memack[l] "second MemWriteAck";
     to_home_memack[l] := true;
+  end;
+
+end;
+
+-- I/O port
+
+ruleset l: Line do
+
+  rule "DMA read"
+    IopUses(l) & !draining & iop[l].pend = IopNone
+  ==>
+  begin
+    iop[l].pend := IopRead;
+    iop[l].have := false;
+    Post(to_home_iop_q[l], NewMsg(ReadOnce));
+  end;
+
+  rule "DMA line write"
+    IopUses(l) & !draining & iop[l].pend = IopNone
+  ==>
+  begin
+    iop[l].pend := IopWrite;
+    Post(to_home_iop_q[l], NewMsg(WriteLine));
+  end;
+
+  rule "DMA partial write"
+    IopUses(l) & !draining & iop[l].pend = IopNone
+  ==>
+  begin
+    iop[l].pend := IopWrite;
+    Post(to_home_iop_q[l], NewMsg(WritePartial));
+  end;
+
+  rule "home takes DMA request"
+    !Empty(to_home_iop_q[l]) & HomeCanTake(to_home_iop_q[l].mtype, l)
+  ==>
+  var t: MsgType;
+  begin
+    t := to_home_iop_q[l].mtype;
+    undefine to_home_iop_q[l];
+    if t = ReadOnce then
+      HomeReadOnce(l);
+    elsif t = WriteLine then
+      HomeRecallRequest(l, KindWriteLine, 0);
+    else
+      HomeRecallRequest(l, KindWritePartial, 0);
+    endif;
+  end;
+
+  -- the port sends Unblock as soon as its read data is in
+  rule "I/O port takes reply"
+    !Empty(to_iop[l])
+  ==>
+  var m: Msg;
+  begin
+    m := to_iop[l];
+    undefine to_iop[l];
+    if m.mtype = Data then
+      assert iop[l].pend = IopRead & !iop[l].have "unexpected Data at the I/O port";
+      assert !to_home_iop_unblock[l] "second I/O port Unblock";
+      to_home_iop_unblock[l] := true;
+    else
+      assert m.mtype = WriteDone & iop[l].pend = IopWrite "unexpected WriteDone";
+    endif;
+    undefine iop[l];
+    iop[l].pend := IopNone;
+  end;
+
+  rule "home takes DMA Unblock"
+    to_home_iop_unblock[l]
+  ==>
+  begin
+    to_home_iop_unblock[l] := false;
+    assert trk[l].busy & trk[l].kind = KindReadOnce & trk[l].wait_unblock
+      "unexpected I/O port Unblock";
+    trk[l].wait_unblock := false;
+    MaybeRetire(l);
+  end;
+
+  rule "home takes memory Data"
+    !Empty(to_home_memdata[l])
+  ==>
+  var m: Msg; d: Msg;
+  begin
+    m := to_home_memdata[l];
+    undefine to_home_memdata[l];
+    assert trk[l].busy & !trk[l].victim & trk[l].wait_data "unexpected Data at home";
+    trk[l].wait_data := false;
+    if trk[l].kind = KindReadOnce then
+      assert m.val = last_write[l] "ReadOnce read stale memory";
+      d := NewMsg(Data);
+      d.val := m.val;
+      Post(to_iop[l], d);
+    else
+      trk[l].base := m.val;
+      HomeWrite(l);
+    endif;
+    MaybeRetire(l);
   end;
 
 end;
