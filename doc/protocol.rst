@@ -899,11 +899,26 @@ that an agent never has two F messages for one line outstanding. Line 0 is
 loaded, stored, upgraded and evicted (silently from S, with PutE and PutM)
 by all three caches. Line 1 is only loaded and evicted by one cache.
 
+The AMO and DMA flows are switched on by constants. Caches send AMOs on line
+0 from any state, and the home recalls every copy, the requester's own
+included, takes the line from the owner's RecallData or from a MemRead of
+its own, writes the new value and answers AmoResult. An I/O port sends
+ReadOnce, WriteLine and WritePartial, one at a time per line. ReadOnce is
+forwarded to an owner, which answers the port from its L2 copy or its
+writeback buffer and keeps its state, and is otherwise read from memory
+through the home. WriteLine and WritePartial recall every copy, and the
+owner's RecallData is discarded by WriteLine and merged by WritePartial when
+it is dirty. Data values are counted modulo two, so a write is an increment
+of the line's value, and a partial write without dirty data is an increment
+done by memory on its own copy. An AMO or DMA write that misses takes the
+way, and the entry ends invalid.
+
 It checks:
 
 * single writer (at most one E or M copy, and no S copy beside it),
 * every valid copy holds the last value written to its line (two data
   values, with a store changing the value),
+* an AMO is applied to the last value written, and ReadOnce returns it,
 * memory holds the last write whenever no cache owns the line and no
   transaction is open on it,
 * every message is expected by its receiver (the "x" cells above are
@@ -939,18 +954,38 @@ on the environment, some tracker must start or retire at least once every
    * - message model, two pointers
      - 4,095,412
      - 23
+   * - message model, AMOs from caches 0 and 1, cache 2 loads only
+     - 4,588,848
+     - 108
+   * - message model, DMA on line 0, line 1 idle
+     - 2,164,784
+     - 44
+   * - message model, DMA on line 0, victims, cache 0 stores
+     - 6,717,480
+     - 131
    * - home pipeline model, three trackers, two line buffers
      - 3,223,324
      - 36
 
 The times are for the check alone on eight cores. Generating and compiling
-each verifier adds about 20 seconds.
+each verifier adds about 20 seconds. The three AMO and DMA rows were
+measured on a machine shared with other jobs (a load of about 50), where
+the first row took 398 seconds instead of 26, so they are upper bounds.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The message model leaves out AMO, ReadOnce, WriteLine and WritePartial, the
-error responses, the L2 port handshakes (a fill and its Unblock are one
+The message model checks the AMO and DMA flows only in the three reduced
+configurations of the table. With AMOs and DMA together the model passed 6
+million states, and DMA with two storing caches and victims passed 8
+million, without finishing in five minutes on the shared machine, so AMOs
+and DMA never run in one configuration, the AMO configuration lets only two
+caches store and send AMOs, and the DMA configurations either leave line 1
+idle (no victims) or let only cache 0 store. The I/O port uses line 0 only,
+and the models use one sharer pointer for these flows. Byte masks are not
+modelled: a partial write changes the whole value, which is enough to tell
+a merge with the owner's dirty data from a write over memory. The model
+also leaves out the error responses, the L2 port handshakes (a fill and its Unblock are one
 step) and the network's finite buffers, whose deadlock freedom rests on the
 argument above rather than on the model. With one pointer, S1 entries are
 not reachable (two sharers already make the entry coarse), so the Grant path
@@ -1113,3 +1148,24 @@ rule of a passing model, and they are not part of ``make model``.
        of every F message, and a Recall has none.
      - ``req`` is read only for forwards and Invs. In the RTL a Recall's
        ``req`` is zero and ignored.
+   * - readonce_late_check
+     - Message model, a modelling slip. The I/O port compared its ReadOnce
+       data with the line's last write when the data arrived, but an owner
+       in M keeps storing after it has answered the forward.
+     - The value is checked where it is read, at the owner or at home for
+       a memory read.
+   * - amo_dirty_owner
+     - Faulty variant. Cache 0 gets X in M and stores v1. Cache 1 sends an
+       AMO on X. Home recalls cache 0 with ``owner``, and in the variant it
+       also reads memory and applies the AMO to the memory value v0.
+     - The AMO takes the line from the owner's RecallData. The variant
+       fails "AMO applied to a stale line". The test checks that cache 1's
+       AmoResult holds v1 and that memory then holds the AMO applied to v1.
+   * - partial_dirty_owner
+     - Faulty variant. Cache 1 gets X in M and stores v1. The I/O port
+       sends WritePartial on X. Home recalls cache 1, which answers with
+       dirty RecallData, and in the variant home writes the new bytes over
+       memory (v0) with the mask and drops the dirty data.
+     - Dirty RecallData is merged under the mask and written as a full
+       line. The variant fails "memory is current when no cache owns the
+       line". The test checks that memory holds v1 with the new bytes.
