@@ -255,10 +255,39 @@ assertion                   checks
                             that output, or once its wait has run out
 ==========================  =================================================
 
-The grant bound is stated as the lone-request property of each allocator.
-A head that is alone at zero load wins its VC in the cycle it asks and the
-switch in the next cycle. Grants are one-hot by the arbiters' own
-assertions.
+Grants are one-hot by the arbiters' own assertions, and a lone request to
+either allocator is granted in the cycle it is made.
+
+Grant bound
+~~~~~~~~~~~
+
+An input VC is ready when it holds an output VC and has a flit and a credit
+for it, or when its front flit is a head that can use a port (one of the
+VCs that it may take at its preferred or fallback port is free and has a
+credit). A ready VC is granted by the switch allocator, or by the VC
+allocator for a multi-flit head, within a bound that counts the cycles in
+which it stays ready:
+
+==============  ================  ===================
+input           request router    response router
+==============  ================  ===================
+mesh input      10 cycles         20 cycles
+local input     40 cycles         80 cycles
+==============  ================  ===================
+
+The bound is ``NUM_VC`` times 5 on a mesh input. The input arbiter moves
+only when its pick wins, so at most ``NUM_VC - 1`` other VCs of the port are
+served first. Each of them, and then our VC, asks for one output, whose
+arbiter moves past every winner, so it loses to each of the other four
+inputs at most once. On the local input every VC ahead of ours may first be
+held off the last credit of a mesh output for 15 cycles, which gives
+``NUM_VC`` times 20.
+
+The bound assumes that the VC picked by the input arbiter keeps asking
+until it wins. A single-flit packet can lose its free output VC while it
+waits (another input claims it), and the input arbiter then offers the next
+VC for that cycle, so the pick can move back and forth between outputs.
+The proof in section Formal decides whether this breaks the bound.
 
 Verification
 ------------
