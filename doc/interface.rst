@@ -233,9 +233,7 @@ set in three cases:
 * the memory read behind the data ended with SLVERR or DECERR on some beat.
   The L2 installs the line in the granted state as usual, and the data is
   not to be trusted;
-* an AMO in a build without the AMO unit. In this release no build contains
-  the AMO unit, so every AMO completes with FILL_AMO and ``err`` set, and
-  ``data`` must be ignored. The line is not touched by the fabric;
+* an AMO that fails (see AMOs). ``data`` must then be ignored;
 * a request that home cannot serve because its directory set holds a
   retired way (see Errors). GetS then completes with FILL_S, GetM and
   Upgrade with FILL_M, and the data is not defined.
@@ -276,13 +274,47 @@ at that moment.
 AMOs
 ~~~~
 
-In this release every AMO completes with FILL_AMO and ``err`` set, whatever
-the build, and has no effect on memory or on any cache. The planned AMO unit
-executes AMOSWAP, AMOADD, AMOAND, AMOOR, AMOXOR, AMOMIN, AMOMAX, AMOMINU and
-AMOMAXU on words and doublewords at the line's home. Home first recalls every
-copy of the line, the requester's included, then applies the operation,
-writes the line to memory and returns the old value in FILL_AMO. A build
-with ``CZ_NO_AMO`` will keep answering with ``err`` set.
+An L2 may send an AMO for a line in any state, I included. The agent
+forwards it to the line's home, which serializes it with every other
+request for the line. Home recalls every copy of the line, the requester's
+own included, so while its AMO is outstanding the L2 may get a PROBE_INV for
+the line and must answer it like any other probe, with the data when it
+holds the line in E or M. Home then reads the line from that answer or from
+memory, applies the operation, writes the line to memory and returns the
+old value, and the agent completes the AMO with a one-beat FILL_AMO.
+FILL_AMO installs nothing. The line stays in the state the probes left it
+in, which after a successful AMO is I, so a later load or store of the line
+misses as usual.
+
+The operation is AMOSWAP, AMOADD, AMOXOR, AMOAND, AMOOR, AMOMIN, AMOMAX
+(signed), AMOMINU or AMOMAXU (unsigned), added or compared at the size of
+the operand. A word AMO reads and writes the 4 bytes at ``offset`` and a
+doubleword AMO the 8 bytes there, and no other byte of the line changes.
+The old value comes back in ``data[63:0]``, a word sign-extended to 64 bits.
+The rest of ``data`` is not defined.
+
+=================================================  ==========================  ===================
+AMO                                                FILL_AMO                    memory
+=================================================  ==========================  ===================
+aligned, known ``amo_op``, memory read good        ``err`` 0, old value        new value written
+``offset`` not a multiple of the size              ``err`` 1                   unchanged
+(``offset[1:0]`` of a word, ``offset[2:0]`` of a
+doubleword)
+``amo_op`` not one of the nine operations          ``err`` 1                   unchanged
+memory read behind the line ended with SLVERR or   ``err`` 1                   unchanged
+DECERR
+line whose directory set holds a retired way,      ``err`` 1                   unchanged
+on a miss (see Errors)
+any AMO in a build with ``CZ_NO_AMO``              ``err`` 1                   unchanged
+=================================================  ==========================  ===================
+
+``amo_dw`` is one bit, so every AMO has a known size. The L2 must be ready
+for a PROBE_INV of the line while any AMO is outstanding, whatever its
+outcome. In a build with ``CZ_NO_AMO`` the agent answers at once, sends no
+message and leaves every copy of the line, the L2's own included, as it
+is. Like any request, an AMO waits in the fabric while the tile's eviction
+of its line has not been acknowledged by home, and the L2 must not send it
+while it has another request outstanding for the line.
 
 Memory masters
 --------------
@@ -378,7 +410,7 @@ word holding nodes 32 to 63.
 offset  name                access  contents                                        reset
 ======  ==================  ======  ==============================================  ===========
 0x000   ID                  RO      part and version                                0x435A0100
-0x004   CONFIG              RO      mesh size and build                             0x00014008
+0x004   CONFIG              RO      mesh size and build                             0x000F4008
 0x008   CONTROL             WO      COMMIT, WAVE_START                              0x00000000
 0x00C   STATUS              RO      commit and summary status                       0x00000004
 0x010   IRQ_ENABLE          RW      interrupt enable by cause                       0x00000000
@@ -404,6 +436,8 @@ offset  name                access  contents                                    
 0x064   ERR_PENDING_HI      RO                                                      0x00000000
 0x068   UNREACH_PENDING_LO  RO      tile reports unreachable nodes, by node         0x00000000
 0x06C   UNREACH_PENDING_HI  RO                                                      0x00000000
+0x078   ERR_LOST_LO         RO      tile counted errors its record does not hold    0x00000000
+0x07C   ERR_LOST_HI         RO                                                      0x00000000
 0x100   REMAP[i]            RW      home node of remap index i, at 0x100 + 4*i      see below
 ======  ==================  ======  ==============================================  ===========
 
@@ -430,8 +464,8 @@ bits     field     value
 3:0      MESH_K    K
 14:8     TILES     K*K
 16       FT        1 unless the build has ``CZ_NO_FT``
-17       AMO       1 when the AMO unit is built (0 in this release)
-18       IOP       1 when the I/O port is built (0 in this release)
+17       AMO       1 unless the build has ``CZ_NO_AMO``
+18       IOP       1 unless the build has ``CZ_NO_IOP``
 19       WAVE      1 when the reachability wave is built (as FT)
 =======  ========  =====================================================
 
@@ -471,6 +505,8 @@ bit    field       meaning
 2      WAVE_DONE   every alive tile reports its reachability wave done
 3      IRQ         value of ``o_irq``
 4      UNREACH     some alive tile reports unreachable live nodes
+5      ERR_LOST    some alive tile has counted an error that its record does
+                   not hold (ERR_LOST is not zero)
 =====  ==========  ===========================================================
 
 WAVE_DONE resets to 1 and reads 0 while any alive tile runs a wave.
@@ -521,9 +557,10 @@ ERR_INFO (0x020):
 bits     field     meaning
 =======  ========  ===============================================================
 0        VALID     the tile holds an error record
+1        LOST      COUNT is 2 or more, so an error was counted but not recorded
 7:4      CODE      ``cz_err_e`` code of the first error since the last clear
 12:8     MSG       ``cz_msg_e`` type of the message that was being handled
-31:16    COUNT     errors logged since the last clear, first included, saturating
+31:16    COUNT     errors reported since the last clear, first included, saturating
 =======  ========  ===============================================================
 
 ERR_LINE_LO (0x024) holds bits [31:0] of the recorded line (address bits
@@ -554,7 +591,9 @@ link is removed from both networks.
 ERR_PENDING (0x060, 0x064) bit ``n`` is set while node ``n`` is alive and has
 a cause set whose IRQ_ENABLE bit is 1. UNREACH_PENDING (0x068, 0x06C) bit
 ``n`` is set while node ``n`` is alive and reports unreachable live nodes
-(always zero in builds with ``CZ_NO_FT``).
+(always zero in builds with ``CZ_NO_FT``). ERR_LOST (0x078, 0x07C) bit ``n``
+is set while node ``n`` is alive and its ERR_INFO.LOST is set. It follows
+the tile within three cycles and is cleared by ERR_CLEAR of that node.
 
 REMAP[i] (0x100 + 4*i, i = 0 to 63) holds in bits 5:0 the home node of remap
 index ``i``. Its reset value is the node of tile ``j = i mod (K*K)``, which
@@ -583,6 +622,30 @@ Each tile keeps its own error record and cause bits:
   and line), and a count of all errors since then;
 * a count of corrected directory errors (SBE_COUNT);
 * one cause bit per error code, cleared through IRQ_STATUS.
+
+Several units of a tile can report an error in the same cycle. Every
+report is counted in ERR_INFO.COUNT and sets its own cause bit. When the
+tile holds no record, the report of the first source in the table below
+becomes the record. Every other report of that cycle, and every report
+while a record is held, is counted only, and ERR_INFO.LOST and the tile's
+bit in ERR_LOST are set. For example, an unexpected message at the agent in
+the same cycle as an unreachable drop at the network interface of a tile
+with no record leaves the agent's record, COUNT 2, LOST 1 and cause bits 2
+and 3 set.
+
+======  =======================  ==============================================
+source  unit                     reports
+======  =======================  ==============================================
+0       home (``cz_home``)       DIR_DBE, UNEXPECTED
+1       agent (``cz_agent``)     UNEXPECTED
+2       network interface        UNREACHABLE
+3       memory bridge            AXI, UNEXPECTED (bridge tiles only)
+4       I/O port                 DMA (node 0 only, planned)
+======  =======================  ==============================================
+
+Each unit reports at most one error a cycle. Corrected directory errors are
+counted in SBE_COUNT and set cause DIR_SBE, and never take the record or
+count in COUNT.
 
 =========================================  ==============================================
 error                                      what the fabric does
@@ -629,7 +692,9 @@ probe for a line whose Put waits           L2 answers from the line it kept, the
 probe for a line with a request pending    answered from the L2's present state (I for a GetS or GetM)
 PutM crossing another tile's GetM          the other tile gets the PutM's data, the PutM is discarded
 Upgrade whose S copy was invalidated       completes with FILL_M and current data
-AMO, any build of this release             FILL_AMO with ``err`` set, no other effect
+AMO and other requests to one line         serialized at home in arrival order, which is free. The AMO
+                                           reads the value the earlier requests left.
+AMO from an L2 that holds the line         PROBE_INV for the line before FILL_AMO
 request to a set with a retired way        hit: served. Miss: error fill, see Fills.
 unreachable destination                    message dropped and logged, its transaction does not finish
 two writes or a read and a write to one    never outstanding together on the memory masters
@@ -680,6 +745,6 @@ CZ_NO_IOP               the DMA slave answers every request with DECERR
 CZ_NO_FT                routers use plain minimal adaptive routing, CONFIG.FT reads 0
 ======================  ================================================================
 
-The port list is the same in every build. In this release the AMO unit and
-the I/O port are not built in any build, so the first two rows describe the
-default build as well.
+The port list is the same in every build. In this release the I/O port is
+not built in any build, so the CZ_NO_IOP row describes the default build as
+well.
