@@ -93,6 +93,7 @@ module cz_home_sva (
 
   // Associative arrays are updated with blocking assignments, so this is a
   // plain always block.
+  // verilator lint_off BLKSEQ
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       writer.delete();
@@ -111,7 +112,8 @@ module cz_home_sva (
       if (f_take && f_hdr.msg == MSG_INV) begin
         invs[f_hdr.line] = invs.exists(f_hdr.line) ? invs[f_hdr.line] + 1 : 1;
       end
-      if (f_take && f_hdr.msg == MSG_MEMREAD && f_hdr.grant == GRANT_M) begin
+      if (f_take && f_hdr.msg == MSG_MEMREAD && f_hdr.dunit == UNIT_AGENT
+          && f_hdr.grant == GRANT_M) begin
         acks[f_hdr.line] = 32'(f_hdr.acks);
       end
       if (t_take && t_hdr.msg == MSG_GRANT) acks[t_hdr.line] = 32'(t_hdr.acks);
@@ -121,6 +123,7 @@ module cz_home_sva (
       end
     end
   end
+  // verilator lint_on BLKSEQ
 
   a_single_writer :
   assert property (@(posedge i_clk) i_rst_n |-> writer_ok);

@@ -5,7 +5,9 @@
 module cz_home_prop_fv #(
     parameter int unsigned K = 2,
     parameter int unsigned DIR_SETS = 4,
-    parameter int unsigned SLOTS = 8
+    parameter int unsigned SLOTS = 8,
+    // AMOs from the tiles, for a home that has the AMO unit
+    parameter bit AMO_ON = 1'b1
 ) (
     input  logic       i_clk,
     input  logic       i_rst_n,
@@ -116,7 +118,8 @@ module cz_home_prop_fv #(
       .o_sbe      (sbe)
   );
 
-  // Tile state per line as the agents see it
+  // Tile state per line as the agents see it. An AMO leaves the L2's copy
+  // as it is until the home recalls it.
   line_state_e state_r  [2][2];
   logic        req_r    [2][2];
   logic        wb_r     [2][2];
@@ -162,7 +165,8 @@ module cz_home_prop_fv #(
       3'd1: q_msg = MSG_GETM;
       3'd2: q_msg = MSG_UPGRADE;
       3'd3: q_msg = MSG_PUTE;
-      default: q_msg = MSG_PUTM;
+      3'd4: q_msg = MSG_PUTM;
+      default: q_msg = MSG_AMO;
     endcase
     q_hdr = '0;
     q_hdr.dst = HOME_NODE;
@@ -175,11 +179,12 @@ module cz_home_prop_fv #(
     unique case (q_msg)
       MSG_GETS, MSG_GETM: q_legal = q_legal && state_r[i_q_tile][i_q_line] == L_I;
       MSG_UPGRADE: q_legal = q_legal && state_r[i_q_tile][i_q_line] == L_S;
+      MSG_AMO: q_legal = q_legal && AMO_ON;
       default: q_legal = q_legal && state_r[i_q_tile][i_q_line] == L_O;
     endcase
   end
 
-  assign q_start = i_q_go && !q_busy_r && q_legal && i_q_kind <= 3'd4;
+  assign q_start = i_q_go && !q_busy_r && q_legal && i_q_kind <= 3'd5;
   assign rxq_valid = q_busy_r;
   assign rxq_flit = q_flit_r;
 
@@ -190,8 +195,9 @@ module cz_home_prop_fv #(
       q_flit_r <= '0;
     end else if (q_start) begin
       q_busy_r <= 1'b1;
-      q_left_r <= q_msg == MSG_PUTM ? 3'd4 : 3'd0;
-      q_flit_r <= '{head: 1'b1, tail: q_msg != MSG_PUTM, payload: cz_payload_t'(q_hdr)};
+      q_left_r <= 3'(cz_msg_data_flits(q_msg, 1'b0));
+      q_flit_r <= '{head: 1'b1, tail: cz_msg_data_flits(q_msg, 1'b0) == '0,
+                    payload: cz_payload_t'(q_hdr)};
     end else if (q_busy_r && rxq_ready) begin
       if (q_left_r == '0) begin
         q_busy_r <= 1'b0;
@@ -213,7 +219,7 @@ module cz_home_prop_fv #(
 
   always_comb begin
     r_pick = slots_r[i_r_slot];
-    r_has_data = r_pick.msg == MSG_COPYBACK || r_pick.msg == MSG_RECALLDATA;
+    r_has_data = r_pick.msg inside {MSG_COPYBACK, MSG_RECALLDATA, MSG_DATA};
     r_out_hdr = '0;
     r_out_hdr.dst = HOME_NODE;
     r_out_hdr.src = r_pick.src;
@@ -277,8 +283,14 @@ module cz_home_prop_fv #(
                        grant: GRANT_S};
         end
         MSG_MEMREAD: begin
-          f_owe[1] = '{valid: 1'b1, msg: MSG_UNBLOCK, trk: f_hdr.trk, src: f_hdr.req,
-                       line: f_line, acks: 3'(f_hdr.acks), tile: f_req_tile, grant: f_hdr.grant};
+          if (f_hdr.dunit == UNIT_HOME) begin
+            f_owe[0] = '{valid: 1'b1, msg: MSG_DATA, trk: f_hdr.trk, src: bridge_of(f_line),
+                         line: f_line, acks: '0, tile: 1'b0, grant: GRANT_S};
+          end else begin
+            f_owe[1] = '{valid: 1'b1, msg: MSG_UNBLOCK, trk: f_hdr.trk, src: f_hdr.req,
+                         line: f_line, acks: 3'(f_hdr.acks), tile: f_req_tile,
+                         grant: f_hdr.grant};
+          end
         end
         MSG_MEMWRITE: begin
           f_owe[0] = '{valid: 1'b1, msg: MSG_MEMWRITEACK, trk: f_hdr.trk, src: bridge_of(f_line),
@@ -354,6 +366,9 @@ module cz_home_prop_fv #(
       if (r_take && r_hdr.msg == MSG_PUTACK && is_tile(r_hdr.dst) && is_line(r_hdr.line)) begin
         wb_r[r_tile][r_line] <= 1'b0;
       end
+      if (r_take && r_hdr.msg == MSG_AMORESULT && is_tile(r_hdr.dst) && is_line(r_hdr.line)) begin
+        req_r[r_tile][r_line] <= 1'b0;
+      end
       // The requester holds the line once it sends its Unblock
       if (r_start && r_pick.msg == MSG_UNBLOCK) begin
         req_r[r_pick.tile][r_pick.line] <= 1'b0;
@@ -393,7 +408,7 @@ module cz_home_prop_fv #(
       if (h.msg == MSG_PUTE || h.msg == MSG_PUTM) writer_clear[h.src.x[0]][h.line == LINE1] = 1'b1;
     end
     if (f_take && is_tile(f_hdr.req) && (f_hdr.msg == MSG_FWDGETM
-        || f_hdr.msg == MSG_MEMREAD && f_hdr.grant != GRANT_S)) begin
+        || f_hdr.msg == MSG_MEMREAD && f_hdr.dunit == UNIT_AGENT && f_hdr.grant != GRANT_S)) begin
       writer_set[f_req_tile][f_line] = 1'b1;
     end
     if (r_take && is_tile(r_hdr.dst) && (r_hdr.msg == MSG_GRANT
@@ -434,7 +449,7 @@ module cz_home_prop_fv #(
   logic acks_ok;
   logic unblock_start;
 
-  assign f_acks = f_take && f_hdr.msg == MSG_MEMREAD && f_hdr.grant == GRANT_M;
+  assign f_acks = f_take && f_hdr.msg == MSG_MEMREAD && f_hdr.dunit == UNIT_AGENT && f_hdr.grant == GRANT_M;
   assign r_acks = r_take && r_hdr.msg == MSG_GRANT;
   assign unblock_start = r_start && r_pick.msg == MSG_UNBLOCK;
 

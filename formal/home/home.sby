@@ -15,10 +15,12 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions -G K=2 -G DIR_SETS=4 cz_pkg.sv cz_home_pkg.sv cz_rr_arb.sv cz_ram_sp.sv cz_dir_ecc_enc.sv cz_dir_ecc_chk.sv cz_dir_ecc_fix.sv cz_dir_match.sv cz_dir_victim.sv cz_dir.sv cz_home_lbuf.sv cz_home_trk.sv cz_home_seq.sv cz_home_tx.sv cz_home_action.sv cz_home_resp.sv cz_home_pipe.sv cz_home.sv cz_home_prop_fv.sv --top cz_home_prop_fv
+read_slang --ignore-assertions -G K=2 -G DIR_SETS=4 cz_pkg.sv cz_home_pkg.sv cz_rr_arb.sv cz_ram_sp.sv cz_amo.sv cz_dir_ecc_enc.sv cz_dir_ecc_chk.sv cz_dir_ecc_fix.sv cz_dir_match.sv cz_dir_victim.sv cz_dir.sv cz_home_lbuf.sv cz_home_trk.sv cz_home_seq.sv cz_home_tx.sv cz_home_action.sv cz_home_resp.sv cz_home_pipe.sv cz_home_amo.sv cz_home.sv cz_home_prop_fv.sv --top cz_home_prop_fv
 read_slang cz_home_prop_top.sv --top cz_home_prop_top
 prep -top cz_home_prop_top
 memory_map
+techmap
+opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 
@@ -27,6 +29,7 @@ setundef -anyseq
 ../../rtl/coh/cz_home_pkg.sv
 ../../rtl/common/cz_rr_arb.sv
 ../../rtl/common/cz_ram_sp.sv
+../../rtl/coh/cz_amo.sv
 ../../rtl/coh/cz_dir_ecc_enc.sv
 ../../rtl/coh/cz_dir_ecc_chk.sv
 ../../rtl/coh/cz_dir_ecc_fix.sv
@@ -40,6 +43,7 @@ setundef -anyseq
 ../../rtl/coh/cz_home_action.sv
 ../../rtl/coh/cz_home_resp.sv
 ../../rtl/coh/cz_home_pipe.sv
+../../rtl/coh/cz_home_amo.sv
 ../../rtl/coh/cz_home.sv
 cz_home_prop_fv.sv
 cz_home_prop_top.sv
