@@ -65,6 +65,7 @@ package cz_tb_pkg;
   `include "cz_tb_dma.svh"
   `include "cz_tb_apb.svh"
   `include "cz_tb_paths.svh"
+  `include "cz_tb_die_ctl.svh"
   `include "cz_tb_env.svh"
   `include "cz_tb_tests.svh"
 endpackage

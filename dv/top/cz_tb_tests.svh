@@ -29,7 +29,12 @@ class cz_tb_tests;
       "axi_err": t_axi_err();
       "reset_mid": t_reset_mid();
       "paths": t_paths();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        bit found;
+        run_races(name, found);
+        if (!found) run_die(name, found);
+        if (!found) $fatal(1, "unknown test %s", name);
+      end
     endcase
     check_covers();
   endtask
@@ -615,16 +620,19 @@ class cz_tb_tests;
   endtask
 
   // Design review 1: an Upgrade that reaches a coarse entry after its copy
-  // was invalidated and the entry became coarse again must get data
+  // was invalidated and the entry became coarse again must get data. Tile
+  // A's agent is first filled with reads that memory holds back, as many as
+  // it takes, so that A's Upgrade stays presented at the L2 port while the
+  // Inv arrives and is taken only after memory is released.
   task t_dr1();
     cz_line_t line;
-    cz_line_t blockers[$];
     cz_tb_op upgrade;
     cz_tb_op block_ops[$];
     int a_tile;
     int b_tile;
     int sharers[$];
     int later[$];
+    int capacity;
     rm.tile_live[4] = 1'b0;
     env.plan_remap();
     env.configure(1'b1);
@@ -632,17 +640,21 @@ class cz_tb_tests;
     b_tile = 8;
     sharers = '{0, 1, 2, 3, 5};
     later = '{1, 2, 3, 5, 6};
+    held_capacity(a_tile, capacity);
     line = new_line();
     foreach (sharers[i]) load(sharers[i], line);
 
-    // Keep tile A's miss trackers busy on reads that memory holds back
-    for (int i = 0; i < AGENT_MSHRS; i++) begin
-      blockers.push_back(new_line());
-      cz_tb_axi_mem::hold_line[blockers[i]] = 1'b1;
+    env.l2[a_tile].max_out = capacity + 2;
+    for (int i = 0; i < capacity; i++) begin
+      cz_line_t blocker;
+      blocker = new_line();
+      cz_tb_axi_mem::hold_line[blocker] = 1'b1;
+      block_ops.push_back(start(a_tile, OP_LOAD, blocker));
     end
-    env.l2[a_tile].max_out = AGENT_MSHRS + 2;
-    foreach (blockers[i]) block_ops.push_back(start(a_tile, OP_LOAD, blockers[i]));
-    env.wait_cycles(200);
+    env.wait_cycles(300);
+    foreach (block_ops[i]) begin
+      if (block_ops[i].accept_cycle == 0) rm.error("DR1: a held read was not taken by the agent");
+    end
     upgrade = start(a_tile, OP_STORE, line, FILL_M);
     env.wait_cycles(50);
 
@@ -650,8 +662,9 @@ class cz_tb_tests;
     store(b_tile, line, FILL_M);
     if (env.l2[a_tile].state_of(line) != L2_STATE_I) rm.error("DR1: tile A was not invalidated");
     foreach (later[i]) load(later[i], line, FILL_S);
-    if (upgrade.req_cycle == 0 || upgrade.accept_cycle != 0 || upgrade.done) begin
-      rm.error("DR1: the sequence was not reached (Upgrade not waiting at the agent)");
+    if (upgrade.req_cycle == 0 || upgrade.accept_cycle != 0 || upgrade.done ||
+        env.l2[a_tile].probes_seen(line, PROBE_INV) == 0) begin
+      rm.error("DR1: the sequence was not reached (Upgrade not held at the L2 port)");
     end else begin
       rm.hit("dr1_sequence");
     end
@@ -660,6 +673,27 @@ class cz_tb_tests;
     foreach (block_ops[i]) env.wait_op(block_ops[i]);
     env.l2[a_tile].max_out = cfg.max_out;
     env.finish();
+  endtask
+
+  // Requests a tile's agent takes while its trackers wait on memory: reads
+  // held back by memory are offered until one stays at the port
+  task held_capacity(input int tile, output int capacity);
+    cz_tb_op ops[$];
+    env.l2[tile].max_out = AGENT_MSHRS + AGENT_WBS + 8;
+    for (int i = 0; i < AGENT_MSHRS + AGENT_WBS + 8; i++) begin
+      cz_line_t blocker;
+      blocker = new_line();
+      cz_tb_axi_mem::hold_line[blocker] = 1'b1;
+      ops.push_back(start(tile, OP_LOAD, blocker));
+    end
+    env.wait_cycles(400);
+    capacity = 0;
+    foreach (ops[i]) capacity += ops[i].accept_cycle != 0;
+    rm.note($sformatf("tile %0d takes %0d reads while memory holds them back", tile, capacity));
+    if (capacity >= ops.size()) rm.error("the agent took every held read");
+    cz_tb_axi_mem::hold_line.delete();
+    foreach (ops[i]) env.wait_op(ops[i]);
+    env.l2[tile].max_out = cfg.max_out;
   endtask
 
   // Design review 2: fill backpressure while a GetM, a forward and a victim
@@ -962,4 +996,8 @@ class cz_tb_tests;
       end
     end
   endtask
+
+  // Races and victims, and the harvested dies
+  `include "cz_tb_tests_races.svh"
+  `include "cz_tb_tests_die.svh"
 endclass

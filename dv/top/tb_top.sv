@@ -1,6 +1,8 @@
 // Top-level testbench of cz_fabric
 module tb_top #(
-    parameter int unsigned K = 2
+    parameter int unsigned K = 2,
+    parameter int unsigned DIR_SETS = cz_pkg::DIR_SETS,
+    parameter bit DIE_MONITOR = 1'b0
 );
   import cz_pkg::*;
   import cz_tb_pkg::*;
@@ -106,7 +108,8 @@ module tb_top #(
   );
 
   cz_fabric #(
-      .K(K)
+      .K       (K),
+      .DIR_SETS(DIR_SETS)
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -162,6 +165,12 @@ module tb_top #(
       .o_apb_pslverr   (u_apb.pslverr),
       .o_irq           (u_apb.irq)
   );
+
+  // Dead-router junk and the hop monitor, left out where unused because
+  // they slow the simulation
+  if (DIE_MONITOR) begin : g_die
+    `include "cz_tb_top_die.svh"
+  end
 
   // Test program
   initial begin
