@@ -1,8 +1,10 @@
 // Controls and counters shared by the tests and the module-level monitors
 // of tb_top, by node number
 
-// Routers whose every output is forced to random values and X
+// Routers whose link, credit and reach outputs are forced to random values
+// and X, and tiles whose readback and summary wires are
 logic [63:0] junk_nodes = '0;
+logic [63:0] junk_summary_nodes = '0;
 
 // Fault map seen by the hop monitor
 logic [63:0] mon_router_dead = '0;

@@ -25,7 +25,7 @@ for (genvar y = 0; y < K; y++) begin : g_mon_row
 
     always @(posedge clk) begin
       logic [127:0] bits;
-      if (cz_tb_pkg::junk_nodes[N] === 1'b1) begin
+      if (cz_tb_pkg::junk_nodes[N] === 1'b1 || cz_tb_pkg::junk_summary_nodes[N] === 1'b1) begin
         for (int d = 0; d < 4; d++) begin
           for (int n = 0; n < 2; n++) begin
             bits = junk_bits();
@@ -42,7 +42,7 @@ for (genvar y = 0; y < K; y++) begin : g_mon_row
 
     for (genvar d = 0; d < 4; d++) begin : g_dir
       initial begin
-        wait (cz_tb_pkg::junk_nodes[N] === 1'b1);
+        do @(posedge clk); while (cz_tb_pkg::junk_nodes[N] !== 1'b1);
         force u_dut.req_link[T][d] = junk_link[d][0];
         force u_dut.rsp_link[T][d] = junk_link[d][1];
         force u_dut.req_credit[T][d] = junk_credit[d][0];
@@ -51,8 +51,12 @@ for (genvar y = 0; y < K; y++) begin : g_mon_row
     end
 
     initial begin
-      wait (cz_tb_pkg::junk_nodes[N] === 1'b1);
+      do @(posedge clk); while (cz_tb_pkg::junk_nodes[N] !== 1'b1);
       force u_dut.reach[T] = junk_reach;
+    end
+
+    initial begin
+      do @(posedge clk); while (cz_tb_pkg::junk_summary_nodes[N] !== 1'b1);
       force u_dut.rb_data[N] = junk_rb;
       force u_dut.err_sum[N] = junk_sum[0];
       force u_dut.unreach_sum[N] = junk_sum[1];
