@@ -28,10 +28,10 @@ Where the covering test does not exist yet, or fails, the row says so.
      - A dataless Grant is sent only when a pointer names the requester. A
        coarse entry handles an Upgrade as GetM, and the agent accepts Grant
        or Data for any Upgrade.
-     - ``top_coarse_k3`` and the home unit tests ``home_races`` and
-       ``home_random_coarse``; the message model runs with one pointer and
-       coarse groups of two. ``top_dr1_k3`` aims at the exact sequence but
-       does not reach it yet and is in the known-issues list.
+     - ``top_dr1_k3`` (the exact sequence, with A's Upgrade held at the L2
+       port until the entry is coarse again), ``top_coarse_k3`` and the
+       home unit tests ``home_races`` and ``home_random_coarse``; the
+       message model runs with one pointer and coarse groups of two.
    * - 2
      - The requester sends Unblock while the L2 still holds the fill back.
        Home starts the next GetM, whose Inv reaches the L2 before the fill,
@@ -50,7 +50,9 @@ Where the covering test does not exist yet, or fails, the row says so.
      - Home takes a request only while two trackers are free, and a waiting
        victim has first claim on every released tracker.
      - ``home_trackers``, ``home_random_small``, ``home_random_hot``,
-       ``top_hot_k8``, and the home pipeline model.
+       ``top_hot_k8``, ``top_victims_bp_k2`` and ``top_victims_bp_k3``
+       (full sets of a 64-set directory under random traffic), and the home
+       pipeline model.
    * - 4
      - A younger request passes its busy check one cycle before an older
        request picks the younger one's line as its victim.
@@ -69,7 +71,9 @@ Where the covering test does not exist yet, or fails, the row says so.
        dropped) until the first commit and during a wave. Messages are
        dropped only against a settled table.
      - ``top_first_cycle_k2``, ``mesh2_hold``, ``ft_none_k7`` and
-       ``ft_none_k8`` (traffic from reset, then a wave).
+       ``ft_none_k8`` (traffic from reset, then a wave), and
+       ``top_die56_reset_k8`` (reset in traffic on the 56-tile bin, then the
+       map and a wave, with requests waiting when injection opens).
    * - 6
      - A dead router drives valid and credit at 1, so its neighbour takes
        junk flits and false credits. A stuck readback or summary bit of a
@@ -81,7 +85,11 @@ Where the covering test does not exist yet, or fails, the row says so.
      - ``rtr_req_deadlink``, ``rtr_rsp_deadlink``, ``ft_paper_k7`` (random
        values and X on every failed link and the dead node),
        ``csr_commit_k7`` and ``csr_errors_k7`` (a dead tile driving junk
-       on its readback and summary bits).
+       on its readback and summary bits), and at the top level
+       ``top_die56_errors_k8`` and ``top_die56_k8`` (three dead routers
+       driving junk on every output). ``top_die56_k8`` fails and is in the
+       known-issues list: with junk from reset on, ``o_irq`` rises while
+       IRQ_ENABLE still holds zero.
    * - 7
      - A clean eviction (PutE) waits at home for a memory write
        acknowledgement that never comes, so a tracker leaks per eviction.
@@ -142,7 +150,8 @@ Where the covering test does not exist yet, or fails, the row says so.
        first COMMIT opens the good ones. The fabric needs that one write
        after reset.
      - ``csr_commit_k8``, ``csr_commit_k7`` (no link opens before COMMIT),
-       ``rtr_*_deadlink`` and ``ft_paper_k7``.
+       ``rtr_*_deadlink``, ``ft_paper_k7`` and ``top_die56_reset_k8`` (dead
+       routers drive junk through two resets in traffic).
    * - R2
      - A recall of a coarse entry reaches a tile whose old writeback
        buffer still holds the line, and its stale data overwrites a newer
@@ -152,8 +161,9 @@ Where the covering test does not exist yet, or fails, the row says so.
        tile as owner. Without it the agent invalidates its L2 copy and
        answers RecallAck, never with writeback-buffer data.
      - ``agent_recall_stale_wb``; the message model's
-       ``recall_stale_wb`` variant. The AMO recall of the original case
-       arrives with the AMO unit.
+       ``recall_stale_wb`` variant. ``top_put_cross_recall_k3`` recalls a
+       line whose stale pointer names a tile that has just sent a PutE. The
+       AMO recall of the original case arrives with the AMO unit.
    * - R3
      - Sleeping data-carrying requests take every line buffer while the
        requests they sleep behind wait for a buffer, and home deadlocks.

@@ -109,59 +109,86 @@ Tests
 -----
 
 Tests are listed in ``dv/top/tests.list`` with fixed seeds. ``tb_top`` is the
-2 by 2 mesh, and ``tb_top_k3`` and ``tb_top_k8`` are the 3 by 3 and 8 by 8
-meshes. ``+cover=`` names cover points that a test must hit, or it fails.
+2 by 2 mesh, and ``tb_top_k3``, ``tb_top_k7`` and ``tb_top_k8`` are the 3 by
+3, 7 by 7 and 8 by 8 meshes. ``tb_top_k2_d64`` and ``tb_top_k3_d64`` build
+the fabric with 64 directory sets per slice (``DIR_SETS``, the 1,024-entry
+slice of the 2 by 2 layout build), so that sets fill and victims are
+frequent. ``tb_top_k7_die`` and ``tb_top_k8_die`` add the dead-router
+drivers and the hop monitor described under "Harvested dies", which the
+other builds leave out because they slow the simulator. ``+cover=`` names
+cover points that a test must hit, or it fails.
 
-=====================  =====  ======================================================================
-test                   K      stimulus
-=====================  =====  ======================================================================
-top_smoke_k2           2      one line per tile read, written and evicted
-top_txn_k2             2      GetS to I, E, S and M (with copy-back), GetM to S, E and M, store to E,
-                              Upgrade with one and two sharers, PutE then GetS to the same line,
-                              PutM then GetS
-top_races_k2           2      two Upgrades on one line, Upgrade against a GetM, PutM against GetM
-                              and PutE against GetS and GetM swept over 18 offsets, a PutM whose
-                              last beat is held until another tile has the line (a stale Put,
-                              which must not reach memory)
-top_amo_err_k2         2      AMO from a line in I, S, E and M, completed with ``err``
-top_first_cycle_k2     2      20 requests per tile and a DMA read from the first cycle after
-                              reset, no completion before COMMIT, then all complete; twice
-top_dma_decerr_k2      2      DMA reads and writes of every burst type answered with DECERR
-                              during L2 traffic
-top_regs_k2            2      reset values, PSLVERR on undefined and unaligned addresses, ignored
-                              writes to read-only registers, wait states
-top_latency_k2         2      zero-load GetS miss and GetS directory hit, see Targets
-top_coarse_k3          3      every tile in turn writes a line that all other live tiles share
-                              (coarse entry), with tile 4 not live, and an Upgrade from a coarse
-                              entry, which must get data
-top_dr1_k3             3      design review 1, below
-top_dr2_k2             2      design review 2, below
-top_random_k2          2      400 random operations per tile on 6 lines
-top_random_bp_k2       2      the same with backpressure and gaps on every channel
-top_random_bp_k3       3      200 operations per tile on 10 lines with backpressure
-top_axi_err_k2         2      random traffic with 8% read and 4% write errors, then the error
-                              record, ERR_PENDING, IRQ_STATUS and ``o_irq``, and their clearing
-top_reset_mid_k2       2      three resets in the middle of random traffic, each followed by
-                              requests from the first cycle after reset
-top_random_init_k2     2      random traffic from a random initial state (``+random_init``)
-top_hot_k8             8      design review 3 at the top: all 64 tiles on one line and on 41
-                              lines of one directory set of one home slice
-top_smoke_k8           8      the full mesh elaborated, 8 random operations per tile
-top_paths_k7           7      the reference fault set: path counts, fused tiles, the hardware's
-                              unreachable report (see below)
-=====================  =====  ======================================================================
+========================  =====  ======================================================================
+test                      K      stimulus
+========================  =====  ======================================================================
+top_smoke_k2              2      one line per tile read, written and evicted
+top_txn_k2                2      GetS to I, E, S and M (with copy-back), GetM to S, E and M, store to E,
+                                 Upgrade with one and two sharers, PutE then GetS to the same line,
+                                 PutM then GetS
+top_races_k2              2      two Upgrades on one line, Upgrade against a GetM, PutM against GetM
+                                 and PutE against GetS and GetM swept over 18 offsets, a PutM whose
+                                 last beat is held until another tile has the line (a stale Put,
+                                 which must not reach memory)
+top_amo_err_k2            2      AMO from a line in I, S, E and M, completed with ``err``
+top_first_cycle_k2        2      20 requests per tile and a DMA read from the first cycle after
+                                 reset, no completion before COMMIT, then all complete; twice
+top_dma_decerr_k2         2      DMA reads and writes of every burst type answered with DECERR
+                                 during L2 traffic
+top_regs_k2               2      reset values, PSLVERR on undefined and unaligned addresses, ignored
+                                 writes to read-only registers, wait states
+top_latency_k2            2      zero-load GetS miss and GetS directory hit, see Targets
+top_coarse_k3             3      every tile in turn writes a line that all other live tiles share
+                                 (coarse entry), with tile 4 not live, and an Upgrade from a coarse
+                                 entry, which must get data
+top_dr1_k3                3      design review 1, below
+top_dr2_k2                2      design review 2, below
+top_random_k2             2      400 random operations per tile on 6 lines
+top_random_bp_k2          2      the same with backpressure and gaps on every channel
+top_random_bp_k3          3      200 operations per tile on 10 lines with backpressure
+top_axi_err_k2            2      random traffic with 8% read and 4% write errors, then the error
+                                 record, ERR_PENDING, IRQ_STATUS and ``o_irq``, and their clearing
+top_reset_mid_k2          2      three resets in the middle of random traffic, each followed by
+                                 requests from the first cycle after reset
+top_random_init_k2        2      random traffic from a random initial state (``+random_init``)
+top_hot_k8                8      design review 3 at the top: all 64 tiles on one line and on 41
+                                 lines of one directory set of one home slice
+top_smoke_k8              8      the full mesh elaborated, 8 random operations per tile
+top_paths_k7              7      the reference fault set: path counts, fused tiles, the hardware's
+                                 unreachable report (see below)
+top_victim_upgrade_k3     3      a directory victim whose sharer has an Upgrade in flight, once with a
+                                 pointer entry and once with a coarse entry (see "Victims and recalls")
+top_put_cross_recall_k3   3      PutM crossing a forwarded GetM, PutE crossing a forwarded GetS and
+                                 GetM, each followed by a victim recall of the line
+top_victims_bp_k2         2      400 random operations per tile on lines crowded into two directory
+                                 sets of a 64-set directory, backpressure everywhere, floors of 100
+                                 victims and 200 recall probes
+top_victims_bp_k3         3      the same with 200 operations per tile
+top_die56_k8              8      the 56-tile bin with junk from reset on, coarse entries whose groups
+                                 hold dead tiles, random traffic, every hop checked
+top_die56_reset_k8        8      the 56-tile bin, reset twice in random traffic, the map written again
+                                 with a wave, a request from every live tile waiting when injection
+                                 opens
+top_die56_errors_k8       8      error, unreachable and interrupt summaries and the per-tile readback
+                                 of every node on the 56-tile bin
+top_chain_hops_k7         7      coherent traffic between pairs whose minimal quadrant is cut by the
+                                 reference fault set, every packet in its Manhattan distance
+========================  =====  ======================================================================
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
 
 Design review 1 (top_dr1_k3). Five tiles share line X, so its entry is
-coarse, and tile 4 is not live. Tile A (tile 0) first sends 16 GetS whose
-read data the memory holds back, so that its Upgrade of X waits at the L2
-port. Tile B (tile 8) then writes X, which invalidates A's copy. Tiles 1, 2,
-3, 5 and 6 read X again, so that the entry becomes coarse with A's group set.
-Only then is the memory released. A's Upgrade must complete with FILL_M.
-The test fails if A's Upgrade was accepted before B's write, since the case
-would then not have been reached.
+coarse, and tile 4 is not live. The test first finds how many reads tile A
+(tile 0) takes while memory holds their data back. The agent takes one per
+miss tracker plus the two entries of its request FIFO, 18 in this release,
+and the next read stays presented at the L2 port. Tile A then sends exactly
+that many held reads, followed by its Upgrade of X, which stays presented
+with ready low. Tile B (tile 8) writes X, and the Inv reaches A's L2 while
+the Upgrade is still presented. Tiles 1, 2, 3, 5 and 6 read X again, so
+that the entry becomes coarse with A's group set. Only then is the memory
+released, and the agent takes the Upgrade. It must complete with FILL_M.
+The test fails if A's Upgrade was taken before the entry became coarse
+again, since the case would then not have been reached.
 
 Design review 2 (top_dr2_k2). Tile 0 holds X in M. Tile 1 writes or reads X
 and holds its fill ready low for 1,500 cycles. Meanwhile tile 2 reads X,
@@ -176,6 +203,97 @@ the slice's trackers busy.
 
 Design review 7 is the PutE then GetS sequence in top_txn_k2, and the
 tracker-leak check runs at the end of every test.
+
+Corner cases
+~~~~~~~~~~~~
+
+The corner cases that the requirements name are run at the top level by
+these tests:
+
+=========================================  ================================================
+corner case                                tests
+=========================================  ================================================
+a PutM crossing a forwarded GetM           top_races_k2, top_put_cross_recall_k3
+a directory victim whose owner or sharer   top_victim_upgrade_k3, top_victims_bp_k2,
+has an Upgrade in flight                   top_victims_bp_k3
+a coarse group holding a dead tile         top_coarse_k3, top_dr1_k3, top_die56_k8
+a destination behind a fault chain on its  top_chain_hops_k7
+axis
+56 live tiles                              top_die56_k8, top_die56_reset_k8,
+                                           top_die56_errors_k8
+=========================================  ================================================
+
+Victims and recalls
+~~~~~~~~~~~~~~~~~~~
+
+A victim recall reaches the L2 as PROBE_INV, like an Inv or a FwdGetM. The
+testbench takes a PROBE_INV as a recall when no other tile has a GetM or
+Upgrade outstanding for the line, because an Inv or FwdGetM always belongs
+to one, and its requester's fill can only follow the probe. A recall that
+meets another tile's request is therefore not counted, and the counts are
+floors. Recall probes of one line count as one victim until the line is
+filled again.
+
+top_victim_upgrade_k3 fills one directory set with 15 lines that every tile
+reads (coarse over all groups, nine recall targets). Line X then gets two
+sharers, tiles 0 and 1 (a pointer entry, two targets), or five, tiles 0, 1,
+2, 3 and 5 (coarse over groups 0 and 2, six targets). Tile 8 misses on
+another line of the set, so X is the victim, since the victim has the
+fewest recall targets. Tile 0 stores to X, an Upgrade, 2 to 22 cycles after
+the miss. When the recall reaches tile 0 while its Upgrade is outstanding,
+the Upgrade must complete with FILL_M and a memory read of X. After each
+round both lines are read by more tiles, so that the next X is again the
+only candidate. In this release the recall met the Upgrade in the agent
+(taken from the port) in every round but one.
+
+top_put_cross_recall_k3 uses the same full set. Tile 0 holds X in M (or E)
+and evicts it, tile 4 sends GetM (or GetS or GetM) 4 cycles before to 4
+cycles after, and tile 8 misses in the set 50 or 70 cycles later. A forward
+crossed the Put when tile 4 got the line without a memory read and tile 0's
+L2 saw no probe with a copy. The cover points require rounds in which a
+recall of X followed the crossing. The PutAck of the stale Put is not seen
+at the ports, so whether the Put was still in the network when the recall
+started cannot be checked.
+
+Harvested dies
+~~~~~~~~~~~~~~
+
+The 56-tile bin (K = 8) has dead routers at nodes 7, 56 and 63, live routers
+without a live core or slice at nodes 1, 9, 15, 29 and 32, and failed links
+south of nodes 1 and 15, east of node 32 and east of node 62. Each fault is
+placed so that every pair of live tiles keeps a minimal path, which the
+test checks with the path count. Nodes 1, 15 and 32 themselves report
+unreachable live nodes, and the summary checks expect that. The remap table
+sends all 64 indices to the 56 live tiles, and the routers of node 0 and
+the four bridges stay alive. Every output of a dead router (links, credits
+and reach vector) is forced to new random values with unknown bits every
+cycle. In top_die56_k8 and top_die56_errors_k8 the dead tiles' readback
+word and summary bits are forced in the same way. Coarse entries whose
+groups hold node 7 or 56 (dead routers) and node 9 (no live core) are
+written by a GetM and an Upgrade, and the L2 ports of tiles that are not
+live must see no fill or probe.
+
+The hop monitor checks every head flit on every mesh link: the link must be
+good, and the next node must be one step closer to the destination. At the
+end the hops must add up to the Manhattan distance summed over the heads
+ejected at their destinations, so every packet took exactly its Manhattan
+distance. top_chain_hops_k7 takes the reference fault set of top_paths_k7
+and fuses tiles as firmware would, but it also requires a minimal path
+between every live tile and every bridge, because a home sends memory
+traffic to a bridge whether or not the bridge tile is live. That fuses 28
+tiles. Coherent traffic then runs between the 74 live pairs whose
+quadrant the fault set cuts in part, with a store, a read by the line's
+home tile and a second store per pair.
+
+top_die56_reset_k8 resets the bin twice in random traffic, writes the map
+and commits with a wave again, and has every live tile offer a request in
+the cycle the commit ends, so that it waits through the wave and is
+injected in the first cycle injection is allowed. top_die56_errors_k8
+injects memory errors and then checks IRQ_STATUS, ERR_PENDING (the bridge
+nodes with errors only), ``o_irq``, ERR_INFO of every node, ERR_LINE and
+ERR_CAUSE at the bridges, masking by IRQ_ENABLE and clearing. A further
+failed link (east of node 26) then cuts live pairs in row 3, and
+UNREACH_PENDING and every node's UNREACH words must match the path count.
 
 Minimal paths under faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -234,6 +352,26 @@ first_cycle_requests_done               requests from the first cycle completed 
 reset_in_traffic                        reset in traffic and recovery                    top_reset_mid_k2
 latency_measured                        zero-load latency reported                       top_latency_k2
 paths_counted                           path counts taken for the fault set              top_paths_k7
+recall_probe, victim_recalled           recall probe at an L2, new victim                top_victims_bp_k2,
+                                                                                         top_victims_bp_k3
+victim_recall_on_pending_upgrade_*      recall reached an L2 whose Upgrade of the        top_victim_upgrade_k3
+                                        victim was outstanding (pointer, coarse)
+victim_upgrade_getm_from_memory_*       that Upgrade completed with FILL_M and a         top_victim_upgrade_k3
+                                        memory read
+putm_crossing_fwdgetm_with_recall,      Put crossed a forward and a recall of the line   top_put_cross_recall_k3
+pute_crossing_fwdgets_with_recall,      followed
+pute_crossing_fwdgetm_with_recall
+coarse_dead_group_getm,                 coarse entry with dead tiles in its groups       top_die56_k8
+coarse_dead_group_upgrade               written by a GetM and by an Upgrade
+hops_equal_distance                     every hop productive, hops equal to the          top_die56_k8,
+                                        Manhattan distance                               top_chain_hops_k7
+dead_readback_zero                      dead nodes read zero, summaries unaffected       top_die56_k8,
+                                                                                         top_die56_errors_k8
+die56_reset_in_traffic                  reset in traffic on the bin and recovery         top_die56_reset_k8
+error_record_read_back,                 error records, summaries, unreachable report     top_die56_errors_k8
+error_summaries_cleared,                on the bin
+unreachable_summary_read_back
+chain_pairs_done                        traffic between pairs cut by the fault set       top_chain_hops_k7
 ======================================  ===============================================  ==================
 
 Entries marked "check" are also asserted directly by the test, which
@@ -261,7 +399,9 @@ zero-load hop latency, 3 cycles (2 single-flit)  mesh8_latency and rtr_*_latency
 7 by 7 fault set                                 ft_paper_k7 and ft_paper_bp_k7 (make test): delivery in the
                                                  Manhattan distance with the reference fault set.
                                                  top_paths_k7 (make test) compares the hardware's unreachable
-                                                 report after a wave with the path count.
+                                                 report after a wave with the path count. top_chain_hops_k7
+                                                 (make test) runs coherent traffic on the fault set and checks
+                                                 every packet's hops against its Manhattan distance.
 router flip-flops, at most 14,000 per tile       make syn-routers
 coverage, 90% of lines and branches              Verilator build of the same testbenches (not run yet)
 ===============================================  ==============================================================
