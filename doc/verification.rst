@@ -291,7 +291,11 @@ the cycle the commit ends, so that it waits through the wave and is
 injected in the first cycle injection is allowed. top_die56_errors_k8
 injects memory errors and then checks IRQ_STATUS, ERR_PENDING (the bridge
 nodes with errors only), ``o_irq``, ERR_INFO of every node, ERR_LINE and
-ERR_CAUSE at the bridges, masking by IRQ_ENABLE and clearing. A further
+ERR_CAUSE at the bridges, masking by IRQ_ENABLE and clearing. Every error
+response must be counted in its bridge's ERR_INFO.COUNT, with LOST set,
+the node's ERR_LOST bit set and STATUS.ERR_LOST set when a bridge had two
+or more. The test takes one error report per AXI response, also for a read
+with several erroneous beats. A further
 failed link (east of node 26) then cuts live pairs in row 3, and
 UNREACH_PENDING and every node's UNREACH words must match the path count.
 

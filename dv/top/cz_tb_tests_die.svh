@@ -13,7 +13,10 @@ endtask
 
 localparam logic [11:0] REG_UNREACH_PENDING_LO = 12'h068;
 localparam logic [11:0] REG_UNREACH_PENDING_HI = 12'h06c;
+localparam logic [11:0] REG_ERR_LOST_LO = 12'h078;
+localparam logic [11:0] REG_ERR_LOST_HI = 12'h07c;
 localparam int unsigned STATUS_UNREACH = 4;
+localparam int unsigned STATUS_ERR_LOST = 5;
 
 // Fault map for the hop monitor and the junk drivers
 function void die_monitor_map();
@@ -138,9 +141,11 @@ task check_quiet_summaries(string step);
   logic [63:0] expect_unreach;
   expect_unreach = '0;
   foreach (die_unreach[n]) expect_unreach[n] = die_unreach[n] != '0;
-  env.apb.read_check(env.apb.REG_STATUS, expect_unreach != '0 ? 32'h10 : 32'h0, 32'h18);
+  env.apb.read_check(env.apb.REG_STATUS, expect_unreach != '0 ? 32'h10 : 32'h0, 32'h38);
   env.apb.read_check(env.apb.REG_ERR_PENDING_LO, 32'h0);
   env.apb.read_check(env.apb.REG_ERR_PENDING_HI, 32'h0);
+  env.apb.read_check(REG_ERR_LOST_LO, 32'h0);
+  env.apb.read_check(REG_ERR_LOST_HI, 32'h0);
   env.apb.read_check(REG_UNREACH_PENDING_LO, expect_unreach[31:0]);
   env.apb.read_check(REG_UNREACH_PENDING_HI, expect_unreach[63:32]);
   env.apb.read_check(env.apb.REG_IRQ_STATUS, 32'h0);
@@ -271,6 +276,7 @@ task t_die56_errors();
   cz_line_t pool[$];
   int errors_at[NUM_BRIDGES];
   logic [63:0] expect_pending;
+  logic [63:0] expect_lost;
   logic [63:0] unreach[64];
   logic [63:0] expect_unreach;
   logic [31:0] low;
@@ -310,7 +316,15 @@ task t_die56_errors();
     rm.error($sformatf("ERR_PENDING %h, expected %h", {high, low}, expect_pending));
   end
   if (env.apb.vif.irq !== 1'b1) rm.error("memory errors logged but o_irq is low");
-  env.apb.read_check(env.apb.REG_STATUS, die_unreach_any() ? 32'h18 : 32'h8, 32'h18);
+  expect_lost = '0;
+  foreach (env.bridge[b]) if (errors_at[b] >= 2) expect_lost[cz_bridge_node(env.k, 2'(b))] = 1'b1;
+  env.apb.read(REG_ERR_LOST_LO, low);
+  env.apb.read(REG_ERR_LOST_HI, high);
+  if ({high, low} !== expect_lost) begin
+    rm.error($sformatf("ERR_LOST %h, expected %h", {high, low}, expect_lost));
+  end
+  env.apb.read_check(env.apb.REG_STATUS, 32'h8 | (die_unreach_any() ? 32'h10 : 32'h0) |
+                     (expect_lost != '0 ? 32'h20 : 32'h0), 32'h38);
 
   // Per-tile readback of every node
   for (int n = 0; n < 64; n++) begin
@@ -321,10 +335,13 @@ task t_die56_errors();
     env.apb.read(env.apb.REG_ERR_INFO, info);
     if (bridge >= 0 && errors_at[bridge] > 0) begin
       cz_line_t line;
-      if (!info[0] || info[7:4] != ERR_AXI || info[31:16] == 0 ||
-          int'(info[31:16]) > errors_at[bridge]) begin
+      // Every error response is counted, and LOST shows that the record
+      // holds only the first
+      if (!info[0] || info[7:4] != ERR_AXI || int'(info[31:16]) != errors_at[bridge] ||
+          info[1] != (errors_at[bridge] >= 2)) begin
         rm.error($sformatf(
-                 "bridge node %0d ERR_INFO %h after %0d errors", n, info, errors_at[bridge]));
+                 "bridge node %0d ERR_INFO %h after %0d error responses", n, info, errors_at[bridge]
+                 ));
       end
       env.apb.read(env.apb.REG_ERR_LINE_LO, low);
       env.apb.read(env.apb.REG_ERR_LINE_HI, high);
@@ -371,7 +388,7 @@ task t_die56_errors();
   expect_unreach = '0;
   foreach (unreach[n]) expect_unreach[n] = unreach[n] != '0;
   if (expect_unreach == '0) rm.error("the extra failed link cuts no pair");
-  env.apb.read_check(env.apb.REG_STATUS, 32'h10, 32'h18);
+  env.apb.read_check(env.apb.REG_STATUS, 32'h10, 32'h38);
   env.apb.read(REG_UNREACH_PENDING_LO, low);
   env.apb.read(REG_UNREACH_PENDING_HI, high);
   if ({high, low} !== expect_unreach) begin

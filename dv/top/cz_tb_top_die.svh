@@ -12,7 +12,7 @@ for (genvar y = 0; y < K; y++) begin : g_mon_row
     logic [$bits(cz_credit_t)-1:0] junk_credit[4][2];
     logic [MAX_NODES-1:0] junk_reach;
     logic [31:0] junk_rb;
-    logic [2:0] junk_sum;
+    logic [3:0] junk_sum;
 
     function automatic logic [127:0] junk_bits();
       logic [127:0] value;
@@ -36,7 +36,7 @@ for (genvar y = 0; y < K; y++) begin : g_mon_row
         bits = junk_bits();
         junk_reach = bits[MAX_NODES-1:0];
         junk_rb = bits[95:64];
-        junk_sum = bits[98:96];
+        junk_sum = bits[99:96];
       end
     end
 
@@ -61,6 +61,7 @@ for (genvar y = 0; y < K; y++) begin : g_mon_row
       force u_dut.err_sum[N] = junk_sum[0];
       force u_dut.unreach_sum[N] = junk_sum[1];
       force u_dut.wave_done[N] = junk_sum[2];
+      force u_dut.err_lost[N] = junk_sum[3];
     end
 
     // Every hop of a head flit must bring it one step closer to its
