@@ -180,8 +180,8 @@ Design review cases
 Design review 1 (top_dr1_k3). Five tiles share line X, so its entry is
 coarse, and tile 4 is not live. The test first finds how many reads tile A
 (tile 0) takes while memory holds their data back. The agent takes one per
-miss tracker plus the two entries of its request FIFO, 18 in this release,
-and the next read stays presented at the L2 port. Tile A then sends exactly
+miss tracker plus the two entries of its request FIFO (18 in this release,
+as top_dr1_k3 reports), and the next read stays presented at the L2 port. Tile A then sends exactly
 that many held reads, followed by its Upgrade of X, which stays presented
 with ready low. Tile B (tile 8) writes X, and the Inv reaches A's L2 while
 the Upgrade is still presented. Tiles 1, 2, 3, 5 and 6 read X again, so
@@ -232,7 +232,9 @@ Upgrade outstanding for the line, because an Inv or FwdGetM always belongs
 to one, and its requester's fill can only follow the probe. A recall that
 meets another tile's request is therefore not counted, and the counts are
 floors. Recall probes of one line count as one victim until the line is
-filled again.
+filled again. In make test, top_victims_bp_k2 counted 316 victims and 316
+recall probes during its random traffic, and top_victims_bp_k3 295 and 307,
+against floors of 100 and 200.
 
 top_victim_upgrade_k3 fills one directory set with 15 lines that every tile
 reads (coarse over all groups, nine recall targets). Line X then gets two
@@ -243,8 +245,9 @@ fewest recall targets. Tile 0 stores to X, an Upgrade, 2 to 22 cycles after
 the miss. When the recall reaches tile 0 while its Upgrade is outstanding,
 the Upgrade must complete with FILL_M and a memory read of X. After each
 round both lines are read by more tiles, so that the next X is again the
-only candidate. In this release the recall met the Upgrade in the agent
-(taken from the port) in every round but one.
+only candidate. In this release the recall met the Upgrade in six of six
+pointer rounds and four of six coarse rounds, and every time the agent had
+already taken the Upgrade from the port (top_victim_upgrade_k3, make test).
 
 top_put_cross_recall_k3 uses the same full set. Tile 0 holds X in M (or E)
 and evicts it, tile 4 sends GetM (or GetS or GetM) 4 cycles before to 4
@@ -281,7 +284,8 @@ distance. top_chain_hops_k7 takes the reference fault set of top_paths_k7
 and fuses tiles as firmware would, but it also requires a minimal path
 between every live tile and every bridge, because a home sends memory
 traffic to a bridge whether or not the bridge tile is live. That fuses 28
-tiles. Coherent traffic then runs between the 74 live pairs whose
+tiles, against the firmware rules of the interface specification, which
+ask only for paths between live tiles. Coherent traffic then runs between the 74 live pairs whose
 quadrant the fault set cuts in part, with a store, a read by the line's
 home tile and a second store per pair.
 
