@@ -31,12 +31,18 @@ class cz_tb_tests;
       "paths": t_paths();
       default: begin
         bit found;
-        run_races(name, found);
+        run_more(name, found);
+        if (!found) run_races(name, found);
         if (!found) run_die(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
     check_covers();
+  endtask
+
+  // Tests of derived classes
+  virtual task run_more(string name, output bit found);
+    found = 1'b0;
   endtask
 
   // Cover points a test line requires, as +cover=a,b,c
