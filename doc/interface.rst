@@ -661,6 +661,10 @@ logs in the same cycle as the clear stays set. ``o_irq`` is high while some
 alive tile has a cause set whose IRQ_ENABLE bit is 1. It follows a change
 within five cycles of the write that made it, so it can still be high in
 the first cycles after a write that clears the last pending cause.
+While IRQ_ENABLE is zero, ``o_irq`` and ERR_PENDING stay low whatever the
+tiles drive. A router that is dead but still set in ROUTER_ALIVE can drive
+its summary wire at random, so firmware writes ROUTER_ALIVE before it sets
+any IRQ_ENABLE bit.
 
 ERR_CLEAR (0x018), write-only:
 

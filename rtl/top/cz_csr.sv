@@ -356,7 +356,9 @@ module cz_csr #(
       unreach_any_r <= 1'b0;
       wave_done_r <= 1'b1;
     end else begin
-      err_pend_r <= i_err_sum & alive_r;
+      // The tiles apply IRQ_ENABLE themselves, but a dead router still marked
+      // alive can drive anything here, so a zero IRQ_ENABLE also gates it.
+      err_pend_r <= i_err_sum & alive_r & {MAX_NODES{|irq_en_r}};
       err_lost_r <= i_err_lost & alive_r;
       err_lost_any_r <= |err_lost_r;
       unreach_pend_r <= i_unreach_sum & alive_r;
