@@ -147,7 +147,7 @@ module cz_rtr_sva #(
     assert property (@(posedge i_clk) i_rst_n |-> o_out_link[p].valid == expect_r[p]);
     a_leaves_unchanged :
     assert property (@(posedge i_clk)
-        i_rst_n && expect_r[p] |-> o_out_link[p].flit == expect_flit_r[p]);
+        i_rst_n && expect_r[p] |-> o_out_link[p].flit === expect_flit_r[p]);
     a_leaves_in_class :
     assert property (@(posedge i_clk)
         i_rst_n && expect_r[p] |-> o_out_link[p].vc >> 1 == expect_class_r[p]);
