@@ -565,3 +565,38 @@ task automatic test_owner_ack();
     read_back(6, l);
   end
 endtask
+
+// Several tiles' AMOs on one line at once, each at its own offset, so that
+// every old value is known whatever order home takes them in
+task automatic test_amo_same_line();
+  use_nodes(8);
+  use_lines(12, 4);
+  loose_mem = 1'b1;
+  gap_pct = 0;
+  for (int l = 0; l < 12; l++) begin
+    fork
+      begin
+        for (int k = 0; k < 4; k++) begin
+          fork
+            automatic int node = k;
+            begin
+              for (int j = 0; j < 4; j++) begin
+                int slot;
+                slot = j * 4 + node;
+                amo_issue(cz_node_t'(node), l, cz_amo_e'((slot + l) % 9), 1'b0, 6'(slot * 4),
+                          operand_of(slot + l), 1'b0, 1'b0);
+                wait_done(cz_node_t'(node), l, 20000);
+              end
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+  end
+  wait_quiet(5000);
+  for (int l = 0; l < 12; l++) begin
+    if (line_value(l, mem[l]) != line_value(l, gold[l])) fail($sformatf("line %h ends with the wrong data", lines[l]));
+  end
+  loose_mem = 1'b0;
+endtask

@@ -244,6 +244,8 @@ module tb_home_env #(
   logic         line_locked[MAX_LINES];
   // Lines whose owner may answer its Recall without data
   logic         lost_ok[MAX_LINES];
+  // Memory may take values the model never named (AMOs racing on one line)
+  logic         loose_mem = 1'b0;
   logic         amo_recalls[MAX_LINES];
 
   function automatic int unsigned rand_range(input int unsigned lo, input int unsigned hi);
@@ -922,6 +924,10 @@ module tb_home_env #(
       data = h.partial ? merge_bytes(line_value(l, mem[l]), m.data, m.mask) : m.data;
       if (h.partial) partial_writes++;
       v = find_version(l, data);
+      if (v < 0 && loose_mem) begin
+        v = int'(32'h2000_0000 + custom_vers[l].size());
+        set_custom(l, v, data);
+      end
       if (v < 0) fail($sformatf("MemWrite of %h (partial %0d) leaves memory corrupt", h.line, h.partial));
       out = hdr_of(MSG_MEMWRITEACK, HOME, h.dst, h.line);
       out.trk = h.trk;

@@ -617,6 +617,7 @@ task automatic tb_home_tests();
     "dma_amo_buffers": test_dma_amo_buffers();
     "dbe_dma": test_dbe_dma();
     "owner_ack": test_owner_ack();
+    "amo_same_line": test_amo_same_line();
     "txn": test_txn();
     "races": test_races();
     "victims": test_victims();
