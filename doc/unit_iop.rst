@@ -367,5 +367,7 @@ were each caught by a mixed run.
 
 In the fabric, the top-level DMA tests ``top_dma_order_k2``,
 ``top_dma_err_k2``, ``top_dma_reset_k2``, ``top_dma_cases_k3`` and
-``top_dma_column0_k8`` pass with the port built. ``top_dma_decerr_k2`` runs in the build without the port
+``top_dma_column0_k8`` pass with the port built, and so does
+``top_dma_smoke_k2``, which mixes random DMA bursts into random L2 traffic
+with backpressure everywhere. ``top_dma_decerr_k2`` runs in the build without the port
 only, where the DECERR responder answers.
