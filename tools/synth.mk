@@ -3,30 +3,39 @@
 
 SYN_OUT := build/syn
 SYN_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+# RAM macros behind the wrappers. They come last because the first library
+# sets the time unit, and the kit gives them one timing table, not a corner.
+SYN_MACROS := fakeram7_256x256 fakeram_256x64 fakeregfile_64x64 fakeregfile_128x64
+SYN_MACRO_LIBS := $(foreach macro,$(SYN_MACROS),$(SYN_LIB_DIR)/$(macro).lib)
 SYN_LIBS := \
 	$(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	$(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
 	$(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	$(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-	$(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+	$(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	$(SYN_MACRO_LIBS)
 SYN_SDC := syn/cz.sdc
+SYN_LEF_DIR := $(FLOW_HOME)/platforms/asap7/lef
+SYN_LEFS := $(SYN_LEF_DIR)/asap7_tech_1x_201209.lef $(SYN_LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef
 # The platform's own list of cells kept out of synthesis
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_FLOP_CELLS := ^(DFF|ASYNC_DFF|SDF)
 SYN_LATCH_CELLS := ^(DHL|DLL)
-# RAM wrappers stay black boxes; they become macros or flops in layout
-SYN_BOXES := cz_ram_sp cz_ram_1r1w
-SYN_THREADS := $(shell nproc)
+SYN_MACRO_CELLS := ^(fakeram|fakeregfile)
+SYN_BOXES :=
+# The build machine is shared: at most 4 threads
+SYN_THREADS := $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 SYN_EFFORT := medium
 SYN_ROUTER_FLOPS := 14000
 
 # Unit tops; a tile is synthesized as a memory bridge tile, the largest kind
-SYN_UNITS := cz_ni cz_reach cz_mem cz_csr cz_home cz_agent cz_tile
+SYN_UNITS := cz_ni cz_reach cz_mem cz_csr cz_home cz_agent cz_amo cz_tile
 SYN_PARAMS_cz_tile := IS_BRIDGE=1
 
 SYN_ENV = SYN_LIBS='$(SYN_LIBS)' SYN_SDC='$(SYN_SDC)' SYN_DONT_USE='$(SYN_DONT_USE)' \
 	SYN_BOXES='$(SYN_BOXES)' SYN_THREADS='$(SYN_THREADS)' SYN_EFFORT='$(SYN_EFFORT)' \
-	SYN_FLOP_CELLS='$(SYN_FLOP_CELLS)' SYN_LATCH_CELLS='$(SYN_LATCH_CELLS)'
+	SYN_FLOP_CELLS='$(SYN_FLOP_CELLS)' SYN_LATCH_CELLS='$(SYN_LATCH_CELLS)' \
+	SYN_MACRO_CELLS='$(SYN_MACRO_CELLS)'
 SYN_RUN = $(SYN_ENV) tools/syn_run.sh
 syn_unit_run = SYN_PARAMS='$(SYN_PARAMS_$(1))' $(SYN_RUN) $(1) syn/$(1).f $(SYN_OUT)/$(1)
 
@@ -53,15 +62,13 @@ syn-units:
 	echo "syn: $$passed passed, $$failed failed, $$not_run not run"; \
 	test $$failed -eq 0 -a $$not_run -eq 0
 
-# The full 8 by 8 design, once its file list exists and lints
+# The full 8 by 8 design by hierarchy: each kind of tile once, then the
+# fabric with the tiles as cells of their timing models
+SYN_TILE_KINDS := plain:IS_BRIDGE=0 bridge:IS_BRIDGE=1
+
 synth:
-	@test -f rtl/cz_fabric.f || { \
-	  echo "SYN NOT RUN cz_fabric: rtl/cz_fabric.f does not exist yet (the agent and home are not integrated)"; \
-	  exit 1; }
-	@$(MAKE) --no-print-directory lint BUILD=full || { \
-	  echo "SYN NOT RUN cz_fabric: the full design does not lint yet"; \
-	  exit 1; }
-	@$(SYN_RUN) cz_fabric rtl/cz_fabric.f $(SYN_OUT)/cz_fabric
+	@$(SYN_ENV) SYN_LEFS='$(SYN_LEFS)' SYN_TILE_KINDS='$(SYN_TILE_KINDS)' \
+	  tools/syn_fabric.sh $(SYN_OUT)/cz_fabric
 
 # First layout of the router pair: laypnr under the stock OpenROAD flow,
 # from the netlist of syn-routers. A release step, outside per-landing CI.
