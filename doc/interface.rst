@@ -361,9 +361,9 @@ The port cuts every burst into line runs. A run is a maximal sequence of
 consecutive beats of the burst whose addresses fall in one 64-byte line.
 The port reads each run of a read burst as a whole line, and it writes
 every line that a write burst touches once, as a whole line. Up to 8 line
-reads and 8 line writes are in flight at once. The AR and AW
-channels each hold two bursts that have not yet been cut, so the port can
-accept AR and AW while all its line reads and writes are busy.
+reads and 8 line writes are in flight at once. The AR and AW channels each
+hold two bursts that have not yet been cut, so the port can accept AR and
+AW while all its line reads and writes are busy.
 
 Bursts
 ~~~~~~
@@ -441,10 +441,11 @@ write that changes no byte.
 
 Writes with one AWID are performed in order. The port sends a line write
 to the line's home only after every earlier line write with its AWID has
-been completed there. Line writes with different AWIDs overlap. BRESP comes once every line write of
-the burst has been completed, so the whole burst is visible to every access
-that starts after the B handshake. Responses with one AWID come in the
-order of the AWs, and responses with different AWIDs in any order.
+been completed there. Line writes with different AWIDs overlap. BRESP
+comes once every line write of the burst has been completed, so the whole
+burst is visible to every access that starts after the B handshake.
+Responses with one AWID come in the order of the AWs, and responses with
+different AWIDs in any order.
 
 Errors
 ~~~~~~
