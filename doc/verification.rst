@@ -372,7 +372,8 @@ The hop monitor checks every head flit on every mesh link: the link must be
 good, and the next node must be one step closer to the destination. At the
 end the hops must add up to the Manhattan distance summed over the heads
 ejected at their destinations, so every packet took exactly its Manhattan
-distance. top_chain_hops_k7 takes the reference fault set of top_paths_k7
+distance. top_chain_hops_k7 also forces junk on the links, credits and reach
+vector of the failed node. It takes the reference fault set of top_paths_k7
 and fuses tiles as firmware would, but it also requires a minimal path
 between every live tile and every bridge, because a home sends memory
 traffic to a bridge whether or not the bridge tile is live. That fuses 28
@@ -512,6 +513,9 @@ error_record_read_back,                 error records, summaries, unreachable re
 error_summaries_cleared,                on the bin
 unreachable_summary_read_back
 chain_pairs_done                        traffic between pairs cut by the fault set       top_chain_hops_k7
+dead_router_junk_seen                   a dead router's links showed the forced junk     top_die56_k8,
+                                                                                         top_die56_reset_k8,
+                                                                                         top_chain_hops_k7
 ======================================  ===============================================  ==================
 
 Entries marked "check" are also asserted directly by the test, which

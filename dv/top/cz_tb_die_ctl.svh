@@ -5,6 +5,7 @@
 // and X, and tiles whose readback and summary wires are
 logic [63:0] junk_nodes = '0;
 logic [63:0] junk_summary_nodes = '0;
+longint unsigned junk_seen = 0;
 
 // Fault map seen by the hop monitor
 logic [63:0] mon_router_dead = '0;

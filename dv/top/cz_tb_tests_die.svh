@@ -108,6 +108,10 @@ endfunction
 // drained, hops equal to the Manhattan distance summed over delivered heads
 function void hop_check(bit totals);
   if (totals) hop_check_on = 1'b0;
+  if (junk_nodes != '0) begin
+    if (junk_seen == 0) rm.error("the dead routers' links never showed the forced junk");
+    else rm.hit("dead_router_junk_seen");
+  end
   if (hop_errors != 0) begin
     rm.error($sformatf("%0d hops off the minimal path, first: %s", hop_errors, hop_first_error));
   end

@@ -66,6 +66,14 @@ for (genvar y = 0; y < K; y++) begin : g_mon_row
 
     // Every hop of a head flit must bring it one step closer to its
     // destination, and it must leave the mesh at that destination
+    // The forces take hold: a dead router's links show valid high or unknown
+    always @(posedge clk) begin
+      if (cz_tb_pkg::junk_nodes[N] === 1'b1 && (u_dut.req_link[T][0].valid !== 1'b0 ||
+                                                 u_dut.rsp_link[T][0].valid !== 1'b0)) begin
+        cz_tb_pkg::junk_seen++;
+      end
+    end
+
     always @(posedge clk) begin
       if (cz_tb_pkg::hop_check_on && rst_n === 1'b1 && cz_tb_pkg::mon_router_dead[N] !== 1'b1) begin
         for (int d = 0; d < 4; d++) begin
