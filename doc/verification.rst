@@ -129,8 +129,8 @@ from other tiles: their old values chain one AMO to the next, and an old
 value that fits no order is reported once every AMO of the line has been
 answered.
 
-Without ``+iop_built`` (and always with ``CZ_NO_IOP``) every DMA burst must be
-answered with DECERR. With it, the model splits each write burst into one
+With ``CZ_NO_IOP`` every DMA burst must be answered with DECERR. In the
+default build the model splits each write burst into one
 piece per line (data and byte mask) when its AW is accepted. A piece is
 applied to the golden memory when an L2 copy or the B response shows it.
 Seeing a piece also applies every earlier write of the same AWID, because

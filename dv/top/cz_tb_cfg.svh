@@ -36,10 +36,14 @@ class cz_tb_cfg;
 `endif
   bit check_irq = 1'b1;
 
-  // Likewise no build answers DMA with anything but DECERR until +iop_built.
+  // A build without the I/O port answers every DMA request with DECERR.
   // With +dma_err_strict a memory error on a DMA line must reach the DMA
   // response, because no L2 shares those lines.
+`ifdef CZ_NO_IOP
   bit dma_expect_decerr = 1'b1;
+`else
+  bit dma_expect_decerr = 1'b0;
+`endif
   bit dma_err_strict = 1'b0;
   int dma_gap = 0;
   int dma_bp = 0;
@@ -66,10 +70,6 @@ class cz_tb_cfg;
     void'($value$plusargs("amo_pct=%d", amo_pct));
     void'($value$plusargs("max_out=%d", max_out));
     void'($value$plusargs("active_tiles=%d", active_tiles));
-    if ($test$plusargs("iop_built")) dma_expect_decerr = 1'b0;
-`ifdef CZ_NO_IOP
-    dma_expect_decerr = 1'b1;
-`endif
     if ($test$plusargs("dma_err_strict")) dma_err_strict = 1'b1;
     void'($value$plusargs("dma_gap=%d", dma_gap));
     void'($value$plusargs("dma_bp=%d", dma_bp));
