@@ -639,15 +639,16 @@ class cz_tb_ref;
     end
     if (resp == AXI_RESP_SLVERR) begin
       hit(choose(x.ax.burst == AXI_BURST_FIXED, "dma_fixed_slverr", "dma_read_slverr"));
+      if (x.rdata[n] != '0) error($sformatf("DMA %s beat %0d: SLVERR with data", x.describe(), n));
       return;
     end
     if (poisoned.exists(line)) return;
     base = x.beat_addr(n) & ~PADDR_W'(15);
     data = '0;
     mask = '0;
+    // Every beat carries its whole 16-byte chunk, whatever its lanes
     for (int l = 0; l < AXI_STRB_W; l++) begin
       int unsigned at;
-      if (!x.beat_lanes(n)[l]) continue;
       at = int'(base[OFFSET_W-1:0]) + l;
       data[at*8+:8] = x.rdata[n][l*8+:8];
       mask[at] = 1'b1;

@@ -410,7 +410,7 @@ class cz_tb_tests_amo extends cz_tb_tests;
           rm.writes_of(line) - writes_before == 2) begin
         rm.hit("amo_recall_stale_writeback");
       end
-      load(2, line, FILL_E);
+      load(2, line);
     end
     env.finish();
   endtask

@@ -118,6 +118,8 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
   task t_dma_bursts();
     cz_line_t lines[$];
     cz_line_t base;
+    // FIXED bursts are logged with ERR_DMA, which raises the interrupt
+    env.irq_allowed = 1'b1;
     env.configure();
     base = cz_line_t'({$urandom, $urandom}) & ~cz_line_t'(63);
     for (int i = 0; i < 128; i++) lines.push_back(base + cz_line_t'(i));
