@@ -144,8 +144,7 @@ Where the covering test does not exist yet, or fails, the row says so.
        among L2 traffic on a few lines, so line buffers fill up),
        ``top_dma_cases_k3`` (partial writes merged with dirty data) and
        ``top_amo_contention_k8`` (64 tiles on one line). None of them can
-       see from the ports that all eight buffers were busy at once. The
-       DMA tests fail until the I/O port is built.
+       see from the ports that all eight buffers were busy at once.
    * - R1
      - A dead tile drives flits and credits between reset and the
        fault-map write, because the reset map marks every link good.
@@ -187,8 +186,7 @@ Where the covering test does not exist yet, or fails, the row says so.
        port, because the fault map only guarantees paths between live
        tiles.
      - ``top_dma_column0_k8`` (router 8 dead, DMA reads of lines on the
-       bridges of tiles 16 and 48). It fails until the I/O port is built
-       and is in the known-issues list.
+       bridges of tiles 16 and 48).
    * - R5
      - A double-bit directory error makes home miss, so a second owner is
        granted stale memory data while the first still holds M.

@@ -136,12 +136,14 @@ applied to the golden memory when an L2 copy or the B response shows it.
 Seeing a piece also applies every earlier write of the same AWID, because
 those are performed in order. Two writes of different AWIDs never share a
 line while pending, so the model knows their order. A DMA read beat must
-equal, on the bytes it carries, one value that its line held between the
-AR handshake and the beat, so a read may return the value before or after
-a concurrent store or DMA write, never a mix within the beat. FIXED bursts
-expect SLVERR, exclusive accesses OKAY. A beat of a line whose memory read
-failed expects SLVERR, and a write to a line whose memory write failed
-expects SLVERR on B. With ``+dma_err_strict`` (lines that only the DMA port
+equal, on all 16 bytes of its chunk, one value that its line held between
+the AR handshake and the beat, so a read may return the value before or
+after a concurrent store or DMA write, never a mix within the beat. FIXED
+bursts expect SLVERR, exclusive accesses OKAY. A beat of a line whose
+memory read failed expects SLVERR with zero data, and a write to a line
+whose memory write failed expects SLVERR on B. A line that a failed write
+touched is left out of the data checks, because whether it reached memory
+is not defined. With ``+dma_err_strict`` (lines that only the DMA port
 uses) an OKAY is an error then. R beats are matched to the oldest read of
 their RID and B to the oldest write of its BID, so responses out of order
 within an ID fail on data or shape. While the port is in reset the driver
@@ -558,10 +560,8 @@ coverage, 90% of lines and branches              Verilator build of the same tes
 Not run yet
 -----------
 
-The DMA tests (top_dma_*, top_mix_bp_*) are written and run, but the I/O
-port is not in the build yet, so they fail on DECERR responses and are in
-the known-issues list. Their reference model has been run only on the
-made-up events of top_model_check_k2. Line and branch coverage has not been
-measured.
+Line and branch coverage has not been measured. The AMO and DMA tests were
+also run in a Verilator build of ``tb_top`` and ``tb_top_k3``, not yet from
+``make test``.
 ``+random_init`` starts the fabric's registers from random two-state values
 (top_random_init_k2).
