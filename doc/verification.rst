@@ -208,6 +208,8 @@ top_amo_cases_k3          3      an AMO to a line in M or E at another tile, to 
                                  by every live tile (tile 4 not live), from a tile holding the line in
                                  S, E or M, and against the owner's PutM over 12 offsets
 top_amo_stale_wb_k3       3      second review case R2 at the top, below
+top_amo_single_k2         2      one AMOADD at a time from every tile at every word of a line no
+                                 tile holds, then a load of the line
 top_amo_contention_k3     3      every tile adds to one word 6 times at once, the final value exact,
                                  all old values different
 top_amo_contention_k8     8      the same with 64 tiles, twice each
@@ -464,6 +466,7 @@ amo_OP_w, amo_OP_dw (each operation)    AMO result checked, by operation and siz
 amo_add_carry_31, amo_add_carry_63      AMOADD with a carry out of bit 31 or 63          top_amo_ops_k2
 amo_word_at_beat_offset_0 (4, 8, 12)    word AMO at each word of a 16-byte beat          top_amo_ops_k2
 amo_error_bad_request                   misaligned AMO or unknown operation got ``err``  top_amo_ops_k2
+amo_single_uncached                     one AMO and a load of its line checked           top_amo_single_k2
 amo_line_in_m_elsewhere                 AMO to a line another tile holds in M            top_amo_cases_k3
 amo_coarse_with_dead_tile               AMO to a coarse line with a dead tile in a       top_amo_cases_k3
                                         marked group
