@@ -463,8 +463,10 @@ class cz_tb_dma;
     end
     vif.w_valid <= w_v;
     vif.w <= w;
-    r_rdy = !chance(ready_bp);
-    b_rdy = !chance(ready_bp);
+    // Draw no random numbers while nothing is outstanding, so that tests
+    // without DMA traffic keep their random streams
+    r_rdy = outstanding(rd_out) == 0 || !chance(ready_bp);
+    b_rdy = outstanding(wr_out) == 0 || !chance(ready_bp);
     vif.r_ready <= r_rdy;
     vif.b_ready <= b_rdy;
   endfunction
