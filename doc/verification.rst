@@ -563,8 +563,9 @@ coverage, 90% of lines and branches              Verilator build of the same tes
 Not run yet
 -----------
 
-Line and branch coverage has not been measured. The AMO and DMA tests were
-also run in a Verilator build of ``tb_top`` and ``tb_top_k3``, not yet from
-``make test``.
+Line and branch coverage has not been measured. Outside ``make test``, the
+K = 2 AMO and DMA tests passed in a Verilator build of ``tb_top`` and the
+K = 3 AMO tests in one of ``tb_top_k3``. The K = 3 and K = 8 DMA tests have
+not been run in Verilator.
 ``+random_init`` starts the fabric's registers from random two-state values
 (top_random_init_k2).
