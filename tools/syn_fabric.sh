@@ -72,21 +72,29 @@ figure() {
   echo "$value"
 }
 
-# Each kind of tile, once
+# Each kind of tile, once. A kind that misses the clock still has its
+# figures, so the run goes on and fails at the end.
+missed=()
 for spec in $SYN_TILE_KINDS; do
   kind=${spec%%:*}
   params=${spec#*:}
   SYN_PARAMS=${params//,/ } SYN_BOXES='' tools/syn_run.sh cz_tile syn/cz_tile.f "$out/tile_$kind"
   status=$?
   [ "$status" -eq 3 ] && exit 3
-  [ "$status" -eq 0 ] || fail "tile kind $kind failed"
+  if [ "$status" -ne 0 ]; then
+    [ -s "$out/tile_$kind/figures.txt" ] || fail "tile kind $kind failed"
+    missed+=("tile kind $kind")
+  fi
 done
 
 # The fabric, with every tile a black box named by its parameters
 SYN_PARAMS='' SYN_BOXES=cz_tile tools/syn_run.sh cz_fabric rtl/cz_fabric.f "$out/fabric"
 status=$?
 [ "$status" -eq 3 ] && exit 3
-[ "$status" -eq 0 ] || fail "the fabric with the tiles as black boxes failed"
+if [ "$status" -ne 0 ]; then
+  [ -s "$out/fabric/figures.txt" ] || fail "the fabric with the tiles as black boxes failed"
+  missed+=("the fabric's own logic")
+fi
 
 # Which box stands for which kind, from the notes that name each box
 box_notes=$(grep -E '\[SV-071\].* cz_tile__[0-9a-f]+ stands for cz_tile' "$out/fabric/synth.log")
@@ -187,8 +195,8 @@ done
 echo "cz_fabric: $tiles tiles, $total_flops flip-flops, $total_cells cells, area $total_area um2 in all"
 echo "cz_fabric: slack at the top $slack_all ps (tile to tile $slack_tile_to_tile ps, register block to tile $slack_csr_to_tile ps, tile to register block $slack_tile_to_csr ps)"
 echo "cz_fabric: worst setup slack $worst ps, $worst_where"
-if awk -v s="$worst" 'BEGIN { exit !(s < 0) }'; then
-  echo "SYN FAIL cz_fabric: the clock is missed"
+if [ "${#missed[@]}" -gt 0 ] || awk -v s="$worst" 'BEGIN { exit !(s < 0) }'; then
+  echo "SYN FAIL cz_fabric: the clock is missed${missed:+ (${missed[*]})}"
   exit 1
 fi
 echo "SYN PASS cz_fabric"
