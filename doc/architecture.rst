@@ -158,15 +158,15 @@ whole words. Behavioural models of the four macros are in ``rtl/ram`` and
 carry the macros' own module and pin names, so synthesis and layout put
 the macros in their place.
 
-=============================  ==============  ==============  ===================================  =========
-array                          words x bits    wrapper         macros per instance                  per tile
-=============================  ==============  ==============  ===================================  =========
-directory bank (2 per slice)   256 x 1,088     cz_ram_sp       4 fakeram7_256x256, 1 fakeram_256x64  10
-agent miss data                64 x 128        cz_ram_1r1w     2 fakeregfile_64x64                  2
-bridge read lines              128 x 128       cz_ram_1r1w     2 fakeregfile_128x64                 2 (bridge)
-bridge read metadata           32 x 69         cz_ram_1r1w     none, 2,208 flip-flops               0
-home line buffers              8 x 576         none            none, flip-flops                     0
-=============================  ==============  ==============  ===================================  =========
+=============================  ==============  ==============  ======================================  =========
+array                          words x bits    wrapper         macros per instance                     per tile
+=============================  ==============  ==============  ======================================  =========
+directory bank (2 per slice)   256 x 1,088     cz_ram_sp       4 fakeram7_256x256, 1 fakeram_256x64    10
+agent miss data                64 x 128        cz_ram_1r1w     2 fakeregfile_64x64                     2
+bridge read lines              128 x 128       cz_ram_1r1w     2 fakeregfile_128x64                    2 (bridge)
+bridge read metadata           32 x 69         cz_ram_1r1w     none, 2,208 flip-flops                  0
+home line buffers              8 x 576         none            none, flip-flops                        0
+=============================  ==============  ==============  ======================================  =========
 
 A plain tile therefore holds 12 macros and a bridge tile 14. The
 1,024-set directory of the layout build has 512-word banks, which take

@@ -2,13 +2,14 @@ Synthesis and timing
 ====================
 
 We synthesize the fabric for the ASAP7 standard cells at the slow corner
-(SS, 0.63 V, 100 C, RVT cells) against one 2.5 ns clock. Synthesis runs per
-block: one tile's two routers, each unit on its own, one tile, and the whole
-8 by 8 design. Every run checks its own figures and ends with a pass or a
-fail. The commands, the script that reads the reports and the layout hook
-are kept in ``tools/`` (its README says which tool runs each step). The
-constraints, the file lists, the router wrapper and the layout settings are
-in ``syn/``.
+(SS, 0.63 V, 100 C, RVT cells) against one 2.5 ns clock, with the
+Liberty timing of the RAM macros. Synthesis runs per block: one tile's
+two routers, each unit on its own, each kind of tile, and the whole 8 by 8
+design by hierarchy. Every run checks its own figures and ends with a
+pass or a fail. The commands, the scripts that read the reports and the
+layout hook are kept in ``tools/`` (its README says which tool runs each
+step). The constraints, the file lists, the router wrapper and the layout
+settings are in ``syn/``.
 
 Tops
 ----
@@ -19,32 +20,48 @@ top                 what it holds                                  make target
 ``cz_syn_routers``  request router (2 VCs) and response router     ``make syn-routers``
                     (4 VCs) of one tile, K = 8
 a unit              one of ``cz_ni``, ``cz_reach``, ``cz_mem``,     ``make syn-unit UNIT=cz_mem``
-                    ``cz_csr``, ``cz_home`` and ``cz_agent``,
-                    K = 8
+                    ``cz_csr``, ``cz_home``, ``cz_agent`` and
+                    ``cz_amo``, K = 8
 ``cz_tile``         a memory bridge tile, the largest kind         ``make syn-unit UNIT=cz_tile``
-``cz_fabric``       the whole 8 by 8 design                        ``make synth``
+``cz_fabric``       the whole 8 by 8 design, by tile kind          ``make synth``
 ==================  =============================================  ================================
 
 ``make syn-units`` runs every unit top and the tile in turn and ends with a
 tally. Each top has its file list in ``syn/`` (``syn/cz_mem.f`` and so on).
-The full design uses ``rtl/cz_fabric.f``, and ``make synth`` runs only once
-that list exists and the design lints. A top whose file list names a file
-that does not exist yet is reported as not run, and the tally never counts
-it as passed.
+The full design uses ``rtl/cz_fabric.f``. A top whose file list names a
+file that does not exist yet is reported as not run, and the tally never
+counts it as passed. Each run uses at most four threads.
 
 The wrapper ``syn/cz_syn_routers.sv`` instantiates both routers as a tile
 does, with the node number as an input. A tile takes its node number as a
 strap (``i_node``) that the fabric ties to constants, so one netlist serves
 every tile of a kind and no logic is trimmed at edge or corner tiles.
 
-The RAM wrappers ``cz_ram_sp`` and ``cz_ram_1r1w`` stay black boxes in every
-run, because layout maps the large ones to macros. Their bits are not in the
-flip-flop counts. No timing model of the macros is read yet, so synthesis
-takes a box's outputs to be valid 40% into the cycle and its inputs to be
-needed 60% into it. A path that starts or ends at a box is only as good as
-that guess. Note that the bridge's 32-entry read metadata array is also a
-``cz_ram_1r1w`` and is boxed too, although it is small enough to become
-flops in layout.
+RAM macros
+----------
+
+The RAM wrappers map every array over 4,096 bits onto ASAP7's fakeram
+and fakeregfile macros and keep smaller arrays in flip-flops (see the
+microarchitecture document, section RAM mapping). Synthesis reads the
+macros' Liberty files after the standard cells, and the behavioural
+models in ``rtl/ram`` give way to the library cells of the same name. The
+macros have one timing table each, not one per corner: read data 218 ps
+after the clock and 50 ps of setup on every input.
+
+==========================  ==================  ============  ==========  ==========
+macro                       words x bits        area (um2)    plain tile  bridge tile
+==========================  ==================  ============  ==========  ==========
+fakeram7_256x256            256 x 256           2,751.9       8           8
+fakeram_256x64              256 x 64            688.0         2           2
+fakeregfile_64x64           64 x 64             229.3         2           2
+fakeregfile_128x64          128 x 64            275.2         0           2
+==========================  ==================  ============  ==========  ==========
+
+The directory banks take four fakeram7_256x256 and one fakeram_256x64
+each (1,088 bits), the agent's miss data two fakeregfile_64x64, and the
+bridge's read lines two fakeregfile_128x64. The bridge's read metadata
+(32 x 69) and every other array stay in flip-flops. The macros are
+23,850 um2 of a plain tile and 24,400 um2 of a bridge tile.
 
 Constraints
 -----------
@@ -67,13 +84,15 @@ output delay stands for the hold time of the receiving register. The
 synchronous reset ``i_rst_n`` is timed like any other input.
 
 The static configuration inputs are false paths. They hold still while
-traffic runs: the node number is a constant of the tile, and boot firmware
-writes the rest before any traffic and leaves it alone after it.
+traffic runs. The node number is a strap that the fabric ties to
+constants at each tile, and boot firmware writes the rest before any
+traffic and leaves it alone after it.
 
 ===================  ========================  ===============================
 port                 top                       what it holds
 ===================  ========================  ===============================
-``i_node``           NI, reach, bridge, home,  node number
+``i_node``           tile, router pair, NI,    node number strap
+                     reach, bridge, home,
                      agent
 ``i_link_good``      router pair               live links
 ``i_nbr_pf``         router pair               potentially faulty neighbours
@@ -85,76 +104,119 @@ port                 top                       what it holds
 The usable-port table ``i_usable`` of the routers is timed, because the
 reachability wave rewrites it while packets are in flight.
 
+The full design
+---------------
+
+``make synth`` synthesizes each kind of tile once, with its node number
+as an input, then synthesizes the fabric (the register block, the DMA
+responder and the wiring) with every tile as a black box named by its
+parameters, writes a Liberty timing model of each kind of tile from its
+netlist, and times the fabric netlist with the tiles as cells of those
+models. Synthesis leaves the buffering of nets with many readers to
+layout. The register block's broadcast and the reset reach all 64 tiles,
+so the fabric netlist is buffered by fanout (at most 8 readers a net)
+before it is timed. The timing reports the worst path of the whole
+netlist and of three groups: between tiles (the mesh links and the reach
+vectors), from the register block into the tiles, and from the tiles
+into the register block. The figures of the whole design add the tiles
+by kind to the fabric's own cells, and its worst slack is the lowest of
+the tiles' own and of the fabric's timing. Each step runs alone, the
+largest in about 1 GB.
+
 Results
 -------
 
-The figures below are from the make target in the first column, on the RTL
-of this landing. The router, home, agent and tile RTL was still changing
-while they were taken, so run the target again for current figures.
+The figures below were taken on the RTL of this landing, each with the
+make target in its first column. The slack is the synthesis tool's
+estimate of the layout, with wires, the clock tree and port buffers. The
+area includes the RAM macros, whose share is given beside it.
 
-=====================================  ==========  ========  ==========  ============
-make target                            flip-flops  cells     area (um2)  worst setup
-                                                                         slack (ps)
-=====================================  ==========  ========  ==========  ============
-``syn-routers``                        13,598      59,609    8,371       33
-``syn-unit UNIT=cz_ni``                2,767       11,440    1,672       17
-``syn-unit UNIT=cz_reach``             197         952       130         1,227
-``syn-unit UNIT=cz_mem``               1,991       8,510     1,193       44
-``syn-unit UNIT=cz_csr``               1,225       5,769     844         464
-``syn-unit UNIT=cz_home``              14,439      94,035    12,757      63
-``syn-unit UNIT=cz_agent``             7,893       34,156    5,033       2
-``syn-unit UNIT=cz_tile``              39,034      200,618   28,039      -4
-=====================================  ==========  ========  ==========  ============
+=====================================  ==========  ==========  ==========  ==========  ============
+make target                            flip-flops  cells       area (um2)  of it,      worst setup
+                                                                           macros      slack (ps)
+=====================================  ==========  ==========  ==========  ==========  ============
+``syn-routers``                        13,598      59,545      8,387       0           25
+``syn-unit UNIT=cz_ni``                3,685       14,255      2,078       0           20
+``syn-unit UNIT=cz_reach``             197         952         130         0           1,227
+``syn-unit UNIT=cz_mem``               4,291       16,267      2,915       550         587
+``syn-unit UNIT=cz_csr``               1,290       5,966       881         0           291
+``syn-unit UNIT=cz_home``              16,849      116,238     39,180      23,391      110
+``syn-unit UNIT=cz_agent``             6,568       29,620      4,737       459         33
+``syn-unit UNIT=cz_amo``               859         3,229       482         0           1
+``syn-unit UNIT=cz_tile`` (bridge)     45,514      244,151     58,191      24,400      63
+``synth``, plain tile (60)             41,087      225,880     55,017      23,850      -188
+``synth``, bridge tile (4)             45,514      244,151     58,191      24,400      63
+``synth``, fabric without tiles        1,311       6,286       903         0           301
+``synth``, whole 8 by 8 design         2,648,587   14,535,690  3,534,671   1,528,582   -188
+=====================================  ==========  ==========  ==========  ==========  ============
 
 The two routers of a tile use 13,598 flip-flops against the budget of
-14,000, and the estimate of the microarchitecture document ("Build options
-and budgets") was 13,635. The reachability unit adds its 197 flip-flops
-beside them (167 in a tile, where the node number is a constant).
+14,000, and the estimate of the microarchitecture document was 13,635.
+The reachability unit adds its 197 flip-flops beside them. The NI holds
+seven one-flit input registers (917 flip-flops), of which a plain tile
+keeps four, because the bridge's and the I/O port's streams are tied off
+there.
 
-The slack is the synthesis tool's estimate of the layout, with wires, the
-clock tree and port buffers. Synthesis builds each top just fast enough for
-the clock and spends the spare time on area, so a few tens of picoseconds
-of slack is the normal outcome even where the logic has far more room. Each
-run also times the netlist with ideal clocks and without buffering of the
-high-fanout nets (``paths.rpt``). That figure is lower on large tops (the
-tile shows -509 ps there) and is not used to judge a run.
+``make synth`` timed the fabric netlist with the tile models at 356.8 ps
+of slack: 683.0 ps between tiles, 1,455.3 ps from the register block into
+the tiles and 1,613.2 ps from the tiles into the register block. The whole
+design misses the clock by 188 ps inside the plain tile, in the AMO
+unit's 64-bit add (below), so ``make synth`` fails.
+
+Synthesis builds each top just fast enough for the clock and spends the
+spare time on area, so a few tens of picoseconds of slack is the normal
+outcome even where the logic has far more room. Each run also times the
+netlist with ideal clocks and without buffering of the high-fanout nets
+(``paths.rpt``). That figure is lower on large tops and is not used to
+judge a run.
 
 Each run leaves its reports in ``build/syn/<top>/``: ``synth.log``,
 ``results.rpt``, ``cells.rpt``, ``paths.rpt``, ``estimate.rpt``, the netlist
-and ``figures.txt``. A run fails when a report is missing, when a figure
-does not parse, when two reports disagree on the register count, when a
-latch is found, when the flip-flops exceed the budget, or when the slack is
-negative.
+and ``figures.txt``. ``make synth`` leaves the tile kinds, the fabric, the
+timing models and the timing report in ``build/syn/cz_fabric/``. A run
+fails when a report is missing, when a figure does not parse, when two
+reports disagree on the register count, when a latch is found, when the
+flip-flops exceed the budget, or when the slack is negative.
 
 Worst paths
 -----------
 
-=============  ==========================================  ====================================================  =====
-top            start                                       end                                                   slack
-=============  ==========================================  ====================================================  =====
-router pair    ``i_rsp_out_credit[5]``                     ``u_rsp_rtr.g_output[4].u_output.credits_r[1][1]``     33
-NI             ``i_mem_r_valid``                           ``o_iop_r_ready``                                     17
-bridge         ``i_f_flit[83]``                            ``u_rd_meta/i_we`` (box input)                        44
-agent          ``u_mshr.r_id_r[0]``                        ``u_mshr.u_r_arb.ptr_r[1]``                           2
-tile           ``g_bridge.u_mem.u_line_buf/o_rdata[125]``  ``g_bridge.u_mem.u_rd_meta/i_re``                     -4
-=============  ==========================================  ====================================================  =====
+======================  ================================================  ===============================================  =====
+top                     start                                             end                                              slack
+======================  ================================================  ===============================================  =====
+router pair             ``i_rsp_out_credit[8]``                           ``u_rsp_rtr.g_input[1].u_input.out_port_r[2]``   25
+NI                      ``u_src_r.g_arb.u_arb.ptr_r[1]``                  ``o_iop_q_ready``                                20
+agent                   ``u_req_fifo.rd_ptr_r``                           ``u_mshr.bal_r[12][7]``                          33
+AMO unit                ``s1_old_r[1]``                                   ``s2_sum_r[63]``                                 1
+bridge tile             ``u_home.u_trk.trk_r[29][82]``                    ``u_home.u_tx.f_flit_r[124]``                    63
+plain tile              ``u_home.u_amo.u_amo.s1_old_r[0]``                ``u_home.u_amo.u_amo.s2_sum_r[63]``              -188
+======================  ================================================  ===============================================  =====
+
+The bridge tile used to miss by 4 ps on a path from the bridge's line
+buffer read data, through the NI's reachability lookup and source
+selection, into the bridge's own metadata read enable, one cycle across
+two units. Every unit stream now enters the NI through a one-flit input
+register, and the bridge's class F input has one too. No path runs from
+one unit's valid or flit through the NI into another unit's ready, and
+none from the NI's flit through the bridge's same-line search back into
+the NI. The registers cost one cycle on every injected packet (see the
+NI document) and 917 flip-flops in the NI alone.
 
 The router's tightest path takes a returned credit through the allocators
-into the next value of the output's credit counter, about 2 ns of logic
-behind the 500 ps port budget. The NI's runs combinationally from one
-source's valid through the class arbitration to another source's ready.
+into the VC state of an input. The NI's runs from the class R source
+arbiter through the unreachable-report arbiter into the ready of the
+class Q streams, inside the NI, and leaves through the port's 500 ps
+budget. The agent's runs from its request FIFO into the tracker balance.
 
-The tile misses by 4 ps. The path starts at the bridge's line buffer RAM
-and ends at the read enable of its read metadata RAM, both boxes with the
-guessed timing above, so it has 500 ps. The RAM read data is the flit that
-the bridge offers the NI. Between packets the NI takes that flit for a
-header and looks its destination up in its reachability bits to choose
-between sending and dropping, and its ready depends on the choice in the
-same cycle. Synthesis can't tell a header from a data beat, so the payload
-bits of a beat are on the path too. That ready feeds the bridge's
-``start_data``, which is the metadata RAM's read enable. With the macros'
-own timing the path may well meet, but it crosses two units in one cycle
-and is worth a register on one side.
+The plain tile misses by 188 ps in the AMO unit, where a 64-bit add of
+the old value and the operand is built as a ripple of full adders in one
+stage. The same RTL met the clock by 1 ps alone and in the bridge tile,
+so the path is at the edge of the clock wherever it is built. Two
+cross-unit paths remain on the ejection side, outside the top paths
+above: home's class Q and class R readies depend on the offered flit, so
+a path runs from the NI's ejection buffers through home back into the
+NI's credit state. Registering the class Q stream would cost a cycle of
+the directory hit budget, which has no margin left.
 
 Layout of the router pair
 -------------------------
@@ -166,7 +228,7 @@ with OpenSTA (``syn/routers/corners.tcl``). It is a release step and does not
 run in CI.
 
 The first layout was run on a netlist of 13,590 flip-flops (59,451 cells),
-from the router RTL one change before the figures above. It gave the
+from the router RTL of an earlier landing. It gave the
 figures below, and ``make pnr-routers`` fails on it because of the hold
 check at the fast corner.
 
@@ -199,15 +261,11 @@ that window.
 Not run
 -------
 
-* ``make synth``: the full design does not lint yet (``cz_home``
-  instantiates a module that ``rtl/cz_fabric.f`` does not list). When it
-  does, note that the tile took 1.2 GB and under two minutes of processor
-  time, so a flat run of 64 tiles needs far more memory than our 24 GB build
-  machine has. Since the node number is a strap, every tile of a kind can
-  share one netlist.
 * Layout of one tile with its SRAM macros and of the 2 by 2 mesh with a
   1,024-entry directory, and the equivalence check of a routed netlist
-  against the RTL. These need timing and layout views of the macros behind
-  the RAM wrappers.
+  against the RTL.
 * The reduced build (``CZ_NO_AMO``, ``CZ_NO_IOP``, ``CZ_NO_FT``), which only
   removes logic.
+* The timing of the full design has no wires between the tiles, because
+  nothing is placed. A tile is about 230 um on a side, so the links cross
+  that distance.
