@@ -179,10 +179,11 @@ B queue           1 x 5        flop FIFO
 R input register  137          flops
 ================  ===========  ===========================================
 
-Synthesis of the bridge alone at 2.5 ns on ASAP7's slow corner, with the two
-RAM wrappers as black boxes, meets the clock by the synthesis layout estimate
-(1,991 flops outside the RAMs). Synthesis with both RAMs built from flops
-also meets it. The timing of the line buffer macro itself has not been run.
+Synthesis of the bridge alone at 2.5 ns on ASAP7's slow corner (``make
+syn-unit UNIT=cz_mem``), with the line buffer in two fakeregfile_128x64
+macros and their Liberty timing, meets the clock by 587 ps by the
+synthesis layout estimate, with 4,291 flip-flops, of which the read
+metadata takes 2,208.
 
 Verification
 ------------

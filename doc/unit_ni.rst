@@ -247,7 +247,8 @@ five-flit stream over 14 hops              0.76 to 0.79 flit per cycle
 8 by 8 uniform random single-flit class R  0.347 flits per node per cycle
                                            (0.349 without fault tolerance,
                                            target 0.30)
-synthesis, one NI, slow corner             2,767 flip-flops, 2.5 ns met
+synthesis, one NI, slow corner             3,685 flip-flops, 2.5 ns met by 20 ps
+                                           (``make syn-unit UNIT=cz_ni``)
 =========================================  ==================================
 
 The throughput figure is set by the routers, which hold back an injected
@@ -257,5 +258,8 @@ output VC (see the router document, section Allocation). An offered load of
 accepted rate keeps rising to the figure above instead of falling. The links
 through the middle of the mesh then run at about two thirds of their
 capacity, equally in both directions. Synthesis used 0.5 ns input and output
-delays on every port. Its longest path runs from an R source's valid through
-the class arbitration to the F source's ready.
+delays on every port. Its longest path runs from the class R source
+arbiter through the arbiter of unreachable reports to the ready of a class
+Q stream. It starts at an NI register, because every stream's valid and
+flit now stop at the input registers. Of the 3,685 flip-flops, 917 are
+the seven input registers.
