@@ -15,12 +15,21 @@ endif
 include tools/flow.mk
 include tools/synth.mk
 
-.PHONY: all lint test elab model formal mutants ci clean
+.PHONY: all lint test elab model formal mutants coverage ci clean
 
 all: lint test elab
 
+# Verilator's lint runs its whole optimizing pipeline on the flattened mesh.
+# These options turn off optimizations that find no fault and leave every
+# module uninlined, which took the 8 by 8 mesh from 598 to 366 CPU seconds
+# with the same warnings. Data-flow optimization stays on, because without
+# it the priority chain of the home trackers is reported as a false loop.
+LINT_FAST := -fno-inline -fno-gate -fno-reorder -fno-life -fno-life-post -fno-subst \
+	-fno-localize -fno-combine -fno-expand -fno-table -fno-merge-cond -fno-func-opt \
+	-fno-dedup -fno-inline-cfuncs -fno-dfg-peephole -fno-dfg-push-down-sels
+
 lint:
-	verilator --lint-only -Wall --top-module cz_fabric -f $(RTL_F) rtl/lint.vlt
+	verilator --lint-only -Wall $(LINT_FAST) --top-module cz_fabric -f $(RTL_F) rtl/lint.vlt
 	slang --top cz_fabric -f $(RTL_F)
 
 test:
@@ -37,6 +46,9 @@ formal:
 
 mutants:
 	dv/mutants/run.sh
+
+coverage:
+	dv/coverage.sh
 
 ci:
 	dv/ci_checks.sh

@@ -21,6 +21,7 @@ class cz_tb_tests_amo extends cz_tb_tests;
       "amo_contention": t_amo_contention();
       "amo_stale_wb": t_amo_stale_wb();
       "amo_reset": t_amo_reset();
+      "amo_single": t_amo_single();
       default: found = 1'b0;
     endcase
   endtask
@@ -166,7 +167,9 @@ class cz_tb_tests_amo extends cz_tb_tests;
     run_jobs(jobs, int'(env.tiles));
     rm.note($sformatf("%0d AMOs on boundary operands", jobs.size()));
 
-    // Requests that must end with err set and leave the line alone
+    // Requests that must end with err set and leave the line alone. Home
+    // may log them, which the interface specification leaves open.
+    env.irq_allowed = 1'b1;
     jobs.delete();
     for (int i = 0; i < 12; i++) begin
       amo_job_t job;
@@ -388,21 +391,45 @@ class cz_tb_tests_amo extends cz_tb_tests;
       store(a_tile, line, FILL_M);
       writes_before = rm.writes_of(line);
       b_op = start(b_tile, OP_STORE, line, FILL_M);
+      env.wait_cycles(6);
       foreach (readers[i]) reads.push_back(start(readers[i], OP_LOAD, line));
       env.wait_cycles(4);
       amo_op = amo_random(amo_tile, line);
-      env.wait_cycles(2 + round);
+      env.wait_cycles(1 + round);
       a_op = start(a_tile, OP_EVICT, line);
       env.wait_op(a_op);
       env.wait_op(b_op);
       foreach (reads[i]) env.wait_op(reads[i]);
       env.wait_op(amo_op);
       env.wait_idle();
+      // Reached when A's buffer served B's forward, so its PutM was stale
+      // and never written (one copy-back and the AMO's write remain), and
+      // the buffer was still held when home answered the AMO
       if (env.l2[a_tile].probes_with_copy(line) == 0 && a_op.accept_cycle > amo_op.accept_cycle &&
-          a_op.accept_cycle < b_op.fill_valid_cycle) begin
+          a_op.accept_cycle < b_op.fill_valid_cycle && a_op.accept_cycle < amo_op.fill_valid_cycle &&
+          rm.writes_of(line) - writes_before == 2) begin
         rm.hit("amo_recall_stale_writeback");
       end
       load(2, line, FILL_E);
+    end
+    env.finish();
+  endtask
+
+  // One AMO at a time from each tile at each word of a line no tile holds
+  task t_amo_single();
+    env.configure();
+    for (int t = 0; t < int'(env.tiles); t++) begin
+      for (int offset = 0; offset < LINE_BYTES; offset += 4) begin
+        cz_tb_op op;
+        cz_line_t line;
+        int errors_before;
+        line = new_line();
+        errors_before = rm.errors;
+        op = amo(t, line, AMO_ADD, 1'b0, 6'(offset), 64'h1);
+        env.wait_op(op);
+        load(t, line);
+        if (rm.errors == errors_before) rm.hit("amo_single_uncached");
+      end
     end
     env.finish();
   endtask
