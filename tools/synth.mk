@@ -29,7 +29,7 @@ SYN_EFFORT := medium
 SYN_ROUTER_FLOPS := 14000
 
 # Unit tops; a tile is synthesized as a memory bridge tile, the largest kind
-SYN_UNITS := cz_ni cz_reach cz_mem cz_csr cz_home cz_agent cz_amo cz_tile
+SYN_UNITS := cz_ni cz_reach cz_mem cz_csr cz_home cz_agent cz_amo cz_iop cz_tile
 SYN_PARAMS_cz_tile := IS_BRIDGE=1
 
 SYN_ENV = SYN_LIBS='$(SYN_LIBS)' SYN_SDC='$(SYN_SDC)' SYN_DONT_USE='$(SYN_DONT_USE)' \
@@ -64,7 +64,7 @@ syn-units:
 
 # The full 8 by 8 design by hierarchy: each kind of tile once, then the
 # fabric with the tiles as cells of their timing models
-SYN_TILE_KINDS := plain:IS_BRIDGE=0 bridge:IS_BRIDGE=1
+SYN_TILE_KINDS := plain:IS_BRIDGE=0,IS_IO=0 bridge:IS_BRIDGE=1,IS_IO=0 io:IS_BRIDGE=0,IS_IO=1
 
 synth:
 	@$(SYN_ENV) SYN_LEFS='$(SYN_LEFS)' SYN_TILE_KINDS='$(SYN_TILE_KINDS)' \
