@@ -37,7 +37,7 @@ Block diagram
               |                  v            v                         |
               |            links to the four neighbouring tiles         |
               |                                                         |
-   DMA AXI4 <=> I/O port at node 0 (in this release: DECERR responder)  |
+   DMA AXI4 <=> I/O port at node 0 (DECERR responder under CZ_NO_IOP)   |
               +---------------------------------------------------------+
 
 Tile contents
@@ -59,7 +59,8 @@ cz_cfg_rx      configuration copies, error log, readback word                   
 
 Node numbers are ``8*y + x`` everywhere inside the fabric, so a tile index
 is converted only at the L2 port array of ``cz_fabric``. The AMO unit
-(``cz_amo``) and the I/O port (``cz_iop``) are not built in this release.
+(``cz_amo``) sits in every home slice and the I/O port (``cz_iop``) in the
+tile at node 0, each unless the build leaves it out.
 The reachability wave (``cz_reach``, "Reachability wave") sits in every
 tile of the default build and feeds both routers' usable-port table and the
 NI's reachable mask. Each tile's reach vector goes to its four neighbours

@@ -653,7 +653,7 @@ bit    cause            logged by
 2      UNEXPECTED       agent or home, unexpected message
 3      UNREACHABLE      network interface, message dropped
 4      AXI              memory bridge, error response
-5      DMA              I/O port (planned)
+5      DMA              I/O port, burst it does not support
 =====  ===============  ==========================================
 
 IRQ_STATUS bit ``c`` reads 1 when some alive tile has cause ``c`` set.
@@ -774,7 +774,7 @@ source  unit                     reports
 1       agent (``cz_agent``)     UNEXPECTED
 2       network interface        UNREACHABLE
 3       memory bridge            AXI, UNEXPECTED (bridge tiles only)
-4       I/O port                 DMA (node 0 only, planned)
+4       I/O port                 DMA, UNEXPECTED (node 0 only)
 ======  =======================  ==============================================
 
 Each unit reports at most one error a cycle. Corrected directory errors are
@@ -791,7 +791,7 @@ expect                                     cause UNEXPECTED
 destination unreachable at injection       logged, message dropped, cause UNREACHABLE
 AXI error response at a bridge             logged, data delivered with ``err``, cause AXI
 APB access to an undefined address         PSLVERR, not logged
-DMA burst the port does not support        SLVERR, logged, cause DMA (planned)
+DMA burst the port does not support        SLVERR, logged, cause DMA
 =========================================  ==============================================
 
 A retired way is never used again until reset. Until then a request whose

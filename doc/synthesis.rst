@@ -20,8 +20,8 @@ top                 what it holds                                  make target
 ``cz_syn_routers``  request router (2 VCs) and response router     ``make syn-routers``
                     (4 VCs) of one tile, K = 8
 a unit              one of ``cz_ni``, ``cz_reach``, ``cz_mem``,     ``make syn-unit UNIT=cz_mem``
-                    ``cz_csr``, ``cz_home``, ``cz_agent`` and
-                    ``cz_amo``, K = 8
+                    ``cz_csr``, ``cz_home``, ``cz_agent``,
+                    ``cz_amo`` and ``cz_iop``, K = 8
 ``cz_tile``         a memory bridge tile, the largest kind         ``make syn-unit UNIT=cz_tile``
 ``cz_fabric``       the whole 8 by 8 design, by tile kind          ``make synth``
 ==================  =============================================  ================================
@@ -48,14 +48,14 @@ models in ``rtl/ram`` give way to the library cells of the same name. The
 macros have one timing table each, not one per corner: read data 218 ps
 after the clock and 50 ps of setup on every input.
 
-==========================  ==================  ============  ==========  ==========
-macro                       words x bits        area (um2)    plain tile  bridge tile
-==========================  ==================  ============  ==========  ==========
-fakeram7_256x256            256 x 256           2,751.9       8           8
-fakeram_256x64              256 x 64            688.0         2           2
-fakeregfile_64x64           64 x 64             229.3         2           2
-fakeregfile_128x64          128 x 64            275.2         0           2
-==========================  ==================  ============  ==========  ==========
+==========================  ==================  ============  ===============  ==========
+macro                       words x bits        area (um2)    plain, I/O tile  bridge tile
+==========================  ==================  ============  ===============  ==========
+fakeram7_256x256            256 x 256           2,751.9       8                8
+fakeram_256x64              256 x 64            688.0         2                2
+fakeregfile_64x64           64 x 64             229.3         2                2
+fakeregfile_128x64          128 x 64            275.2         0                2
+==========================  ==================  ============  ===============  ==========
 
 The directory banks take four fakeram7_256x256 and one fakeram_256x64
 each (1,088 bits), the agent's miss data two fakeregfile_64x64, and the
@@ -107,8 +107,8 @@ reachability wave rewrites it while packets are in flight.
 The full design
 ---------------
 
-``make synth`` synthesizes each kind of tile once, with its node number
-as an input, then synthesizes the fabric (the register block, the DMA
+``make synth`` synthesizes each kind of tile once (plain, memory bridge,
+and the I/O tile at node 0), with its node number as an input, then synthesizes the fabric (the register block, the DMA
 responder and the wiring) with every tile as a black box named by its
 parameters, writes a Liberty timing model of each kind of tile from its
 netlist, and times the fabric netlist with the tiles as cells of those
