@@ -37,13 +37,17 @@ module cz_ram_sp #(
   if (WIDTH * DEPTH <= FLOP_MAX_BITS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
 
+    // The array is written by a plain always block, because the testbench
+    // backdoor below also writes it
+    always @(posedge i_clk) begin
+      if (i_en && i_we) begin
+        mem_r[i_addr] <= i_wdata;
+      end
+    end
+
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) begin
-          mem_r[i_addr] <= i_wdata;
-        end else begin
-          o_rdata <= mem_r[i_addr];
-        end
+      if (i_en && !i_we) begin
+        o_rdata <= mem_r[i_addr];
       end
     end
 

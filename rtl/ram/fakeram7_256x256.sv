@@ -13,13 +13,17 @@ module fakeram7_256x256 (
 
   logic [255:0] mem_r[256];
 
+  // The array is written by a plain always block, because the RAM
+  // wrapper's testbench backdoor also writes it
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem_r[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem_r[addr_in];
-      end
+    if (ce_in && !we_in) begin
+      rd_out <= mem_r[addr_in];
     end
   end
 

@@ -157,7 +157,9 @@ module cz_fabric #(
       localparam int unsigned N = 8 * y + x;
       localparam int unsigned BRIDGE = bridge_at(x, y);
       localparam bit IS_BRIDGE = BRIDGE < NUM_BRIDGES;
-      // Tiles that are not bridges read port 0's inputs, which they ignore
+      // Tiles that are not bridges, and all but tile 0 for the DMA port,
+      // get zeros on those ports, so that no port fans out to tiles that
+      // ignore it
       localparam int unsigned PORT = IS_BRIDGE ? BRIDGE : 0;
 
       cz_link_t in_req_link[4];
@@ -264,34 +266,34 @@ module cz_fabric #(
           .o_l2_presp_ready(o_l2_presp_ready[T]),
           .i_l2_presp      (i_l2_presp[T]),
           .o_mem_aw_valid  (tile_aw_valid[T]),
-          .i_mem_aw_ready  (i_mem_aw_ready[PORT]),
+          .i_mem_aw_ready  (IS_BRIDGE ? i_mem_aw_ready[PORT] : '0),
           .o_mem_aw        (tile_aw[T]),
           .o_mem_w_valid   (tile_w_valid[T]),
-          .i_mem_w_ready   (i_mem_w_ready[PORT]),
+          .i_mem_w_ready   (IS_BRIDGE ? i_mem_w_ready[PORT] : '0),
           .o_mem_w         (tile_w[T]),
           .i_mem_b_valid   (IS_BRIDGE && i_mem_b_valid[PORT]),
           .o_mem_b_ready   (tile_b_ready[T]),
-          .i_mem_b         (i_mem_b[PORT]),
+          .i_mem_b         (IS_BRIDGE ? i_mem_b[PORT] : '0),
           .o_mem_ar_valid  (tile_ar_valid[T]),
-          .i_mem_ar_ready  (i_mem_ar_ready[PORT]),
+          .i_mem_ar_ready  (IS_BRIDGE ? i_mem_ar_ready[PORT] : '0),
           .o_mem_ar        (tile_ar[T]),
           .i_mem_r_valid   (IS_BRIDGE && i_mem_r_valid[PORT]),
           .o_mem_r_ready   (tile_r_ready[T]),
-          .i_mem_r         (i_mem_r[PORT]),
-          .i_dma_aw_valid  (i_dma_aw_valid),
+          .i_mem_r         (IS_BRIDGE ? i_mem_r[PORT] : '0),
+          .i_dma_aw_valid  (T == 0 ? i_dma_aw_valid : '0),
           .o_dma_aw_ready  (tile_dma_aw_ready[T]),
-          .i_dma_aw        (i_dma_aw),
-          .i_dma_w_valid   (i_dma_w_valid),
+          .i_dma_aw        (T == 0 ? i_dma_aw : '0),
+          .i_dma_w_valid   (T == 0 ? i_dma_w_valid : '0),
           .o_dma_w_ready   (tile_dma_w_ready[T]),
-          .i_dma_w         (i_dma_w),
+          .i_dma_w         (T == 0 ? i_dma_w : '0),
           .o_dma_b_valid   (tile_dma_b_valid[T]),
-          .i_dma_b_ready   (i_dma_b_ready),
+          .i_dma_b_ready   (T == 0 ? i_dma_b_ready : '0),
           .o_dma_b         (tile_dma_b[T]),
-          .i_dma_ar_valid  (i_dma_ar_valid),
+          .i_dma_ar_valid  (T == 0 ? i_dma_ar_valid : '0),
           .o_dma_ar_ready  (tile_dma_ar_ready[T]),
-          .i_dma_ar        (i_dma_ar),
+          .i_dma_ar        (T == 0 ? i_dma_ar : '0),
           .o_dma_r_valid   (tile_dma_r_valid[T]),
-          .i_dma_r_ready   (i_dma_r_ready),
+          .i_dma_r_ready   (T == 0 ? i_dma_r_ready : '0),
           .o_dma_r         (tile_dma_r[T])
       );
     end
