@@ -220,6 +220,10 @@ bridge AR, AW and B queues         1 each (47, 47, 5)   flip-flops      one entr
 bridge AXI R input register        1 x 137              flip-flops      registered AXI input
 bridge output stage                1                    flip-flops and  one flit a cycle, data held in the RAM outputs
                                                         RAM outputs
+I/O port AR and AW split queues    2 x 74 each          flip-flops      one burst a cycle behind a registered ready (node 0)
+I/O port read entries              8 x 512 data         flip-flops      8 line reads in flight (plan)
+I/O port write entries             8 x 576              flip-flops      8 line writes in flight (plan), data and byte mask
+I/O port W fill order              16 x 18              flip-flops      up to two runs of W data per write entry
 register block readback            1 word per tile      flip-flops      registered readback bus
 =================================  ===================  ==============  =======================================================
 

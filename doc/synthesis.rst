@@ -139,15 +139,17 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_ni``                3,685       14,255      2,078       0           20
 ``syn-unit UNIT=cz_reach``             197         952         130         0           1,227
 ``syn-unit UNIT=cz_mem``               4,291       16,267      2,915       550         587
-``syn-unit UNIT=cz_csr``               1,290       5,966       881         0           291
-``syn-unit UNIT=cz_home``              16,849      116,238     39,180      23,391      110
+``syn-unit UNIT=cz_csr``               1,290       5,926       876         0           643
+``syn-unit UNIT=cz_home``              16,849      119,753     39,406      23,391      30
 ``syn-unit UNIT=cz_agent``             6,568       29,620      4,737       459         33
 ``syn-unit UNIT=cz_amo``               859         3,229       482         0           1
-``syn-unit UNIT=cz_tile`` (bridge)     45,514      244,151     58,191      24,400      63
-``synth``, plain tile (60)             41,087      225,880     55,017      23,850      -188
-``synth``, bridge tile (4)             45,514      244,151     58,191      24,400      63
-``synth``, fabric without tiles        1,311       6,286       903         0           301
-``synth``, whole 8 by 8 design         2,648,587   14,535,690  3,534,671   1,528,582   -188
+``syn-unit UNIT=cz_iop``               11,514      45,467      6,513       0           288
+``syn-unit UNIT=cz_tile`` (bridge)     45,515      243,071     58,111      24,400      30
+``synth``, plain tile (59)             41,087      226,983     55,071      23,850      -165
+``synth``, bridge tile (4)             45,515      243,071     58,111      24,400      30
+``synth``, I/O tile (1)                52,815      273,223     61,877      23,850      85
+``synth``, fabric without tiles        1,290       6,185       890         0           301
+``synth``, whole 8 by 8 design         2,660,298   14,643,689  3,544,386   1,528,582   -165
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The two routers of a tile use 13,598 flip-flops against the budget of
@@ -157,11 +159,13 @@ seven one-flit input registers (917 flip-flops), of which a plain tile
 keeps four, because the bridge's and the I/O port's streams are tied off
 there.
 
-``make synth`` timed the fabric netlist with the tile models at 356.8 ps
-of slack: 683.0 ps between tiles, 1,455.3 ps from the register block into
-the tiles and 1,613.2 ps from the tiles into the register block. The whole
-design misses the clock by 188 ps inside the plain tile, in the AMO
-unit's 64-bit add (below), so ``make synth`` fails.
+``make synth`` timed the fabric netlist with the tile models at 473.8 ps
+of slack: 628.9 ps between tiles, 1,326.9 ps from the register block into
+the tiles and 1,602.1 ps from the tiles into the register block. The whole
+design misses the clock by 165 ps inside the plain tile, in the AMO
+unit's 64-bit add (below), so ``make synth`` fails. The fabric gives the
+tiles zeros on the memory and DMA ports that they do not use, so that
+those ports reach only the tiles that read them.
 
 Synthesis builds each top just fast enough for the clock and spends the
 spare time on area, so a few tens of picoseconds of slack is the normal
@@ -188,8 +192,10 @@ router pair             ``i_rsp_out_credit[8]``                           ``u_rs
 NI                      ``u_src_r.g_arb.u_arb.ptr_r[1]``                  ``o_iop_q_ready``                                20
 agent                   ``u_req_fifo.rd_ptr_r``                           ``u_mshr.bal_r[12][7]``                          33
 AMO unit                ``s1_old_r[1]``                                   ``s2_sum_r[63]``                                 1
-bridge tile             ``u_home.u_trk.trk_r[29][82]``                    ``u_home.u_tx.f_flit_r[124]``                    63
-plain tile              ``u_home.u_amo.u_amo.s1_old_r[0]``                ``u_home.u_amo.u_amo.s2_sum_r[63]``              -188
+home                    ``u_trk.trk_r[1][83]``                            ``u_tx.f_flit_r[127]``                           30
+I/O port                ``u_wr.done_r[1]``                                ``u_wr.q_hdr_r[31]``                             288
+bridge tile             ``u_home.u_trk.trk_r[26][82]``                    ``u_home.u_tx.f_flit_r[127]``                    30
+plain tile              ``u_home.u_amo.u_amo.s1_old_r[0]``                ``u_home.u_amo.u_amo.s2_sum_r[63]``              -165
 ======================  ================================================  ===============================================  =====
 
 The bridge tile used to miss by 4 ps on a path from the bridge's line
@@ -208,10 +214,11 @@ arbiter through the unreachable-report arbiter into the ready of the
 class Q streams, inside the NI, and leaves through the port's 500 ps
 budget. The agent's runs from its request FIFO into the tracker balance.
 
-The plain tile misses by 188 ps in the AMO unit, where a 64-bit add of
+The plain tile misses by 165 ps in the AMO unit, where a 64-bit add of
 the old value and the operand is built as a ripple of full adders in one
-stage. The same RTL met the clock by 1 ps alone and in the bridge tile,
-so the path is at the edge of the clock wherever it is built. Two
+stage. The same RTL met the clock by 1 ps alone, by 85 ps in the I/O
+tile and by 30 ps in the bridge tile, where another path is the worst, so
+the add is at the edge of the clock wherever it is built. Two
 cross-unit paths remain on the ejection side, outside the top paths
 above: home's class Q and class R readies depend on the offered flit, so
 a path runs from the NI's ejection buffers through home back into the
