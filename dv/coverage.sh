@@ -19,15 +19,18 @@ skipped=$root/dv/coverage_skip.list
 # One Verilator model per build, top and file list, then that model's tests
 # in list order. Verilator's line coverage also places a point on each side
 # of every if and case, which verilator_coverage reports as branch coverage.
-# The C++ is compiled at -O1, which builds several times faster than the
-# default and is fast enough for these tests.
+# The C++ is compiled without optimization, which builds several times
+# faster and is fast enough for these tests. A model newer than every source
+# and the options is used again.
 model_tests() {
   local build=$1 top=$2 filelist=$3 dir defines=() line
   dir=$out/$build/model_${top}_$(basename "$(dirname "$filelist")")
   [ "$build" = min ] && defines=(+define+CZ_NO_AMO +define+CZ_NO_IOP +define+CZ_NO_FT)
   mkdir -p "$dir"
-  if ! verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
+  if [ -x "$dir/V$top" ] && [ -z "$(find rtl dv -newer "$dir/V$top" -name '*.s[vh]*' -print -quit)" ]; then
+    echo "model $top of the $build build is up to date"
+  elif ! verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       -f "$filelist" +incdir+rtl/common "${defines[@]}" \
       --top-module "$top" --Mdir "$dir/obj" -o "../V$top" >"$dir/build.log" 2>&1; then
     echo "no model for $top in the $build build (log $dir/build.log)"
@@ -82,8 +85,18 @@ for result in "$out"/*/*.result; do
   fi
 done
 
-# Merge, keep the RTL's points and report each file and the whole RTL
-verilator_coverage --write "$out/merged.dat" "$out"/*/*.dat || exit 1
+# Merge, keep the RTL's points and report each file and the whole RTL.
+# Verilator keys a point by the parameter set of its module and by one
+# instance of it, so the same line of a router at K=2 and at K=4 would count
+# as two points. Both names are taken out of the keys first, so that a line
+# or branch counts as covered when any test in any configuration reaches it.
+rm -rf "$out/points"
+mkdir -p "$out/points"
+for dat in "$out"/*/*.dat; do
+  LC_ALL=C sed -e $'s/\x01page\x02\\([^\x01]*\\)__[^\x01]*/\x01page\x02\\1/' -e $'s/\x01h\x02[^\x01\']*//' \
+    "$dat" >"$out/points/$(basename "$(dirname "$dat")")_$(basename "$dat")"
+done
+verilator_coverage --write "$out/merged.dat" "$out"/points/*.dat || exit 1
 grep -v $'\x01f\x02rtl/' "$out/merged.dat" | grep -v "^C '" >"$out/header.dat"
 rtl_files=$(grep -ao $'\x01f\x02rtl/[^\x01]*' "$out/merged.dat" | cut -c4- | sort -u)
 {

@@ -60,6 +60,7 @@ report.
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test BUILD=full` or `BUILD=min` | every unit and top-level test of that build |
 | `make mutants` | the planted-fault table against its tests |
+| `make coverage` | line and branch coverage of the RTL from the tests run in Verilator (outside CI) |
 | `make formal` | the SymbiYosys proofs (outside CI) |
 | `make model` | the protocol's Murphi models (outside CI; needs Debian's rumur) |
 
