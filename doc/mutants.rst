@@ -8,8 +8,8 @@ unit's chosen test is run on that copy. If the test fails, the mutant is
 killed. If it passes, the mutant survived, and we have found behaviour that
 no test looks at.
 
-The rows live in ``dv/mutants/mutants.tsv``. There are 30 rows in all, drawn
-over the units in two parts. ``make mutants`` runs every active row.
+The rows live in ``dv/mutants/mutants.tsv``. There are 36 rows in all, drawn
+over the units in three parts. ``make mutants`` runs every active row.
 
 Drawing the rows
 ----------------
@@ -618,3 +618,87 @@ original data in the fill (M18), compares error records with ``!==``
 M22, M24). Rows M18 and M27 now name ``agent_unexpected``, the only test
 that sends the messages they need. ``make mutants`` on all 30 rows: 28
 killed, M06 proved equivalent, M11 waived.
+
+Third draw
+----------
+
+The AMO unit (``cz_amo.sv``) and the I/O port (``cz_iop*.sv``) joined the
+table once their own tests passed, with three rows each, drawn by the
+plain-pattern script::
+
+   dv/mutants/draw.sh part3 3 amo=amo_edges_random iop=iop_mixed
+
+The AMO unit got two control rows and one data row, and the I/O port one
+control row and two data rows, so the draw is half control. The AMO test
+runs 20,000 random operations of every kind and size, with operands at the
+edges of their ranges, against the testbench's own arithmetic. The I/O
+port test mixes reads and writes of every burst type with narrow and
+strobed beats, memory errors, stray responses and resets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - unit
+     - line
+     - class
+     - old text
+     - new text
+     - test
+     - result
+   * - M31
+     - iop
+     - ``cz_iop_split.sv:185``
+     - data
+     - ``room_r <= 8'(head_room >> head.size) - 1'b1;``
+     - ``room_r <= 8'(head_room >> head.size) - 1'b0;``
+     - ``iop_mixed``
+     - killed
+   * - M32
+     - iop
+     - ``cz_iop_rd.sv:175``
+     - control
+     - ``if (!(alloc && alloc_idx == iop_idx_t'(i))) begin``
+     - ``if (!(alloc && alloc_idx != iop_idx_t'(i))) begin``
+     - ``iop_mixed``
+     - killed
+   * - M33
+     - iop
+     - ``cz_iop_rd.sv:153``
+     - data
+     - ``played_r <= (played_r | finish_mask) & ~release_mask;``
+     - ``played_r <= played_r;``
+     - ``iop_mixed``
+     - killed
+   * - M34
+     - amo
+     - ``cz_amo.sv:150``
+     - control
+     - ``s2_valid_r <= 1'b0;``
+     - ``s2_valid_r <= 1'b1;``
+     - ``amo_edges_random``
+     - killed
+   * - M35
+     - amo
+     - ``cz_amo.sv:160``
+     - data
+     - ``s2_result_r <= result_kind;``
+     - ``s2_result_r <= s2_result_r;``
+     - ``amo_edges_random``
+     - killed
+   * - M36
+     - amo
+     - ``cz_amo.sv:163``
+     - control
+     - ``s2_take_old_r <= take_old;``
+     - ``s2_take_old_r <= s2_take_old_r;``
+     - ``amo_edges_random``
+     - killed
+
+The table with these rows was committed before they were run. In their
+first run (``dv/mutants/run.sh M31 M32 M33 M34 M35 M36``) all six were
+killed within two seconds of simulation. The I/O port's testbench reported
+read data that was never in memory (M31), an error response and unknown
+data on a good read (M32) and a read beat for an ID with no read
+outstanding (M33). The AMO testbench found thousands of wrong results (M34
+to M36).
