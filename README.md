@@ -86,9 +86,10 @@ boxes; the synthesis report in `doc/` has the details.
 | 2.5 ns, routers / NI / home / agent / bridge / registers | met | +33 / +17 / +63 / +2 / +44 / +464 ps | `make syn-routers`, `make syn-unit UNIT=...` |
 | 2.5 ns, one bridge tile | met | -4 ps (see known issues) | `make syn-unit UNIT=cz_tile` |
 
-Planted faults (`make mutants`, run in CI): of 30 one-line RTL faults, 28
+Planted faults (`make mutants`, run in CI): of 36 one-line RTL faults, 34
 are caught by their tests, one is proved equivalent and one is waived with
-its reason.
+its reason. The last six, over the AMO unit and the I/O port, were run on
+their own.
 
 Proofs (`make formal`): the router's credit counters never overflow and no
 flit is written into a full VC (request router, unbounded), and the
