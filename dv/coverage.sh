@@ -71,7 +71,9 @@ for build in full min; do
   awk -v b="$build" '{print b, $3, $4}' "$out/$build/tests" | sort -u
 done | xargs -P "$jobs" -L 1 bash -c 'model_tests "$@"' _
 
-# Tally of the runs
+# Tally of the runs. As in the simulator flow, a failure of a test named in
+# dv/known_issues.list is shown but not counted.
+known=$(sed -e 's/#.*//' dv/known_issues.list 2>/dev/null | awk 'NF {print $1}')
 passed=0
 failed=0
 for result in "$out"/*/*.result; do
@@ -79,6 +81,8 @@ for result in "$out"/*/*.result; do
   read -r verdict name <"$result"
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
+  elif grep -qx "$name" <<<"$known"; then
+    echo "known issue: $name failed (log ${result%.result}.log)"
   else
     failed=$((failed + 1))
     echo "FAILED: $name (log ${result%.result}.log)"
@@ -110,7 +114,7 @@ rtl_files=$(grep -ao $'\x01f\x02rtl/[^\x01]*' "$out/merged.dat" | cut -c4- | sor
     { cat "$out/header.dat"; grep -aF "$pattern" "$out/merged.dat"; } >"$out/part.dat"
     verilator_coverage --report summary "$out/part.dat" | awk -v f="${file#rtl/}" '
       {type = $1; sub(/^[^:]*: */, ""); gsub(/ /, "")} type == "line" {line = $0} type == "branch" {branch = $0}
-      END {printf "%-34s %17s %17s\n", f, line, branch}'
+      END {printf "%-34s %17s %17s\n", f, line ~ /\(0\/0\)/ ? "-" : line, branch ~ /\(0\/0\)/ ? "-" : branch}'
   done
 } | tee "$out/summary.txt"
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" >/dev/null
