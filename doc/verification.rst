@@ -7,8 +7,7 @@ reference model. It is written from "Carrizozo-DIR interface specification"
 and "Coherence protocol" alone, never from the RTL. Where the two disagree,
 the specification decides which one is fixed. The testbench uses plain
 SystemVerilog classes, mailboxes and tasks, and it also compiles with
-Verilator, which is where line and branch coverage will be measured (not
-run yet).
+Verilator, which is where line and branch coverage is measured.
 
 Testbench
 ---------
@@ -526,6 +525,238 @@ dead_router_junk_seen                   a dead router's links showed the forced 
 Entries marked "check" are also asserted directly by the test, which
 expects that fill or probe at that step.
 
+Coverage
+--------
+
+``make coverage`` (``dv/coverage.sh``) builds every testbench in Verilator
+with ``--coverage-line``, runs each test of both builds on its model and
+merges the results with ``verilator_coverage``. Verilator 5.052 has no
+separate branch option. Its line coverage places one point on each block
+of statements and one on each side of every ``if`` and ``case`` item, and
+``verilator_coverage --report summary`` counts the second kind as branch
+coverage. Continuous assignments carry no points, so a condition written
+as ``?:`` in an ``assign`` is not measured. A test passes as in the
+simulator flow, by exit status 0 and ``TEST PASSED``, and the failure of a
+test in the known-issues list is shown but not counted.
+
+Verilator keys each point by the parameter set of its module and by one
+instance, so a router line run at K=2 and at K=4 would be two points. The
+script takes both out of the keys before merging, and a point counts as
+covered when any test in any configuration reaches it. Only points in
+``rtl/`` are reported, per file and for all of the RTL. No point is
+excluded yet. The tests on meshes of 49 and 64 nodes are left out, each
+with its reason in ``dv/coverage_skip.list``, because Verilator needs more
+than 3 GB and many minutes to build them. Every RTL file they run is also
+run by smaller tests.
+
+Figures
+~~~~~~~
+
+The figures below come from ``make coverage`` on the full build, before
+the I/O port (``rtl/io``) was added, so it is not in them. All 135 tests of
+the full build outside the skip list ran. 123 passed, 11 failed that were
+in the known-issues list at that time (the top-level AMO and DMA tests and
+``top_dr1_k3``), and one failed that passes in the simulator:
+``home_amo_parallel`` (seed 63) reports in Verilator that node 20 filled
+line version 1 where the last store was version 3. It is not yet known
+whether the testbench or the design is at fault, and its points are
+counted. The build without options (``BUILD=min``) was started after the
+I/O port arrived and was stopped before it finished, so none of its tests
+are in these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - line points
+     - branch points
+   * - ``coh/cz_agent.sv``
+     - 80.0% (4/5)
+     - 100.0% (6/6)
+   * - ``coh/cz_agent_fill.sv``
+     - 100.0% (8/8)
+     - 100.0% (10/10)
+   * - ``coh/cz_agent_mshr.sv``
+     - 100.0% (41/41)
+     - 100.0% (50/50)
+   * - ``coh/cz_agent_probe.sv``
+     - 100.0% (32/32)
+     - 97.9% (47/48)
+   * - ``coh/cz_agent_rx.sv``
+     - 100.0% (5/5)
+     - 100.0% (12/12)
+   * - ``coh/cz_agent_tx.sv``
+     - 100.0% (3/3)
+     - 100.0% (8/8)
+   * - ``coh/cz_agent_wb.sv``
+     - 100.0% (15/15)
+     - 100.0% (30/30)
+   * - ``coh/cz_amo.sv``
+     - 100.0% (23/23)
+     - 100.0% (28/28)
+   * - ``coh/cz_dir.sv``
+     - 100.0% (4/4)
+     - 100.0% (12/12)
+   * - ``coh/cz_dir_ecc_chk.sv``
+     - --
+     - 100.0% (2/2)
+   * - ``coh/cz_dir_ecc_enc.sv``
+     - 40.0% (2/5)
+     - --
+   * - ``coh/cz_dir_ecc_fix.sv``
+     - 100.0% (3/3)
+     - --
+   * - ``coh/cz_dir_match.sv``
+     - 100.0% (9/9)
+     - 100.0% (2/2)
+   * - ``coh/cz_dir_victim.sv``
+     - --
+     - 100.0% (2/2)
+   * - ``coh/cz_home.sv``
+     - 100.0% (19/19)
+     - 96.9% (31/32)
+   * - ``coh/cz_home_action.sv``
+     - 100.0% (32/32)
+     - 100.0% (30/30)
+   * - ``coh/cz_home_amo.sv``
+     - 100.0% (4/4)
+     - 100.0% (8/8)
+   * - ``coh/cz_home_lbuf.sv``
+     - 100.0% (7/7)
+     - 100.0% (36/36)
+   * - ``coh/cz_home_pipe.sv``
+     - 100.0% (23/23)
+     - 100.0% (46/46)
+   * - ``coh/cz_home_resp.sv``
+     - 100.0% (8/8)
+     - 100.0% (2/2)
+   * - ``coh/cz_home_seq.sv``
+     - 100.0% (8/8)
+     - 100.0% (12/12)
+   * - ``coh/cz_home_trk.sv``
+     - 100.0% (32/32)
+     - 96.3% (104/108)
+   * - ``coh/cz_home_tx.sv``
+     - 95.5% (21/22)
+     - 100.0% (24/24)
+   * - ``coh/cz_mem.sv``
+     - 97.8% (45/46)
+     - 100.0% (62/62)
+   * - ``common/cz_fifo.sv``
+     - 100.0% (2/2)
+     - 100.0% (12/12)
+   * - ``common/cz_ram_1r1w.sv``
+     - 100.0% (2/2)
+     - 100.0% (4/4)
+   * - ``common/cz_ram_sp.sv``
+     - 100.0% (1/1)
+     - 100.0% (4/4)
+   * - ``common/cz_rr_arb.sv``
+     - 100.0% (4/4)
+     - 100.0% (10/10)
+   * - ``net/cz_ni.sv``
+     - 100.0% (4/4)
+     - 100.0% (6/6)
+   * - ``net/cz_ni_rx.sv``
+     - 100.0% (7/7)
+     - 100.0% (12/12)
+   * - ``net/cz_ni_src.sv``
+     - 100.0% (10/10)
+     - 100.0% (14/14)
+   * - ``net/cz_ni_tx.sv``
+     - 100.0% (10/10)
+     - 100.0% (16/16)
+   * - ``net/cz_reach.sv``
+     - 80.0% (8/10)
+     - 100.0% (10/10)
+   * - ``net/cz_route.sv``
+     - 100.0% (5/5)
+     - 100.0% (18/18)
+   * - ``net/cz_rtr.sv``
+     - 100.0% (16/16)
+     - 94.4% (17/18)
+   * - ``net/cz_rtr_input.sv``
+     - 100.0% (14/14)
+     - 100.0% (24/24)
+   * - ``net/cz_rtr_output.sv``
+     - 100.0% (5/5)
+     - 100.0% (10/10)
+   * - ``net/cz_rtr_salloc.sv``
+     - 100.0% (6/6)
+     - 100.0% (6/6)
+   * - ``net/cz_rtr_valloc.sv``
+     - 100.0% (5/5)
+     - 100.0% (2/2)
+   * - ``top/cz_axi_decerr.sv``
+     - 100.0% (8/8)
+     - 91.7% (11/12)
+   * - ``top/cz_cfg_rx.sv``
+     - 95.5% (21/22)
+     - 100.0% (22/22)
+   * - ``top/cz_csr.sv``
+     - 98.5% (65/66)
+     - 100.0% (48/48)
+   * - ``top/cz_fabric.sv``
+     - 0.0% (0/2)
+     - 0.0% (0/2)
+   * - ``top/cz_tile.sv``
+     - 100.0% (2/2)
+     - --
+   * - all RTL
+     - 97.8% (543/555)
+     - 98.8% (810/820)
+
+For all of the RTL both figures are above the requirements' 90%, for this
+build and with the tests above left out. Four files are below 90%
+(``cz_fabric.sv``, ``cz_dir_ecc_enc.sv``, ``cz_agent.sv`` and
+``cz_reach.sv``), each because of a constant function or a property
+declaration in the list below. The source lines and branches that no test
+reaches are these, largest first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - place
+     - what is not reached
+     - test that will reach it
+   * - ``cz_home_trk.sv``, the s5 update
+     - an AMO or DMA write whose owner is not a live tile, so that the
+       request goes on as if the owner had answered without data (7 lines
+       and three branches)
+     - a home test that kills the owner of a line in M before an AMO and a
+       DMA write to it
+   * - ``cz_fabric.sv`` ``bridge_at``, ``cz_reach.sv`` ``mesh_nodes``,
+       ``cz_dir_ecc_enc.sv`` ``check_masks``
+     - constant functions, evaluated only while the design is elaborated
+       (21 lines and two branches)
+     - none; these are candidates for exclusion with that reason
+   * - ``p_hold`` in ``cz_agent.sv``, ``cz_mem.sv`` and ``cz_home_tx.sv``
+     - the bodies of property declarations, which Verilator counts as
+       blocks (9 lines)
+     - none; candidates for exclusion as assertion code
+   * - ``cz_home_trk.sv`` ``line_clash``
+     - the check that two busy trackers never hold one line, which only a
+       failing assertion reaches
+     - none; a candidate for exclusion as assertion support logic
+   * - ``cz_agent_probe.sv``, the error record of a reply
+     - a probe reply that the agent finds unexpected
+     - the agent's unexpected-message case, with a probe reply for a
+       forward that is no longer pending
+   * - ``cz_home.sv`` (``HAS_AMO`` false), ``cz_axi_decerr.sv`` (B held
+       while not ready)
+     - code of the build without AMOs and DMA, whose tests were not run
+     - the ``BUILD=min`` half of ``make coverage``
+   * - ``cz_rtr.sv``, the input entry that is not yet due
+     - one branch of the entry timing
+     - a router test with an entry that waits for its slot
+   * - ``cz_cfg_rx.sv`` and ``cz_csr.sv`` ``default`` items
+     - defaults of fully decoded cases
+     - none; candidates for exclusion as unreachable
+
+Still to do: run ``make coverage`` in full on the current design with the
+I/O port and on both builds, settle ``home_amo_parallel`` in Verilator,
+and give each exclusion above its reason in the script.
+
 Targets
 -------
 
@@ -552,13 +783,14 @@ zero-load hop latency, 3 cycles (2 single-flit)  mesh8_latency and rtr_*_latency
                                                  (make test) runs coherent traffic on the fault set and checks
                                                  every packet's hops against its Manhattan distance.
 router flip-flops, at most 14,000 per tile       make syn-routers
-coverage, 90% of lines and branches              Verilator build of the same testbenches (not run yet)
+coverage, 90% of lines and branches              make coverage (see Coverage above)
 ===============================================  ==============================================================
 
 Not run yet
 -----------
 
 AMO results and the I/O port's coherent DMA are planned features, and their
-tests follow them. Line and branch coverage has not been measured.
+tests follow them. Line and branch coverage has been measured on the full
+build only (see Coverage).
 ``+random_init`` starts the fabric's registers from random two-state values
 (top_random_init_k2).
