@@ -11,7 +11,9 @@ out=${COVERAGE_OUT:-$root/build/coverage}
 jobs=${JOBS:-2}
 limit=${TEST_TIMEOUT:-1800}
 mkdir -p "$out"
-rm -f "$out"/*/*.result "$out"/*/*.dat "$out"/*/*.log
+# A run of every test starts afresh. A run of some tests replaces only
+# their results, so that a test can be run again and merged with the rest.
+[ "$filter" = . ] && rm -f "$out"/*/*.result "$out"/*/*.dat "$out"/*/*.log
 
 # Tests left out, with the reason, one per line: NAME REASON
 skipped=$root/dv/coverage_skip.list
@@ -66,6 +68,9 @@ for build in full min; do
     -v skip="$(awk '!/^#/ && NF {print $1}' "$skipped" 2>/dev/null | tr '\n' ' ')" \
     'BEGIN {n = split(skip, s, " "); for (i = 1; i <= n; i++) left[s[i]]}
      ($2 == "all" || $2 == b) && !($1 in left) {$1 = $1; print}' >"$out/$build/tests"
+  awk '{print $1}' "$out/$build/tests" | while read -r name; do
+    rm -f "$out/$build/$name.result" "$out/$build/$name.dat" "$out/$build/$name.log"
+  done
 done
 for build in full min; do
   awk -v b="$build" '{print b, $3, $4}' "$out/$build/tests" | sort -u
