@@ -283,11 +283,17 @@ inputs at most once. On the local input every VC ahead of ours may first be
 held off the last credit of a mesh output for 15 cycles, which gives
 ``NUM_VC`` times 20.
 
-The bound assumes that the VC picked by the input arbiter keeps asking
+The argument assumes that the VC picked by the input arbiter keeps asking
 until it wins. A single-flit packet can lose its free output VC while it
-waits (another input claims it), and the input arbiter then offers the next
-VC for that cycle, so the pick can move back and forth between outputs.
-The proof in section Formal decides whether this breaks the bound.
+waits (another input claims it, or its credit goes to a single flit from
+another input), and the input arbiter then offers the next VC for that
+cycle, so the pick can move between outputs, and an output arbiter can turn
+past our input while it asks elsewhere. The bound is therefore checked
+rather than taken from the argument. ``cz_rtr_sva`` asserts it wherever a
+router is simulated, and it held in the router tests, the 2 by 2 mesh
+tests, mesh8_random, mesh8_throughput at saturation and the top-level smoke
+tests. The formal task for it has not decided (see the
+verification plan, section Formal proofs), so the bound is not proved.
 
 Verification
 ------------

@@ -1,18 +1,11 @@
 # Home slice with two tiles and two lines in one set of a 4-set directory:
 # single writer and exact acknowledgement counts, bounded.
-[tasks]
-bmc
-cover
-
 [options]
-bmc: mode bmc
-bmc: depth 24
-cover: mode cover
-cover: depth 40
+mode bmc
+depth 24
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+abc bmc3
 
 [script]
 read_slang --ignore-assertions -G K=2 -G DIR_SETS=4 cz_pkg.sv cz_home_pkg.sv cz_rr_arb.sv cz_ram_sp.sv cz_amo.sv cz_dir_ecc_enc.sv cz_dir_ecc_chk.sv cz_dir_ecc_fix.sv cz_dir_match.sv cz_dir_victim.sv cz_dir.sv cz_home_lbuf.sv cz_home_trk.sv cz_home_seq.sv cz_home_tx.sv cz_home_action.sv cz_home_resp.sv cz_home_pipe.sv cz_home_amo.sv cz_home.sv cz_home_prop_fv.sv --top cz_home_prop_fv

@@ -1,17 +1,23 @@
 # Router properties at the centre of a 3 by 3 mesh, request router (2 VCs)
 # and response router (4 VCs). The safety properties and the grant bound are
-# separate tasks, each an unbounded proof.
+# separate tasks, each an unbounded proof, and the bmc tasks bound the
+# safety properties to a stated depth.
 [tasks]
 req_safe req safe
 rsp_safe rsp safe
 req_grant req grant
 rsp_grant rsp grant
+req_safe_bmc req safe bmc
+rsp_safe_bmc rsp safe bmc
 
 [options]
-mode prove
+~bmc: mode prove
+bmc: mode bmc
+bmc: depth 12
 
 [engines]
-abc pdr
+~bmc: abc pdr
+bmc: abc bmc3
 
 [script]
 req: read_slang --ignore-assertions -G NUM_VC=2 cz_pkg.sv cz_rtr_pkg.sv cz_rr_arb.sv cz_route.sv cz_rtr_input.sv cz_rtr_valloc.sv cz_rtr_salloc.sv cz_rtr_output.sv cz_rtr.sv cz_rtr_prop_fv.sv --top cz_rtr_prop_fv
