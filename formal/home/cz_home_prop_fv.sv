@@ -73,10 +73,14 @@ module cz_home_prop_fv #(
     return line == LINE0 || line == LINE1;
   endfunction
 
-  // Live mask, a free constant with both tiles live
+  // Live mask, taken in reset and held, with both tiles live. Loading it
+  // from an input keeps the synthesis passes of the proof from folding a
+  // register that only holds itself.
   logic [63:0] live_r;
 
-  always_ff @(posedge i_clk) live_r <= live_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) live_r <= i_live;
+  end
 
   // Home
   logic     rxq_valid;

@@ -13,7 +13,6 @@ read_slang cz_home_prop_top.sv --top cz_home_prop_top
 prep -top cz_home_prop_top
 memory_map
 techmap
-opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 
