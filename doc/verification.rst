@@ -398,6 +398,180 @@ router flip-flops, at most 14,000 per tile       make syn-routers
 coverage, 90% of lines and branches              Verilator build of the same testbenches (not run yet)
 ===============================================  ==============================================================
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys job under ``formal/`` and fails on any
+task that fails or ends undecided. It is not part of CI. The jobs read the
+RTL with the SystemVerilog front end of Yosys, which takes no implication,
+so each job has an environment module that computes its properties as
+signals and a top that asserts each one as a clocked ``assert property`` of
+one expression. The same properties are written as concurrent assertions
+in the checkers ``dv/sva/cz_rtr_sva.sv`` and ``dv/sva/cz_home_sva.sv``,
+which are bound into every ``cz_rtr`` and ``cz_home`` of the router, mesh,
+home and top-level testbenches and run in every one of their tests.
+
+Router
+~~~~~~
+
+``formal/rtr/rtr_prop.sby`` puts one router at the centre of a 3 by 3 mesh,
+the smallest mesh in which all five ports lead somewhere, once as the
+request router (2 VCs) and once as the response router (4 VCs, class F on
+VCs 0 and 1, class R on VCs 2 and 3). Flits on the five inputs and credits
+from the five downstream buffers are free inputs held only to the link
+protocol: a flit needs a credit, packets on a VC do not interleave, a head
+names a node of the mesh and leaves the route field clear, and a credit
+returns only a flit that the downstream buffer holds. The usable-port
+table and the neighbours' potentially-faulty bits are free in every cycle.
+Two flits carry marker bits in their payload, which the router never reads:
+flit A, chosen freely, and B, the next flit on A's input VC.
+
+=========================  =====================================================
+property                   statement
+=========================  =====================================================
+credits never overflow     no credit arrives for a full output credit counter
+no buffer overflow         no flit is written into a full input VC
+productive hop             every head leaves on a port that brings it closer
+Y hop VC                   a head on the north or south port uses the VC of its
+                           ``ybit``
+no interleaving            heads and bodies alternate correctly on every output
+                           VC
+A leaves once              A leaves at most once, with its head and tail bits,
+                           destination and class
+B after A                  B leaves at most once and never before A
+held in order              A and B stay in their input VC at the position
+                           counted, B right behind A
+read is sent               A and B appear on an output link exactly in the cycle
+                           after they are read
+packet order               when A and B belong to one packet, B leaves on A's
+                           output VC with no flit between them
+grant bound                a ready input VC is granted within the bound of the
+                           router document (10 and 40 cycles on the request
+                           router, 20 and 80 on the response router)
+=========================  =====================================================
+
+The first ten are the safety task of each router and the grant bound is a
+task of its own. Together, "A leaves once", "held in order" and "read is
+sent" say that a flit that enters is neither lost nor duplicated, and the
+grant bound says that it leaves. ``formal/rtr/rtr.sby`` is the older proof
+of the first two properties on the request router at node 27 of an 8 by 8
+mesh.
+
+Home
+~~~~
+
+``formal/home/home.sby`` runs one home slice with two tiles (nodes 0 and 1
+of a 2 by 2 mesh) and two lines that share set 0 of a 4-set directory, the
+smallest the directory allows. The tracker and line buffer counts are
+package constants, so the proof keeps all 32 trackers and 8 buffers. The
+tiles send only the requests that their line state allows (GetS and GetM
+from I, Upgrade from S, PutE and PutM from E or M, one at a time per tile
+and line, silent eviction from S, and AMOs from any state in the merged
+home), and each response answers a message that the home sent, from the
+node that was asked, in any order and after any delay. An Unblock follows
+as many Invs as the requester was promised. The live mask is a free
+constant with both tiles live, and the stream ready inputs are free.
+
+=========================  =====================================================
+property                   statement
+=========================  =====================================================
+single writer              E or M is granted (by MemRead, Grant, Data or
+                           FwdGetM) to a tile only while no other tile holds it;
+                           a forward, Inv or Recall to the holder, or its Put,
+                           ends its permission
+acknowledgement count      the Invs sent for a line never exceed the count
+                           promised in its MemRead or Grant, they are equal at
+                           the requester's Unblock, and every Inv belongs to a
+                           GetM or Upgrade in progress
+live targets               forwards, Invs and Recalls go to live tiles and never
+                           to the requester
+no error                   the home logs no unexpected message
+=========================  =====================================================
+
+With two tiles an entry never holds more than two sharers, so it never
+turns coarse, and the dead-tile masking of coarse groups is not reached by
+this proof. The home unit's tests home_random_dead and home_random_coarse
+reach it in simulation, where ``cz_home_sva`` checks the counts.
+
+Results
+~~~~~~~
+
+Each job runs with ``make formal FORMAL_JOBS=NAME`` (for example
+``rtr_prop``), which runs all of its tasks, or one task at a time from the
+job's folder (``sby -f rtr_prop.sby req_safe_bmc``). All figures were
+taken on a machine shared with other jobs (a load average between 35 and 55
+on eight cores), in which the older router proof took 41 minutes of wall
+time for 6 minutes of processor time, so the times are wall times and far
+above what an idle machine needs. A depth is the number of cycles after
+reset in which the bounded check found no failing trace. No property failed
+on the design. Every unbounded task of the new jobs ended undecided, and
+no bounded task reached its set depth, which counts as a failure of ``make
+formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 22 22
+
+   * - job and task
+     - properties
+     - result
+     - run time
+   * - ``rtr.sby``, request router at node 27 of 8 by 8
+     - credits never overflow, no buffer overflow
+     - proved, unbounded (PDR)
+     - 41 min
+   * - ``rtr_prop.sby`` req_safe_bmc
+     - the ten safety properties, request router
+     - no failure to depth 7, not finished
+     - 35 min, stopped
+   * - ``rtr_prop.sby`` rsp_safe_bmc
+     - the ten safety properties, response router
+     - no failure to depth 6, not finished
+     - 35 min, stopped
+   * - ``rtr_prop.sby`` req_safe, rsp_safe
+     - the same, unbounded (PDR)
+     - undecided, stopped
+     - 58 and 67 min
+   * - ``rtr_prop.sby`` req_grant, rsp_grant
+     - grant bound (PDR)
+     - undecided, stopped
+     - 90 and 60 min
+   * - ``home.sby``, home before the AMO unit, first harness
+     - single writer, acknowledgement count, live targets, no error
+     - no failure to depth 17, false failure at 18 (see below)
+     - 68 min
+   * - ``home.sby``, home with the AMO unit, first harness
+     - the same, with AMO requests
+     - no failure to depth 15, stopped
+     - 50 min
+   * - ``home.sby``, home with the AMO unit
+     - the same
+     - running, see the report
+     - -
+
+In the first harness the live mask was a register that only held itself,
+and a synthesis pass of the proof folded it into a value that was free in
+every cycle, which also freed the assumption on the environment. That
+environment is wider than the real one, so its depths stand for single
+writer and the acknowledgement count, but at depth 18 it sent a FwdGetM to
+tile 0 in a cycle in which the free mask called tile 0 dead, and "live
+targets" failed. This is a fault of the harness, not of the home. The mask
+is now loaded during reset, and the last row is the run with that harness.
+
+In the failing trace of the first harness the first forward of a line
+leaves at cycle 17, so the home depths reached cover first transactions,
+Puts and the first forwards. An Inv needs two sharers of a line before a
+GetM or Upgrade, three transactions in a row, which lies beyond these
+depths, so the acknowledgement count is checked by the proof only where it
+is zero. The router depths are short as well and cover the first few flits
+of each VC after reset.
+
+The checkers ran in the simulator with every test of ``make test BUILD=full
+TESTS='rtr|home|top_smoke'`` (50 tests), the 2 by 2 mesh tests, mesh8_random
+and mesh8_throughput, and a few tests of the minimal build, and all passed.
+Verilator elaborates the router, home and top-level testbenches with the
+checkers bound (lint only).
+
 Not run yet
 -----------
 
