@@ -6,6 +6,10 @@ rtl/coh/cz_agent_pkg.sv
 rtl/top/cz_csr_pkg.sv
 rtl/common/cz_fifo.sv
 rtl/common/cz_rr_arb.sv
+rtl/ram/fakeram7_256x256.sv
+rtl/ram/fakeram_256x64.sv
+rtl/ram/fakeregfile_64x64.sv
+rtl/ram/fakeregfile_128x64.sv
 rtl/common/cz_ram_sp.sv
 rtl/common/cz_ram_1r1w.sv
 rtl/net/cz_route.sv
@@ -15,6 +19,7 @@ rtl/net/cz_rtr_salloc.sv
 rtl/net/cz_rtr_output.sv
 rtl/net/cz_rtr.sv
 rtl/net/cz_reach.sv
+rtl/net/cz_ni_stage.sv
 rtl/net/cz_ni_src.sv
 rtl/net/cz_ni_tx.sv
 rtl/net/cz_ni_rx.sv
@@ -43,5 +48,11 @@ rtl/coh/cz_agent_fill.sv
 rtl/coh/cz_agent_tx.sv
 rtl/coh/cz_agent.sv
 rtl/coh/cz_mem.sv
+rtl/io/cz_iop_pkg.sv
+rtl/io/cz_iop_split.sv
+rtl/io/cz_iop_rd.sv
+rtl/io/cz_iop_wr.sv
+rtl/io/cz_iop_tx.sv
+rtl/io/cz_iop.sv
 rtl/top/cz_cfg_rx.sv
 rtl/top/cz_tile.sv

@@ -412,9 +412,9 @@ function automatic void flip(input int unsigned set, input int unsigned way, inp
   int unsigned pos;
   pos = way * ENTRY_BITS + bit_pos;
   if (set % 2 == 0) begin
-    u_dut.u_pipe.u_dir.g_bank[0].u_ram.mem_r[set/2][pos] = !u_dut.u_pipe.u_dir.g_bank[0].u_ram.mem_r[set/2][pos];
+    u_dut.u_pipe.u_dir.g_bank[0].u_ram.flip_bit(set / 2, pos);
   end else begin
-    u_dut.u_pipe.u_dir.g_bank[1].u_ram.mem_r[set/2][pos] = !u_dut.u_pipe.u_dir.g_bank[1].u_ram.mem_r[set/2][pos];
+    u_dut.u_pipe.u_dir.g_bank[1].u_ram.flip_bit(set / 2, pos);
   end
 endfunction
 
@@ -617,6 +617,7 @@ task automatic tb_home_tests();
     "dma_amo_buffers": test_dma_amo_buffers();
     "dbe_dma": test_dbe_dma();
     "owner_ack": test_owner_ack();
+    "amo_same_line": test_amo_same_line();
     "txn": test_txn();
     "races": test_races();
     "victims": test_victims();
