@@ -136,12 +136,14 @@ applied to the golden memory when an L2 copy or the B response shows it.
 Seeing a piece also applies every earlier write of the same AWID, because
 those are performed in order. Two writes of different AWIDs never share a
 line while pending, so the model knows their order. A DMA read beat must
-equal, on the bytes it carries, one value that its line held between the
-AR handshake and the beat, so a read may return the value before or after
-a concurrent store or DMA write, never a mix within the beat. FIXED bursts
-expect SLVERR, exclusive accesses OKAY. A beat of a line whose memory read
-failed expects SLVERR, and a write to a line whose memory write failed
-expects SLVERR on B. With ``+dma_err_strict`` (lines that only the DMA port
+equal, on all 16 bytes of its chunk, one value that its line held between
+the AR handshake and the beat, so a read may return the value before or
+after a concurrent store or DMA write, never a mix within the beat. FIXED
+bursts expect SLVERR, exclusive accesses OKAY. A beat of a line whose
+memory read failed expects SLVERR with zero data, and a write to a line
+whose memory write failed expects SLVERR on B. A line that a failed write
+touched is left out of the data checks, because whether it reached memory
+is not defined. With ``+dma_err_strict`` (lines that only the DMA port
 uses) an OKAY is an error then. R beats are matched to the oldest read of
 their RID and B to the oldest write of its BID, so responses out of order
 within an ID fail on data or shape. While the port is in reset the driver
@@ -206,6 +208,8 @@ top_amo_cases_k3          3      an AMO to a line in M or E at another tile, to 
                                  by every live tile (tile 4 not live), from a tile holding the line in
                                  S, E or M, and against the owner's PutM over 12 offsets
 top_amo_stale_wb_k3       3      second review case R2 at the top, below
+top_amo_single_k2         2      one AMOADD at a time from every tile at every word of a line no
+                                 tile holds, then a load of the line
 top_amo_contention_k3     3      every tile adds to one word 6 times at once, the final value exact,
                                  all old values different
 top_amo_contention_k8     8      the same with 64 tiles, twice each
@@ -462,6 +466,7 @@ amo_OP_w, amo_OP_dw (each operation)    AMO result checked, by operation and siz
 amo_add_carry_31, amo_add_carry_63      AMOADD with a carry out of bit 31 or 63          top_amo_ops_k2
 amo_word_at_beat_offset_0 (4, 8, 12)    word AMO at each word of a 16-byte beat          top_amo_ops_k2
 amo_error_bad_request                   misaligned AMO or unknown operation got ``err``  top_amo_ops_k2
+amo_single_uncached                     one AMO and a load of its line checked           top_amo_single_k2
 amo_line_in_m_elsewhere                 AMO to a line another tile holds in M            top_amo_cases_k3
 amo_coarse_with_dead_tile               AMO to a coarse line with a dead tile in a       top_amo_cases_k3
                                         marked group
@@ -732,7 +737,8 @@ checkers bound (lint only).
 Not run yet
 -----------
 
-AMO results and the I/O port's coherent DMA are planned features, and their
-tests follow them. Line and branch coverage has not been measured.
+Line and branch coverage has not been measured. The AMO and DMA tests were
+also run in a Verilator build of ``tb_top`` and ``tb_top_k3``, not yet from
+``make test``.
 ``+random_init`` starts the fabric's registers from random two-state values
 (top_random_init_k2).

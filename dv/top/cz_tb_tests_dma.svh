@@ -118,6 +118,8 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
   task t_dma_bursts();
     cz_line_t lines[$];
     cz_line_t base;
+    // FIXED bursts are logged with ERR_DMA, which raises the interrupt
+    env.irq_allowed = 1'b1;
     env.configure();
     base = cz_line_t'({$urandom, $urandom}) & ~cz_line_t'(63);
     for (int i = 0; i < 128; i++) lines.push_back(base + cz_line_t'(i));
@@ -212,7 +214,7 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
         dma_line_read(line);
         expect_state(owner, line, kind == 0 ? L2_STATE_M : L2_STATE_E, "DMA read of an owned line");
         if (probes(owner, line, PROBE_READ) == 1) begin
-          rm.hit(kind == 0 ? "dma_read_owner_m" : "dma_read_owner_e");
+          rm.hit(rm.choose(kind == 0, "dma_read_owner_m", "dma_read_owner_e"));
         end
         begin
           int requests;
