@@ -80,6 +80,12 @@ class cz_tb_ref;
     $display("[cycle %0d] %s", cycle, msg);
   endfunction
 
+  // A string picked by a condition. A ?: of two literals of different
+  // lengths pads the shorter one in some simulators.
+  function string choose(bit which, string if_true, string if_false);
+    return which ? if_true : if_false;
+  endfunction
+
   function void hit(string name);
     if (cover_count.exists(name)) cover_count[name]++;
     else cover_count[name] = 1;
@@ -351,7 +357,7 @@ class cz_tb_ref;
               amo.offset
               ));
       end else begin
-        hit(cfg.amo_expect_err ? "amo_error_completion" : "amo_error_bad_request");
+        hit(choose(cfg.amo_expect_err, "amo_error_completion", "amo_error_bad_request"));
       end
       amo_pend[line].delete(index);
       return;
@@ -387,7 +393,7 @@ class cz_tb_ref;
             tile,
             line,
             amo.op.name(),
-            amo.dw ? "dw" : "w",
+            choose(amo.dw, "dw", "w"),
             amo.offset,
             amo.operand,
             seen,
@@ -395,7 +401,8 @@ class cz_tb_ref;
             ));
     end else begin
       hit("amo_result");
-      hit($sformatf("amo_%s_%s", amo.op.name().substr(4, amo.op.name().len() - 1), amo.dw ? "dw" : "w"));
+      hit($sformatf("amo_%s_%s", amo.op.name().substr(4, amo.op.name().len() - 1),
+                    choose(amo.dw, "dw", "w")));
     end
   endfunction
 
@@ -485,6 +492,7 @@ class cz_tb_ref;
       line = x.lines[i];
       void'(gold(line));
       x.write_err_at[line] = write_err_injected.exists(line) ? write_err_injected[line] : 0;
+      x.read_err_at[line] = read_err_injected.exists(line) ? read_err_injected[line] : 0;
       if (dma_decerr() || x.ax.burst == AXI_BURST_FIXED || poisoned.exists(line)) continue;
       dma_line_piece(x, line, piece.data, piece.strb);
       piece.seq = x.seq;
@@ -538,28 +546,36 @@ class cz_tb_ref;
     end
   endfunction
 
+  // A write whose memory write failed must end in SLVERR. Home may also
+  // read memory for a partial write, so a read error may end in either.
   function void dma_write_done(cz_tb_dma_xfer x);
     int expect_resp;
     bit err_seen;
+    bit read_err_seen;
     err_seen = 1'b0;
+    read_err_seen = 1'b0;
     foreach (x.lines[i]) begin
       cz_line_t line;
       line = x.lines[i];
       if (write_err_injected.exists(line) && write_err_injected[line] > x.write_err_at[line]) begin
         err_seen = 1'b1;
       end
+      if (read_err_injected.exists(line) && read_err_injected[line] > x.read_err_at[line]) begin
+        read_err_seen = 1'b1;
+      end
     end
     if (x.expect_resp >= 0) expect_resp = x.expect_resp;
     else if (dma_decerr()) expect_resp = AXI_RESP_DECERR;
     else if (x.ax.burst == AXI_BURST_FIXED) expect_resp = AXI_RESP_SLVERR;
     else if (err_seen) expect_resp = cfg.dma_err_strict || x.bresp != AXI_RESP_OKAY ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    else if (read_err_seen) expect_resp = x.bresp != AXI_RESP_OKAY ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     else expect_resp = AXI_RESP_OKAY;
     if (x.bresp != 2'(expect_resp)) begin
       error($sformatf("DMA %s: BRESP %0d, expected %0d", x.describe(), x.bresp, expect_resp));
     end else begin
       hit("dma_write_answered");
       if (x.bresp == AXI_RESP_SLVERR) begin
-        hit(x.ax.burst == AXI_BURST_FIXED ? "dma_fixed_slverr" : "dma_write_slverr");
+        hit(choose(x.ax.burst == AXI_BURST_FIXED, "dma_fixed_slverr", "dma_write_slverr"));
       end
       if (x.ax.lock && x.bresp == AXI_RESP_OKAY) hit("dma_exclusive_okay");
     end
@@ -567,6 +583,10 @@ class cz_tb_ref;
     foreach (x.lines[i]) begin
       cz_line_t line;
       line = x.lines[i];
+      if (x.bresp == AXI_RESP_SLVERR && read_err_injected.exists(line) &&
+          read_err_injected[line] > x.read_err_at[line]) begin
+        poison(line, "DMA write answered SLVERR after a memory read error");
+      end
       if (!dma_pend.exists(line)) continue;
       for (int p = 0; p < dma_pend[line].size(); p++) if (dma_pend[line][p].seq == x.seq) dma_pend[line][p].performed = 1'b1;
       take_performed(line);
@@ -618,16 +638,17 @@ class cz_tb_ref;
       return;
     end
     if (resp == AXI_RESP_SLVERR) begin
-      hit(x.ax.burst == AXI_BURST_FIXED ? "dma_fixed_slverr" : "dma_read_slverr");
+      hit(choose(x.ax.burst == AXI_BURST_FIXED, "dma_fixed_slverr", "dma_read_slverr"));
+      if (x.rdata[n] != '0) error($sformatf("DMA %s beat %0d: SLVERR with data", x.describe(), n));
       return;
     end
     if (poisoned.exists(line)) return;
     base = x.beat_addr(n) & ~PADDR_W'(15);
     data = '0;
     mask = '0;
+    // Every beat carries its whole 16-byte chunk, whatever its lanes
     for (int l = 0; l < AXI_STRB_W; l++) begin
       int unsigned at;
-      if (!x.beat_lanes(n)[l]) continue;
       at = int'(base[OFFSET_W-1:0]) + l;
       data[at*8+:8] = x.rdata[n][l*8+:8];
       mask[at] = 1'b1;
@@ -678,7 +699,7 @@ class cz_tb_ref;
 
   function void dma_shape_covers(cz_tb_dma_xfer x);
     string kind;
-    kind = x.write ? "write" : "read";
+    kind = choose(x.write, "write", "read");
     case (x.ax.burst)
       AXI_BURST_WRAP: hit($sformatf("dma_%s_wrap", kind));
       AXI_BURST_INCR: hit($sformatf("dma_%s_incr", kind));
