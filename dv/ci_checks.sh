@@ -57,9 +57,10 @@ for build in full min; do
 done
 
 # Longest tests of the last measured run, longest first (NAME.seconds in
-# each build's test folder)
+# each build's test folder), then the 8 by 8 fabric tests added since
 slow_tests="top_hot_k8 top_random_bp_k3 mesh8_reset mesh8_stream mesh8_throughput top_smoke_k8 mesh8_random
-  top_reset_mid_k2 mesh8_unreach mesh8_transpose mesh8_latency top_random_k2 ft_random_k8 top_axi_err_k2"
+  top_reset_mid_k2 mesh8_unreach mesh8_transpose mesh8_latency top_random_k2 ft_random_k8 top_axi_err_k2
+  top_amo_contention_k8 top_dma_column0_k8"
 jobs=$(($(nproc) > 4 ? $(nproc) - 2 : 2))
 for build in full min; do
   TEST_FIRST="$slow_tests" JOBS=$(((jobs + 1) / 2)) make test BUILD=$build >"$out/test_$build.log" 2>&1 &
