@@ -47,11 +47,17 @@ add_tally() {
   fi
 }
 
+# The two 8 by 8 lints take about 6 GB each, so they run one after the
+# other to leave memory for the tests beside them
 background=()
 declare -A tests
+{
+  for build in full min; do
+    check "lint_$build" make lint BUILD=$build
+  done
+} &
+background+=($!)
 for build in full min; do
-  check "lint_$build" make lint BUILD=$build &
-  background+=($!)
   check "elab_$build" make elab BUILD=$build &
   background+=($!)
 done
