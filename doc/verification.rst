@@ -679,12 +679,12 @@ formal``.
      - 41 min
    * - ``rtr_prop.sby`` req_safe_bmc
      - the ten safety properties, request router
-     - no failure to depth 7, not finished
-     - 35 min, stopped
+     - no failure to depth 7, stopped
+     - 51 min
    * - ``rtr_prop.sby`` rsp_safe_bmc
      - the ten safety properties, response router
-     - no failure to depth 6, not finished
-     - 35 min, stopped
+     - no failure to depth 6, stopped
+     - 51 min
    * - ``rtr_prop.sby`` req_safe, rsp_safe
      - the same, unbounded (PDR)
      - undecided, stopped
@@ -692,7 +692,7 @@ formal``.
    * - ``rtr_prop.sby`` req_grant, rsp_grant
      - grant bound (PDR)
      - undecided, stopped
-     - 90 and 60 min
+     - 108 and 79 min
    * - ``home.sby``, home before the AMO unit, first harness
      - single writer, acknowledgement count, live targets, no error
      - no failure to depth 17, false failure at 18 (see below)
@@ -703,8 +703,8 @@ formal``.
      - 50 min
    * - ``home.sby``, home with the AMO unit
      - the same
-     - running, see the report
-     - -
+     - no failure to depth 15, stopped
+     - 28 min
 
 In the first harness the live mask was a register that only held itself,
 and a synthesis pass of the proof folded it into a value that was free in
@@ -714,6 +714,8 @@ writer and the acknowledgement count, but at depth 18 it sent a FwdGetM to
 tile 0 in a cycle in which the free mask called tile 0 dead, and "live
 targets" failed. This is a fault of the harness, not of the home. The mask
 is now loaded during reset, and the last row is the run with that harness.
+It read the home as merged before its last outgoing-stream change, which
+has not been rerun.
 
 In the failing trace of the first harness the first forward of a line
 leaves at cycle 17, so the home depths reached cover first transactions,
