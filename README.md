@@ -60,6 +60,7 @@ report.
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test BUILD=full` or `BUILD=min` | every unit and top-level test of that build |
 | `make mutants` | the planted-fault table against its tests |
+| `make coverage` | line and branch coverage of the RTL from the tests run in Verilator (outside CI) |
 | `make formal` | the SymbiYosys proofs (outside CI) |
 | `make model` | the protocol's Murphi models (outside CI; needs Debian's rumur) |
 
@@ -85,9 +86,10 @@ boxes; the synthesis report in `doc/` has the details.
 | 2.5 ns, routers / NI / home / agent / bridge / registers | met | +33 / +17 / +63 / +2 / +44 / +464 ps | `make syn-routers`, `make syn-unit UNIT=...` |
 | 2.5 ns, one bridge tile | met | -4 ps (see known issues) | `make syn-unit UNIT=cz_tile` |
 
-Planted faults (`make mutants`, run in CI): of 30 one-line RTL faults, 28
+Planted faults (`make mutants`, run in CI): of 36 one-line RTL faults, 34
 are caught by their tests, one is proved equivalent and one is waived with
-its reason.
+its reason. The last six, over the AMO unit and the I/O port, were run on
+their own.
 
 Proofs (`make formal`): the router's credit counters never overflow and no
 flit is written into a full VC (request router, unbounded), and the
