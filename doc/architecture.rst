@@ -37,7 +37,7 @@ Block diagram
               |                  v            v                         |
               |            links to the four neighbouring tiles         |
               |                                                         |
-   DMA AXI4 <=> I/O port at node 0 (in this release: DECERR responder)  |
+   DMA AXI4 <=> I/O port at node 0 (DECERR responder under CZ_NO_IOP)   |
               +---------------------------------------------------------+
 
 Tile contents
@@ -59,7 +59,8 @@ cz_cfg_rx      configuration copies, error log, readback word                   
 
 Node numbers are ``8*y + x`` everywhere inside the fabric, so a tile index
 is converted only at the L2 port array of ``cz_fabric``. The AMO unit
-(``cz_amo``) and the I/O port (``cz_iop``) are not built in this release.
+(``cz_amo``) sits in every home slice and the I/O port (``cz_iop``) in the
+tile at node 0, each unless the build leaves it out.
 The reachability wave (``cz_reach``, "Reachability wave") sits in every
 tile of the default build and feeds both routers' usable-port table and the
 NI's reachable mask. Each tile's reach vector goes to its four neighbours
@@ -158,15 +159,15 @@ whole words. Behavioural models of the four macros are in ``rtl/ram`` and
 carry the macros' own module and pin names, so synthesis and layout put
 the macros in their place.
 
-=============================  ==============  ==============  ===================================  =========
-array                          words x bits    wrapper         macros per instance                  per tile
-=============================  ==============  ==============  ===================================  =========
-directory bank (2 per slice)   256 x 1,088     cz_ram_sp       4 fakeram7_256x256, 1 fakeram_256x64  10
-agent miss data                64 x 128        cz_ram_1r1w     2 fakeregfile_64x64                  2
-bridge read lines              128 x 128       cz_ram_1r1w     2 fakeregfile_128x64                 2 (bridge)
-bridge read metadata           32 x 69         cz_ram_1r1w     none, 2,208 flip-flops               0
-home line buffers              8 x 576         none            none, flip-flops                     0
-=============================  ==============  ==============  ===================================  =========
+=============================  ==============  ==============  ======================================  =========
+array                          words x bits    wrapper         macros per instance                     per tile
+=============================  ==============  ==============  ======================================  =========
+directory bank (2 per slice)   256 x 1,088     cz_ram_sp       4 fakeram7_256x256, 1 fakeram_256x64    10
+agent miss data                64 x 128        cz_ram_1r1w     2 fakeregfile_64x64                     2
+bridge read lines              128 x 128       cz_ram_1r1w     2 fakeregfile_128x64                    2 (bridge)
+bridge read metadata           32 x 69         cz_ram_1r1w     none, 2,208 flip-flops                  0
+home line buffers              8 x 576         none            none, flip-flops                        0
+=============================  ==============  ==============  ======================================  =========
 
 A plain tile therefore holds 12 macros and a bridge tile 14. The
 1,024-set directory of the layout build has 512-word banks, which take
@@ -219,6 +220,10 @@ bridge AR, AW and B queues         1 each (47, 47, 5)   flip-flops      one entr
 bridge AXI R input register        1 x 137              flip-flops      registered AXI input
 bridge output stage                1                    flip-flops and  one flit a cycle, data held in the RAM outputs
                                                         RAM outputs
+I/O port AR and AW split queues    2 x 74 each          flip-flops      one burst a cycle behind a registered ready (node 0)
+I/O port read entries              8 x 512 data         flip-flops      8 line reads in flight (plan)
+I/O port write entries             8 x 576              flip-flops      8 line writes in flight (plan), data and byte mask
+I/O port W fill order              16 x 18              flip-flops      up to two runs of W data per write entry
 register block readback            1 word per tile      flip-flops      registered readback bus
 =================================  ===================  ==============  =======================================================
 

@@ -7,8 +7,7 @@ reference model. It is written from "Carrizozo-DIR interface specification"
 and "Coherence protocol" alone, never from the RTL. Where the two disagree,
 the specification decides which one is fixed. The testbench uses plain
 SystemVerilog classes, mailboxes and tasks, and it also compiles with
-Verilator, which is where line and branch coverage will be measured (not
-run yet).
+Verilator, which is where line and branch coverage is measured.
 
 Testbench
 ---------
@@ -531,6 +530,238 @@ dead_router_junk_seen                   a dead router's links showed the forced 
 Entries marked "check" are also asserted directly by the test, which
 expects that fill or probe at that step.
 
+Coverage
+--------
+
+``make coverage`` (``dv/coverage.sh``) builds every testbench in Verilator
+with ``--coverage-line``, runs each test of both builds on its model and
+merges the results with ``verilator_coverage``. Verilator 5.052 has no
+separate branch option. Its line coverage places one point on each block
+of statements and one on each side of every ``if`` and ``case`` item, and
+``verilator_coverage --report summary`` counts the second kind as branch
+coverage. Continuous assignments carry no points, so a condition written
+as ``?:`` in an ``assign`` is not measured. A test passes as in the
+simulator flow, by exit status 0 and ``TEST PASSED``, and the failure of a
+test in the known-issues list is shown but not counted.
+
+Verilator keys each point by the parameter set of its module and by one
+instance, so a router line run at K=2 and at K=4 would be two points. The
+script takes both out of the keys before merging, and a point counts as
+covered when any test in any configuration reaches it. Only points in
+``rtl/`` are reported, per file and for all of the RTL. No point is
+excluded yet. The tests on meshes of 49 and 64 nodes are left out, each
+with its reason in ``dv/coverage_skip.list``, because Verilator needs more
+than 3 GB and many minutes to build them. Every RTL file they run is also
+run by smaller tests.
+
+Figures
+~~~~~~~
+
+The figures below come from ``make coverage`` on the full build, before
+the I/O port (``rtl/io``) was added, so it is not in them. All 135 tests of
+the full build outside the skip list ran. 123 passed, 11 failed that were
+in the known-issues list at that time (the top-level AMO and DMA tests and
+``top_dr1_k3``), and one failed that passes in the simulator:
+``home_amo_parallel`` (seed 63) reports in Verilator that node 20 filled
+line version 1 where the last store was version 3. It is not yet known
+whether the testbench or the design is at fault, and its points are
+counted. The build without options (``BUILD=min``) was started after the
+I/O port arrived and was stopped before it finished, so none of its tests
+are in these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - line points
+     - branch points
+   * - ``coh/cz_agent.sv``
+     - 80.0% (4/5)
+     - 100.0% (6/6)
+   * - ``coh/cz_agent_fill.sv``
+     - 100.0% (8/8)
+     - 100.0% (10/10)
+   * - ``coh/cz_agent_mshr.sv``
+     - 100.0% (41/41)
+     - 100.0% (50/50)
+   * - ``coh/cz_agent_probe.sv``
+     - 100.0% (32/32)
+     - 97.9% (47/48)
+   * - ``coh/cz_agent_rx.sv``
+     - 100.0% (5/5)
+     - 100.0% (12/12)
+   * - ``coh/cz_agent_tx.sv``
+     - 100.0% (3/3)
+     - 100.0% (8/8)
+   * - ``coh/cz_agent_wb.sv``
+     - 100.0% (15/15)
+     - 100.0% (30/30)
+   * - ``coh/cz_amo.sv``
+     - 100.0% (23/23)
+     - 100.0% (28/28)
+   * - ``coh/cz_dir.sv``
+     - 100.0% (4/4)
+     - 100.0% (12/12)
+   * - ``coh/cz_dir_ecc_chk.sv``
+     - --
+     - 100.0% (2/2)
+   * - ``coh/cz_dir_ecc_enc.sv``
+     - 40.0% (2/5)
+     - --
+   * - ``coh/cz_dir_ecc_fix.sv``
+     - 100.0% (3/3)
+     - --
+   * - ``coh/cz_dir_match.sv``
+     - 100.0% (9/9)
+     - 100.0% (2/2)
+   * - ``coh/cz_dir_victim.sv``
+     - --
+     - 100.0% (2/2)
+   * - ``coh/cz_home.sv``
+     - 100.0% (19/19)
+     - 96.9% (31/32)
+   * - ``coh/cz_home_action.sv``
+     - 100.0% (32/32)
+     - 100.0% (30/30)
+   * - ``coh/cz_home_amo.sv``
+     - 100.0% (4/4)
+     - 100.0% (8/8)
+   * - ``coh/cz_home_lbuf.sv``
+     - 100.0% (7/7)
+     - 100.0% (36/36)
+   * - ``coh/cz_home_pipe.sv``
+     - 100.0% (23/23)
+     - 100.0% (46/46)
+   * - ``coh/cz_home_resp.sv``
+     - 100.0% (8/8)
+     - 100.0% (2/2)
+   * - ``coh/cz_home_seq.sv``
+     - 100.0% (8/8)
+     - 100.0% (12/12)
+   * - ``coh/cz_home_trk.sv``
+     - 100.0% (32/32)
+     - 96.3% (104/108)
+   * - ``coh/cz_home_tx.sv``
+     - 95.5% (21/22)
+     - 100.0% (24/24)
+   * - ``coh/cz_mem.sv``
+     - 97.8% (45/46)
+     - 100.0% (62/62)
+   * - ``common/cz_fifo.sv``
+     - 100.0% (2/2)
+     - 100.0% (12/12)
+   * - ``common/cz_ram_1r1w.sv``
+     - 100.0% (2/2)
+     - 100.0% (4/4)
+   * - ``common/cz_ram_sp.sv``
+     - 100.0% (1/1)
+     - 100.0% (4/4)
+   * - ``common/cz_rr_arb.sv``
+     - 100.0% (4/4)
+     - 100.0% (10/10)
+   * - ``net/cz_ni.sv``
+     - 100.0% (4/4)
+     - 100.0% (6/6)
+   * - ``net/cz_ni_rx.sv``
+     - 100.0% (7/7)
+     - 100.0% (12/12)
+   * - ``net/cz_ni_src.sv``
+     - 100.0% (10/10)
+     - 100.0% (14/14)
+   * - ``net/cz_ni_tx.sv``
+     - 100.0% (10/10)
+     - 100.0% (16/16)
+   * - ``net/cz_reach.sv``
+     - 80.0% (8/10)
+     - 100.0% (10/10)
+   * - ``net/cz_route.sv``
+     - 100.0% (5/5)
+     - 100.0% (18/18)
+   * - ``net/cz_rtr.sv``
+     - 100.0% (16/16)
+     - 94.4% (17/18)
+   * - ``net/cz_rtr_input.sv``
+     - 100.0% (14/14)
+     - 100.0% (24/24)
+   * - ``net/cz_rtr_output.sv``
+     - 100.0% (5/5)
+     - 100.0% (10/10)
+   * - ``net/cz_rtr_salloc.sv``
+     - 100.0% (6/6)
+     - 100.0% (6/6)
+   * - ``net/cz_rtr_valloc.sv``
+     - 100.0% (5/5)
+     - 100.0% (2/2)
+   * - ``top/cz_axi_decerr.sv``
+     - 100.0% (8/8)
+     - 91.7% (11/12)
+   * - ``top/cz_cfg_rx.sv``
+     - 95.5% (21/22)
+     - 100.0% (22/22)
+   * - ``top/cz_csr.sv``
+     - 98.5% (65/66)
+     - 100.0% (48/48)
+   * - ``top/cz_fabric.sv``
+     - 0.0% (0/2)
+     - 0.0% (0/2)
+   * - ``top/cz_tile.sv``
+     - 100.0% (2/2)
+     - --
+   * - all RTL
+     - 97.8% (543/555)
+     - 98.8% (810/820)
+
+For all of the RTL both figures are above the requirements' 90%, for this
+build and with the tests above left out. Four files are below 90%
+(``cz_fabric.sv``, ``cz_dir_ecc_enc.sv``, ``cz_agent.sv`` and
+``cz_reach.sv``), each because of a constant function or a property
+declaration in the list below. The source lines and branches that no test
+reaches are these, largest first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - place
+     - what is not reached
+     - test that will reach it
+   * - ``cz_home_trk.sv``, the s5 update
+     - an AMO or DMA write whose owner is not a live tile, so that the
+       request goes on as if the owner had answered without data (7 lines
+       and three branches)
+     - a home test that kills the owner of a line in M before an AMO and a
+       DMA write to it
+   * - ``cz_fabric.sv`` ``bridge_at``, ``cz_reach.sv`` ``mesh_nodes``,
+       ``cz_dir_ecc_enc.sv`` ``check_masks``
+     - constant functions, evaluated only while the design is elaborated
+       (21 lines and two branches)
+     - none; these are candidates for exclusion with that reason
+   * - ``p_hold`` in ``cz_agent.sv``, ``cz_mem.sv`` and ``cz_home_tx.sv``
+     - the bodies of property declarations, which Verilator counts as
+       blocks (9 lines)
+     - none; candidates for exclusion as assertion code
+   * - ``cz_home_trk.sv`` ``line_clash``
+     - the check that two busy trackers never hold one line, which only a
+       failing assertion reaches
+     - none; a candidate for exclusion as assertion support logic
+   * - ``cz_agent_probe.sv``, the error record of a reply
+     - a probe reply that the agent finds unexpected
+     - the agent's unexpected-message case, with a probe reply for a
+       forward that is no longer pending
+   * - ``cz_home.sv`` (``HAS_AMO`` false), ``cz_axi_decerr.sv`` (B held
+       while not ready)
+     - code of the build without AMOs and DMA, whose tests were not run
+     - the ``BUILD=min`` half of ``make coverage``
+   * - ``cz_rtr.sv``, the input entry that is not yet due
+     - one branch of the entry timing
+     - a router test with an entry that waits for its slot
+   * - ``cz_cfg_rx.sv`` and ``cz_csr.sv`` ``default`` items
+     - defaults of fully decoded cases
+     - none; candidates for exclusion as unreachable
+
+Still to do: run ``make coverage`` in full on the current design with the
+I/O port and on both builds, settle ``home_amo_parallel`` in Verilator,
+and give each exclusion above its reason in the script.
+
 Targets
 -------
 
@@ -557,15 +788,192 @@ zero-load hop latency, 3 cycles (2 single-flit)  mesh8_latency and rtr_*_latency
                                                  (make test) runs coherent traffic on the fault set and checks
                                                  every packet's hops against its Manhattan distance.
 router flip-flops, at most 14,000 per tile       make syn-routers
-coverage, 90% of lines and branches              Verilator build of the same testbenches (not run yet)
+coverage, 90% of lines and branches              make coverage (see Coverage above)
 ===============================================  ==============================================================
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys job under ``formal/`` and fails on any
+task that fails or ends undecided. It is not part of CI. The jobs read the
+RTL with the SystemVerilog front end of Yosys, which takes no implication,
+so each job has an environment module that computes its properties as
+signals and a top that asserts each one as a clocked ``assert property`` of
+one expression. The same properties are written as concurrent assertions
+in the checkers ``dv/sva/cz_rtr_sva.sv`` and ``dv/sva/cz_home_sva.sv``,
+which are bound into every ``cz_rtr`` and ``cz_home`` of the router, mesh,
+home and top-level testbenches and run in every one of their tests.
+
+Router
+~~~~~~
+
+``formal/rtr/rtr_prop.sby`` puts one router at the centre of a 3 by 3 mesh,
+the smallest mesh in which all five ports lead somewhere, once as the
+request router (2 VCs) and once as the response router (4 VCs, class F on
+VCs 0 and 1, class R on VCs 2 and 3). Flits on the five inputs and credits
+from the five downstream buffers are free inputs held only to the link
+protocol: a flit needs a credit, packets on a VC do not interleave, a head
+names a node of the mesh and leaves the route field clear, and a credit
+returns only a flit that the downstream buffer holds. The usable-port
+table and the neighbours' potentially-faulty bits are free in every cycle.
+Two flits carry marker bits in their payload, which the router never reads:
+flit A, chosen freely, and B, the next flit on A's input VC.
+
+=========================  =====================================================
+property                   statement
+=========================  =====================================================
+credits never overflow     no credit arrives for a full output credit counter
+no buffer overflow         no flit is written into a full input VC
+productive hop             every head leaves on a port that brings it closer
+Y hop VC                   a head on the north or south port uses the VC of its
+                           ``ybit``
+no interleaving            heads and bodies alternate correctly on every output
+                           VC
+A leaves once              A leaves at most once, with its head and tail bits,
+                           destination and class
+B after A                  B leaves at most once and never before A
+held in order              A and B stay in their input VC at the position
+                           counted, B right behind A
+read is sent               A and B appear on an output link exactly in the cycle
+                           after they are read
+packet order               when A and B belong to one packet, B leaves on A's
+                           output VC with no flit between them
+grant bound                a ready input VC is granted within the bound of the
+                           router document (10 and 40 cycles on the request
+                           router, 20 and 80 on the response router)
+=========================  =====================================================
+
+The first ten are the safety task of each router and the grant bound is a
+task of its own. Together, "A leaves once", "held in order" and "read is
+sent" say that a flit that enters is neither lost nor duplicated, and the
+grant bound says that it leaves. ``formal/rtr/rtr.sby`` is the older proof
+of the first two properties on the request router at node 27 of an 8 by 8
+mesh.
+
+Home
+~~~~
+
+``formal/home/home.sby`` runs one home slice with two tiles (nodes 0 and 1
+of a 2 by 2 mesh) and two lines that share set 0 of a 4-set directory, the
+smallest the directory allows. The tracker and line buffer counts are
+package constants, so the proof keeps all 32 trackers and 8 buffers. The
+tiles send only the requests that their line state allows (GetS and GetM
+from I, Upgrade from S, PutE and PutM from E or M, one at a time per tile
+and line, silent eviction from S, and AMOs from any state in the merged
+home), and each response answers a message that the home sent, from the
+node that was asked, in any order and after any delay. An Unblock follows
+as many Invs as the requester was promised. The live mask is a free
+constant with both tiles live, and the stream ready inputs are free.
+
+=========================  =====================================================
+property                   statement
+=========================  =====================================================
+single writer              E or M is granted (by MemRead, Grant, Data or
+                           FwdGetM) to a tile only while no other tile holds it;
+                           a forward, Inv or Recall to the holder, or its Put,
+                           ends its permission
+acknowledgement count      the Invs sent for a line never exceed the count
+                           promised in its MemRead or Grant, they are equal at
+                           the requester's Unblock, and every Inv belongs to a
+                           GetM or Upgrade in progress
+live targets               forwards, Invs and Recalls go to live tiles and never
+                           to the requester
+no error                   the home logs no unexpected message
+=========================  =====================================================
+
+With two tiles an entry never holds more than two sharers, so it never
+turns coarse, and the dead-tile masking of coarse groups is not reached by
+this proof. The home unit's tests home_random_dead and home_random_coarse
+reach it in simulation, where ``cz_home_sva`` checks the counts.
+
+Results
+~~~~~~~
+
+Each job runs with ``make formal FORMAL_JOBS=NAME`` (for example
+``rtr_prop``), which runs all of its tasks, or one task at a time from the
+job's folder (``sby -f rtr_prop.sby req_safe_bmc``). All figures were
+taken on a machine shared with other jobs (a load average between 35 and 55
+on eight cores), in which the older router proof took 41 minutes of wall
+time for 6 minutes of processor time, so the times are wall times and far
+above what an idle machine needs. A depth is the number of cycles after
+reset in which the bounded check found no failing trace. No property failed
+on the design. Every unbounded task of the new jobs ended undecided, and
+no bounded task reached its set depth, which counts as a failure of ``make
+formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 22 22
+
+   * - job and task
+     - properties
+     - result
+     - run time
+   * - ``rtr.sby``, request router at node 27 of 8 by 8
+     - credits never overflow, no buffer overflow
+     - proved, unbounded (PDR)
+     - 41 min
+   * - ``rtr_prop.sby`` req_safe_bmc
+     - the ten safety properties, request router
+     - no failure to depth 7, stopped
+     - 51 min
+   * - ``rtr_prop.sby`` rsp_safe_bmc
+     - the ten safety properties, response router
+     - no failure to depth 6, stopped
+     - 51 min
+   * - ``rtr_prop.sby`` req_safe, rsp_safe
+     - the same, unbounded (PDR)
+     - undecided, stopped
+     - 58 and 67 min
+   * - ``rtr_prop.sby`` req_grant, rsp_grant
+     - grant bound (PDR)
+     - undecided, stopped
+     - 108 and 79 min
+   * - ``home.sby``, home before the AMO unit, first harness
+     - single writer, acknowledgement count, live targets, no error
+     - no failure to depth 17, false failure at 18 (see below)
+     - 68 min
+   * - ``home.sby``, home with the AMO unit, first harness
+     - the same, with AMO requests
+     - no failure to depth 15, stopped
+     - 50 min
+   * - ``home.sby``, home with the AMO unit
+     - the same
+     - no failure to depth 15, stopped
+     - 28 min
+
+In the first harness the live mask was a register that only held itself,
+and a synthesis pass of the proof folded it into a value that was free in
+every cycle, which also freed the assumption on the environment. That
+environment is wider than the real one, so its depths stand for single
+writer and the acknowledgement count, but at depth 18 it sent a FwdGetM to
+tile 0 in a cycle in which the free mask called tile 0 dead, and "live
+targets" failed. This is a fault of the harness, not of the home. The mask
+is now loaded during reset, and the last row is the run with that harness.
+It read the home as merged before its last outgoing-stream change, which
+has not been rerun.
+
+In the failing trace of the first harness the first forward of a line
+leaves at cycle 17, so the home depths reached cover first transactions,
+Puts and the first forwards. An Inv needs two sharers of a line before a
+GetM or Upgrade, three transactions in a row, which lies beyond these
+depths, so the acknowledgement count is checked by the proof only where it
+is zero. The router depths are short as well and cover the first few flits
+of each VC after reset.
+
+The checkers ran in the simulator with every test of ``make test BUILD=full
+TESTS='rtr|home|top_smoke'`` (50 tests), the 2 by 2 mesh tests, mesh8_random
+and mesh8_throughput, and a few tests of the minimal build, and all passed.
+Verilator elaborates the router, home and top-level testbenches with the
+checkers bound (lint only).
 
 Not run yet
 -----------
 
-Line and branch coverage has not been measured. Outside ``make test``, the
-K = 2 AMO and DMA tests passed in a Verilator build of ``tb_top`` and the
-K = 3 AMO tests in one of ``tb_top_k3``. The K = 3 and K = 8 DMA tests have
-not been run in Verilator.
+Line and branch coverage has been measured on the full build only, before
+the I/O port was added (see Coverage). Outside ``make test``, the K = 2 AMO
+and DMA tests passed in a Verilator build of ``tb_top`` and the K = 3 AMO
+tests in one of ``tb_top_k3``. The K = 3 and K = 8 DMA tests have not been
+run in Verilator.
 ``+random_init`` starts the fabric's registers from random two-state values
 (top_random_init_k2).
