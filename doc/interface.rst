@@ -308,6 +308,11 @@ on a miss (see Errors)
 any AMO in a build with ``CZ_NO_AMO``              ``err`` 1                   unchanged
 =================================================  ==========================  ===================
 
+A misaligned AMO and one with an unknown ``amo_op`` are rejected at home
+before any copy of the line is touched, and home logs each as UNEXPECTED
+with message type AMO and the line, which raises the interrupt when that
+cause is enabled. A memory read error is logged by the bridge as AXI.
+
 ``amo_dw`` is one bit, so every AMO has a known size. The L2 must be ready
 for a PROBE_INV of the line while any AMO is outstanding, whatever its
 outcome. In a build with ``CZ_NO_AMO`` the agent answers at once, sends no
@@ -334,14 +339,15 @@ ever sends lines ``L`` with ``cz_fold2(L)`` equal to its own bridge number.
   that no other outstanding write of that bridge uses. W beats follow the
   order of the AWs, four per write with WLAST on the fourth. WSTRB is all
   ones for a full line and the line's byte mask for a partial write (only
-  the planned I/O port sends partial writes). The slave may accept W beats
+  DMA writes through the I/O port give partial writes). The slave may accept W beats
   before or after their AW. B responses may come in any order.
 * Order. At most one transaction (read or write) to a given line is
   outstanding on the memory masters at any time, because home serializes
   each line and frees it only after memory has answered. A slave may check
   this.
 * Errors. A SLVERR or DECERR response is logged in the bridge tile's error
-  record (code ERR_AXI). Read data that came with an error still goes to the
+  record (code ERR_AXI), once per read or write however many of its beats
+  carry the error. Read data that came with an error still goes to the
   requester, and its fill has ``err`` set. A write that ends with an error
   is not retried.
 
@@ -650,7 +656,8 @@ bit    cause            logged by
 =====  ===============  ==========================================
 0      DIR_SBE          home, corrected directory error
 1      DIR_DBE          home, uncorrectable directory error
-2      UNEXPECTED       agent or home, unexpected message
+2      UNEXPECTED       agent or home, unexpected message, or an AMO
+                        that home rejects (misaligned, unknown operation)
 3      UNREACHABLE      network interface, message dropped
 4      AXI              memory bridge, error response
 5      DMA              I/O port, burst it does not support
@@ -833,7 +840,7 @@ request to a set with a retired way        hit: served. Miss: error fill, see Fi
 unreachable destination                    message dropped and logged, its transaction does not finish
 two writes or a read and a write to one    never outstanding together on the memory masters
 line in memory
-DMA and L2 on one line (planned)           serialized at home in arrival order, which is free
+DMA and L2 on one line                     serialized at home in arrival order, which is free
 APB write during a commit                  held with PREADY low until the commit ends
 =========================================  =============================================================
 
@@ -865,7 +872,9 @@ Firmware rules
   reset value, so a boot that changes the remap table must do so before any
   L2 sends a request.
 * Fuse off tiles until every pair of live tiles has a minimal path of good
-  links.
+  links, and every live tile has one to and from each memory bridge node
+  and node 0, whose routers carry memory and DMA traffic even when their
+  own tiles are fused off.
 
 Build options
 -------------
@@ -879,6 +888,4 @@ CZ_NO_IOP               the DMA slave answers every request with DECERR
 CZ_NO_FT                routers use plain minimal adaptive routing, CONFIG.FT reads 0
 ======================  ================================================================
 
-The port list is the same in every build. In this release the I/O port is
-not built in any build, so the CZ_NO_IOP row describes the default build as
-well.
+The port list is the same in every build.
