@@ -27,9 +27,13 @@ stage  work
        ``i_byte[3]``). Extend the old value and the operand to 65 bits, with
        the sign for AMOMIN and AMOMAX and with zeros otherwise, so that one
        signed compare serves both sizes and both signednesses.
-2      64-bit add, 65-bit compare, and the XOR, AND or OR of the two values.
-3      Choose the new value, merge it into the beat at the target, and
-       sign-extend a word's old value to 64 bits.
+2      Add and compare in 32-bit halves: the lower sum with its carry, the
+       upper sum for both carries in, and the upper and lower compares. Also
+       the XOR, AND or OR of the two values.
+3      Join the halves (the carry picks the upper sum, the upper compare
+       decides unless its halves are equal), choose the new value, merge it
+       into the beat at the target, and sign-extend a word's old value to 64
+       bits.
 =====  ==========================================================================
 
 A word operation writes 32 bits and leaves the other twelve bytes of the

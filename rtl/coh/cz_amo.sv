@@ -105,27 +105,27 @@ module cz_amo #(
   result_e                 s2_result_r;
   logic                    s2_dw_r;
   logic    [   LANE_W-1:0] s2_lane_r;
-  logic                    s2_take_old_r;
+  logic                    s2_min_r;
+  logic                    s2_high_less_r;
+  logic                    s2_high_equal_r;
+  logic                    s2_low_less_r;
+  logic                    s2_low_carry_r;
   logic    [  DWORD_W-1:0] s2_old_r;
   logic    [  DWORD_W-1:0] s2_operand_r;
-  logic    [  DWORD_W-1:0] s2_sum_r;
+  logic    [   WORD_W-1:0] s2_sum_low_r;
+  logic    [   WORD_W-1:0] s2_sum_high_r;
+  logic    [   WORD_W-1:0] s2_sum_high_carry_r;
   logic    [  DWORD_W-1:0] s2_logic_r;
   logic    [PAYLOAD_W-1:0] s2_beat_r;
 
-  logic                    old_less;
-  logic                    take_old;
   result_e                 result_kind;
   logic    [  DWORD_W-1:0] logic_value;
+  logic    [     WORD_W:0] sum_low;
 
-  assign old_less = $signed(s1_old_r) < $signed(s1_operand_r);
-
-  // Min keeps the old value when it is the smaller, max when it is not
-  always_comb begin
-    unique case (s1_op_r)
-      AMO_MIN, AMO_MINU: take_old = old_less;
-      default: take_old = !old_less;
-    endcase
-  end
+  // We split the 64-bit add and the 65-bit compare into 32-bit halves,
+  // because the whole width missed the clock in a tile. The upper sum is
+  // formed for both carries, and stage 3 picks one and joins the compare.
+  assign sum_low = {1'b0, s1_old_r[WORD_W-1:0]} + {1'b0, s1_operand_r[WORD_W-1:0]};
 
   always_comb begin
     logic_value = s1_old_r[DWORD_W-1:0] | s1_operand_r[DWORD_W-1:0];
@@ -152,7 +152,7 @@ module cz_amo #(
       s2_result_r <= RESULT_SWAP;
       s2_dw_r <= 1'b0;
       s2_lane_r <= '0;
-      s2_take_old_r <= 1'b0;
+      s2_min_r <= 1'b0;
     end else begin
       s2_valid_r <= s1_valid_r;
       if (s1_valid_r) begin
@@ -160,7 +160,7 @@ module cz_amo #(
         s2_result_r <= result_kind;
         s2_dw_r <= s1_dw_r;
         s2_lane_r <= s1_lane_r;
-        s2_take_old_r <= take_old;
+        s2_min_r <= s1_op_r == AMO_MIN || s1_op_r == AMO_MINU;
       end
     end
   end
@@ -169,23 +169,38 @@ module cz_amo #(
     if (s1_valid_r) begin
       s2_old_r <= s1_old_r[DWORD_W-1:0];
       s2_operand_r <= s1_operand_r[DWORD_W-1:0];
-      s2_sum_r <= s1_old_r[DWORD_W-1:0] + s1_operand_r[DWORD_W-1:0];
+      s2_sum_low_r <= sum_low[WORD_W-1:0];
+      s2_low_carry_r <= sum_low[WORD_W];
+      s2_sum_high_r <= s1_old_r[DWORD_W-1:WORD_W] + s1_operand_r[DWORD_W-1:WORD_W];
+      s2_sum_high_carry_r <= s1_old_r[DWORD_W-1:WORD_W] + s1_operand_r[DWORD_W-1:WORD_W] + 1'b1;
+      s2_high_less_r <= $signed(s1_old_r[EXT_W-1:WORD_W]) < $signed(s1_operand_r[EXT_W-1:WORD_W]);
+      s2_high_equal_r <= s1_old_r[EXT_W-1:WORD_W] == s1_operand_r[EXT_W-1:WORD_W];
+      s2_low_less_r <= s1_old_r[WORD_W-1:0] < s1_operand_r[WORD_W-1:0];
       s2_logic_r <= logic_value;
       s2_beat_r <= s1_beat_r;
     end
   end
 
-  // Stage 3: new value and merge
-  logic [  DWORD_W-1:0] new_value;
+  // Stage 3: join the halves, new value and merge
+  logic               old_less;
+  logic               take_old;
+  logic [DWORD_W-1:0] sum;
+  logic [DWORD_W-1:0] new_value;
+
+  assign sum = {s2_low_carry_r ? s2_sum_high_carry_r : s2_sum_high_r, s2_sum_low_r};
+  assign old_less = s2_high_less_r || (s2_high_equal_r && s2_low_less_r);
+
+  // Min keeps the old value when it is the smaller, max when it is not
+  assign take_old = s2_min_r ? old_less : !old_less;
   logic [PAYLOAD_W-1:0] merged;
   logic [  DWORD_W-1:0] old_value;
 
   always_comb begin
     unique case (s2_result_r)
       RESULT_SWAP: new_value = s2_operand_r;
-      RESULT_ADD: new_value = s2_sum_r;
+      RESULT_ADD: new_value = sum;
       RESULT_LOGIC: new_value = s2_logic_r;
-      default: new_value = s2_take_old_r ? s2_old_r : s2_operand_r;
+      default: new_value = take_old ? s2_old_r : s2_operand_r;
     endcase
   end
 
