@@ -82,9 +82,10 @@ cycle  work
 The first message of a request is in the output register in cycle 6, so
 ``o_txf_valid`` or ``o_txr_valid`` rises 5 cycles after the head was first
 offered on ``i_rxq_valid`` when the slice takes it at once. With the NI's
-cycle before (head in the ejection register) and after (flit into the
-router's local input), the first flit reaches the router at cycle 7,
-inside the 8-cycle budget. The unit testbench measures the 5 cycles
+cycle before (head in the ejection register) and its two after (the input
+register in front of every NI source, then the flit into the router's
+local input), the first flit reaches the router at cycle 8, which uses the
+whole 8-cycle budget. The unit testbench measures the 5 cycles
 directly for hits and misses.
 
 Banks and the request rate
@@ -530,7 +531,7 @@ Measured on the current design:
 ==========================================  ================================================
 figure                                      result
 ==========================================  ================================================
-head offered to first message, hit or miss  5 cycles (7 with the two NI cycles, budget 8)
+head offered to first message, hit or miss  5 cycles (8 with the three NI cycles, budget 8)
 requests alternating between the banks      1.00 per cycle (128 in 128 cycles)
 requests in one bank                        0.51 per cycle (128 in 253 cycles)
 requests in one set                         0.52 per cycle (16 in 31 cycles)
