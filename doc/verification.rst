@@ -975,5 +975,3 @@ the I/O port was added (see Coverage). Outside ``make test``, the K = 2 AMO
 and DMA tests passed in a Verilator build of ``tb_top`` and the K = 3 AMO
 tests in one of ``tb_top_k3``. The K = 3 and K = 8 DMA tests have not been
 run in Verilator.
-``+random_init`` starts the fabric's registers from random two-state values
-(top_random_init_k2).
