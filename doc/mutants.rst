@@ -693,6 +693,14 @@ strobed beats, memory errors, stray responses and resets.
      - ``s2_take_old_r <= take_old;``
      - ``s2_take_old_r <= s2_take_old_r;``
      - ``amo_edges_random``
+     - killed, then removed (line gone)
+   * - M37
+     - amo
+     - ``cz_amo.sv:78``
+     - control
+     - ``s1_valid_r <= 1'b0;``
+     - ``s1_valid_r <= 1'b1;``
+     - ``amo_edges_random``
      - killed
 
 The table with these rows was committed before they were run. In their
@@ -702,3 +710,9 @@ read data that was never in memory (M31), an error response and unknown
 data on a good read (M32) and a read beat for an ID with no read
 outstanding (M33). The AMO testbench found thousands of wrong results (M34
 to M36).
+
+The AMO unit's stage 2 was later split into 32-bit halves to meet the clock
+in a tile, and the line of M36 went with it, so M36 left the table. A
+fourth draw (``dv/mutants/draw.sh part4 1 amo=amo_edges_random``) added
+M37 in its place, committed before its run, and ``amo_edges_random``
+killed it.
