@@ -87,9 +87,11 @@ Where the covering test does not exist yet, or fails, the row says so.
        ``csr_commit_k7`` and ``csr_errors_k7`` (a dead tile driving junk
        on its readback and summary bits), and at the top level
        ``top_die56_errors_k8`` and ``top_die56_k8`` (three dead routers
-       driving junk on every output). ``top_die56_k8`` fails and is in the
-       known-issues list: with junk from reset on, ``o_irq`` rises while
-       IRQ_ENABLE still holds zero.
+       driving junk on every output). ``top_die56_k8`` first found
+       ``o_irq`` rising from that junk while IRQ_ENABLE still held zero,
+       because the enable was applied only in the tiles. The register block
+       now also gates ERR_PENDING and the interrupt with a zero enable, and
+       the test passes.
    * - 7
      - A clean eviction (PutE) waits at home for a memory write
        acknowledgement that never comes, so a tracker leaks per eviction.
@@ -144,7 +146,9 @@ Where the covering test does not exist yet, or fails, the row says so.
        among L2 traffic on a few lines, so line buffers fill up),
        ``top_dma_cases_k3`` (partial writes merged with dirty data) and
        ``top_amo_contention_k8`` (64 tiles on one line). None of them can
-       see from the ports that all eight buffers were busy at once.
+       see from the ports that all eight buffers were busy at once, so the
+       home unit test ``home_dma_amo_buffers`` runs a partial DMA write and
+       AMOs with all eight line buffers bound.
    * - R1
      - A dead tile drives flits and credits between reset and the
        fault-map write, because the reset map marks every link good.
