@@ -277,7 +277,7 @@ or option of the product.
      - ``err_count_r <= ERR_COUNT_W'(i_err_valid);``
      - ``err_count_r <= err_count_r;``
      - ``csr_errors_k8``
-     - killed
+     - killed, then removed (line gone)
    * - M08
      - mem
      - ``cz_mem.sv:197``
@@ -716,3 +716,9 @@ in a tile, and the line of M36 went with it, so M36 left the table. A
 fourth draw (``dv/mutants/draw.sh part4 1 amo=amo_edges_random``) added
 M37 in its place, committed before its run, and ``amo_edges_random``
 killed it.
+
+The error log was later changed to count every error of a cycle, and the
+line of M07 went with it, so M07 left the table too. A fifth draw
+(``dv/mutants/draw.sh part5 1 cfg_rx=csr_multi_k8``) added M38, a dropped
+negation of the configuration receiver's reset, committed before its run,
+and ``csr_multi_k8`` killed it.

@@ -14,25 +14,33 @@ masters, an AXI4 DMA slave and APB3 for configuration and errors.
    +-------------+---------------------------------------------+
    |  cz_tile (K x K)                                          |
    |                                                           |
-   |  L2 port == cz_agent           cz_home + cz_dir           |
+   |  L2 port == cz_agent        cz_home + cz_dir (+ cz_amo)   |
    |                 \                  /                      |
    |                  +---- cz_ni -----+---- cz_mem == AXI4    |
-   |                        |    |          (bridge tiles)     |
+   |                        |    |  \       (bridge tiles)     |
+   |                        |    |   cz_iop == AXI4 DMA slave  |
+   |                        |    |            (node 0)         |
    |            request cz_rtr  response cz_rtr                |
    |               (2 VCs)      (2 VCs per class)              |
    |                 cz_route in each, cz_reach per tile       |
    +-----------------------------------------------------------+
-   DMA AXI4 slave at node 0 (answers DECERR in this release)
 ```
 
 ## Features
 
-- Sparse MESI directory, 16 ways by 512 sets per slice, SECDED-protected
-  entries with four sharer pointers or a coarse vector, victims recalled by
-  their own trackers. 32 trackers and 8 line buffers per slice, one
-  transaction per line.
+- Sparse MESI directory, 16 ways by 512 sets per slice in RAM macros,
+  SECDED-protected entries with four sharer pointers or a coarse vector,
+  victims recalled by their own trackers. 32 trackers and 8 line buffers
+  per slice, one transaction per line.
 - Coherence agent per tile with 16 miss trackers and 4 writeback buffers,
   serving every forward in every state.
+- RISC-V AMOs (swap, add, and, or, xor, min, max, minu, maxu on words and
+  doublewords) executed at the line's home after every copy is recalled,
+  in a three-stage pipelined unit.
+- I/O-coherent AXI4 DMA slave at node 0: INCR and WRAP bursts of any length
+  and size split into line requests, 8 line reads and 8 line writes in
+  flight, responses in order per ID, full-line writes that invalidate and
+  partial writes merged at home.
 - Two 128-bit meshes: a request network (2 VCs) and a response network
   with classes F and R on 2 VCs each. Five-port wormhole routers, two
   stages, credit flow control, double-Y virtual channels.
@@ -42,14 +50,16 @@ masters, an AXI4 DMA slave and APB3 for configuration and errors.
   section III, gated by a per-destination usable-port table that a
   reachability wave computes after boot.
 - AXI4 memory bridges with 32 reads and 16 writes outstanding.
-- APB3 register block with remap table, fault map, error log and interrupt;
-  C header in `sw/cz_regs.h`.
+- APB3 register block with remap table, fault map, error log (every error
+  counted, lost records flagged) and interrupt; C header in
+  `sw/cz_regs.h`.
+- One netlist per kind of tile: the node number is an input strap.
 
 The documents are in `doc/`: "Carrizozo-DIR interface specification"
 (ports and registers), "Coherence protocol", "Carrizozo-DIR
 microarchitecture" with a document per unit, "Carrizozo-DIR verification
-plan", "Design review", "Planted faults (mutants)" and the synthesis
-report.
+plan", "Design review", "Planted faults (mutants)" and "Synthesis and
+timing".
 
 ## Build and test
 
@@ -63,48 +73,66 @@ report.
 | `make coverage` | line and branch coverage of the RTL from the tests run in Verilator (outside CI) |
 | `make formal` | the SymbiYosys proofs (outside CI) |
 | `make model` | the protocol's Murphi models (outside CI; needs Debian's rumur) |
+| `make syn-routers`, `make syn-unit UNIT=...` | synthesis and timing of one tile's routers or of one unit |
+| `make synth` | synthesis and timing of the full 8 by 8 design |
 
 `BUILD=min` defines `CZ_NO_AMO`, `CZ_NO_IOP` and `CZ_NO_FT`. The tools that
 run each step and their versions are listed in `tools/README.rst`. The test
 command that CI runs is `make ci`.
 
+The full 8 by 8 design is synthesized by hierarchy: each kind of tile
+(plain, memory bridge, I/O) is synthesized once with its node number as an
+input strap, the fabric is synthesized with the tiles as black boxes, and
+the whole is timed with the tiles as cells of timing models written from
+their netlists.
+
 ## Measured results
 
 Each figure names the make target that measured it. Synthesis figures are
-at ASAP7's slow corner with a 2.5 ns clock and the RAM wrappers as black
-boxes; the synthesis report in `doc/` has the details.
+at ASAP7's slow corner with a 2.5 ns clock, the RAM macros' own timing and
+the synthesis tool's estimate of layout; "Synthesis and timing" in `doc/`
+has the details.
 
 | target | requirement | measured | by |
 |---|---|---|---|
 | zero-load hop, multi-flit head | 3 cycles | 3 cycles | `make test` (`mesh8_latency`, `rtr_*_latency`) |
 | zero-load hop, single-flit packet | 2 cycles | 2 cycles | `make test` (`mesh8_latency`) |
-| directory hit to first message | at most 8 cycles | 7 (5 in home, 2 in the NI) | `make test` (`home_latency`) |
-| 8x8 response network, uniform random single-flit | 0.30 flits/node/cycle | 0.347 (0.349 without fault tolerance) | `make test` (`mesh8_throughput`) |
-| 7x7, paper's 14 failed links and failed node 24 | every minimally connected pair in its Manhattan distance, no hang | met, random and transpose, both networks | `make test` (`ft_paper_k7`, `ft_paper_bp_k7`) |
+| directory hit to first message | at most 8 cycles | 8: 5 in home, measured, and the NI's 3 | `make test` (`home_latency`) |
+| 8x8 response network, uniform random single-flit | 0.30 flits/node/cycle | 0.347 | `make test` (`mesh8_throughput`) |
+| 7x7, paper's 14 failed links and failed node 24 | every minimally connected pair in its Manhattan distance, no hang | met, random and transpose, both networks, and coherent traffic at the top level | `make test` (`ft_paper_k7`, `ft_paper_bp_k7`, `top_chain_hops_k7`) |
 | reachability against the paper's path count | nonzero count exactly where reachable | equal for every live pair | `make test` (`top_paths_k7`, `ft_paper_k7`) |
+| 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
 | flip-flops of a tile's two routers | at most 14,000 | 13,598 | `make syn-routers` |
-| 2.5 ns, routers / NI / home / agent / bridge / registers | met | +33 / +17 / +63 / +2 / +44 / +464 ps | `make syn-routers`, `make syn-unit UNIT=...` |
-| 2.5 ns, one bridge tile | met | -4 ps (see known issues) | `make syn-unit UNIT=cz_tile` |
+| 2.5 ns, plain / bridge / I/O tile | met | +68 / +36 / +43 ps | `make synth` |
+| whole 8 by 8 design | synthesized and timed | SYNTH_TOTAL | `make synth` |
 
 Planted faults (`make mutants`, run in CI): of 36 one-line RTL faults, 34
 are caught by their tests, one is proved equivalent and one is waived with
-its reason. The last six, over the AMO unit and the I/O port, were run on
-their own.
+its reason.
 
 Proofs (`make formal`): the router's credit counters never overflow and no
 flit is written into a full VC (request router, unbounded), and the
 reachability wave's settled table equals path existence on a 3 by 3 mesh
-(k-induction). The protocol models (`make model`) run clean in about two
-minutes.
+(k-induction). The router's delivery, order, routing and VC properties
+hold to a bounded depth only, and so do the home's single writer and
+acknowledgement counts (see known issues). The protocol's Murphi models
+(`make model`), with AMOs and the DMA requests, run clean.
+
+Line and branch coverage (`make coverage`, full build, before the I/O port
+was added): 97.8% of lines and 98.8% of branches as Verilator counts them,
+with the 8 by 8 and 7 by 7 tests left out.
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| AMO unit not built | every AMO completes with an error, in every build |
-| I/O port not built | the DMA slave answers every request with DECERR, in every build |
-| `top_dr1_k3` fails | the testbench does not reach the design-review-1 sequence at the top level (the Upgrade meets the Inv at the agent instead of reaching a coarse entry); home unit tests cover the home side |
-| bridge tile misses 2.5 ns by 4 ps | bridge line-buffer read data to the NI's reachability check to the bridge's metadata read enable, one cycle across two units |
-| `make synth` not run | the full 8 by 8 design does not fit a 24 GB machine as one flat run |
-| layout | `make pnr-routers` ran once: routed without DRC errors and met setup at both corners, but missed fast-corner hold at the outputs by 12.8 ps because of the port constraints; the tile with SRAM macros and the 2 by 2 mesh were not laid out, and no routed netlist was checked for equivalence |
-| coverage, top-level formal | line and branch coverage is not measured yet, and only the router and wave have proofs |
+| router proofs of delivery, order, productive hops, Y-channel VCs and the grant bound | bounded only: no failure to depth 7 (request router) and 6 (response router); the unbounded tasks and the grant bound stayed undecided after more than an hour, which counts as a failure of `make formal` |
+| home proof | no failure of single writer and acknowledgement count to depth 15 with two tiles and two lines; an Inv lies deeper, and coarse entries with a dead tile never arise with two tiles, so those cases rest on simulation |
+| `make model` | the first two configurations took 398 s on a loaded machine, over the model runner's 300 s limit; the AMO and DMA configurations cut AMOs and DMA apart and reduce byte masks (the protocol specification says what they leave out) |
+| coverage | measured on the full build before the I/O port was added; the build without options and the 8 by 8 and 7 by 7 tests are not measured, and no exclusion has its reason yet |
+| `home_amo_parallel` in Verilator | fails with seed 63 in Verilator (a fill of line version 1 where the last store was version 3) and passes in the simulator; the cause is not known |
+| directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
+| layout | `make pnr-routers` ran once: routed without DRC errors and met setup at both corners, but missed fast-corner hold at the outputs by 12.8 ps because of the port constraints; no tile with its RAM macros and no 2 by 2 mesh was laid out, no routed netlist was checked for equivalence, and no netlist was simulated |
+| RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
+| DMA WRAP reads | a WRAP read that spans two lines reads its first line twice, so its two parts can see different versions of that line (each 16-byte beat is still whole) |
+| CI time | CI aims at ten minutes; see the last CI figure in the verification plan |
