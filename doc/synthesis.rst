@@ -142,14 +142,14 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_csr``               1,290       5,926       876         0           643
 ``syn-unit UNIT=cz_home``              16,849      119,753     39,406      23,391      30
 ``syn-unit UNIT=cz_agent``             6,568       29,620      4,737       459         33
-``syn-unit UNIT=cz_amo``               859         3,229       482         0           1
+``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,514      45,467      6,513       0           288
 ``syn-unit UNIT=cz_tile`` (bridge)     45,515      243,071     58,111      24,400      30
-``synth``, plain tile (59)             41,087      226,983     55,071      23,850      -165
-``synth``, bridge tile (4)             45,515      243,071     58,111      24,400      30
-``synth``, I/O tile (1)                52,815      273,223     61,877      23,850      85
+``synth``, plain tile (59)             41,125      224,865     54,971      23,850      68
+``synth``, bridge tile (4)             45,550      244,969     58,236      24,400      36
+``synth``, I/O tile (1)                52,850      272,256     61,729      23,850      43
 ``synth``, fabric without tiles        1,290       6,185       890         0           301
-``synth``, whole 8 by 8 design         2,660,298   14,643,689  3,544,386   1,528,582   -165
+``synth``, whole 8 by 8 design         2,662,715   14,525,352  3,538,844   1,528,582   36
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The two routers of a tile use 13,598 flip-flops against the budget of
@@ -159,11 +159,13 @@ seven one-flit input registers (917 flip-flops), of which a plain tile
 keeps four, because the bridge's and the I/O port's streams are tied off
 there.
 
-``make synth`` timed the fabric netlist with the tile models at 473.8 ps
-of slack: 628.9 ps between tiles, 1,326.9 ps from the register block into
-the tiles and 1,602.1 ps from the tiles into the register block. The whole
-design misses the clock by 165 ps inside the plain tile, in the AMO
-unit's 64-bit add (below), so ``make synth`` fails. The fabric gives the
+``make synth`` timed the fabric netlist with the tile models at 344.9 ps
+of slack: 705.5 ps between tiles, 1,482.1 ps from the register block into
+the tiles and 1,602.0 ps from the tiles into the register block. These
+paths have no wires between tiles, because nothing is placed. The whole
+design meets the clock, with its worst path (36 ps) inside the bridge
+tile. The rows of the AMO unit, the tile kinds and the whole design were
+taken after the AMO unit's add was split (below). The fabric gives the
 tiles zeros on the memory and DMA ports that they do not use, so that
 those ports reach only the tiles that read them.
 
@@ -191,11 +193,12 @@ top                     start                                             end   
 router pair             ``i_rsp_out_credit[8]``                           ``u_rsp_rtr.g_input[1].u_input.out_port_r[2]``   25
 NI                      ``u_src_r.g_arb.u_arb.ptr_r[1]``                  ``o_iop_q_ready``                                20
 agent                   ``u_req_fifo.rd_ptr_r``                           ``u_mshr.bal_r[12][7]``                          33
-AMO unit                ``s1_old_r[1]``                                   ``s2_sum_r[63]``                                 1
+AMO unit                ``s1_old_r[32]``                                  ``s2_sum_high_carry_r[31]``                      356
 home                    ``u_trk.trk_r[1][83]``                            ``u_tx.f_flit_r[127]``                           30
 I/O port                ``u_wr.done_r[1]``                                ``u_wr.q_hdr_r[31]``                             288
-bridge tile             ``u_home.u_trk.trk_r[26][82]``                    ``u_home.u_tx.f_flit_r[127]``                    30
-plain tile              ``u_home.u_amo.u_amo.s1_old_r[0]``                ``u_home.u_amo.u_amo.s2_sum_r[63]``              -165
+bridge tile             ``u_home.u_trk.trk_r[4][83]``                     ``u_home.u_tx.r_flit_r[128]``                    36
+plain tile              ``u_home.u_trk.trk_r[27][82]``                    ``u_home.u_tx.r_flit_r[37]``                     68
+I/O tile                ``u_home.u_trk.trk_r[19][82]``                    ``u_home.u_tx.f_flit_r[127]``                    43
 ======================  ================================================  ===============================================  =====
 
 The bridge tile used to miss by 4 ps on a path from the bridge's line
@@ -214,11 +217,12 @@ arbiter through the unreachable-report arbiter into the ready of the
 class Q streams, inside the NI, and leaves through the port's 500 ps
 budget. The agent's runs from its request FIFO into the tracker balance.
 
-The plain tile misses by 165 ps in the AMO unit, where a 64-bit add of
-the old value and the operand is built as a ripple of full adders in one
-stage. The same RTL met the clock by 1 ps alone, by 85 ps in the I/O
-tile and by 30 ps in the bridge tile, where another path is the worst, so
-the add is at the edge of the clock wherever it is built. Two
+The plain tile first missed by 165 ps in the AMO unit, where synthesis
+built the 64-bit add of stage 2 as a ripple of full adders (it had met by
+1 ps alone). The unit now adds and compares in 32-bit halves in stage 2,
+with the upper sum formed for both carries, and joins them in stage 3.
+Its own slack went to 356 ps, and every tile's worst path is now in the
+home's tracker file. Two
 cross-unit paths remain on the ejection side, outside the top paths
 above: home's class Q and class R readies depend on the offered flit, so
 a path runs from the NI's ejection buffers through home back into the

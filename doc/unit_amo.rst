@@ -121,7 +121,7 @@ Synthesis
 ---------
 
 ``make syn-unit UNIT=cz_amo`` synthesizes the unit alone from
-``syn/cz_amo.f``: 859 flip-flops, 3,229 cells and 482 um2, with a worst
-setup slack of 1 ps. The worst path is the 64-bit add of stage 2. Synthesis
-met the clock with a mostly ripple-carry adder and spent the rest on area,
-as it does on every top (see "Synthesis", Results).
+``syn/cz_amo.f``: 894 flip-flops, 3,376 cells and 500 um2, with a worst
+setup slack of 356 ps, from the operands into the upper sum of stage 2.
+A single 64-bit add in stage 2 had met by 1 ps alone but missed by 165 ps
+in a plain tile, which is why the add and the compare work on halves.

@@ -104,7 +104,7 @@ has the details.
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
 | flip-flops of a tile's two routers | at most 14,000 | 13,598 | `make syn-routers` |
 | 2.5 ns, plain / bridge / I/O tile | met | +68 / +36 / +43 ps | `make synth` |
-| whole 8 by 8 design | synthesized and timed | SYNTH_TOTAL | `make synth` |
+| whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,662,715 flip-flops, 14.5 million cells, 3.54 mm2 (1.53 mm2 of RAM macros), worst slack +36 ps | `make synth` |
 
 Planted faults (`make mutants`, run in CI): of 36 one-line RTL faults, 34
 are caught by their tests, one is proved equivalent and one is waived with
