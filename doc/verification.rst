@@ -967,6 +967,18 @@ and mesh8_throughput, and a few tests of the minimal build, and all passed.
 Verilator elaborates the router, home and top-level testbenches with the
 checkers bound (lint only).
 
+Continuous integration
+----------------------
+
+CI (``make ci``) runs the Verilator and slang lint and the structural check
+of both builds, every test of both builds and the mutant table. The two
+8 by 8 Verilator lints take about 6.5 GB and seven minutes of processor
+time each, so they run one after the other beside the tests. A run of the
+whole CI on an 8-core machine, with a synthesis run beside it for most of
+the time, took 21.5 minutes: the tests of both builds finished after 11
+minutes and the mutants a minute later, and the two lints set the end.
+That is over the ten minutes CI aims at.
+
 Not run yet
 -----------
 
