@@ -987,3 +987,8 @@ the I/O port was added (see Coverage). Outside ``make test``, the K = 2 AMO
 and DMA tests passed in a Verilator build of ``tb_top`` and the K = 3 AMO
 tests in one of ``tb_top_k3``. The K = 3 and K = 8 DMA tests have not been
 run in Verilator.
+
+The unbounded router proofs and the router grant bound ended undecided
+(see Formal proofs), and the home proof stops at depth 15. No netlist has
+been simulated, no routed netlist checked for equivalence, and neither a
+tile with its RAM macros nor the 2 by 2 mesh has been laid out.
