@@ -973,11 +973,11 @@ Continuous integration
 CI (``make ci``) runs the Verilator and slang lint and the structural check
 of both builds, every test of both builds and the mutant table. The two
 8 by 8 Verilator lints take about 6.5 GB and seven minutes of processor
-time each, so they run one after the other beside the tests. A run of the
-whole CI on an 8-core machine, with a synthesis run beside it for most of
-the time, took 21.5 minutes: the tests of both builds finished after 11
-minutes and the mutants a minute later, and the two lints set the end.
-That is over the ten minutes CI aims at.
+time each, so they run one after the other beside the tests. The last
+run of the whole CI (``bash .ci/run`` on a clean clone, 8 cores, nothing
+else running) took 17 minutes: the tests of both builds finished after 9
+minutes and the mutants a minute later, the full build's lint after 11 and
+the minimal build's after 17. That is over the ten minutes CI aims at.
 
 Not run yet
 -----------

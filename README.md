@@ -135,4 +135,4 @@ with the 8 by 8 and 7 by 7 tests left out.
 | layout | `make pnr-routers` ran once: routed without DRC errors and met setup at both corners, but missed fast-corner hold at the outputs by 12.8 ps because of the port constraints; no tile with its RAM macros and no 2 by 2 mesh was laid out, no routed netlist was checked for equivalence, and no netlist was simulated |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | DMA WRAP reads | a WRAP read that spans two lines reads its first line twice, so its two parts can see different versions of that line (each 16-byte beat is still whole) |
-| CI time | a whole CI run took 21.5 minutes on 8 cores with a synthesis run beside it, against the ten minutes CI aims at; the two 8 by 8 Verilator lints (about 7 minutes and 6.5 GB each) run one after the other to stay within memory |
+| CI time | the last whole CI run took 17 minutes on 8 cores, against the ten minutes CI aims at; the two 8 by 8 Verilator lints (about 7 minutes and 6.5 GB each) run one after the other to stay within memory |
