@@ -2,9 +2,9 @@
 # Lint, structural check and tests of both builds, and the mutants, with one
 # closing tally. Every check counts: a check that cannot run is a failure.
 # The longest jobs start first. Verilator's lint of the 8 by 8 mesh takes
-# minutes on one core for each build, so both lints start at once in the
-# background, and the tests of the two builds share the other cores, each
-# with its longest tests first.
+# minutes on one core for each build, so the lints run in the background,
+# and the tests of the two builds share the other cores, each with its
+# longest tests first.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
