@@ -39,7 +39,7 @@ SYN_ENV = SYN_LIBS='$(SYN_LIBS)' SYN_SDC='$(SYN_SDC)' SYN_DONT_USE='$(SYN_DONT_U
 SYN_RUN = $(SYN_ENV) tools/syn_run.sh
 syn_unit_run = SYN_PARAMS='$(SYN_PARAMS_$(1))' $(SYN_RUN) $(1) syn/$(1).f $(SYN_OUT)/$(1)
 
-.PHONY: syn-routers syn-unit syn-units synth
+.PHONY: syn-routers syn-unit syn-units syn-mesh2 synth
 
 # One tile's two routers against the flip-flop budget
 syn-routers:
@@ -61,6 +61,11 @@ syn-units:
 	$(foreach unit,$(SYN_UNITS),$(call syn_unit_run,$(unit)); tally $$?;) \
 	echo "syn: $$passed passed, $$failed failed, $$not_run not run"; \
 	test $$failed -eq 0 -a $$not_run -eq 0
+
+# The 2 by 2 mesh of the layout and the netlist test, flat, with a
+# 1,024-entry directory per slice
+syn-mesh2:
+	@SYN_PARAMS='K=2 DIR_SETS=64' $(SYN_RUN) cz_fabric rtl/cz_fabric.f $(SYN_OUT)/cz_mesh2
 
 # The full 8 by 8 design by hierarchy: each kind of tile once, then the
 # fabric with the tiles as cells of their timing models
