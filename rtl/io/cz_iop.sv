@@ -101,7 +101,10 @@ module cz_iop
   cz_err_rec_t                  aw_rec_r;
 
   // Address channels
-  cz_iop_split u_ar_split (
+  cz_iop_split #(
+      .MERGE_WRAP(1'b1),
+      .CONT_ENTRY(1'b1)
+  ) u_ar_split (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_ax_valid  (i_ar_valid),

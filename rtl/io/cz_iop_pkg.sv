@@ -24,9 +24,11 @@ package cz_iop_pkg;
   // advance by the size; only the offset bits set in wrap advance, which
   // keeps a wrapping burst inside its container when that is within a line.
   // A WRAP burst over several lines that starts inside a line comes back to
-  // that line at its end; on the write side that last run continues the
-  // first run's entry (split on the first, cont on the last), so each line
-  // of a burst is written once. last marks the burst's last entry.
+  // that line at its end. The first run is marked split and the last cont,
+  // so that each line of a burst is read or written once. A write
+  // continuation fills the split entry, and a read continuation takes an
+  // entry of its own that plays from the split entry's buffer. last marks
+  // the burst's last entry.
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
     cz_line_t            line;

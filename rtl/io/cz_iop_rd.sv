@@ -1,8 +1,10 @@
 // Read side of the I/O port. Each line run of a read burst takes one of
 // eight entries, which sends a ReadOnce to the line's home, keeps the Data in
 // its own line buffer, answers it with Unblock and then plays its beats out
-// on R. An entry depends on every older entry of its ARID that has not
-// finished its beats, so R keeps AXI order per ID while IDs overtake.
+// on R. The run that brings a WRAP burst back to its first line sends no
+// ReadOnce and plays from the first run's buffer, which is held for it. An
+// entry depends on every older entry of its ARID that has not finished its
+// beats, so R keeps AXI order per ID while IDs overtake.
 module cz_iop_rd
   import cz_pkg::*;
   import cz_iop_pkg::*;
@@ -55,9 +57,11 @@ module cz_iop_rd
   entry_mask_t             unblock_r;
   entry_mask_t             err_r;
   entry_mask_t             played_r;
+  entry_mask_t             hold_r;
   entry_mask_t             dep_r         [IOP_READS];
   iop_desc_t               desc_r        [IOP_READS];
   cz_node_t                home_r        [IOP_READS];
+  iop_idx_t                source_r      [IOP_READS];
   logic        [TRK_W-1:0] trk_r         [IOP_READS];
   cz_payload_t             data_r        [IOP_READS] [BEATS_PER_LINE];
 
@@ -68,6 +72,7 @@ module cz_iop_rd
   logic                    alloc;
   entry_mask_t             same_id;
   entry_mask_t             release_mask;
+  iop_idx_t                split_idx_r;
 
   // ReadOnce issue
   entry_mask_t             q_want;
@@ -98,6 +103,7 @@ module cz_iop_rd
   logic                    r_start;
   logic                    r_active_r;
   iop_idx_t                r_idx_r;
+  iop_idx_t                r_source_r;
   iop_offset_t             r_offset_r;
   logic        [      7:0] r_left_r;
   logic                    r_load;
@@ -134,8 +140,9 @@ module cz_iop_rd
     end
   end
 
-  // An entry is released once its beats are out and its Unblock has gone
-  assign release_mask = valid_r & played_r & ~unblock_r;
+  // An entry is released once its beats are out and its Unblock has gone.
+  // A split entry also waits for its continuation to play from its buffer.
+  assign release_mask = valid_r & played_r & ~unblock_r & ~hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -145,17 +152,22 @@ module cz_iop_rd
       unblock_r <= '0;
       err_r <= '0;
       played_r <= '0;
+      hold_r <= '0;
       for (int i = 0; i < IOP_READS; i++) begin
         dep_r[i] <= '0;
       end
     end else begin
       valid_r  <= (valid_r & ~release_mask) | (alloc ? alloc_onehot : '0);
       played_r <= (played_r | finish_mask) & ~release_mask;
+      if (r_finish && r_desc.cont) begin
+        hold_r[r_source_r] <= 1'b0;
+      end
       if (alloc) begin
-        sent_r[alloc_idx] <= i_desc.bad;
-        arrived_r[alloc_idx] <= i_desc.bad;
+        sent_r[alloc_idx] <= i_desc.bad || i_desc.cont;
+        arrived_r[alloc_idx] <= i_desc.bad || i_desc.cont;
         err_r[alloc_idx] <= i_desc.bad;
         played_r[alloc_idx] <= 1'b0;
+        hold_r[alloc_idx] <= i_desc.split;
         dep_r[alloc_idx] <= same_id;
       end
       if (q_load) begin
@@ -183,6 +195,10 @@ module cz_iop_rd
     if (alloc) begin
       desc_r[alloc_idx] <= i_desc;
       home_r[alloc_idx] <= cz_node_t'(i_remap[cz_fold6(i_desc.line)]);
+      source_r[alloc_idx] <= i_desc.cont ? split_idx_r : alloc_idx;
+    end
+    if (alloc && i_desc.split) begin
+      split_idx_r <= alloc_idx;
     end
     if (i_data_head) begin
       trk_r[i_data_entry] <= i_data_hdr.trk;
@@ -326,6 +342,7 @@ module cz_iop_rd
   always_ff @(posedge i_clk) begin
     if (r_start) begin
       r_idx_r <= r_pick;
+      r_source_r <= source_r[r_pick];
       r_offset_r <= desc_r[r_pick].offset;
       r_left_r <= desc_r[r_pick].beats;
     end else if (r_load) begin
@@ -339,8 +356,8 @@ module cz_iop_rd
   always_ff @(posedge i_clk) begin
     if (r_load) begin
       r_out_r.id   <= r_desc.id;
-      r_out_r.data <= err_r[r_idx_r] ? '0 : data_r[r_idx_r][r_offset_r[OFFSET_W-1-:CHUNK_W]];
-      r_out_r.resp <= err_r[r_idx_r] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      r_out_r.data <= err_r[r_source_r] ? '0 : data_r[r_source_r][r_offset_r[OFFSET_W-1-:CHUNK_W]];
+      r_out_r.resp <= err_r[r_source_r] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       r_out_r.last <= r_left_r == '0 && r_desc.last;
     end
   end
@@ -368,6 +385,14 @@ module cz_iop_rd
   a_play_after_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && r_active_r |-> valid_r[r_idx_r] && arrived_r[r_idx_r]);
+  a_source_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && r_active_r |-> valid_r[r_source_r] && arrived_r[r_source_r]);
+  a_cont_source_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && r_active_r && r_desc.cont |-> hold_r[r_source_r] && r_source_r != r_idx_r);
+  a_hold_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> (hold_r & ~valid_r) == '0);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_desc_ready && !o_r_valid && !o_txr_valid);
 

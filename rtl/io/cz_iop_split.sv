@@ -3,12 +3,13 @@
 // one line, one run a cycle. An unsupported burst becomes a single run marked
 // bad that carries its whole beat count. With MERGE_WRAP, the run that brings
 // a WRAP burst back to its first line is marked as a continuation of the
-// first run.
+// first run, and with CONT_ENTRY that continuation takes an entry of its own.
 module cz_iop_split
   import cz_pkg::*;
   import cz_iop_pkg::*;
 #(
-    parameter bit MERGE_WRAP = 1'b0
+    parameter bit MERGE_WRAP = 1'b0,
+    parameter bit CONT_ENTRY = 1'b0
 ) (
     input  logic       i_clk,
     input  logic       i_rst_n,
@@ -146,7 +147,9 @@ module cz_iop_split
     o_desc.size = size_r;
     o_desc.wrap = wrap_r;
     o_desc.beats = run_beats;
-    o_desc.last = run_last || (split_r && !first_r && next_index == start_index_r);
+    // A continuation that takes no entry leaves the burst's last entry to the
+    // run before it.
+    o_desc.last = run_last || (!CONT_ENTRY && split_r && !first_r && next_index == start_index_r);
     o_desc.bad = bad_r;
     o_desc.split = split_r && first_r;
     o_desc.cont = run_cont;
