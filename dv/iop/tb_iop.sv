@@ -24,6 +24,7 @@ module tb_iop;
     logic        err;
     int unsigned next_beat;
     longint      accepted;
+    chunk_data_t got       [$];
   endclass
 
   class line_write_c;
@@ -39,6 +40,12 @@ module tb_iop;
     version_t versions[$];
   endclass
 
+  // Data answers of one line as they left the home model
+  class line_reads_c;
+    line_data_t body     [$];
+    longint     delivered[$];
+  endclass
+
   // Answers the home model owes the port
   class answer_c;
     logic                    data;
@@ -47,6 +54,7 @@ module tb_iop;
     cz_line_t                line;
     line_write_c             write;
     longint                  due;
+    line_data_t              body;
   endclass
 
   // Settings
@@ -75,6 +83,10 @@ module tb_iop;
   int unsigned min_reads_out;
   int unsigned min_writes_out;
   int unsigned min_both_full;
+  int unsigned wrap_beats;
+  int unsigned mid_line_pct;
+  int unsigned churn_pct;
+  int unsigned min_read_split;
   longint max_cycles;
   int seed;
 
@@ -156,6 +168,7 @@ module tb_iop;
   // Home model state
   line_write_c expect_writes[$];
   int unsigned expect_reads[cz_line_t];
+  line_reads_c deliveries[cz_line_t];
   answer_c answers[$];
   cz_flit_t rx_packet[$];
   answer_c rx_answer;
@@ -182,6 +195,8 @@ module tb_iop;
   int unsigned cover_wrap;
   int unsigned cover_wrap_lines;
   int unsigned cover_wrap_split;
+  int unsigned cover_read_split;
+  int unsigned cover_churn;
   int unsigned cover_narrow;
   int unsigned cover_unaligned;
   int unsigned cover_long;
@@ -237,6 +252,10 @@ module tb_iop;
     if (!$value$plusargs("MIN_READS_OUT=%d", min_reads_out)) min_reads_out = 0;
     if (!$value$plusargs("MIN_WRITES_OUT=%d", min_writes_out)) min_writes_out = 0;
     if (!$value$plusargs("MIN_BOTH_FULL=%d", min_both_full)) min_both_full = 0;
+    if (!$value$plusargs("WRAP_BEATS=%d", wrap_beats)) wrap_beats = 0;
+    if (!$value$plusargs("MID_LINE_PCT=%d", mid_line_pct)) mid_line_pct = 0;
+    if (!$value$plusargs("CHURN_PCT=%d", churn_pct)) churn_pct = 0;
+    if (!$value$plusargs("MIN_READ_SPLIT=%d", min_read_split)) min_read_split = 0;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2000000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     for (int i = 0; i < MAX_NODES; i++) begin
@@ -269,6 +288,7 @@ module tb_iop;
     end
     expect_writes.delete();
     expect_reads.delete();
+    deliveries.delete();
     answers.delete();
     rx_packet.delete();
     rx_answer = null;
@@ -382,6 +402,9 @@ module tb_iop;
            !quiet());
     repeat (50) @(posedge clk);
     if (!quiet()) error("traffic after the port had drained");
+    foreach (expect_reads[line]) begin
+      error($sformatf("%0d ReadOnce of line %h never sent", expect_reads[line], line));
+    end
     if (resets_done != num_resets) error("not every reset was applied");
     if (first_cycle_accepts != resets_done + 1) error("a first-cycle transfer was missed");
     if (max_reads_home < min_reads_out)
@@ -390,10 +413,13 @@ module tb_iop;
       error($sformatf("both sides were full for %0d cycles", cover_both_full));
     if (max_writes_home < min_writes_out)
       error($sformatf("writes at home peaked at %0d", max_writes_home));
+    if (cover_read_split < min_read_split)
+      error($sformatf("%0d WRAP reads came back to their first line", cover_read_split));
     $display("bursts %0d, beats read %0d, beats written %0d, cycles %0d, resets %0d", ops_made,
              beats_read, beats_written, cycle, resets_done);
-    $display("cover wrap %0d wrap_lines %0d wrap_split %0d narrow %0d unaligned %0d long %0d",
-             cover_wrap, cover_wrap_lines, cover_wrap_split, cover_narrow, cover_unaligned,
+    $display("cover wrap %0d wrap_lines %0d wrap_split %0d read_split %0d churn %0d",
+             cover_wrap, cover_wrap_lines, cover_wrap_split, cover_read_split, cover_churn);
+    $display("cover narrow %0d unaligned %0d long %0d", cover_narrow, cover_unaligned,
              cover_long);
     $display("cover exclusive %0d", cover_exclusive);
     $display("cover bad_read %0d bad_write %0d partial %0d full %0d data_err %0d done_err %0d",

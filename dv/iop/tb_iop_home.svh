@@ -47,7 +47,7 @@ function automatic void take_read(input cz_hdr_t hdr, input int unsigned flits);
   end
   if (read_txn_busy[hdr.txn]) error($sformatf("ReadOnce reuses txn %0d in flight", hdr.txn));
   if (!expect_reads.exists(hdr.line) || expect_reads[hdr.line] == 0) begin
-    error($sformatf("ReadOnce of line %h that no read burst covers", hdr.line));
+    error($sformatf("ReadOnce of line %h beyond one for each read burst over it", hdr.line));
   end else begin
     expect_reads[hdr.line]--;
     if (expect_reads[hdr.line] == 0) expect_reads.delete(hdr.line);
@@ -211,6 +211,9 @@ function automatic void answer_delivered(input answer_c answer);
   if (answer.data) begin
     trk_data_sent[answer.trk] = 1'b1;
     read_txn_busy[answer.txn] = 1'b0;
+    if (!deliveries.exists(answer.line)) deliveries[answer.line] = new();
+    deliveries[answer.line].body.push_back(answer.body);
+    deliveries[answer.line].delivered.push_back(cycle);
   end else begin
     burst_c burst;
     burst = answer.write.burst;
@@ -304,7 +307,14 @@ function automatic void next_answer();
       data = {8{$urandom, $urandom}};
       cover_data_err++;
       expect_errors.push_back('{code: ERR_DMA, msg: MSG_DATA, line: answer.line});
+    end else if (chance(churn_pct)) begin
+      // Another agent stores to the line once the Data has left
+      line_data_t store;
+      for (int k = 0; k < LINE_BITS / 32; k++) store[k*32+:32] = $urandom;
+      write_line(answer.line, '1, store);
+      cover_churn++;
     end
+    answer.body = data;
     rx_packet.push_back(make_flit(1'b1, 1'b0, cz_payload_t'(hdr)));
     for (int c = 0; c < BEATS_PER_LINE; c++) begin
       rx_packet.push_back(make_flit(1'b0, c == BEATS_PER_LINE - 1, data[c*PAYLOAD_W+:PAYLOAD_W]));

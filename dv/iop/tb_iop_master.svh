@@ -98,8 +98,11 @@ function automatic burst_c make_burst(input logic write);
     endcase
   end else if (chance(wrap_pct)) begin
     ax.burst = AXI_BURST_WRAP;
-    ax.len   = 8'((2 << rand_range(0, 3)) - 1);
+    ax.len   = wrap_beats != 0 ? 8'(wrap_beats - 1) : 8'((2 << rand_range(0, 3)) - 1);
     ax.addr  = random_addr() & ~((48'd1 << ax.size) - 1);
+    if (ax.addr[OFFSET_W-1:0] == '0 && chance(mid_line_pct)) begin
+      ax.addr = ax.addr | 48'(rand_range(1, (LINE_BYTES >> ax.size) - 1) << ax.size);
+    end
   end else begin
     longint unsigned aligned;
     longint unsigned room;
@@ -141,20 +144,17 @@ function automatic burst_c make_burst(input logic write);
   return burst;
 endfunction
 
-// What the port sends for a burst: a read for every run of consecutive beats
-// in one line, and a write for every line the burst touches
+// What the port sends for a burst: one read or one write for every line the
+// burst touches
 function automatic void burst_runs(input burst_c burst, ref line_write_c runs[$]);
   line_write_c run;
   runs.delete();
-  run = null;
   for (int n = 0; n < burst.beats.size(); n++) begin
     beat_t beat;
     beat = burst.beats[n];
-    if (burst.write) begin
-      run = null;
-      foreach (runs[i]) if (runs[i].line == beat.line) run = runs[i];
-    end
-    if (run == null || run.line != beat.line) begin
+    run  = null;
+    foreach (runs[i]) if (runs[i].line == beat.line) run = runs[i];
+    if (run == null) begin
       run = new();
       run.burst = burst;
       run.run = runs.size();
@@ -217,9 +217,10 @@ function automatic void accept_burst(input burst_c burst);
     burst.runs = runs.size();
     if (burst.ax.burst == AXI_BURST_WRAP) cover_wrap++;
     if (burst.ax.burst == AXI_BURST_WRAP && runs.size() > 1) cover_wrap_lines++;
-    if (burst.write && burst.ax.burst == AXI_BURST_WRAP && runs.size() > 1
+    if (burst.ax.burst == AXI_BURST_WRAP && runs.size() > 1
         && burst.ax.addr[OFFSET_W-1:0] != '0) begin
-      cover_wrap_split++;
+      if (burst.write) cover_wrap_split++;
+      else cover_read_split++;
     end
     if (burst.ax.size < 3'd4) cover_narrow++;
     if ((burst.ax.addr & ((48'd1 << burst.ax.size) - 1)) != '0) cover_unaligned++;
@@ -288,8 +289,54 @@ function automatic void check_r();
             ));
     end
   end
+  burst.got.push_back(r.data);
   burst.next_beat++;
-  if (burst.next_beat > int'(burst.ax.len)) void'(reads_out[r.id].pop_front());
+  if (burst.next_beat > int'(burst.ax.len)) begin
+    check_one_answer(burst);
+    void'(reads_out[r.id].pop_front());
+  end
+endfunction
+
+// Every beat that a read burst took from one line must come from a single
+// Data answer for that line, delivered after the burst was accepted. With
+// CHURN_PCT the home model changes a line after each answer, so a line read
+// twice shows here.
+function automatic void check_one_answer(input burst_c burst);
+  cz_line_t lines[$];
+  if (burst.bad) return;
+  foreach (burst.beats[n]) begin
+    logic listed;
+    listed = 1'b0;
+    foreach (lines[i]) if (lines[i] == burst.beats[n].line) listed = 1'b1;
+    if (!listed) lines.push_back(burst.beats[n].line);
+  end
+  foreach (lines[i]) begin
+    logic found;
+    if (poisoned(lines[i], 1'b0)) continue;
+    found = 1'b0;
+    if (deliveries.exists(lines[i])) begin
+      for (int d = deliveries[lines[i]].body.size() - 1; d >= 0 && !found; d--) begin
+        line_data_t body;
+        if (deliveries[lines[i]].delivered[d] < burst.accepted) break;
+        body  = deliveries[lines[i]].body[d];
+        found = 1'b1;
+        foreach (burst.beats[n]) begin
+          if (burst.beats[n].line == lines[i]
+              && burst.got[n] != body[burst.beats[n].chunk*AXI_DATA_W+:AXI_DATA_W]) begin
+            found = 1'b0;
+          end
+        end
+      end
+    end
+    if (!found) begin
+      error($sformatf(
+            "RID %0d burst at %h: the beats of line %h do not all come from one Data answer",
+            burst.ax.id,
+            burst.ax.addr,
+            lines[i]
+            ));
+    end
+  end
 endfunction
 
 function automatic void check_b();
