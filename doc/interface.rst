@@ -365,9 +365,9 @@ the new bytes reach memory.
 
 The port cuts every burst into line runs. A run is a maximal sequence of
 consecutive beats of the burst whose addresses fall in one 64-byte line.
-The port reads each run of a read burst as a whole line, and it writes
-every line that a write burst touches once, as a whole line. Up to 8 line
-reads and 8 line writes are in flight at once. The AR and AW channels each
+The port reads every line that a read burst touches once, and it writes
+every line that a write burst touches once, both as whole lines. Up to 8
+line reads and 8 line writes are in flight at once. The AR and AW channels each
 hold two bursts that have not yet been cut, so the port can accept AR and
 AW while all its line reads and writes are busy.
 
@@ -392,9 +392,9 @@ Some examples with 16-byte beats:
   line 0x40) with beats at 0x1020, 0x1030, 0x1000 and 0x1010.
 * WRAP at 0x1050 with ARLEN 7 has a 128-byte container (lines 0x41 and
   0x40) and gives three runs: 0x1050 to 0x1070, then 0x1000 to 0x1030, then
-  0x1040. A read reads line 0x41 twice, once for the first run and once for
-  the last. A write with the same AW writes line 0x41 once, with the bytes
-  of both runs, after the last beat.
+  0x1040. A read reads line 0x41 once and plays the first and the last run
+  from that one copy. A write with the same AW writes line 0x41 once, with
+  the bytes of both runs, after the last beat.
 
 The port does not serve these bursts:
 
@@ -419,9 +419,9 @@ Reads
 
 The R beat of an address carries the whole 16-byte chunk of the line that
 holds the address, on all 16 byte lanes, whatever the size of the beat.
-Each run is read with one ReadOnce, so every beat of a run comes from one
-copy of the line, taken at one moment between the acceptance of the AR and
-the beat.
+Each line of a burst is read with one ReadOnce, so every beat of the burst
+in that line comes from one copy of the line, taken at one moment between
+the acceptance of the AR and the beat.
 
 Bursts with one ARID return their beats in the order in which the bursts
 were accepted. Bursts with different ARIDs may return in any order, and
@@ -486,8 +486,8 @@ Where DMA requests meet
 =============================================  =================================================
 case                                           outcome
 =============================================  =================================================
-DMA read and an L2 store to the line           the run returns the line before or after the
-                                               store, never a mix within one 16-byte beat
+DMA read and an L2 store to the line           the burst's beats in that line all return the
+                                               line from before the store or all from after it
 DMA write and an L2 access to the line         serialized at the home in arrival order, which
                                                is free
 DMA read and DMA write to one line             no order unless the read is issued after the
@@ -495,9 +495,9 @@ DMA read and DMA write to one line             no order unless the read is issue
 two DMA writes to one line, one AWID           performed in AW order
 two DMA writes to one line, different AWIDs    performed in either order, each line whole, so
                                                every byte ends with one of the two values
-lines of one burst                             each read run and each line write is atomic,
-                                               the burst is not. Runs can see different
-                                               versions of memory
+lines of one burst                             each line read and each line write is
+                                               atomic, the burst is not. Lines can see
+                                               different versions of memory
 =============================================  =================================================
 
 Builds without the I/O port

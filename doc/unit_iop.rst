@@ -52,13 +52,14 @@ run marked bad, with the burst's whole beat count. It takes an entry like
 any run, so it keeps its place in the order of its ID, but it sends nothing.
 
 A WRAP burst over two or four lines that starts inside a line comes back to
-that line with its last run. The write splitter (``MERGE_WRAP``) marks the
-first run ``split`` and the last ``cont``, and the run before the last
-carries ``last``, because it takes the burst's last entry. The write side
-fills the split entry from both runs and sends it once, so each line of a
-write burst is written once and a line that the burst covers becomes a
-WriteLine. The read splitter leaves the two runs apart, since reading the
-line twice costs only a ReadOnce and keeps the R playback simple.
+that line with its last run. Both splitters (``MERGE_WRAP``) mark the first
+run ``split`` and the last ``cont``, so that each line of a burst is read or
+written once. The write side fills the split entry from both runs and sends
+it once, and a line that the burst covers becomes a WriteLine. There the
+continuation takes no entry, so the run before the last carries ``last``
+because it takes the burst's last entry. The read side gives the
+continuation an entry of its own (``CONT_ENTRY``), which plays from the
+split entry's line buffer, and the continuation itself carries ``last``.
 
 A run is described by ``iop_desc_t``:
 
@@ -74,7 +75,7 @@ beats    8     beats in the run, minus one
 last     1     last entry of its burst
 bad      1     the burst is not served
 split    1     first run of a line that the burst's last run comes back to
-cont     1     that last run, which continues the split entry
+cont     1     that last run, which continues from the split entry
 =======  ====  ===========================================================
 
 Both sides walk a run's beats with ``iop_next_offset``, which aligns the
@@ -105,6 +106,19 @@ the line buffer's chunk at ``offset[5:4]``, or zero with SLVERR when the
 Data had ``err`` or the run is bad. RLAST is set on the last beat of the
 last run of a burst. An entry is released when its beats are out and its
 Unblock has left.
+
+A ``cont`` run takes an entry but sends no ReadOnce. The entry keeps the
+number of the split entry as the source of its beats, and it counts as
+arrived from the start. The split entry is held after its own beats have
+played, until the continuation has played from its line buffer, and the
+continuation's beats also take the split entry's error bit. The
+continuation depends on the split entry like any younger run of its ID, so
+the line is in the buffer by the time the continuation may play. For
+example, a WRAP read at 0x1030 with 16-byte beats and ARLEN 7 has the runs
+0x1030 (line 0x40, split), 0x1040 to 0x1070 (line 0x41) and 0x1000 to
+0x1020 (line 0x40, cont). It takes three entries but sends two ReadOnces,
+and all four beats of line 0x40 come from the one Data, even when another
+agent writes the line between the first beat and the last.
 
 The dependency vectors give AXI order per ARID without any queue per ID,
 and runs of different IDs overtake each other freely. Runs of one burst
@@ -215,7 +229,10 @@ being filled, the oldest entry of each ID has nothing to wait for, and so
 some entry always completes. This holds whether W beats arrive before or
 after their AW, because W is taken only for runs that already hold an
 entry. Within the read side the oldest run that waits to play depends only
-on runs that already have data or will get it.
+on runs that already have data or will get it. A split entry that is held
+for its continuation does not block this. Since the splitter works on one
+burst at a time, at most one held entry waits for its continuation to be
+given an entry, and every other entry is released once it has played.
 
 Ports
 -----
@@ -266,6 +283,7 @@ structure                  size             kind
 read line buffers          8 x 512 bits     flops
 write line buffers         8 x 512 bits     flops
 write byte masks           8 x 64 bits      flops
+read entry sources         8 x 3 bits       flops
 run descriptors            16 x 72 bits     flops
 AR and AW queues           2 x 2 x 74 bits  flops
 fill queue                 16 x 18 bits     flops
@@ -290,15 +308,16 @@ beats left in the current line in a register, so its run choice is one
 compare, and the error reports leave from registers. ``make syn-unit
 UNIT=cz_iop`` reports:
 
-=========================================  ==================
+=========================================  ==========================================
 figure                                     result
-=========================================  ==================
-flip-flops                                 11,514
-cells                                      45,467
-area                                       6,513 um2
-worst setup slack at 2,500 ps (estimate)   288 ps, write issue choice
-worst internal path (ideal clocks)         310 ps
-=========================================  ==================
+=========================================  ==========================================
+flip-flops                                 11,560
+cells                                      45,286
+area                                       6,494 um2
+worst setup slack at 2,500 ps (estimate)   278 ps, reset to the write fill queue count
+worst internal path (estimate)             413 ps, write issue choice
+worst setup slack (ideal clocks)           414 ps, ReadOnce header
+=========================================  ==========================================
 
 Verification
 ------------
@@ -311,63 +330,80 @@ strobes (sometimes outside the beat's lanes) and random gaps on every
 channel. It offers W beats independently of AW and now and then holds an AW
 back until its W beats have been waiting. Beat addresses and lanes come
 from the formulas of the AXI specification, not from the port's walk, and
-the testbench forms from them its own list of expected reads (one per run)
-and writes (one per line of a burst).
+the testbench forms from them its own list of expected reads and writes,
+one of each per line of a burst.
 
 The home model checks every request flit by flit: head and tail bits, flit
 count, message type, ``dst`` against its own fold of the line, ``dunit``,
-``req``, ``txn`` range and reuse, zero fields, a ReadOnce against the read
-runs outstanding, a write's type against its mask and its bytes against the
-expected line write. A write must be the oldest unsent line write of its
-AWID, and must arrive only after the WriteDone of the previous one has been
-delivered. It applies writes to memory when they arrive and answers out of
-order after a random delay, with Data from memory (from a random source
-node) or WriteDone.
-Lines chosen by a hash are answered with ``err``. Every Unblock must name a
-tracker whose Data has been delivered in full and the same line, and go to
-the line's home.
+``req``, ``txn`` range and reuse, zero fields, a ReadOnce against the lines
+of the read bursts outstanding (one ReadOnce per line and burst, and none
+left over at the end), a write's type against its mask and its bytes
+against the expected line write. A write must be the oldest unsent line
+write of its AWID, and must arrive only after the WriteDone of the previous
+one has been delivered. It applies writes to memory when they arrive and
+answers out of order after a random delay, with Data from memory (from a
+random source node) or WriteDone. Lines chosen by a hash are answered with ``err``. With ``CHURN_PCT`` the
+model stores new data into a line right after it has formed a Data for it,
+as another agent would, so a line that is read twice gives two different
+answers. Every Unblock must name a tracker whose Data has been delivered in
+full and the same line, and go to the line's home.
 
 The memory keeps every value each 16-byte chunk has held, with the cycle it
 was written. An R beat must equal one value that its chunk held at some
 point between the AR handshake and the beat, as a whole chunk, so a beat
-that mixed two versions fails. R and B are checked per ID in order, with
+that mixed two versions fails. When a read burst has played, all its beats
+in one line must equal the chunks of a single Data for that line delivered
+after the AR handshake. R and B are checked per ID in order, with
 their responses, RLAST and RDATA zero on SLVERR beats. Every error record
 must match one the testbench expects. During reset every ready and valid
 must be low, and after each reset an AR and an AW are offered in the first
 cycle and must be accepted there.
 
-=================  ==========================================================
-test               what it adds
-=================  ==========================================================
-iop_smoke          200 mixed bursts
-iop_rand           3,000 mixed bursts
-iop_many_ids       32 IDs and a slow home, and a check that 8 reads and 8
-                   writes were at their homes at once
-iop_narrow_wrap    mostly narrow and WRAP bursts with sparse strobes
-iop_long           long INCR bursts on one page
-iop_same_line      reads and writes on two lines of one page
-iop_errors         30% of lines answered with ``err``, 15% unsupported
-                   bursts, messages that no entry waits for
-iop_wrap_lines     mostly WRAP bursts with full strobes, so split lines
-                   become WriteLines
-iop_backpressure   R and B ready at 10%, slow request streams, gaps
-iop_both_full      R and B ready at 2% with AWs held back, and a check that
-                   AR and AW were both refused at once
-iop_reset          six resets in mid-traffic
-iop_mixed          resets, errors, unsupported bursts and strays together
-=================  ==========================================================
+===================  ==========================================================
+test                 what it adds
+===================  ==========================================================
+iop_smoke            200 mixed bursts
+iop_rand             3,000 mixed bursts
+iop_many_ids         32 IDs and a slow home, and a check that 8 reads and 8
+                     writes were at their homes at once
+iop_narrow_wrap      mostly narrow and WRAP bursts with sparse strobes
+iop_long             long INCR bursts on one page
+iop_same_line        reads and writes on two lines of one page
+iop_errors           30% of lines answered with ``err``, 15% unsupported
+                     bursts, messages that no entry waits for
+iop_wrap_lines       mostly WRAP bursts with full strobes, so split lines
+                     become WriteLines
+iop_backpressure     R and B ready at 10%, slow request streams, gaps
+iop_both_full        R and B ready at 2% with AWs held back, and a check that
+                     AR and AW were both refused at once
+iop_reset            six resets in mid-traffic
+iop_mixed            resets, errors, unsupported bursts and strays together
+iop_wrap_read_2      WRAP reads of 2 beats of 16 bytes that start inside a
+                     line, with churn
+iop_wrap_read_4      the same with 4 beats
+iop_wrap_read_8      the same with 8 beats, each over two lines, and a check
+                     that at least 700 came back to their first line
+iop_wrap_read_16     the same with 16 beats, each over four lines
+iop_wrap_read_mixed  mostly WRAP reads and writes of every size that start
+                     inside a line, with churn, errors and R at 40%
+===================  ==========================================================
 
-All twelve tests pass in the simulator (``make test TESTS=iop_``). The same
-testbench builds and runs under Verilator with ``dv/iop/verilate.sh``, where
-all twelve pass too. With ``COVERAGE=1`` the twelve runs together reach all
-268 line and branch points of ``rtl/io``. Four
-faults planted in copies of the RTL (write order per ID ignored, read order
-per ID ignored, in-line WRAP treated as INCR, burst error not collected)
-were each caught by a mixed run.
+A WRAP burst of 2 or 4 beats of 16 bytes fits in one line, so
+``iop_wrap_read_2`` and ``iop_wrap_read_4`` cover reads that wrap inside a
+line, and the 8- and 16-beat tests cover reads that come back to their
+first line.
 
-In the fabric, the top-level DMA tests ``top_dma_order_k2``,
-``top_dma_err_k2``, ``top_dma_reset_k2``, ``top_dma_cases_k3`` and
-``top_dma_column0_k8`` pass with the port built, and so does
-``top_dma_smoke_k2``, which mixes random DMA bursts into random L2 traffic
-with backpressure everywhere. ``top_dma_decerr_k2`` runs in the build without the port
-only, where the DECERR responder answers.
+All seventeen tests pass in the simulator (``make test TESTS=iop_``). The
+same testbench builds and runs under Verilator with ``dv/iop/verilate.sh``,
+where all seventeen pass too. With ``COVERAGE=1`` the seventeen runs
+together reach all 274 line and branch points of ``rtl/io`` (104 lines and
+170 branches). Four faults planted in copies of the RTL (write order per ID
+ignored, read order per ID ignored, in-line WRAP treated as INCR, burst
+error not collected) were each caught by a mixed run.
+
+In the fabric, the top-level DMA tests ``top_dma_bursts_k2``,
+``top_dma_order_k2``, ``top_dma_err_k2``, ``top_dma_reset_k2``,
+``top_dma_cases_k3`` and ``top_dma_column0_k8`` pass with the port built,
+and so does ``top_dma_smoke_k2``, which mixes random DMA bursts into random
+L2 traffic with backpressure everywhere. ``top_dma_decerr_k2`` runs in the
+build without the port only, where the DECERR responder answers.
