@@ -193,8 +193,8 @@ module cz_iop_rd
 
   always_ff @(posedge i_clk) begin
     if (alloc) begin
-      desc_r[alloc_idx] <= i_desc;
-      home_r[alloc_idx] <= cz_node_t'(i_remap[cz_fold6(i_desc.line)]);
+      desc_r[alloc_idx]   <= i_desc;
+      home_r[alloc_idx]   <= cz_node_t'(i_remap[cz_fold6(i_desc.line)]);
       source_r[alloc_idx] <= i_desc.cont ? split_idx_r : alloc_idx;
     end
     if (alloc && i_desc.split) begin
