@@ -417,10 +417,9 @@ module tb_iop;
       error($sformatf("%0d WRAP reads came back to their first line", cover_read_split));
     $display("bursts %0d, beats read %0d, beats written %0d, cycles %0d, resets %0d", ops_made,
              beats_read, beats_written, cycle, resets_done);
-    $display("cover wrap %0d wrap_lines %0d wrap_split %0d read_split %0d churn %0d",
-             cover_wrap, cover_wrap_lines, cover_wrap_split, cover_read_split, cover_churn);
-    $display("cover narrow %0d unaligned %0d long %0d", cover_narrow, cover_unaligned,
-             cover_long);
+    $display("cover wrap %0d wrap_lines %0d wrap_split %0d read_split %0d churn %0d", cover_wrap,
+             cover_wrap_lines, cover_wrap_split, cover_read_split, cover_churn);
+    $display("cover narrow %0d unaligned %0d long %0d", cover_narrow, cover_unaligned, cover_long);
     $display("cover exclusive %0d", cover_exclusive);
     $display("cover bad_read %0d bad_write %0d partial %0d full %0d data_err %0d done_err %0d",
              cover_bad_read, cover_bad_write, cover_partial, cover_full, cover_data_err,
