@@ -6,3 +6,6 @@ SIM_RUN := tools/sim.sh
 # Structural check of the whole design: no latch, loop, undriven or multiply
 # driven net.
 ELAB_CMD = gatesyn lint --top cz_fabric --rules chip --no-latches -f $(RTL_F)
+
+# Netlist test of the 2 by 2 mesh (make gls)
+GLS_RUN := tools/gls.sh
