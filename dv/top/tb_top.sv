@@ -167,10 +167,14 @@ module tb_top #(
   );
 
   // Dead-router junk and the hop monitor, left out where unused because
-  // they slow the simulation
+  // they slow the simulation. The netlist build has none of the RTL names
+  // they reach into, and Verilator resolves those names even in a branch
+  // that is not built, so the netlist build leaves them out as text.
+`ifndef CZ_NETLIST
   if (DIE_MONITOR) begin : g_die
     `include "cz_tb_top_die.svh"
   end
+`endif
 
   // Test program
   initial begin
