@@ -15,7 +15,7 @@ endif
 include tools/flow.mk
 include tools/synth.mk
 
-.PHONY: all lint test elab model formal mutants coverage ci clean
+.PHONY: all lint test elab model formal mutants coverage ci clean gls
 
 all: lint test elab
 
@@ -52,6 +52,21 @@ coverage:
 
 ci:
 	dv/ci_checks.sh
+
+# Netlist test of the 2 by 2 mesh from X, a release step beside the layout
+# and outside CI. The netlist is synthesized again when an RTL file is newer.
+GLS_NETLIST := $(SYN_OUT)/cz_mesh2/netlist.v
+GLS_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_SEED ?= 36
+GLS_ARGS := +test=random_mix +bp_all +amo_pct=10 +ops=400 +lines=6 +max_out=16 \
+	+cover=req_L2_GETS,req_L2_GETM,req_L2_AMO,amo_result,dma_read_incr,dma_write_incr,dma_write_applied
+GLS_RTL := $(shell sed -e 's,//.*,,' rtl/cz_fabric.f)
+
+$(GLS_NETLIST): $(GLS_RTL) rtl/cz_fabric.f syn/cz.sdc
+	$(MAKE) --no-print-directory syn-mesh2
+
+gls: $(GLS_NETLIST)
+	$(GLS_RUN) $(GLS_NETLIST) $(GLS_CELLS) build/gls $(GLS_SEED) $(GLS_ARGS)
 
 clean:
 	rm -rf build
