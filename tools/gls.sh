@@ -58,7 +58,10 @@ poppy sim -f dv/top/tb_gl.f +incdir+rtl/common +incdir+"$out" "$out/cz_fabric_ne
   -nospecify --top tb_top_gl --seed "$seed" --threads "${GLS_THREADS:-2}" "$@" >"$log" 2>&1
 status=$?
 grep -E '^(TEST|X CHECK|ERROR|FATAL)' "$log" | head -n 20
-[ "$status" -eq 0 ] || fail "the simulator exited with $status (log $log)"
+if [ "$status" -ne 0 ]; then
+  tail -n 5 "$log"
+  fail "the simulator exited with $status (log $log)"
+fi
 grep -q '^TEST PASSED' "$log" || fail "no TEST PASSED in $log"
 grep -q '^X CHECK PASSED' "$log" || fail "no X CHECK PASSED in $log"
 echo "GLS PASS"
