@@ -967,6 +967,125 @@ and mesh8_throughput, and a few tests of the minimal build, and all passed.
 Verilator elaborates the router, home and top-level testbenches with the
 checkers bound (lint only).
 
+Netlist simulation
+------------------
+
+The netlist test runs the synthesized 2 by 2 mesh under the top-level
+testbench. The netlist is the one that ``make syn-mesh2`` writes for the
+layout: ``cz_fabric`` with K = 2 and 64 directory sets per slice, flat, at
+ASAP7's slow corner. It is simulated with the PDK's Verilog models of the
+standard cells (the RVT files in
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``) with their specify blocks
+turned off, so the run has no delays, and with the project's own models of
+the RAM macros in ``rtl/ram``.
+
+``tb_top_gl`` instantiates ``tb_top`` as it stands, so the L2, memory, DMA
+and APB models, the reference model and the test sequence are those of the
+RTL tests. Synthesis keeps the top's port names but flattens every
+unpacked array and struct into one vector, with element 0 in the high bits.
+For example ``i_l2_req`` becomes ``[739:0]``, with tile 0's request in bits
+739 down to 555. We map the vectors back by hand in ``dv/top/cz_fabric_gl.sv``,
+a module named ``cz_fabric`` with the RTL's ports that instantiates the
+netlist. The netlist's own top is renamed ``cz_fabric_netlist`` when the
+test is built, so the file that is simulated is the file that goes to
+layout. The wrapper stops the elaboration for any size other than K = 2
+and 64 sets. ``tb_top`` leaves out the die monitor's text in this build
+(``CZ_NETLIST``), because it names RTL signals that the netlist does not
+have.
+
+Starting from X
+~~~~~~~~~~~~~~~
+
+Every flip-flop of the cell models and every word of the RAM models starts
+at X, and the run does not use the simulator's random two-state start.
+``tb_top_gl`` checks the signals below at every rising edge from the first
+one after reset is released to the end of the test, and reports the first
+X or Z of each signal as an error. Before the first edge it counts how many
+of them are X and fails if none is, so a run that did not really start from
+X cannot pass.
+
+==================  ===================================================================  =====
+group               signals                                                              count
+==================  ===================================================================  =====
+L2 ports            ``o_l2_req_ready``, ``o_l2_fill_valid``, ``o_l2_probe_valid`` and    16
+                    ``o_l2_presp_ready`` of every tile
+memory masters      ``o_mem_aw_valid``, ``o_mem_w_valid``, ``o_mem_b_ready``,            20
+                    ``o_mem_ar_valid`` and ``o_mem_r_ready`` of every bridge
+DMA slave           ``o_dma_aw_ready``, ``o_dma_w_ready``, ``o_dma_b_valid``,            5
+                    ``o_dma_ar_ready`` and ``o_dma_r_valid``
+APB                 ``o_apb_pready``, ``o_apb_pslverr`` and ``o_irq``                    3
+links               valid of every router output and NI transmitter, credit valid and    100
+                    VC of every router input and NI receiver
+==================  ===================================================================  =====
+
+The flat netlist names no nets, but its flip-flops keep the names of the
+RTL registers, so the links are read at the output pins of their
+flip-flops (for example
+``g_row[0].g_col[0].u_tile.u_req_rtr.g_output[2].u_output.link_valid_r``).
+The run script takes the list from the netlist each time the test is
+built, so it follows a new netlist. Outputs toward the edge of the mesh
+were removed by synthesis and are not in the list. The pin is the
+flip-flop's inverted output, which has no bearing on an X.
+
+Traffic
+~~~~~~~
+
+The sequence is that of top_mix_bp_k2 with seed 36: 400 random loads,
+stores, evictions and AMOs (10%) per tile on 6 lines, and random DMA read
+and write bursts on the same lines, with backpressure and gaps on every
+port. The test must hit the cover points req_L2_GETS, req_L2_GETM,
+req_L2_AMO, amo_result, dma_read_incr, dma_write_incr and
+dma_write_applied. Its checks are those of every top-level test, down to
+the final flush, the tracker-leak check and the comparison of memory with
+the golden memory.
+
+Results
+~~~~~~~
+
+The figures below were taken with ``make gls SYN_THREADS=2`` on a machine
+shared with other jobs (a load average near 50 on eight cores), so the
+times are wall times and above what an idle machine needs.
+
+===========================  ===================================================================
+item                         result
+===========================  ===================================================================
+netlist                      894,679 cells, 172,081 flip-flops, 40 ``fakeram7_256x256``,
+                             8 ``fakeregfile_128x64`` and 8 ``fakeregfile_64x64``
+test                         passed with no error in 14,025 cycles, every cover point hit
+X check                      all 144 signals X before the first edge, none X or Z in the
+                             14,014 cycles after reset
+time, netlist present        223 s (compile and simulation), 2.0 GB of memory
+time, with synthesis         605 s, of which synthesis took about 6.5 minutes on 2 threads
+===========================  ===================================================================
+
+No control signal stayed X, so no register was found that lacks a reset.
+The RTL run of the same sequence and seed (``tb_top_k2_d64``) ended in the
+same cycle with the same count on each of its 80 cover points. The netlist
+has not been checked for equivalence with the RTL.
+
+We checked once that the X check catches a register without a reset. In a
+copy of the netlist, the flip-flop of one link valid (tile 0, request
+router, output 2) was made to load its own output, so that reset could not
+clear it. With the smoke test the check reported that link valid as X in
+the first cycle after reset and the X reaching tile 1's router 46 cycles
+later, and the test failed. The copy was made by hand under ``build/`` and
+the fault is in no file of the project.
+
+Running it
+~~~~~~~~~~
+
+``make gls`` synthesizes the netlist first when it is missing or older than
+an RTL file, the file list or the constraints, and then runs the test. It
+fails on a missing netlist, a compile error, an X on a control signal, a
+failed check or cover point, and a log without both ``TEST PASSED`` and
+``X CHECK PASSED``. It is a release step beside the layout and not part of
+``make ci``. The tools that run it are listed in ``tools/README.rst``.
+
+The testbench code of this build elaborates in Verilator (lint only, with
+the netlist replaced by its ports and the probed nets). The netlist itself
+has not been run in Verilator, which has no X and would make the X check
+empty.
+
 Continuous integration
 ----------------------
 
