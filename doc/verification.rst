@@ -1063,6 +1063,12 @@ The RTL run of the same sequence and seed (``tb_top_k2_d64``) ended in the
 same cycle with the same count on each of its 80 cover points. The netlist
 has not been checked for equivalence with the RTL.
 
+The sequence of top_dma_reset_k2 (seed 35, three resets in DMA and L2
+traffic) was also run once on the netlist, through the same run script with
+that test's plusargs in place of ``make gls``'s. It passed in 10,959 cycles
+(186 s), with no control signal X or Z after the first reset or after any
+of the three later ones.
+
 We checked once that the X check catches a register without a reset. In a
 copy of the netlist, the flip-flop of one link valid (tile 0, request
 router, output 2) was made to load its own output, so that reset could not
