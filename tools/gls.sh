@@ -50,6 +50,19 @@ awk '
 ' "$out/cz_fabric_netlist.v" >"$out/cz_gl_probes.svh"
 probes=$(wc -l <"$out/cz_gl_probes.svh")
 [ "$probes" -gt 0 ] || fail "no link valid or credit flip-flop found in $netlist"
+
+# A change of names in synthesis would shrink the list without emptying it,
+# so every tile must give both networks' link valids and credits
+tiles=$(grep -oE '^  [A-Za-z0-9_]+ \\g_row\[[0-9]+\]\.g_col\[[0-9]+\]\.u_tile\.' "$out/cz_fabric_netlist.v" \
+  | awk '{print substr($2, 2)}' | sort -u)
+[ -n "$tiles" ] || fail "no tile found in $netlist"
+for tile in $tiles; do
+  for net in req rsp; do
+    found=$(grep -F "\"${tile}u_${net}_rtr." "$out/cz_gl_probes.svh")
+    grep -qE 'u_output\.link_valid_r"' <<<"$found" || fail "no link valid of the $net router of $tile"
+    grep -qE 'u_input\.credit_r\[' <<<"$found" || fail "no credit of the $net router of $tile"
+  done
+done
 echo "netlist test: $probes link valid and credit flip-flops probed"
 
 # Cell models without their specify blocks: a zero-delay netlist from X
