@@ -1023,7 +1023,9 @@ RTL registers, so the links are read at the output pins of their
 flip-flops (for example
 ``g_row[0].g_col[0].u_tile.u_req_rtr.g_output[2].u_output.link_valid_r``).
 The run script takes the list from the netlist each time the test is
-built, so it follows a new netlist. Outputs toward the edge of the mesh
+built, so it follows a new netlist, and it stops when either router of a
+tile gives no link valid or no credit, as it would after a change of names
+in synthesis. Outputs toward the edge of the mesh
 were removed by synthesis and are not in the list. The pin is the
 flip-flop's inverted output, which has no bearing on an X.
 
