@@ -3,6 +3,7 @@ rtl/common/cz_pkg.sv
 rtl/net/cz_rtr_pkg.sv
 rtl/net/cz_ni_pkg.sv
 rtl/coh/cz_agent_pkg.sv
+rtl/coh/cz_mem_pkg.sv
 rtl/coh/cz_home_pkg.sv
 rtl/top/cz_csr_pkg.sv
 rtl/common/cz_rr_arb.sv
@@ -48,6 +49,8 @@ rtl/coh/cz_home_resp.sv
 rtl/coh/cz_home_pipe.sv
 rtl/coh/cz_home_amo.sv
 rtl/coh/cz_home.sv
+rtl/coh/cz_mem_rd.sv
+rtl/coh/cz_mem_wr.sv
 rtl/coh/cz_mem.sv
 rtl/io/cz_iop_pkg.sv
 rtl/io/cz_iop_split.sv

@@ -3,6 +3,7 @@ rtl/net/cz_rtr_pkg.sv
 rtl/net/cz_ni_pkg.sv
 rtl/coh/cz_home_pkg.sv
 rtl/coh/cz_agent_pkg.sv
+rtl/coh/cz_mem_pkg.sv
 rtl/top/cz_csr_pkg.sv
 rtl/common/cz_fifo.sv
 rtl/common/cz_rr_arb.sv
@@ -47,6 +48,8 @@ rtl/coh/cz_agent_probe.sv
 rtl/coh/cz_agent_fill.sv
 rtl/coh/cz_agent_tx.sv
 rtl/coh/cz_agent.sv
+rtl/coh/cz_mem_rd.sv
+rtl/coh/cz_mem_wr.sv
 rtl/coh/cz_mem.sv
 rtl/io/cz_iop_pkg.sv
 rtl/io/cz_iop_split.sv

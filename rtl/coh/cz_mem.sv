@@ -1,14 +1,11 @@
 // Memory bridge between the class F messages of the response network and an
-// AXI4 128-bit master. Each MemRead takes one of 32 read IDs and a four-beat
-// slot of the line buffer, and the line goes out as a Data packet once all
-// of its beats, which may interleave with other IDs, have arrived. Each
-// MemWrite takes one of 16 write IDs and streams its data flits onto W, and
-// its B becomes a MemWriteAck. A MemWrite to a line with a write still
-// outstanding is held at the input until that write's B, so writes to one
-// line reach memory in order. Class F flits enter through a register, so
-// the NI's ready never waits on the line search.
+// AXI4 128-bit master. Flits enter through a register and are decoded there,
+// MemReads go to the read path and MemWrites with their beats to the write
+// path. The output stage interleaves the read path's Data packets with
+// MemWriteAcks made from B responses, a packet at a time.
 module cz_mem
   import cz_pkg::*;
+  import cz_mem_pkg::*;
 (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -40,58 +37,6 @@ module cz_mem
     output logic        o_err_valid,
     output cz_err_rec_t o_err
 );
-
-  localparam int unsigned RD_SLOTS = 32;
-  localparam int unsigned WR_SLOTS = 16;
-  localparam int unsigned RD_ID_W = $clog2(RD_SLOTS);
-  localparam int unsigned WR_ID_W = $clog2(WR_SLOTS);
-  localparam int unsigned BEAT_W = $clog2(BEATS_PER_LINE);
-  localparam int unsigned BUF_DEPTH = RD_SLOTS * BEATS_PER_LINE;
-  // Queue depths by the rate each channel needs. W carries a beat a cycle,
-  // which a two-entry queue sustains. AR, AW and B carry one entry per
-  // line of four beats, so one entry, which moves every other cycle, is
-  // enough for them.
-  localparam int unsigned BEAT_Q_DEPTH = 2;
-  localparam int unsigned LINE_Q_DEPTH = 1;
-
-  localparam logic [BEAT_W-1:0] BEAT_LAST = BEAT_W'(BEATS_PER_LINE - 1);
-
-  // Burst attributes: one line of four 16-byte beats, normal non-cacheable
-  // and non-bufferable, so a B means the write reached memory
-  localparam logic [7:0] AXI_LEN_LINE = 8'(BEATS_PER_LINE - 1);
-  localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(AXI_STRB_W));
-  localparam logic [3:0] AXI_CACHE_MEM = 4'b0010;
-  localparam logic [2:0] AXI_PROT_DATA = 3'b000;
-
-  typedef logic [RD_ID_W-1:0] rd_id_t;
-  typedef logic [WR_ID_W-1:0] wr_id_t;
-  typedef logic [BEAT_W-1:0] beat_t;
-
-  typedef struct packed {
-    cz_line_t         line;
-    cz_node_t         req;
-    cz_unit_e         dunit;
-    logic [TXN_W-1:0] txn;
-    logic [TRK_W-1:0] trk;
-    cz_grant_e        grant;
-    logic [ACK_W-1:0] acks;
-  } rd_meta_t;
-
-  typedef struct packed {
-    cz_line_t         line;
-    cz_node_t         src;
-    logic [TRK_W-1:0] trk;
-  } wr_meta_t;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    cz_line_t            line;
-  } ax_entry_t;
-
-  typedef struct packed {
-    wr_id_t id;
-    logic   err;
-  } b_entry_t;
 
   typedef enum logic [1:0] {
     IN_HEAD = 2'd0,
@@ -126,73 +71,40 @@ module cz_mem
   logic                         in_ready;
   logic                         in_take;
 
-  // Read slots
-  logic        [  RD_SLOTS-1:0] rd_busy_r;
-  logic        [  RD_SLOTS-1:0] rd_err_r;
-  beat_t                        rd_beat_r     [RD_SLOTS];
-  logic                         rd_free_any;
-  rd_id_t                       rd_free_id;
+  // Read path
   logic                         rd_alloc;
   rd_meta_t                     rd_meta_wdata;
   rd_meta_t                     rd_meta_rdata;
+  logic                         rd_ready;
+  logic                         done_valid;
+  logic                         done_err;
+  logic                         pkt_active;
+  logic                         beat_issue;
+  logic                         pkt_done;
+  logic        [ PAYLOAD_W-1:0] buf_rdata;
 
-  // Write slots
-  logic        [  WR_SLOTS-1:0] wr_busy_r;
-  wr_meta_t                     wr_meta_r     [WR_SLOTS];
-  logic        [  WR_SLOTS-1:0] wr_hit;
-  logic                         wr_conflict;
-  logic                         wr_free_any;
-  wr_id_t                       wr_free_id;
+  // Write path
   logic                         wr_alloc;
-
-  // AXI queues
-  ax_entry_t                    ar_in;
-  ax_entry_t                    ar_head;
-  logic                         ar_q_ready;
-  logic                         ar_q_valid;
-  ax_entry_t                    aw_in;
-  ax_entry_t                    aw_head;
-  logic                         aw_q_ready;
-  logic                         aw_q_valid;
+  wr_meta_t                     wr_meta_wdata;
+  logic                         wr_ready;
   cz_axi_w_t                    w_in;
-  cz_axi_w_t                    w_head;
   logic                         w_push;
-  logic                         w_q_ready;
-  logic                         w_q_valid;
-  b_entry_t                     b_in;
-  b_entry_t                     b_head;
-  logic                         b_q_ready;
-  logic                         b_q_valid;
-  logic                         b_pop;
+  logic                         beat_ready;
+  logic                         ack_valid;
+  logic                         ack_err;
+  wr_meta_t                     ack_meta;
 
-  // Read data intake
-  logic                         axr_valid_r;
-  cz_axi_r_t                    axr_r;
-  logic                         axr_take;
-  rd_id_t                       axr_id;
-  beat_t                        axr_beat;
-  logic                         axr_line_done;
-
-  // Output sequencer
+  // Output choice and stage
   logic                         out_valid_r;
   out_kind_e                    out_kind_r;
   logic                         out_last_r;
   logic                         out_err_r;
   wr_meta_t                     out_ack_r;
-  logic                         pkt_active_r;
-  rd_id_t                       pkt_id_r;
-  beat_t                        pkt_beat_r;
   logic                         out_free;
   logic                         out_take;
-  logic                         done_q_valid;
-  rd_id_t                       done_q_id;
-  logic        [     RD_ID_W:0] done_q_count;
   logic        [           1:0] kind_grant;
   logic                         start_data;
   logic                         start_ack;
-  logic                         beat_issue;
-  logic                         pkt_done;
-  logic        [ PAYLOAD_W-1:0] buf_rdata;
   cz_hdr_t                      out_hdr;
 
   // Error report
@@ -233,14 +145,14 @@ module cz_mem
     unique case (in_state_r)
       IN_HEAD: begin
         if (in_is_read) begin
-          in_ready = rd_free_any && ar_q_ready;
+          in_ready = rd_ready;
         end else if (in_is_write) begin
-          in_ready = wr_free_any && !wr_conflict && aw_q_ready;
+          in_ready = wr_ready;
         end else begin
           in_ready = !(out_valid_r && out_kind_r != OUT_BEAT && out_err_r);
         end
       end
-      IN_DATA: in_ready = w_q_ready;
+      IN_DATA: in_ready = beat_ready;
       default: in_ready = 1'b1;
     endcase
   end
@@ -298,18 +210,7 @@ module cz_mem
     end
   end
 
-  // Read slot allocation
-  always_comb begin
-    rd_free_any = 1'b0;
-    rd_free_id  = '0;
-    for (int i = RD_SLOTS - 1; i >= 0; i--) begin
-      if (!rd_busy_r[i]) begin
-        rd_free_any = 1'b1;
-        rd_free_id  = rd_id_t'(i);
-      end
-    end
-  end
-
+  // Read path
   always_comb begin
     rd_meta_wdata = '{
         line: in_hdr.line,
@@ -322,259 +223,72 @@ module cz_mem
     };
   end
 
-  cz_ram_1r1w #(
-      .WIDTH($bits(rd_meta_t)),
-      .DEPTH(RD_SLOTS)
-  ) u_rd_meta (
-      .i_clk  (i_clk),
-      .i_re   (start_data),
-      .i_raddr(done_q_id),
-      .o_rdata(rd_meta_rdata),
-      .i_we   (rd_alloc),
-      .i_waddr(rd_free_id),
-      .i_wdata(rd_meta_wdata)
+  cz_mem_rd u_rd (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_alloc     (rd_alloc),
+      .i_meta      (rd_meta_wdata),
+      .o_ready     (rd_ready),
+      .o_ar_valid  (o_ar_valid),
+      .i_ar_ready  (i_ar_ready),
+      .o_ar        (o_ar),
+      .i_axr_valid (i_axr_valid),
+      .o_axr_ready (o_axr_ready),
+      .i_axr       (i_axr),
+      .o_done_valid(done_valid),
+      .o_done_err  (done_err),
+      .i_out_free  (out_free),
+      .i_start     (start_data),
+      .o_active    (pkt_active),
+      .o_beat      (beat_issue),
+      .o_last      (pkt_done),
+      .o_meta      (rd_meta_rdata),
+      .o_data      (buf_rdata)
   );
 
-  // Write slot allocation and same-line check
-  always_comb begin
-    wr_free_any = 1'b0;
-    wr_free_id  = '0;
-    for (int i = WR_SLOTS - 1; i >= 0; i--) begin
-      if (!wr_busy_r[i]) begin
-        wr_free_any = 1'b1;
-        wr_free_id  = wr_id_t'(i);
-      end
-    end
-  end
+  // Write path
+  assign wr_meta_wdata = '{line: in_hdr.line, src: in_hdr.src, trk: in_hdr.trk};
 
-  always_comb begin
-    for (int i = 0; i < WR_SLOTS; i++) begin
-      wr_hit[i] = wr_busy_r[i] && wr_meta_r[i].line == in_hdr.line;
-    end
-  end
-
-  assign wr_conflict = |wr_hit;
-
-  always_ff @(posedge i_clk) begin
-    if (wr_alloc) begin
-      wr_meta_r[wr_free_id] <= '{line: in_hdr.line, src: in_hdr.src, trk: in_hdr.trk};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_busy_r <= '0;
-    end else begin
-      if (b_pop) begin
-        wr_busy_r[b_head.id] <= 1'b0;
-      end
-      if (wr_alloc) begin
-        wr_busy_r[wr_free_id] <= 1'b1;
-      end
-    end
-  end
-
-  // AR queue
-  // Some queue and arbiter outputs are not needed and are left open, up to
-  // the output packet choice. The done queue has room for every read slot.
-  // verilator lint_off PINCONNECTEMPTY
-  assign ar_in = '{id: AXI_ID_W'(rd_free_id), line: in_hdr.line};
-
-  cz_fifo #(
-      .WIDTH($bits(ax_entry_t)),
-      .DEPTH(LINE_Q_DEPTH)
-  ) u_ar_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(rd_alloc),
-      .o_ready(ar_q_ready),
-      .i_data (ar_in),
-      .o_valid(ar_q_valid),
-      .i_ready(i_ar_ready),
-      .o_data (ar_head),
-      .o_count()
-  );
-
-  assign o_ar_valid = i_rst_n && ar_q_valid;
-
-  always_comb begin
-    o_ar = '{
-        id: ar_head.id,
-        addr: {ar_head.line, OFFSET_W'(0)},
-        len: AXI_LEN_LINE,
-        size: AXI_SIZE_BEAT,
-        burst: AXI_BURST_INCR,
-        lock: 1'b0,
-        cache: AXI_CACHE_MEM,
-        prot: AXI_PROT_DATA
-    };
-  end
-
-  // AW queue
-  assign aw_in = '{id: AXI_ID_W'(wr_free_id), line: in_hdr.line};
-
-  cz_fifo #(
-      .WIDTH($bits(ax_entry_t)),
-      .DEPTH(LINE_Q_DEPTH)
-  ) u_aw_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(wr_alloc),
-      .o_ready(aw_q_ready),
-      .i_data (aw_in),
-      .o_valid(aw_q_valid),
-      .i_ready(i_aw_ready),
-      .o_data (aw_head),
-      .o_count()
-  );
-
-  assign o_aw_valid = i_rst_n && aw_q_valid;
-
-  always_comb begin
-    o_aw = '{
-        id: aw_head.id,
-        addr: {aw_head.line, OFFSET_W'(0)},
-        len: AXI_LEN_LINE,
-        size: AXI_SIZE_BEAT,
-        burst: AXI_BURST_INCR,
-        lock: 1'b0,
-        cache: AXI_CACHE_MEM,
-        prot: AXI_PROT_DATA
-    };
-  end
-
-  // W queue
   always_comb begin
     w_in.data = f_flit_r.payload;
     w_in.strb = in_partial_r ? in_mask_r[in_beat_r*AXI_STRB_W+:AXI_STRB_W] : '1;
     w_in.last = in_beat_r == BEAT_LAST;
   end
 
-  cz_fifo #(
-      .WIDTH($bits(cz_axi_w_t)),
-      .DEPTH(BEAT_Q_DEPTH)
-  ) u_w_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(w_push),
-      .o_ready(w_q_ready),
-      .i_data (w_in),
-      .o_valid(w_q_valid),
-      .i_ready(i_w_ready),
-      .o_data (w_head),
-      .o_count()
+  cz_mem_wr u_wr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_alloc     (wr_alloc),
+      .i_meta      (wr_meta_wdata),
+      .o_ready     (wr_ready),
+      .i_beat_valid(w_push),
+      .o_beat_ready(beat_ready),
+      .i_beat      (w_in),
+      .o_aw_valid  (o_aw_valid),
+      .i_aw_ready  (i_aw_ready),
+      .o_aw        (o_aw),
+      .o_w_valid   (o_w_valid),
+      .i_w_ready   (i_w_ready),
+      .o_w         (o_w),
+      .i_b_valid   (i_b_valid),
+      .o_b_ready   (o_b_ready),
+      .i_b         (i_b),
+      .o_ack_valid (ack_valid),
+      .i_ack_start (start_ack),
+      .o_ack_err   (ack_err),
+      .o_ack_meta  (ack_meta)
   );
-
-  assign o_w_valid = i_rst_n && w_q_valid;
-  assign o_w = w_head;
-
-  // B queue
-  assign b_in = '{id: i_b.id[WR_ID_W-1:0], err: i_b.resp[1]};
-
-  cz_fifo #(
-      .WIDTH($bits(b_entry_t)),
-      .DEPTH(LINE_Q_DEPTH)
-  ) u_b_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_b_valid),
-      .o_ready(b_q_ready),
-      .i_data (b_in),
-      .o_valid(b_q_valid),
-      .i_ready(start_ack),
-      .o_data (b_head),
-      .o_count()
-  );
-
-  assign o_b_ready = i_rst_n && b_q_ready;
-  assign b_pop = start_ack;
-
-  // Read data intake
-  // Every read slot owns four buffer words from its AR on, so read data is
-  // always accepted. A beat is registered at the port before its count is
-  // looked up, to keep the input path short.
-  assign o_axr_ready = i_rst_n;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      axr_valid_r <= 1'b0;
-    end else begin
-      axr_valid_r <= i_axr_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_axr_valid) begin
-      axr_r <= i_axr;
-    end
-  end
-
-  assign axr_take = axr_valid_r;
-  assign axr_id = axr_r.id;
-  assign axr_beat = rd_beat_r[axr_id];
-  assign axr_line_done = axr_take && axr_r.last;
-
-  cz_ram_1r1w #(
-      .WIDTH(AXI_DATA_W),
-      .DEPTH(BUF_DEPTH)
-  ) u_line_buf (
-      .i_clk  (i_clk),
-      .i_re   (beat_issue),
-      .i_raddr({pkt_id_r, pkt_beat_r}),
-      .o_rdata(buf_rdata),
-      .i_we   (axr_take),
-      .i_waddr({axr_id, axr_beat}),
-      .i_wdata(axr_r.data)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_busy_r <= '0;
-      rd_err_r  <= '0;
-      for (int i = 0; i < RD_SLOTS; i++) begin
-        rd_beat_r[i] <= '0;
-      end
-    end else begin
-      if (pkt_done) begin
-        rd_busy_r[pkt_id_r] <= 1'b0;
-      end
-      if (rd_alloc) begin
-        rd_busy_r[rd_free_id] <= 1'b1;
-        rd_err_r[rd_free_id]  <= 1'b0;
-      end
-      if (axr_take) begin
-        rd_beat_r[axr_id] <= axr_beat + 1'b1;
-        if (axr_r.resp[1]) begin
-          rd_err_r[axr_id] <= 1'b1;
-        end
-      end
-    end
-  end
 
   // Output packet choice
-  // Complete lines go out oldest first, and Data and MemWriteAck packets take
-  // turns at packet boundaries.
-  cz_fifo #(
-      .WIDTH(RD_ID_W),
-      .DEPTH(RD_SLOTS)
-  ) u_done_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(axr_line_done),
-      .o_ready(),
-      .i_data (axr_id),
-      .o_valid(done_q_valid),
-      .i_ready(start_data),
-      .o_data (done_q_id),
-      .o_count(done_q_count)
-  );
-
+  // Data and MemWriteAck packets take turns at packet boundaries. The
+  // arbiter's index and valid are not needed.
+  // verilator lint_off PINCONNECTEMPTY
   cz_rr_arb #(
       .N(2)
   ) u_kind_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      ({b_q_valid, done_q_valid}),
+      .i_req      ({ack_valid, done_valid}),
       .i_advance  (start_data || start_ack),
       .o_grant    (kind_grant),
       .o_grant_idx(),
@@ -583,29 +297,8 @@ module cz_mem
   // verilator lint_on PINCONNECTEMPTY
 
   assign out_free   = !out_valid_r || i_r_ready;
-  assign start_data = out_free && !pkt_active_r && kind_grant[0];
-  assign start_ack  = out_free && !pkt_active_r && kind_grant[1];
-  assign beat_issue = out_free && pkt_active_r;
-  assign pkt_done   = beat_issue && pkt_beat_r == BEAT_LAST;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pkt_active_r <= 1'b0;
-      pkt_id_r <= '0;
-      pkt_beat_r <= '0;
-    end else begin
-      if (start_data) begin
-        pkt_active_r <= 1'b1;
-        pkt_id_r <= done_q_id;
-        pkt_beat_r <= '0;
-      end else if (beat_issue) begin
-        pkt_beat_r <= pkt_beat_r + 1'b1;
-        if (pkt_beat_r == BEAT_LAST) begin
-          pkt_active_r <= 1'b0;
-        end
-      end
-    end
-  end
+  assign start_data = out_free && !pkt_active && kind_grant[0];
+  assign start_ack  = out_free && !pkt_active && kind_grant[1];
 
   // Output stage
   // The stage holds the kind of flit only. A header's fields or a data beat
@@ -622,10 +315,10 @@ module cz_mem
       out_last_r  <= start_ack || pkt_done;
       if (start_ack) begin
         out_kind_r <= OUT_ACK;
-        out_err_r  <= b_head.err;
+        out_err_r  <= ack_err;
       end else if (start_data) begin
         out_kind_r <= OUT_HEAD;
-        out_err_r  <= rd_err_r[done_q_id];
+        out_err_r  <= done_err;
       end else begin
         out_kind_r <= OUT_BEAT;
       end
@@ -634,7 +327,7 @@ module cz_mem
 
   always_ff @(posedge i_clk) begin
     if (start_ack) begin
-      out_ack_r <= wr_meta_r[b_head.id];
+      out_ack_r <= ack_meta;
     end
   end
 
@@ -711,12 +404,6 @@ module cz_mem
   endproperty
   // verilog_format: on
 
-  a_ar_hold :
-  assert property (p_hold(o_ar_valid, i_ar_ready, o_ar));
-  a_aw_hold :
-  assert property (p_hold(o_aw_valid, i_aw_ready, o_aw));
-  a_w_hold :
-  assert property (p_hold(o_w_valid, i_w_ready, o_w));
   a_r_hold :
   assert property (p_hold(o_r_valid, i_r_ready, o_r_flit));
 
@@ -731,50 +418,6 @@ module cz_mem
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       f_valid_r && in_state_r != IN_HEAD && in_state_r != IN_DROP
           |-> f_flit_r.tail == (in_state_r == IN_DATA && in_beat_r == BEAT_LAST));
-
-  // IDs unique among outstanding transfers
-  a_rd_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_alloc |-> !rd_busy_r[rd_free_id]);
-  a_wr_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_alloc |-> !wr_busy_r[wr_free_id] && !wr_conflict);
-  a_ar_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ar_valid |-> rd_busy_r[o_ar.id] && rd_beat_r[o_ar.id] == '0);
-  a_aw_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_aw_valid |-> o_aw.id < AXI_ID_W'(WR_SLOTS) && wr_busy_r[o_aw.id[WR_ID_W-1:0]]);
-  a_axr_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      axr_valid_r |-> rd_busy_r[axr_id] && !(pkt_active_r && pkt_id_r == axr_id));
-  a_axr_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      axr_valid_r |-> axr_r.last == (axr_beat == BEAT_LAST));
-  a_b_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_b_valid |-> i_b.id < AXI_ID_W'(WR_SLOTS) && wr_busy_r[i_b.id[WR_ID_W-1:0]]);
-
-  for (genvar i = 0; i < WR_SLOTS; i++) begin : g_wr_line_unique
-    for (genvar j = i + 1; j < WR_SLOTS; j++) begin : g_pair
-      a_line_unique :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !(wr_busy_r[i] && wr_busy_r[j] && wr_meta_r[i].line == wr_meta_r[j].line));
-    end
-  end
-
-  // Slot state consistency
-  a_done_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      done_q_valid |-> rd_busy_r[done_q_id] && !(pkt_active_r && pkt_id_r == done_q_id));
-  // verilog_format: off
-  a_done_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $countones(rd_busy_r) >= 32'(done_q_count) + 32'(pkt_active_r));
-  // verilog_format: on
-  a_pkt_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pkt_active_r |-> rd_busy_r[pkt_id_r]);
-  a_beat_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pkt_active_r |-> rd_beat_r[pkt_id_r] == '0);
 
   // Output framing
   a_head_then_beat :
