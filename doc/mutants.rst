@@ -71,7 +71,9 @@ operator, which is useful to check the patterns.
 The rules of the table are strict. It is committed before any run. A row
 leaves it only if it does not build or its line is gone, and later draws
 only add rows. Nothing else in a row changes, except that a row can be
-marked as proved equivalent or waived.
+marked as proved equivalent or waived, and that a row follows its line
+when the line moves to another file. Such a row keeps its old text, new
+text and test, and only its file and line are changed.
 
 The first two draws were made by an earlier version of the script, which
 parsed the RTL to leave out logic that only feeds assertions and shared
@@ -101,7 +103,7 @@ it exercises. The test runs in the full build.
      - ``rtl/net/cz_ni.sv``, ``cz_ni_rx.sv``, ``cz_ni_src.sv``, ``cz_ni_tx.sv``
      - ``ni_unit_s1``
    * - mem
-     - ``rtl/coh/cz_mem.sv``
+     - ``rtl/coh/cz_mem.sv``, ``cz_mem_rd.sv``, ``cz_mem_wr.sv``
      - ``mem_mixed``
    * - csr
      - ``rtl/top/cz_csr.sv``
@@ -240,7 +242,7 @@ or option of the product.
      - killed
    * - M03
      - mem
-     - ``cz_mem.sv:515``
+     - ``cz_mem_rd.sv:168``
      - data
      - ``rd_err_r[rd_free_id]  <= 1'b0;``
      - ``rd_err_r[rd_free_id]  <= 1'b1;``
@@ -280,7 +282,7 @@ or option of the product.
      - killed, then removed (line gone)
    * - M08
      - mem
-     - ``cz_mem.sv:197``
+     - ``cz_mem.sv:138``
      - control
      - ``assign in_is_read = in_state_r == IN_HEAD && in_hdr.msg == MSG_MEMREAD;``
      - ``assign in_is_read = in_state_r != IN_HEAD && in_hdr.msg == MSG_MEMREAD;``
@@ -288,7 +290,7 @@ or option of the product.
      - killed
    * - M09
      - mem
-     - ``cz_mem.sv:471``
+     - ``cz_mem_rd.sv:123``
      - control
      - ``if (!i_rst_n) begin``
      - ``if (i_rst_n) begin``
