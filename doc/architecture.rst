@@ -199,21 +199,28 @@ agent class Q and R output queues  2 x 130 each         flip-flops      one flit
 agent fill queue                   4 x 179              flip-flops      RAM reads are issued against free entries so that the
                                                                         L2's ready stays out of the RAM enable, and a beat a
                                                                         cycle needs the entries of that loop
-agent miss trackers                16                   flip-flops      misses in flight (requirements)
-agent writeback buffers            4 x 512 data         flip-flops      writebacks in flight (requirements)
-agent probe slots                  4 x 70 fields        flip-flops      four L2 probes in flight. The agent engineer chose to
-                                                                        keep no line in a slot and stream the answer, with one
-                                                                        line copy (4 x 128) for the CopyBack after a FwdGetS
+agent miss trackers                16                   flip-flops      16 misses per tile, the room the L2 port offers after
+                                                                        reset (interface specification, "Reset and start-up")
+agent writeback buffers            4 x 512 data         flip-flops      4 evictions per tile (interface specification, "Reset
+                                                                        and start-up")
+agent probe slots                  4 x 70 fields        flip-flops      four probes in flight at an L2 (interface specification,
+                                                                        "Probes"). A slot keeps no line because the answer
+                                                                        streams from the L2 or a writeback buffer. One line
+                                                                        copy (4 x 128) holds a FwdGetS answer for its CopyBack
 agent miss data                    64 x 128             2 macros        16 trackers x 4 beats
-home trackers                      32                   flip-flops      transactions in flight per slice (requirements)
-home line buffers                  8 x 576              flip-flops      8 of the 32 trackers hold data at home (plan)
+home trackers                      32                   flip-flops      the specified 32 transactions in flight per slice
+home line buffers                  8 x 576              flip-flops      the specified 8 of the 32 trackers with a line buffer,
+                                                                        each a line and its byte mask
 home output registers              1 flit each, F, R    flip-flops      one stage per class stream
-directory                          512 x 1,088          10 macros       8,192 entries per slice (requirements)
+directory                          512 x 1,088          10 macros       the specified 8,192 entries per slice, 16 ways by 512
+                                                                        sets
 bridge class F input register      1                    flip-flops      one pipeline stage, pass-through ready
-bridge read metadata               32 x 69              flip-flops      32 reads in flight (requirements)
+bridge read metadata               32 x 69              flip-flops      32 reads outstanding per bridge (interface
+                                                                        specification, "Memory masters")
 bridge read lines                  128 x 128            2 macros        32 reads x 4 beats, beats interleave across IDs
 bridge done queue                  32 x 5               flip-flops      every read may complete before the output drains
-bridge write slots                 16 x 53              flip-flops      16 writes in flight (requirements)
+bridge write slots                 16 x 53              flip-flops      16 writes outstanding per bridge (interface
+                                                                        specification, "Memory masters")
 bridge W queue                     2 x 145              flip-flops      one beat a cycle behind a registered ready
 bridge AR, AW and B queues         1 each (47, 47, 5)   flip-flops      one entry per line of four beats, so half rate is
                                                                         enough
@@ -221,8 +228,10 @@ bridge AXI R input register        1 x 137              flip-flops      register
 bridge output stage                1                    flip-flops and  one flit a cycle, data held in the RAM outputs
                                                         RAM outputs
 I/O port AR and AW split queues    2 x 74 each          flip-flops      one burst a cycle behind a registered ready (node 0)
-I/O port read entries              8 x 512 data         flip-flops      8 line reads in flight (plan)
-I/O port write entries             8 x 576              flip-flops      8 line writes in flight (plan), data and byte mask
+I/O port read entries              8 x 512 data         flip-flops      8 line reads in flight (interface specification, "DMA
+                                                                        slave")
+I/O port write entries             8 x 576              flip-flops      8 line writes in flight (interface specification, "DMA
+                                                                        slave"), data and byte mask
 I/O port W fill order              16 x 18              flip-flops      up to two runs of W data per write entry
 register block readback            1 word per tile      flip-flops      registered readback bus
 =================================  ===================  ==============  =======================================================

@@ -1,11 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in
-it. They worked concrete cases through it and reported only faults they
-could show with a failing case. A second review of the plan later added the
-cases R1 to R6. The table keeps each case, how severe it was, what was
-changed (or why nothing was), and the test or run that covers it. A test
+This table keeps the failing cases that were found by working concrete
+scenarios through the design before the RTL was written. Each case is a
+fault that could be shown with a failing sequence. A second pass over the
+design later added the cases R1 to R6. The table gives each case, how
+severe it was, what was changed (or why nothing was), and the test or run
+that covers it. A test
 named here is in a ``tests.list`` under ``dv/`` and runs in ``make test``
 unless the row says otherwise.
 

@@ -93,7 +93,8 @@ Before it was added, a bridge's read data ran through the reachability
 lookup into the bridge's own RAM read enable in one cycle. The register
 costs one cycle of latency on every packet. A directory hit's first
 message therefore reaches the router's local input 8 cycles after the
-request's head flit, which is the budget of the requirements.
+request's head flit, which is the limit given under "Latency figures" in
+the interface specification.
 
 Each class has a ``cz_ni_src`` that grants its sources round robin at packet
 boundaries. The granted source keeps the class path until its tail flit
