@@ -157,10 +157,13 @@ module cz_mem
     endcase
   end
 
+  // The W push is decoded from the data state alone, which is the same as
+  // in_take there. Through in_take, synthesis timed the same-line search
+  // into the W queue's enable.
   assign in_take  = f_valid_r && in_ready;
   assign rd_alloc = in_take && in_is_read;
   assign wr_alloc = in_take && in_is_write;
-  assign w_push   = in_take && in_state_r == IN_DATA;
+  assign w_push   = f_valid_r && in_state_r == IN_DATA && beat_ready;
 
   always_comb begin
     in_state_nxt = in_state_r;
