@@ -157,6 +157,7 @@ module cz_agent_mshr
 
   // Unblock output
   logic        [AGENT_MSHRS-1:0] r_want;
+  // Only the grant index is used
   // verilator lint_off UNUSEDSIGNAL
   logic        [AGENT_MSHRS-1:0] r_grant;
   // verilator lint_on UNUSEDSIGNAL
@@ -375,6 +376,7 @@ module cz_agent_mshr
       .o_valid    (q_grant_valid)
   );
 
+  // The count is not needed
   // verilator lint_off PINCONNECTEMPTY
   cz_fifo #(
       .WIDTH($bits(q_entry_t)),

@@ -95,6 +95,7 @@ module cz_mem_wr
   end
 
   // AW queue
+  // The queues' counts are not needed.
   // verilator lint_off PINCONNECTEMPTY
   assign aw_in = '{id: AXI_ID_W'(wr_free_id), line: i_meta.line};
 
