@@ -348,9 +348,9 @@ module cz_agent
   assign o_txr_valid = txr_valid && i_rst_n;
 
   // Error report
-  // Sources report in the cycle after their event. Two reports in one cycle
-  // are rare enough that the lower-priority one is dropped, as the tile's
-  // error record does between units.
+  // Sources report in the cycle after their event. Of two reports in one
+  // cycle only one is passed on (probe engine over trackers over responses),
+  // and the other is neither recorded nor counted by the tile's log.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;

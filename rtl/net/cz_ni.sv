@@ -1,9 +1,9 @@
 // Network interface of a tile. Every source enters through an input
 // register. Each injection class has its own source selection, which fills
 // in the source node and Y-channel bit and drops packets to unreachable
-// nodes. Class Q feeds the request router, and F and R
-// share the response router's local input flit by flit. On ejection every VC
-// is buffered like a router input and reassembled per VC for its consumer.
+// nodes. Class Q feeds the request router, and F and R share the response
+// router's local input flit by flit. On ejection every VC is buffered like a
+// router input and reassembled per VC for its consumer.
 module cz_ni
   import cz_pkg::*;
   import cz_ni_pkg::*;

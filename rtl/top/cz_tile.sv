@@ -1,10 +1,9 @@
 // One mesh tile: request and response routers, the network interface, the
 // coherence agent, the home slice, at bridge tiles the memory bridge and at
-// the I/O tile the DMA port.
-// The tile keeps its own copy of the configuration, fed by the broadcast
-// bus, and reports its first error since reset through the readback bus.
-// The node number is a strap tied off in the fabric, so one netlist serves
-// every tile of a kind.
+// the I/O tile the DMA port. The tile keeps its own copy of the
+// configuration, fed by the broadcast bus, and logs its units' errors for
+// the readback bus. The node number is a strap tied off in the fabric, so
+// one netlist serves every tile of a kind.
 module cz_tile #(
     parameter int unsigned K = 8,
     parameter bit IS_BRIDGE = 1'b0,
