@@ -24,6 +24,54 @@ stream, so 32 reads keep that stream busy for read latencies of up to about
    class R   <--- | output stage <-- Data / MemWriteAck <-- B queue <--- B
    (NI)           +--------------------------------------------------+
 
+The bridge is built from three modules. ``cz_mem`` is the top and keeps
+the packet side, and it instantiates one read path and one write path.
+Types and constants that the modules share are in ``cz_mem_pkg``.
+
+=============  ==============================================================
+module         contents
+=============  ==============================================================
+``cz_mem``     class F input register and decode, mask and W beat forming,
+               Data and MemWriteAck choice, output stage, error report
+``cz_mem_rd``  read slots, metadata RAM, AR queue, R input register, line
+               buffer, done queue, Data packet sequencer
+``cz_mem_wr``  write slots with their MemWriteAck fields, same-line check,
+               AW, W and B queues
+=============  ==============================================================
+
+The packet side decides when a message is taken and which packet goes out
+next, and the two paths own every slot, queue and RAM. A path's
+``o_ready`` covers both a free slot and room in its AR or AW queue, and
+the packet side allocates with ``i_alloc`` in the cycle it takes the
+header. The signals between the packet side and the paths are these:
+
+================  ====  ====  =================================================
+signal            path  dir   meaning
+================  ====  ====  =================================================
+i_alloc           both  in    header taken, allocate the lowest free slot
+i_meta            both  in    header fields kept for the answer (``rd_meta_t``
+                              or ``wr_meta_t``)
+o_ready           both  out   a slot is free and the AR or AW queue has room
+o_done_valid      rd    out   a complete line waits in the done queue
+o_done_err        rd    out   that line had an error response
+i_out_free        rd    in    the output stage takes a flit this cycle
+i_start           rd    in    start the Data packet of the oldest line
+o_active          rd    out   a Data packet is being read out
+o_beat, o_last    rd    out   a beat is read from the line buffer, the last one
+o_meta, o_data    rd    out   metadata RAM and line buffer read data
+i_beat_valid      wr    in    W beat from the input, with ``i_beat``
+o_beat_ready      wr    out   the W queue has room
+o_ack_valid       wr    out   a B response waits
+i_ack_start       wr    in    turn it into a MemWriteAck and free its slot
+o_ack_err         wr    out   the response was SLVERR or DECERR
+o_ack_meta        wr    out   the slot's ``src``, ``trk`` and ``line``
+================  ====  ====  =================================================
+
+The AXI ports of ``cz_mem`` are wired straight to the path that owns them.
+The RAMs' read data are outputs of the read path, so a Data packet's
+header and beats come from the RAM output registers and the
+output stage holds only the kind of flit.
+
 Every class F flit enters through a one-flit input register, and the
 decode works on the register. The register takes a flit whenever it is
 empty or its flit is taken in the same cycle, so the input still moves a
@@ -181,9 +229,12 @@ R input register  137          flops
 
 Synthesis of the bridge alone at 2.5 ns on ASAP7's slow corner (``make
 syn-unit UNIT=cz_mem``), with the line buffer in two fakeregfile_128x64
-macros and their Liberty timing, meets the clock by 587 ps by the
+macros and their Liberty timing, meets the clock by 673 ps by the
 synthesis layout estimate, with 4,291 flip-flops, of which the read
-metadata takes 2,208.
+metadata takes 2,208. Note that the W queue's push is decoded from the
+input state and the queue's ready alone. Taken through the general input
+handshake, it put the same-line search of the write slots on the path into
+the W queue, and the slack fell to 288 ps.
 
 Verification
 ------------
@@ -221,8 +272,10 @@ mem_mixed              resets, errors and strays together on eight lines
 =====================  ====================================================
 
 All ten tests pass in the simulator, and 16 further seeds of each pass too.
-The tests also run under Verilator, where they cover every line of
-``cz_mem``. Resets in the testbench last two to five cycles, because the
+The tests also run under Verilator (``dv/coverage.sh '^mem_'``), where they
+cover every branch of the three files and every line except the
+declarations of the ``p_hold`` property, which Verilator counts as lines
+that never run. Resets in the testbench last two to five cycles, because the
 simulator does not cancel a concurrent assertion attempt that starts while
 reset is asserted, and the common FIFO's stability check then fires on
 one-cycle resets.
