@@ -152,15 +152,20 @@ with slang to check that the copy builds, and then runs the test through
 the copy's ``dv/run_tests.sh``. Give row ids as arguments to run only those
 rows, active or not.
 
-A row keeps the line number it was drawn with, even after edits above it
-move the line. The runner locates the line by its old text, and where the
-text occurs more than once in the file it takes the occurrence nearest the
-recorded number. When the line has moved, the verdict also names the
-recorded line, so that a wrong match is easy to spot. For example, M14 was
-drawn at line 55 of ``cz_rtr_output.sv``, on the reset value of
-``held_r``. Its text is now at lines 58 and 64, and the runner takes line
-58, which is still the reset value. The rows that have moved so far are
-M04, M05, M07, M10, M13, M14 and M15.
+A row keeps its old text, new text and test for good. Its file and line
+number follow the text: when an edit moves the line, or a split moves it
+into another file, the row is updated to the place that holds the text now.
+The runner locates the line by its old text, and where the text occurs
+more than once in the file it takes the occurrence nearest the recorded
+number. When the line has moved since the row was last updated, the
+verdict also names the recorded line, so that a wrong match is easy to
+spot. For example, M14 was drawn at line 55 of ``cz_rtr_output.sv``, on
+the reset value of ``held_r``. Its text is now at lines 58 and 64, and the
+runner takes line 58, which is still the reset value. When the memory
+bridge was split into three files, M03 and M09 moved to ``cz_mem_rd.sv``
+and M08 stayed in ``cz_mem.sv`` at a new line. M31 to M33 were updated
+after the change to the I/O port's WRAP reads. Rows M04, M05, M07, M10,
+M13, M14 and M15 still carry the lines they were drawn with.
 
 ==============================  ===========================================  ===========
 verdict                         meaning                                      counts as
@@ -650,7 +655,7 @@ strobed beats, memory errors, stray responses and resets.
      - result
    * - M31
      - iop
-     - ``cz_iop_split.sv:185``
+     - ``cz_iop_split.sv:188``
      - data
      - ``room_r <= 8'(head_room >> head.size) - 1'b1;``
      - ``room_r <= 8'(head_room >> head.size) - 1'b0;``
@@ -658,7 +663,7 @@ strobed beats, memory errors, stray responses and resets.
      - killed
    * - M32
      - iop
-     - ``cz_iop_rd.sv:175``
+     - ``cz_iop_rd.sv:187``
      - control
      - ``if (!(alloc && alloc_idx == iop_idx_t'(i))) begin``
      - ``if (!(alloc && alloc_idx != iop_idx_t'(i))) begin``
@@ -666,7 +671,7 @@ strobed beats, memory errors, stray responses and resets.
      - killed
    * - M33
      - iop
-     - ``cz_iop_rd.sv:153``
+     - ``cz_iop_rd.sv:161``
      - data
      - ``played_r <= (played_r | finish_mask) & ~release_mask;``
      - ``played_r <= played_r;``
