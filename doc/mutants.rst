@@ -164,7 +164,7 @@ the reset value of ``held_r``. Its text is now at lines 58 and 64, and the
 runner takes line 58, which is still the reset value. When the memory
 bridge was split into three files, M03 and M09 moved to ``cz_mem_rd.sv``
 and M08 stayed in ``cz_mem.sv`` at a new line. M31 to M33 were updated
-after the change to the I/O port's WRAP reads. Rows M04, M05, M07, M10,
+after the change to the I/O port's WRAP reads. Rows M04, M05, M10,
 M13, M14 and M15 still carry the lines they were drawn with.
 
 ==============================  ===========================================  ===========
