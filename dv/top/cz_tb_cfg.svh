@@ -45,6 +45,9 @@ class cz_tb_cfg;
   bit dma_expect_decerr = 1'b0;
 `endif
   bit dma_err_strict = 1'b0;
+  // With +dma_line_once the bytes that a read burst returns from one line
+  // must all come from one version of it
+  bit dma_line_once = 1'b0;
   int dma_gap = 0;
   int dma_bp = 0;
 
@@ -71,6 +74,7 @@ class cz_tb_cfg;
     void'($value$plusargs("max_out=%d", max_out));
     void'($value$plusargs("active_tiles=%d", active_tiles));
     if ($test$plusargs("dma_err_strict")) dma_err_strict = 1'b1;
+    if ($test$plusargs("dma_line_once")) dma_line_once = 1'b1;
     void'($value$plusargs("dma_gap=%d", dma_gap));
     void'($value$plusargs("dma_bp=%d", dma_bp));
     if ($test$plusargs("bp_all")) begin

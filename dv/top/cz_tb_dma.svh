@@ -27,6 +27,11 @@ class cz_tb_dma_xfer;
   int read_err_at[cz_line_t];
   int write_err_at[cz_line_t];
 
+  // Bytes of each line that the read has returned so far
+  line_data_t line_data[cz_line_t];
+  line_strb_t line_mask[cz_line_t];
+  bit line_failed[cz_line_t];
+
   function int beats();
     return int'(ax.len) + 1;
   endfunction

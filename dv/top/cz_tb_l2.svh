@@ -67,6 +67,9 @@ class cz_tb_l2;
 
   int completed;
 
+  // Every store rewrites the whole line, so that any two versions differ
+  bit whole_line_stores;
+
   function new(int tile, int unsigned k, virtual cz_tb_l2_if vif, cz_tb_ref rm, cz_tb_cfg cfg);
     this.tile = tile;
     this.node = tile_node(k, tile);
@@ -151,7 +154,7 @@ class cz_tb_l2;
     end
     rm.check_data(tile, line, dat[line], "before store");
     data = dat[line];
-    if (chance(10)) begin
+    if (whole_line_stores || chance(10)) begin
       for (int w = 0; w < LINE_BITS / 32; w++) data[w*32+:32] = $urandom;
     end else begin
       word = $urandom_range(LINE_BITS / 64 - 1);

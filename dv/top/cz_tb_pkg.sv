@@ -29,6 +29,19 @@ package cz_tb_pkg;
     return int'(node.y) * k + int'(node.x);
   endfunction
 
+  // ReadOnce heads that the NIs hand to their homes, by line. The monitor in
+  // tb_top counts them.
+  int unsigned readonce_heads[cz_line_t];
+
+  function automatic void readonce_seen(cz_line_t line);
+    if (readonce_heads.exists(line)) readonce_heads[line]++;
+    else readonce_heads[line] = 1;
+  endfunction
+
+  function automatic int unsigned readonce_count(cz_line_t line);
+    return readonce_heads.exists(line) ? readonce_heads[line] : 0;
+  endfunction
+
   // One core operation given to an L2 model
   class cz_tb_op;
     int                             id;

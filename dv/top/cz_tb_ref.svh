@@ -674,7 +674,52 @@ class cz_tb_ref;
             x.beat_lanes(n),
             gold(line)
             ));
+    end else if (cfg.dma_line_once) begin
+      dma_line_version(x, line, data, mask);
     end
+  endfunction
+
+  // The port reads each line of a burst once, so the bytes that a burst has
+  // returned from one line must all equal one value the line has held since
+  // the burst was accepted. A chunk returned twice must come back the same.
+  function void dma_line_version(cz_tb_dma_xfer x, cz_line_t line, line_data_t data,
+                                 line_strb_t mask);
+    line_data_t seen;
+    line_strb_t seen_mask;
+    bit ok;
+    if (x.line_failed.exists(line)) return;
+    if (!x.line_mask.exists(line)) begin
+      x.line_data[line] = data;
+      x.line_mask[line] = mask;
+      return;
+    end
+    seen_mask = x.line_mask[line] | mask;
+    if (!same_bytes(x.line_data[line], data, x.line_mask[line] & mask)) begin
+      error($sformatf(
+            "DMA %s: line %h returned a chunk twice with different data", x.describe(), line));
+      x.line_failed[line] = 1'b1;
+      return;
+    end
+    seen = merge(x.line_data[line], data, mask);
+    ok = 1'b0;
+    for (int v = x.hist_start[line]; v < hist[line].size() && !ok; v++) begin
+      ok = same_bytes(hist[line][v], seen, seen_mask);
+    end
+    if (!ok) ok = search(line, seen, seen_mask, 1'b1);
+    if (!ok) begin
+      error($sformatf(
+            "DMA %s: beats of line %h come from more than one version: %h on bytes %h",
+            x.describe(),
+            line,
+            seen,
+            seen_mask
+            ));
+      x.line_failed[line] = 1'b1;
+      return;
+    end
+    x.line_data[line] = seen;
+    x.line_mask[line] = seen_mask;
+    hit("dma_read_line_one_version");
   endfunction
 
   function void dma_read_done(cz_tb_dma_xfer x);

@@ -172,6 +172,23 @@ module tb_top #(
     `include "cz_tb_top_die.svh"
   end
 
+  // ReadOnce heads handed to each home by its NI. Sampled on the falling
+  // edge, where the handshake of the next rising edge is settled.
+  for (genvar y = 0; y < K; y++) begin : g_ro_row
+    for (genvar x = 0; x < K; x++) begin : g_ro_col
+      always @(negedge clk) begin
+        cz_flit_t flit;
+        cz_hdr_t  header;
+        flit = u_dut.g_row[y].g_col[x].u_tile.u_ni.o_home_q_flit;
+        if (rst_n === 1'b1 && u_dut.g_row[y].g_col[x].u_tile.u_ni.o_home_q_valid === 1'b1 &&
+            u_dut.g_row[y].g_col[x].u_tile.u_ni.i_home_q_ready === 1'b1 && flit.head === 1'b1) begin
+          header = cz_hdr_t'(flit.payload);
+          if (header.msg == MSG_READONCE) cz_tb_pkg::readonce_seen(header.line);
+        end
+      end
+    end
+  end
+
   // Test program
   initial begin
     cz_tb_cfg   cfg;
