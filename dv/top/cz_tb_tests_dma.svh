@@ -15,6 +15,8 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
       "dma_reset": t_dma_reset();
       "random_mix": t_random_mix();
       "model_check": t_model_check();
+      "dma_wrap": t_dma_wrap();
+      "dma_write_ids": t_dma_write_ids();
       default: super.run_more(name, found);
     endcase
   endtask
@@ -487,6 +489,160 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
     rm.restart();
     rm.touched.delete();
     env.dma.next_seq = 0;
+  endtask
+
+  // WRAP reads that start inside a line while an L2 writes new versions of
+  // that line. Shapes are beats and AxSIZE: one line, then two, then four.
+  task t_dma_wrap();
+    int shapes[8][2] = '{'{2, 2}, '{2, 4}, '{4, 4}, '{8, 3}, '{16, 2}, '{8, 4}, '{16, 3}, '{16, 4}};
+    env.configure();
+    for (int round = 0; round < cfg.ops; round++) begin
+      foreach (shapes[s]) begin
+        for (int mode = 0; mode < 2; mode++) dma_wrap_case(shapes[s][0], shapes[s][1], mode == 1);
+      end
+    end
+    env.finish();
+  endtask
+
+  // One WRAP read. The tile that writes the first line either holds it in M
+  // before the read or takes it with a GetM that races the read.
+  task dma_wrap_case(int beats, int size, bit getm_race);
+    int unsigned bytes;
+    int unsigned container;
+    int span;
+    int step;
+    int tile;
+    int waited;
+    cz_line_t base;
+    cz_line_t first;
+    logic [PADDR_W-1:0] addr;
+    int unsigned prior[cz_line_t];
+    cz_tb_dma_xfer x;
+    cz_tb_op stores[$];
+    bit raced;
+    bit counts_ok;
+    string name;
+
+    bytes = 1 << size;
+    container = bytes * beats;
+    span = container > LINE_BYTES ? container / LINE_BYTES : 1;
+    name = $sformatf("dma_wrap_b%0d_l%0d", beats, span);
+
+    // Fresh lines for the container, and a first beat that is neither at a
+    // line boundary nor at the start of the container
+    base = new_line() & ~cz_line_t'(span - 1);
+    for (int i = 0; i < span; i++) used[base+cz_line_t'(i)] = 1'b1;
+    do step = $urandom_range(beats - 1, 1); while ((step * bytes) % LINE_BYTES == 0);
+    addr = line_addr(base) + PADDR_W'(step * bytes);
+    if (container < LINE_BYTES) begin
+      addr += PADDR_W'(container * $urandom_range(LINE_BYTES / container - 1));
+    end
+    first = cz_line_t'(addr >> OFFSET_W);
+    tile  = $urandom_range(env.tiles - 1);
+    for (int i = 0; i < span; i++) prior[base+cz_line_t'(i)] = readonce_count(base + cz_line_t'(i));
+
+    // The read, with stores to the first line until its last beat
+    if (!getm_race) store(tile, first, FILL_M);
+    env.l2[tile].whole_line_stores = 1'b1;
+    x = env.dma.read_start(AXI_ID_W'($urandom), addr, beats - 1, AXI_BURST_WRAP, size);
+    if (getm_race) env.wait_cycles($urandom_range(12));
+    waited = 0;
+    while (!x.done && waited < env.dma.timeout) begin
+      if (stores.size() == 0 || stores[$].done) stores.push_back(start(tile, OP_STORE, first));
+      env.wait_cycles($urandom_range(3, 1));
+      waited++;
+    end
+    env.dma.wait_xfer(x);
+    if (stores.size() > 0) env.wait_op(stores[$]);
+    env.l2[tile].whole_line_stores = 1'b0;
+    raced = 1'b0;
+    foreach (stores[i]) begin
+      raced |= stores[i].done && stores[i].done_cycle > x.accept_cycle &&
+          stores[i].done_cycle < x.done_cycle;
+    end
+
+    // One ReadOnce per line of the container, none without the I/O port
+    env.wait_cycles(100);
+    counts_ok = 1'b1;
+    foreach (prior[line]) begin
+      int unsigned seen;
+      int unsigned expect_count;
+      seen = readonce_count(line) - prior[line];
+      expect_count = cfg.dma_expect_decerr ? 0 : 1;
+      if (seen != expect_count) begin
+        counts_ok = 1'b0;
+        rm.error(
+            $sformatf(
+            "DMA %s: %0d ReadOnce for line %h, expected %0d", x.describe(), seen, line, expect_count
+            ));
+      end
+    end
+    if (x.done && !x.dropped && counts_ok) begin
+      rm.hit(name);
+      rm.hit("dma_wrap_readonce_counted");
+      if (raced) rm.hit({name, "_raced"});
+    end
+    evict(tile, first);
+  endtask
+
+  // Two writes of different AWIDs to the same two lines, back to back. Home
+  // may take them in either order, but each line write is whole, so a line
+  // must end as one order or the other leaves it. The golden model keeps
+  // writes of one line in AXI order, so these lines are checked here alone.
+  task t_dma_write_ids();
+    env.configure();
+    for (int round = 0; round < cfg.ops; round++) begin
+      cz_line_t base;
+      int owner;
+      line_data_t old[2];
+      cz_tb_dma_xfer writes[2];
+      base = new_line() & ~cz_line_t'(1);
+      used[base+1] = 1'b1;
+      owner = round % 3 == 0 ? -1 : $urandom_range(env.tiles - 1);
+      if (owner >= 0) store(owner, base + cz_line_t'(round % 2), FILL_M);
+      for (int i = 0; i < 2; i++) begin
+        old[i] = rm.gold(base + cz_line_t'(i));
+        rm.poison(base + cz_line_t'(i), "writes of two AWIDs checked by the test");
+      end
+      // Each burst starts in the first line and ends in the second
+      for (int i = 0; i < 2; i++) begin
+        int chunk;
+        int len;
+        logic [PADDR_W-1:0] addr;
+        chunk = $urandom_range(3);
+        addr = line_addr(base) + PADDR_W'(16 * chunk);
+        len = $urandom_range(7 - chunk, 4 - chunk);
+        writes[i] =
+            env.dma.write_start(5'(2 * round + i), addr, len, AXI_BURST_INCR, 4, round % 4 < 2);
+      end
+      foreach (writes[i]) env.dma.wait_xfer(writes[i]);
+      env.wait_idle();
+      for (int i = 0; i < 2; i++) begin
+        cz_line_t line;
+        line_data_t data[2];
+        line_strb_t strb[2];
+        line_data_t in_order;
+        line_data_t reversed;
+        line_data_t seen;
+        line = base + cz_line_t'(i);
+        foreach (writes[w]) rm.dma_line_piece(writes[w], line, data[w], strb[w]);
+        in_order = rm.merge(rm.merge(old[i], data[0], strb[0]), data[1], strb[1]);
+        reversed = rm.merge(rm.merge(old[i], data[1], strb[1]), data[0], strb[0]);
+        seen = env.mem.read(line);
+        if (seen === in_order) rm.hit("dma_write_ids_in_order");
+        else if (seen === reversed) rm.hit("dma_write_ids_reversed");
+        else
+          rm.error($sformatf(
+                   "line %h after two writes of different AWIDs: %h, expected %h or %h",
+                   line,
+                   seen,
+                   in_order,
+                   reversed
+                   ));
+        if (strb[0] & strb[1]) rm.hit("dma_write_ids_overlap");
+      end
+    end
+    env.finish();
   endtask
 
   // Random DMA bursts over a line pool while the L2s work on it
