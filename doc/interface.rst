@@ -365,9 +365,10 @@ the new bytes reach memory.
 
 The port cuts every burst into line runs. A run is a maximal sequence of
 consecutive beats of the burst whose addresses fall in one 64-byte line.
-The port reads each run of a read burst as a whole line, and it writes
-every line that a write burst touches once, as a whole line. Up to 8 line
-reads and 8 line writes are in flight at once. The AR and AW channels each
+The port reads every line that a read burst touches once, as a whole line,
+and returns every run of that line from that copy. It writes every line
+that a write burst touches once, as a whole line. Up to 8 line reads and 8
+line writes are in flight at once. The AR and AW channels each
 hold two bursts that have not yet been cut, so the port can accept AR and
 AW while all its line reads and writes are busy.
 
@@ -392,9 +393,9 @@ Some examples with 16-byte beats:
   line 0x40) with beats at 0x1020, 0x1030, 0x1000 and 0x1010.
 * WRAP at 0x1050 with ARLEN 7 has a 128-byte container (lines 0x41 and
   0x40) and gives three runs: 0x1050 to 0x1070, then 0x1000 to 0x1030, then
-  0x1040. A read reads line 0x41 twice, once for the first run and once for
-  the last. A write with the same AW writes line 0x41 once, with the bytes
-  of both runs, after the last beat.
+  0x1040. A read reads line 0x41 once and returns both its runs from that
+  copy. A write with the same AW writes line 0x41 once, with the bytes of
+  both runs, after the last beat.
 
 The port does not serve these bursts:
 
@@ -419,9 +420,9 @@ Reads
 
 The R beat of an address carries the whole 16-byte chunk of the line that
 holds the address, on all 16 byte lanes, whatever the size of the beat.
-Each run is read with one ReadOnce, so every beat of a run comes from one
-copy of the line, taken at one moment between the acceptance of the AR and
-the beat.
+Each line of a burst is read with one ReadOnce, so every beat that falls in
+that line comes from one copy of the line, taken at one moment between the
+acceptance of the AR and the first of those beats.
 
 Bursts with one ARID return their beats in the order in which the bursts
 were accepted. Bursts with different ARIDs may return in any order, and
@@ -486,8 +487,11 @@ Where DMA requests meet
 =============================================  =================================================
 case                                           outcome
 =============================================  =================================================
-DMA read and an L2 store to the line           the run returns the line before or after the
-                                               store, never a mix within one 16-byte beat
+DMA read and an L2 store or AMO to the line    every beat of the burst in that line returns
+                                               the line before the store, or every one after
+DMA read or write and a writeback of the line  the read returns the data the PutE or PutM
+                                               carries. The write's bytes end over that data,
+                                               whichever reaches home first
 DMA write and an L2 access to the line         serialized at the home in arrival order, which
                                                is free
 DMA read and DMA write to one line             no order unless the read is issued after the
@@ -495,9 +499,9 @@ DMA read and DMA write to one line             no order unless the read is issue
 two DMA writes to one line, one AWID           performed in AW order
 two DMA writes to one line, different AWIDs    performed in either order, each line whole, so
                                                every byte ends with one of the two values
-lines of one burst                             each read run and each line write is atomic,
-                                               the burst is not. Runs can see different
-                                               versions of memory
+lines of one burst                             each line read and each line write is atomic,
+                                               the burst is not. Different lines can see
+                                               different versions of memory
 =============================================  =================================================
 
 Builds without the I/O port
@@ -837,6 +841,8 @@ AMO and other requests to one line         serialized at home in arrival order, 
                                            reads the value the earlier requests left.
 AMO from an L2 that holds the line         PROBE_INV for the line before FILL_AMO
 request to a set with a retired way        hit: served. Miss: error fill, see Fills.
+directory victim of a line L2s hold        PROBE_INV to every copy, and M data is written to memory.
+                                           A later request for the line misses as usual
 unreachable destination                    message dropped and logged, its transaction does not finish
 two writes or a read and a write to one    never outstanding together on the memory masters
 line in memory
