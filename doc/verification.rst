@@ -137,7 +137,10 @@ those are performed in order. Two writes of different AWIDs never share a
 line while pending, so the model knows their order. A DMA read beat must
 equal, on all 16 bytes of its chunk, one value that its line held between
 the AR handshake and the beat, so a read may return the value before or
-after a concurrent store or DMA write, never a mix within the beat. FIXED
+after a concurrent store or DMA write, never a mix within the beat. With
+``+dma_line_once`` (the WRAP tests) the bytes that one burst returns from
+one line must also equal one such value together, because the port reads
+each line of a burst once. FIXED
 bursts expect SLVERR, exclusive accesses OKAY. A beat of a line whose
 memory read failed expects SLVERR with zero data, and a write to a line
 whose memory write failed expects SLVERR on B. A line that a failed write
@@ -240,6 +243,19 @@ top_mix_bp_k3             3      the same at K = 3
 top_model_check_k2        2      the reference model alone on made-up events: AMO answers out of
                                  order, a copy showing a DMA write and an AMO before either is
                                  answered, a later write on an AWID applying the earlier one
+top_dma_wrap_k2           2      WRAP reads of 2, 4, 8 and 16 beats that start inside a line, with
+                                 containers of one, two and four lines, while an L2 writes a whole new
+                                 line to the first line every one to three cycles (it holds the line
+                                 in M before the read, or takes it with a GetM that races the read).
+                                 Each line must get exactly one ReadOnce, counted at every NI's home
+                                 request stream (``o_home_q_valid`` and ``i_home_q_ready``)
+top_dma_wrap_k3           3      the same at K = 3 with backpressure on every port
+top_dma_wrap_decerr_k2,   2, 3   the same in the build without the I/O port: DECERR on every beat and
+top_dma_wrap_decerr_k3           no ReadOnce
+top_dma_write_ids_k2      2      two writes of different AWIDs to the same two lines, full or partial,
+                                 some lines in M at an L2. Each line must end as one order of the two
+                                 writes leaves it (the golden model keeps one order, so the test
+                                 checks these lines itself)
 top_victim_upgrade_k3     3      a directory victim whose sharer has an Upgrade in flight, once with a
                                  pointer entry and once with a coarse entry (see "Victims and recalls")
 top_put_cross_recall_k3   3      PutM crossing a forwarded GetM, PutE crossing a forwarded GetS and
@@ -502,6 +518,15 @@ dma_first_cycle_after_reset,            burst from the first cycle after reset d
 dma_reset_in_traffic                    recovery after reset in DMA traffic
 dma_mixed_with_l2, dma_write_applied    DMA and L2 traffic on one pool                   top_mix_bp_*
 model_checked                           the model's ordering rules gave no error         top_model_check_k2
+dma_wrap_b*_l*                          WRAP read of 2, 4, 8 or 16 beats over 1, 2 or 4  top_dma_wrap_*
+                                        lines, one ReadOnce per line
+dma_wrap_b*_l*_raced                    the same with a store to its first line between  top_dma_wrap_*
+                                        the AR handshake and the last beat
+dma_wrap_readonce_counted               ReadOnce count of a WRAP read checked            top_dma_wrap_*
+dma_read_line_one_version               the beats of a burst in one line matched one     top_dma_wrap_k2,
+                                        version of the line                              top_dma_wrap_k3
+dma_write_ids_in_order,                 two writes of different AWIDs left a line as     top_dma_write_ids_k2
+dma_write_ids_overlap                   their AW order does, and wrote the same bytes
 recall_probe, victim_recalled           recall probe at an L2, new victim                top_victims_bp_k2,
                                                                                          top_victims_bp_k3
 victim_recall_on_pending_upgrade_*      recall reached an L2 whose Upgrade of the        top_victim_upgrade_k3
