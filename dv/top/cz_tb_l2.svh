@@ -420,6 +420,11 @@ class cz_tb_l2;
       end
       FILL_AMO: begin
         op.amo_old = data[63:0];
+        // Home recalls every copy before it answers, the requester's own too
+        if (!err && !cfg.amo_expect_err && state_of(line) != L2_STATE_I) begin
+          rm.error($sformatf(
+                   "tile %0d line %h: FILL_AMO while the L2 still holds the line", tile, line));
+        end
         rm.amo_result(tile, line, err, data[63:0]);
       end
       default: ;
