@@ -836,6 +836,8 @@ probe and fill for one line at one L2      never presented together. A probe aft
 probe for a line whose Put waits           L2 answers from the line it kept, the Put is then discarded
 probe for a line with a request pending    answered from the L2's present state (I for a GetS or GetM)
 PutM crossing another tile's GetM          the other tile gets the PutM's data, the PutM is discarded
+request for a line after its own Put       waits in the fabric until home acknowledges the Put, then
+                                           is served as usual
 Upgrade whose S copy was invalidated       completes with FILL_M and current data
 AMO and other requests to one line         serialized at home in arrival order, which is free. The AMO
                                            reads the value the earlier requests left.
