@@ -489,9 +489,10 @@ case                                           outcome
 =============================================  =================================================
 DMA read and an L2 store or AMO to the line    every beat of the burst in that line returns
                                                the line before the store, or every one after
-DMA read or write and a writeback of the line  the read returns the data the PutE or PutM
-                                               carries. The write's bytes end over that data,
-                                               whichever reaches home first
+DMA read or write and a writeback of the line  the data of the PutE or PutM is the line's
+                                               value until another access changes it. A read
+                                               returns that data and a write's bytes end over
+                                               it, whichever reaches home first
 DMA write and an L2 access to the line         serialized at the home in arrival order, which
                                                is free
 DMA read and DMA write to one line             no order unless the read is issued after the
