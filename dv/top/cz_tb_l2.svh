@@ -67,6 +67,9 @@ class cz_tb_l2;
 
   int completed;
 
+  // Every store rewrites the whole line, so that any two versions differ
+  bit whole_line_stores;
+
   function new(int tile, int unsigned k, virtual cz_tb_l2_if vif, cz_tb_ref rm, cz_tb_cfg cfg);
     this.tile = tile;
     this.node = tile_node(k, tile);
@@ -151,7 +154,7 @@ class cz_tb_l2;
     end
     rm.check_data(tile, line, dat[line], "before store");
     data = dat[line];
-    if (chance(10)) begin
+    if (whole_line_stores || chance(10)) begin
       for (int w = 0; w < LINE_BITS / 32; w++) data[w*32+:32] = $urandom;
     end else begin
       word = $urandom_range(LINE_BITS / 64 - 1);
@@ -417,6 +420,11 @@ class cz_tb_l2;
       end
       FILL_AMO: begin
         op.amo_old = data[63:0];
+        // Home recalls every copy before it answers, the requester's own too
+        if (!err && !cfg.amo_expect_err && state_of(line) != L2_STATE_I) begin
+          rm.error($sformatf(
+                   "tile %0d line %h: FILL_AMO while the L2 still holds the line", tile, line));
+        end
         rm.amo_result(tile, line, err, data[63:0]);
       end
       default: ;
