@@ -138,10 +138,10 @@ line while pending, so the model knows their order. A DMA read beat must
 equal, on all 16 bytes of its chunk, one value that its line held between
 the AR handshake and the beat, so a read may return the value before or
 after a concurrent store or DMA write, never a mix within the beat. With
-``+dma_line_once`` (the WRAP tests) the bytes that one burst returns from
-one line must also equal one such value together, because the port reads
-each line of a burst once. FIXED
-bursts expect SLVERR, exclusive accesses OKAY. A beat of a line whose
+``+dma_line_once``, which every test with DMA reads sets, the bytes that
+one burst returns from one line must also equal one such value together,
+because the port reads each line of a burst once. FIXED bursts expect
+SLVERR, exclusive accesses OKAY. A beat of a line whose
 memory read failed expects SLVERR with zero data, and a write to a line
 whose memory write failed expects SLVERR on B. A line that a failed write
 touched is left out of the data checks, because whether it reached memory
