@@ -11,8 +11,10 @@ module cz_home
     parameter int unsigned K = 8,
     // The slice's own size hides the package's default on purpose.
     // verilator lint_off VARHIDDEN
-    parameter int unsigned DIR_SETS = 512
+    parameter int unsigned DIR_SETS = 512,
     // verilator lint_on VARHIDDEN
+    // Pointers before an entry turns coarse, fewer only in proofs
+    parameter int unsigned SHARER_PTRS = DIR_PTRS
 ) (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -320,8 +322,9 @@ module cz_home
 
   // Pipeline
   cz_home_pipe #(
-      .K       (K),
-      .DIR_SETS(DIR_SETS)
+      .K          (K),
+      .DIR_SETS   (DIR_SETS),
+      .SHARER_PTRS(SHARER_PTRS)
   ) u_pipe (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),

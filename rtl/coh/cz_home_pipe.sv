@@ -11,8 +11,9 @@ module cz_home_pipe
 #(
     parameter int unsigned K = 8,
     // verilator lint_off VARHIDDEN
-    parameter int unsigned DIR_SETS = 512
+    parameter int unsigned DIR_SETS = 512,
     // verilator lint_on VARHIDDEN
+    parameter int unsigned SHARER_PTRS = DIR_PTRS
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -320,8 +321,9 @@ module cz_home_pipe
   assign victim_entry4 = s4_row_r[victim_way4];
 
   cz_home_action #(
-      .K    (K),
-      .TAG_W(TAG_W)
+      .K          (K),
+      .TAG_W      (TAG_W),
+      .SHARER_PTRS(SHARER_PTRS)
   ) u_action (
       .i_req           (s4_req_r),
       .i_fix           (fix4),
