@@ -15,7 +15,8 @@ module cz_rtr_prop_fv #(
     input  logic [                  3:0]                                 i_nbr_pf,
     input  logic [ cz_pkg::MAX_NODES-1:0][1:0]                           i_usable,
     output logic                                                         o_env_ok,
-    output logic [                 10:0]                                 o_ok
+    output logic [                 10:0]                                 o_ok,
+    output logic [                  9:0]                                 o_inv_ok
 );
 
   import cz_pkg::*;
@@ -42,8 +43,26 @@ module cz_rtr_prop_fv #(
   count_t     down_fill_r   [NUM_PORTS] [NUM_VC];
   logic       out_packet_r  [NUM_PORTS] [NUM_VC];
 
+  // Payload bits the router reads, and the markers
+  // Every other payload bit is held at zero. The router only carries those
+  // bits, and without them the input buffers shrink from 130 to 15 bits a
+  // slot, which is what lets the unbounded proofs finish.
+  function automatic cz_payload_t kept_bits();
+    cz_hdr_t hdr;
+    hdr = '0;
+    hdr.dst = '1;
+    hdr.ybit = 1'b1;
+    hdr.route = '1;
+    return cz_payload_t'(hdr) | cz_payload_t'(2'b11);
+  endfunction
+
+  localparam cz_payload_t KEPT = kept_bits();
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_unpack
-    assign in_link[p] = cz_link_t'(i_links[p]);
+    always_comb begin
+      in_link[p] = cz_link_t'(i_links[p]);
+      in_link[p].flit.payload &= KEPT;
+    end
     assign out_credit[p] = cz_credit_t'(i_credits[p]);
   end
 
@@ -463,6 +482,188 @@ module cz_rtr_prop_fv #(
       end
     end
   end
+
+  // Invariants for induction
+  // They hold in every state that reset leads to, and the k-induction tasks
+  // assert them beside the properties so that the induction step starts
+  // only from such states. Each ties the harness's own counters, flags and
+  // marker positions to the router's buffers, credits and held VCs.
+  cz_flit_t            vc_slot     [NUM_PORTS][NUM_VC][VC_DEPTH];
+  logic     [1:0]      vc_rd       [NUM_PORTS][NUM_VC];
+  logic                vc_active   [NUM_PORTS][NUM_VC];
+  cz_port_e            vc_out_port [NUM_PORTS][NUM_VC];
+  logic     [VC_W-1:0] vc_held_vc  [NUM_PORTS][NUM_VC];
+  logic                held        [NUM_PORTS][NUM_VC];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_state
+    for (genvar v = 0; v < NUM_VC; v++) begin : g_vc
+      assign vc_rd[p][v] = u_dut.g_input[p].u_input.rd_ptr_r[v];
+      assign vc_active[p][v] = u_dut.g_input[p].u_input.active_r[v];
+      assign vc_out_port[p][v] = u_dut.g_input[p].u_input.out_port_r[v];
+      assign vc_held_vc[p][v] = VC_W'(u_dut.g_request[p].g_vc[v].held_vc);
+      assign held[p][v] = u_dut.g_output[p].u_output.held_r[v];
+      for (genvar s = 0; s < VC_DEPTH; s++) begin : g_slot
+        assign vc_slot[p][v][s] = u_dut.g_input[p].u_input.slots_r[v][s];
+      end
+    end
+  end
+
+  // Round-robin pointers of the five-way arbiters inside their range
+  logic [NUM_PORTS-1:0] sa_ptr_ok;
+  logic [NUM_PORTS-1:0][NUM_VC-1:0] va_ptr_ok;
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_ptr
+    assign sa_ptr_ok[o] = 32'(u_dut.u_salloc.g_out[o].u_arb.ptr_r) < NUM_PORTS;
+    for (genvar u = 0; u < NUM_VC; u++) begin : g_vc
+      assign va_ptr_ok[o][u] = 32'(u_dut.u_valloc.g_out_port[o].g_out_vc[u].u_arb.ptr_r) < NUM_PORTS;
+    end
+  end
+
+  // Flit at a position of an input VC, counted from the front
+  function automatic cz_flit_t flit_at(input cz_flit_t slots[VC_DEPTH], input logic [1:0] rd,
+                                       input int unsigned pos);
+    int unsigned index;
+    index = 32'(rd) + pos;
+    if (index >= VC_DEPTH) index = index - VC_DEPTH;
+    return slots[index];
+  endfunction
+
+  // Whether the downstream buffer of an output VC is inside a packet, with
+  // the flit in the link register counted
+  function automatic logic open_at(input cz_link_t link, input logic out_open,
+                                   input logic [VC_W-1:0] vc);
+    return link.valid && link.vc == vc ? !link.flit.tail : out_open;
+  endfunction
+
+  logic [9:0] inv;
+
+  always_comb begin
+    inv = '1;
+
+    // Input VCs: credit loop, packet structure, routes, marker positions
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned v = 0; v < NUM_VC; v++) begin
+        automatic int unsigned count = 32'(vc_count[p][v]);
+        automatic logic pending = in_credit[p].valid && in_credit[p].vc == VC_W'(v);
+        automatic logic here = a_port_r == cz_port_e'(p) && a_vc_r == VC_W'(v);
+        automatic cz_flit_t front = flit_at(vc_slot[p][v], vc_rd[p][v], 0);
+
+        if (vc_rd[p][v] >= 2'(VC_DEPTH) || count > VC_DEPTH) inv[0] = 1'b0;
+        if (32'(up_credits_r[p][v]) + count + 32'(pending) != VC_DEPTH) inv[0] = 1'b0;
+
+        for (int unsigned k = 0; k < VC_DEPTH; k++) begin
+          automatic cz_flit_t flit = flit_at(vc_slot[p][v], vc_rd[p][v], k);
+          automatic cz_route_t route = cz_hdr_route(flit.payload);
+          automatic cz_node_t dst = cz_hdr_dst(flit.payload);
+          automatic mark_t mark = mark_t'(flit.payload[1:0]);
+          automatic logic is_a = a_buf_r && here && 32'(a_pos_r) == k;
+          automatic logic is_b = b_buf_r && here && 32'(b_pos_r) == k;
+          if (k < count) begin
+            if (k + 1 < count && flit.tail != flit_at(vc_slot[p][v], vc_rd[p][v], k + 1).head) begin
+              inv[1] = 1'b0;
+            end
+            if (k + 1 == count && flit.tail == in_packet_r[p][v]) inv[1] = 1'b0;
+            if (flit.head && (32'(route.pref) >= NUM_PORTS || 32'(route.alt) >= NUM_PORTS
+                              || !cz_productive(NODE, dst, route.pref)
+                              || !cz_productive(NODE, dst, route.alt))) begin
+              inv[2] = 1'b0;
+            end
+            if (mark == 2'b11 || (mark == MARK_A) != is_a || (mark == MARK_B) != is_b) begin
+              inv[3] = 1'b0;
+            end
+            if (is_a && (flit.head != a_head_r || flit.tail != a_tail_r
+                         || a_head_r && dst != a_dst_r)) begin
+              inv[3] = 1'b0;
+            end
+          end
+        end
+
+        if (count == 0 && in_packet_r[p][v] != vc_active[p][v]) inv[1] = 1'b0;
+        if (count != 0 && !vc_active[p][v] && !front.head) inv[1] = 1'b0;
+
+        // A held output VC is open exactly once the holder's head has left
+        if (vc_active[p][v]) begin
+          automatic cz_port_e o = vc_out_port[p][v];
+          automatic logic [VC_W-1:0] u = vc_held_vc[p][v];
+          automatic logic head_left = !(count != 0 && front.head);
+          if (count != 0 && front.head && front.tail) inv[4] = 1'b0;
+          if (32'(o) >= NUM_PORTS || !held[o][u[VC_IDX_W-1:0]]) inv[4] = 1'b0;
+          if (open_at(out_link[o], out_packet_r[o][u[VC_IDX_W-1:0]], u) != head_left) begin
+            inv[4] = 1'b0;
+          end
+          if (!head_left && (!cz_productive(NODE, cz_hdr_dst(front.payload), o)
+                             || cz_is_y_port(o) && u[0] != cz_hdr_ybit(front.payload))) begin
+            inv[4] = 1'b0;
+          end
+        end
+      end
+    end
+
+    if (!(&sa_ptr_ok) || !(&va_ptr_ok)) inv[5] = 1'b0;
+
+    // Output VCs: credit loop and one holder for every held VC
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      if (out_link[o].valid && 32'(out_link[o].vc) >= NUM_VC) inv[5] = 1'b0;
+      for (int unsigned u = 0; u < NUM_VC; u++) begin
+        automatic int unsigned holders = 0;
+        automatic logic in_link = out_link[o].valid && out_link[o].vc == VC_W'(u);
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          for (int unsigned v = 0; v < NUM_VC; v++) begin
+            if (vc_active[p][v] && vc_out_port[p][v] == cz_port_e'(o)
+                && vc_held_vc[p][v] == VC_W'(u)) begin
+              holders++;
+            end
+          end
+        end
+        if (holders > 1 || (holders == 1) != held[o][u]) inv[5] = 1'b0;
+        if (open_at(out_link[o], out_packet_r[o][u], VC_W'(u)) && !held[o][u]) inv[6] = 1'b0;
+        if (32'(credits[o][u]) + 32'(down_fill_r[o][u]) + 32'(in_link) != VC_DEPTH) inv[7] = 1'b0;
+      end
+    end
+
+    // Tracked flits
+    if (!a_in_r && (after_a_r || a_buf_r || a_read_r || a_out_r || b_in_r)) inv[8] = 1'b0;
+    if (a_in_r && !a_out_r && a_buf_r == a_read_r) inv[8] = 1'b0;
+    if (a_out_r && (a_buf_r || a_read_r)) inv[8] = 1'b0;
+    if (!b_in_r && (b_buf_r || b_read_r || b_out_r)) inv[8] = 1'b0;
+    if (b_in_r && !b_out_r && b_buf_r == b_read_r) inv[8] = 1'b0;
+    if (b_out_r && (b_buf_r || b_read_r || !a_out_r)) inv[8] = 1'b0;
+    if (b_read_r && !a_out_r) inv[8] = 1'b0;
+    if (b_buf_r && !a_buf_r && b_pos_r != '0) inv[8] = 1'b0;
+    if (after_a_r && (b_in_r || (a_buf_r ? a_pos_r + 1'b1 != a_vc_count : a_vc_count != '0))) begin
+      inv[8] = 1'b0;
+    end
+    if (between_r && (!a_out_r || b_out_r)) inv[8] = 1'b0;
+    if (a_in_r && (32'(a_vc_r) >= NUM_VC || 32'(a_port_r) >= NUM_PORTS)) inv[8] = 1'b0;
+    if (a_out_r && (32'(a_out_vc_r) >= NUM_VC || 32'(a_out_port_r) >= NUM_PORTS)) inv[8] = 1'b0;
+    for (int unsigned o = 0; o < NUM_PORTS; o++) begin
+      if (between_r && !a_tail_r && (after_a_r || b_in_r) && cz_port_e'(o) == a_out_port_r
+          && out_link[o].valid
+          && out_link[o].vc == a_out_vc_r && out_mark[o] != MARK_B) begin
+        inv[9] = 1'b0;
+      end
+    end
+
+    // Inside a packet, A's input VC keeps A's output VC until B has left
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned v = 0; v < NUM_VC; v++) begin
+        if (a_port_r == cz_port_e'(p) && a_vc_r == VC_W'(v) && !a_tail_r) begin
+          if (a_out_r && !b_out_r && (after_a_r || b_in_r) && !between_r) inv[9] = 1'b0;
+          if (a_out_r && (after_a_r || b_buf_r)
+              && (!vc_active[p][v] || vc_out_port[p][v] != a_out_port_r
+                  || vc_held_vc[p][v] != a_out_vc_r)) begin
+            inv[9] = 1'b0;
+          end
+          if (a_read_r && (!vc_active[p][v] || !a_seen[vc_out_port[p][v]]
+                           || out_link[vc_out_port[p][v]].vc != vc_held_vc[p][v])) begin
+            inv[9] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_inv_ok = inv;
 
   assign o_ok = {
     grant_ok, order_ok, follow_ok, hold_ok, b_ok, a_ok, packet_ok, ybit_ok, productive_ok, fill_ok,

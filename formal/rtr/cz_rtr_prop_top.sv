@@ -14,7 +14,10 @@ module cz_rtr_prop_top #(
 
   logic        env_ok;
   logic [10:0] ok;
-  // The proof needs one known register to mark its first cycle.
+  logic [ 9:0] inv_ok;
+  // The proof needs one known register to mark its first cycle. Properties
+  // are checked in reset cycles too, so that a reset inside an induction
+  // window does not leave a step without its hypothesis.
   logic        first_r = 1'b1;
 
   cz_rtr_prop_fv u_fv (
@@ -25,7 +28,8 @@ module cz_rtr_prop_top #(
       .i_nbr_pf (i_nbr_pf),
       .i_usable (i_usable),
       .o_env_ok (env_ok),
-      .o_ok     (ok)
+      .o_ok     (ok),
+      .o_inv_ok (inv_ok)
   );
 
   always_ff @(posedge i_clk) first_r <= 1'b0;
@@ -35,21 +39,30 @@ module cz_rtr_prop_top #(
     assume (env_ok);
   end
 
+  // Immediate assertions, so that each step of an induction checks its own
+  // state rather than the one before it
   if (CHECK_SAFETY) begin : g_safety
-  a_credit : assert property (@(posedge i_clk) !i_rst_n || ok[0]);
-  a_fill : assert property (@(posedge i_clk) !i_rst_n || ok[1]);
-  a_productive : assert property (@(posedge i_clk) !i_rst_n || ok[2]);
-  a_ybit : assert property (@(posedge i_clk) !i_rst_n || ok[3]);
-  a_packet : assert property (@(posedge i_clk) !i_rst_n || ok[4]);
-  a_once_a : assert property (@(posedge i_clk) !i_rst_n || ok[5]);
-  a_once_b : assert property (@(posedge i_clk) !i_rst_n || ok[6]);
-  a_held : assert property (@(posedge i_clk) !i_rst_n || ok[7]);
-  a_follow : assert property (@(posedge i_clk) !i_rst_n || ok[8]);
-  a_order : assert property (@(posedge i_clk) !i_rst_n || ok[9]);
+    always_comb begin
+      if (!first_r) begin
+        a_credit : assert (ok[0]);
+        a_fill : assert (ok[1]);
+        a_productive : assert (ok[2]);
+        a_ybit : assert (ok[3]);
+        a_packet : assert (ok[4]);
+        a_once_a : assert (ok[5]);
+        a_once_b : assert (ok[6]);
+        a_held : assert (ok[7]);
+        a_follow : assert (ok[8]);
+        a_order : assert (ok[9]);
+        a_invariant : assert (&inv_ok);
+      end
+    end
   end
 
   if (CHECK_GRANT) begin : g_grant
-    a_grant : assert property (@(posedge i_clk) !i_rst_n || ok[10]);
+    always_comb begin
+      if (!first_r) a_grant : assert (ok[10]);
+    end
   end
 
 endmodule

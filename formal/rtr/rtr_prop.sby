@@ -1,23 +1,20 @@
 # Router properties at the centre of a 3 by 3 mesh, request router (2 VCs)
-# and response router (4 VCs). The safety properties and the grant bound are
-# separate tasks, each an unbounded proof, and the bmc tasks bound the
-# safety properties to a stated depth.
+# and response router (4 VCs). The safety tasks are unbounded proofs by
+# induction. The grant bound tasks are long runs, outside the default set.
 [tasks]
-req_safe req safe
-rsp_safe rsp safe
-req_grant req grant
-rsp_grant rsp grant
-req_safe_bmc req safe bmc
-rsp_safe_bmc rsp safe bmc
+req_ind req safe ind default
+rsp_ind rsp safe ind default
+req_grant req grant pdr
+rsp_grant rsp grant pdr
 
 [options]
-~bmc: mode prove
-bmc: mode bmc
-bmc: depth 12
+ind: mode prove
+ind: depth 1
+pdr: mode prove
 
 [engines]
-~bmc: abc pdr
-bmc: abc bmc3
+ind: smtbmc bitwuzla
+pdr: abc pdr
 
 [script]
 req: read_slang --ignore-assertions -G NUM_VC=2 cz_pkg.sv cz_rtr_pkg.sv cz_rr_arb.sv cz_route.sv cz_rtr_input.sv cz_rtr_valloc.sv cz_rtr_salloc.sv cz_rtr_output.sv cz_rtr.sv cz_rtr_prop_fv.sv --top cz_rtr_prop_fv
@@ -25,6 +22,9 @@ rsp: read_slang --ignore-assertions -G NUM_VC=4 cz_pkg.sv cz_rtr_pkg.sv cz_rr_ar
 safe: read_slang -G CHECK_GRANT=0 cz_rtr_prop_top.sv --top cz_rtr_prop_top
 grant: read_slang -G CHECK_SAFETY=0 cz_rtr_prop_top.sv --top cz_rtr_prop_top
 prep -top cz_rtr_prop_top
+flatten
+memory_map
+opt -full
 
 [files]
 ../../rtl/common/cz_pkg.sv
