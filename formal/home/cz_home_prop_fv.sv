@@ -6,6 +6,8 @@ module cz_home_prop_fv #(
     parameter int unsigned K = 2,
     parameter int unsigned DIR_SETS = 4,
     parameter int unsigned SLOTS = 8,
+    // Pointers before an entry turns coarse
+    parameter int unsigned SHARER_PTRS = cz_pkg::DIR_PTRS,
     // AMOs from the tiles, for a home that has the AMO unit
     parameter bit AMO_ON = 1'b1
 ) (
@@ -26,10 +28,11 @@ module cz_home_prop_fv #(
     input  logic       i_txr_ready,
     output logic       o_env_ok,
     output logic [4:0] o_ok,
-    output logic [1:0] o_cover
+    output logic [3:0] o_cover
 );
 
   import cz_pkg::*;
+  import cz_home_pkg::*;
 
   typedef enum logic [1:0] {
     L_I = 2'd0,
@@ -98,8 +101,9 @@ module cz_home_prop_fv #(
   logic     sbe;
 
   cz_home #(
-      .K       (K),
-      .DIR_SETS(DIR_SETS)
+      .K          (K),
+      .DIR_SETS   (DIR_SETS),
+      .SHARER_PTRS(SHARER_PTRS)
   ) u_dut (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -514,9 +518,19 @@ module cz_home_prop_fv #(
 
   assign o_ok = {!err_valid, !overflow, target_ok, acks_ok, writer_ok};
 
-  // Reachability: a promised acknowledgement settled, and a write permission
-  // handed from one tile to the other
+  // Reachability: a promised acknowledgement settled, a write permission
+  // handed from one tile to the other, an Inv sent, and a coarse entry
+  // invalidated while a node of its group is dead
+  dir_rec_t inv_rec;
+  logic     coarse_inv;
+
+  assign inv_rec = u_dut.u_pipe.s5_act_r.inv_rec;
+  assign coarse_inv = u_dut.u_pipe.s5_valid_r && u_dut.u_pipe.s5_act_r.kind == ACT_DO
+      && inv_rec.state == DIR_C && inv_rec.sharers[0] && !(&live_r[COARSE_GROUP-1:0]);
+
   assign o_cover[0] = unblock_start && acks_known_r[r_pick.line] && acks_r[r_pick.line] == 3'd1;
   assign o_cover[1] = f_take && f_hdr.msg == MSG_FWDGETM;
+  assign o_cover[2] = f_take && f_hdr.msg == MSG_INV;
+  assign o_cover[3] = coarse_inv;
 
 endmodule

@@ -19,7 +19,7 @@ module cz_home_prop_top (
 
   logic       env_ok;
   logic [4:0] ok;
-  logic [1:0] cover_hit;
+  logic [3:0] cover_hit;
   // The proof needs one known register to mark its first cycle.
   logic       first_r = 1'b1;
 
@@ -60,5 +60,7 @@ module cz_home_prop_top (
 
   c_acks_settled : cover property (@(posedge i_clk) i_rst_n && cover_hit[0]);
   c_owner_moves : cover property (@(posedge i_clk) i_rst_n && cover_hit[1]);
+  c_inv_sent : cover property (@(posedge i_clk) i_rst_n && cover_hit[2]);
+  c_coarse_dead : cover property (@(posedge i_clk) i_rst_n && cover_hit[3]);
 
 endmodule
