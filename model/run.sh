@@ -1,10 +1,14 @@
 #!/bin/sh
 # Check the protocol models with rumur, one line per configuration.
+# MODEL_THREADS sets the checker's threads (0, the default, takes every core)
+# and MODEL_CONFIGS a regex on the configuration names.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out="$root/build/model"
 limit=300
+threads=${MODEL_THREADS:-0}
+only=${MODEL_CONFIGS:-.}
 status=0
 
 mkdir -p "$out"
@@ -14,6 +18,7 @@ check() {
   name=$1
   model=$2
   shift 2
+  echo "$name" | grep -qE -- "$only" || return
 
   src="$out/$name.m"
   cp "$root/model/$model" "$src"
@@ -28,7 +33,7 @@ check() {
     fi
   done
 
-  if ! rumur --pack-state off --output "$out/$name.c" "$src" > "$out/$name.gen.log" 2>&1; then
+  if ! rumur --pack-state off --threads "$threads" --output "$out/$name.c" "$src" > "$out/$name.gen.log" 2>&1; then
     echo "$name: FAIL (rumur, see $out/$name.gen.log)"
     status=1
     return
