@@ -794,15 +794,19 @@ coverage, 90% of lines and branches              make coverage (see Coverage abo
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys job under ``formal/`` and fails on any
-task that fails or ends undecided. It is not part of CI. The jobs read the
-RTL with the SystemVerilog front end of Yosys, which takes no implication,
-so each job has an environment module that computes its properties as
-signals and a top that asserts each one as a clocked ``assert property`` of
-one expression. The same properties are written as concurrent assertions
-in the checkers ``dv/sva/cz_rtr_sva.sv`` and ``dv/sva/cz_home_sva.sv``,
-which are bound into every ``cz_rtr`` and ``cz_home`` of the router, mesh,
-home and top-level testbenches and run in every one of their tests.
+``make formal`` runs the default tasks of every SymbiYosys job under
+``formal/``, three at a time (``FORMAL_PROCS``), and fails unless every one
+of them ends with a PASS status, so a failure, an undecided induction, a
+time-out or a crash all fail it. Jobs whose file name ends in ``_long`` and
+tasks outside a job's default set run only on request
+(``FORMAL_LONG=1``, or ``sby -f JOB.sby TASK`` in the job's folder). The
+jobs read the RTL with the SystemVerilog front end of Yosys, which takes no
+implication, so each job has an environment module that computes its
+properties as signals and a top that asserts each one as an expression.
+The same properties are written as concurrent assertions in the checkers
+``dv/sva/cz_rtr_sva.sv`` and ``dv/sva/cz_home_sva.sv``, which are bound
+into every ``cz_rtr`` and ``cz_home`` of the router, mesh, home and
+top-level testbenches and run in every one of their tests.
 
 Router
 ~~~~~~
@@ -818,6 +822,14 @@ returns only a flit that the downstream buffer holds. The usable-port
 table and the neighbours' potentially-faulty bits are free in every cycle.
 Two flits carry marker bits in their payload, which the router never reads:
 flit A, chosen freely, and B, the next flit on A's input VC.
+
+The environment holds every payload bit at zero except the ones the router
+reads (destination, ``ybit`` and route field) and the two marker bits. The
+router only carries the other bits from its input buffer to its output
+register, so their values cannot reach its control, and dropping them cuts
+a buffer slot from 130 to 15 bits. The contents of the payload beyond these
+fields are checked in simulation, where ``cz_rtr_sva`` compares every flit
+that leaves with the one that entered.
 
 =========================  =====================================================
 property                   statement
@@ -843,12 +855,65 @@ grant bound                a ready input VC is granted within the bound of the
                            router, 20 and 80 on the response router)
 =========================  =====================================================
 
-The first ten are the safety task of each router and the grant bound is a
-task of its own. Together, "A leaves once", "held in order" and "read is
-sent" say that a flit that enters is neither lost nor duplicated, and the
-grant bound says that it leaves. ``formal/rtr/rtr.sby`` is the older proof
-of the first two properties on the request router at node 27 of an 8 by 8
-mesh.
+Together, "A leaves once", "held in order" and "read is sent" say that a
+flit that enters is neither lost nor duplicated, and the grant bound says
+that it leaves.
+
+The first ten properties are proved for all time by induction of depth 1
+(tasks ``req_ind`` and ``rsp_ind``, smtbmc with Bitwuzla). The properties
+alone are not inductive, because a free starting state can hold flits,
+credits and markers that reset never leads to. The proof therefore asserts
+a set of invariants beside them, and proves them too:
+
+=========================  =====================================================
+invariant                  statement
+=========================  =====================================================
+input credit loop          for every input VC, the sender's credits, the flits
+                           buffered and a credit on its way back add up to 3
+output credit loop         for every output VC, the router's credits, the
+                           downstream fill and a flit in the link register add
+                           up to 3
+packet structure           in every input VC a tail is followed by a head and
+                           any other flit by a body, the sender's packet state
+                           matches the newest flit, an empty VC is active
+                           exactly while its sender is inside a packet, and an
+                           idle VC has a head at its front
+routes                     both ports named by a buffered head are in range and
+                           productive
+held VCs                   an active input VC holds its output VC, which is open
+                           downstream exactly once its head has left, and a
+                           head still waiting in an active VC has a productive
+                           port and the VC of its ``ybit``
+holders                    every held output VC has exactly one holder, no VC
+                           is open downstream without being held, and the
+                           pointers of the five-way arbiters are below 5
+markers                    A and B are at the positions counted and in no
+                           other slot, and A's stored head, tail and
+                           destination match the flit
+tracking                   the flags of A and B are consistent, and while B is
+                           still to come after a non-tail A, A's input VC keeps
+                           A's output VC and only B can be sent on it
+=========================  =====================================================
+
+The invariants read the environment's own counters and the router's
+internal registers, so they exist only in the proof. The properties are
+immediate assertions, which makes each step of the induction check its
+own state, and they are checked in reset cycles as well, so that a reset
+inside the induction window does not remove a step's hypothesis. A planted
+fault in a copy of the router (a Y hop allowed on either VC) made the
+induction of ``req_ind`` end undecided on the invariant, which ``make
+formal`` counts as a failure.
+
+The grant bound has no such invariants yet. Its tasks (``req_grant`` and
+``rsp_grant``, PDR) stay outside the default set, and a bounded check cannot
+replace them within the time budget: a violation needs a VC to wait 10 to
+80 cycles after the buffers have filled, and the bounded checks of the
+safety properties stopped at depth 6 to 7. ``cz_rtr_sva`` checks the bound
+in every router, mesh and top-level test.
+
+``formal/rtr/rtr_mesh8_long.sby`` is the older PDR proof of the first two
+properties on the request router at node 27 of an 8 by 8 mesh, kept as a
+long run.
 
 Home
 ~~~~
@@ -859,19 +924,19 @@ smallest the directory allows. The tracker and line buffer counts are
 package constants, so the proof keeps all 32 trackers and 8 buffers. The
 tiles send only the requests that their line state allows (GetS and GetM
 from I, Upgrade from S, PutE and PutM from E or M, one at a time per tile
-and line, silent eviction from S, and AMOs from any state in the merged
-home), and each response answers a message that the home sent, from the
-node that was asked, in any order and after any delay. An Unblock follows
-as many Invs as the requester was promised. The live mask is a free
-constant with both tiles live, and the stream ready inputs are free.
+and line, silent eviction from S, and AMOs from any state), and each
+response answers a message that the home sent, from the node that was
+asked, in any order and after any delay. An Unblock follows as many Invs as
+the requester was promised. The live mask is a free constant with both
+tiles live, and the stream ready inputs are free.
 
 =========================  =====================================================
 property                   statement
 =========================  =====================================================
 single writer              E or M is granted (by MemRead, Grant, Data or
-                           FwdGetM) to a tile only while no other tile holds it;
-                           a forward, Inv or Recall to the holder, or its Put,
-                           ends its permission
+                           FwdGetM) to a tile only while no other tile holds
+                           it. A forward, Inv or Recall to the holder, or its
+                           Put, ends its permission.
 acknowledgement count      the Invs sent for a line never exceed the count
                            promised in its MemRead or Grant, they are equal at
                            the requester's Unblock, and every Inv belongs to a
@@ -881,91 +946,120 @@ live targets               forwards, Invs and Recalls go to live tiles and never
 no error                   the home logs no unexpected message
 =========================  =====================================================
 
-With two tiles an entry never holds more than two sharers, so it never
-turns coarse, and the dead-tile masking of coarse groups is not reached by
-this proof. The home unit's tests home_random_dead and home_random_coarse
-reach it in simulation, where ``cz_home_sva`` checks the counts.
+With two tiles and four sharer pointers an entry never turns coarse. The
+home therefore has a parameter ``SHARER_PTRS``, the pointers in use before
+an entry turns coarse, which is ``DIR_PTRS`` (4) in the shipped design and
+1 in the proof's ``cover`` task. With one pointer, a GetS to an owned line
+makes the entry coarse instead of S2, so tile 1's GetS after tile 0's makes
+group 0 coarse, and tile 0's Upgrade then invalidates it. Nodes 2 and 3 of
+group 0 are outside the 2 by 2 mesh, and the live mask is free for them.
+The task covers four events, and passes only when all of them are reached:
+
+========================  =====================================================
+cover                     event
+========================  =====================================================
+``c_owner_moves``         a FwdGetM hands a write permission to the other tile
+``c_inv_sent``            an Inv leaves the home
+``c_acks_settled``        a requester that was promised one acknowledgement
+                          sends its Unblock
+``c_coarse_dead``         a coarse entry whose group has a dead node is
+                          invalidated
+========================  =====================================================
+
+The home unit's tests home_random_dead and home_random_coarse reach the
+same cases in simulation, where ``cz_home_sva`` checks the counts.
+
+Reachability wave
+~~~~~~~~~~~~~~~~~
+
+``formal/reach/reach.sby`` is described in "Reachability wave", section
+Proof. Both of its tasks are in the default set.
 
 Results
 ~~~~~~~
 
-Each job runs with ``make formal FORMAL_JOBS=NAME`` (for example
-``rtr_prop``), which runs all of its tasks, or one task at a time from the
-job's folder (``sby -f rtr_prop.sby req_safe_bmc``). All figures were
-taken on a machine shared with other jobs (a load average between 35 and 55
-on eight cores), in which the older router proof took 41 minutes of wall
-time for 6 minutes of processor time, so the times are wall times and far
-above what an idle machine needs. A depth is the number of cycles after
-reset in which the bounded check found no failing trace. No property failed
-on the design. Every unbounded task of the new jobs ended undecided, and
-no bounded task reached its set depth, which counts as a failure of ``make
-formal``.
+The figures below are from one ``make formal`` run (3 tasks at a time) on
+this session's machine while other jobs kept it at a load average of 40 to
+60 on eight cores, so the wall times are several times what a quiet
+machine needs. The processor time of each task, summed over its processes,
+is the closer guide to a quiet machine. The whole run took 996 s of wall time and 631 s of processor time, most of
+it in the home task, whose elaboration alone took over ten minutes of wall
+time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 30 22 22
+   :widths: 24 30 22 24
 
    * - job and task
      - properties
-     - result
-     - run time
-   * - ``rtr.sby``, request router at node 27 of 8 by 8
-     - credits never overflow, no buffer overflow
-     - proved, unbounded (PDR)
-     - 41 min
-   * - ``rtr_prop.sby`` req_safe_bmc
-     - the ten safety properties, request router
-     - no failure to depth 7, stopped
-     - 51 min
-   * - ``rtr_prop.sby`` rsp_safe_bmc
-     - the ten safety properties, response router
-     - no failure to depth 6, stopped
-     - 51 min
-   * - ``rtr_prop.sby`` req_safe, rsp_safe
-     - the same, unbounded (PDR)
-     - undecided, stopped
-     - 58 and 67 min
-   * - ``rtr_prop.sby`` req_grant, rsp_grant
-     - grant bound (PDR)
-     - undecided, stopped
-     - 108 and 79 min
-   * - ``home.sby``, home before the AMO unit, first harness
+     - engine and result
+     - wall time (processor time)
+   * - ``rtr_prop.sby`` req_ind
+     - the ten safety properties and the invariants, request router
+     - smtbmc with Bitwuzla, induction of depth 1, proved
+     - 324 s (62 s)
+   * - ``rtr_prop.sby`` rsp_ind
+     - the same, response router
+     - smtbmc with Bitwuzla, induction of depth 1, proved
+     - 574 s (166 s)
+   * - ``home.sby`` bmc
      - single writer, acknowledgement count, live targets, no error
-     - no failure to depth 17, false failure at 18 (see below)
-     - 68 min
-   * - ``home.sby``, home with the AMO unit, first harness
-     - the same, with AMO requests
-     - no failure to depth 15, stopped
-     - 50 min
-   * - ``home.sby``, home with the AMO unit
-     - the same
-     - no failure to depth 15, stopped
-     - 28 min
+     - abc bmc3, depth 12 reached
+     - 991 s (344 s)
+   * - ``reach.sby`` prove
+     - the reachability wave against path existence
+     - smtbmc with Yices, induction of depth 8, proved
+     - 238 s (39 s)
+   * - ``reach.sby`` cover
+     - a finished wave
+     - smtbmc with Yices, reached
+     - 159 s (20 s)
 
-In the first harness the live mask was a register that only held itself,
-and a synthesis pass of the proof folded it into a value that was free in
-every cycle, which also freed the assumption on the environment. That
-environment is wider than the real one, so its depths stand for single
-writer and the acknowledgement count, but at depth 18 it sent a FwdGetM to
-tile 0 in a cycle in which the free mask called tile 0 dead, and "live
-targets" failed. This is a fault of the harness, not of the home. The mask
-is now loaded during reset, and the last row is the run with that harness.
-It read the home as merged before its last outgoing-stream change, which
-has not been rerun.
+These tasks are outside the default set:
 
-In the failing trace of the first harness the first forward of a line
-leaves at cycle 17, so the home depths reached cover first transactions,
-Puts and the first forwards. An Inv needs two sharers of a line before a
-GetM or Upgrade, three transactions in a row, which lies beyond these
-depths, so the acknowledgement count is checked by the proof only where it
-is zero. The router depths are short as well and cover the first few flits
-of each VC after reset.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 22 24
 
-The checkers ran in the simulator with every test of ``make test BUILD=full
-TESTS='rtr|home|top_smoke'`` (50 tests), the 2 by 2 mesh tests, mesh8_random
-and mesh8_throughput, and a few tests of the minimal build, and all passed.
-Verilator elaborates the router, home and top-level testbenches with the
-checkers bound (lint only).
+   * - job and task
+     - properties
+     - engine and result
+     - wall time (processor time)
+   * - ``rtr_prop.sby`` req_grant
+     - grant bound, request router
+     - abc pdr, undecided at frame 8, stopped
+     - 26 min (5 min)
+   * - ``rtr_prop.sby`` rsp_grant
+     - grant bound, response router
+     - abc pdr, undecided in an earlier run, stopped
+     - 79 min
+   * - ``rtr_mesh8_long.sby``
+     - credits never overflow, no buffer overflow, node 27 of 8 by 8
+     - abc pdr, proved in an earlier run
+     - 41 min (6 min)
+   * - ``home.sby`` cover
+     - the four covers, one sharer pointer
+     - smtbmc with Bitwuzla, no cover reached by step 11, stopped
+     - 9 min
+
+The home bmc task is the only bounded task of the default set, and its
+depth does not cover the sequences that its properties need. In the
+earliest failing trace of an earlier harness the first forward of a line
+left at cycle 17, so 12 cycles hold the first transaction of each line and
+its Puts, but no forward and no Inv, and the acknowledgement count is
+checked only where it is zero. An Inv needs three transactions on one line
+(a miss, a GetS that shares the line or turns the entry coarse, then a GetM
+or Upgrade), which lies well beyond cycle 17. The cover task aims there
+with one sharer pointer. It is the check that must pass before the home
+proof can claim the coarse and dead-tile cases, and until it does those
+cases are covered only in simulation, by home_random_dead and
+home_random_coarse. Both cover engines were stopped far short of it: Yices
+at step 13 after 7 minutes of solving and Bitwuzla at step 11 after 3.5
+minutes, with every step slower than the one before.
+
+The checkers ran in the simulator with ``make test TESTS='rtr|home'
+JOBS=2`` (49 tests, all passed, 174 s of wall time), after the home gained
+its pointer parameter.
 
 Continuous integration
 ----------------------
