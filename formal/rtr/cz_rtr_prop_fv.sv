@@ -540,7 +540,7 @@ module cz_rtr_prop_fv #(
   always_comb begin
     inv = '1;
 
-    // Input VCs: credit loop, packet structure, routes, marker positions
+    // Input VCs
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       for (int unsigned v = 0; v < NUM_VC; v++) begin
         automatic int unsigned count = 32'(vc_count[p][v]);
@@ -601,7 +601,7 @@ module cz_rtr_prop_fv #(
 
     if (!(&sa_ptr_ok) || !(&va_ptr_ok)) inv[5] = 1'b0;
 
-    // Output VCs: credit loop and one holder for every held VC
+    // Output VCs and their holders
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
       if (out_link[o].valid && 32'(out_link[o].vc) >= NUM_VC) inv[5] = 1'b0;
       for (int unsigned u = 0; u < NUM_VC; u++) begin
