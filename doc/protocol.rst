@@ -996,7 +996,8 @@ Models
 Two Murphi models, checked with rumur, cover the protocol. ``make model``
 runs both in every configuration below, and each configuration must finish
 in under five minutes on eight cores with no error, assertion, invariant
-failure or deadlock.
+failure or deadlock. ``MODEL_THREADS`` limits the checker's threads and
+``MODEL_CONFIGS`` picks configurations by name.
 
 The message model (``model/msg.m``) has three caches, two lines, one home
 and memory. Node 3 is a dead tile in coarse group 1 with tile 2, and group
@@ -1061,27 +1062,31 @@ on the environment, some tracker must start or retire at least once every
      - time (s)
    * - message model, one pointer
      - 4,607,452
-     - 26
+     - 259
    * - message model, two pointers
      - 4,095,412
-     - 23
+     - 203
    * - message model, AMOs from caches 0 and 1, cache 2 loads only
      - 4,588,848
-     - 108
+     - 161
    * - message model, DMA on line 0, line 1 idle
      - 2,164,784
-     - 44
+     - 83
    * - message model, DMA on line 0, victims, cache 0 stores
      - 6,717,480
-     - 131
+     - 221
    * - home pipeline model, three trackers, two line buffers
      - 3,223,324
-     - 36
+     - 225
 
-The times are for the check alone on eight cores. Generating and compiling
-each verifier adds about 20 seconds. The three AMO and DMA rows were
-measured on a machine shared with other jobs (a load of about 50), where
-the first row took 398 seconds instead of 26, so they are upper bounds.
+The times are for the check alone, with the checker held to two threads
+(``MODEL_THREADS=2 make model``) on a machine that other jobs kept at a
+load average of about 50 on its eight cores. Generating and compiling each
+verifier adds about 20 seconds. With two threads the DMA configuration with
+victims reached only 5.65 million states in five minutes and failed, so its
+time in the table is from a run with three threads. With all eight cores on a
+quiet machine, the first two rows and the pipeline model took earlier
+between 23 and 36 seconds.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
