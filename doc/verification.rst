@@ -1037,6 +1037,10 @@ These tasks are outside the default set:
      - credits never overflow, no buffer overflow, node 27 of 8 by 8
      - abc pdr, proved in an earlier run
      - 41 min (6 min)
+   * - ``home.sby`` bmc, depth raised to 20
+     - single writer, acknowledgement count, live targets, no error
+     - abc bmc3, no failure to depth 14, stopped in depth 15
+     - 19 min
    * - ``home.sby`` cover
      - the four covers, one sharer pointer
      - smtbmc with Bitwuzla, no cover reached by step 11, stopped
