@@ -1,5 +1,5 @@
-# Credit and buffer safety of the request router, unbounded (run from the
-# formal/rtr folder, as formal/run.sh does).
+# Credit and buffer safety of the request router at node 27 of an 8 by 8
+# mesh, unbounded. A long run, outside make formal's default set.
 [options]
 mode prove
 
