@@ -64,10 +64,14 @@ export out limit
 
 for build in full min; do
   mkdir -p "$out/$build"
+  # SEEDS=N adds NAME.s1 to NAME.sN with the listed seed plus 1000 * i, as
+  # in the simulator flow
   sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/*/tests.list | grep -E -- "$filter" | awk -v b="$build" \
-    -v skip="$(awk '!/^#/ && NF {print $1}' "$skipped" 2>/dev/null | tr '\n' ' ')" \
-    'BEGIN {n = split(skip, s, " "); for (i = 1; i <= n; i++) left[s[i]]}
-     ($2 == "all" || $2 == b) && !($1 in left) {$1 = $1; print}' >"$out/$build/tests"
+    -v skip="$(awk '!/^#/ && NF {print $1}' "$skipped" 2>/dev/null | tr '\n' ' ')" -v seeds="${SEEDS:-0}" \
+    'BEGIN {if (seeds !~ /^[0-9]+$/) {print "SEEDS must be a count of seeds" >"/dev/stderr"; exit 1}
+            n = split(skip, s, " "); for (i = 1; i <= n; i++) left[s[i]]}
+     ($2 == "all" || $2 == b) && !($1 in left) {$1 = $1; print; name = $1; seed = $5
+       for (i = 1; i <= seeds; i++) {$1 = name ".s" i; $5 = seed + 1000 * i; print}}' >"$out/$build/tests"
   awk '{print $1}' "$out/$build/tests" | while read -r name; do
     rm -f "$out/$build/$name.result" "$out/$build/$name.dat" "$out/$build/$name.log"
   done
