@@ -285,6 +285,40 @@ task automatic test_amo_parallel();
   end
 endtask
 
+// AMO sequences that bring a line back to the contents of an earlier
+// version, each checked by a fill afterwards
+task automatic test_amo_revisit();
+  use_nodes(8);
+  use_lines(8, 4);
+
+  // Uncached, an XOR undone by the same XOR
+  amo(1, 0, AMO_XOR, 1'b1, 6'd8, 64'h0f0f_0000_ffff_1234);
+  amo(1, 0, AMO_XOR, 1'b1, 6'd8, 64'h0f0f_0000_ffff_1234);
+  read_back(2, 0);
+
+  // Filled between AMOs, as in the parallel test
+  amo(3, 1, AMO_SWAP, 1'b1, 6'd24, 64'h4a83_2e5e_1b57_c3c0);
+  op(4, 1, MSG_GETS);
+  amo(3, 1, AMO_XOR, 1'b1, 6'd24, 64'd5);
+  op(4, 1, MSG_GETS);
+  amo(3, 1, AMO_AND, 1'b1, 6'd24, 64'hffff_ffff_ffff_fff0);
+  read_back(4, 1);
+
+  // Version word back to zero
+  amo(5, 2, AMO_SWAP, 1'b0, 6'd0, 64'd5);
+  read_back(6, 2);
+  amo(5, 2, AMO_ADD, 1'b0, 6'd0, 64'hffff_ffff_ffff_fffb);
+  read_back(6, 2);
+
+  // Owner in M, the second XOR restores its store
+  op(7, 3, MSG_GETM);
+  store(7, 3);
+  amo(1, 3, AMO_XOR, 1'b1, 6'd16, 64'h8000_0000_0000_0001);
+  op(7, 3, MSG_GETM);
+  amo(1, 3, AMO_XOR, 1'b1, 6'd16, 64'h8000_0000_0000_0001);
+  read_back(2, 3);
+endtask
+
 // ReadOnce with and without an owner, and a memory read error
 task automatic test_dma_read();
   int unsigned fr0;

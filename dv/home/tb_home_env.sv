@@ -287,7 +287,12 @@ module tb_home_env #(
     return line_data(lines[l], v);
   endfunction
 
+  // AMOs can bring a line back to the contents of an earlier version (an
+  // XOR and then an AND that clears the bits it set, or a word AMO that
+  // leaves a zero in the version word). Data equal to the line's last
+  // version is taken as that version, since the two cannot be told apart.
   function automatic int find_version(input int l, input line_data_t data);
+    if (line_value(l, gold[l]) == data) return int'(gold[l]);
     if (line_value(l, data_version(data)) == data) return int'(data_version(data));
     foreach (custom_vers[l][i]) begin
       if (line_value(l, custom_vers[l][i]) == data) return int'(custom_vers[l][i]);

@@ -612,6 +612,7 @@ task automatic tb_home_tests();
     "amo": test_amo();
     "amo_err": test_amo_err();
     "amo_parallel": test_amo_parallel();
+    "amo_revisit": test_amo_revisit();
     "dma_read": test_dma_read();
     "dma_write": test_dma_write();
     "dma_amo_buffers": test_dma_amo_buffers();
