@@ -563,11 +563,11 @@ the full build outside the skip list ran. 123 passed, 11 failed that were
 in the known-issues list at that time (the top-level AMO and DMA tests and
 ``top_dr1_k3``), and one failed that passes in the simulator:
 ``home_amo_parallel`` (seed 63) reports in Verilator that node 20 filled
-line version 1 where the last store was version 3. It is not yet known
-whether the testbench or the design is at fault, and its points are
-counted. The build without options (``BUILD=min``) was started after the
-I/O port arrived and was stopped before it finished, so none of its tests
-are in these figures.
+line version 1 where the last store was version 3. Its points are
+counted. The testbench was at fault, as "Seed sweep" explains. The build
+without options (``BUILD=min``) was started after the I/O port arrived
+and was stopped before it finished, so none of its tests are in these
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -759,8 +759,187 @@ reaches are these, largest first:
      - none; candidates for exclusion as unreachable
 
 Still to do: run ``make coverage`` in full on the current design with the
-I/O port and on both builds, settle ``home_amo_parallel`` in Verilator,
-and give each exclusion above its reason in the script.
+I/O port and on both builds, and give each exclusion above its reason in
+the script.
+
+Seed sweep
+----------
+
+Every test line carries one seed, and CI keeps it. To look past those
+seeds, ``SEEDS=N`` makes ``make test`` and ``dv/coverage.sh`` run each
+selected line N more times, as ``NAME.s1`` to ``NAME.sN`` with the listed
+seed plus 1000 times i (``home_amo_parallel.s2`` runs seed 2063). Each run
+keeps its own log and result and counts in the tally like any other test.
+Without ``SEEDS`` nothing changes. Note that the simulator and Verilator
+draw different random streams from one seed, so a seed that fails in one
+of them can pass in the other.
+
+Every testbench draws from the seed, in its directed tests too: input
+gaps, ready, network and memory delays, line addresses and payload noise
+come from it in all of them, and the operations themselves in the random
+tests. We therefore count every test as random.
+
+Stale fill in home_amo_parallel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The home unit's testbench names each value of a line by a version number.
+A store makes the next version, whose pattern holds the version in the
+low word, and an AMO or a partial DMA write makes a version whose
+contents the testbench records. When data arrives (a fill, a memory
+write, a DMA read) the testbench looks it up to find its version and
+compares that with the line's last version.
+
+An AMO sequence can bring a line back to contents it had before. With
+seed 63 in Verilator, one line took an ADD, an XOR with 5 and an AND with
+``0xffff_ffff_ffff_fff0`` on the doubleword at offset 24, whose low four
+bits happened to be zero. The AND cleared the bits that the XOR had set,
+so version 3 held exactly the contents of version 1. The lookup returned
+the first match, version 1, and the fill check reported a stale fill
+although home had delivered the right data. The simulator draws another
+random stream from seed 63, with other line addresses and data, so the
+case did not arise there. It was not a race between testbench processes
+and the clock, and the RTL is unchanged.
+
+The lookup now takes data equal to the line's last version as that
+version, because the two cannot be told apart. ``home_amo_revisit``
+(seed 70) runs four such sequences and reads each line back: an XOR
+undone by the same XOR on an uncached line, the three AMOs of the
+failing case with a fill between each, a word AMO that leaves zero in the
+version word, and an XOR undone while a tile holds the line in M. With
+the old lookup the simulator reports a stale fill in all four. The
+top-level reference model compares line contents, not version numbers, so
+it cannot report this.
+
+Runs
+~~~~
+
+Each batch below ran at nice 10 beside other jobs, with a load average
+between 45 and 65 on eight cores, so the wall times are far above what an
+idle machine needs. Every seed of a batch is the listed one and the listed
+one plus 1000 times i, for i from 1 to the count given. The simulator
+batches are ``make test`` with ``SEEDS``, and the Verilator batches are
+``dv/coverage.sh`` with ``SEEDS`` and ``COVERAGE_OUT``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 12 10 10 14 12
+
+   * - tests
+     - build
+     - simulator
+     - further seeds
+     - runs
+     - outcome
+     - wall time
+   * - every home test (32)
+     - full
+     - the simulator
+     - 20
+     - 672
+     - all passed
+     - 30 min
+   * - every home test (18)
+     - min
+     - the simulator
+     - 20
+     - 378
+     - all passed
+     - 21 min
+   * - every agent, AMO unit, register block, I/O port, memory bridge, NI,
+       2 by 2 mesh, router and reachability test (85)
+     - full
+     - the simulator
+     - 5
+     - 510
+     - 509 passed, ``iop_many_ids`` with seed 2003 failed
+     - 17 min
+   * - the same units (59)
+     - min
+     - the simulator
+     - 5
+     - 354
+     - all passed
+     - 9 min
+   * - home_txn, home_races, home_buffers, home_latency, home_rate,
+       home_ecc, home_dbe, home_reset, home_stray, home_random,
+       home_random_dead, home_random_bp
+     - full
+     - Verilator
+     - 10
+     - 132
+     - all passed
+     - 51 min
+   * - home_amo, home_amo_err, home_amo_parallel, home_amo_same_line,
+       home_amo_revisit, home_dma_read, home_dma_write,
+       home_dma_amo_buffers, home_dbe_dma, home_owner_ack, home_random_amo
+     - full
+     - Verilator
+     - 10
+     - 121
+     - all passed
+     - 17 min
+   * - top_amo_ops_k2, top_amo_random_bp_k2, top_amo_axi_err_k2,
+       top_amo_reset_k2, top_amo_single_k2
+     - full
+     - the simulator
+     - 2
+     - 15
+     - 14 passed, top_amo_axi_err_k2 with seed 1028 failed
+     - 10 min
+   * - home_victims, home_trackers, home_random_small, home_random_hot,
+       home_random_amo_small
+     - full
+     - Verilator
+     - 10
+     - 55
+     - all passed
+     - 21 min
+
+The batches were run with these commands, each with ``nice -n 10`` in
+front and with ``OUT=`` or ``COVERAGE_OUT=`` set to a folder of its own so
+that one batch does not clear another's results. The first Verilator
+batch was stopped during home_random_coarse, the first test it had not
+finished, and the AMO and DMA tests were run as a batch of their own. The
+last one was stopped when its full build was done, before it built the
+model of the build without options.
+
+.. code-block:: sh
+
+   make test BUILD=full TESTS='^home_' SEEDS=20 JOBS=2
+   make test BUILD=min TESTS='^home_' SEEDS=20 JOBS=2
+   make test BUILD=full TESTS='^(agent_|amo_|csr_|iop_|mem_|ni_|mesh2_|rtr_|reach_fv)' SEEDS=5 JOBS=2
+   make test BUILD=min TESTS='^(agent_|amo_|csr_|iop_|mem_|ni_|mesh2_|rtr_|reach_fv)' SEEDS=5 JOBS=2
+   COVERAGE_OUT=build/sweep_verilator SEEDS=10 JOBS=1 dv/coverage.sh '^home_'
+   COVERAGE_OUT=build/sweep_verilator_amo SEEDS=10 JOBS=1 \
+       dv/coverage.sh '^home_(amo[a-z_]*|dma[a-z_]*|dbe_dma|owner_ack|random_amo) '
+   make test BUILD=full TESTS='^top_amo_[a-z_]*_k2 ' SEEDS=2 JOBS=2
+   COVERAGE_OUT=build/sweep_verilator_small SEEDS=10 JOBS=1 \
+       dv/coverage.sh '^home_[a-z_]+ +[a-z]+ +tb_home_small '
+
+``iop_many_ids`` with seed 2003 ends with at most 7 line writes at home,
+below its floor of 8, and it fails the same way when run again. The port
+sends a write of an AWID only after the WriteDone of the older one, so 8
+writes at home at once need 8 waiting line runs of distinct AWIDs. We have
+not yet found whether this seed's traffic ever offers them, that is,
+whether the floor or the port is at fault. The seed stays in the suite as
+``iop_many_ids_seed2003`` and is listed as a known issue.
+
+``top_amo_axi_err_k2`` with seed 1028 misses its cover point
+``amo_error_from_memory``: 28 memory read errors were injected, but no AMO
+ended with an error from memory. No check failed, so this is a gap in the
+stimulus of that seed, not a fault seen in the design. It stays in the
+suite as ``top_amo_axi_err_k2_seed1028`` and is listed as a known issue.
+
+In two runs of home_random_coarse in the build without options (seeds 3051
+and 4051) the simulator noted an internal fault of its own and started the
+run again, which took 267 and 234 s against 8 to 20 s for the same test in
+the full build. Both passed.
+
+Not swept: the top-level tests other than those above, the 7 by 7 and
+8 by 8 tests (``ft_*``, ``mesh8_*``, ``top_*_k7``, ``top_*_k8``), every
+unit other than home in Verilator, and in Verilator the home tests of the
+build without options and home_victim_b2b, home_random_full,
+home_random_coarse and home_random_amo_bp.
 
 Targets
 -------
