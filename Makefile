@@ -19,18 +19,13 @@ include tools/synth.mk
 
 all: lint test elab
 
-# Verilator's lint runs its whole optimizing pipeline on the flattened mesh.
-# These options turn off optimizations that find no fault and leave every
-# module uninlined, which took the 8 by 8 mesh from 598 to 366 CPU seconds
-# with the same warnings. Data-flow optimization stays on, because without
-# it the priority chain of the home trackers is reported as a false loop.
-LINT_FAST := -fno-inline -fno-gate -fno-reorder -fno-life -fno-life-post -fno-subst \
-	-fno-localize -fno-combine -fno-expand -fno-table -fno-merge-cond -fno-func-opt \
-	-fno-dedup -fno-inline-cfuncs -fno-dfg-peephole -fno-dfg-push-down-sels
+# Verilator -Wall lints each kind of tile and the fabric around a stub tile
+# at the shipped mesh size, and slang reads the whole fabric
+LINT_K := 8
+LINT_OPTIONS := -Wall
 
 lint:
-	verilator --lint-only -Wall $(LINT_FAST) --top-module cz_fabric -f $(RTL_F) rtl/lint.vlt
-	slang --top cz_fabric -f $(RTL_F)
+	LINT_OPTIONS="$(LINT_OPTIONS)" dv/lint.sh $(RTL_F) $(OUT)/lint $(LINT_K)
 
 test:
 	BUILD=$(BUILD) TEST_OUT=$(OUT)/test SIM_DEFINES="$(SIM_DEFINES)" dv/run_tests.sh
