@@ -1,10 +1,7 @@
 #!/usr/bin/env bash
-# Lint, structural check and tests of both builds, and the mutants, with one
-# closing tally. Every check counts: a check that cannot run is a failure.
-# The longest jobs start first. Verilator's lint of the 8 by 8 mesh takes
-# minutes on one core for each build, so the lints run in the background,
-# and the tests of the two builds share the other cores, each with its
-# longest tests first.
+# CI: lint, structural check, tests and coverage of both builds, proofs,
+# cover points and mutants, with one closing tally. Every check counts, and
+# a check that cannot run is a failure.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -13,14 +10,29 @@ rm -rf "$out"
 mkdir -p "$out"
 passed=0
 failed=0
+start=$SECONDS
 
 check() {
-  local name=$1
+  local name=$1 begin=$SECONDS
   shift
   if "$@" >"$out/$name.log" 2>&1; then
     echo PASS >"$out/$name.result"
   else
     echo FAIL >"$out/$name.result"
+  fi
+  echo "$((SECONDS - begin))" >"$out/$name.seconds"
+}
+
+# Count a check that ran in the background
+add_check() {
+  local name=$1
+  if [ "$(cat "$out/$name.result" 2>/dev/null)" = PASS ]; then
+    passed=$((passed + 1))
+    echo "PASS $name ($(cat "$out/$name.seconds") s)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $name (log $out/$name.log)"
+    tail -n 20 "$out/$name.log"
   fi
 }
 
@@ -47,29 +59,39 @@ add_tally() {
   fi
 }
 
-# The two 8 by 8 lints take about 6 GB each, so they run one after the
-# other to leave memory for the tests beside them
+# Cores: coverage builds and runs two Verilator models at a time with two
+# compile jobs each, the proofs run one job at a time with up to three
+# solvers, and the tests of the two builds share what is left. Memory stays
+# near 16 GB at the worst moment: the 8 by 8 simulations take up to 2 GB
+# each, a coverage model of the top level up to 2 GB while it compiles and
+# a proof about 1 GB.
+cores=$(nproc)
+test_jobs=$((cores > 6 ? cores - 4 : 2))
 background=()
-declare -A tests
+
+# Longest first: coverage, then the proofs, then the lints and structural
+# checks, which take a minute or two each
+check coverage env JOBS=2 COVER_POINTS=0 dv/coverage.sh &
+background+=($!)
+check formal make formal &
+background+=($!)
 {
   for build in full min; do
     check "lint_$build" make lint BUILD=$build
+    check "elab_$build" make elab BUILD=$build
   done
 } &
 background+=($!)
-for build in full min; do
-  check "elab_$build" make elab BUILD=$build &
-  background+=($!)
-done
 
 # Longest tests of the last measured run, longest first (NAME.seconds in
-# each build's test folder), then the 8 by 8 fabric tests added since
-slow_tests="top_hot_k8 top_random_bp_k3 mesh8_reset mesh8_stream mesh8_throughput top_smoke_k8 mesh8_random
-  top_reset_mid_k2 mesh8_unreach mesh8_transpose mesh8_latency top_random_k2 ft_random_k8 top_axi_err_k2
+# each build's test folder)
+slow_tests="top_hot_k8 top_die56_reset_k8 top_die56_k8 top_die56_errors_k8 top_chain_hops_k7 top_paths_k7
+  top_random_bp_k3 mesh8_reset mesh8_stream mesh8_throughput top_smoke_k8 mesh8_random top_reset_mid_k2
+  mesh8_unreach mesh8_transpose mesh8_latency top_random_k2 ft_random_k8 top_axi_err_k2
   top_amo_contention_k8 top_dma_column0_k8"
-jobs=$(($(nproc) > 4 ? $(nproc) - 2 : 2))
+declare -A tests
 for build in full min; do
-  TEST_FIRST="$slow_tests" JOBS=$(((jobs + 1) / 2)) make test BUILD=$build >"$out/test_$build.log" 2>&1 &
+  TEST_FIRST="$slow_tests" JOBS=$(((test_jobs + 1) / 2)) make test BUILD=$build >"$out/test_$build.log" 2>&1 &
   tests[$build]=$!
 done
 for build in full min; do
@@ -80,25 +102,25 @@ done
 for build in full min; do
   echo "longest tests of $build:" $(for f in "build/$build/test"/*.seconds; do echo "$(cat "$f") $(basename "$f" .seconds)"; done | sort -rn | head -n 5 | awk '{printf "%s %ss, ", $2, $1}')
 done
+echo "tests done after $((SECONDS - start)) s"
 
-JOBS=$jobs dv/mutants/run.sh >"$out/mutants.log" 2>&1
+JOBS=$test_jobs dv/mutants/run.sh >"$out/mutants.log" 2>&1
 grep -E 'surviv|no test|gone|does not build' "$out/mutants.log" | head -n 20
 add_tally mutants "$out/mutants.log" mutants
+echo "mutants done after $((SECONDS - start)) s"
 
 wait "${background[@]}"
-for build in full min; do
-  for step in lint elab; do
-    name=${step}_$build
-    if [ "$(cat "$out/$name.result" 2>/dev/null)" = PASS ]; then
-      passed=$((passed + 1))
-      echo "PASS $name"
-    else
-      failed=$((failed + 1))
-      echo "FAIL $name (log $out/$name.log)"
-      tail -n 20 "$out/$name.log"
-    fi
-  done
+for name in lint_full lint_min elab_full elab_min formal coverage; do
+  add_check "$name"
 done
+grep -E '^(FAILED|known issue):|^FAIL|^all RTL|build$' "$out/coverage.log"
 
+# Cover points need the simulator's logs from the tests above and
+# Verilator's from the coverage run
+check cover_points dv/cover_points.sh build/coverage
+add_check cover_points
+tail -n 1 "$out/cover_points.log"
+
+echo "CI took $((SECONDS - start)) s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
