@@ -426,106 +426,163 @@ Cover points
 ------------
 
 The reference model counts named events at the ports and prints them as
-``COVER name count`` at the end of each test.
+``COVER name count`` at the end of each test. The testbenches have no SVA
+cover property and no covergroup, so these counts are the cover points.
 
-======================================  ===============================================  ==================
-cover point                             event                                            required by
-======================================  ===============================================  ==================
-fill_FILL_E_for_L2_GETS                 GetS answered in E                               top_txn_k2 (check)
-fill_FILL_S_for_L2_GETS                 GetS answered in S                               top_txn_k2 (check)
-fill_FILL_UPGRADE_for_L2_UPGRADE        Upgrade granted without data                     top_txn_k2 (check)
-fill_FILL_M_for_L2_UPGRADE              Upgrade answered with data                       top_races_k2
-probe_PROBE_SHARE_on_L2_STATE_M         forward to a dirty owner                         top_txn_k2 (check)
-probe_PROBE_INV_on_L2_STATE_I           Inv to a tile that dropped its S copy            top_txn_k2 (check)
-probe_PROBE_INV_on_pending_upgrade      Inv reaching a waiting Upgrade                   top_races_k2
-upgrade_turned_getm_after_inv           such an Upgrade completed with FILL_M            top_races_k2,
-                                                                                         top_dr1_k3
-upgrade_answered_with_data_while_s      Upgrade to a coarse entry got data               top_coarse_k3
-probe_on_evicting_L2_PUTM               probe for a line whose PutM waits                top_races_k2
-race_putm_crossing_fwdgetm              PutM accepted before the forward, served from    top_races_k2
-                                        the agent's buffer
-race_probe_before_put_accepted          forward served by the L2 from the evicting line  top_races_k2
-probes_in_flight_4                      four probes in flight at one L2                  random tests
-probe_response_reordered                probe responses returned out of order            top_random_bp_k2
-fill_held_over_100                      a fill held more than 100 cycles                 top_dr2_k2
-sharers_ge5                             five or more S copies of a line                  top_coarse_k3
-dr1_sequence                            design review 1 reached                          top_dr1_k3
-dr2_round                               design review 2 round completed                  top_dr2_k2
-amo_error_completion                    AMO completed with ``err``                       top_amo_err_k2
-axi_read_interleaved                    read beats of two IDs interleaved                top_random_bp_k2
-axi_write_response_reordered            B responses out of order                         random tests
-fill_err                                fill with ``err`` after a memory error           top_axi_err_k2
-axi_error_logged                        error record and interrupt seen                  top_axi_err_k2
-dma_read_answered, dma_write_answered   DMA bursts answered                              top_dma_decerr_k2
-first_cycle_requests_done               requests from the first cycle completed          top_first_cycle_k2
-reset_in_traffic                        reset in traffic and recovery                    top_reset_mid_k2
-latency_measured                        zero-load latency reported                       top_latency_k2
-paths_counted                           path counts taken for the fault set              top_paths_k7
-amo_OP_w, amo_OP_dw (each operation)    AMO result checked, by operation and size        top_amo_ops_k2
-amo_add_carry_31, amo_add_carry_63      AMOADD with a carry out of bit 31 or 63          top_amo_ops_k2
-amo_word_at_beat_offset_0 (4, 8, 12)    word AMO at each word of a 16-byte beat          top_amo_ops_k2
-amo_error_bad_request                   misaligned AMO or unknown operation got ``err``  top_amo_ops_k2
-amo_single_uncached                     one AMO and a load of its line checked           top_amo_single_k2
-amo_line_in_m_elsewhere                 AMO to a line another tile holds in M            top_amo_cases_k3
-amo_coarse_with_dead_tile               AMO to a coarse line with a dead tile in a       top_amo_cases_k3
-                                        marked group
-amo_requester_in_s, amo_requester_in_m  AMO from a tile holding the line                 top_amo_cases_k3
-amo_crossing_putm                       AMO took the line from the PutM's buffer         top_amo_cases_k3
-amo_recall_stale_writeback              review case R2 reached                           top_amo_stale_wb_k3
-amo_contention_exact                    contended AMOADDs exact and all old values       top_amo_contention_*
-                                        different
-amo_result, line_seen_before_answer     AMO checked; a copy showed an AMO or DMA write   AMO random tests
-                                        before its answer
-amo_error_from_memory                   AMO with ``err`` after a memory read error       top_amo_axi_err_k2
-amo_reset_in_traffic,                   reset in AMO traffic, AMO from the first cycle   top_amo_reset_k2
+``make coverage`` reads the ``COVER`` lines of every passed test from both
+simulators: the simulator's logs of ``make test`` of each build
+(``build/full/test`` and ``build/min/test``) and Verilator's logs of its own
+coverage runs. It fails when a point of the table below was hit in
+neither. The first column is read by ``dv/cover_points.sh``, so every word
+in it must be an exact cover name. The report
+(``build/coverage/cover_points.txt``) gives each point's hits in each
+simulator and the first test that hit it, and it lists the names the model
+counted that the table leaves out. The 7 by 7 and 8 by 8 tests run in the
+simulator only, so their points (``paths_counted`` or ``dead_router_junk_seen``
+for example) are found in the simulator's logs. Run ``make test`` of both
+builds before ``make coverage``, as CI does.
+
+=========================================  ===============================================  ========================
+cover point                                event                                            required by
+=========================================  ===============================================  ========================
+fill_FILL_E_for_L2_GETS                    GetS answered in E                               top_txn_k2 (check)
+fill_FILL_S_for_L2_GETS                    GetS answered in S                               top_txn_k2 (check)
+fill_FILL_UPGRADE_for_L2_UPGRADE           Upgrade granted without data                     top_txn_k2 (check)
+fill_FILL_M_for_L2_UPGRADE                 Upgrade answered with data                       top_races_k2
+probe_PROBE_SHARE_on_L2_STATE_M            forward to a dirty owner                         top_txn_k2 (check)
+probe_PROBE_INV_on_L2_STATE_I              Inv to a tile that dropped its S copy            top_txn_k2 (check)
+probe_PROBE_INV_on_pending_upgrade         Inv reaching a waiting Upgrade                   top_races_k2
+upgrade_turned_getm_after_inv              such an Upgrade completed with FILL_M            top_races_k2, top_dr1_k3
+upgrade_answered_with_data_while_s         Upgrade to a coarse entry got data               top_coarse_k3
+probe_on_evicting_L2_PUTM                  probe for a line whose PutM waits                top_races_k2
+race_putm_crossing_fwdgetm                 PutM accepted before the forward, served from    top_races_k2
+                                           the agent's buffer
+race_probe_before_put_accepted             forward served by the L2 from the evicting line  top_races_k2
+probes_in_flight_4                         four probes in flight at one L2                  random tests
+probe_response_reordered                   probe responses returned out of order            top_random_bp_k2
+fill_held_over_100                         a fill held more than 100 cycles                 top_dr2_k2
+sharers_ge5                                five or more S copies of a line                  top_coarse_k3
+dr1_sequence                               design review 1 reached                          top_dr1_k3
+dr2_round                                  design review 2 round completed                  top_dr2_k2
+amo_error_completion                       AMO completed with ``err``                       top_amo_err_k2
+axi_read_interleaved                       read beats of two IDs interleaved                top_random_bp_k2
+axi_write_response_reordered               B responses out of order                         random tests
+fill_err                                   fill with ``err`` after a memory error           top_axi_err_k2
+axi_error_logged                           error record and interrupt seen                  top_axi_err_k2
+dma_read_answered,                         DMA bursts answered                              top_dma_decerr_k2
+dma_write_answered
+first_cycle_requests_done                  requests from the first cycle completed          top_first_cycle_k2
+reset_in_traffic                           reset in traffic and recovery                    top_reset_mid_k2
+latency_measured                           zero-load latency reported                       top_latency_k2
+paths_counted                              path counts taken for the fault set              top_paths_k7
+amo_SWAP_w,                                AMO result checked, by operation and size (word  top_amo_ops_k2
+amo_SWAP_dw,                               and doubleword)
+amo_ADD_w,
+amo_ADD_dw,
+amo_XOR_w,
+amo_XOR_dw,
+amo_AND_w,
+amo_AND_dw,
+amo_OR_w,
+amo_OR_dw,
+amo_MIN_w,
+amo_MIN_dw,
+amo_MAX_w,
+amo_MAX_dw,
+amo_MINU_w,
+amo_MINU_dw,
+amo_MAXU_w,
+amo_MAXU_dw
+amo_add_carry_31,                          AMOADD with a carry out of bit 31 or 63          top_amo_ops_k2
+amo_add_carry_63
+amo_word_at_beat_offset_0,                 word AMO at each word of a 16-byte beat          top_amo_ops_k2
+amo_word_at_beat_offset_4,
+amo_word_at_beat_offset_8,
+amo_word_at_beat_offset_12
+amo_error_bad_request                      misaligned AMO or unknown operation got ``err``  top_amo_ops_k2
+amo_single_uncached                        one AMO and a load of its line checked           top_amo_single_k2
+amo_line_in_m_elsewhere                    AMO to a line another tile holds in M            top_amo_cases_k3
+amo_coarse_with_dead_tile                  AMO to a coarse line with a dead tile in a       top_amo_cases_k3
+                                           marked group
+amo_requester_in_s,                        AMO from a tile holding the line                 top_amo_cases_k3
+amo_requester_in_m
+amo_crossing_putm                          AMO took the line from the PutM's buffer         top_amo_cases_k3
+amo_recall_stale_writeback                 review case R2 reached                           top_amo_stale_wb_k3
+amo_contention_exact                       contended AMOADDs exact and all old values       top_amo_contention_*
+                                           different
+amo_result,                                AMO checked, and a copy showed an AMO or DMA     AMO random tests
+line_seen_before_answer                    write before its answer
+amo_error_from_memory                      AMO with ``err`` after a memory read error       top_amo_axi_err_k2
+amo_reset_in_traffic,                      reset in AMO traffic, AMO from the first cycle   top_amo_reset_k2
 amo_first_cycle_after_reset
-dma_read_incr, dma_write_wrap, ...      burst type, ``_size0`` to ``_size4``,            top_dma_bursts_k2
-                                        ``_crosses_line``, ``_starts_inside_line``,
-                                        ``_len256`` for reads and writes
-dma_fixed_slverr, dma_exclusive_okay    FIXED answered SLVERR, exclusive answered OKAY   top_dma_bursts_k2
-mem_partial_write                       partial write on a memory master                 top_dma_bursts_k2
-dma_line_write_coarse_dead_tile         full-line write to a coarse line with a dead     top_dma_cases_k3
-                                        tile in a marked group
-dma_line_write_on_m,                    writes to a line in M                            top_dma_cases_k3
+dma_read_incr,                             burst type                                       top_dma_bursts_k2
+dma_read_wrap,
+dma_write_incr,
+dma_write_wrap
+dma_read_size0,                            each burst size                                  top_dma_bursts_k2
+dma_read_size1,
+dma_read_size2,
+dma_read_size3,
+dma_read_size4,
+dma_write_size0,
+dma_write_size1,
+dma_write_size2,
+dma_write_size3,
+dma_write_size4
+dma_read_crosses_line,                     burst across lines, from inside a line and of    top_dma_bursts_k2
+dma_read_starts_inside_line,               256 beats
+dma_read_len256,
+dma_write_crosses_line,
+dma_write_starts_inside_line,
+dma_write_len256
+dma_fixed_slverr,                          FIXED answered SLVERR, exclusive answered OKAY   top_dma_bursts_k2
+dma_exclusive_okay
+mem_partial_write                          partial write on a memory master                 top_dma_bursts_k2
+dma_line_write_coarse_dead_tile            full-line write to a coarse line with a dead     top_dma_cases_k3
+                                           tile in a marked group
+dma_line_write_on_m,                       writes to a line in M                            top_dma_cases_k3
 dma_partial_write_on_m
-dma_partial_write_uncached              partial write to a line no one holds             top_dma_cases_k3
-dma_read_owner_m, dma_read_owner_e      read of an owned line by PROBE_READ              top_dma_cases_k3
-dma_write_crossing_putm                 write took the line from the PutM's buffer       top_dma_cases_k3
-dma_read_crossing_fwdgetm               read accepted while a FwdGetM was under way      top_dma_cases_k3
-dma_write_order_polled                  an L2 saw the last write of an AWID before B     top_dma_order_k2
-dma_write_order_inferred                seeing a write applied the earlier ones          top_dma_order_k2
-dma_read_order_one_id                   reads on one ARID returned in order              top_dma_order_k2
-dma_column0_read                        read of a bridge-16 or bridge-48 line completed  top_dma_column0_k8
-dma_read_slverr, dma_write_slverr       memory errors reached the DMA responses          top_dma_err_k2
-dma_refused_in_reset                    no ready while transfers waited in reset         top_dma_reset_k2
-dma_first_cycle_after_reset,            burst from the first cycle after reset done,     top_dma_reset_k2
-dma_reset_in_traffic                    recovery after reset in DMA traffic
-dma_mixed_with_l2, dma_write_applied    DMA and L2 traffic on one pool                   top_mix_bp_*
-model_checked                           the model's ordering rules gave no error         top_model_check_k2
-recall_probe, victim_recalled           recall probe at an L2, new victim                top_victims_bp_k2,
-                                                                                         top_victims_bp_k3
-victim_recall_on_pending_upgrade_*      recall reached an L2 whose Upgrade of the        top_victim_upgrade_k3
-                                        victim was outstanding (pointer, coarse)
-victim_upgrade_getm_from_memory_*       that Upgrade completed with FILL_M and a         top_victim_upgrade_k3
-                                        memory read
-putm_crossing_fwdgetm_with_recall,      Put crossed a forward and a recall of the line   top_put_cross_recall_k3
-pute_crossing_fwdgets_with_recall,      followed
+dma_partial_write_uncached                 partial write to a line no one holds             top_dma_cases_k3
+dma_read_owner_m,                          read of an owned line by PROBE_READ              top_dma_cases_k3
+dma_read_owner_e
+dma_write_crossing_putm                    write took the line from the PutM's buffer       top_dma_cases_k3
+dma_read_crossing_fwdgetm                  read accepted while a FwdGetM was under way      top_dma_cases_k3
+dma_write_order_polled                     an L2 saw the last write of an AWID before B     top_dma_order_k2
+dma_write_order_inferred                   seeing a write applied the earlier ones          top_dma_order_k2
+dma_read_order_one_id                      reads on one ARID returned in order              top_dma_order_k2
+dma_column0_read                           read of a bridge-16 or bridge-48 line completed  top_dma_column0_k8
+dma_read_slverr,                           memory errors reached the DMA responses          top_dma_err_k2
+dma_write_slverr
+dma_refused_in_reset                       no ready while transfers waited in reset         top_dma_reset_k2
+dma_first_cycle_after_reset,               burst from the first cycle after reset done,     top_dma_reset_k2
+dma_reset_in_traffic                       recovery after reset in DMA traffic
+dma_mixed_with_l2,                         DMA and L2 traffic on one pool                   top_mix_bp_*
+dma_write_applied
+model_checked                              the model's ordering rules gave no error         top_model_check_k2
+recall_probe,                              recall probe at an L2, new victim                top_victims_bp_k2,
+victim_recalled                                                                             top_victims_bp_k3
+victim_recall_on_pending_upgrade_pointer,  recall reached an L2 whose Upgrade of the        top_victim_upgrade_k3
+victim_recall_on_pending_upgrade_coarse    victim was outstanding (pointer, coarse)
+victim_upgrade_getm_from_memory_pointer,   that Upgrade completed with FILL_M and a memory  top_victim_upgrade_k3
+victim_upgrade_getm_from_memory_coarse     read
+putm_crossing_fwdgetm_with_recall,         Put crossed a forward and a recall of the line   top_put_cross_recall_k3
+pute_crossing_fwdgets_with_recall,         followed
 pute_crossing_fwdgetm_with_recall
-coarse_dead_group_getm,                 coarse entry with dead tiles in its groups       top_die56_k8
-coarse_dead_group_upgrade               written by a GetM and by an Upgrade
-hops_equal_distance                     every hop productive, hops equal to the          top_die56_k8,
-                                        Manhattan distance                               top_chain_hops_k7
-dead_readback_zero                      dead nodes read zero, summaries unaffected       top_die56_k8,
-                                                                                         top_die56_errors_k8
-die56_reset_in_traffic                  reset in traffic on the bin and recovery         top_die56_reset_k8
-error_record_read_back,                 error records, summaries, unreachable report     top_die56_errors_k8
-error_summaries_cleared,                on the bin
+coarse_dead_group_getm,                    coarse entry with dead tiles in its groups       top_die56_k8
+coarse_dead_group_upgrade                  written by a GetM and by an Upgrade
+hops_equal_distance                        every hop productive, hops equal to the          top_die56_k8,
+                                           Manhattan distance                               top_chain_hops_k7
+dead_readback_zero                         dead nodes read zero, summaries unaffected       top_die56_k8,
+                                                                                            top_die56_errors_k8
+die56_reset_in_traffic                     reset in traffic on the bin and recovery         top_die56_reset_k8
+error_record_read_back,                    error records, summaries, unreachable report on  top_die56_errors_k8
+error_summaries_cleared,                   the bin
 unreachable_summary_read_back
-chain_pairs_done                        traffic between pairs cut by the fault set       top_chain_hops_k7
-dead_router_junk_seen                   a dead router's links showed the forced junk     top_die56_k8,
-                                                                                         top_die56_reset_k8,
-                                                                                         top_chain_hops_k7
-======================================  ===============================================  ==================
+chain_pairs_done                           traffic between pairs cut by the fault set       top_chain_hops_k7
+dead_router_junk_seen                      a dead router's links showed the forced junk     top_die56_k8,
+                                                                                            top_die56_reset_k8,
+                                                                                            top_chain_hops_k7
+=========================================  ===============================================  ========================
 
 Entries marked "check" are also asserted directly by the test, which
 expects that fill or probe at that step.
@@ -533,26 +590,54 @@ expects that fill or probe at that step.
 Coverage
 --------
 
-``make coverage`` (``dv/coverage.sh``) builds every testbench in Verilator
-with ``--coverage-line``, runs each test of both builds on its model and
-merges the results with ``verilator_coverage``. Verilator 5.052 has no
-separate branch option. Its line coverage places one point on each block
-of statements and one on each side of every ``if`` and ``case`` item, and
+``make coverage`` (``dv/coverage.sh``) builds each testbench of each build
+in Verilator with ``--coverage-line``, runs every test of that build on it
+and merges the results of each build with ``verilator_coverage``. The unit
+testbenches of the AMO unit (``dv/amo``) and the I/O port (``dv/iop``) run
+in this flow like the others. Verilator 5.052 has no separate branch
+option. Its line coverage places one point on each block of statements and
+one on each side of every ``if`` and ``case`` item, and
 ``verilator_coverage --report summary`` counts the second kind as branch
-coverage. Continuous assignments carry no points, so a condition written
-as ``?:`` in an ``assign`` is not measured. A test passes as in the
-simulator flow, by exit status 0 and ``TEST PASSED``, and the failure of a
-test in the known-issues list is shown but not counted.
+coverage. Continuous assignments carry no points, so a condition written as
+``?:`` in an ``assign`` is not measured.
+
+A test passes as in the simulator flow, by exit status 0 and ``TEST
+PASSED``. Only the points of passed tests are merged. The failure of a test
+in the known-issues list is shown but not counted as a failure, and any
+other failure fails the target.
 
 Verilator keys each point by the parameter set of its module and by one
 instance, so a router line run at K=2 and at K=4 would be two points. The
 script takes both out of the keys before merging, and a point counts as
-covered when any test in any configuration reaches it. Only points in
-``rtl/`` are reported, per file and for all of the RTL. No point is
-excluded yet. The tests on meshes of 49 and 64 nodes are left out, each
-with its reason in ``dv/coverage_skip.list``, because Verilator needs more
-than 3 GB and many minutes to build them. Every RTL file they run is also
-run by smaller tests.
+covered when any test of the build reaches it in any configuration. The
+report (``build/coverage/full/summary.txt`` and the same for ``min``) gives
+every RTL file, every unit and the whole RTL of the build. A unit is the
+set of files of one block: ``cz_agent*`` (agent), ``cz_amo`` (amo),
+``cz_home*`` and ``cz_dir*`` (home), ``cz_mem`` (mem), ``cz_ni*`` (ni),
+``cz_reach`` (reach), ``cz_rtr*`` and ``cz_route`` (rtr), ``rtl/io`` (iop),
+``rtl/top`` (top), ``rtl/common`` and ``rtl/ram``.
+
+``make coverage`` fails when the whole RTL of either build is below 90% of
+lines or below 90% of branches.
+
+Exclusions
+~~~~~~~~~~
+
+No coverage pragma is used and no RTL file or line is filtered. The
+following are left out of the figures, each with its reason in the place
+where it is made.
+
+==============================  ==================================================================
+left out                        reason
+==============================  ==================================================================
+points outside ``rtl/``         testbench code is not measured (``dv/coverage.sh``)
+points of a failed test         a failed run says nothing about what the design did right
+                                (``dv/coverage.sh``)
+the 7 by 7 and 8 by 8 tests     Verilator needs more than 3 GB and many minutes to build a mesh of
+                                49 or 64 nodes. Every RTL file they run is also run by the 2 by 2
+                                and 3 by 3 tests and the unit tests (``dv/coverage_skip.list``,
+                                one line per test)
+==============================  ==================================================================
 
 Figures
 ~~~~~~~
@@ -970,14 +1055,59 @@ checkers bound (lint only).
 Continuous integration
 ----------------------
 
-CI (``make ci``) runs the Verilator and slang lint and the structural check
-of both builds, every test of both builds and the mutant table. The two
-8 by 8 Verilator lints take about 6.5 GB and seven minutes of processor
-time each, so they run one after the other beside the tests. The last
-run of the whole CI (``bash .ci/run`` on a clean clone, 8 cores, nothing
-else running) took 17 minutes: the tests of both builds finished after 9
-minutes and the mutants a minute later, the full build's lint after 11 and
-the minimal build's after 17. That is over the ten minutes CI aims at.
+CI (``make ci``, which ``.ci/run`` calls) runs these checks and ends with
+one line, ``N passed, N failed``, in which every check counts:
+
+=======================  ==============================================================
+check                    counted as
+=======================  ==============================================================
+``make test``            one per test, for each build
+``make mutants``         one per mutant row
+``make lint``            one per build
+``make elab``            one per build
+``make formal``          one, failed by any task that fails or ends undecided
+``make coverage``        one, failed by a test failure or a build below 90% of lines
+                         or branches
+cover points             one, failed by a point of the plan that neither simulator hit
+=======================  ==============================================================
+
+The longest jobs start first. Coverage and the proofs start in the
+background, then the lints and structural checks of both builds one after
+the other, while the tests of both builds share the remaining cores with
+the 8 by 8 and 7 by 7 tests first. The mutants run once the tests are done,
+and the cover points are read last because they need the simulator's logs
+of both builds and Verilator's. On 8 cores the script gives four cores to
+the tests, two Verilator models at a time to coverage and one proof job at
+a time to ``make formal``. At the worst moment this takes about 16 GB: up
+to 2 GB for each 8 by 8 simulation, up to 2 GB for each top-level model that
+coverage compiles and about 1 GB for a proof.
+
+Lint
+~~~~
+
+``make lint`` runs Verilator ``-Wall`` in four parts at K = 8 and then slang
+on the flat 8 by 8 fabric. Each kind of tile is linted as its own top:
+plain, memory bridge and I/O, with ``IS_BRIDGE`` and ``IS_IO`` set as the
+fabric sets them. Because the node number is an input strap, every module
+below the fabric appears in one of these three tiles with exactly the
+parameters the fabric gives it, so every line of the tile is linted once
+with the shipped parameters. The fourth part is ``cz_fabric`` at K = 8 with
+a stub in place of ``cz_tile``. ``dv/lint.sh`` writes the stub from the
+tile's own port list with every output tied to zero, so the fabric, the
+register block and the links between tiles are linted against the real
+ports. The stub's inputs and the packages' constants are read only inside
+the tiles, so the fabric part waives the unused warnings for them
+(``dv/lint_fabric.vlt``), and the tile parts still report them.
+
+To check that nothing is lost, we planted three faults in a scratch copy of
+the RTL: an undriven, unread signal in the router, a truncating assignment
+to an unread signal in the I/O port and the same in the fabric. The flat
+lint (Verilator ``-Wall`` on ``cz_fabric`` at K = 8, as ``make lint`` ran
+before) reported five warnings. The split lint reported the same five: the
+router's in all three tile parts, the I/O port's in the I/O tile and the
+fabric's in the fabric part. Each part takes about 11 s of processor time
+and 150 MB, and slang takes a few seconds, where the flat Verilator lint
+took about seven minutes and 6.5 GB for each build.
 
 Not run yet
 -----------
