@@ -1065,7 +1065,8 @@ check                    counted as
 ``make mutants``         one per mutant row
 ``make lint``            one per build
 ``make elab``            one per build
-``make formal``          one, failed by any task that fails or ends undecided
+``make formal``          one, failed by any task that fails or ends undecided, or by
+                         proofs still running after 25 minutes
 ``make coverage``        one, failed by a test failure or a build below 90% of lines
                          or branches
 cover points             one, failed by a point of the plan that neither simulator hit

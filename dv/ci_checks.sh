@@ -73,7 +73,8 @@ background=()
 # checks, which take a minute or two each
 check coverage env JOBS=2 COVER_POINTS=0 dv/coverage.sh &
 background+=($!)
-check formal make formal &
+# The proofs get 25 minutes, and a proof still running then fails
+check formal timeout "${FORMAL_LIMIT:-1500}" make formal &
 background+=($!)
 {
   for build in full min; do
