@@ -1100,15 +1100,21 @@ ports. The stub's inputs and the packages' constants are read only inside
 the tiles, so the fabric part waives the unused warnings for them
 (``dv/lint_fabric.vlt``), and the tile parts still report them.
 
-To check that nothing is lost, we planted three faults in a scratch copy of
-the RTL: an undriven, unread signal in the router, a truncating assignment
-to an unread signal in the I/O port and the same in the fabric. The flat
-lint (Verilator ``-Wall`` on ``cz_fabric`` at K = 8, as ``make lint`` ran
-before) reported five warnings. The split lint reported the same five: the
-router's in all three tile parts, the I/O port's in the I/O tile and the
-fabric's in the fabric part. Each part takes about 11 s of processor time
-and 150 MB, and slang takes a few seconds, where the flat Verilator lint
-took about seven minutes and 6.5 GB for each build.
+On the RTL as it stands the split lint reports no warning in either build.
+To check that it loses nothing against the flat lint (Verilator ``-Wall``
+on ``cz_fabric`` at K = 8, as ``make lint`` ran before), we planted three faults in a scratch copy of the RTL: an undriven,
+unread signal in the router, a truncating assignment to an unread signal in
+the I/O port and the same in the fabric. The flat lint printed five
+warnings for them. It was stopped after 16 minutes on a shared machine
+without printing more, so its run is not complete. The split lint reported
+the same five: the router's in all three tile parts, the I/O port's in the
+I/O tile and the fabric's in the fabric part. Note that Verilator does not
+report an unused signal whose name contains ``unused``, so a planted signal
+must be named otherwise.
+
+Each part takes about 11 s of processor time and 150 MB, and slang takes a
+few seconds. The flat Verilator lint took about seven minutes and 6.5 GB
+for each build.
 
 Not run yet
 -----------
