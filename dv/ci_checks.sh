@@ -61,7 +61,7 @@ add_tally() {
 
 # Cores: coverage builds and runs two Verilator models at a time with two
 # compile jobs each, the proofs run one job at a time with up to three
-# solvers, and the tests of the two builds share what is left. Memory stays
+# solvers, and the tests of the two builds share what is left. Memory should stay
 # near 16 GB at the worst moment: the 8 by 8 simulations take up to 2 GB
 # each, a coverage model of the top level up to 2 GB while it compiles and
 # a proof about 1 GB.
