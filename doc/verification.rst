@@ -642,8 +642,10 @@ the 7 by 7 and 8 by 8 tests     Verilator needs more than 3 GB and many minutes 
 Figures
 ~~~~~~~
 
-The figures below come from ``make coverage`` on the full build, before
-the I/O port (``rtl/io``) was added, so it is not in them. All 135 tests of
+The figures below come from an earlier form of ``make coverage``, which
+merged the tests of both builds into one figure, counted the points of
+failed tests and had no threshold. It ran on the full build, before the I/O
+port (``rtl/io``) was added, so the I/O port is not in them. All 135 tests of
 the full build outside the skip list ran. 123 passed, 11 failed that were
 in the known-issues list at that time (the top-level AMO and DMA tests and
 ``top_dr1_k3``), and one failed that passes in the simulator:
@@ -843,9 +845,12 @@ reaches are these, largest first:
      - defaults of fully decoded cases
      - none; candidates for exclusion as unreachable
 
-Still to do: run ``make coverage`` in full on the current design with the
-I/O port and on both builds, settle ``home_amo_parallel`` in Verilator,
-and give each exclusion above its reason in the script.
+The present flow has not finished a run yet. The one run started was part
+of a whole CI run on a machine shared with other work, and it had built two
+of its 35 models (``tb_top`` and ``tb_top_k2_d64`` of the full build) after
+93 minutes, when it was stopped. So it is not yet known whether each build
+reaches 90% of lines and branches, which units fall below it and need
+tests, or whether ``home_amo_parallel`` still fails in Verilator.
 
 Targets
 -------
@@ -1079,9 +1084,10 @@ the 8 by 8 and 7 by 7 tests first. The mutants run once the tests are done,
 and the cover points are read last because they need the simulator's logs
 of both builds and Verilator's. On 8 cores the script gives four cores to
 the tests, two Verilator models at a time to coverage and one proof job at
-a time to ``make formal``. At the worst moment this takes about 16 GB: up
-to 2 GB for each 8 by 8 simulation, up to 2 GB for each top-level model that
-coverage compiles and about 1 GB for a proof.
+a time to ``make formal``. From the sizes of the single jobs we expect
+about 16 GB at the worst moment (up to 2 GB for each 8 by 8 simulation, up
+to 2 GB for each top-level model that coverage compiles and about 1 GB for
+a proof), which a whole run has not yet confirmed.
 
 Lint
 ~~~~
@@ -1115,6 +1121,33 @@ must be named otherwise.
 Each part takes about 11 s of processor time and 150 MB, and slang takes a
 few seconds. The flat Verilator lint took about seven minutes and 6.5 GB
 for each build.
+
+Measured time
+~~~~~~~~~~~~~
+
+The 30-minute target has not been measured. One whole run of ``bash
+.ci/run`` on a clean clone of this branch was started at nice 10 on a
+machine shared with other work, with a load average of 35 to 57 on its 8
+cores and its memory nearly full. It was stopped after 93 minutes, before
+the tests of the full build, the coverage run and the mutants had finished.
+By then these had ended:
+
+==========================  ======================================================
+check                       outcome
+==========================  ======================================================
+lint, full build            passed in 201 s
+lint, minimal build         passed in 165 s
+structural check, full      passed in 224 s
+structural check, minimal   passed in 181 s
+proofs                      failed, still running at the 25-minute limit
+tests, minimal build        107 passed, none failed
+tests, full build           172 of 176 ended. ``top_hot_k8``, ``top_die56_k8``,
+                            ``top_die56_reset_k8``, ``top_die56_errors_k8``,
+                            ``mesh8_stream`` and ``mesh8_throughput`` reached the
+                            900 s limit of a test and failed, and the rest passed
+coverage                    2 of 35 Verilator models built, no test run
+mutants                     not started
+==========================  ======================================================
 
 Not run yet
 -----------
