@@ -28,7 +28,7 @@ build_model() {
   dir=$out/$build/model_${top}_$(basename "$(dirname "$filelist")")
   [ "$build" = min ] && defines=(+define+CZ_NO_AMO +define+CZ_NO_IOP +define+CZ_NO_FT)
   mkdir -p "$dir"
-  if [ -x "$dir/V$top" ] && [ -z "$(find rtl dv -newer "$dir/V$top" -name '*.s[vh]*' -print -quit)" ]; then
+  if [ -x "$dir/V$top" ] && [ -z "$(find rtl dv -newer "$dir/V$top" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) -print -quit)" ]; then
     echo "model $top of the $build build is up to date"
   elif ! verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
