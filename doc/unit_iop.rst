@@ -394,10 +394,10 @@ line, and the 8- and 16-beat tests cover reads that come back to their
 first line.
 
 All seventeen tests pass in the simulator (``make test TESTS=iop_``). The
-same testbench builds and runs under Verilator with ``dv/iop/verilate.sh``,
-where all seventeen pass too. With ``COVERAGE=1`` the seventeen runs
-together reach all 274 line and branch points of ``rtl/io`` (104 lines and
-170 branches). Four faults planted in copies of the RTL (write order per ID
+same testbench runs under Verilator in ``make coverage``, which builds
+every testbench there. When these tests were added, the seventeen runs
+together reached all 274 line and branch points of ``rtl/io`` (104 lines
+and 170 branches) in Verilator. Four faults planted in copies of the RTL (write order per ID
 ignored, read order per ID ignored, in-line WRAP treated as INCR, burst
 error not collected) were each caught by a mixed run.
 

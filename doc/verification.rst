@@ -1585,13 +1585,10 @@ mutants                     not started
 Not run yet
 -----------
 
-Line and branch coverage has been measured on the full build only, before
-the I/O port was added (see Coverage). Outside ``make test``, the K = 2 AMO
-and DMA tests passed in a Verilator build of ``tb_top`` and the K = 3 AMO
-tests in one of ``tb_top_k3``. The K = 3 and K = 8 DMA tests have not been
-run in Verilator.
-
-The unbounded router proofs and the router grant bound ended undecided
-(see Formal proofs), and the home proof stops at depth 15. No netlist has
-been simulated, no routed netlist checked for equivalence, and neither a
-tile with its RAM macros nor the 2 by 2 mesh has been laid out.
+The 7 by 7 and 8 by 8 tests have not been run in Verilator (see the skip
+list under Coverage), and the seed sweep left out the tests listed under
+Seed sweep. The router grant bound is undecided and outside the default
+proof set, and the home proof is bounded (see Formal proofs). Only the
+synthesized netlist of the 2 by 2 mesh has been simulated, with no delays
+(see Netlist simulation). The layout and equivalence results are in
+"Synthesis and timing".
