@@ -508,6 +508,7 @@ test                      case
                           memory read error on an uncached and a shared line, a memory write error
 ``home_amo_parallel``     20 AMOs at once on lines in every state, at least 4 running together
 ``home_amo_same_line``    four tiles' AMOs on one line at once, each at its own offset, on 12 lines
+``home_amo_revisit``      AMO sequences that bring a line back to an earlier value, each read back
 ``home_dma_read``         ReadOnce from memory, from owners in E and M (state kept), from an owner
                           on the I/O port's node, from shared and coarse lines, and read errors
 ``home_dma_write``        WriteLine to owned, shared, coarse and uncached lines, WritePartial with
