@@ -126,8 +126,11 @@ largest in about 1 GB.
 Results
 -------
 
-The figures below were taken on the RTL of this landing, each with the
-make target in its first column. The slack is the synthesis tool's
+Each figure names the make target in its first column. The rows of the
+bridge (``cz_mem``), the I/O port (``cz_iop``) and the bridge tile were
+taken after the bridge was split into three modules and the I/O port's
+WRAP reads were changed. The other rows come from the landing before, and
+the ``synth`` rows have not been rerun since those two changes. The slack is the synthesis tool's
 estimate of the layout, with wires, the clock tree and port buffers. The
 area includes the RAM macros, whose share is given beside it.
 
@@ -138,13 +141,13 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-routers``                        13,598      59,545      8,387       0           25
 ``syn-unit UNIT=cz_ni``                3,685       14,255      2,078       0           20
 ``syn-unit UNIT=cz_reach``             197         952         130         0           1,227
-``syn-unit UNIT=cz_mem``               4,291       16,267      2,915       550         587
+``syn-unit UNIT=cz_mem``               4,291       16,293      2,915       550         673
 ``syn-unit UNIT=cz_csr``               1,290       5,926       876         0           643
 ``syn-unit UNIT=cz_home``              16,849      119,753     39,406      23,391      30
 ``syn-unit UNIT=cz_agent``             6,568       29,620      4,737       459         33
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
-``syn-unit UNIT=cz_iop``               11,514      45,467      6,513       0           288
-``syn-unit UNIT=cz_tile`` (bridge)     45,515      243,071     58,111      24,400      30
+``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
+``syn-unit UNIT=cz_tile`` (bridge)     45,550      245,228     58,253      24,400      67
 ``synth``, plain tile (59)             41,125      224,865     54,971      23,850      68
 ``synth``, bridge tile (4)             45,550      244,969     58,236      24,400      36
 ``synth``, I/O tile (1)                52,850      272,256     61,729      23,850      43
