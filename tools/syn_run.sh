@@ -3,7 +3,8 @@
 # usage: tools/syn_run.sh TOP FILELIST OUT_DIR [FLOP_BUDGET]
 # Settings come from tools/synth.mk through the environment: SYN_LIBS,
 # SYN_SDC, SYN_DONT_USE, SYN_BOXES, SYN_PARAMS, SYN_THREADS, SYN_EFFORT,
-# SYN_FLOP_CELLS and SYN_LATCH_CELLS. Exit 0 pass, 1 fail, 3 not run (a
+# SYN_FLOP_CELLS and SYN_LATCH_CELLS, and SYN_STAGES=1 for the stages that
+# equivalence checking reads. Exit 0 pass, 1 fail, 3 not run (a
 # source is missing).
 set -uo pipefail
 set -f
@@ -47,6 +48,9 @@ done
 for param in ${SYN_PARAMS:-}; do
   option_args+=("param=$param")
 done
+if [ -n "${SYN_STAGES:-}" ]; then
+  option_args+=("stages=$out/stages")
+fi
 
 rm -rf "$out"
 mkdir -p "$out"

@@ -27,12 +27,15 @@ SYN_BOXES :=
 SYN_THREADS := $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 SYN_EFFORT := medium
 SYN_ROUTER_FLOPS := 14000
+# Set to 1 for the stages that equivalence checking reads (layout sets it)
+SYN_STAGES ?=
 
 # Unit tops; a tile is synthesized as a memory bridge tile, the largest kind
 SYN_UNITS := cz_ni cz_reach cz_mem cz_csr cz_home cz_agent cz_amo cz_iop cz_tile
 SYN_PARAMS_cz_tile := IS_BRIDGE=1
 
 SYN_ENV = SYN_LIBS='$(SYN_LIBS)' SYN_SDC='$(SYN_SDC)' SYN_DONT_USE='$(SYN_DONT_USE)' \
+	SYN_STAGES='$(SYN_STAGES)' \
 	SYN_BOXES='$(SYN_BOXES)' SYN_THREADS='$(SYN_THREADS)' SYN_EFFORT='$(SYN_EFFORT)' \
 	SYN_FLOP_CELLS='$(SYN_FLOP_CELLS)' SYN_LATCH_CELLS='$(SYN_LATCH_CELLS)' \
 	SYN_MACRO_CELLS='$(SYN_MACRO_CELLS)'
@@ -75,23 +78,4 @@ synth:
 	@$(SYN_ENV) SYN_LEFS='$(SYN_LEFS)' SYN_TILE_KINDS='$(SYN_TILE_KINDS)' \
 	  tools/syn_fabric.sh $(SYN_OUT)/cz_fabric
 
-# First layout of the router pair: laypnr under the stock OpenROAD flow,
-# from the netlist of syn-routers. A release step, outside per-landing CI.
-PNR_OUT := build/pnr
-PNR_ROUTERS_NETLIST := $(CURDIR)/$(SYN_OUT)/cz_syn_routers/netlist.v
-
-.PHONY: pnr-routers
-pnr-routers:
-	@test -f $(PNR_ROUTERS_NETLIST) || { echo "pnr-routers: run make syn-routers first"; exit 1; }
-	mkdir -p $(PNR_OUT)/routers
-	cd $(PNR_OUT)/routers && $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/routers/config.mk \
-	  OPENROAD_EXE=$$(command -v laypnr) \
-	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl \
-	  SYNTH_NETLIST_FILES=$(PNR_ROUTERS_NETLIST) \
-	  NUM_CORES=$(SYN_THREADS)
-	WC_LIBS='$(SYN_LIBS)' BC_LIBS='$(subst _SS_,_FF_,$(SYN_LIBS))' \
-	  LAYOUT_DIR=$(PNR_OUT)/routers/results/asap7/cz_routers/base \
-	  REPORT_DIR=$(PNR_OUT)/routers \
-	  sta -no_splash -exit syn/routers/corners.tcl > $(PNR_OUT)/routers/corners.log 2>&1; \
-	  status=$$?; grep '^corner' $(PNR_OUT)/routers/corners.log; exit $$status
+include tools/pnr.mk

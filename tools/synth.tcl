@@ -1,9 +1,9 @@
 # Synthesis of one top at one corner, run as: gatesyn tools/synth.tcl key=value ...
-#   top= flist= sdc= out= threads= effort=  once each
+#   top= flist= sdc= out= threads= effort= stages=  once each
 #   lib= blackbox= param=NAME=VALUE dont_use=PATTERN  repeatable
 
 # Arguments
-set single {top flist sdc out threads effort}
+set single {top flist sdc out threads effort stages}
 set multiple {lib blackbox param dont_use}
 foreach key $multiple {
   set arg($key) {}
@@ -87,7 +87,12 @@ set_design_rules -same_polarity
 read_rtl {*}$read_options {*}$sources
 read_sdc $arg(sdc)
 
-synthesize -effort $arg(effort)
+# The stages guide the equivalence checker and leave the netlist as it is
+set synth_options [list -effort $arg(effort)]
+if {[info exists arg(stages)] && $arg(stages) ne ""} {
+  lappend synth_options -stages $arg(stages)
+}
+synthesize {*}$synth_options
 
 # Reports
 file mkdir $arg(out)

@@ -1,0 +1,46 @@
+# Layout with laypnr under the stock OpenROAD flow, sign-off timing at the
+# slow and fast corners, the report check and equivalence checking with
+# eqcheck. Release steps, outside per-landing CI. Included from synth.mk.
+
+PNR_OUT := build/pnr
+PNR_THREADS := $(SYN_THREADS)
+PNR_WC_LIBS := $(SYN_LIBS)
+PNR_BC_LIBS := $(subst _SS_,_FF_,$(SYN_LIBS))
+PNR_EQ_WALL := 3600
+
+PNR_ENV = PNR_THREADS='$(PNR_THREADS)' PNR_WC_LIBS='$(PNR_WC_LIBS)' \
+	PNR_BC_LIBS='$(PNR_BC_LIBS)' PNR_SDC='$(SYN_SDC)' PNR_REF_LIBS='$(SYN_LIBS)' \
+	PNR_EQ_WALL='$(PNR_EQ_WALL)'
+
+# pnr_run: layout name, top, synthesis folder, file list, parameters
+pnr_run = $(PNR_ENV) PNR_FILELIST='$(4)' PNR_PARAMS='$(5)' \
+	nice -n 5 tools/pnr_run.sh $(1) $(2) $(3) $(PNR_OUT)/$(1)
+
+.PHONY: pnr pnr-tile pnr-mesh2 pnr-routers
+
+pnr-tile pnr-routers: SYN_STAGES := 1
+
+# Memory bridge tile with its RAM macros
+pnr-tile:
+	@SYN_PARAMS='$(SYN_PARAMS_cz_tile)' $(SYN_RUN) cz_tile syn/cz_tile.f $(SYN_OUT)/cz_tile
+	@$(call pnr_run,tile,cz_tile,$(SYN_OUT)/cz_tile,syn/cz_tile.f,$(SYN_PARAMS_cz_tile))
+
+# 2 by 2 mesh with a 1,024-entry directory per slice
+pnr-mesh2:
+	@$(MAKE) --no-print-directory syn-mesh2 SYN_STAGES=1
+	@$(call pnr_run,mesh2,cz_fabric,$(SYN_OUT)/cz_mesh2,rtl/cz_fabric.f,K=2 DIR_SETS=64)
+
+# Both designs; one that fails does not stop the other
+pnr:
+	@passed=0; failed=0; \
+	for design in pnr-tile pnr-mesh2; do \
+	  if $(MAKE) --no-print-directory $$design; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "pnr: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# One tile's router pair
+pnr-routers:
+	@$(SYN_RUN) cz_syn_routers syn/cz_syn_routers.f $(SYN_OUT)/cz_syn_routers $(SYN_ROUTER_FLOPS)
+	@$(call pnr_run,routers,cz_syn_routers,$(SYN_OUT)/cz_syn_routers,syn/cz_syn_routers.f,)
