@@ -3,8 +3,9 @@
 # reference that gatesyn writes from the sources.
 # usage: tools/pnr_equiv.sh NETLIST STAGES_DIR OUT_DIR
 # Settings from the environment: PNR_TOP, PNR_FILELIST, PNR_PARAMS,
-# PNR_REF_LIBS and PNR_EQ_WALL (seconds). Exit 0 only when eqcheck proves
-# the two equal; a difference, no answer or a refused input is a failure.
+# PNR_REF_LIBS, PNR_EQ_WALL (seconds), PNR_EQ_THREADS and PNR_EQ_MEMORY
+# (GB). Exit 0 only when eqcheck proves the two equal; a difference, no
+# answer or a refused input is a failure.
 set -uo pipefail
 set -f
 netlist=$1
@@ -71,7 +72,8 @@ coarse_cells: true
 clock: ['i_clk']
 hints: ['in/stages']
 budget_wall_s: ${PNR_EQ_WALL:-3600}
-threads: ${PNR_THREADS:-4}
+threads: ${PNR_EQ_THREADS:-1}
+budget_rss_gb: ${PNR_EQ_MEMORY:-8}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
