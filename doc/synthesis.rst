@@ -229,54 +229,145 @@ a path runs from the NI's ejection buffers through home back into the
 NI's credit state. Registering the class Q stream would cost a cycle of
 the directory hit budget, which has no margin left.
 
+Layout
+------
+
+``make pnr`` lays out two designs: the memory bridge tile with its RAM
+macros (``make pnr-tile``) and the 2 by 2 mesh (``make pnr-mesh2``).
+``make pnr-routers`` lays out one tile's router pair. Each target
+synthesizes its top again, keeping the intermediate stages that
+equivalence checking reads, and runs the stock OpenROAD-flow-scripts
+through the layout tool with the synthesis netlist in place of the flow's
+own synthesis. The settings of each design are in ``syn/<name>/config.mk``
+(``tile``, ``mesh2``, ``routers``), and every design takes the constraints
+of synthesis, ``syn/cz.sdc``, as they are. The RAM macros come in as extra
+LEF and Liberty files with a halo of 2 um, and the flow places them. These
+are release steps and do not run in CI.
+
+A run passes when every item below holds. ``syn/pnr_check.py`` reads the
+figures from the flow's metrics, the net count and the timing logs,
+writes them to ``build/pnr/<name>/figures.txt``, and fails when one of them
+is missing or does not parse.
+
+* Every signal net is routed. OpenROAD counts the nets without wires in
+  the final DEF (``syn/pnr_nets.tcl``).
+* Detailed routing leaves no DRC violation.
+* Setup and hold slack are not negative at the slow corner (SS, the
+  primary one) or at the fast corner (FF), at 2.5 ns, with the port delays
+  of the constraints.
+* Equivalence checking proves the routed netlist equal to its RTL. A
+  difference or an undecided result fails the run.
+
+Where the RTL leaves a value open, as a read past the end of an arbiter's
+request vector or of a small FIFO does, equivalence checking takes any
+value of the netlist there. The reference lists each such place in
+``build/pnr/<name>/equiv/findings.txt``.
+
+Sign-off timing runs in OpenSTA, one corner at a time, on the routed
+netlist and the parasitics that the flow extracted (``syn/corners.tcl``).
+The port delays count from the virtual clock ``clk_ports``, which stands
+for the clock of the neighbouring block. That block sits behind a clock
+tree like ours at the same corner, so at each corner ``clk_ports`` takes
+the earliest and the latest arrival of ``i_clk`` at our registers at that
+corner as its source latency. On the tile that is 351 to 404 ps at the slow
+corner and 204 to 235 ps at the fast one.
+
+The layout tool keeps a single timing mode for both corners while it
+works, so its port clock spans both trees (221 to 400 ps on the tile).
+That window is wider than either corner's own, so the layout tool reads
+port setup worse than it is, and port paths can get hold buffers that
+sign-off does not need. This costs area, while sign-off still judges each
+corner on its own. A timing mode per corner in the layout would avoid it.
+
+Layout of the memory bridge tile
+--------------------------------
+
+The tile is the netlist of ``make syn-unit UNIT=cz_tile`` (``IS_BRIDGE=1``,
+K = 8), with all four macro kinds. The core is sized for 50% utilization
+before repair and is square. The figures were taken by the steps of
+``make pnr-tile`` on that netlist, with the layout on three threads.
+
+==================================  ==========================================
+figure (``make pnr-tile``)          result
+==================================  ==========================================
+die, core                           119,984 um2, 117,099 um2 (346 um square)
+cell area, utilization              63,760 um2 with the macros, 54%
+standard cells, macros              310,199 (11,437 of them tap cells), 14
+hold buffers added in layout        29,047
+detailed route                      304,045 nets, none unrouted, no DRC
+                                    violation
+setup, slow corner                  met, 108.9 ps worst slack
+hold, slow corner                   met, 56.2 ps
+setup, fast corner                  met, 979.0 ps
+hold, fast corner                   met, 11.9 ps
+equivalence with the RTL            not decided (no answer)
+layout time                         43 minutes, 4.3 GB at most
+==================================  ==========================================
+
+Every sign-off item but equivalence is met. The equivalence check of the
+routed tile gave no answer, so ``make pnr-tile`` fails. On four threads
+its search passed 9 GB and was stopped by the machine. On one thread,
+capped at 8 GB, it ended after 52 minutes without a verdict: it found no
+pairing of the registers, and it had set the synthesis stages aside as
+too costly. The next try names the reset (``i_rst_n``) in the job. A
+check unit by unit would need a netlist that keeps the units apart, which
+this flat layout does not. The router pair's 80,000 cells were proved in
+82 s.
+
 Layout of the router pair
 -------------------------
 
-``make pnr-routers`` lays out the netlist of ``make syn-routers`` with the
-stock OpenROAD-flow-scripts and the settings in ``syn/routers/config.mk``,
-then times the routed netlist and its extracted parasitics at both corners
-with OpenSTA (``syn/routers/corners.tcl``). It is a release step and does not
-run in CI.
-
-The first layout was run on a netlist of 13,590 flip-flops (59,451 cells),
-from the router RTL of an earlier landing. It gave the
-figures below, and ``make pnr-routers`` fails on it because of the hold
-check at the fast corner.
+The router pair is the netlist of ``make syn-routers`` (13,598 flip-flops,
+59,545 cells). Its first layout, from the router RTL of an earlier landing,
+met setup at both corners but missed hold at the fast corner by up to 13 ps
+at the outputs. Sign-off then took the layout tool's port clock window,
+early from the fast tree (133 ps) and late from the slow one (243 ps), so
+at the fast corner an output register launched about 110 ps before the
+virtual clock captured. With a latency per corner (see Layout) the port
+clock follows the fast tree at the fast corner, and the same outputs meet
+hold. The figures below were taken by ``make pnr-routers`` on the current
+RTL, with three threads.
 
 ==================================  ==========================================
-figure                              result
+figure (``make pnr-routers``)       result
 ==================================  ==========================================
-die, core                           19,658 um2, 18,488 um2
-cell area, utilization              9,964 um2, 54%
-detailed route                      all nets routed, no DRC violation
-setup, slow corner                  met, 232 ps worst slack
-hold, slow corner                   met, 35 ps
-setup, fast corner                  met, 1,039 ps
-hold, fast corner                   met between registers (23 ps), missed
-                                    by up to 13 ps at the outputs
-hold buffers                        12,225, nearly all on port paths
+die, core                           19,745 um2, 18,606 um2
+cell area, utilization              9,969 um2, 54%
+standard cells                      79,642 (2,277 of them tap cells)
+hold buffers added in layout        11,800
+detailed route                      78,938 nets, none unrouted, no DRC
+                                    violation
+port clock latency                  197 to 224 ps at the slow corner, 111 to
+                                    129 ps at the fast corner
+setup, slow corner                  met, 233.0 ps worst slack
+hold, slow corner                   met, 64.7 ps
+setup, fast corner                  met, 1,116.0 ps
+hold, fast corner                   met, 24.0 ps
+equivalence with the RTL            proved equal in 82 s
+layout time                         7 minutes, 1.2 GB at most
 ==================================  ==========================================
 
-The port hold misses, and nearly all of the hold buffers, come from the
-virtual clock. Its aligned latency is one window for both corners, early
-from the fast tree (133 ps) and late from the slow one (243 ps). At the
-slow corner an input therefore launches about 110 ps before the registers
-that take it see the clock, and at the fast corner an output register
-launches about 110 ps before the virtual clock captures. Repair pads both
-kinds of path, and a few outputs still miss. The router itself is not at
-fault. The next layout should give the port clock a latency per corner and
-then be timed again. The timer of the layout flow reports hold met (19 ps)
-with the same constraints, so the two timers also differ on how they apply
-that window.
+Layout of the 2 by 2 mesh
+-------------------------
+
+The mesh is the netlist of ``make syn-mesh2``: 894,679 cells, 172,081
+flip-flops and 56 macros (40 fakeram7_256x256, 8 fakeregfile_128x64 and
+8 fakeregfile_64x64), 238,857 um2 in all, with 62 ps of setup slack by the
+synthesis estimate. The settings are in ``syn/mesh2/config.mk``, but the
+mesh has not been laid out. The tile took 43 minutes and 4.3 GB in
+layout, and the mesh is 3.7 times as large. At the same rate we expect
+more than two hours and about 16 GB, past the 12 GB that one layout may
+take on the build machine. No routed mesh netlist exists, so none has
+been checked for equivalence. ``make pnr-mesh2`` is the run to make on a
+larger machine.
 
 Not run
 -------
 
-* Layout of one tile with its SRAM macros and of the 2 by 2 mesh with a
-  1,024-entry directory, and the equivalence check of a routed netlist
-  against the RTL.
+* Layout of the 2 by 2 mesh, and so the equivalence check of a routed
+  mesh (see Layout of the 2 by 2 mesh).
 * The reduced build (``CZ_NO_AMO``, ``CZ_NO_IOP``, ``CZ_NO_FT``), which only
   removes logic.
 * The timing of the full design has no wires between the tiles, because
-  nothing is placed. A tile is about 230 um on a side, so the links cross
-  that distance.
+  nothing is placed between them. The bridge tile was laid out 346 um on
+  a side, so the links cross about that distance.
