@@ -87,6 +87,6 @@ tail -n 5 "$out/eqcheck.out"
 case $status in
   0) echo "EQUIV PASS $top (golden_x $golden_x)" ;;
   1) fail "not equivalent (report $out/report.json)" ;;
-  2) fail "no answer within the budget" ;;
+  2) fail "no answer (eqcheck.out gives the reason)" ;;
   *) fail "eqcheck exited with $status" ;;
 esac
