@@ -35,10 +35,11 @@ pnr-mesh2:
 	@$(MAKE) --no-print-directory syn-mesh2 SYN_STAGES=1
 	@$(call pnr_run,mesh2,cz_fabric,$(SYN_OUT)/cz_mesh2,rtl/cz_fabric.f,K=2 DIR_SETS=64)
 
-# Both designs; one that fails does not stop the other
+# Both designs, the router pair and the netlist test of the mesh; one that
+# fails does not stop the others
 pnr:
 	@passed=0; failed=0; \
-	for design in pnr-tile pnr-mesh2; do \
+	for design in pnr-tile pnr-mesh2 pnr-routers gls; do \
 	  if $(MAKE) --no-print-directory $$design; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); fi; \
 	done; \
