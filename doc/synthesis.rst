@@ -237,7 +237,9 @@ Layout
 
 ``make pnr`` lays out two designs: the memory bridge tile with its RAM
 macros (``make pnr-tile``) and the 2 by 2 mesh (``make pnr-mesh2``).
-``make pnr-routers`` lays out one tile's router pair. Each target
+``make pnr-routers`` lays out one tile's router pair. ``make pnr`` runs
+all three and then the netlist test of the mesh (``make gls``, see the
+verification plan), and fails when any of them fails. Each target
 synthesizes its top again, keeping the intermediate stages that
 equivalence checking reads, and runs the stock OpenROAD-flow-scripts
 through the layout tool with the synthesis netlist in place of the flow's
