@@ -62,6 +62,9 @@ tx_e forced_tx[MAX_LINES][$];
 int data_delay;
 int ack_delay;
 cz_err_rec_t err_expect[$];
+bit err_any_order;
+longint unsigned err_reports;
+longint unsigned err_reports_expected;
 
 function automatic cz_node_t home_of(input int unsigned idx);
   return cz_node_t'(remap[cz_fold6(line_of(idx))]);
@@ -114,6 +117,9 @@ task automatic net_init();
   ack_delay = -1;
   net_probes_answered = 0;
   err_expect.delete();
+  err_any_order = 1'b0;
+  err_reports = 0;
+  err_reports_expected = 0;
 endtask
 
 task automatic net_reset();
@@ -127,6 +133,7 @@ task automatic net_lose_state();
     home_line_reset(i);
   end
   err_expect.delete();
+  err_reports = 0;
 endtask
 
 function automatic bit net_idle();
@@ -643,10 +650,25 @@ endtask
 
 task automatic check_err_report(input cz_err_rec_t rec);
   cz_err_rec_t want;
+  err_reports++;
   if (err_expect.size() == 0) begin
     fail($sformatf("error report code %0d msg %0d line %h", rec.code, rec.msg, rec.line));
     return;
   end
+
+  // Reports of one cycle come from different sources in no set order
+  if (err_any_order) begin
+    foreach (err_expect[i]) begin
+      if (err_expect[i] === rec) begin
+        err_expect.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("error report code %0d msg %0d line %h not expected", rec.code, rec.msg,
+                   rec.line));
+    return;
+  end
+
   want = err_expect.pop_front();
   if (rec !== want) begin
     fail($sformatf("error report code %0d msg %0d line %h, expected msg %0d line %h", rec.code,
@@ -660,6 +682,12 @@ task automatic final_checks();
   end
   if (err_expect.size() != 0) begin
     fail($sformatf("%0d expected error reports missing", err_expect.size()));
+    foreach (err_expect[i]) begin
+      $display("missing error report msg %0d line %h", err_expect[i].msg, err_expect[i].line);
+    end
+  end
+  if (err_reports_expected != 0 && err_reports != err_reports_expected) begin
+    fail($sformatf("%0d error reports counted, %0d expected", err_reports, err_reports_expected));
   end
   for (int unsigned i = 0; i < num_lines; i++) begin
     if (f_out[i] != 0) begin

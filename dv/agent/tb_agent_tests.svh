@@ -358,6 +358,59 @@ task automatic case_unexpected();
   tick(20);
 endtask
 
+// An unserved class F message, reported at intake
+task automatic stray_f(input int unsigned idx, input int unsigned delay);
+  cz_hdr_t hdr;
+  hdr = new_hdr(idx, MSG_MEMREAD);
+  err_expect.push_back('{code: ERR_UNEXPECTED, msg: MSG_MEMREAD, line: hdr.line});
+  err_reports_expected++;
+  send_f(hdr, delay);
+endtask
+
+// A response no tracker or writeback buffer waits for
+task automatic stray_r(input int unsigned idx, input cz_msg_e msg, input int unsigned delay);
+  cz_hdr_t hdr;
+  hdr = new_hdr(idx, msg);
+  hdr.txn = msg == MSG_PUTACK ? TXN_WB_BASE + TXN_W'(1) : TXN_W'(idx % AGENT_MSHRS);
+  hdr.grant = GRANT_M;
+  err_expect.push_back('{code: ERR_UNEXPECTED, msg: msg, line: hdr.line});
+  err_reports_expected++;
+  send_r(hdr, msg == MSG_DATA ? rand_line_data() : '0, delay);
+endtask
+
+// Errors of several agent sources in one cycle. Unserved class F messages
+// arrive every other cycle while stray responses and a forward with no copy
+// are reported, so some reports meet in one cycle, and every one of them
+// must reach the error port.
+task automatic case_err_same_cycle();
+  err_any_order = 1'b1;
+
+  // Intake beside the trackers and the writeback buffers
+  for (int unsigned k = 0; k < 24; k++) begin
+    stray_f(8 + k % 8, 2 * k);
+  end
+  for (int unsigned k = 0; k < 4; k++) begin
+    stray_r(16 + k, MSG_INVACK, 5 * k + 1);
+    stray_r(20 + k, MSG_DATA, 5 * k + 3);
+    stray_r(16 + k, MSG_PUTACK, 5 * k + 4);
+  end
+  wait_all_done();
+  tick(20);
+
+  // Intake beside the reply to a forward that finds no copy
+  for (int unsigned k = 0; k < 80; k++) begin
+    stray_f(8 + k % 8, 2 * k);
+  end
+  h_own[6] = OWN_DUT;
+  fwd_err_expect[6] = 1'b1;
+  err_expect.push_back('{code: ERR_UNEXPECTED, msg: MSG_FWDGETM, line: line_of(6)});
+  err_reports_expected++;
+  wait_other(6, TX_GETM);
+  fwd_err_expect[6] = 1'b0;
+  wait_all_done();
+  tick(20);
+endtask
+
 // One AMO with chosen fields
 task automatic issue_amo(input int unsigned idx, input cz_amo_e op, input bit dw,
                          input logic [OFFSET_W-1:0] offset, input logic [63:0] operand);
@@ -481,6 +534,7 @@ task automatic run_scenario(input string name);
     "unexpected": case_unexpected();
     "amo": case_amo();
     "readonce": case_readonce();
+    "err_same_cycle": case_err_same_cycle();
     default: $fatal(1, "unknown scenario %s", name);
   endcase
   wait_all_done();
