@@ -62,8 +62,8 @@ module tb_agent;
   logic rxr_valid;
   logic rxr_ready;
   cz_flit_t rxr_flit;
-  logic err_valid;
-  cz_err_rec_t err;
+  logic [AGENT_ERR_SOURCES-1:0] err_valid;
+  cz_err_rec_t [AGENT_ERR_SOURCES-1:0] err;
 
   cz_agent u_dut (
       .i_clk           (clk),
@@ -233,10 +233,18 @@ module tb_agent;
     $finish;
   end
 
-  // Errors the agent reports must be ones the test provoked
+  // Errors the agent reports must be ones the test provoked. Sources that
+  // report in the same cycle as an intake report are noted.
   always @(posedge clk) begin
-    if (rst_n && err_valid) begin
-      check_err_report(err);
+    if (rst_n) begin
+      for (int s = 0; s < AGENT_ERR_SOURCES; s++) begin
+        if (err_valid[s]) begin
+          check_err_report(err[s]);
+        end
+      end
+      if (err_valid[AGENT_ERR_INTAKE]) begin
+        err_meet = err_meet | err_valid;
+      end
     end
   end
 

@@ -63,6 +63,7 @@ int data_delay;
 int ack_delay;
 cz_err_rec_t err_expect[$];
 bit err_any_order;
+logic [AGENT_ERR_SOURCES-1:0] err_meet;
 longint unsigned err_reports;
 longint unsigned err_reports_expected;
 
@@ -118,6 +119,7 @@ task automatic net_init();
   net_probes_answered = 0;
   err_expect.delete();
   err_any_order = 1'b0;
+  err_meet = '0;
   err_reports = 0;
   err_reports_expected = 0;
 endtask

@@ -409,6 +409,10 @@ task automatic case_err_same_cycle();
   fwd_err_expect[6] = 1'b0;
   wait_all_done();
   tick(20);
+
+  check(err_meet[AGENT_ERR_TRACKER], "no tracker report in the cycle of an intake report");
+  check(err_meet[AGENT_ERR_PUTACK], "no PutAck report in the cycle of an intake report");
+  check(err_meet[AGENT_ERR_REPLY], "no reply report in the cycle of an intake report");
 endtask
 
 // One AMO with chosen fields

@@ -41,9 +41,9 @@ module cz_agent
     input  logic                              i_rxr_valid,
     output logic                              o_rxr_ready,
     input  cz_flit_t                          i_rxr_flit,
-    // Unexpected message, logged and dropped
-    output logic                              o_err_valid,
-    output cz_err_rec_t                       o_err
+    // Unexpected messages, logged and dropped, one report per source
+    output logic         [AGENT_ERR_SOURCES-1:0] o_err_valid,
+    output cz_err_rec_t  [AGENT_ERR_SOURCES-1:0] o_err
 );
 
   localparam int unsigned REQ_FIFO_DEPTH = 2;
@@ -125,8 +125,10 @@ module cz_agent
   // Occupancy and errors
   logic        [             AGENT_MSHRS-1:0] mshr_busy;
   logic        [               AGENT_WBS-1:0] wb_busy;
-  logic                                       probe_err_valid;
-  cz_err_rec_t                                probe_err;
+  logic                                       intake_err_valid;
+  cz_err_rec_t                                intake_err;
+  logic                                       reply_err_valid;
+  cz_err_rec_t                                reply_err;
   logic                                       mshr_err_valid;
   cz_err_rec_t                                mshr_err;
   logic                                       ack_err_event;
@@ -309,8 +311,10 @@ module cz_agent
       .o_tx_valid   (r_valid[R_SRC_PROBE]),
       .i_tx_ready   (r_ready[R_SRC_PROBE]),
       .o_tx_flit    (r_flit[R_SRC_PROBE]),
-      .o_err_valid  (probe_err_valid),
-      .o_err        (probe_err)
+      .o_intake_err_valid(intake_err_valid),
+      .o_intake_err      (intake_err),
+      .o_reply_err_valid (reply_err_valid),
+      .o_reply_err       (reply_err)
   );
 
   // Outgoing classes
@@ -347,10 +351,10 @@ module cz_agent
   assign o_txq_valid = txq_valid && i_rst_n;
   assign o_txr_valid = txr_valid && i_rst_n;
 
-  // Error report
-  // Sources report in the cycle after their event. Of two reports in one
-  // cycle only one is passed on (probe engine over trackers over responses),
-  // and the other is neither recorded nor counted by the tile's log.
+  // Error reports
+  // Every source reports in the cycle after its event, and each is its own
+  // entry of the tile's error log so that reports of one cycle are all
+  // counted.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
@@ -365,16 +369,14 @@ module cz_agent
     end
   end
 
-  always_comb begin
-    o_err = err_r;
-    if (probe_err_valid) begin
-      o_err = probe_err;
-    end else if (mshr_err_valid) begin
-      o_err = mshr_err;
-    end
-  end
-
-  assign o_err_valid = i_rst_n && (probe_err_valid || mshr_err_valid || err_valid_r);
+  assign o_err_valid[AGENT_ERR_INTAKE] = intake_err_valid && i_rst_n;
+  assign o_err[AGENT_ERR_INTAKE] = intake_err;
+  assign o_err_valid[AGENT_ERR_REPLY] = reply_err_valid && i_rst_n;
+  assign o_err[AGENT_ERR_REPLY] = reply_err;
+  assign o_err_valid[AGENT_ERR_TRACKER] = mshr_err_valid && i_rst_n;
+  assign o_err[AGENT_ERR_TRACKER] = mshr_err;
+  assign o_err_valid[AGENT_ERR_PUTACK] = err_valid_r && i_rst_n;
+  assign o_err[AGENT_ERR_PUTACK] = err_r;
 
   // Reset quiet
   a_reset_quiet :
@@ -433,5 +435,12 @@ module cz_agent
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(wb_busy) <= AGENT_WBS);
   a_mshr_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(mshr_busy) <= AGENT_MSHRS);
+
+  // Error reports
+  for (genvar s = 0; s < AGENT_ERR_SOURCES; s++) begin : g_err
+    a_err_code :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_err_valid[s] |-> o_err[s].code == ERR_UNEXPECTED);
+  end
 
 endmodule

@@ -18,6 +18,14 @@ package cz_agent_pkg;
 
   localparam beat_t BEAT_LAST = beat_t'(BEATS_PER_LINE - 1);
 
+  // Error sources, each its own entry of the tile's error log, in the order
+  // the log prefers them for its record
+  localparam int unsigned AGENT_ERR_INTAKE = 0;
+  localparam int unsigned AGENT_ERR_REPLY = 1;
+  localparam int unsigned AGENT_ERR_TRACKER = 2;
+  localparam int unsigned AGENT_ERR_PUTACK = 3;
+  localparam int unsigned AGENT_ERR_SOURCES = 4;
+
   // Transaction numbers on outgoing requests. Trackers use their own index,
   // and writeback buffers sit above them so that a PutAck names its buffer.
   localparam logic [TXN_W-1:0] TXN_WB_BASE = TXN_W'(AGENT_MSHRS);

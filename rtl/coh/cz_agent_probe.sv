@@ -36,9 +36,11 @@ module cz_agent_probe
     output logic         o_tx_valid,
     input  logic         i_tx_ready,
     output cz_flit_t     o_tx_flit,
-    // Unexpected message
-    output logic         o_err_valid,
-    output cz_err_rec_t  o_err
+    // Unexpected message at intake, and a reply that found no copy
+    output logic         o_intake_err_valid,
+    output cz_err_rec_t  o_intake_err,
+    output logic         o_reply_err_valid,
+    output cz_err_rec_t  o_reply_err
 );
 
   localparam int unsigned SLOTS = AGENT_PROBES;
@@ -117,9 +119,12 @@ module cz_agent_probe
   cz_flit_t                     out_flit_r;
   logic                         out_free;
 
-  // Error report
-  logic                         err_valid_r;
-  cz_err_rec_t                  err_r;
+  // Error reports
+  logic                         intake_err;
+  logic                         intake_err_valid_r;
+  cz_err_rec_t                  intake_err_r;
+  logic                         reply_err_valid_r;
+  cz_err_rec_t                  reply_err_r;
 
   // Intake
   assign in_hdr = cz_hdr_t'(i_rxf_flit.payload);
@@ -386,31 +391,37 @@ module cz_agent_probe
   assign o_tx_valid = out_valid_r;
   assign o_tx_flit  = out_flit_r;
 
-  // Error report
+  // Error reports
   // Class F types the agent does not serve are reported at intake. A
   // forward that finds no owned copy, and an owned line reported to an Inv
-  // or a plain Recall, are reported when their reply ends. An intake report
-  // in the same cycle wins.
+  // or a plain Recall, are reported when their reply ends. The two have
+  // their own registers because they can happen in the same cycle.
+  assign intake_err = in_take && !in_known;
   assign reply_err  = finish && (wants_data && reply_fwd.msg != MSG_RECALL ? !has_data : drain_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
+      intake_err_valid_r <= 1'b0;
+      reply_err_valid_r  <= 1'b0;
     end else begin
-      err_valid_r <= (in_take && !in_known) || reply_err;
+      intake_err_valid_r <= intake_err;
+      reply_err_valid_r  <= reply_err;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_take && !in_known) begin
-      err_r <= '{code: ERR_UNEXPECTED, msg: in_hdr.msg, line: in_hdr.line};
-    end else if (reply_err) begin
-      err_r <= '{code: ERR_UNEXPECTED, msg: reply_fwd.msg, line: reply_fwd.line};
+    if (intake_err) begin
+      intake_err_r <= '{code: ERR_UNEXPECTED, msg: in_hdr.msg, line: in_hdr.line};
+    end
+    if (reply_err) begin
+      reply_err_r <= '{code: ERR_UNEXPECTED, msg: reply_fwd.msg, line: reply_fwd.line};
     end
   end
 
-  assign o_err_valid = err_valid_r;
-  assign o_err = err_r;
+  assign o_intake_err_valid = intake_err_valid_r;
+  assign o_intake_err = intake_err_r;
+  assign o_reply_err_valid = reply_err_valid_r;
+  assign o_reply_err = reply_err_r;
 
   // Checks
   a_f_single :

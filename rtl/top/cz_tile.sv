@@ -94,13 +94,14 @@ module cz_tile #(
 
   import cz_pkg::*;
 
-  // Error sources, in the order the log prefers them for its record
+  // Error sources, in the order the log prefers them for its record. The
+  // agent takes one entry for each of its own sources.
   localparam int unsigned ERR_SRC_HOME = 0;
   localparam int unsigned ERR_SRC_AGENT = 1;
-  localparam int unsigned ERR_SRC_NI = 2;
-  localparam int unsigned ERR_SRC_MEM = 3;
-  localparam int unsigned ERR_SRC_IOP = 4;
-  localparam int unsigned ERR_SOURCES = 5;
+  localparam int unsigned ERR_SRC_NI = ERR_SRC_AGENT + cz_agent_pkg::AGENT_ERR_SOURCES;
+  localparam int unsigned ERR_SRC_MEM = ERR_SRC_NI + 1;
+  localparam int unsigned ERR_SRC_IOP = ERR_SRC_MEM + 1;
+  localparam int unsigned ERR_SOURCES = ERR_SRC_IOP + 1;
 
   // The DMA port is built at the I/O tile unless the build leaves it out
 `ifndef CZ_NO_IOP
@@ -125,8 +126,8 @@ module cz_tile #(
   // Error sources
   logic ni_err_valid;
   cz_err_rec_t ni_err;
-  logic agent_err_valid;
-  cz_err_rec_t agent_err;
+  logic [cz_agent_pkg::AGENT_ERR_SOURCES-1:0] agent_err_valid;
+  cz_err_rec_t [cz_agent_pkg::AGENT_ERR_SOURCES-1:0] agent_err;
   logic home_err_valid;
   cz_err_rec_t home_err;
   logic home_sbe;
@@ -253,8 +254,8 @@ module cz_tile #(
   // Error sources
   assign err_valid[ERR_SRC_HOME] = home_err_valid;
   assign err[ERR_SRC_HOME] = home_err;
-  assign err_valid[ERR_SRC_AGENT] = agent_err_valid;
-  assign err[ERR_SRC_AGENT] = agent_err;
+  assign err_valid[ERR_SRC_AGENT+:cz_agent_pkg::AGENT_ERR_SOURCES] = agent_err_valid;
+  assign err[ERR_SRC_AGENT+:cz_agent_pkg::AGENT_ERR_SOURCES] = agent_err;
   assign err_valid[ERR_SRC_NI] = ni_err_valid;
   assign err[ERR_SRC_NI] = ni_err;
   assign err_valid[ERR_SRC_MEM] = mem_err_valid;
