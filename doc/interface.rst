@@ -774,19 +774,22 @@ the same cycle as an unreachable drop at the network interface of a tile
 with no record leaves the agent's record, COUNT 2, LOST 1 and cause bits 2
 and 3 set.
 
-======  =======================  ==============================================
-source  unit                     reports
-======  =======================  ==============================================
-0       home (``cz_home``)       DIR_DBE, UNEXPECTED
-1       agent (``cz_agent``)     UNEXPECTED
-2       network interface        UNREACHABLE
-3       memory bridge            AXI, UNEXPECTED (bridge tiles only)
-4       I/O port                 DMA, UNEXPECTED (node 0 only)
-======  =======================  ==============================================
+======  ================================  =====================================
+source  unit                              reports
+======  ================================  =====================================
+0       home (``cz_home``)                DIR_DBE, UNEXPECTED
+1       agent, class F intake             UNEXPECTED
+2       agent, answers to class F         UNEXPECTED
+3       agent, miss trackers              UNEXPECTED
+4       agent, writeback acknowledgement  UNEXPECTED
+5       network interface                 UNREACHABLE
+6       memory bridge                     AXI, UNEXPECTED (bridge tiles only)
+7       I/O port                          DMA, UNEXPECTED (node 0 only)
+======  ================================  =====================================
 
-Each unit reports at most one error a cycle. Corrected directory errors are
-counted in SBE_COUNT and set cause DIR_SBE, and never take the record or
-count in COUNT.
+Each source reports at most one error a cycle. Corrected directory errors
+are counted in SBE_COUNT and set cause DIR_SBE, and never take the record
+or count in COUNT.
 
 =========================================  ==============================================
 error                                      what the fabric does

@@ -74,8 +74,8 @@ i_rxf_flit          in   cz_flit_t
 i_rxr_valid         in   logic                        class R flits from the NI
 o_rxr_ready         out  logic                        high whenever out of reset
 i_rxr_flit          in   cz_flit_t
-o_err_valid         out  logic                        one-cycle pulse per unexpected message
-o_err               out  cz_err_rec_t                 ERR_UNEXPECTED, message type and line
+o_err_valid         out  logic [4]                    one-cycle pulse per report, by source
+o_err               out  cz_err_rec_t [4]             ERR_UNEXPECTED, message type and line
 ==================  ===  ===========================  ========================================
 
 Every stream follows the valid/ready rules of the interface specification.
@@ -265,16 +265,37 @@ Errors
 
 A class R message that no tracker or buffer expects is dropped with its
 data flits, and so is a class F message type that the agent does not
-serve. Each raises ``o_err_valid`` for one cycle with ERR_UNEXPECTED, the
-message type and the line. The probe engine also reports, when its answer
-ends, a forward that found no owned copy and an Inv or plain Recall to
-which the L2 reported E or M, and it still answers both. A tracker expects Data only before it has Data
-or Grant, with grant M for GetM and Upgrade and grant S or E for GetS. It
-expects Grant only for an Upgrade, InvAck only for GetM and Upgrade
-before the fill starts, and AmoResult only for an AMO that has been sent
-and not yet answered. A PutAck must name a buffer whose Put has left, with
-the same line. When two units report in one cycle the probe engine wins,
-then the trackers, and the other report is lost.
+serve. Each is reported in the cycle after it arrives, with ERR_UNEXPECTED,
+the message type and the line. The probe engine also reports, when its
+answer ends, a forward that found no owned copy and an Inv or plain Recall
+to which the L2 reported E or M, and it still answers both. A tracker
+expects Data only before it has Data or Grant, with grant M for GetM and
+Upgrade and grant S or E for GetS. It expects Grant only for an Upgrade,
+InvAck only for GetM and Upgrade before the fill starts, and AmoResult
+only for an AMO that has been sent and not yet answered. A PutAck must
+name a buffer whose Put has left, with the same line.
+
+The agent has four error sources, and each drives its own entry of
+``o_err_valid`` and ``o_err``. Every source reports at most once a cycle,
+but different sources often report together. An unserved class F message
+taken in the same cycle as the head of a stray InvAck, for example, gives
+two reports in one cycle. We pass each source to the tile as its own entry
+of the error log rather than merge them here, because the log already
+counts every entry of a cycle and flags the reports it cannot record.
+
+======  ====================  ================================================
+entry   source                reports
+======  ====================  ================================================
+0       probe engine intake   class F message type the agent does not serve
+1       probe engine reply    forward without an owned copy, Inv or plain
+                              Recall that found E or M
+2       miss trackers         Data, Grant, InvAck or AmoResult no tracker
+                              expects
+3       PutAck check          PutAck for no buffer, an idle one or another
+                              line
+======  ====================  ================================================
+
+The tile connects them as error log sources 1 to 4 in this order.
 
 Verification
 ------------
@@ -333,11 +354,17 @@ agent_readonce         FwdReadOnce from the L2 in E and M and from a
                        port, the state kept, then a forward served again
 agent_amo_random       random traffic with a quarter of the requests AMOs,
                        Data and AmoResult errors
+agent_err_same_cycle   unserved class F messages every other cycle beside
+                       stray InvAck, Data and PutAck and a forward with no
+                       copy. Every report must arrive, and each of the
+                       other three sources must report at least once in
+                       the cycle of an intake report.
 =====================  ========================================================
 
-All 16 tests pass in the default and the minimum build (``make test
-TESTS=agent_`` with ``BUILD=full`` and ``BUILD=min``). The testbench also
-builds with ``verilator --binary --timing --assert`` from ``dv/agent/tb.f``,
+All 17 tests pass in the default and the minimum build (``make test
+TESTS=agent_`` with ``BUILD=full`` and ``BUILD=min``). Before the error
+sources were split, agent_err_same_cycle lost 7 of its 117 reports. The
+testbench also builds with ``verilator --binary --timing --assert`` from ``dv/agent/tb.f``,
 with and without ``+define+CZ_NO_AMO``, and the 16 tests pass there with
 their plusargs. Built that way with ``--coverage-line`` and merged with
 ``verilator_coverage``, the 16 tests of the default build reach every line
