@@ -59,7 +59,7 @@ module cz_agent_probe
   // Slots
   logic        [     SLOTS-1:0] valid_r;
   logic        [     SLOTS-1:0] probed_r;
-  fwd_t                         fwd_r        [         SLOTS];
+  fwd_t                         fwd_r              [         SLOTS];
 
   // Intake, which keeps only the fields its replies need
   // verilator lint_off UNUSEDSIGNAL
@@ -89,7 +89,7 @@ module cz_agent_probe
   logic                         sent_r;
   logic                         presp_done_r;
   beat_t                        presp_beat_r;
-  cz_payload_t                  copy_r       [BEATS_PER_LINE];
+  cz_payload_t                  copy_r             [BEATS_PER_LINE];
   fwd_t                         reply_fwd;
   // Only the message, owner bit and line pick the data source
   // verilator lint_off UNUSEDSIGNAL
