@@ -354,25 +354,23 @@ agent_readonce         FwdReadOnce from the L2 in E and M and from a
                        port, the state kept, then a forward served again
 agent_amo_random       random traffic with a quarter of the requests AMOs,
                        Data and AmoResult errors
-agent_err_same_cycle   unserved class F messages every other cycle beside
-                       stray InvAck, Data and PutAck and a forward with no
-                       copy. Every report must arrive, and each of the
-                       other three sources must report at least once in
-                       the cycle of an intake report.
+agent_err_same_cycle   an unserved class F message taken in every cycle
+                       while stray InvAck, Data and PutAck and a forward
+                       with no copy are reported. Every report must arrive,
+                       and each of the other three sources must report at
+                       least once in the cycle of an intake report.
 =====================  ========================================================
 
 All 17 tests pass in the default and the minimum build (``make test
 TESTS=agent_`` with ``BUILD=full`` and ``BUILD=min``). Before the error
-sources were split, agent_err_same_cycle lost 7 of its 117 reports. The
-testbench also builds with ``verilator --binary --timing --assert`` from ``dv/agent/tb.f``,
-with and without ``+define+CZ_NO_AMO``, and the 16 tests pass there with
-their plusargs. Built that way with ``--coverage-line`` and merged with
-``verilator_coverage``, the 16 tests of the default build reach every line
-and branch point of ``cz_agent_mshr``, ``cz_agent_probe``, ``cz_agent_wb``,
-``cz_agent_fill``, ``cz_agent_rx`` and ``cz_agent_tx``. In ``cz_agent`` the
-only points missed are the three lines of the handshake property
-declaration. There is no make target for this run yet, and the figure is
-not checked in CI.
+sources were split, an earlier form of agent_err_same_cycle lost 7 of its
+117 reports. The testbench also runs in Verilator through
+``dv/coverage.sh '^agent_'``, which builds it with ``--coverage-line`` in
+both builds, and all 17 tests pass there in both. Merged over both builds
+they reach every line and branch point of ``cz_agent_mshr``,
+``cz_agent_probe``, ``cz_agent_wb``, ``cz_agent_fill``, ``cz_agent_rx``
+and ``cz_agent_tx``. In ``cz_agent`` the only point missed is the body of
+the handshake property declaration. This figure is not checked in CI.
 
 Synthesis
 ---------

@@ -378,35 +378,50 @@ task automatic stray_r(input int unsigned idx, input cz_msg_e msg, input int uns
   send_r(hdr, msg == MSG_DATA ? rand_line_data() : '0, delay);
 endtask
 
-// Errors of several agent sources in one cycle. Unserved class F messages
-// arrive every other cycle while stray responses and a forward with no copy
-// are reported, so some reports meet in one cycle, and every one of them
-// must reach the error port.
+// Keep an unserved class F message due every cycle while spraying is set
+bit spraying;
+
+task automatic spray_intake();
+  while (spraying) begin
+    while (f_q.size() < 2) begin
+      stray_f(8 + err_reports_expected % 8, 0);
+    end
+    tick(1);
+  end
+endtask
+
+// Errors of several agent sources in one cycle. An unserved class F message
+// is taken in every cycle while stray responses and a forward with no copy
+// are reported, so each of those reports meets an intake report, and every
+// one of them must reach the error port.
 task automatic case_err_same_cycle();
   err_any_order = 1'b1;
+  spraying = 1'b1;
+  fork
+    spray_intake();
+  join_none
 
   // Intake beside the trackers and the writeback buffers
-  for (int unsigned k = 0; k < 24; k++) begin
-    stray_f(8 + k % 8, 2 * k);
-  end
   for (int unsigned k = 0; k < 4; k++) begin
     stray_r(16 + k, MSG_INVACK, 5 * k + 1);
     stray_r(20 + k, MSG_DATA, 5 * k + 3);
     stray_r(16 + k, MSG_PUTACK, 5 * k + 4);
   end
-  wait_all_done();
-  tick(20);
+  while (r_q.size() != 0 || r_open) begin
+    tick(1);
+  end
+  tick(4);
 
   // Intake beside the reply to a forward that finds no copy
-  for (int unsigned k = 0; k < 80; k++) begin
-    stray_f(8 + k % 8, 2 * k);
-  end
   h_own[6] = OWN_DUT;
   fwd_err_expect[6] = 1'b1;
   err_expect.push_back('{code: ERR_UNEXPECTED, msg: MSG_FWDGETM, line: line_of(6)});
   err_reports_expected++;
   wait_other(6, TX_GETM);
   fwd_err_expect[6] = 1'b0;
+  tick(4);
+
+  spraying = 1'b0;
   wait_all_done();
   tick(20);
 
