@@ -375,10 +375,11 @@ the handshake property declaration. This figure is not checked in CI.
 Synthesis
 ---------
 
-``make syn-unit UNIT=cz_agent`` gives 6,568 flip-flops, 29,612 cells and
-4,277 um2 with the miss data RAM as a black box, and a worst setup slack
-of 6 ps. With a line stored in every probe slot it had 7,893 flip-flops and
-5,033 um2. The slowest paths are the allocation of a tracker from the head
+``make syn-unit UNIT=cz_agent`` gives 6,616 flip-flops, 29,840 cells and
+4,295 um2 with the miss data RAM as a black box (its two register file
+macros add 459 um2), and a worst setup slack of 9 ps by the layout
+estimate. With a line stored in every probe slot it had 7,893 flip-flops
+and 5,033 um2. The slowest paths are the allocation of a tracker from the head
 of the request FIFO, where the line is compared with every tracker and
 writeback buffer, and the 16-way round-robin searches of the tracker
 arbiters (``cz_rr_arb``), from the pointer through the search into the
