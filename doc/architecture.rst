@@ -314,8 +314,8 @@ last clear, a 16-bit saturating count of all errors, a separate 16-bit
 count of corrected directory errors (which never take the record) and a
 sticky bit per cause. ``o_err_sum`` is the registered OR of the causes
 that are enabled. The units' error pulses arrive as a vector, one entry
-per source (home, agent, NI, bridge, and the I/O port at node 0), and
-several can arrive in one cycle. All of them are counted and set their
+per source (home, the agent's four sources, NI, bridge, and the I/O port
+at node 0, eight in all), and several can arrive in one cycle. All of them are counted and set their
 causes. The lowest-numbered one becomes the record if none is held, and
 ``o_err_lost`` is set once the count is past one, which means that some
 report is counted but not recorded. A unit that reports an error is added
