@@ -244,7 +244,9 @@ synthesizes its top again, keeping the intermediate stages that
 equivalence checking reads, and runs the stock OpenROAD-flow-scripts
 through the layout tool with the synthesis netlist in place of the flow's
 own synthesis. The settings of each design are in ``syn/<name>/config.mk``
-(``tile``, ``mesh2``, ``routers``), and every design takes the constraints
+(``tile``, ``mesh2``, ``routers``), the tile and the mesh with the macro,
+corner and floorplan settings they share in ``syn/macros.mk``, and every
+design takes the constraints
 of synthesis, ``syn/cz.sdc``, as they are. The RAM macros come in as extra
 LEF and Liberty files with a halo of 2 um, and the flow places them. These
 are release steps and do not run in CI.
