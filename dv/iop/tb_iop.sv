@@ -10,6 +10,7 @@ module tb_iop;
   localparam int unsigned READ_TXNS = 8;
   localparam int unsigned WRITE_TXNS = 8;
   localparam longint IDLE_LIMIT = 20000;
+  localparam int unsigned TRAIN_ROUNDS = 4;
 
   // Bursts as the master tracks them
   class burst_c;
@@ -17,6 +18,7 @@ module tb_iop;
     logic        write;
     cz_axi_ax_t  ax;
     logic        bad;
+    logic        train;
     beat_t       beats     [$];
     cz_axi_w_t   wbeats    [$];
     int unsigned runs;
@@ -34,6 +36,7 @@ module tb_iop;
     line_mask_t  mask;
     line_data_t  data;
     logic        matched;
+    int unsigned last_w;
   endclass
 
   class history_c;
@@ -82,6 +85,7 @@ module tb_iop;
   int unsigned aw_lag;
   int unsigned min_reads_out;
   int unsigned min_writes_out;
+  int unsigned write_window_min;
   int unsigned min_both_full;
   int unsigned wrap_beats;
   int unsigned mid_line_pct;
@@ -167,6 +171,9 @@ module tb_iop;
 
   // Home model state
   line_write_c expect_writes[$];
+  line_write_c open_writes[$];
+  int unsigned w_offered;
+  int unsigned w_taken;
   int unsigned expect_reads[cz_line_t];
   line_reads_c deliveries[cz_line_t];
   answer_c answers[$];
@@ -213,6 +220,13 @@ module tb_iop;
   int unsigned cover_both_full;
   int unsigned max_reads_home;
   int unsigned max_writes_home;
+  longint write_window;
+  longint write_window_start;
+  logic write_window_reached;
+  int unsigned write_windows;
+  logic train_due;
+  int unsigned cover_write_train;
+  longint longest_write_window;
   int unsigned beats_read;
   int unsigned beats_written;
   logic [AXI_ID_W-1:0] last_r_id;
@@ -251,6 +265,7 @@ module tb_iop;
     if (!$value$plusargs("AW_LAG_PCT=%d", aw_lag_pct)) aw_lag_pct = 10;
     if (!$value$plusargs("MIN_READS_OUT=%d", min_reads_out)) min_reads_out = 0;
     if (!$value$plusargs("MIN_WRITES_OUT=%d", min_writes_out)) min_writes_out = 0;
+    if (!$value$plusargs("WRITE_WINDOW=%d", write_window_min)) write_window_min = 56;
     if (!$value$plusargs("MIN_BOTH_FULL=%d", min_both_full)) min_both_full = 0;
     if (!$value$plusargs("WRAP_BEATS=%d", wrap_beats)) wrap_beats = 0;
     if (!$value$plusargs("MID_LINE_PCT=%d", mid_line_pct)) mid_line_pct = 0;
@@ -258,6 +273,7 @@ module tb_iop;
     if (!$value$plusargs("MIN_READ_SPLIT=%d", min_read_split)) min_read_split = 0;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2000000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    train_due = min_writes_out != 0 && num_ids >= min_writes_out;
     for (int i = 0; i < MAX_NODES; i++) begin
       remap[i] = 6'($urandom);
     end
@@ -287,6 +303,11 @@ module tb_iop;
       id_at_home[i] = 0;
     end
     expect_writes.delete();
+    open_writes.delete();
+    w_offered = 0;
+    w_taken = 0;
+    write_window = 0;
+    write_window_reached = 1'b0;
     expect_reads.delete();
     deliveries.delete();
     answers.delete();
@@ -353,6 +374,7 @@ module tb_iop;
       end
       observe_master();
       observe_home();
+      watch_write_window();
     end
     first_cycle = 1'b0;
 
@@ -411,8 +433,15 @@ module tb_iop;
       error($sformatf("reads at home peaked at %0d", max_reads_home));
     if (cover_both_full < min_both_full)
       error($sformatf("both sides were full for %0d cycles", cover_both_full));
-    if (max_writes_home < min_writes_out)
-      error($sformatf("writes at home peaked at %0d", max_writes_home));
+    end_write_window();
+    if (train_due) error("the write train was never sent");
+    if (min_writes_out != 0 && write_windows == 0) begin
+      error($sformatf(
+            "the port never held %0d writes of distinct AWIDs with their data for %0d cycles",
+            min_writes_out,
+            write_window_min
+            ));
+    end
     if (cover_read_split < min_read_split)
       error($sformatf("%0d WRAP reads came back to their first line", cover_read_split));
     $display("bursts %0d, beats read %0d, beats written %0d, cycles %0d, resets %0d", ops_made,
@@ -428,6 +457,9 @@ module tb_iop;
              cover_stray, cover_r_interleave, cover_w_before_aw, cover_both_full,
              first_cycle_accepts);
     $display("peak at home: reads %0d writes %0d", max_reads_home, max_writes_home);
+    $display("windows of %0d writes allowed at home for %0d cycles or more: %0d, longest %0d",
+             min_writes_out, write_window_min, write_windows, longest_write_window);
+    $display("cover write_train %0d", cover_write_train);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

@@ -159,7 +159,10 @@ function automatic void take_write(input cz_flit_t flits[$]);
   answer.trk = '0;
   answer.line = hdr.line;
   answer.write = found;
-  answer.due = cycle + rand_range(1, lat_max);
+  // A slow WriteDone keeps the train's writes at home until the port has
+  // sent the rest of its round.
+  answer.due = cycle +
+      (found.burst.train ? rand_range(lat_max / 2, lat_max) : rand_range(1, lat_max));
   answers.push_back(answer);
 endfunction
 
@@ -218,10 +221,65 @@ function automatic void answer_delivered(input answer_c answer);
     burst_c burst;
     burst = answer.write.burst;
     write_txn_busy[answer.txn-READ_TXNS] = 1'b0;
+    foreach (open_writes[i]) begin
+      if (open_writes[i] == answer.write) begin
+        open_writes.delete(i);
+        break;
+      end
+    end
     id_at_home[burst.ax.id]--;
     burst.runs_done++;
     if (poisoned(answer.line, 1'b1)) burst.err = 1'b1;
   end
+endfunction
+
+// Line writes that may be at home together: among the oldest open ones, the
+// oldest of each AWID once W has brought all of its data. We look only at the
+// WRITE_TXNS oldest because the port holds that many and takes them in order.
+function automatic int unsigned writes_allowed();
+  logic [IDS-1:0] seen;
+  int unsigned allowed;
+  seen = '0;
+  allowed = 0;
+  for (int i = 0; i < open_writes.size() && i < WRITE_TXNS; i++) begin
+    line_write_c run;
+    run = open_writes[i];
+    if (!seen[run.burst.ax.id] && w_taken > run.last_w) allowed++;
+    seen[run.burst.ax.id] = 1'b1;
+  end
+  return allowed;
+endfunction
+
+// Floor of writes at home
+// The floor is checked in every window where the traffic allowed that many
+// writes at home for write_window_min cycles or more. The default of 56 is
+// eight 6-flit WritePartials at one flit a cycle plus 8 cycles through the port.
+function automatic void end_write_window();
+  if (write_window >= write_window_min) begin
+    write_windows++;
+    if (!write_window_reached) begin
+      error($sformatf(
+            "%0d writes were allowed at home for %0d cycles from cycle %0d, but the port sent fewer",
+            min_writes_out,
+            write_window,
+            write_window_start
+            ));
+    end
+  end
+  if (write_window > longest_write_window) longest_write_window = write_window;
+  write_window = 0;
+  write_window_reached = 1'b0;
+endfunction
+
+function automatic void watch_write_window();
+  if (min_writes_out == 0) return;
+  if (writes_allowed() < min_writes_out) begin
+    if (write_window != 0) end_write_window();
+    return;
+  end
+  if (write_window == 0) write_window_start = cycle;
+  write_window++;
+  if (count_ones(32'(write_txn_busy)) >= min_writes_out) write_window_reached = 1'b1;
 endfunction
 
 function automatic void observe_home();

@@ -65,7 +65,6 @@ function automatic logic [PADDR_W-1:0] random_addr();
 endfunction
 
 function automatic burst_c make_burst(input logic write);
-  burst_c burst;
   cz_axi_ax_t ax;
   int unsigned kind;
   ax = '0;
@@ -114,11 +113,17 @@ function automatic burst_c make_burst(input logic write);
     room = ((aligned | 64'hfff) + 1 - aligned) >> ax.size;
     if (64'(ax.len) + 1 > room) ax.len = 8'(room - 1);
   end
+  return finish_burst(ax, write);
+endfunction
+
+function automatic burst_c finish_burst(input cz_axi_ax_t ax, input logic write);
+  burst_c burst;
   burst = new();
   burst.serial = serial++;
   burst.write = write;
   burst.ax = ax;
   burst.bad = burst_unsupported(ax);
+  burst.train = 1'b0;
   if (burst.bad) begin
     beat_t beat;
     beat.addr  = ax.addr;
@@ -177,13 +182,60 @@ function automatic void burst_runs(input burst_c burst, ref line_write_c runs[$]
   end
 endfunction
 
+// Write train: TRAIN_ROUNDS rounds of whole-line writes, one for each of
+// min_writes_out AWIDs, halfway through the operations. New writes are held
+// until every earlier write has been answered, because open writes that
+// share AWIDs would otherwise keep the train below the floor at home.
+function automatic logic train_waiting();
+  return train_due && ops_made >= num_ops / 2;
+endfunction
+
+function automatic logic writes_idle();
+  if (aw_queue.size() != 0) return 1'b0;
+  for (int i = 0; i < IDS; i++) if (writes_out[i].size() != 0) return 1'b0;
+  return 1'b1;
+endfunction
+
+function automatic void send_write_train();
+  logic [AXI_ID_W-1:0] ids[$];
+  while (ids.size() < min_writes_out) begin
+    logic [AXI_ID_W-1:0] id;
+    logic taken;
+    id = AXI_ID_W'(rand_range(0, num_ids - 1));
+    taken = 1'b0;
+    foreach (ids[i]) if (ids[i] == id) taken = 1'b1;
+    if (!taken) ids.push_back(id);
+  end
+  for (int round = 0; round < TRAIN_ROUNDS; round++) begin
+    foreach (ids[i]) begin
+      cz_axi_ax_t ax;
+      burst_c burst;
+      ax = '0;
+      ax.id = ids[i];
+      ax.burst = AXI_BURST_INCR;
+      ax.size = 3'd4;
+      ax.len = 8'(BEATS_PER_LINE - 1);
+      ax.addr = random_addr() & ~48'(LINE_BYTES - 1);
+      burst = finish_burst(ax, 1'b1);
+      burst.train = 1'b1;
+      aw_queue.push_back(burst);
+      foreach (burst.wbeats[n]) w_queue.push_back(burst.wbeats[n]);
+      ops_made++;
+    end
+  end
+  train_due = 1'b0;
+  cover_write_train++;
+endfunction
+
 function automatic void generate_traffic();
   int unsigned budget;
+  if (train_waiting() && writes_idle()) send_write_train();
   budget = first_cycle ? 2 : (ops_made < num_ops ? 1 : 0);
   while (budget != 0 && ar_queue.size() + aw_queue.size() < 6) begin
     logic   write;
     burst_c burst;
     write = first_cycle ? aw_queue.size() == 0 : !chance(read_pct);
+    if (train_waiting() && write) break;
     if (first_cycle && ar_queue.size() != 0 && aw_queue.size() != 0) break;
     burst = make_burst(write);
     if (write) begin
@@ -227,13 +279,18 @@ function automatic void accept_burst(input burst_c burst);
     if (burst.ax.len >= 8'd16) cover_long++;
     foreach (runs[i]) begin
       if (burst.write) begin
+        foreach (burst.beats[n]) begin
+          if (burst.beats[n].line == runs[i].line) runs[i].last_w = w_offered + n;
+        end
         expect_writes.push_back(runs[i]);
+        open_writes.push_back(runs[i]);
       end else begin
         expect_reads[runs[i].line] = expect_reads.exists(runs[i].line) ?
             expect_reads[runs[i].line] + 1 : 1;
       end
     end
   end
+  if (burst.write) w_offered += int'(burst.ax.len) + 1;
   if (burst.write) writes_out[burst.ax.id].push_back(burst);
   else reads_out[burst.ax.id].push_back(burst);
 endfunction
@@ -366,6 +423,7 @@ function automatic void observe_master();
   if (w_valid && w_ready) begin
     void'(w_queue.pop_front());
     beats_written++;
+    w_taken++;
     last_progress = cycle;
   end
   if (w_valid && !w_ready && w_leads_aw()) cover_w_before_aw++;
