@@ -8,6 +8,9 @@ class cz_tb_axi_mem;
   longint unsigned cycle;
   bit in_reset = 1'b1;
 
+  // Lines whose next read is answered with an error
+  bit fail_read[cz_line_t];
+
   // Lines with a transaction outstanding on any bridge, shared by all four
   static int line_busy[cz_line_t];
 
@@ -136,6 +139,7 @@ class cz_tb_axi_mem;
   function void on_ar(cz_axi_ax_t ar);
     rd_t entry;
     cz_line_t line;
+    bit aimed;
     line = cz_line_t'(ar.addr >> OFFSET_W);
     check_ax(ar, "read");
     if (rd.exists(int'(ar.id))) begin
@@ -147,7 +151,9 @@ class cz_tb_axi_mem;
     entry.line = line;
     entry.data = mem.read(line);
     entry.resp = '0;
-    if (chance(cfg.mem_read_err)) begin
+    aimed = fail_read.exists(line);
+    if (aimed) fail_read.delete(line);
+    if (chance(cfg.mem_read_err) || aimed) begin
       logic [1:0] code;
       code = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
       if (chance(50)) entry.resp = {BEATS_PER_LINE{code}};

@@ -772,6 +772,32 @@ class cz_tb_tests;
     env.finish();
   endtask
 
+  // One AMO from each tile on a line that no cache holds, with the line's
+  // memory read failed. Fill errors in random traffic leave their lines
+  // unchecked, so random AMOs cannot be counted on to meet a failed read.
+  task amo_read_errors();
+    int active;
+    active = cfg.active_tiles > 0 ? cfg.active_tiles : int'(env.tiles);
+    foreach (env.l2[t]) begin
+      cz_line_t line;
+      cz_tb_op op;
+      int bridge;
+      if (!rm.tile_live[t] || t >= active) continue;
+      line = new_line();
+      bridge = rm.bridge_of(line);
+      env.bridge[bridge].fail_read[line] = 1'b1;
+      op = env.l2[t].add_amo(line, AMO_ADD, 1'b0, '0, 64'h1);
+      env.wait_op(op);
+      if (env.bridge[bridge].fail_read.exists(line)) begin
+        rm.error($sformatf("tile %0d AMO on uncached line %h did not read memory", t, line));
+        env.bridge[bridge].fail_read.delete(line);
+      end else if (!op.fill_err) begin
+        rm.error($sformatf(
+                 "tile %0d AMO on line %h ended without err after a failed memory read", t, line));
+      end
+    end
+  endtask
+
   // Memory errors: fills carry err, the bridge logs ERR_AXI and interrupts
   task t_axi_err();
     cz_line_t pool[$];
@@ -785,6 +811,7 @@ class cz_tb_tests;
     line_pool(cfg.lines, pool);
     start_random(cfg.ops, pool);
     env.wait_idle(cfg.max_cycles, "random traffic with memory errors");
+    if (cfg.amo_pct > 0 && !cfg.amo_expect_err) amo_read_errors();
     errors_seen = 0;
     foreach (env.bridge[b]) errors_seen += env.bridge[b].read_errors + env.bridge[b].write_errors;
     env.wait_cycles(10);
