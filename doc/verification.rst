@@ -835,6 +835,61 @@ the old lookup the simulator reports a stale fill in all four. The
 top-level reference model compares line contents, not version numbers, so
 it cannot report this.
 
+Writes at home in iop_many_ids
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``iop_many_ids`` requires 8 line writes at home at once, the number the
+interface specification promises for DMA. The port sends a write of an
+AWID only after the older write of that AWID has its WriteDone, so 8 at
+home need 8 open line writes of distinct AWIDs, each with all of its W
+data, among the eight oldest that the port holds.
+
+With seed 2003 the peak was 7. We traced the run on the design as it was
+then and counted, in every cycle, the line writes that were allowed at
+home together in that sense. There were never more than 7, so the port
+had no chance to reach 8, and the RTL is unchanged. Seeds 3 and 1003 had
+151 and 124 cycles with 8 allowed, and the port reached 8 within 16
+cycles of the start of each such window that lasted 17 cycles or more.
+After the later changes to the read side the same seed reaches 8, but
+seed 3003 then peaks at 7 with a longest window of 13 cycles, so the floor
+had depended on the seed all along.
+
+The testbench now keeps this count itself. In every window where 8
+writes are allowed for 56 cycles or more (``+WRITE_WINDOW``), the port
+must have 8 at home at some point, or the test fails. The 56 cycles are
+eight WritePartials of 6 flits at one flit a cycle, plus 8 cycles through
+the port. To make every seed offer such a window, the master sends a
+write train halfway through the operations. It waits until every earlier
+write has been answered and then sends 4 rounds of whole-line writes on 8
+distinct AWIDs, and the home model answers these with a WriteDone latency
+between half of ``LAT_MAX`` and ``LAT_MAX``. A test with
+``MIN_WRITES_OUT`` fails if no window was seen. In the simulator, seeds 3,
+1003, 2003, 3003 and 4003 now see 3 to 6 such windows, the longest lasting
+188 to 240 cycles, and the port reaches 8 in each. A copy of the port limited to 7 write
+entries, and one that holds back a write while 7 wait for their
+WriteDone, both fail ``iop_many_ids`` with seed 2003.
+
+AMO errors from memory in top_amo_axi_err_k2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cover point ``amo_error_from_memory`` is hit when an AMO ends with
+``err`` after a read error was injected on its line while the AMO was
+waiting. With seed 1028 and 8 lines, 28 read errors were injected, and 27
+of them fell on a line with no AMO waiting or on one that an earlier fill
+error had already left unchecked. The reference model no longer follows
+the AMOs of an unchecked line, so their errors cannot be counted. One
+of them (cycle 5422) fell while an AMO was waiting, but the failed read
+was a fill for another tile, whose error left the line unchecked. No AMO
+of a checked line met a failed read, so this was a gap in the stimulus and
+not a fault.
+
+After the random traffic, the test now sends one AMO from each tile to a
+line that no cache holds and has the memory model fail that line's next
+read. The AMO must read memory and end with ``err``, and either failure is
+reported as an error. Tests without AMOs in their traffic skip this step.
+A copy of the home unit that drops the memory error for AMOs fails the
+test with seed 1028, in the random traffic and at each of these AMOs.
+
 Runs
 ~~~~
 
@@ -919,6 +974,36 @@ batches are ``make test`` with ``SEEDS``, and the Verilator batches are
      - 55
      - all passed
      - 21 min
+   * - iop_many_ids and iop_many_ids_seed2003, after the change
+     - full
+     - the simulator
+     - 2
+     - 6
+     - all passed
+     - under 1 min
+   * - top_amo_axi_err_k2, top_amo_axi_err_k2_seed1028 and top_axi_err_k2,
+       after the change
+     - full
+     - the simulator
+     - 2
+     - 9
+     - all passed
+     - 2 min
+   * - top_axi_err_k2, after the change
+     - min
+     - the simulator
+     - 0
+     - 1
+     - passed
+     - under 1 min
+   * - iop_many_ids, iop_many_ids_seed2003, top_amo_axi_err_k2 and
+       top_amo_axi_err_k2_seed1028, after the change
+     - full
+     - Verilator
+     - 2
+     - 12
+     - all passed
+     - 10 min
 
 The batches were run with these commands, each with ``nice -n 10`` in
 front and with ``OUT=`` or ``COVERAGE_OUT=`` set to a folder of its own so
@@ -941,19 +1026,25 @@ model of the build without options.
    COVERAGE_OUT=build/sweep_verilator_small SEEDS=10 JOBS=1 \
        dv/coverage.sh '^home_[a-z_]+ +[a-z]+ +tb_home_small '
 
-``iop_many_ids`` with seed 2003 ends with at most 7 line writes at home,
-below its floor of 8, and it fails the same way when run again. The port
-sends a write of an AWID only after the WriteDone of the older one, so 8
-writes at home at once need 8 waiting line runs of distinct AWIDs. We have
-not yet found whether this seed's traffic ever offers them, that is,
-whether the floor or the port is at fault. The seed stays in the suite as
-``iop_many_ids_seed2003`` and is listed as a known issue.
+The runs after the two changes below used the test runner directly, with
+``TEST_OUT`` set to a folder of their own, which is what ``make test``
+does for each build.
 
-``top_amo_axi_err_k2`` with seed 1028 misses its cover point
-``amo_error_from_memory``: 28 memory read errors were injected, but no AMO
-ended with an error from memory. No check failed, so this is a gap in the
-stimulus of that seed, not a fault seen in the design. It stays in the
-suite as ``top_amo_axi_err_k2_seed1028`` and is listed as a known issue.
+.. code-block:: sh
+
+   TESTS='^iop_many_ids' SEEDS=2 JOBS=1 dv/run_tests.sh
+   TESTS='top_amo_axi_err_k2_seed1028|top_axi_err_k2' SEEDS=2 JOBS=2 dv/run_tests.sh
+   TESTS='^top_amo_axi_err_k2 ' SEEDS=2 JOBS=2 dv/run_tests.sh
+   BUILD=min SIM_DEFINES='+define+CZ_NO_AMO +define+CZ_NO_IOP +define+CZ_NO_FT' \
+       TESTS='^top_axi_err_k2 ' JOBS=1 dv/run_tests.sh
+   COVERAGE_OUT=build/cov_seeds SEEDS=2 JOBS=2 \
+       dv/coverage.sh '^(iop_many_ids|top_amo_axi_err_k2)'
+
+``iop_many_ids`` with seed 2003 and ``top_amo_axi_err_k2`` with seed 1028
+failed in these batches. Both were gaps in the testbench's stimulus, and
+the two sections above give the cause and the change. Each seed stays in
+the suite as a test of its own (``iop_many_ids_seed2003`` and
+``top_amo_axi_err_k2_seed1028``).
 
 In two runs of home_random_coarse in the build without options (seeds 3051
 and 4051) the simulator noted an internal fault of its own and started the
