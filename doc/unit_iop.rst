@@ -365,7 +365,10 @@ test                 what it adds
 iop_smoke            200 mixed bursts
 iop_rand             3,000 mixed bursts
 iop_many_ids         32 IDs and a slow home, and a check that 8 reads and 8
-                     writes were at their homes at once
+                     writes were at their homes at once. Halfway through, a
+                     train of whole-line writes on 8 AWIDs makes every seed
+                     offer 8 writes, and in every window of 56 cycles or more
+                     (``+WRITE_WINDOW``) where 8 are allowed, 8 must be seen
 iop_narrow_wrap      mostly narrow and WRAP bursts with sparse strobes
 iop_long             long INCR bursts on one page
 iop_same_line        reads and writes on two lines of one page
