@@ -59,10 +59,13 @@ add_tally() {
   fi
 }
 
-# Cores: coverage builds and runs two Verilator models at a time with two
-# compile jobs each, the proofs run one job at a time with up to three
-# solvers, and the tests of the two builds share what is left. Memory should stay
-# near 16 GB at the worst moment: the 8 by 8 simulations take up to 2 GB
+# Cores: coverage builds and runs one Verilator model at a time for every
+# two cores but one (three on eight cores), each with two compile jobs, the proofs run one job at
+# a time with up to three solvers, and the tests of the two builds share
+# what is left. This overcommits the cores while the tests run, because
+# coverage is the longest job and would otherwise run alone on two cores
+# once the tests are done. Memory should stay near 17 GB at the worst
+# moment: the 8 by 8 simulations take up to 2 GB
 # each, a coverage model of the top level up to 2 GB while it compiles and
 # a proof about 1 GB.
 cores=$(nproc)
@@ -71,7 +74,7 @@ background=()
 
 # Longest first: coverage, then the proofs, then the lints and structural
 # checks, which take a minute or two each
-check coverage env JOBS=2 COVER_POINTS=0 dv/coverage.sh &
+check coverage env JOBS=$((cores / 2 > 3 ? cores / 2 - 1 : 2)) COVER_POINTS=0 dv/coverage.sh &
 background+=($!)
 # The proofs get 25 minutes, and a proof still running then fails
 check formal timeout "${FORMAL_LIMIT:-1500}" make formal &

@@ -38,9 +38,9 @@ masters, an AXI4 DMA slave and APB3 for configuration and errors.
   doublewords) executed at the line's home after every copy is recalled,
   in a three-stage pipelined unit.
 - I/O-coherent AXI4 DMA slave at node 0: INCR and WRAP bursts of any length
-  and size split into line requests, 8 line reads and 8 line writes in
-  flight, responses in order per ID, full-line writes that invalidate and
-  partial writes merged at home.
+  and size split into line requests, each line of a burst read or written
+  once, 8 line reads and 8 line writes in flight, responses in order per
+  ID, full-line writes that invalidate and partial writes merged at home.
 - Two 128-bit meshes: a request network (2 VCs) and a response network
   with classes F and R on 2 VCs each. Five-port wormhole routers, two
   stages, credit flow control, double-Y virtual channels.
@@ -65,16 +65,18 @@ timing".
 
 | command | what it does |
 |---|---|
-| `make ci` | the CI checks: lint, structural check and tests of both builds, and the mutants; ends with `N passed, N failed` |
-| `make lint BUILD=full` or `BUILD=min` | Verilator `-Wall` and slang on the whole design |
+| `make ci` | the CI checks: lint, structural check, tests and coverage of both builds, the proofs, the mutants and the plan's cover points; ends with `N passed, N failed` |
+| `make lint BUILD=full` or `BUILD=min` | Verilator `-Wall` on each kind of tile and on the fabric around a stub tile at K = 8, and slang on the whole design |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make test BUILD=full` or `BUILD=min` | every unit and top-level test of that build |
+| `make test BUILD=full` or `BUILD=min` | every unit and top-level test of that build; `SEEDS=N` adds N further seeds of each selected test, `TESTS=regex` selects |
 | `make mutants` | the planted-fault table against its tests |
-| `make coverage` | line and branch coverage of the RTL from the tests run in Verilator (outside CI) |
-| `make formal` | the SymbiYosys proofs (outside CI) |
+| `make coverage` | line and branch coverage of the RTL of both builds from the tests run in Verilator; fails under 90% of lines or branches |
+| `make formal` | the default SymbiYosys proof tasks; fails on a failed or undecided task |
 | `make model` | the protocol's Murphi models (outside CI; needs Debian's rumur) |
 | `make syn-routers`, `make syn-unit UNIT=...` | synthesis and timing of one tile's routers or of one unit |
 | `make synth` | synthesis and timing of the full 8 by 8 design |
+| `make pnr` | release step: layout, sign-off timing at both corners and equivalence of the memory bridge tile (`make pnr-tile`), the 2 by 2 mesh (`make pnr-mesh2`) and one tile's router pair (`make pnr-routers`), then the netlist test (`make gls`) |
+| `make gls` | the synthesized 2 by 2 mesh (`make syn-mesh2`) under the top-level testbench from X, every control output checked for X after reset |
 
 `BUILD=min` defines `CZ_NO_AMO`, `CZ_NO_IOP` and `CZ_NO_FT`. The tools that
 run each step and their versions are listed in `tools/README.rst`. The test
