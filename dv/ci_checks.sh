@@ -60,14 +60,14 @@ add_tally() {
 }
 
 # Cores: coverage builds and runs one Verilator model at a time for every
-# two cores but one (three on eight cores), each with two compile jobs, the proofs run one job at
-# a time with up to three solvers, and the tests of the two builds share
-# what is left. This overcommits the cores while the tests run, because
-# coverage is the longest job and would otherwise run alone on two cores
-# once the tests are done. Memory should stay near 17 GB at the worst
-# moment: the 8 by 8 simulations take up to 2 GB
-# each, a coverage model of the top level up to 2 GB while it compiles and
-# a proof about 1 GB.
+# two cores but one (three on eight cores), each with two compile jobs, the
+# proofs run one job at a time with up to three solvers, and the tests of
+# the two builds share what is left. This overcommits the cores while the
+# tests run, because coverage is the longest job and would otherwise run
+# alone on two cores once the tests are done. Memory should stay near 17 GB
+# at the worst moment: the 8 by 8 simulations take up to 2 GB each, a
+# coverage model of the top level up to 2 GB while it compiles and a proof
+# about 1 GB.
 cores=$(nproc)
 test_jobs=$((cores > 6 ? cores - 4 : 2))
 background=()
