@@ -1607,11 +1607,13 @@ the other, while the tests of both builds share the remaining cores with
 the 8 by 8 and 7 by 7 tests first. The mutants run once the tests are done,
 and the cover points are read last because they need the simulator's logs
 of both builds and Verilator's. On 8 cores the script gives four cores to
-the tests, two Verilator models at a time to coverage and one proof job at
-a time to ``make formal``. From the sizes of the single jobs we expect
-about 16 GB at the worst moment (up to 2 GB for each 8 by 8 simulation, up
-to 2 GB for each top-level model that coverage compiles and about 1 GB for
-a proof), which a whole run has not yet confirmed.
+the tests, three Verilator models at a time to coverage and one proof job
+at a time to ``make formal``, which overcommits the cores while the tests
+run. Coverage is the longest job, and with two models at a time it ran
+alone on two cores for most of an hour after the tests had finished. From
+the sizes of the single jobs we expect about 17 GB at the worst moment (up
+to 2 GB for each 8 by 8 simulation, up to 2 GB for each top-level model
+that coverage compiles and about 1 GB for a proof).
 
 Lint
 ~~~~

@@ -105,36 +105,49 @@ has the details.
 | reachability against the paper's path count | nonzero count exactly where reachable | equal for every live pair | `make test` (`top_paths_k7`, `ft_paper_k7`) |
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
 | flip-flops of a tile's two routers | at most 14,000 | 13,598 | `make syn-routers` |
-| 2.5 ns, plain / bridge / I/O tile | met | +68 / +36 / +43 ps | `make synth` |
-| whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,662,715 flip-flops, 14.5 million cells, 3.54 mm2 (1.53 mm2 of RAM macros), worst slack +36 ps | `make synth` |
+| 2.5 ns, plain / bridge / I/O tile | met | +68 / +36 / +43 ps, before the bridge split, the WRAP change and the agent's error sources | `make synth` |
+| whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,662,715 flip-flops, 14.5 million cells, 3.54 mm2 (1.53 mm2 of RAM macros), worst slack +36 ps, before the same three changes | `make synth` |
+| bridge tile after those changes | 2.5 ns | 45,550 flip-flops, 245,228 cells, +67 ps | `make syn-unit UNIT=cz_tile` |
+| layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met: 19,745 um2 at 54% utilization; setup and hold +233.0 and +64.7 ps slow, +1,116.0 and +24.0 ps fast; routed netlist proved equal | `make pnr-routers` |
+| layout of the memory bridge tile with its 14 RAM macros | the same | routed, no DRC violation, 346 um square at 54%; setup and hold +108.9 and +56.2 ps slow, +979.0 and +11.9 ps fast; equivalence undecided (see known issues) | `make pnr-tile` |
+| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | passed: 894,679 cells, 14,025 cycles, no X on 144 control signals after reset | `make gls` |
 
 Planted faults (`make mutants`, run in CI): of 36 one-line RTL faults, 34
 are caught by their tests, one is proved equivalent and one is waived with
 its reason.
 
-Proofs (`make formal`): the router's credit counters never overflow and no
-flit is written into a full VC (request router, unbounded), and the
+Proofs (`make formal`, run in CI, 603 s in the last CI run): the router's
+ten safety properties (no flit lost or duplicated, packet order per VC,
+productive hops, the Y-hop VC, credits and buffers) are proved for all
+time by induction on the request and the response router. The
 reachability wave's settled table equals path existence on a 3 by 3 mesh
-(k-induction). The router's delivery, order, routing and VC properties
-hold to a bounded depth only, and so do the home's single writer and
-acknowledgement counts (see known issues). The protocol's Murphi models
-(`make model`), with AMOs and the DMA requests, run clean.
+(k-induction). The home's single writer and acknowledgement counts hold
+to depth 12 with two tiles and two lines. The router's grant bound is not
+proved (see known issues). The protocol's Murphi models (`make model`),
+with AMOs and the DMA requests, run clean.
 
-Line and branch coverage (`make coverage`, full build, before the I/O port
-was added): 97.8% of lines and 98.8% of branches as Verilator counts them,
-with the 8 by 8 and 7 by 7 tests left out.
+COVERAGE_PARAGRAPH
+
+Seed sweep (outside CI, `make test SEEDS=N` and `dv/coverage.sh` with
+`SEEDS=N`): every home unit test with 20 further seeds in the simulator
+on both builds and 10 in Verilator (most of them), the other unit tests
+with 5 and the top-level AMO tests at K = 2 with 2, all passing after two
+testbench gaps and one false report of the home testbench were fixed. The
+verification plan lists what was not swept.
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| router proofs of delivery, order, productive hops, Y-channel VCs and the grant bound | bounded only: no failure to depth 7 (request router) and 6 (response router); the unbounded tasks and the grant bound stayed undecided after more than an hour, which counts as a failure of `make formal` |
-| home proof | no failure of single writer and acknowledgement count to depth 15 with two tiles and two lines; an Inv lies deeper, and coarse entries with a dead tile never arise with two tiles, so those cases rest on simulation |
-| `make model` | the first two configurations took 398 s on a loaded machine, over the model runner's 300 s limit; the AMO and DMA configurations cut AMOs and DMA apart and reduce byte masks (the protocol specification says what they leave out) |
-| coverage | measured on the full build before the I/O port was added; the build without options and the 8 by 8 and 7 by 7 tests are not measured, and no exclusion has its reason yet |
-| `home_amo_parallel` in Verilator | fails with seed 63 in Verilator (a fill of line version 1 where the last store was version 3) and passes in the simulator; the cause is not known |
+| router grant bound | not proved: the unbounded tasks stayed undecided (the request router at frame 8 after 26 minutes) and lie outside the default proof set; the grant bound is checked in simulation only |
+| home proof | bounded: no failure of single writer and acknowledgement count to depth 12 (14 in a longer run); the cover task that looks for an Inv and a coarse entry with a dead member reached neither by step 13, so those cases rest on simulation |
+| `make model` | the DMA configuration with victims took over 300 s with two checker threads on a loaded machine (221 s with three); the AMO and DMA configurations cut AMOs and DMA apart and reduce byte masks (the protocol specification says what they leave out) |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
-| layout | `make pnr-routers` ran once: routed without DRC errors and met setup at both corners, but missed fast-corner hold at the outputs by 12.8 ps because of the port constraints; no tile with its RAM macros and no 2 by 2 mesh was laid out, no routed netlist was checked for equivalence, and no netlist was simulated |
+| layout of the bridge tile | `make pnr-tile` fails on equivalence: the check of the routed tile gave no answer after 52 minutes on one thread under 8 GB, and on four threads it passed 9 GB; layout and timing pass |
+| layout of the 2 by 2 mesh | not laid out, so `make pnr` fails: the 894,679 cells of `make syn-mesh2` (+62 ps by the synthesis estimate) need about 16 GB by estimate, more than the build machine gives one job; no routed mesh was checked for equivalence |
+| hold buffers | the layout flow times both corners in one mode, so it adds hold buffers that the per-corner sign-off does not need (29,047 on the tile, 11,800 on the router pair) |
+| netlist test | only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
+| `make synth` | not rerun after the bridge split, the WRAP change and the agent's error sources; the tile and whole-design rows are from the landing before |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
-| DMA WRAP reads | a WRAP read that spans two lines reads its first line twice, so its two parts can see different versions of that line (each 16-byte beat is still whole) |
-| CI time | the last whole CI run took 17 minutes on 8 cores, against the ten minutes CI aims at; the two 8 by 8 Verilator lints (about 7 minutes and 6.5 GB each) run one after the other to stay within memory |
+| seed sweep | partial: the top-level tests other than the AMO tests at K = 2, and every 7 by 7 and 8 by 8 test, got no further seeds, and Verilator ran only the home tests |
+CI_TIME_ROW
