@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# CI: lint, structural check, tests and coverage of both builds, proofs,
-# cover points and mutants, with one closing tally. Every check counts, and
-# a check that cannot run is a failure.
+# CI: lint, structural check and tests of both builds, proofs and mutants,
+# with one closing tally. Every check counts, and a check that cannot run is
+# a failure. Coverage and the cover points are not run here yet, because a
+# whole coverage run of both builds takes about an hour on eight cores.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -59,24 +60,16 @@ add_tally() {
   fi
 }
 
-# Cores: coverage builds and runs one Verilator model at a time for every
-# two cores but one (three on eight cores), each with two compile jobs, the
-# proofs run one job at a time with up to three solvers, and the tests of
-# the two builds share what is left. This overcommits the cores while the
-# tests run, because coverage is the longest job and would otherwise run
-# alone on two cores once the tests are done. Memory should stay near 17 GB
-# at the worst moment: the 8 by 8 simulations take up to 2 GB each, a
-# coverage model of the top level up to 2 GB while it compiles and a proof
-# about 1 GB.
+# Cores: the proofs run one job at a time with up to three solvers, and
+# the tests of the two builds share the rest. The 8 by 8 simulations take
+# up to 2 GB each and a proof about 1 GB.
 cores=$(nproc)
-test_jobs=$((cores > 6 ? cores - 4 : 2))
+test_jobs=$((cores > 4 ? cores - 2 : 2))
 background=()
 
-# Longest first: coverage, then the proofs, then the lints and structural
-# checks, which take a minute or two each
-check coverage env JOBS=$((cores / 2 > 3 ? cores / 2 - 1 : 2)) COVER_POINTS=0 dv/coverage.sh &
-background+=($!)
-# The proofs get 25 minutes, and a proof still running then fails
+# Longest first: the proofs, then the lints and structural checks, which
+# take a minute or two each. The proofs get 25 minutes, and a proof still
+# running then fails.
 check formal timeout "${FORMAL_LIMIT:-1500}" make formal &
 background+=($!)
 {
@@ -114,16 +107,9 @@ add_tally mutants "$out/mutants.log" mutants
 echo "mutants done after $((SECONDS - start)) s"
 
 wait "${background[@]}"
-for name in lint_full lint_min elab_full elab_min formal coverage; do
+for name in lint_full lint_min elab_full elab_min formal; do
   add_check "$name"
 done
-grep -E '^(FAILED|known issue):|^FAIL|^all RTL|build$' "$out/coverage.log"
-
-# Cover points need the simulator's logs from the tests above and
-# Verilator's from the coverage run
-check cover_points dv/cover_points.sh build/coverage
-add_check cover_points
-tail -n 1 "$out/cover_points.log"
 
 echo "CI took $((SECONDS - start)) s"
 echo "$passed passed, $failed failed"
