@@ -1596,24 +1596,25 @@ check                    counted as
 ``make elab``            one per build
 ``make formal``          one, failed by any task that fails or ends undecided, or by
                          proofs still running after 25 minutes
-``make coverage``        one, failed by a test failure or a build below 90% of lines
-                         or branches
-cover points             one, failed by a point of the plan that neither simulator hit
 =======================  ==============================================================
 
-The longest jobs start first. Coverage and the proofs start in the
-background, then the lints and structural checks of both builds one after
-the other, while the tests of both builds share the remaining cores with
-the 8 by 8 and 7 by 7 tests first. The mutants run once the tests are done,
-and the cover points are read last because they need the simulator's logs
-of both builds and Verilator's. On 8 cores the script gives four cores to
-the tests, three Verilator models at a time to coverage and one proof job
-at a time to ``make formal``, which overcommits the cores while the tests
-run. Coverage is the longest job, and with two models at a time it ran
-alone on two cores for most of an hour after the tests had finished. From
-the sizes of the single jobs we expect about 17 GB at the worst moment (up
-to 2 GB for each 8 by 8 simulation, up to 2 GB for each top-level model
-that coverage compiles and about 1 GB for a proof).
+The longest jobs start first. The proofs start in the background, then the
+lints and structural checks of both builds one after the other, while the
+tests of both builds share the remaining cores with the 8 by 8 and 7 by 7
+tests first. The mutants run once the tests are done. On 8 cores the
+script gives six cores to the tests and one proof job at a time to
+``make formal``.
+
+``make coverage`` and the cover-point check (``dv/cover_points.sh``) are
+written to run in CI, and each fails as the Coverage section says, but
+they are left out of ``make ci`` for now. No whole coverage run of both
+builds has finished. In a CI run with coverage beside the tests, on 8
+cores, the top-level Verilator models took about 12 minutes each to build
+and a Verilator test takes about 30 s, so with 35 models and about 270
+tests a CI run would take well over an hour by our estimate, against the
+half hour CI aims at. That run was stopped once the proofs, the lints, the
+structural checks and the minimal build's tests had passed, with 132 of
+the full build's tests passed and no coverage test run.
 
 Lint
 ~~~~

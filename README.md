@@ -65,12 +65,13 @@ timing".
 
 | command | what it does |
 |---|---|
-| `make ci` | the CI checks: lint, structural check, tests and coverage of both builds, the proofs, the mutants and the plan's cover points; ends with `N passed, N failed` |
+| `make ci` | the CI checks: lint, structural check and tests of both builds, the proofs and the mutants; ends with `N passed, N failed` |
 | `make lint BUILD=full` or `BUILD=min` | Verilator `-Wall` on each kind of tile and on the fabric around a stub tile at K = 8, and slang on the whole design |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test BUILD=full` or `BUILD=min` | every unit and top-level test of that build; `SEEDS=N` adds N further seeds of each selected test, `TESTS=regex` selects |
 | `make mutants` | the planted-fault table against its tests |
-| `make coverage` | line and branch coverage of the RTL of both builds from the tests run in Verilator; fails under 90% of lines or branches |
+| `make coverage` | line and branch coverage of the RTL of both builds from the tests run in Verilator; fails under 90% of lines or branches (outside CI for now, see known issues) |
+| `dv/cover_points.sh` | the verification plan's cover points against the logs of `make test` and `make coverage` of both builds (outside CI for now) |
 | `make formal` | the default SymbiYosys proof tasks; fails on a failed or undecided task |
 | `make model` | the protocol's Murphi models (outside CI; needs Debian's rumur) |
 | `make syn-routers`, `make syn-unit UNIT=...` | synthesis and timing of one tile's routers or of one unit |
@@ -126,7 +127,12 @@ to depth 12 with two tiles and two lines. The router's grant bound is not
 proved (see known issues). The protocol's Murphi models (`make model`),
 with AMOs and the DMA requests, run clean.
 
-COVERAGE_PARAGRAPH
+Line and branch coverage (`make coverage`): the last whole run was on the
+full build before the I/O port was added, 97.8% of lines and 98.8% of
+branches as Verilator counts them, with the 8 by 8 and 7 by 7 tests left
+out. Since then the I/O port's tests alone reached every line and branch
+of `rtl/io`, and the agent's tests 99.1% of the agent's lines and every
+branch, each in Verilator.
 
 Seed sweep (outside CI, `make test SEEDS=N` and `dv/coverage.sh` with
 `SEEDS=N`): every home unit test with 20 further seeds in the simulator
@@ -150,4 +156,5 @@ verification plan lists what was not swept.
 | `make synth` | not rerun after the bridge split, the WRAP change and the agent's error sources; the tile and whole-design rows are from the landing before |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: the top-level tests other than the AMO tests at K = 2, and every 7 by 7 and 8 by 8 test, got no further seeds, and Verilator ran only the home tests |
-CI_TIME_ROW
+| coverage in CI | `make coverage` and the cover-point check are built but not in CI: no whole run of both builds has finished. In a CI run on eight cores the top-level Verilator models took about 12 minutes each to build beside the tests, and from that and about 30 s per test we estimate a whole CI run with coverage at well over an hour, so it was stopped. The 90% threshold and the cover points are unchecked on the current design |
+| CI time | CI_TIME_TEXT |
