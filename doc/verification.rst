@@ -456,7 +456,7 @@ simulator and the first test that hit it, and it lists the names the model
 counted that the table leaves out. The 7 by 7 and 8 by 8 tests run in the
 simulator only, so their points (``paths_counted`` or ``dead_router_junk_seen``
 for example) are found in the simulator's logs. Run ``make test`` of both
-builds before ``make coverage``, as CI does.
+builds before ``make coverage``.
 
 =========================================  ===============================================  ========================
 cover point                                event                                            required by
@@ -874,12 +874,12 @@ reaches are these, largest first:
      - defaults of fully decoded cases
      - none; candidates for exclusion as unreachable
 
-The present flow has not finished a run yet. The one run started was part
-of a whole CI run on a machine shared with other work, and it had built two
-of its 35 models (``tb_top`` and ``tb_top_k2_d64`` of the full build) after
-93 minutes, when it was stopped. So it is not yet known whether each build
-reaches 90% of lines and branches, which units fall below it and need
-tests, or whether ``home_amo_parallel`` still fails in Verilator.
+The present flow has not finished a run yet. Two runs were started as part
+of whole CI runs and stopped before any coverage test ran (see Continuous
+integration). So it is not yet known whether each build reaches 90% of
+lines and branches or which units fall below it and need tests.
+``home_amo_parallel`` passes in Verilator with its seed and ten more (see
+Seed sweep).
 
 Seed sweep
 ----------
