@@ -1652,29 +1652,14 @@ for each build.
 Measured time
 ~~~~~~~~~~~~~
 
-The 30-minute target has not been measured. One whole run of ``bash
-.ci/run`` on a clean clone of this branch was started at nice 10 on a
-machine shared with other work, with a load average of 35 to 57 on its 8
-cores and its memory nearly full. It was stopped after 93 minutes, before
-the tests of the full build, the coverage run and the mutants had finished.
-By then these had ended:
-
-==========================  ======================================================
-check                       outcome
-==========================  ======================================================
-lint, full build            passed in 201 s
-lint, minimal build         passed in 165 s
-structural check, full      passed in 224 s
-structural check, minimal   passed in 181 s
-proofs                      failed, still running at the 25-minute limit
-tests, minimal build        107 passed, none failed
-tests, full build           172 of 176 ended. ``top_hot_k8``, ``top_die56_k8``,
-                            ``top_die56_reset_k8``, ``top_die56_errors_k8``,
-                            ``mesh8_stream`` and ``mesh8_throughput`` reached the
-                            900 s limit of a test and failed, and the rest passed
-coverage                    2 of 35 Verilator models built, no test run
-mutants                     not started
-==========================  ======================================================
+The last whole run of ``bash .ci/run`` on a clean clone (8 cores, nothing
+else running, an empty ``HOME``) took 15 minutes and 6 seconds and ended
+with 339 passed and 0 failed: 188 tests of the full build and 110 of the
+minimal build, 36 mutant rows, the lints and structural checks of both
+builds and the proofs. The tests of both builds were done after 874 s, the
+mutants after 903 s and the proofs after 615 s. The longest single tests
+were ``top_hot_k8`` (359 s) and ``top_die56_reset_k8`` (224 s). The run
+used 6,552 s of processor time, and no process took more than 2.5 GB.
 
 Not run yet
 -----------

@@ -157,4 +157,3 @@ verification plan lists what was not swept.
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: the top-level tests other than the AMO tests at K = 2, and every 7 by 7 and 8 by 8 test, got no further seeds, and Verilator ran only the home tests |
 | coverage in CI | `make coverage` and the cover-point check are built but not in CI: no whole run of both builds has finished. In a CI run on eight cores the top-level Verilator models took about 12 minutes each to build beside the tests, and from that and about 30 s per test we estimate a whole CI run with coverage at well over an hour, so it was stopped. The 90% threshold and the cover points are unchecked on the current design |
-| CI time | CI_TIME_TEXT |
