@@ -110,14 +110,18 @@ has the details.
 | whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,662,715 flip-flops, 14.5 million cells, 3.54 mm2 (1.53 mm2 of RAM macros), worst slack +36 ps, before the same three changes | `make synth` |
 | bridge tile after those changes | 2.5 ns | 45,550 flip-flops, 245,228 cells, +67 ps | `make syn-unit UNIT=cz_tile` |
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met: 19,745 um2 at 54% utilization; setup and hold +233.0 and +64.7 ps slow, +1,116.0 and +24.0 ps fast; routed netlist proved equal | `make pnr-routers` |
-| layout of the memory bridge tile with its 14 RAM macros | the same | routed, no DRC violation, 346 um square at 54%; setup and hold +108.9 and +56.2 ps slow, +979.0 and +11.9 ps fast; equivalence undecided (see known issues) | `make pnr-tile` |
-| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | passed: 894,679 cells, 14,025 cycles, no X on 144 control signals after reset | `make gls` |
+| layout of the memory bridge tile with its 14 RAM macros | the same | routed, no DRC violation, 346 um square at 54%; setup and hold +108.9 and +56.2 ps slow, +979.0 and +11.9 ps fast; equivalence undecided (see known issues); on the RTL before the bridge split, the WRAP change and the agent's error sources | `make pnr-tile` |
+| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | passed: 894,679 cells, 14,025 cycles, no X on 144 control signals after reset; on the RTL before the same three changes | `make gls` |
 
 Planted faults (`make mutants`, run in CI): of 36 one-line RTL faults, 34
 are caught by their tests, one is proved equivalent and one is waived with
 its reason.
 
-Proofs (`make formal`, run in CI, 603 s in the last CI run): the router's
+CI (`bash .ci/run` on a clean clone, 8 cores, nothing else running): 339
+passed, 0 failed in 15 minutes. Coverage is not part of it yet (see known
+issues).
+
+Proofs (`make formal`, run in CI, 615 s in the last CI run): the router's
 ten safety properties (no flit lost or duplicated, packet order per VC,
 productive hops, the Y-hop VC, credits and buffers) are proved for all
 time by induction on the request and the response router. The
@@ -155,5 +159,5 @@ verification plan lists what was not swept.
 | netlist test | only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
 | `make synth` | not rerun after the bridge split, the WRAP change and the agent's error sources; the tile and whole-design rows are from the landing before |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
-| seed sweep | partial: the top-level tests other than the AMO tests at K = 2, and every 7 by 7 and 8 by 8 test, got no further seeds, and Verilator ran only the home tests |
+| seed sweep | partial: the top-level tests other than the AMO tests at K = 2, and every 7 by 7 and 8 by 8 test, got no further seeds, and in Verilator only the home tests and two others were swept |
 | coverage in CI | `make coverage` and the cover-point check are built but not in CI: no whole run of both builds has finished. In a CI run on eight cores the top-level Verilator models took about 12 minutes each to build beside the tests, and from that and about 30 s per test we estimate a whole CI run with coverage at well over an hour, so it was stopped. The 90% threshold and the cover points are unchecked on the current design |
