@@ -303,6 +303,8 @@ doubleword)
 ``amo_op`` not one of the nine operations          ``err`` 1                   unchanged
 memory read behind the line ended with SLVERR or   ``err`` 1                   unchanged
 DECERR
+memory write of the new value ended with SLVERR    ``err`` 0, old value        what the slave kept
+or DECERR
 line whose directory set holds a retired way,      ``err`` 1                   unchanged
 on a miss (see Errors)
 any AMO in a build with ``CZ_NO_AMO``              ``err`` 1                   unchanged
@@ -311,7 +313,9 @@ any AMO in a build with ``CZ_NO_AMO``              ``err`` 1                   u
 A misaligned AMO and one with an unknown ``amo_op`` are rejected at home
 before any copy of the line is touched, and home logs each as UNEXPECTED
 with message type AMO and the line, which raises the interrupt when that
-cause is enabled. A memory read error is logged by the bridge as AXI.
+cause is enabled. A memory read or write error is logged by the bridge as
+AXI. FILL_AMO does not wait for the memory write, so a failed write shows
+only in that log.
 
 ``amo_dw`` is one bit, so every AMO has a known size. The L2 must be ready
 for a PROBE_INV of the line while any AMO is outstanding, whatever its
@@ -346,10 +350,12 @@ ever sends lines ``L`` with ``cz_fold2(L)`` equal to its own bridge number.
   each line and frees it only after memory has answered. A slave may check
   this.
 * Errors. A SLVERR or DECERR response is logged in the bridge tile's error
-  record (code ERR_AXI), once per read or write however many of its beats
-  carry the error. Read data that came with an error still goes to the
-  requester, and its fill has ``err`` set. A write that ends with an error
-  is not retried.
+  record (code ERR_AXI, message type MemRead or MemWrite, and the line),
+  once per read or write however many of its beats carry the error. Read
+  data that came with an error still goes to the requester, and its fill
+  has ``err`` set. A write that ends with an error is not retried, and no
+  L2 is told of it. What the line holds afterwards is given under "Where
+  requests meet".
 
 ``o_mem_r_ready`` and ``o_mem_b_ready`` may be low for any number of cycles.
 
@@ -367,7 +373,8 @@ The port cuts every burst into line runs. A run is a maximal sequence of
 consecutive beats of the burst whose addresses fall in one 64-byte line.
 The port reads every line that a read burst touches once, as a whole line,
 and returns every run of that line from that copy. It writes every line
-that a write burst touches once, as a whole line. Up to 8 line reads and 8
+that a write burst touches once, as a whole line. The one exception is an
+INCR burst that wraps at its 4 KB page (see Bursts). Up to 8 line reads and 8
 line writes are in flight at once. The AR and AW channels each
 hold two bursts that have not yet been cut, so the port can accept AR and
 AW while all its line reads and writes are busy.
@@ -380,8 +387,14 @@ beat). Beat addresses, the wrap boundary and the byte lanes of each beat are
 those of the AXI specification. An INCR burst may have any AxLEN and may
 start at an address that is not aligned to its size. A WRAP burst has 2, 4,
 8 or 16 beats and starts at an address aligned to its size. An INCR burst
-must not cross a 4 KB boundary, as AXI requires. If one does, its addresses
-wrap to the start of its 4 KB page.
+must not cross a 4 KB boundary, as AXI requires. If one does, the port wraps
+it: the beat that would land on the next page goes to the start of the
+burst's own page, and the later beats follow from there. The port neither
+refuses nor logs such a burst, and answers it OKAY. Only a burst of 256
+16-byte beats whose first beat lies past the first chunk of its line comes
+back to that line. Its first and last runs then fall in one line and are
+served as two line reads or two line writes, in burst order, so a read can
+return two versions of that line.
 
 Some examples with 16-byte beats:
 
@@ -396,6 +409,12 @@ Some examples with 16-byte beats:
   0x1040. A read reads line 0x41 once and returns both its runs from that
   copy. A write with the same AW writes line 0x41 once, with the bytes of
   both runs, after the last beat.
+* INCR at 0x1FF8 with AWLEN 1 writes bytes 0x1FF8 to 0x1FFF (byte lanes 8
+  to 15) and then 0x1000 to 0x100F. Line 0x80, on the next page, is not
+  touched.
+* INCR at 0x1010 with ARLEN 255 reads 0x1010 to 0x1FF0 and then 0x1000.
+  Line 0x40 is read twice, first for the beats 0x1010 to 0x1030 and last for
+  the beat 0x1000.
 
 The port does not serve these bursts:
 
@@ -422,7 +441,8 @@ The R beat of an address carries the whole 16-byte chunk of the line that
 holds the address, on all 16 byte lanes, whatever the size of the beat.
 Each line of a burst is read with one ReadOnce, so every beat that falls in
 that line comes from one copy of the line, taken at one moment between the
-acceptance of the AR and the first of those beats.
+acceptance of the AR and the first of those beats. The line that a burst
+wrapping at 4 KB comes back to is read twice, once for each of its runs.
 
 Bursts with one ARID return their beats in the order in which the bursts
 were accepted. Bursts with different ARIDs may return in any order, and
@@ -497,12 +517,18 @@ DMA write and an L2 access to the line         serialized at the home in arrival
                                                is free
 DMA read and DMA write to one line             no order unless the read is issued after the
                                                write's B, then the read sees the write
+two DMA reads of one line                      each returns the line as it was at some moment
+                                               after its own AR was accepted. Home takes them
+                                               in either order, also on one ARID.
 two DMA writes to one line, one AWID           performed in AW order
 two DMA writes to one line, different AWIDs    performed in either order, each line whole, so
                                                every byte ends with one of the two values
 lines of one burst                             each line read and each line write is atomic,
                                                the burst is not. Different lines can see
                                                different versions of memory
+INCR burst that runs past its 4 KB page        wraps to the start of its page (see Bursts). A
+                                               line it comes back to is read or written a
+                                               second time, in burst order.
 =============================================  =================================================
 
 Builds without the I/O port
@@ -804,7 +830,8 @@ directory double-bit error                 way retired until reset, logged, caus
 message the receiving state does not       logged with type and line, message dropped,
 expect                                     cause UNEXPECTED
 destination unreachable at injection       logged, message dropped, cause UNREACHABLE
-AXI error response at a bridge             logged, data delivered with ``err``, cause AXI
+AXI error response at a bridge             logged, cause AXI, read data delivered with
+                                           ``err``, a failed write not retried
 APB access to an undefined address         PSLVERR, not logged
 DMA burst the port does not support        SLVERR, logged, cause DMA
 =========================================  ==============================================
@@ -834,26 +861,84 @@ case                                       outcome
 two L2s request one line                   home serves them one at a time in the order they reach it,
                                            which is free. Each gets a correct completion.
 requests of one L2 to different lines      completions come in any order
+more requests from one L2 than its agent   held at the L2 port with ready low until a miss tracker or
+has room for                               writeback buffer frees, never refused
+more requests at one home than it has      wait inside the fabric and are served in turn. Only their
+trackers, or for a set whose ways all      latency changes.
+have trackers
 fills to one L2                            in any order, each contiguous
 probes to one L2                           up to four in flight, answered in any order
 probe and fill for one line at one L2      never presented together. A probe after the fill sees it.
 probe for a line whose Put waits           L2 answers from the line it kept, the Put is then discarded
 probe for a line with a request pending    answered from the L2's present state (I for a GetS or GetM)
 PutM crossing another tile's GetM          the other tile gets the PutM's data, the PutM is discarded
+PutE crossing another tile's GetS or GetM  the other tile gets the PutE's data, the PutE is discarded
+Put crossing a recall of its line (a       the recall takes the Put's data. A victim writes M data to
+directory victim, an AMO, a DMA write)     memory, an AMO works on it, a partial DMA write merges into
+                                           it and a full-line write replaces it. The Put is then
+                                           discarded.
 request for a line after its own Put       waits in the fabric until home acknowledges the Put, then
                                            is served as usual
 Upgrade whose S copy was invalidated       completes with FILL_M and current data
 AMO and other requests to one line         serialized at home in arrival order, which is free. The AMO
                                            reads the value the earlier requests left.
 AMO from an L2 that holds the line         PROBE_INV for the line before FILL_AMO
-request to a set with a retired way        hit: served. Miss: error fill, see Fills.
+DMA and L2 on one line                     serialized at home in arrival order, which is free
 directory victim of a line L2s hold        PROBE_INV to every copy, and M data is written to memory.
                                            A later request for the line misses as usual
-unreachable destination                    message dropped and logged, its transaction does not finish
+directory victim of a line with an         PROBE_INV to the sharer, whose Upgrade then completes with
+Upgrade outstanding                        FILL_M and the line's data from memory
 two writes or a read and a write to one    never outstanding together on the memory masters
 line in memory
-DMA and L2 on one line                     serialized at home in arrival order, which is free
+memory write behind a PutM, a dirty        logged at the bridge (AXI, MemWrite and the line) and not
+copy-back or a victim recall ends with     retried. No L2 is told. The directory ends as if the write
+SLVERR or DECERR                           had worked: no copy after a PutM or a victim recall, both
+                                           sharers after a copy-back. Memory holds what the slave
+                                           kept, and the next read of the line from memory returns
+                                           that, with ``err`` clear unless that read fails too. The
+                                           sharers of a failed copy-back keep the newer data, so a
+                                           later GetS can get S with memory's older data beside them.
+request to a set with a retired way        hit: served. Miss: error fill, see Fills. A PutM whose
+                                           entry was in the retired way is acknowledged and its data
+                                           dropped, so memory keeps an older value.
+unreachable destination                    message dropped and logged, its transaction does not finish
+=========================================  =============================================================
+
+Register accesses and reset meet traffic as follows. APB3 has one master,
+so two accesses never overlap, and each one sees every write completed
+before it except where the table says otherwise.
+
+=========================================  =============================================================
+case                                       outcome
+=========================================  =============================================================
+write to the fault map or the remap table  kept in the register block. The tiles keep the tables of the
+during traffic                             last commit, so traffic does not notice. ROUTER_ALIVE also
+                                           gates the readback and the summaries at once.
+COMMIT during traffic, with the tables of  every tile holds its new packets while the commit runs
+the last commit and without WAVE_START     (about K*K+67 cycles). Packets already in the networks are
+                                           delivered, and every transaction completes.
+COMMIT during traffic that changes a       not supported (see Firmware rules), and the outcome is not
+table, or WAVE_START during traffic        defined. A changed remap entry gives a line a second home, a
+                                           link that turns bad strands the flits on it, and a head that
+                                           reaches a router during a wave is routed without its table,
+                                           so data can be lost and requests can hang.
 APB write during a commit                  held with PREADY low until the commit ends
+error logged while firmware reads the      the record keeps the first error since its last clear, so
+tile's record                              CODE, MSG and both line words belong to one error unless an
+                                           ERR_CLEAR comes between the reads. COUNT and LOST can grow
+                                           between reads.
+read of a summary (ERR_PENDING, ERR_LOST,  can still show the value from before the write. ERR_LOST
+UNREACH_PENDING, STATUS bits 2 to 5) just  follows within three cycles and the others within five, like
+after a write that changes it              ``o_irq``. IRQ_STATUS, ERR_CAUSE and the other per-tile
+                                           registers already show the write.
+STATUS read as a commit with WAVE_START    the read that first shows BUSY clear can still show
+ends                                       WAVE_DONE 1 from before the wave. Every later read shows the
+                                           wave's progress.
+reset during traffic                       every transfer in progress is lost without a response (see
+                                           Reset and start-up). A writeback or DMA write that the
+                                           fabric had taken may or may not have reached memory, so its
+                                           line holds the old or the new value, as far as memory took
+                                           it.
 =========================================  =============================================================
 
 Latency figures
@@ -878,8 +963,10 @@ Firmware rules
   first commit.
 * Map every remap index to a live tile. Keep the routers of node 0 and of
   the four bridge nodes alive, and make every live tile alive.
-* Change the tables and commit again only while the fabric is idle, with no
-  request outstanding at any L2 port and no DMA transfer in progress.
+* Change the tables and commit again, or start a wave, only while the
+  fabric is idle, with no request outstanding at any L2 port and no DMA
+  transfer in progress. A commit that leaves every table as it was and does
+  not set WAVE_START may come at any time, and only pauses traffic.
   Requests accepted before the first commit are sent with the remap table's
   reset value, so a boot that changes the remap table must do so before any
   L2 sends a request.
