@@ -194,8 +194,21 @@ top_random_bp_k2          2      the same with backpressure and gaps on every ch
 top_random_bp_k3          3      200 operations per tile on 10 lines with backpressure
 top_axi_err_k2            2      random traffic with 8% read and 4% write errors, then the error
                                  record, ERR_PENDING, IRQ_STATUS and ``o_irq``, and their clearing
+top_write_err_k2          2      memory writes answered with SLVERR or DECERR behind a PutM, a dirty
+                                 copy-back to a GetS, a directory victim (17 lines of one set in M at
+                                 one tile) and an AMO (full build), three of each: one memory write
+                                 and no retry, the bridge's record (AXI, MemWrite, the line) and
+                                 IRQ_STATUS, the AMO's answer without ``err``, and a later GetS that
+                                 gets E (S after the copy-back, whose sharers keep the new data) with
+                                 memory's old data and no ``err``. ERR_PENDING, STATUS.IRQ and
+                                 ``o_irq`` are read five cycles after each IRQ_ENABLE write.
 top_reset_mid_k2          2      three resets in the middle of random traffic, each followed by
                                  requests from the first cycle after reset
+top_commit_traffic_k2     2      up to 12 commits of unchanged tables during random L2 traffic with
+                                 backpressure and DMA bursts (full build), each after the fault map is
+                                 written again and a remap entry is changed, read back and restored.
+                                 Every request must complete and check, and at least 6 commits must
+                                 start with requests outstanding
 top_random_init_k2        2      random traffic from a random initial state (``+random_init``)
 top_hot_k8                8      design review 3 at the top: all 64 tiles on one line and on 41
                                  lines of one directory set of one home slice
@@ -256,6 +269,14 @@ top_dma_write_ids_k2      2      two writes of different AWIDs to the same two l
                                  some lines in M at an L2. Each line must end as one order of the two
                                  writes leaves it (the golden model keeps one order, so the test
                                  checks these lines itself)
+top_dma_page_wrap_k2      2      INCR writes and reads that run past their 4 KB page, of 256 16-byte
+                                 beats from inside and from the start of a line, and short ones of 2,
+                                 4 and 12 beats of 16, 4 and 8 bytes, aligned or not, each uncached
+                                 and with the page's first line in M at an L2. The testbench wraps the
+                                 beat addresses to the page's start, the bursts must end OKAY with no
+                                 interrupt, and each line must get one memory write or ReadOnce per
+                                 run of the burst (two for the first line of a wrapping 256-beat
+                                 burst) and the next page's first line none
 top_victim_upgrade_k3     3      a directory victim whose sharer has an Upgrade in flight, once with a
                                  pointer entry and once with a coarse entry (see "Victims and recalls")
 top_put_cross_recall_k3   3      PutM crossing a forwarded GetM, PutE crossing a forwarded GetS and

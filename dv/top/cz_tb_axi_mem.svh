@@ -8,8 +8,9 @@ class cz_tb_axi_mem;
   longint unsigned cycle;
   bit in_reset = 1'b1;
 
-  // Lines whose next read is answered with an error
+  // Lines whose next read or write is answered with an error
   bit fail_read[cz_line_t];
+  bit fail_write[cz_line_t];
 
   // Lines with a transaction outstanding on any bridge, shared by all four
   static int line_busy[cz_line_t];
@@ -215,6 +216,7 @@ class cz_tb_axi_mem;
     line_strb_t strb;
     cz_line_t line;
     wr_t entry;
+    bit aimed;
     if (aw_q.size() == 0 || w_q.size() < BEATS_PER_LINE) return;
     aw   = aw_q.pop_front();
     line = cz_line_t'(aw.addr >> OFFSET_W);
@@ -239,7 +241,9 @@ class cz_tb_axi_mem;
     entry.id   = aw.id;
     entry.line = line;
     entry.resp = AXI_RESP_OKAY;
-    if (chance(cfg.mem_write_err)) begin
+    aimed = fail_write.exists(line);
+    if (aimed) fail_write.delete(line);
+    if (chance(cfg.mem_write_err) || aimed) begin
       entry.resp = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
       write_errors++;
       if (rm.write_err_injected.exists(line)) rm.write_err_injected[line]++;

@@ -55,7 +55,12 @@ class cz_tb_dma_xfer;
         addr = start + longint'(n) * bytes;
         if (addr >= lower + wrap_bytes) addr -= wrap_bytes;
       end
-      default: addr = n == 0 ? start : aligned + longint'(n) * bytes;
+      default: begin
+        addr = n == 0 ? start : aligned + longint'(n) * bytes;
+        // The port wraps an INCR burst that runs past its 4 KB page back to
+        // the start of that page
+        addr = (start & ~64'hfff) | (addr & 64'hfff);
+      end
     endcase
     return PADDR_W'(addr);
   endfunction

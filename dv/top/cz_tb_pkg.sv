@@ -84,4 +84,5 @@ package cz_tb_pkg;
   `include "cz_tb_tests.svh"
   `include "cz_tb_tests_amo.svh"
   `include "cz_tb_tests_dma.svh"
+  `include "cz_tb_tests_meet.svh"
 endpackage

@@ -197,7 +197,7 @@ module tb_top #(
   initial begin
     cz_tb_cfg   cfg;
     cz_tb_env   env;
-    cz_tb_tests_dma tests;
+    cz_tb_tests_meet tests;
     cfg = new();
     cfg.load();
     #1;

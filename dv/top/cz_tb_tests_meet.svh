@@ -1,0 +1,384 @@
+// Tests of requests that meet on a burst's page, the register block or a
+// failed memory write
+class cz_tb_tests_meet extends cz_tb_tests_dma;
+  function new(cz_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run_more(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "dma_page_wrap": t_dma_page_wrap();
+      "commit_traffic": t_commit_traffic();
+      "write_err": t_write_err();
+      default: super.run_more(name, found);
+    endcase
+  endtask
+
+  // Runs of a burst per line: a run is a stretch of consecutive beats in
+  // one line, and the port reads or writes each run's line once
+  function void runs_per_line(cz_tb_dma_xfer x, ref int runs[cz_line_t]);
+    runs.delete();
+    for (int n = 0; n < x.beats(); n++) begin
+      cz_line_t line;
+      line = x.beat_line(n);
+      if (n > 0 && x.beat_line(n - 1) == line) continue;
+      if (runs.exists(line)) runs[line]++;
+      else runs[line] = 1;
+    end
+  endfunction
+
+  // INCR bursts that run past their 4 KB page, which AXI forbids. The port
+  // wraps them to the start of the page. A burst of 256 16-byte beats that
+  // starts past the first chunk of its line comes back to that line, which
+  // is then read or written a second time.
+  task t_dma_page_wrap();
+    // Offset in the page, AxSIZE and beats
+    int shapes[6][3] = '{
+        '{'h010, 4, 256},
+        '{'hff0, 4, 2},
+        '{'hff8, 4, 2},
+        '{'hffc, 2, 4},
+        '{'h840, 4, 256},
+        '{'hfd0, 3, 12}
+    };
+    env.configure();
+    for (int round = 0; round < 2; round++) begin
+      foreach (shapes[s]) begin
+        cz_line_t page;
+        cz_line_t next;
+        logic [PADDR_W-1:0] addr;
+        int holder;
+        page = new_line() & ~cz_line_t'(63);
+        for (int i = 0; i < 64; i++) used[page+cz_line_t'(i)] = 1'b1;
+        next = page + cz_line_t'(64);
+        used[next] = 1'b1;
+        addr = line_addr(page) + PADDR_W'(shapes[s][0]);
+
+        // In the second round an L2 holds the page's first line in M, so
+        // the wrapped beats meet a cached copy
+        holder = -1;
+        if (round == 1) begin
+          holder = s % int'(env.tiles);
+          store(holder, page, FILL_M);
+        end
+        page_wrap_burst(1'b1, addr, shapes[s][1], shapes[s][2], next);
+        if (holder >= 0) expect_state(holder, page, L2_STATE_I, "DMA write wrapped over the page");
+        page_wrap_burst(1'b0, addr, shapes[s][1], shapes[s][2], next);
+
+        // The next page's first line, where the burst would have gone had it
+        // not wrapped, still holds its old value
+        dma_line_read(next);
+        load(int'(env.tiles) - 1, page, FILL_E);
+        evict(int'(env.tiles) - 1, page);
+      end
+    end
+    env.finish();
+  endtask
+
+  // One wrapping burst. Every line gets one ReadOnce or one memory write per
+  // run, the next page nothing, and the reference model checks the data.
+  task page_wrap_burst(bit write, logic [PADDR_W-1:0] addr, int size, int beats, cz_line_t next);
+    cz_tb_dma_xfer x;
+    int runs[cz_line_t];
+    int prior[cz_line_t];
+    int prior_next;
+    bit counts_ok;
+    bit twice;
+    string kind;
+    kind = rm.choose(write, "write", "read");
+    x = env.dma.new_xfer(write,
+                         env.dma.make_ax(5'(beats % 32), addr, beats - 1, AXI_BURST_INCR, size));
+    runs_per_line(x, runs);
+    foreach (runs[line]) prior[line] = write ? rm.writes_of(line) : int'(readonce_count(line));
+    prior_next = write ? rm.writes_of(next) : int'(readonce_count(next));
+    if (write) env.dma.fill_random(x, beats < 200 ? 1'b1 : $urandom_range(1));
+    env.dma.submit(x);
+    env.dma.wait_xfer(x, 20000);
+    env.wait_idle();
+
+    counts_ok = 1'b1;
+    twice = 1'b0;
+    foreach (runs[line]) begin
+      int seen;
+      seen = (write ? rm.writes_of(line) : int'(readonce_count(line))) - prior[line];
+      if (seen != runs[line]) begin
+        counts_ok = 1'b0;
+        rm.error(
+            $sformatf(
+            "DMA %s: line %h done %0d times, expected %0d", x.describe(), line, seen, runs[line]));
+      end
+      if (runs[line] == 2) twice = 1'b1;
+    end
+    if ((write ? rm.writes_of(next) : int'(readonce_count(next))) != prior_next) begin
+      counts_ok = 1'b0;
+      rm.error($sformatf("DMA %s reached line %h of the next page", x.describe(), next));
+    end
+    if (x.done && !x.dropped && counts_ok) begin
+      rm.hit($sformatf("dma_page_wrap_%s", kind));
+      if (twice) rm.hit($sformatf("dma_page_wrap_%s_first_line_twice", kind));
+    end
+  endtask
+
+  // Commits of unchanged tables while L2 and DMA traffic runs. Before each
+  // one the fault map is written again with the values it holds, and a remap
+  // entry is changed, read back and restored, which the tiles never see.
+  task t_commit_traffic();
+    cz_line_t pool[$];
+    int commits;
+    int busy_commits;
+    logic [63:0] live;
+    logic [63:0] alive;
+    env.configure();
+    live  = env.node_mask(1'b1) & ~env.router_dead;
+    alive = env.node_mask(1'b0) & ~env.router_dead;
+    line_pool(cfg.lines, pool);
+    start_random(cfg.ops, pool);
+    dma_stop = 1'b0;
+    commits = 0;
+    busy_commits = 0;
+    // The DMA bursts are a child of this block alone, so that wait fork
+    // does not wait for the testbench's cycle loop
+    fork
+      begin
+        fork
+          if (!cfg.dma_expect_decerr) dma_random(pool, cfg.ops / 2, 8);
+        join_none
+        while (commits < 12 && !(env.l2_idle() && env.dma.idle())) begin
+          int index;
+          int pending;
+          logic [31:0] home;
+          logic [31:0] other;
+          env.wait_cycles($urandom_range(300, 60));
+          env.apb.write(env.apb.REG_ROUTER_ALIVE_LO, alive[31:0]);
+          env.apb.write(env.apb.REG_ROUTER_ALIVE_HI, alive[63:32]);
+          env.apb.write(env.apb.REG_TILE_LIVE_LO, live[31:0]);
+          env.apb.write(env.apb.REG_TILE_LIVE_HI, live[63:32]);
+          env.apb.write(env.apb.REG_LINK_FAULT_H_LO, env.east_failed[31:0]);
+          env.apb.write(env.apb.REG_LINK_FAULT_V_LO, env.south_failed[31:0]);
+          index = $urandom_range(63);
+          home  = 32'(tile_node(env.k, rm.remap_tile[index]));
+          other = 32'(tile_node(env.k, (rm.remap_tile[index] + 1) % int'(env.tiles)));
+          env.apb.read_check(12'(env.apb.REG_REMAP + 4 * index), home);
+          env.apb.write(12'(env.apb.REG_REMAP + 4 * index), other);
+          env.apb.read_check(12'(env.apb.REG_REMAP + 4 * index), other);
+          env.apb.write(12'(env.apb.REG_REMAP + 4 * index), home);
+
+          // Requests waiting at the L2 ports and bursts at the DMA port
+          pending = env.dma.outstanding(env.dma.rd_out) + env.dma.outstanding(env.dma.wr_out);
+          foreach (env.l2[t]) pending += env.l2[t].pend.size();
+          env.apb.commit(env.tiles);
+          commits++;
+          if (pending > 0) busy_commits++;
+        end
+        dma_stop = 1'b1;
+        wait fork;
+      end
+    join
+    env.wait_idle(cfg.max_cycles, "traffic across commits");
+    rm.note($sformatf("%0d commits, %0d of them with requests outstanding", commits, busy_commits));
+    if (busy_commits >= 6) rm.hit("commit_in_traffic");
+    env.finish();
+  endtask
+
+  // Memory writes answered with SLVERR or DECERR behind a PutM, a dirty
+  // copy-back, a directory victim's recall and an AMO. No L2 hears of the
+  // error, the bridge logs it, and the line is read again from memory, which
+  // the test's memory leaves as it was before the write.
+  task t_write_err();
+    int kinds;
+    env.irq_allowed = 1'b1;
+    env.configure();
+    kinds = cfg.amo_expect_err ? 3 : 4;
+    for (int round = 0; round < 3 * kinds; round++) begin
+      int kind;
+      int first;
+      int second;
+      int reader;
+      int bridge;
+      cz_line_t line;
+      line_data_t old;
+      line_data_t written;
+      int writes;
+      logic [31:0] info;
+      string what;
+      line_data_t old_of[cz_line_t];
+      int writes_before[cz_line_t];
+      kind   = round % kinds;
+      what   = kind_name(kind);
+      first  = round % int'(env.tiles);
+      second = (round + 1) % int'(env.tiles);
+      reader = (round + 2) % int'(env.tiles);
+      env.apb.write(env.apb.REG_ERR_CLEAR, 32'h100);
+      env.apb.write(env.apb.REG_IRQ_STATUS, 32'h3f);
+      line   = new_line();
+      bridge = rm.bridge_of(line);
+      old    = env.mem.read(line);
+      writes = rm.writes_of(line);
+
+      case (kind)
+        0: begin
+          // PutM: home ends with no copy of the line
+          store(first, line, FILL_M);
+          written = env.l2[first].dat[line];
+          env.bridge[bridge].fail_write[line] = 1'b1;
+          evict(first, line);
+        end
+        1: begin
+          // Copy-back of a line in M to a GetS: both tiles keep S
+          store(first, line, FILL_M);
+          written = env.l2[first].dat[line];
+          env.bridge[bridge].fail_write[line] = 1'b1;
+          load(second, line, FILL_S);
+          expect_state(first, line, L2_STATE_S, "copy-back with a failed write");
+        end
+        2: begin
+          // Seventeen lines of one directory set in M at one tile: the last
+          // GetM recalls one of the others as a victim, whose data is lost
+          cz_line_t mates[$];
+          mates.push_back(line);
+          for (int i = 1; i <= 16; i++) mates.push_back(set_mate(line, i));
+          for (int i = 0; i < 16; i++) store(first, mates[i], FILL_M);
+          foreach (mates[i]) begin
+            if (i == 16) break;
+            env.bridge[bridge].fail_write[mates[i]] = 1'b1;
+            old_of[mates[i]] = env.mem.read(mates[i]);
+            writes_before[mates[i]] = rm.writes_of(mates[i]);
+          end
+          store(first, mates[16], FILL_M);
+          env.wait_idle();
+          line = mates[16];
+          for (int i = 0; i < 16; i++) begin
+            if (env.bridge[bridge].fail_write.exists(mates[i])) begin
+              env.bridge[bridge].fail_write.delete(mates[i]);
+            end else begin
+              line = mates[i];
+            end
+          end
+          if (line == mates[16]) begin
+            rm.error($sformatf("tile %0d: seventeen lines of one set, no victim written", first));
+          end else begin
+            old = old_of[line];
+            writes = writes_before[line];
+            written = '0;
+            expect_state(first, line, L2_STATE_I, "victim with a failed write");
+          end
+          for (int i = 0; i < 16; i++) if (mates[i] != line) evict(first, mates[i]);
+          evict(first, mates[16]);
+          env.wait_idle();
+        end
+        default: begin
+          // AMO on a line no cache holds: the answer does not wait for memory
+          cz_tb_op op;
+          env.bridge[bridge].fail_write[line] = 1'b1;
+          op = env.l2[first].add_amo(line, AMO_ADD, 1'b1, 6'd0, 64'h1234);
+          env.wait_op(op);
+          if (op.fill_err || op.amo_old !== old[63:0]) begin
+            rm.error($sformatf(
+                     "line %h: AMO before a failed write: err %0b, old %h, expected %h",
+                     line,
+                     op.fill_err,
+                     op.amo_old,
+                     old[63:0]
+                     ));
+          end
+        end
+      endcase
+      env.wait_idle();
+      if (env.bridge[bridge].fail_write.exists(line)) begin
+        rm.error($sformatf("line %h: no memory write after the %0s", line, what));
+        env.bridge[bridge].fail_write.delete(line);
+      end
+      writes = rm.writes_of(line) - writes;
+      expect_count($sformatf("line %h: memory writes after the %0s", line, what), writes, 1);
+
+      // The bridge tile's record
+      env.apb.write(env.apb.REG_RB_NODE, 32'(cz_bridge_node(env.k, 2'(bridge))));
+      env.apb.read(env.apb.REG_ERR_INFO, info);
+      if (info[0] !== 1'b1 || info[7:4] !== 4'(ERR_AXI) || info[12:8] !== 5'(MSG_MEMWRITE) ||
+          info[31:16] !== 16'd1) begin
+        rm.error($sformatf(
+                 "line %h: bridge %0d ERR_INFO %h, expected one AXI error of a MemWrite",
+                 line,
+                 bridge,
+                 info
+                 ));
+      end
+      env.apb.read_check(env.apb.REG_ERR_LINE_LO, line[31:0]);
+      env.apb.read_check(env.apb.REG_ERR_LINE_HI, 32'(line[LINE_W-1:32]));
+      env.apb.read_check(env.apb.REG_IRQ_STATUS, 32'h1 << env.apb.CAUSE_AXI);
+      summaries_after(32'h3f, 64'h1 << cz_bridge_node(env.k, 2'(bridge)));
+      summaries_after(32'h0, 64'h0);
+      summaries_after(32'h3f, 64'h1 << cz_bridge_node(env.k, 2'(bridge)));
+
+      // A later read is served from memory with err clear. After the
+      // copy-back the two sharers keep the data that memory lost.
+      begin
+        cz_tb_op op;
+        int probed;
+        op = start(reader, OP_LOAD, line, kind == 1 ? FILL_S : FILL_E);
+        env.wait_op(op);
+        probed = probes(first, line, PROBE_INV) + probes(first, line, PROBE_SHARE);
+        if (op.fill_err) rm.error($sformatf("line %h: read after a failed write has err", line));
+        if (env.l2[reader].dat[line] !== old) begin
+          rm.error($sformatf(
+                   "line %h: read after a failed %0s returned %h, memory holds %h",
+                   line,
+                   what,
+                   env.l2[reader].dat[line],
+                   old
+                   ));
+        end
+        if (kind == 1) begin
+          if (env.l2[first].dat[line] !== written || env.l2[second].dat[line] !== written) begin
+            rm.error($sformatf("line %h: the sharers lost the copy-back's data", line));
+          end
+        end else if (kind != 2 && probed != 0) begin
+          rm.error($sformatf("line %h: tile %0d probed after its PutM", line, first));
+        end
+        if (!op.fill_err && env.l2[reader].dat[line] === old) rm.hit({"write_err_", what});
+      end
+      evict(reader, line);
+      evict(first, line);
+      evict(second, line);
+    end
+    env.apb.write(env.apb.REG_ERR_CLEAR, 32'h100);
+    env.apb.write(env.apb.REG_IRQ_STATUS, 32'h3f);
+    env.wait_cycles(5);
+    env.apb.read_check(env.apb.REG_ERR_PENDING_LO, 32'h0);
+    if (env.apb.vif.irq !== 1'b0) rm.error("interrupt still high after clearing every cause");
+    env.finish();
+  endtask
+
+  // IRQ_ENABLE written, then ERR_PENDING, STATUS.IRQ and the interrupt read
+  // five cycles later
+  task summaries_after(logic [31:0] enable, logic [63:0] pending);
+    logic [31:0] status;
+    env.apb.write(env.apb.REG_IRQ_ENABLE, enable);
+    env.wait_cycles(5);
+    env.apb.read_check(env.apb.REG_ERR_PENDING_LO, pending[31:0]);
+    env.apb.read_check(env.apb.REG_ERR_PENDING_HI, pending[63:32]);
+    env.apb.read(env.apb.REG_STATUS, status);
+    if (status[env.apb.STATUS_IRQ] !== (pending != '0) || env.apb.vif.irq !== (pending != '0)) begin
+      rm.error($sformatf(
+               "IRQ_ENABLE %h: STATUS %h and o_irq %b, expected the interrupt %0s",
+               enable,
+               status,
+               env.apb.vif.irq,
+               rm.choose(
+                   pending != '0, "high", "low"
+               )
+               ));
+    end
+    rm.hit("summary_after_irq_enable");
+  endtask
+
+  function string kind_name(int kind);
+    case (kind)
+      0: return "putm";
+      1: return "copyback";
+      2: return "victim";
+      default: return "amo";
+    endcase
+  endfunction
+endclass
