@@ -281,6 +281,11 @@ top_victim_upgrade_k3     3      a directory victim whose sharer has an Upgrade 
                                  pointer entry and once with a coarse entry (see "Victims and recalls")
 top_put_cross_recall_k3   3      PutM crossing a forwarded GetM, PutE crossing a forwarded GetS and
                                  GetM, each followed by a victim recall of the line
+top_put_cross_victim_k2   2      tile 0's PutM against tile 3's miss in a set whose other 15 lines every
+                                 tile shares, so that tile 0's line is the victim, swept over 27
+                                 offsets. The line must be written to memory once, with tile 0's data,
+                                 and in some rounds the recall must reach tile 0 after its L2 handed
+                                 over the Put
 top_victims_bp_k2         2      400 random operations per tile on lines crowded into two directory
                                  sets of a 64-set directory, backpressure everywhere, floors of 100
                                  victims and 200 recall probes

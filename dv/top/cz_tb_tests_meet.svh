@@ -11,6 +11,7 @@ class cz_tb_tests_meet extends cz_tb_tests_dma;
       "dma_page_wrap": t_dma_page_wrap();
       "commit_traffic": t_commit_traffic();
       "write_err": t_write_err();
+      "put_cross_victim": t_put_cross_victim();
       default: super.run_more(name, found);
     endcase
   endtask
@@ -371,6 +372,59 @@ class cz_tb_tests_meet extends cz_tb_tests_dma;
                ));
     end
     rm.hit("summary_after_irq_enable");
+  endtask
+
+  // A PutM crossing the recall of its line as a directory victim. The set
+  // is full of lines that every tile shares, so tile 0's line in M, with a
+  // single recall target, is the victim of tile 3's miss in the set. The
+  // Put and the miss are swept over their offset. Whichever reaches home
+  // first, the line is written to memory once, with tile 0's data.
+  task t_put_cross_victim();
+    cz_line_t base;
+    int crossings;
+    if (env.tiles < 4) $fatal(1, "put_cross_victim needs tiles 0 to 3");
+    env.configure();
+    base = new_line();
+    fill_set(base, 1, DIR_WAYS - 1);
+    crossings = 0;
+    for (int offset = -12; offset <= 40; offset += 2) begin
+      cz_line_t line;
+      cz_line_t miss;
+      cz_tb_op put;
+      cz_tb_op other;
+      int writes;
+      line = set_mate(base, 100 + offset);
+      miss = set_mate(base, 200 + offset);
+      store(0, line, FILL_M);
+      env.wait_idle();
+      writes = rm.writes_of(line);
+      if (offset < 0) begin
+        other = start(3, OP_LOAD, miss, FILL_E);
+        env.wait_cycles(-offset);
+        put = start(0, OP_EVICT, line);
+      end else begin
+        put = start(0, OP_EVICT, line);
+        env.wait_cycles(offset);
+        other = start(3, OP_LOAD, miss, FILL_E);
+      end
+      env.wait_op(put);
+      env.wait_op(other);
+      env.wait_idle();
+      writes = rm.writes_of(line) - writes;
+      expect_count($sformatf("line %h: memory writes of a PutM meeting a recall", line), writes, 1);
+
+      // The recall reached tile 0 after its L2 had handed over the Put
+      foreach (env.l2[0].probe_log[i]) begin
+        if (env.l2[0].probe_log[i].line == line && env.l2[0].probe_log[i].kind == PROBE_INV &&
+            env.l2[0].probe_log[i].cycle > put.accept_cycle) begin
+          crossings++;
+          rm.hit("putm_crossing_victim_recall");
+        end
+      end
+      evict(3, miss);
+    end
+    rm.note($sformatf("%0d PutMs crossed the recall of their line", crossings));
+    env.finish();
   endtask
 
   function string kind_name(int kind);
