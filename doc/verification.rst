@@ -202,6 +202,11 @@ top_write_err_k2          2      memory writes answered with SLVERR or DECERR be
                                  gets E (S after the copy-back, whose sharers keep the new data) with
                                  memory's old data and no ``err``. ERR_PENDING, STATUS.IRQ and
                                  ``o_irq`` are read five cycles after each IRQ_ENABLE write.
+top_err_log_traffic_k2    2      random traffic with 20% memory read and write errors while the bridge
+                                 tiles' records are read as ERR_INFO, ERR_LINE_LO, ERR_LINE_HI and
+                                 ERR_INFO again, and every fourth one cleared. VALID, CODE and MSG must
+                                 agree, COUNT only grow with LOST set from 2 on, and the line must be
+                                 one with an error at that bridge
 top_reset_mid_k2          2      three resets in the middle of random traffic, each followed by
                                  requests from the first cycle after reset
 top_commit_traffic_k2     2      up to 12 commits of unchanged tables during random L2 traffic with

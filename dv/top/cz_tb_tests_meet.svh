@@ -12,6 +12,7 @@ class cz_tb_tests_meet extends cz_tb_tests_dma;
       "commit_traffic": t_commit_traffic();
       "write_err": t_write_err();
       "put_cross_victim": t_put_cross_victim();
+      "err_record_traffic": t_err_record_traffic();
       default: super.run_more(name, found);
     endcase
   endtask
@@ -424,6 +425,63 @@ class cz_tb_tests_meet extends cz_tb_tests_dma;
       evict(3, miss);
     end
     rm.note($sformatf("%0d PutMs crossed the recall of their line", crossings));
+    env.finish();
+  endtask
+
+  // The bridge tiles' records read while memory errors keep arriving. A
+  // record keeps its first error, so two reads of ERR_INFO around the line
+  // words agree on all but COUNT, which only grows, and the line is one
+  // that got an error at that bridge. Now and then the record is cleared.
+  task t_err_record_traffic();
+    cz_line_t pool[$];
+    int pairs;
+    env.irq_allowed = 1'b1;
+    env.configure();
+    line_pool(cfg.lines, pool);
+    start_random(cfg.ops, pool);
+    pairs = 0;
+    while (!env.l2_idle()) begin
+      int bridge;
+      logic [31:0] node;
+      logic [31:0] info_first;
+      logic [31:0] info_again;
+      logic [31:0] low;
+      logic [31:0] high;
+      cz_line_t line;
+      bit known;
+      bridge = $urandom_range(NUM_BRIDGES - 1);
+      node   = 32'(cz_bridge_node(env.k, 2'(bridge)));
+      env.apb.write(env.apb.REG_RB_NODE, node);
+      env.apb.read(env.apb.REG_ERR_INFO, info_first);
+      env.apb.read(env.apb.REG_ERR_LINE_LO, low);
+      env.apb.read(env.apb.REG_ERR_LINE_HI, high);
+      env.apb.read(env.apb.REG_ERR_INFO, info_again);
+      if (info_first[0]) begin
+        line = {high[9:0], low};
+        pairs++;
+        // VALID, CODE and MSG hold, COUNT only grows and LOST follows it
+        if (info_again[12:4] !== info_first[12:4] || !info_again[0] ||
+            info_again[31:16] < info_first[31:16] || info_again[1] !== (info_again[31:16] > 1)) begin
+          rm.error($sformatf("node %0d: ERR_INFO %h, then %h", node, info_first, info_again));
+        end
+        if (info_first[7:4] !== 4'(ERR_AXI) ||
+            (info_first[12:8] !== 5'(MSG_MEMREAD) && info_first[12:8] !== 5'(MSG_MEMWRITE))) begin
+          rm.error($sformatf("node %0d: ERR_INFO %h, not a memory error", node, info_first));
+        end
+        known = rm.read_err_injected.exists(line) || rm.write_err_injected.exists(line);
+        if (rm.bridge_of(line) != bridge || !known) begin
+          rm.error($sformatf("node %0d: line %h had no error at bridge %0d", node, line, bridge));
+        end
+        if (pairs % 4 == 0) env.apb.write(env.apb.REG_ERR_CLEAR, node);
+      end
+    end
+    env.wait_idle(cfg.max_cycles, "traffic with memory errors");
+    rm.note($sformatf("%0d records read in traffic", pairs));
+    if (pairs >= 10) rm.hit("err_record_read_in_traffic");
+    cfg.mem_read_err  = 0;
+    cfg.mem_write_err = 0;
+    env.apb.write(env.apb.REG_ERR_CLEAR, 32'h100);
+    env.apb.write(env.apb.REG_IRQ_STATUS, 32'h3f);
     env.finish();
   endtask
 
