@@ -892,12 +892,13 @@ two writes or a read and a write to one    never outstanding together on the mem
 line in memory
 memory write behind a PutM, a dirty        logged at the bridge (AXI, MemWrite and the line) and not
 copy-back or a victim recall ends with     retried. No L2 is told. The directory ends as if the write
-SLVERR or DECERR                           had worked: no copy after a PutM or a victim recall, both
-                                           sharers after a copy-back. Memory holds what the slave
-                                           kept, and the next read of the line from memory returns
-                                           that, with ``err`` clear unless that read fails too. The
-                                           sharers of a failed copy-back keep the newer data, so a
-                                           later GetS can get S with memory's older data beside them.
+SLVERR or DECERR                           had worked, with no copy after a PutM or a victim recall
+                                           and both sharers after a copy-back. Memory holds what the
+                                           slave kept, and the next read of the line from memory
+                                           returns that, with ``err`` clear unless that read fails
+                                           too. The sharers of a failed copy-back keep the newer data,
+                                           so a later GetS can get S with memory's older data beside
+                                           them.
 request to a set with a retired way        hit: served. Miss: error fill, see Fills. A PutM whose
                                            entry was in the retired way is acknowledged and its data
                                            dropped, so memory keeps an older value.
