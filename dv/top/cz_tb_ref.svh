@@ -250,8 +250,11 @@ class cz_tb_ref;
         set_gold(line, amo_apply(gold(line), amo));
       end
     end
-    // Answered AMOs leave the list, the highest index first
-    for (int i = amo_pend[line].size() - 1; i >= 0; i--) if (answered.exists(i)) amo_pend[line].delete(i);
+    // Answered AMOs leave the list, the highest index first. A path of DMA
+    // pieces alone may have no AMO list for the line.
+    if (amo_pend.exists(line)) begin
+      for (int i = amo_pend[line].size() - 1; i >= 0; i--) if (answered.exists(i)) amo_pend[line].delete(i);
+    end
     amo_settle(line);
   endfunction
 
