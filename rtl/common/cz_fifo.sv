@@ -3,14 +3,14 @@ module cz_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 2
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_valid,
-    output logic             o_ready,
-    input  logic [WIDTH-1:0] i_data,
-    output logic             o_valid,
-    input  logic             i_ready,
-    output logic [WIDTH-1:0] o_data,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_valid,
+    output logic                       o_ready,
+    input  logic [          WIDTH-1:0] i_data,
+    output logic                       o_valid,
+    input  logic                       i_ready,
+    output logic [          WIDTH-1:0] o_data,
     output logic [$clog2(DEPTH+1)-1:0] o_count
 );
 
@@ -35,7 +35,7 @@ module cz_fifo #(
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
-      count_r <= '0;
+      count_r  <= '0;
     end else begin
       if (push) begin
         wr_ptr_r <= (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
@@ -56,11 +56,14 @@ module cz_fifo #(
 
   // The count can exceed DEPTH only when its width has room above it
   if (DEPTH + 1 < (1 << CNT_W)) begin : g_count_check
-    a_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+    a_count_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
   end
   // The reset term in the antecedent keeps an attempt from starting in a
   // reset cycle; the simulator does not cancel such attempts itself.
+  // verilog_format: off
   a_out_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_data));
+  // verilog_format: on
 
 endmodule

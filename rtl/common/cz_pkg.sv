@@ -75,8 +75,6 @@ package cz_pkg;
   // Response network VCs: class F on 0-1, class R on 2-3
   localparam logic [VC_W-1:0] VC_F0 = 2'd0;
   localparam logic [VC_W-1:0] VC_F1 = 2'd1;
-  localparam logic [VC_W-1:0] VC_R0 = 2'd2;
-  localparam logic [VC_W-1:0] VC_R1 = 2'd3;
 
   // Message classes and types
   typedef enum logic [1:0] {
@@ -159,25 +157,25 @@ package cz_pkg;
   // Header flit payload. The router owns the route field: it writes its route
   // result there as the head enters an input VC, and senders leave it zero.
   typedef struct packed {
-    cz_node_t             dst;
-    cz_node_t             src;
-    cz_msg_e              msg;
-    logic                 ybit;
-    logic [ROUTE_W-1:0]   route;
-    cz_unit_e             dunit;
-    logic [TXN_W-1:0]     txn;
-    logic [TRK_W-1:0]     trk;
-    cz_line_t             line;
-    cz_node_t             req;
-    cz_grant_e            grant;
-    logic [ACK_W-1:0]     acks;
-    logic                 err;
-    logic                 owner;
-    logic                 dirty;
-    logic                 partial;
-    cz_amo_e              amo_op;
-    logic                 amo_dw;
-    logic [OFFSET_W-1:0]  offset;
+    cz_node_t              dst;
+    cz_node_t              src;
+    cz_msg_e               msg;
+    logic                  ybit;
+    logic [ROUTE_W-1:0]    route;
+    cz_unit_e              dunit;
+    logic [TXN_W-1:0]      txn;
+    logic [TRK_W-1:0]      trk;
+    cz_line_t              line;
+    cz_node_t              req;
+    cz_grant_e             grant;
+    logic [ACK_W-1:0]      acks;
+    logic                  err;
+    logic                  owner;
+    logic                  dirty;
+    logic                  partial;
+    cz_amo_e               amo_op;
+    logic                  amo_dw;
+    logic [OFFSET_W-1:0]   offset;
     logic [HDR_RSVD_W-1:0] rsvd;
   } cz_hdr_t;
 
@@ -292,7 +290,6 @@ package cz_pkg;
   localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
 
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
@@ -354,6 +351,8 @@ package cz_pkg;
   } cz_tile_links_t;
 
   // Error records
+  // A corrected directory error is counted but never recorded, so ERR_DIR_SBE
+  // only keeps the numbering of codes and cause bits.
   typedef enum logic [3:0] {
     ERR_NONE        = 4'd0,
     ERR_DIR_SBE     = 4'd1,

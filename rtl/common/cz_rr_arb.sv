@@ -3,13 +3,13 @@
 module cz_rr_arb #(
     parameter int unsigned N = 4
 ) (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    input  logic [N-1:0] i_req,
-    input  logic         i_advance,
-    output logic [N-1:0] o_grant,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic [                    N-1:0] i_req,
+    input  logic                             i_advance,
+    output logic [                    N-1:0] o_grant,
     output logic [$clog2(N > 1 ? N : 2)-1:0] o_grant_idx,
-    output logic         o_valid
+    output logic                             o_valid
 );
 
   localparam int unsigned IDX_W = $clog2(N > 1 ? N : 2);
@@ -51,8 +51,11 @@ module cz_rr_arb #(
     end
   end
 
-  a_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
-  a_grant_req : assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
-  a_ptr_range : assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ptr_r) < N);
+  a_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
+  a_grant_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
+  a_ptr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ptr_r) < N);
 
 endmodule
