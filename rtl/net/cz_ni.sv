@@ -276,12 +276,12 @@ module cz_ni
   );
 
   // Ejection
-  logic     [REQ_CONSUMERS-1:0] req_cons_valid;
-  logic     [REQ_CONSUMERS-1:0] req_cons_ready;
-  cz_flit_t                     req_cons_flit  [REQ_CONSUMERS];
-  logic     [RSP_CONSUMERS-1:0] rsp_cons_valid;
-  logic     [RSP_CONSUMERS-1:0] rsp_cons_ready;
-  cz_flit_t                     rsp_cons_flit  [RSP_CONSUMERS];
+  logic     [REQ_CONSUMERS-1:0] req_consumer_valid;
+  logic     [REQ_CONSUMERS-1:0] req_consumer_ready;
+  cz_flit_t                     req_consumer_flit  [REQ_CONSUMERS];
+  logic     [RSP_CONSUMERS-1:0] rsp_consumer_valid;
+  logic     [RSP_CONSUMERS-1:0] rsp_consumer_ready;
+  cz_flit_t                     rsp_consumer_flit  [RSP_CONSUMERS];
 
   cz_ni_rx #(
       .NUM_VC   (REQ_VCS),
@@ -292,9 +292,9 @@ module cz_ni
       .i_rst_n (i_rst_n),
       .i_link  (i_req_eject_link),
       .o_credit(o_req_eject_credit),
-      .o_valid (req_cons_valid),
-      .i_ready (req_cons_ready),
-      .o_flit  (req_cons_flit)
+      .o_valid (req_consumer_valid),
+      .i_ready (req_consumer_ready),
+      .o_flit  (req_consumer_flit)
   );
 
   cz_ni_rx #(
@@ -306,26 +306,26 @@ module cz_ni
       .i_rst_n (i_rst_n),
       .i_link  (i_rsp_eject_link),
       .o_credit(o_rsp_eject_credit),
-      .o_valid (rsp_cons_valid),
-      .i_ready (rsp_cons_ready),
-      .o_flit  (rsp_cons_flit)
+      .o_valid (rsp_consumer_valid),
+      .i_ready (rsp_consumer_ready),
+      .o_flit  (rsp_consumer_flit)
   );
 
-  assign o_home_q_valid = req_cons_valid[CONS_HOME_Q];
-  assign o_home_q_flit = req_cons_flit[CONS_HOME_Q];
-  assign req_cons_ready[CONS_HOME_Q] = i_home_q_ready;
+  assign o_home_q_valid = req_consumer_valid[CONSUMER_HOME_Q];
+  assign o_home_q_flit = req_consumer_flit[CONSUMER_HOME_Q];
+  assign req_consumer_ready[CONSUMER_HOME_Q] = i_home_q_ready;
 
-  assign o_agent_f_valid = rsp_cons_valid[CONS_AGENT_F];
-  assign o_agent_f_flit = rsp_cons_flit[CONS_AGENT_F];
-  assign o_mem_f_valid = rsp_cons_valid[CONS_MEM_F];
-  assign o_mem_f_flit = rsp_cons_flit[CONS_MEM_F];
-  assign o_agent_r_valid = rsp_cons_valid[CONS_AGENT_R];
-  assign o_agent_r_flit = rsp_cons_flit[CONS_AGENT_R];
-  assign o_home_r_valid = rsp_cons_valid[CONS_HOME_R];
-  assign o_home_r_flit = rsp_cons_flit[CONS_HOME_R];
-  assign o_iop_r_valid = rsp_cons_valid[CONS_IOP_R];
-  assign o_iop_r_flit = rsp_cons_flit[CONS_IOP_R];
-  assign rsp_cons_ready = {
+  assign o_agent_f_valid = rsp_consumer_valid[CONSUMER_AGENT_F];
+  assign o_agent_f_flit = rsp_consumer_flit[CONSUMER_AGENT_F];
+  assign o_mem_f_valid = rsp_consumer_valid[CONSUMER_MEM_F];
+  assign o_mem_f_flit = rsp_consumer_flit[CONSUMER_MEM_F];
+  assign o_agent_r_valid = rsp_consumer_valid[CONSUMER_AGENT_R];
+  assign o_agent_r_flit = rsp_consumer_flit[CONSUMER_AGENT_R];
+  assign o_home_r_valid = rsp_consumer_valid[CONSUMER_HOME_R];
+  assign o_home_r_flit = rsp_consumer_flit[CONSUMER_HOME_R];
+  assign o_iop_r_valid = rsp_consumer_valid[CONSUMER_IOP_R];
+  assign o_iop_r_flit = rsp_consumer_flit[CONSUMER_IOP_R];
+  assign rsp_consumer_ready = {
     i_iop_r_ready, i_home_r_ready, i_agent_r_ready, i_mem_f_ready, i_agent_f_ready
   };
 

@@ -3,19 +3,19 @@ package cz_ni_pkg;
 
   import cz_pkg::*;
 
-  localparam int unsigned CONS_W = 3;
+  localparam int unsigned CONSUMER_W = 3;
 
   // Request network consumers
   localparam int unsigned REQ_CONSUMERS = 1;
-  localparam int unsigned CONS_HOME_Q = 0;
+  localparam int unsigned CONSUMER_HOME_Q = 0;
 
   // Response network consumers
   localparam int unsigned RSP_CONSUMERS = 5;
-  localparam int unsigned CONS_AGENT_F = 0;
-  localparam int unsigned CONS_MEM_F = 1;
-  localparam int unsigned CONS_AGENT_R = 2;
-  localparam int unsigned CONS_HOME_R = 3;
-  localparam int unsigned CONS_IOP_R = 4;
+  localparam int unsigned CONSUMER_AGENT_F = 0;
+  localparam int unsigned CONSUMER_MEM_F = 1;
+  localparam int unsigned CONSUMER_AGENT_R = 2;
+  localparam int unsigned CONSUMER_HOME_R = 3;
+  localparam int unsigned CONSUMER_IOP_R = 4;
 
   // Transmit sources per class
   localparam int unsigned Q_SOURCES = 2;
@@ -31,23 +31,23 @@ package cz_ni_pkg;
     if (!response) begin
       return 1'b1;
     end
-    return (v < 2) == (c == CONS_AGENT_F || c == CONS_MEM_F);
+    return (v < 2) == (c == CONSUMER_AGENT_F || c == CONSUMER_MEM_F);
   endfunction
 
   // Consumer of a head flit waiting in a response VC. The VC gives the class,
   // so class F is split by message type and class R by the unit field.
-  function automatic logic [CONS_W-1:0] cz_ni_rsp_consumer(
+  function automatic logic [CONSUMER_W-1:0] cz_ni_rsp_consumer(
       input logic [VC_W-1:0] vc, input cz_msg_e msg, input cz_unit_e dunit);
     if (vc == VC_F0 || vc == VC_F1) begin
       if (msg == MSG_MEMREAD || msg == MSG_MEMWRITE) begin
-        return CONS_W'(CONS_MEM_F);
+        return CONSUMER_W'(CONSUMER_MEM_F);
       end
-      return CONS_W'(CONS_AGENT_F);
+      return CONSUMER_W'(CONSUMER_AGENT_F);
     end
     unique case (dunit)
-      UNIT_HOME: return CONS_W'(CONS_HOME_R);
-      UNIT_IOP:  return CONS_W'(CONS_IOP_R);
-      default:   return CONS_W'(CONS_AGENT_R);
+      UNIT_HOME: return CONSUMER_W'(CONSUMER_HOME_R);
+      UNIT_IOP:  return CONSUMER_W'(CONSUMER_IOP_R);
+      default:   return CONSUMER_W'(CONSUMER_AGENT_R);
     endcase
   endfunction
 

@@ -24,32 +24,32 @@ module cz_ni_rx
   localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
 
   // VC buffers
-  logic     [   NUM_VC-1:0] push;
-  logic     [   NUM_VC-1:0] pop;
-  logic     [   NUM_VC-1:0] buf_space;
-  logic     [   NUM_VC-1:0] buf_valid;
-  cz_flit_t                 buf_flit       [   NUM_VC];
-  logic     [  COUNT_W-1:0] buf_count      [   NUM_VC];
-  logic     [   CONS_W-1:0] buf_consumer   [   NUM_VC];
+  logic     [    NUM_VC-1:0] push;
+  logic     [    NUM_VC-1:0] pop;
+  logic     [    NUM_VC-1:0] buf_space;
+  logic     [    NUM_VC-1:0] buf_valid;
+  cz_flit_t                  buf_flit       [   NUM_VC];
+  logic     [   COUNT_W-1:0] buf_count      [   NUM_VC];
+  logic     [CONSUMER_W-1:0] buf_consumer   [   NUM_VC];
 
   // Consumer ownership
-  logic     [CONSUMERS-1:0] owner_valid_r;
-  logic     [ VC_IDX_W-1:0] owner_vc_r     [CONSUMERS];
-  logic     [ VC_IDX_W-1:0] cons_vc        [CONSUMERS];
-  logic     [CONSUMERS-1:0] cons_move;
+  logic     [ CONSUMERS-1:0] owner_valid_r;
+  logic     [  VC_IDX_W-1:0] owner_vc_r     [CONSUMERS];
+  logic     [  VC_IDX_W-1:0] stream_vc      [CONSUMERS];
+  logic     [ CONSUMERS-1:0] stream_move;
 
   // Credit return
-  logic     [  COUNT_W-1:0] owed_r         [   NUM_VC];
-  logic     [   NUM_VC-1:0] owed_req;
-  logic     [   NUM_VC-1:0] owed_grant;
-  logic     [ VC_IDX_W-1:0] owed_idx;
-  logic                     owed_any;
-  logic                     credit_valid_r;
-  logic     [     VC_W-1:0] credit_vc_r;
+  logic     [   COUNT_W-1:0] owed_r         [   NUM_VC];
+  logic     [    NUM_VC-1:0] owed_req;
+  logic     [    NUM_VC-1:0] owed_grant;
+  logic     [  VC_IDX_W-1:0] owed_idx;
+  logic                      owed_any;
+  logic                      credit_valid_r;
+  logic     [      VC_W-1:0] credit_vc_r;
 
   // Only the type and unit fields are checked.
   /* verilator lint_off UNUSEDSIGNAL */
-  cz_hdr_t                  link_hdr;
+  cz_hdr_t                   link_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign link_hdr = cz_hdr_t'(i_link.flit.payload);
@@ -82,13 +82,13 @@ module cz_ni_rx
       assign head_hdr = cz_hdr_t'(buf_flit[v].payload);
       assign buf_consumer[v] = cz_ni_rsp_consumer(VC_W'(v), head_hdr.msg, head_hdr.dunit);
     end else begin : g_req_decode
-      assign buf_consumer[v] = CONS_W'(CONS_HOME_Q);
+      assign buf_consumer[v] = CONSUMER_W'(CONSUMER_HOME_Q);
     end
 
     always_comb begin
       pop[v] = 1'b0;
       for (int c = 0; c < CONSUMERS; c++) begin
-        if (cz_ni_can_own(RESPONSE, c, v) && cons_move[c] && cons_vc[c] == VC_IDX_W'(v)) begin
+        if (cz_ni_can_own(RESPONSE, c, v) && stream_move[c] && stream_vc[c] == VC_IDX_W'(v)) begin
           pop[v] = 1'b1;
         end
       end
@@ -109,7 +109,7 @@ module cz_ni_rx
     for (genvar v = 0; v < NUM_VC; v++) begin : g_req
       assign head_req[v] = cz_ni_can_own(
           RESPONSE, c, v
-      ) && buf_valid[v] && buf_flit[v].head && buf_consumer[v] == CONS_W'(c);
+      ) && buf_valid[v] && buf_flit[v].head && buf_consumer[v] == CONSUMER_W'(c);
     end
 
     cz_rr_arb #(
@@ -127,17 +127,17 @@ module cz_ni_rx
     // A stream is bound to the VC as soon as it offers the head, so that the
     // offered flit cannot change while the consumer holds ready low.
     assign take_new = !owner_valid_r[c] && arb_valid;
-    assign cons_vc[c] = owner_valid_r[c] ? owner_vc_r[c] : arb_idx;
+    assign stream_vc[c] = owner_valid_r[c] ? owner_vc_r[c] : arb_idx;
     assign o_valid[c] = i_rst_n && (owner_valid_r[c] ? buf_valid[owner_vc_r[c]] : arb_valid);
-    assign o_flit[c] = buf_flit[cons_vc[c]];
-    assign cons_move[c] = o_valid[c] && i_ready[c];
+    assign o_flit[c] = buf_flit[stream_vc[c]];
+    assign stream_move[c] = o_valid[c] && i_ready[c];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         owner_valid_r[c] <= 1'b0;
         owner_vc_r[c] <= '0;
       end else begin
-        if (cons_move[c] && o_flit[c].tail) begin
+        if (stream_move[c] && o_flit[c].tail) begin
           owner_valid_r[c] <= 1'b0;
         end else if (take_new) begin
           owner_valid_r[c] <= 1'b1;
