@@ -304,9 +304,9 @@ module cz_mem
   assign start_ack  = out_free && !pkt_active && kind_grant[1];
 
   // Output stage
-  // The stage holds the kind of flit only. A header's fields or a data beat
-  // sit in the output register of the metadata or line RAM, which is read
-  // only when the stage advances.
+  // The stage holds the kind of flit and a MemWriteAck's fields. A Data
+  // header's fields and a beat sit in the read path's RAM output registers,
+  // which are read only when the stage advances.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
