@@ -34,7 +34,7 @@ module cz_iop_split
   /* verilator lint_off UNUSEDSIGNAL */
   cz_axi_ax_t                              head;
   /* verilator lint_on UNUSEDSIGNAL */
-  // The count is kept for the queue's own checks.
+  // The queue's count is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */

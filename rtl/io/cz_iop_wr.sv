@@ -87,7 +87,7 @@ module cz_iop_wr
   fill_t                                  fill_head;
   logic                                   fill_pop;
   logic                                   fill_ready;
-  // The count is kept for the queue's own checks.
+  // The queue's count is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [$clog2(FILL_DEPTH+1)-1:0] fill_count;
   /* verilator lint_on UNUSEDSIGNAL */
