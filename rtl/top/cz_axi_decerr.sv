@@ -85,11 +85,11 @@ module cz_axi_decerr (
 
   always_comb begin
     rd_busy_nxt = rd_busy_r;
-    rd_id_nxt = rd_id_r;
+    rd_id_nxt   = rd_id_r;
     rd_left_nxt = rd_left_r;
     if (!rd_busy_r && i_ar_valid) begin
       rd_busy_nxt = 1'b1;
-      rd_id_nxt = i_ar.id;
+      rd_id_nxt   = i_ar.id;
       rd_left_nxt = i_ar.len;
     end else if (rd_busy_r && i_r_ready) begin
       if (rd_left_r == '0) begin
@@ -116,9 +116,11 @@ module cz_axi_decerr (
     end
   end
 
+  // verilog_format: off
   a_b_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_b_valid && !i_b_ready |=> o_b_valid && $stable(o_b));
   a_r_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_r_valid && !i_r_ready |=> o_r_valid && $stable(o_r));
+  // verilog_format: on
 
 endmodule

@@ -91,12 +91,12 @@ module cz_cfg_rx #(
 
   // Reports of this cycle: count, causes and the first by source number
   always_comb begin
-    err_new = '0;
+    err_new   = '0;
     err_first = '0;
     new_cause = '0;
     for (int s = ERR_SOURCES - 1; s >= 0; s--) begin
       if (i_err_valid[s]) begin
-        err_new = err_new + NEW_W'(1);
+        err_new   = err_new + NEW_W'(1);
         err_first = i_err[s];
         new_cause = new_cause | cz_cause_of(i_err[s].code);
       end
@@ -181,7 +181,7 @@ module cz_cfg_rx #(
   // Every report after the first is one that the record does not hold
   assign lost = err_count_r > ERR_COUNT_W'(1);
 
-  assign o_err_sum  = err_sum_r;
+  assign o_err_sum = err_sum_r;
   assign o_err_lost = lost;
 
   // Readback word
@@ -227,10 +227,11 @@ module cz_cfg_rx #(
       i_cfg.valid && i_cfg.kind == CFG_LIVE |-> (i_cfg.data & ~REAL_MASK) == '0);
   a_count_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid_r == (err_count_r != '0));
-  a_count_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  // verilog_format: off
+  a_count_step : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !cmd_clear_err && err_count_r != COUNT_MAX |=>
       err_count_r == $past(err_count_r) + ERR_COUNT_W'($past(err_new)) ||
       err_count_r == COUNT_MAX);
+  // verilog_format: on
 
 endmodule

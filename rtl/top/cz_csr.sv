@@ -21,7 +21,7 @@ module cz_csr #(
     output logic        o_irq,
 
     // Configuration broadcast and gating
-    output cz_pkg::cz_cfg_bus_t                         o_cfg,
+    output cz_pkg::cz_cfg_bus_t o_cfg,
 
     // Readback request and the tiles' words and summaries
     output logic                               o_rb_valid,

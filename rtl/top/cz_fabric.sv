@@ -118,26 +118,26 @@ module cz_fabric #(
   cz_csr #(
       .K(K)
   ) u_csr (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_apb_psel    (i_apb_psel),
-      .i_apb_penable (i_apb_penable),
-      .i_apb_pwrite  (i_apb_pwrite),
-      .i_apb_paddr   (i_apb_paddr),
-      .i_apb_pwdata  (i_apb_pwdata),
-      .o_apb_prdata  (o_apb_prdata),
-      .o_apb_pready  (o_apb_pready),
-      .o_apb_pslverr (o_apb_pslverr),
-      .o_irq         (o_irq),
-      .o_cfg         (cfg),
-      .o_rb_valid    (rb_valid),
-      .o_rb_node     (rb_node),
-      .o_rb_reg      (rb_reg),
-      .i_rb_data     (rb_data),
-      .i_err_sum     (err_sum),
-      .i_err_lost    (err_lost),
-      .i_unreach_sum (unreach_sum),
-      .i_wave_done   (wave_done)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_apb_psel   (i_apb_psel),
+      .i_apb_penable(i_apb_penable),
+      .i_apb_pwrite (i_apb_pwrite),
+      .i_apb_paddr  (i_apb_paddr),
+      .i_apb_pwdata (i_apb_pwdata),
+      .o_apb_prdata (o_apb_prdata),
+      .o_apb_pready (o_apb_pready),
+      .o_apb_pslverr(o_apb_pslverr),
+      .o_irq        (o_irq),
+      .o_cfg        (cfg),
+      .o_rb_valid   (rb_valid),
+      .o_rb_node    (rb_node),
+      .o_rb_reg     (rb_reg),
+      .i_rb_data    (rb_data),
+      .i_err_sum    (err_sum),
+      .i_err_lost   (err_lost),
+      .i_unreach_sum(unreach_sum),
+      .i_wave_done  (wave_done)
   );
 
   // Positions that hold no tile read as dead

@@ -17,15 +17,15 @@ module cz_tile #(
     input cz_pkg::cz_node_t i_node,
 
     // Configuration and readback
-    input  cz_pkg::cz_cfg_bus_t i_cfg,
-    input  logic                i_rb_valid,
-    input  logic [         5:0] i_rb_node,
-    input  logic [         3:0] i_rb_reg,
-    output logic [        31:0] o_rb_data,
-    output logic                o_err_sum,
-    output logic                o_err_lost,
-    output logic                o_unreach_sum,
-    output logic                o_wave_done,
+    input  cz_pkg::cz_cfg_bus_t        i_cfg,
+    input  logic                       i_rb_valid,
+    input  logic                [ 5:0] i_rb_node,
+    input  logic                [ 3:0] i_rb_reg,
+    output logic                [31:0] o_rb_data,
+    output logic                       o_err_sum,
+    output logic                       o_err_lost,
+    output logic                       o_unreach_sum,
+    output logic                       o_wave_done,
 
     // Reach vectors to and from the neighbours, index = direction
     output logic [cz_pkg::MAX_NODES-1:0] o_reach,
@@ -193,25 +193,25 @@ module cz_tile #(
       .K          (K),
       .ERR_SOURCES(ERR_SOURCES)
   ) u_cfg_rx (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_node     (i_node),
-      .i_cfg      (i_cfg),
-      .o_remap    (remap),
-      .o_live     (live),
-      .o_links    (links),
-      .o_inject_en(inject_en),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_node      (i_node),
+      .i_cfg       (i_cfg),
+      .o_remap     (remap),
+      .o_live      (live),
+      .o_links     (links),
+      .o_inject_en (inject_en),
       .o_wave_start(wave_start),
-      .i_err_valid(err_valid),
-      .i_err      (err),
-      .i_sbe      (home_sbe),
-      .i_unreach  (unreach),
-      .i_rb_valid (i_rb_valid),
-      .i_rb_node  (i_rb_node),
-      .i_rb_reg   (i_rb_reg),
-      .o_rb_data  (o_rb_data),
-      .o_err_sum  (o_err_sum),
-      .o_err_lost (o_err_lost)
+      .i_err_valid (err_valid),
+      .i_err       (err),
+      .i_sbe       (home_sbe),
+      .i_unreach   (unreach),
+      .i_rb_valid  (i_rb_valid),
+      .i_rb_node   (i_rb_node),
+      .i_rb_reg    (i_rb_reg),
+      .o_rb_data   (o_rb_data),
+      .o_err_sum   (o_err_sum),
+      .o_err_lost  (o_err_lost)
   );
 
   // Usable-port table and reach vector
