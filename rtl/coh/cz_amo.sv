@@ -1,8 +1,8 @@
 // RISC-V AMO datapath of the home slice.
 // We take one operation a cycle and return the old value and the merged beat
-// three cycles later. The first stage picks the target word or doubleword out
-// of the beat and extends both operands to 65 bits for the compare, the second
-// adds and compares, and the third picks the new value and merges it back.
+// three cycles later. Stage 1 picks the target word or doubleword and extends
+// both operands to 65 bits, stage 2 adds and compares in 32-bit halves, and
+// stage 3 joins the halves, picks the new value and merges it back.
 module cz_amo #(
     parameter int unsigned TAG_W = 3
 ) (
