@@ -23,12 +23,12 @@ module cz_dir_victim
     logic             none;
     logic [KEY_W-1:0] key;
     way_t             way;
-  } cand_t;
+  } candidate_t;
 
-  cand_t leaf [DIR_WAYS];
+  candidate_t leaf [DIR_WAYS];
   // The key of the winner is not needed once it has won.
   // verilator lint_off UNUSEDSIGNAL
-  cand_t best;
+  candidate_t best;
   // verilator lint_on UNUSEDSIGNAL
 
   // Leaves
@@ -42,14 +42,14 @@ module cz_dir_victim
 
   // Minimum tree, one generate level per halving
   for (genvar l = 0; l <= LEVELS; l++) begin : g_level
-    cand_t node[DIR_WAYS>>l];
+    candidate_t node[DIR_WAYS>>l];
 
     if (l == 0) begin : g_base
       assign node = leaf;
     end else begin : g_pair
       for (genvar n = 0; n < (DIR_WAYS >> l); n++) begin : g_node
-        cand_t left;
-        cand_t right;
+        candidate_t left;
+        candidate_t right;
         assign left = g_level[l-1].node[2*n];
         assign right = g_level[l-1].node[2*n+1];
         assign node[n] = (left.none || (!right.none && right.key < left.key)) ? right : left;
