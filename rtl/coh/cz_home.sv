@@ -171,7 +171,7 @@ module cz_home
   logic                      pipe_unexpected;
 
   // Request intake
-  // Only the requester, transaction and line of a request header are used.
+  // Only the source, type, transaction, line and AMO fields of a request are read.
   // verilator lint_off UNUSEDSIGNAL
   cz_hdr_t                   q_hdr;
   // verilator lint_on UNUSEDSIGNAL
@@ -270,6 +270,7 @@ module cz_home
   logic      r_data_in;
   logic      r_expected;
   logic      r_take_data;
+  // A response header is read only for its type, size and the fields that name its tracker.
   // verilator lint_off UNUSEDSIGNAL
   cz_hdr_t   r_hdr;
   // verilator lint_on UNUSEDSIGNAL

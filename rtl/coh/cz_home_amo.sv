@@ -11,7 +11,7 @@ module cz_home_amo
     input  logic                     i_rst_n,
     // Choice from the trackers
     input  logic                     i_valid,
-    // Only the operation fields and the buffer of the request are used.
+    // Only the tracker, operation fields and buffer of the request are used.
     // verilator lint_off UNUSEDSIGNAL
     input  pipe_req_t                i_req,
     // verilator lint_on UNUSEDSIGNAL

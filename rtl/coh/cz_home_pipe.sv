@@ -10,6 +10,7 @@ module cz_home_pipe
   import cz_home_pkg::*;
 #(
     parameter int unsigned K = 8,
+    // The slice's own size hides the package's default on purpose.
     // verilator lint_off VARHIDDEN
     parameter int unsigned DIR_SETS = 512,
     // verilator lint_on VARHIDDEN

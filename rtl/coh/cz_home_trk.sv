@@ -10,6 +10,7 @@ module cz_home_trk
   import cz_home_pkg::*;
 #(
     parameter int unsigned K = 8,
+    // The slice's own size hides the package's default on purpose.
     // verilator lint_off VARHIDDEN
     parameter int unsigned DIR_SETS = 512
     // verilator lint_on VARHIDDEN
@@ -202,6 +203,7 @@ module cz_home_trk
       .i_rst_n    (i_rst_n),
       .i_req      (wake_ok),
       .i_advance  (i_wake_take),
+      // The tracker is read by index, so the one-hot grant is left open.
       // verilator lint_off PINCONNECTEMPTY
       .o_grant    (),
       // verilator lint_on PINCONNECTEMPTY
@@ -300,6 +302,7 @@ module cz_home_trk
     end
   end
 
+  // The trackers are read by index, so the one-hot grants are left open.
   // verilator lint_off PINCONNECTEMPTY
   cz_rr_arb #(
       .N(HOME_TRACKERS)

@@ -79,6 +79,7 @@ module cz_home_tx
   assign f_req = {i_seq_valid, i_pf_valid, i_mw_valid};
   assign f_start = f_free && !f_mid && !i_fast_f_valid && f_any;
 
+  // The one-hot grant steers the header choice, so the index is left open.
   // verilator lint_off PINCONNECTEMPTY
   cz_rr_arb #(
       .N(3)
