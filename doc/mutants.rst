@@ -231,7 +231,7 @@ or option of the product.
      - result
    * - M01
      - csr
-     - ``cz_csr.sv:330``
+     - ``cz_csr.sv:326``
      - control
      - ``if (!i_rst_n) begin``
      - ``if (i_rst_n) begin``
@@ -239,7 +239,7 @@ or option of the product.
      - killed
    * - M02
      - csr
-     - ``cz_csr.sv:260``
+     - ``cz_csr.sv:279``
      - data
      - ``remap_r <= REMAP_RESET;``
      - ``remap_r <= remap_r;``
@@ -255,7 +255,7 @@ or option of the product.
      - killed
    * - M04
      - csr
-     - ``cz_csr.sv:534``
+     - ``cz_csr.sv:558``
      - data
      - ``cfg_r <= cfg_nxt;``
      - ``cfg_r <= cfg_r;``
@@ -263,7 +263,7 @@ or option of the product.
      - killed
    * - M05
      - rtr
-     - ``cz_rtr_output.sv:42``
+     - ``cz_rtr_output.sv:44``
      - control
      - ``assign credit_valid = i_credit.valid && i_good;``
      - ``assign credit_valid = i_credit.valid || i_good;``
@@ -271,7 +271,7 @@ or option of the product.
      - killed
    * - M06
      - csr
-     - ``cz_csr.sv:444``
+     - ``cz_csr.sv:460``
      - control
      - ``inject_r <= 1'b0;``
      - ``inject_r <= 1'b1;``
@@ -303,7 +303,7 @@ or option of the product.
      - killed
    * - M10
      - ni
-     - ``cz_ni_tx.sv:65``
+     - ``cz_ni_tx.sv:63``
      - control
      - ``assign head_sent[c] = class_grant[c] && send && !busy_r[c];``
      - ``assign head_sent[c] = class_grant[c] || send && !busy_r[c];``
@@ -311,7 +311,7 @@ or option of the product.
      - killed
    * - M11
      - ni
-     - ``cz_ni_rx.sv:170``
+     - ``cz_ni_rx.sv:172``
      - control
      - ``credit_vc_r <= '0;``
      - ``credit_vc_r <= credit_vc_r;``
@@ -327,7 +327,7 @@ or option of the product.
      - killed
    * - M13
      - ni
-     - ``cz_ni_src.sv:135``
+     - ``cz_ni_src.sv:145``
      - data
      - ``owner_r <= owner_nxt;``
      - ``owner_r <= owner_r;``
@@ -335,7 +335,7 @@ or option of the product.
      - killed
    * - M14
      - rtr
-     - ``cz_rtr_output.sv:55``
+     - ``cz_rtr_output.sv:58``
      - data
      - ``held_r[u] <= 1'b0;``
      - ``held_r[u] <= 1'b1;``
@@ -343,7 +343,7 @@ or option of the product.
      - killed
    * - M15
      - route
-     - ``cz_route.sv:35``
+     - ``cz_route.sv:34``
      - data
      - ``assign east = i_dst.x > i_node.x;``
      - ``assign east = i_dst.x < i_node.x;``
@@ -455,7 +455,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M17
      - home
-     - ``cz_home_pipe.sv:179``
+     - ``cz_home_pipe.sv:181``
      - control
      - ``assign s5_write = s5_valid_r && (s5_act_r.kind == ACT_FIX || (s5_act_r.kind == ACT_DO``
      - ``assign s5_write = s5_valid_r && (s5_act_r.kind != ACT_FIX || (s5_act_r.kind == ACT_DO``
@@ -471,7 +471,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M19
      - agent
-     - ``cz_agent_wb.sv:209``
+     - ``cz_agent_wb.sv:213``
      - control
      - ``out_beat_r   <= out_beat_r + 1'b1;``
      - ``out_beat_r   <= out_beat_r + 1'b0;``
@@ -479,7 +479,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M20
      - home
-     - ``cz_home_trk.sv:498``
+     - ``cz_home_trk.sv:617``
      - control
      - ``if (i_pf_taken && pf_idx == trk_idx_t'(i)) begin``
      - ``if (i_pf_taken && pf_idx != trk_idx_t'(i)) begin``
@@ -495,7 +495,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M22
      - agent
-     - ``cz_agent_mshr.sv:156``
+     - ``cz_agent_mshr.sv:191``
      - control
      - ``assign alloc = i_alloc_valid && free_any;``
      - ``assign alloc = i_alloc_valid || free_any;``
@@ -503,7 +503,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M23
      - home
-     - ``cz_home.sv:172``
+     - ``cz_home.sv:202``
      - control
      - ``assign wake_take = wake_valid && !pipe_own;``
      - ``assign wake_take = wake_valid || !pipe_own;``
@@ -511,7 +511,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M24
      - agent
-     - ``cz_agent_mshr.sv:148``
+     - ``cz_agent_mshr.sv:183``
      - control
      - ``if (!valid_r[i-1]) begin``
      - ``if (valid_r[i-1]) begin``
@@ -519,7 +519,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M25
      - home
-     - ``cz_home_resp.sv:46``
+     - ``cz_home_resp.sv:51``
      - data
      - ``o_expected = request && i_trk.wait_unblock && i_hdr.src == i_trk.req.req;``
      - ``o_expected = request && i_trk.wait_unblock && i_hdr.src != i_trk.req.req;``
@@ -527,7 +527,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M26
      - home
-     - ``cz_home_tx.sv:148``
+     - ``cz_home_tx.sv:176``
      - control
      - ``assign r_free = !r_valid_r || i_txr_ready;``
      - ``assign r_free = !r_valid_r && i_txr_ready;``
@@ -543,7 +543,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M28
      - home
-     - ``cz_home_trk.sv:489``
+     - ``cz_home_trk.sv:568``
      - data
      - ``t.filling = 1'b1;``
      - ``t.filling = 1'b0;``
@@ -551,7 +551,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M29
      - home
-     - ``cz_home_trk.sv:508``
+     - ``cz_home_trk.sv:627``
      - data
      - ``t.send_seq = 1'b0;``
      - ``t.send_seq = 1'b1;``
