@@ -44,7 +44,7 @@ module cz_ni_src
 
   // Packet-boundary arbitration
   if (SOURCES > 1) begin : g_arb
-    // The one-hot grant steers the muxes; the index is not needed.
+    // The one-hot grant steers the muxes; the index and valid are not needed.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [$clog2(SOURCES)-1:0] arb_idx;
     logic                       arb_valid;

@@ -80,7 +80,7 @@ module cz_ni_tx
 
   // Flit-level arbitration between classes
   if (CLASSES > 1) begin : g_class_arb
-    // The one-hot grant steers the muxes; the index is not needed.
+    // The one-hot grant steers the muxes; the index and valid are not needed.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [$clog2(CLASSES)-1:0] win_idx;
     logic                       win_valid;
