@@ -58,12 +58,12 @@ module cz_iop_rd
   entry_mask_t             err_r;
   entry_mask_t             played_r;
   entry_mask_t             hold_r;
-  entry_mask_t             dep_r         [IOP_READS];
-  iop_desc_t               desc_r        [IOP_READS];
-  cz_node_t                home_r        [IOP_READS];
-  iop_idx_t                source_r      [IOP_READS];
-  logic        [TRK_W-1:0] trk_r         [IOP_READS];
-  cz_payload_t             data_r        [IOP_READS] [BEATS_PER_LINE];
+  entry_mask_t             dep_r           [IOP_READS];
+  iop_desc_t               desc_r          [IOP_READS];
+  cz_node_t                home_r          [IOP_READS];
+  iop_idx_t                source_r        [IOP_READS];
+  logic        [TRK_W-1:0] trk_r           [IOP_READS];
+  cz_payload_t             data_r          [IOP_READS] [BEATS_PER_LINE];
 
   // Allocation
   entry_mask_t             free;
@@ -79,7 +79,7 @@ module cz_iop_rd
   // The arbiters' one-hot grants are not needed beside their indices.
   /* verilator lint_off UNUSEDSIGNAL */
   entry_mask_t             q_grant;
-  entry_mask_t             u_grant;
+  entry_mask_t             unblock_grant;
   entry_mask_t             r_grant;
   /* verilator lint_on UNUSEDSIGNAL */
   iop_idx_t                q_idx;
@@ -89,12 +89,12 @@ module cz_iop_rd
   cz_hdr_t                 q_hdr_r;
 
   // Unblock
-  entry_mask_t             u_want;
-  iop_idx_t                u_idx;
-  logic                    u_any;
-  logic                    u_load;
-  logic                    u_valid_r;
-  cz_hdr_t                 u_hdr;
+  entry_mask_t             unblock_want;
+  iop_idx_t                unblock_idx;
+  logic                    unblock_any;
+  logic                    unblock_load;
+  logic                    unblock_valid_r;
+  cz_hdr_t                 unblock_hdr;
 
   // R playback
   entry_mask_t             r_want;
@@ -180,8 +180,8 @@ module cz_iop_rd
         arrived_r[i_data_entry] <= 1'b1;
         unblock_r[i_data_entry] <= 1'b1;
       end
-      if (u_load) begin
-        unblock_r[u_idx] <= 1'b0;
+      if (unblock_load) begin
+        unblock_r[unblock_idx] <= 1'b0;
       end
       for (int i = 0; i < IOP_READS; i++) begin
         if (!(alloc && alloc_idx == iop_idx_t'(i))) begin
@@ -255,44 +255,44 @@ module cz_iop_rd
   assign o_q_hdr = q_hdr_r;
 
   // Unblock to the tracker named in the Data
-  assign u_want = unblock_r;
-  assign u_load = u_any && (!u_valid_r || i_txr_ready);
+  assign unblock_want = unblock_r;
+  assign unblock_load = unblock_any && (!unblock_valid_r || i_txr_ready);
 
   cz_rr_arb #(
       .N(IOP_READS)
   ) u_u_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (u_want),
-      .i_advance  (u_load),
-      .o_grant    (u_grant),
-      .o_grant_idx(u_idx),
-      .o_valid    (u_any)
+      .i_req      (unblock_want),
+      .i_advance  (unblock_load),
+      .o_grant    (unblock_grant),
+      .o_grant_idx(unblock_idx),
+      .o_valid    (unblock_any)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      u_valid_r <= 1'b0;
-    end else if (u_load) begin
-      u_valid_r <= 1'b1;
+      unblock_valid_r <= 1'b0;
+    end else if (unblock_load) begin
+      unblock_valid_r <= 1'b1;
     end else if (i_txr_ready) begin
-      u_valid_r <= 1'b0;
+      unblock_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (u_load) begin
-      u_hdr <= '0;
-      u_hdr.dst <= home_r[u_idx];
-      u_hdr.msg <= MSG_UNBLOCK;
-      u_hdr.dunit <= UNIT_HOME;
-      u_hdr.trk <= trk_r[u_idx];
-      u_hdr.line <= desc_r[u_idx].line;
+    if (unblock_load) begin
+      unblock_hdr <= '0;
+      unblock_hdr.dst <= home_r[unblock_idx];
+      unblock_hdr.msg <= MSG_UNBLOCK;
+      unblock_hdr.dunit <= UNIT_HOME;
+      unblock_hdr.trk <= trk_r[unblock_idx];
+      unblock_hdr.line <= desc_r[unblock_idx].line;
     end
   end
 
-  assign o_txr_valid = i_rst_n && u_valid_r;
-  assign o_txr_flit  = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(u_hdr)};
+  assign o_txr_valid = i_rst_n && unblock_valid_r;
+  assign o_txr_flit  = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(unblock_hdr)};
 
   // R playback: an entry with its data and no older entry of its ID ahead
   // plays all its beats before the next entry starts.
