@@ -222,7 +222,7 @@ module cz_cfg_rx #(
   a_ctrl_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_ctrl |-> i_cfg.index <= CTRL_CLEAR_ERR);
-  a_remap_real :
+  a_live_real :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cfg.valid && i_cfg.kind == CFG_LIVE |-> (i_cfg.data & ~REAL_MASK) == '0);
   a_count_first :
