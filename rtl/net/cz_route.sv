@@ -80,23 +80,23 @@ module cz_route (
   // An unroutable head keeps its ungated productive ports, so it still moves
   // and the router's assertion names it.
   always_comb begin
-    o_route.preferred = PORT_LOCAL;
-    o_route.fallback  = PORT_LOCAL;
+    o_route.pref = PORT_LOCAL;
+    o_route.alt  = PORT_LOCAL;
     if (x_ok && y_ok) begin
-      o_route.preferred = x_first ? x_port : y_port;
-      o_route.fallback  = x_first ? y_port : x_port;
+      o_route.pref = x_first ? x_port : y_port;
+      o_route.alt  = x_first ? y_port : x_port;
     end else if (x_ok) begin
-      o_route.preferred = x_port;
-      o_route.fallback  = x_port;
+      o_route.pref = x_port;
+      o_route.alt  = x_port;
     end else if (y_ok) begin
-      o_route.preferred = y_port;
-      o_route.fallback  = y_port;
+      o_route.pref = y_port;
+      o_route.alt  = y_port;
     end else if (x_productive) begin
-      o_route.preferred = x_port;
-      o_route.fallback  = y_productive ? y_port : x_port;
+      o_route.pref = x_port;
+      o_route.alt  = y_productive ? y_port : x_port;
     end else if (y_productive) begin
-      o_route.preferred = y_port;
-      o_route.fallback  = y_port;
+      o_route.pref = y_port;
+      o_route.alt  = y_port;
     end
   end
 

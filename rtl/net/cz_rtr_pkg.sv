@@ -5,8 +5,8 @@ package cz_rtr_pkg;
   // The VC allocator tries the preferred port first and falls back to the
   // other one. Both name the same port when only one is productive.
   typedef struct packed {
-    cz_pkg::cz_port_e fallback;
-    cz_pkg::cz_port_e preferred;
+    cz_pkg::cz_port_e alt;
+    cz_pkg::cz_port_e pref;
   } cz_route_t;
 
   // VCs come in pairs, one pair per message class
@@ -97,25 +97,25 @@ package cz_rtr_pkg;
   function automatic cz_pick_t cz_pick(input cz_route_t route, input logic ybit,
                                        input cz_sub_mask_t [cz_pkg::NUM_PORTS-1:0] free);
     cz_pick_t     pick;
-    cz_sub_mask_t preferred_subs;
-    cz_sub_mask_t fallback_subs;
-    preferred_subs = '0;
-    fallback_subs  = '0;
+    cz_sub_mask_t pref_subs;
+    cz_sub_mask_t alt_subs;
+    pref_subs = '0;
+    alt_subs  = '0;
     for (int unsigned port = 0; port < cz_pkg::NUM_PORTS; port++) begin
-      if (route.preferred == cz_pkg::cz_port_e'(port)) preferred_subs = free[port];
-      if (route.fallback == cz_pkg::cz_port_e'(port)) fallback_subs = free[port];
+      if (route.pref == cz_pkg::cz_port_e'(port)) pref_subs = free[port];
+      if (route.alt == cz_pkg::cz_port_e'(port)) alt_subs = free[port];
     end
-    preferred_subs &= cz_allowed_subs(route.preferred, ybit);
-    fallback_subs &= cz_allowed_subs(route.fallback, ybit);
+    pref_subs &= cz_allowed_subs(route.pref, ybit);
+    alt_subs &= cz_allowed_subs(route.alt, ybit);
     pick.ok = 1'b1;
-    pick.port = route.preferred;
-    pick.port_mask = cz_port_mask_t'(1) << route.preferred;
-    pick.subs = preferred_subs;
-    if (preferred_subs == '0) begin
-      pick.ok = fallback_subs != '0;
-      pick.port = route.fallback;
-      pick.port_mask = cz_port_mask_t'(1) << route.fallback;
-      pick.subs = fallback_subs;
+    pick.port = route.pref;
+    pick.port_mask = cz_port_mask_t'(1) << route.pref;
+    pick.subs = pref_subs;
+    if (pref_subs == '0) begin
+      pick.ok = alt_subs != '0;
+      pick.port = route.alt;
+      pick.port_mask = cz_port_mask_t'(1) << route.alt;
+      pick.subs = alt_subs;
     end
     return pick;
   endfunction
