@@ -69,8 +69,8 @@ o_ack_meta        wr    out   the slot's ``src``, ``trk`` and ``line``
 
 The AXI ports of ``cz_mem`` are wired straight to the path that owns them.
 The RAMs' read data are outputs of the read path, so a Data packet's
-header and beats come from the RAM output registers and the
-output stage holds only the kind of flit.
+header and beats come from the RAM output registers. The output stage
+holds the kind of flit and the fields of a MemWriteAck.
 
 Every class F flit enters through a one-flit input register, and the
 decode works on the register. The register takes a flit whenever it is
