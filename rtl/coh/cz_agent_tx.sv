@@ -23,10 +23,7 @@ module cz_agent_tx
   logic                                locked_r;
   logic     [               SRC_W-1:0] owner_r;
   logic     [             SOURCES-1:0] head_req;
-  // Only the grant index is used
-  // verilator lint_off UNUSEDSIGNAL
   logic     [             SOURCES-1:0] grant;
-  // verilator lint_on UNUSEDSIGNAL
   logic     [               SRC_W-1:0] grant_idx;
   logic                                grant_valid;
   logic     [               SRC_W-1:0] sel;
