@@ -270,10 +270,7 @@ module cz_home
   logic      r_data_in;
   logic      r_expected;
   logic      r_take_data;
-  // A response header is read only for its type, size and the fields that name its tracker.
-  // verilator lint_off UNUSEDSIGNAL
   cz_hdr_t   r_hdr;
-  // verilator lint_on UNUSEDSIGNAL
 
   assign r_hdr = cz_hdr_t'(i_rxr_flit.payload);
   assign r_head = r_state_r == RX_HEAD;
@@ -501,10 +498,8 @@ module cz_home
   );
 `else
   // No tracker ever offers an AMO in this build.
-  // verilator lint_off UNUSEDSIGNAL
   logic unused_amo;
   assign unused_amo = amo_valid || (|amo_req) || (|amo_rd_data) || (|amo_rd_side);
-  // verilator lint_on UNUSEDSIGNAL
   assign amo_take = 1'b0;
   assign amo_rd_buf = '0;
   assign amo_rd_beat = '0;
