@@ -3,10 +3,6 @@ package cz_csr_pkg;
 
   import cz_pkg::*;
 
-  // The register block and the receivers each use part of these constants,
-  // so a lint of one of them alone finds some unused.
-  /* verilator lint_off UNUSEDPARAM */
-
   // CFG_CTRL commands, carried in the index field
   localparam logic [5:0] CTRL_SET = 6'd0;
   localparam logic [5:0] CTRL_CLEAR_CAUSE = 6'd1;
@@ -40,7 +36,6 @@ package cz_csr_pkg;
   } cz_rb_reg_e;
 
   localparam int unsigned ERR_COUNT_W = 16;
-  /* verilator lint_on UNUSEDPARAM */
 
   // Cause bit of an error code; ERR_NONE and unknown codes set nothing
   function automatic cz_cause_t cz_cause_of(input cz_err_e code);

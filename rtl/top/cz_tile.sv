@@ -234,10 +234,8 @@ module cz_tile #(
 `else
   // Plain minimal routing: every productive port is usable and every
   // destination is reachable, and the neighbours' vectors are not read
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [MAX_NODES-1:0] unused_nbr_reach[4];
   logic unused_wave;
-  /* verilator lint_on UNUSEDSIGNAL */
   assign unused_nbr_reach = i_nbr_reach;
   assign unused_wave = ^{wave_start, links.alive, links.pf};
   assign usable = '1;
@@ -403,9 +401,7 @@ module cz_tile #(
   end else begin : g_no_iop
     // The DMA port of any other tile is left open at the fabric, so its
     // inputs and the port's NI streams are read by nothing.
-    /* verilator lint_off UNUSEDSIGNAL */
     logic unused_dma;
-    /* verilator lint_on UNUSEDSIGNAL */
     assign unused_dma = ^{i_dma_aw_valid, i_dma_aw, i_dma_w_valid, i_dma_w, i_dma_b_ready,
                           i_dma_ar_valid, i_dma_ar, i_dma_r_ready, iop_txq_ready, iop_txr_ready,
                           iop_rxr_valid, iop_rxr_flit};
@@ -519,9 +515,7 @@ module cz_tile #(
   end else begin : g_no_bridge
     // The memory port of a tile that is not a bridge is left open at the
     // fabric, so its inputs and the bridge streams are read by nothing.
-    /* verilator lint_off UNUSEDSIGNAL */
     logic unused_mem;
-    /* verilator lint_on UNUSEDSIGNAL */
     assign unused_mem = ^{i_mem_aw_ready, i_mem_w_ready, i_mem_b_valid, i_mem_b, i_mem_ar_ready,
                           i_mem_r_valid, i_mem_r, mem_rxf_valid, mem_rxf_flit, mem_txr_ready};
 
