@@ -17,15 +17,15 @@ module cz_tile #(
     input cz_pkg::cz_node_t i_node,
 
     // Configuration and readback
-    input  cz_pkg::cz_cfg_bus_t i_cfg,
-    input  logic                i_rb_valid,
-    input  logic [         5:0] i_rb_node,
-    input  logic [         3:0] i_rb_reg,
-    output logic [        31:0] o_rb_data,
-    output logic                o_err_sum,
-    output logic                o_err_lost,
-    output logic                o_unreach_sum,
-    output logic                o_wave_done,
+    input  cz_pkg::cz_cfg_bus_t        i_cfg,
+    input  logic                       i_rb_valid,
+    input  logic                [ 5:0] i_rb_node,
+    input  logic                [ 3:0] i_rb_reg,
+    output logic                [31:0] o_rb_data,
+    output logic                       o_err_sum,
+    output logic                       o_err_lost,
+    output logic                       o_unreach_sum,
+    output logic                       o_wave_done,
 
     // Reach vectors to and from the neighbours, index = direction
     output logic [cz_pkg::MAX_NODES-1:0] o_reach,
@@ -193,25 +193,25 @@ module cz_tile #(
       .K          (K),
       .ERR_SOURCES(ERR_SOURCES)
   ) u_cfg_rx (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_node     (i_node),
-      .i_cfg      (i_cfg),
-      .o_remap    (remap),
-      .o_live     (live),
-      .o_links    (links),
-      .o_inject_en(inject_en),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_node      (i_node),
+      .i_cfg       (i_cfg),
+      .o_remap     (remap),
+      .o_live      (live),
+      .o_links     (links),
+      .o_inject_en (inject_en),
       .o_wave_start(wave_start),
-      .i_err_valid(err_valid),
-      .i_err      (err),
-      .i_sbe      (home_sbe),
-      .i_unreach  (unreach),
-      .i_rb_valid (i_rb_valid),
-      .i_rb_node  (i_rb_node),
-      .i_rb_reg   (i_rb_reg),
-      .o_rb_data  (o_rb_data),
-      .o_err_sum  (o_err_sum),
-      .o_err_lost (o_err_lost)
+      .i_err_valid (err_valid),
+      .i_err       (err),
+      .i_sbe       (home_sbe),
+      .i_unreach   (unreach),
+      .i_rb_valid  (i_rb_valid),
+      .i_rb_node   (i_rb_node),
+      .i_rb_reg    (i_rb_reg),
+      .o_rb_data   (o_rb_data),
+      .o_err_sum   (o_err_sum),
+      .o_err_lost  (o_err_lost)
   );
 
   // Usable-port table and reach vector
@@ -234,10 +234,8 @@ module cz_tile #(
 `else
   // Plain minimal routing: every productive port is usable and every
   // destination is reachable, and the neighbours' vectors are not read
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [MAX_NODES-1:0] unused_nbr_reach[4];
   logic unused_wave;
-  /* verilator lint_on UNUSEDSIGNAL */
   assign unused_nbr_reach = i_nbr_reach;
   assign unused_wave = ^{wave_start, links.alive, links.pf};
   assign usable = '1;
@@ -403,9 +401,7 @@ module cz_tile #(
   end else begin : g_no_iop
     // The DMA port of any other tile is left open at the fabric, so its
     // inputs and the port's NI streams are read by nothing.
-    /* verilator lint_off UNUSEDSIGNAL */
     logic unused_dma;
-    /* verilator lint_on UNUSEDSIGNAL */
     assign unused_dma = ^{i_dma_aw_valid, i_dma_aw, i_dma_w_valid, i_dma_w, i_dma_b_ready,
                           i_dma_ar_valid, i_dma_ar, i_dma_r_ready, iop_txq_ready, iop_txr_ready,
                           iop_rxr_valid, iop_rxr_flit};
@@ -519,9 +515,7 @@ module cz_tile #(
   end else begin : g_no_bridge
     // The memory port of a tile that is not a bridge is left open at the
     // fabric, so its inputs and the bridge streams are read by nothing.
-    /* verilator lint_off UNUSEDSIGNAL */
     logic unused_mem;
-    /* verilator lint_on UNUSEDSIGNAL */
     assign unused_mem = ^{i_mem_aw_ready, i_mem_w_ready, i_mem_b_valid, i_mem_b, i_mem_ar_ready,
                           i_mem_r_valid, i_mem_r, mem_rxf_valid, mem_rxf_flit, mem_txr_ready};
 
