@@ -128,9 +128,25 @@ The allocators see only the VCs that this rule allows.
 Allocation
 ----------
 
-Both allocators are separable with input arbitration first, and every
-arbiter is a rotating ``cz_rr_arb``. An input arbiter's pointer moves only
-when its winner is also granted at the output.
+Both allocators are separable with input arbitration first. The order of
+every input and output arbiter comes from two phase counters that step every
+cycle, a port phase from 0 to 4 and a VC phase from 0 to ``NUM_VC - 1``. An
+input arbiter takes the first requesting VC from the VC phase on, and an
+output arbiter (one per output port in the switch allocator, one per output
+VC in the VC allocator) takes the first requesting input port from the port
+phase on. Five and ``NUM_VC`` share no factor, so every pair of input port
+and VC comes first in both stages once in every ``5 * NUM_VC`` cycles, 10 on
+the request router and 20 on the response router. Only the choice between
+the two VCs of a class that a head may use is a rotating ``cz_rr_arb``,
+whose pointer moves when its pick wins.
+
+The order depends on time and not on who won before. A rotating arbiter per
+output, whose pointer moves past each winner, bounds the wait only of an
+input that keeps asking for that output. A ready VC does not always do so. A
+single-flit packet asks for its fallback port whenever its preferred port
+has no free VC, and an input arbiter offers another VC whenever that VC can
+move, so an input can return to an output each time just after the pointer
+has passed it. The phase counters give each VC its turn wherever it asks.
 
 A head can use a port when one of its allowed VCs there is free (held by no
 packet) and has a credit. The preferred port is taken when it can be used,
@@ -160,9 +176,11 @@ already in the mesh is waiting for. When the output VC it would use has only
 one credit left, counting a credit that arrives in the same cycle, the head
 bids for the switch only in a cycle in which no other input bids for that
 output. A single-flit packet from the local port picks a VC with two or more
-credits when its port has one. The local output is exempt. A local port that
+credits when its port has one. The local output is exempt. A local VC that
 has bid for 15 cycles without winning the switch bids like any other input
-until it wins, so injection can be slowed but never shut out.
+until it wins, so injection can be slowed but never shut out. The count is
+kept per VC. With one count for the port, a VC that is held off in each of
+its turns could see the other local VCs win and restart the count forever.
 
 At zero load every output VC holds three credits, so the rule changes
 neither latency nor the one-flit-per-cycle stream from a single source. It
@@ -202,8 +220,9 @@ edge. A dead neighbour or failed link therefore writes nothing and returns
 no credit, even when it drives X. The local port is always good.
 
 Reset is synchronous. It clears every buffer count, pointer, allocation
-state, credit counter (to 3), held bit, arbiter pointer, tie bit and the
-entry wait counter, and the valid bits of the output links and credits.
+state, credit counter (to 3), held bit, phase counter, arbiter pointer, tie
+bit and entry wait counter, and the valid bits of the output links and
+credits.
 Buffer contents and link payloads are not reset. The router accepts a flit
 in the first cycle after reset.
 
@@ -222,8 +241,8 @@ output link registers             660       665
 credit registers                  10        15
 output VC state                   30        60
 input VC state                    90        180
-arbiter and tie pointers          70        110
-entry wait counter                4         4
+phase counters and pointers       19        20
+entry wait counters               8         16
 total after synthesis             4,764     8,834
 ================================  ========  ========
 
@@ -255,7 +274,7 @@ assertion                   checks
                             that output, or once its wait has run out
 ==========================  =================================================
 
-Grants are one-hot by the arbiters' own assertions, and a lone request to
+Grants are one-hot by the allocators' own assertions, and a lone request to
 either allocator is granted in the cycle it is made.
 
 Grant bound
@@ -275,25 +294,22 @@ mesh input      10 cycles         20 cycles
 local input     40 cycles         80 cycles
 ==============  ================  ===================
 
-The bound is ``NUM_VC`` times 5 on a mesh input. The input arbiter moves
-only when its pick wins, so at most ``NUM_VC - 1`` other VCs of the port are
-served first. Each of them, and then our VC, asks for one output, whose
-arbiter moves past every winner, so it loses to each of the other four
-inputs at most once. On the local input every VC ahead of ours may first be
-held off the last credit of a mesh output for 15 cycles, which gives
-``NUM_VC`` times 20.
+On a mesh input a ready VC asks in every cycle, the VC allocator for a
+multi-flit head and the switch allocator otherwise. In the cycle in which
+its input port and VC come first, the input arbiter picks it and the output
+arbiter it asks grants it, whichever output that is. It therefore waits at
+most ``5 * NUM_VC - 1`` cycles, under the bound of ``5 * NUM_VC``.
 
-The argument assumes that the VC picked by the input arbiter keeps asking
-until it wins. A single-flit packet can lose its free output VC while it
-waits (another input claims it, or its credit goes to a single flit from
-another input), and the input arbiter then offers the next VC for that
-cycle, so the pick can move between outputs, and an output arbiter can turn
-past our input while it asks elsewhere. The bound is therefore checked
-rather than taken from the argument. ``cz_rtr_sva`` asserts it wherever a
-router is simulated, and it held in the router tests, the 2 by 2 mesh
-tests, mesh8_random, mesh8_throughput at saturation and the top-level smoke
-tests. The formal task for it has not decided (see the
-verification plan, section Formal proofs), so the bound is not proved.
+On the local input the switch allocator may hold a head off the last credit
+of a mesh output (see Entry into the mesh) until its VC has bid for 15
+cycles. From then on it bids in every cycle and wins at its next turn, so it
+waits at most ``15 + 5 * NUM_VC - 1`` cycles, 24 on the request router and
+34 on the response router. A local multi-flit head waiting for its VC is
+not held off and waits as on a mesh input.
+
+The bound is proved for all time on both routers (see the verification
+plan, section Formal proofs), and ``cz_rtr_sva`` asserts it wherever a
+router is simulated.
 
 Verification
 ------------
@@ -332,14 +348,8 @@ them with ``TESTS=rtr_ dv/run_tests.sh``.
 Formal
 ------
 
-``formal/rtr`` holds a SymbiYosys job on the request router at node 27 of an
-8 by 8 mesh. Its environment sends a flit only with a credit and in packet
-order, and returns a credit only for a flit that its buffer holds. The job
-proves, with no depth bound, that no output credit counter takes a credit
-when it is full and that no flit is written into a full input VC. These are
-``a_credit_no_overflow`` and ``a_no_write_when_full``, which every
-simulation checks as well. The environment reads them from inside the
-router, because the formal front end does not take the RTL's implications.
-The proof takes about seven minutes::
-
-   sby -f formal/rtr/rtr.sby -d build/rtr/formal
+``formal/rtr/rtr_prop.sby`` proves the router's properties for all time on
+one request router and one response router at the centre of a 3 by 3 mesh:
+no flit lost or duplicated, packet order per VC, productive hops, the Y-hop
+VC, credits and buffers, and the grant bound. The verification plan
+describes it in section Formal proofs.

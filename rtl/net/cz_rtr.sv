@@ -4,7 +4,9 @@
 // register, while a single-flit packet goes straight to the switch on a free
 // output VC. The request network uses two VCs and the response network four,
 // one pair per message class. A head from the local port yields the last
-// credit of an output VC to traffic already in the mesh.
+// credit of an output VC to traffic already in the mesh. Two free-running
+// phase counters pick the input port and the VC that go first in both
+// allocators, which bounds how long a ready VC can wait.
 module cz_rtr #(
     parameter int unsigned NUM_VC = 2,
     parameter int unsigned K = 8
@@ -25,10 +27,13 @@ module cz_rtr #(
   import cz_rtr_pkg::*;
 
   localparam int unsigned VC_IDX_W = $clog2(NUM_VC);
+  localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
   localparam int unsigned NUM_CLASSES = NUM_VC / VCS_PER_CLASS;
   localparam int unsigned ENTRY_WAIT_W = 4;
 
   typedef logic [ENTRY_WAIT_W-1:0] entry_wait_t;
+  typedef logic [PORT_IDX_W-1:0] port_phase_t;
+  typedef logic [VC_IDX_W-1:0] vc_phase_t;
 
   logic           [NUM_PORTS-1:0]             port_good;
   cz_ivc_status_t                             status        [  NUM_PORTS] [NUM_VC];
@@ -56,8 +61,11 @@ module cz_rtr #(
 
   // Entry into the mesh
   cz_port_mask_t                              through_bid;
-  entry_wait_t                                entry_wait_r;
-  logic                                       entry_due;
+  logic           [   NUM_VC-1:0]             entry_due;
+
+  // Arbitration order
+  port_phase_t                                port_phase_r;
+  vc_phase_t                                  vc_phase_r;
 
   // VC allocation results
   logic           [NUM_PORTS-1:0]             va_grant;
@@ -157,12 +165,13 @@ module cz_rtr #(
 
       // Entry into the mesh
       // A local head that would take the last credit of its output VC waits
-      // while another input bids for that output, until the local port has
-      // waited 15 cycles. Otherwise injection fills the slots that packets
-      // already in the mesh need, and at saturation the mesh backs up.
+      // while another input bids for that output, until its VC has bid for
+      // 15 cycles. Otherwise injection fills the slots that packets already
+      // in the mesh need, and at saturation the mesh backs up.
       if (cz_port_e'(p) == PORT_LOCAL) begin : g_entry
         logic         held_spare;
         cz_sub_mask_t pick_spare;
+        entry_wait_t  entry_wait_r;
 
         always_comb begin
           held_spare = 1'b0;
@@ -175,6 +184,19 @@ module cz_rtr #(
 
         assign last_credit   = s.head && (s.active ? !held_spare : pick_spare == '0);
         assign sa_subs[p][v] = pick_spare != '0 ? pick_spare : pick[p][v].subs;
+
+        // Cycles this VC has bid without winning the switch
+        assign entry_due[v]  = entry_wait_r == '1;
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            entry_wait_r <= '0;
+          end else if (!sa_bid[p][v] || sa_in_grant[p] && sa_in_vc[p] == VC_IDX_W'(v)) begin
+            entry_wait_r <= '0;
+          end else if (!entry_due[v]) begin
+            entry_wait_r <= entry_wait_r + 1'b1;
+          end
+        end
       end else begin : g_through
         assign last_credit   = 1'b0;
         assign sa_subs[p][v] = pick[p][v].subs;
@@ -182,7 +204,7 @@ module cz_rtr #(
 
       assign sa_bid[p][v] = s.active ? s.has_flit && held_credit : waiting && s.tail;
       assign sa_req[p][v] = sa_bid[p][v] &&
-          !(last_credit && !entry_due && (through_bid & sa_port_mask[p][v]) != '0);
+          !(last_credit && !entry_due[v] && (through_bid & sa_port_mask[p][v]) != '0);
       assign sa_port_mask[p][v] = s.active ? cz_port_mask_t'(1) << s.out_port
                                            : pick[p][v].port_mask;
       assign sa_sub[p][v] = s.out_sub;
@@ -200,16 +222,16 @@ module cz_rtr #(
     through_bid[PORT_LOCAL] = 1'b0;
   end
 
-  // Cycles the local port has bid without winning the switch
-  assign entry_due = entry_wait_r == '1;
-
+  // Arbitration order
+  // Both counters step every cycle. Five and the VC count share no factor,
+  // so each pair of input port and VC comes first once in 5 * NUM_VC cycles.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      entry_wait_r <= '0;
-    end else if (sa_in_grant[PORT_LOCAL] || sa_bid[PORT_LOCAL] == '0) begin
-      entry_wait_r <= '0;
-    end else if (!entry_due) begin
-      entry_wait_r <= entry_wait_r + 1'b1;
+      port_phase_r <= '0;
+      vc_phase_r   <= '0;
+    end else begin
+      port_phase_r <= (port_phase_r == port_phase_t'(NUM_PORTS - 1)) ? '0 : port_phase_r + 1'b1;
+      vc_phase_r   <= vc_phase_r + 1'b1;
     end
   end
 
@@ -218,6 +240,8 @@ module cz_rtr #(
   ) u_valloc (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_port_phase(port_phase_r),
+      .i_vc_phase(vc_phase_r),
       .i_req  (va_req),
       .i_port (va_port),
       .i_port_mask(va_port_mask),
@@ -234,6 +258,8 @@ module cz_rtr #(
   ) u_salloc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_port_phase(port_phase_r),
+      .i_vc_phase  (vc_phase_r),
       .i_req       (sa_req),
       .i_single    (sa_single),
       .i_port_mask (sa_port_mask),
@@ -290,6 +316,9 @@ module cz_rtr #(
     $error("cz_rtr: NUM_VC must be %0d or %0d", REQ_VCS, RSP_VCS);
   end
 
+  a_port_phase_range :
+  assert property (@(posedge i_clk) i_rst_n |-> 32'(port_phase_r) < NUM_PORTS);
+
   // Routing
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_output_checks
     localparam cz_port_e PORT = cz_port_e'(o);
@@ -317,7 +346,7 @@ module cz_rtr #(
       a_entry_yields :
       assert property (@(posedge i_clk)
           i_rst_n && sa_out_grant[o][PORT_LOCAL] && sa_flit[PORT_LOCAL].head &&
-          !spare[o][sa_out_vc[o]] |-> !through_bid[o] || entry_due);
+          !spare[o][sa_out_vc[o]] |-> !through_bid[o] || entry_due[sa_in_vc[PORT_LOCAL]]);
     end
   end
 

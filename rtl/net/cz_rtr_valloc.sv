@@ -1,13 +1,17 @@
 // Separable VC allocator, input arbitration first. Each input port picks one
 // waiting head and one free VC at that head's chosen port, then each output
-// VC picks one of the input ports asking for it. Every arbiter rotates, and
-// an input pointer moves only when its pick wins. Ports travel one-hot inside,
-// which keeps the request decode short.
+// VC picks one of the input ports asking for it. As in the switch allocator,
+// the heads and input ports named by the router's phase counters go first.
+// The choice among the free VCs of a port rotates, and its pointer moves only
+// when its pick wins. Ports travel one-hot inside, which keeps the request
+// decode short.
 module cz_rtr_valloc #(
     parameter int unsigned NUM_VC = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic [$clog2(cz_pkg::NUM_PORTS)-1:0] i_port_phase,
+    input logic [$clog2(NUM_VC)-1:0] i_vc_phase,
     input logic [cz_pkg::NUM_PORTS-1:0][NUM_VC-1:0] i_req,
     input cz_pkg::cz_port_e i_port[cz_pkg::NUM_PORTS][NUM_VC],
     input logic [cz_pkg::NUM_PORTS-1:0] i_port_mask[cz_pkg::NUM_PORTS][NUM_VC],
@@ -41,17 +45,21 @@ module cz_rtr_valloc #(
     logic         [       NUM_VC-1:0] vc_grant;
     cz_sub_mask_t                     subs;
 
-    cz_rr_arb #(
-        .N(NUM_VC)
-    ) u_vc_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (i_req[p]),
-        .i_advance  (o_grant[p]),
-        .o_grant    (vc_grant),
-        .o_grant_idx(in_vc[p]),
-        .o_valid    (in_valid[p])
-    );
+    // First waiting head from the VC phase on
+    always_comb begin
+      vc_grant = '0;
+      in_vc[p] = '0;
+      in_valid[p] = 1'b0;
+      for (int unsigned offset = 0; offset < NUM_VC; offset++) begin
+        logic [VC_IDX_W-1:0] v;
+        v = i_vc_phase + VC_IDX_W'(offset);
+        if (!in_valid[p] && i_req[p][v]) begin
+          in_valid[p] = 1'b1;
+          vc_grant[v] = 1'b1;
+          in_vc[p] = v;
+        end
+      end
+    end
 
     // Fields of the winner, selected by the one-hot grant
     always_comb begin
@@ -97,26 +105,29 @@ module cz_rtr_valloc #(
   // Output stage, one arbiter per output VC
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out_port
     for (genvar u = 0; u < NUM_VC; u++) begin : g_out_vc
-      logic                  valid;
-      logic [PORT_IDX_W-1:0] unused_idx;
-
       for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
         assign out_req[o][u][p] = in_valid[p] && want_port[p][o] && want_vc[p] == VC_IDX_W'(u);
       end
 
-      cz_rr_arb #(
-          .N(NUM_PORTS)
-      ) u_arb (
-          .i_clk      (i_clk),
-          .i_rst_n    (i_rst_n),
-          .i_req      (out_req[o][u]),
-          .i_advance  (1'b1),
-          .o_grant    (out_grant[o][u]),
-          .o_grant_idx(unused_idx),
-          .o_valid    (valid)
-      );
+      // First requesting input from the port phase on
+      always_comb begin
+        out_grant[o][u] = '0;
+        o_claim[o][u]   = 1'b0;
+        for (int unsigned offset = 0; offset < NUM_PORTS; offset++) begin
+          logic [PORT_IDX_W:0] index;
+          index = {1'b0, i_port_phase} + (PORT_IDX_W + 1)'(offset);
+          if (index >= (PORT_IDX_W + 1)'(NUM_PORTS)) begin
+            index = index - (PORT_IDX_W + 1)'(NUM_PORTS);
+          end
+          if (!o_claim[o][u] && out_req[o][u][index[PORT_IDX_W-1:0]]) begin
+            o_claim[o][u] = 1'b1;
+            out_grant[o][u][index[PORT_IDX_W-1:0]] = 1'b1;
+          end
+        end
+      end
 
-      assign o_claim[o][u] = valid;
+      a_out_onehot :
+      assert property (@(posedge i_clk) i_rst_n |-> $onehot0(out_grant[o][u]));
     end
   end
 
