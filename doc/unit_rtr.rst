@@ -128,25 +128,30 @@ The allocators see only the VCs that this rule allows.
 Allocation
 ----------
 
-Both allocators are separable with input arbitration first. The order of
-every input and output arbiter comes from two phase counters that step every
-cycle, a port phase from 0 to 4 and a VC phase from 0 to ``NUM_VC - 1``. An
-input arbiter takes the first requesting VC from the VC phase on, and an
-output arbiter (one per output port in the switch allocator, one per output
-VC in the VC allocator) takes the first requesting input port from the port
-phase on. Five and ``NUM_VC`` share no factor, so every pair of input port
-and VC comes first in both stages once in every ``5 * NUM_VC`` cycles, 10 on
-the request router and 20 on the response router. Only the choice between
-the two VCs of a class that a head may use is a rotating ``cz_rr_arb``,
-whose pointer moves when its pick wins.
+Both allocators are separable with input arbitration first, and every
+arbiter is a rotating ``cz_rr_arb``. An input arbiter's pointer moves only
+when its winner is also granted at the output.
 
-The order depends on time and not on who won before. A rotating arbiter per
-output, whose pointer moves past each winner, bounds the wait only of an
-input that keeps asking for that output. A ready VC does not always do so. A
-single-flit packet asks for its fallback port whenever its preferred port
-has no free VC, and an input arbiter offers another VC whenever that VC can
-move, so an input can return to an output each time just after the pointer
-has passed it. The phase counters give each VC its turn wherever it asks.
+Over the round robin, two phase counters step every cycle, a port phase
+from 0 to 4 and a VC phase from 0 to ``NUM_VC - 1``. When the VC named by
+the VC phase, on the input port named by the port phase, asks an allocator,
+it has its turn: its input arbiter picks it, and the output (or output VC)
+it asks for grants it, whatever the pointers say. A turn leaves the
+pointers where they were. Five and ``NUM_VC`` share no factor, so every
+pair of input port and VC has its turn once in every ``5 * NUM_VC`` cycles,
+10 on the request router and 20 on the response router.
+
+The turns are what bound the wait (see Grant bound). Round robin alone
+bounds the wait only of an input that keeps asking for one output, and a
+ready VC does not always do so. A single-flit packet asks for its fallback
+port whenever its preferred port has no free VC, and the input arbiter
+offers another VC of the port whenever that VC can move. The input can
+then come back to an output each time just after that output's pointer
+has passed it. Arbiters that take their whole order from the phase
+counters would bound the wait too, but they share an output unevenly,
+because an input that follows an idle one in the order inherits its
+turns. They lowered the accepted rate of mesh8_throughput from 0.347 to
+0.312 flits per node and cycle (``make test``).
 
 A head can use a port when one of its allowed VCs there is free (held by no
 packet) and has a credit. The preferred port is taken when it can be used,
@@ -241,7 +246,7 @@ output link registers             660       665
 credit registers                  10        15
 output VC state                   30        60
 input VC state                    90        180
-phase counters and pointers       19        20
+phase counters and pointers       74        115
 entry wait counters               8         16
 total after synthesis             4,764     8,834
 ================================  ========  ========
@@ -295,10 +300,9 @@ local input     40 cycles         80 cycles
 ==============  ================  ===================
 
 On a mesh input a ready VC asks in every cycle, the VC allocator for a
-multi-flit head and the switch allocator otherwise. In the cycle in which
-its input port and VC come first, the input arbiter picks it and the output
-arbiter it asks grants it, whichever output that is. It therefore waits at
-most ``5 * NUM_VC - 1`` cycles, under the bound of ``5 * NUM_VC``.
+multi-flit head and the switch allocator otherwise, so it is granted in its
+turn, whichever output it asks for. It therefore waits at most
+``5 * NUM_VC - 1`` cycles, under the bound of ``5 * NUM_VC``.
 
 On the local input the switch allocator may hold a head off the last credit
 of a mesh output (see Entry into the mesh) until its VC has bid for 15

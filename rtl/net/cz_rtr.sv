@@ -5,8 +5,8 @@
 // output VC. The request network uses two VCs and the response network four,
 // one pair per message class. A head from the local port yields the last
 // credit of an output VC to traffic already in the mesh. Two free-running
-// phase counters pick the input port and the VC that go first in both
-// allocators, which bounds how long a ready VC can wait.
+// phase counters give one input VC a cycle first place in both allocators,
+// which bounds how long a ready VC can wait.
 module cz_rtr #(
     parameter int unsigned NUM_VC = 2,
     parameter int unsigned K = 8
@@ -224,7 +224,8 @@ module cz_rtr #(
 
   // Arbitration order
   // Both counters step every cycle. Five and the VC count share no factor,
-  // so each pair of input port and VC comes first once in 5 * NUM_VC cycles.
+  // so each pair of input port and VC has its turn once in 5 * NUM_VC
+  // cycles.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       port_phase_r <= '0;

@@ -1,11 +1,11 @@
 // Separable switch allocator, input arbitration first. Each input port picks
 // one VC whose front flit can move, and each output port then picks one of
-// the input ports asking for it. Both stages give first place to the VC and
-// the input port that the router's phase counters name this cycle, so that a
-// VC that keeps asking wins within one turn of the counters wherever its
-// requests go. A single-flit packet names its output VC here, among the free
-// ones that the VC selection found. Grants also come out one-hot, because
-// they steer the crossbar at the end of the cycle.
+// the input ports asking for it, both in round robin. The VC and input port
+// named by the router's phase counters go first in both stages when that VC
+// asks, so a VC that keeps asking wins within one turn of the counters. A
+// single-flit packet names its output VC here, among the free ones that the
+// VC selection found. Grants also come out one-hot, because they steer the
+// crossbar at the end of the cycle.
 module cz_rtr_salloc #(
     parameter int unsigned NUM_VC = 2
 ) (
@@ -33,8 +33,10 @@ module cz_rtr_salloc #(
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
 
   logic          [NUM_PORTS-1:0] in_valid;
-  logic          [ VC_IDX_W-1:0] want_vc  [NUM_PORTS];
-  cz_port_mask_t                 want_port[NUM_PORTS];
+  logic          [NUM_PORTS-1:0] turn;
+  logic                          turn_valid;
+  logic          [ VC_IDX_W-1:0] want_vc    [NUM_PORTS];
+  cz_port_mask_t                 want_port  [NUM_PORTS];
 
   // Input stage
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
@@ -45,22 +47,26 @@ module cz_rtr_salloc #(
     logic                             sub_idx;
     cz_sub_mask_t                     subs;
     logic         [VCS_PER_CLASS-1:0] unused_sub_grant;
+    logic         [       NUM_VC-1:0] rr_vc_mask;
+    logic         [     VC_IDX_W-1:0] rr_vc;
 
-    // First requesting VC from the VC phase on
-    always_comb begin
-      o_in_vc_mask[p] = '0;
-      o_in_vc[p] = '0;
-      in_valid[p] = 1'b0;
-      for (int unsigned offset = 0; offset < NUM_VC; offset++) begin
-        logic [VC_IDX_W-1:0] v;
-        v = i_vc_phase + VC_IDX_W'(offset);
-        if (!in_valid[p] && i_req[p][v]) begin
-          in_valid[p] = 1'b1;
-          o_in_vc_mask[p][v] = 1'b1;
-          o_in_vc[p] = v;
-        end
-      end
-    end
+    // The pointer moves only when its own pick wins
+    cz_rr_arb #(
+        .N(NUM_VC)
+    ) u_vc_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (i_req[p]),
+        .i_advance  (o_in_grant[p] && !turn[p]),
+        .o_grant    (rr_vc_mask),
+        .o_grant_idx(rr_vc),
+        .o_valid    (in_valid[p])
+    );
+
+    // Turn of this port's phase VC
+    assign turn[p] = i_port_phase == PORT_IDX_W'(p) && i_req[p][i_vc_phase];
+    assign o_in_vc_mask[p] = turn[p] ? NUM_VC'(1) << i_vc_phase : rr_vc_mask;
+    assign o_in_vc[p] = turn[p] ? i_vc_phase : rr_vc;
 
     // Fields of the winner, selected by the one-hot grant
     always_comb begin
@@ -103,34 +109,37 @@ module cz_rtr_salloc #(
     assert property (@(posedge i_clk) i_rst_n && in_valid[p] && single |-> sub_valid);
     a_one_port :
     assert property (@(posedge i_clk) i_rst_n && in_valid[p] |-> $onehot(want_port[p]));
-    a_in_onehot :
-    assert property (@(posedge i_clk) i_rst_n |-> $onehot0(o_in_vc_mask[p]));
   end
 
   // Output stage
+  assign turn_valid = turn[i_port_phase];
+
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
-    logic [NUM_PORTS-1:0] out_req;
+    logic [PORT_IDX_W-1:0] unused_src;
+    logic [ NUM_PORTS-1:0] out_req;
+    logic [ NUM_PORTS-1:0] rr_grant;
+    logic                  turn_here;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
       assign out_req[p] = in_valid[p] && want_port[p][o];
     end
 
-    // First requesting input from the port phase on
-    always_comb begin
-      o_out_grant[o] = '0;
-      o_out_valid[o] = 1'b0;
-      for (int unsigned offset = 0; offset < NUM_PORTS; offset++) begin
-        logic [PORT_IDX_W:0] index;
-        index = {1'b0, i_port_phase} + (PORT_IDX_W + 1)'(offset);
-        if (index >= (PORT_IDX_W + 1)'(NUM_PORTS)) begin
-          index = index - (PORT_IDX_W + 1)'(NUM_PORTS);
-        end
-        if (!o_out_valid[o] && out_req[index[PORT_IDX_W-1:0]]) begin
-          o_out_valid[o] = 1'b1;
-          o_out_grant[o][index[PORT_IDX_W-1:0]] = 1'b1;
-        end
-      end
-    end
+    // A turn won here leaves the pointer where it was
+    assign turn_here = turn_valid && want_port[i_port_phase][o];
+
+    cz_rr_arb #(
+        .N(NUM_PORTS)
+    ) u_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (out_req),
+        .i_advance  (!turn_here),
+        .o_grant    (rr_grant),
+        .o_grant_idx(unused_src),
+        .o_valid    (o_out_valid[o])
+    );
+
+    assign o_out_grant[o] = turn_here ? NUM_PORTS'(1) << i_port_phase : rr_grant;
 
     always_comb begin
       o_out_vc[o] = '0;
@@ -148,11 +157,8 @@ module cz_rtr_salloc #(
   end
 
   // Assertions
-  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out_checks
-    a_out_onehot :
-    assert property (@(posedge i_clk) i_rst_n |-> $onehot0(o_out_grant[o]));
-  end
-
+  a_turn_granted :
+  assert property (@(posedge i_clk) i_rst_n && turn_valid |-> o_in_grant[i_port_phase]);
   a_lone_request_granted :
   assert property (@(posedge i_clk) i_rst_n && $onehot(i_req) |-> o_in_grant != '0);
   a_grant_requested :

@@ -1,9 +1,9 @@
 // Separable VC allocator, input arbitration first. Each input port picks one
 // waiting head and one free VC at that head's chosen port, then each output
-// VC picks one of the input ports asking for it. As in the switch allocator,
-// the heads and input ports named by the router's phase counters go first.
-// The choice among the free VCs of a port rotates, and its pointer moves only
-// when its pick wins. Ports travel one-hot inside, which keeps the request
+// VC picks one of the input ports asking for it. Every arbiter rotates, and
+// an input pointer moves only when its pick wins. As in the switch allocator,
+// the head and input port named by the router's phase counters go first when
+// that head waits. Ports travel one-hot inside, which keeps the request
 // decode short.
 module cz_rtr_valloc #(
     parameter int unsigned NUM_VC = 2
@@ -30,10 +30,12 @@ module cz_rtr_valloc #(
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
 
   logic          [NUM_PORTS-1:0]                            in_valid;
-  logic          [ VC_IDX_W-1:0]                            in_vc     [NUM_PORTS];
-  logic                                                     in_sub    [NUM_PORTS];
-  logic          [ VC_IDX_W-1:0]                            want_vc   [NUM_PORTS];
-  cz_port_mask_t                                            want_port [NUM_PORTS];
+  logic          [NUM_PORTS-1:0]                            turn;
+  logic                                                     turn_valid;
+  logic          [ VC_IDX_W-1:0]                            in_vc      [NUM_PORTS];
+  logic                                                     in_sub     [NUM_PORTS];
+  logic          [ VC_IDX_W-1:0]                            want_vc    [NUM_PORTS];
+  cz_port_mask_t                                            want_port  [NUM_PORTS];
   logic          [NUM_PORTS-1:0][NUM_VC-1:0][NUM_PORTS-1:0] out_req;
   logic          [NUM_PORTS-1:0][NUM_VC-1:0][NUM_PORTS-1:0] out_grant;
 
@@ -44,22 +46,25 @@ module cz_rtr_valloc #(
     logic         [VCS_PER_CLASS-1:0] unused_sub_grant;
     logic         [       NUM_VC-1:0] vc_grant;
     cz_sub_mask_t                     subs;
+    logic         [       NUM_VC-1:0] rr_vc_grant;
+    logic         [     VC_IDX_W-1:0] rr_vc;
 
-    // First waiting head from the VC phase on
-    always_comb begin
-      vc_grant = '0;
-      in_vc[p] = '0;
-      in_valid[p] = 1'b0;
-      for (int unsigned offset = 0; offset < NUM_VC; offset++) begin
-        logic [VC_IDX_W-1:0] v;
-        v = i_vc_phase + VC_IDX_W'(offset);
-        if (!in_valid[p] && i_req[p][v]) begin
-          in_valid[p] = 1'b1;
-          vc_grant[v] = 1'b1;
-          in_vc[p] = v;
-        end
-      end
-    end
+    cz_rr_arb #(
+        .N(NUM_VC)
+    ) u_vc_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (i_req[p]),
+        .i_advance  (o_grant[p] && !turn[p]),
+        .o_grant    (rr_vc_grant),
+        .o_grant_idx(rr_vc),
+        .o_valid    (in_valid[p])
+    );
+
+    // Turn of this port's phase VC
+    assign turn[p]  = i_port_phase == PORT_IDX_W'(p) && i_req[p][i_vc_phase];
+    assign vc_grant = turn[p] ? NUM_VC'(1) << i_vc_phase : rr_vc_grant;
+    assign in_vc[p] = turn[p] ? i_vc_phase : rr_vc;
 
     // Fields of the winner, selected by the one-hot grant
     always_comb begin
@@ -103,31 +108,37 @@ module cz_rtr_valloc #(
   end
 
   // Output stage, one arbiter per output VC
+  assign turn_valid = turn[i_port_phase];
+
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out_port
     for (genvar u = 0; u < NUM_VC; u++) begin : g_out_vc
+      logic                  valid;
+      logic [PORT_IDX_W-1:0] unused_idx;
+      logic [ NUM_PORTS-1:0] rr_grant;
+      logic                  turn_here;
+
       for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
         assign out_req[o][u][p] = in_valid[p] && want_port[p][o] && want_vc[p] == VC_IDX_W'(u);
       end
 
-      // First requesting input from the port phase on
-      always_comb begin
-        out_grant[o][u] = '0;
-        o_claim[o][u]   = 1'b0;
-        for (int unsigned offset = 0; offset < NUM_PORTS; offset++) begin
-          logic [PORT_IDX_W:0] index;
-          index = {1'b0, i_port_phase} + (PORT_IDX_W + 1)'(offset);
-          if (index >= (PORT_IDX_W + 1)'(NUM_PORTS)) begin
-            index = index - (PORT_IDX_W + 1)'(NUM_PORTS);
-          end
-          if (!o_claim[o][u] && out_req[o][u][index[PORT_IDX_W-1:0]]) begin
-            o_claim[o][u] = 1'b1;
-            out_grant[o][u][index[PORT_IDX_W-1:0]] = 1'b1;
-          end
-        end
-      end
+      // A turn won here leaves the pointer where it was
+      assign turn_here = turn_valid && out_req[o][u][i_port_phase];
 
-      a_out_onehot :
-      assert property (@(posedge i_clk) i_rst_n |-> $onehot0(out_grant[o][u]));
+      cz_rr_arb #(
+          .N(NUM_PORTS)
+      ) u_arb (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_req      (out_req[o][u]),
+          .i_advance  (!turn_here),
+          .o_grant    (rr_grant),
+          .o_grant_idx(unused_idx),
+          .o_valid    (valid)
+      );
+
+      assign out_grant[o][u] = turn_here ? NUM_PORTS'(1) << i_port_phase : rr_grant;
+
+      assign o_claim[o][u]   = valid;
     end
   end
 
@@ -141,6 +152,8 @@ module cz_rtr_valloc #(
   end
 
   // Assertions
+  a_turn_granted :
+  assert property (@(posedge i_clk) i_rst_n && turn_valid |-> o_grant[i_port_phase]);
   a_lone_request_granted :
   assert property (@(posedge i_clk) i_rst_n && $onehot(i_req) |-> o_grant != '0);
   a_grant_requested :
