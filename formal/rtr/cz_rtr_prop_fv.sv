@@ -16,7 +16,8 @@ module cz_rtr_prop_fv #(
     input  logic [ cz_pkg::MAX_NODES-1:0][1:0]                           i_usable,
     output logic                                                         o_env_ok,
     output logic [                 10:0]                                 o_ok,
-    output logic [                  9:0]                                 o_inv_ok
+    output logic [                  9:0]                                 o_inv_ok,
+    output logic                                                         o_grant_inv_ok
 );
 
   import cz_pkg::*;
@@ -483,6 +484,76 @@ module cz_rtr_prop_fv #(
     end
   end
 
+  // Invariants of the grant bound
+  // A VC that is ready in its turn is granted, so its wait and the cycles
+  // until its next turn add up to less than one turn. A local VC in the
+  // switch allocator counts its wait in the router's own entry counter, and
+  // its turns count only once that counter has run out.
+  localparam int unsigned TURN = NUM_PORTS * NUM_VC;
+  localparam int unsigned ENTRY_WAIT = 15;
+
+  function automatic int unsigned turn_distance(input int unsigned port_phase,
+                                                input int unsigned vc_phase, input int unsigned p,
+                                                input int unsigned v);
+    for (int unsigned k = 0; k < TURN; k++) begin
+      if ((port_phase + k) % NUM_PORTS == p && (vc_phase + k) % NUM_VC == v) return k;
+    end
+    return TURN;
+  endfunction
+
+  logic [NUM_PORTS-1:0][NUM_VC-1:0] grant_inv;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_grant_inv
+    for (genvar v = 0; v < NUM_VC; v++) begin : g_vc
+      int unsigned distance;
+      int unsigned waited;
+      logic        switch_mode;
+
+      always_comb begin
+        distance = TURN;
+        for (int unsigned a = 0; a < NUM_PORTS; a++) begin
+          for (int unsigned b = 0; b < NUM_VC; b++) begin
+            if (32'(u_dut.port_phase_r) == a && 32'(u_dut.vc_phase_r) == b) begin
+              distance = turn_distance(a, b, p, v);
+            end
+          end
+        end
+      end
+
+      assign waited = 32'(wait_r[p][v]);
+      assign switch_mode = u_dut.status[p][v].active || u_dut.status[p][v].tail;
+
+      if (cz_port_e'(p) == PORT_LOCAL) begin : g_local
+        int unsigned entry_wait;
+
+        assign entry_wait = 32'(u_dut.g_request[p].g_vc[v].g_entry.entry_wait_r);
+
+        always_comb begin
+          grant_inv[p][v] = 1'b1;
+          if (waited == 0 || !switch_mode) begin
+            if (entry_wait != 0) grant_inv[p][v] = 1'b0;
+          end
+          if (waited != 0 && !u_dut.status[p][v].has_flit) grant_inv[p][v] = 1'b0;
+          if (waited != 0 && !switch_mode && waited + distance >= TURN) grant_inv[p][v] = 1'b0;
+          if (waited != 0 && switch_mode) begin
+            if (entry_wait != (waited < ENTRY_WAIT ? waited : ENTRY_WAIT)) grant_inv[p][v] = 1'b0;
+            if (waited >= ENTRY_WAIT && waited - ENTRY_WAIT + distance >= TURN) begin
+              grant_inv[p][v] = 1'b0;
+            end
+          end
+        end
+      end else begin : g_mesh
+        always_comb begin
+          grant_inv[p][v] = 1'b1;
+          if (waited != 0 && !u_dut.status[p][v].has_flit) grant_inv[p][v] = 1'b0;
+          if (waited + distance >= TURN) grant_inv[p][v] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_grant_inv_ok = &grant_inv && 32'(u_dut.port_phase_r) < NUM_PORTS;
+
   // Invariants for induction
   // They hold in every state that reset leads to, and the k-induction tasks
   // assert them beside the properties so that the induction step starts
@@ -599,7 +670,7 @@ module cz_rtr_prop_fv #(
       end
     end
 
-    if (!(&sa_ptr_ok) || !(&va_ptr_ok)) inv[5] = 1'b0;
+    if (!(&sa_ptr_ok) || !(&va_ptr_ok) || 32'(u_dut.port_phase_r) >= NUM_PORTS) inv[5] = 1'b0;
 
     // Output VCs and their holders
     for (int unsigned o = 0; o < NUM_PORTS; o++) begin
