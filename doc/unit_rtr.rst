@@ -248,10 +248,10 @@ output VC state                   30        60
 input VC state                    90        180
 phase counters and pointers       74        115
 entry wait counters               8         16
-total after synthesis             4,764     8,834
+total after synthesis             4,768     8,851
 ================================  ========  ========
 
-The two routers take 13,598 flops. An input VC keeps a 2-bit read pointer,
+The two routers take 13,619 flops (``make syn-routers``). An input VC keeps a 2-bit read pointer,
 a 2-bit count, its held flag, its output port and the VC within its class.
 The output VC number itself is rebuilt from the input VC's class.
 

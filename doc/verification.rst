@@ -1248,7 +1248,7 @@ Together, "A leaves once", "held in order" and "read is sent" say that a
 flit that enters is neither lost nor duplicated, and the grant bound says
 that it leaves.
 
-The first ten properties are proved for all time by induction of depth 1
+All eleven properties are proved for all time by induction of depth 1
 (tasks ``req_ind`` and ``rsp_ind``, smtbmc with Bitwuzla). The properties
 alone are not inductive, because a free starting state can hold flits,
 credits and markers that reset never leads to. The proof therefore asserts
@@ -1275,13 +1275,22 @@ held VCs                   an active input VC holds its output VC, which is open
                            port and the VC of its ``ybit``
 holders                    every held output VC has exactly one holder, no VC
                            is open downstream without being held, and the
-                           pointers of the five-way arbiters are below 5
+                           pointers of the five-way arbiters and the port phase
+                           counter are below 5
 markers                    A and B are at the positions counted and in no
                            other slot, and A's stored head, tail and
                            destination match the flit
 tracking                   the flags of A and B are consistent, and while B is
                            still to come after a non-tail A, A's input VC keeps
                            A's output VC and only B can be sent on it
+next turn                  a VC that has waited ``w`` cycles holds a flit, and
+                           its next turn is less than ``5 * NUM_VC - w`` cycles
+                           away; for a packet or single flit on the local input,
+                           ``w`` counts only the cycles after its entry wait has
+                           run out
+entry wait                 the entry wait counter of a local VC equals its wait,
+                           up to 15, while it bids for the switch, and is zero
+                           otherwise
 =========================  =====================================================
 
 The invariants read the environment's own counters and the router's
@@ -1293,12 +1302,25 @@ fault in a copy of the router (a Y hop allowed on either VC) made the
 induction of ``req_ind`` end undecided on the invariant, which ``make
 formal`` counts as a failure.
 
-The grant bound has no such invariants yet. Its tasks (``req_grant`` and
-``rsp_grant``, PDR) stay outside the default set, and a bounded check cannot
-replace them within the time budget: a violation needs a VC to wait 10 to
-80 cycles after the buffers have filled, and the bounded checks of the
-safety properties stopped at depth 6 to 7. ``cz_rtr_sva`` checks the bound
-in every router, mesh and top-level test.
+The grant bound did not hold before the allocators gave each input VC its
+turn (see "Router microarchitecture", section Allocation). A bounded check
+of the earlier router (abc bmc3 on the grant bound alone) failed at step 12
+on the request router, also with the heads on mesh inputs kept from turning
+back. A single-flit packet on the south input asked for north and west in
+turn, as its preferred port lost and regained its free VC, and each time it
+came back, that output's pointer had passed the south input. Limited to VCs
+that hold an output VC, the check failed at step 13. A packet on the west
+input that held the local output lost the input arbiter to the other VC of
+its port whenever that VC could move, and the local output's pointer passed
+the west input in those cycles. In both traces the VC waited 10 cycles. No
+simulation had shown it, although ``cz_rtr_sva`` checks the same bound in
+every router, mesh and top-level test.
+
+With the turns, the two invariants above close the induction. They follow
+the argument of the router document: a ready VC is granted in its turn, so
+its wait and the distance to its next turn add up to less than one turn of
+``5 * NUM_VC`` cycles. A planted fault in a copy of the router, with the
+port phase counter held at zero, makes the proof fail (see Results).
 
 ``formal/rtr/rtr_mesh8_long.sby`` is the older PDR proof of the first two
 properties on the request router at node 27 of an 8 by 8 mesh, kept as a
@@ -1373,7 +1395,9 @@ this session's machine while other jobs kept it at a load average of 40 to
 machine needs. The processor time of each task, summed over its processes,
 is the closer guide to a quiet machine. The whole run took 996 s of wall time and 631 s of processor time, most of
 it in the home task, whose elaboration alone took over ten minutes of wall
-time.
+time. The two router rows are from a later run of the router job alone
+(``FORMAL_JOBS=rtr_prop FORMAL_PROCS=2 make formal``, 267 s of wall time)
+at a load average near 50, after the grant bound joined the proof.
 
 .. list-table::
    :header-rows: 1
@@ -1384,13 +1408,14 @@ time.
      - engine and result
      - wall time (processor time)
    * - ``rtr_prop.sby`` req_ind
-     - the ten safety properties and the invariants, request router
+     - the eleven properties with the grant bound, and the invariants,
+       request router
      - smtbmc with Bitwuzla, induction of depth 1, proved
-     - 324 s (62 s)
+     - 131 s (68 s)
    * - ``rtr_prop.sby`` rsp_ind
      - the same, response router
      - smtbmc with Bitwuzla, induction of depth 1, proved
-     - 574 s (166 s)
+     - 267 s (194 s)
    * - ``home.sby`` bmc
      - single writer, acknowledgement count, live targets, no error
      - abc bmc3, depth 12 reached
@@ -1414,17 +1439,10 @@ These tasks are outside the default set:
      - properties
      - engine and result
      - wall time (processor time)
-   * - ``rtr_prop.sby`` req_grant
-     - grant bound, request router
-     - abc pdr, undecided at frame 8, stopped
-     - 26 min (5 min)
-   * - ``rtr_prop.sby`` rsp_grant
-     - grant bound, response router
-     - abc pdr, undecided in an earlier run, stopped
-     - 79 min
    * - ``rtr_mesh8_long.sby``
      - credits never overflow, no buffer overflow, node 27 of 8 by 8
-     - abc pdr, proved in an earlier run
+     - abc pdr, proved in an earlier run, not rerun since the turns were
+       added
      - 41 min (6 min)
    * - ``home.sby`` bmc, depth raised to 20
      - single writer, acknowledgement count, live targets, no error
@@ -1434,6 +1452,17 @@ These tasks are outside the default set:
      - the four covers, one sharer pointer
      - smtbmc with Bitwuzla, no cover reached by step 11, stopped
      - 9 min
+
+Other runs belong to the grant bound. Before the turns were added,
+bounded checks of the grant bound alone (abc bmc3) failed on the request
+router at step 12, and at step 13 when limited to VCs that hold an output
+VC, as the Router section describes. On the response router the same
+check found no failure up to step 21 and was stopped in step 22 after 10
+minutes, about where a wait of 20 cycles could first fail. After the
+turns were added, the same check on a copy of the router whose port phase
+counter stays at zero, so that only the local input has turns, failed at
+step 12 (509 s of wall time, 116 s of processor time), where a single-flit
+packet on the south input had waited 10 cycles.
 
 The home bmc task is the only bounded task of the default set, and its
 depth does not cover the sequences that its properties need. In the
@@ -1452,7 +1481,10 @@ minutes, with every step slower than the one before.
 
 The checkers ran in the simulator with ``make test TESTS='rtr|home'
 JOBS=2`` (49 tests, all passed, 174 s of wall time), after the home gained
-its pointer parameter.
+its pointer parameter. After the router's turns were added, ``make test
+TESTS='rtr|mesh' JOBS=2`` ran 35 tests, all passed, in about 14 minutes of
+wall time at a load average near 50, with ``cz_rtr_sva`` bound into every
+router.
 
 Netlist simulation
 ------------------
