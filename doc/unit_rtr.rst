@@ -251,9 +251,10 @@ entry wait counters               8         16
 total after synthesis             4,768     8,851
 ================================  ========  ========
 
-The two routers take 13,619 flops (``make syn-routers``). An input VC keeps a 2-bit read pointer,
-a 2-bit count, its held flag, its output port and the VC within its class.
-The output VC number itself is rebuilt from the input VC's class.
+The two routers take 13,619 flops (``make syn-routers``). An input VC
+keeps a 2-bit read pointer, a 2-bit count, its held flag, its output port
+and the VC within its class. The output VC number itself is rebuilt from
+the input VC's class.
 
 Assertions
 ----------

@@ -1285,9 +1285,9 @@ tracking                   the flags of A and B are consistent, and while B is
                            A's output VC and only B can be sent on it
 next turn                  a VC that has waited ``w`` cycles holds a flit, and
                            its next turn is less than ``5 * NUM_VC - w`` cycles
-                           away; for a packet or single flit on the local input,
+                           away. For a packet or single flit on the local input,
                            ``w`` counts only the cycles after its entry wait has
-                           run out
+                           run out.
 entry wait                 the entry wait counter of a local VC equals its wait,
                            up to 15, while it bids for the switch, and is zero
                            otherwise
