@@ -1,13 +1,17 @@
 // Separable VC allocator, input arbitration first. Each input port picks one
 // waiting head and one free VC at that head's chosen port, then each output
 // VC picks one of the input ports asking for it. Every arbiter rotates, and
-// an input pointer moves only when its pick wins. Ports travel one-hot inside,
-// which keeps the request decode short.
+// an input pointer moves only when its pick wins. As in the switch allocator,
+// the head and input port named by the router's phase counters go first when
+// that head waits. Ports travel one-hot inside, which keeps the request
+// decode short.
 module cz_rtr_valloc #(
     parameter int unsigned NUM_VC = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic [$clog2(cz_pkg::NUM_PORTS)-1:0] i_port_phase,
+    input logic [$clog2(NUM_VC)-1:0] i_vc_phase,
     input logic [cz_pkg::NUM_PORTS-1:0][NUM_VC-1:0] i_req,
     input cz_pkg::cz_port_e i_port[cz_pkg::NUM_PORTS][NUM_VC],
     input logic [cz_pkg::NUM_PORTS-1:0] i_port_mask[cz_pkg::NUM_PORTS][NUM_VC],
@@ -26,10 +30,12 @@ module cz_rtr_valloc #(
   localparam int unsigned PORT_IDX_W = $clog2(NUM_PORTS);
 
   logic          [NUM_PORTS-1:0]                            in_valid;
-  logic          [ VC_IDX_W-1:0]                            in_vc     [NUM_PORTS];
-  logic                                                     in_sub    [NUM_PORTS];
-  logic          [ VC_IDX_W-1:0]                            want_vc   [NUM_PORTS];
-  cz_port_mask_t                                            want_port [NUM_PORTS];
+  logic          [NUM_PORTS-1:0]                            turn;
+  logic                                                     turn_valid;
+  logic          [ VC_IDX_W-1:0]                            in_vc      [NUM_PORTS];
+  logic                                                     in_sub     [NUM_PORTS];
+  logic          [ VC_IDX_W-1:0]                            want_vc    [NUM_PORTS];
+  cz_port_mask_t                                            want_port  [NUM_PORTS];
   logic          [NUM_PORTS-1:0][NUM_VC-1:0][NUM_PORTS-1:0] out_req;
   logic          [NUM_PORTS-1:0][NUM_VC-1:0][NUM_PORTS-1:0] out_grant;
 
@@ -40,6 +46,8 @@ module cz_rtr_valloc #(
     logic         [VCS_PER_CLASS-1:0] unused_sub_grant;
     logic         [       NUM_VC-1:0] vc_grant;
     cz_sub_mask_t                     subs;
+    logic         [       NUM_VC-1:0] rr_vc_grant;
+    logic         [     VC_IDX_W-1:0] rr_vc;
 
     cz_rr_arb #(
         .N(NUM_VC)
@@ -47,11 +55,16 @@ module cz_rtr_valloc #(
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_req      (i_req[p]),
-        .i_advance  (o_grant[p]),
-        .o_grant    (vc_grant),
-        .o_grant_idx(in_vc[p]),
+        .i_advance  (o_grant[p] && !turn[p]),
+        .o_grant    (rr_vc_grant),
+        .o_grant_idx(rr_vc),
         .o_valid    (in_valid[p])
     );
+
+    // Turn of this port's phase VC
+    assign turn[p]  = i_port_phase == PORT_IDX_W'(p) && i_req[p][i_vc_phase];
+    assign vc_grant = turn[p] ? NUM_VC'(1) << i_vc_phase : rr_vc_grant;
+    assign in_vc[p] = turn[p] ? i_vc_phase : rr_vc;
 
     // Fields of the winner, selected by the one-hot grant
     always_comb begin
@@ -95,14 +108,21 @@ module cz_rtr_valloc #(
   end
 
   // Output stage, one arbiter per output VC
+  assign turn_valid = turn[i_port_phase];
+
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out_port
     for (genvar u = 0; u < NUM_VC; u++) begin : g_out_vc
       logic                  valid;
       logic [PORT_IDX_W-1:0] unused_idx;
+      logic [ NUM_PORTS-1:0] rr_grant;
+      logic                  turn_here;
 
       for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
         assign out_req[o][u][p] = in_valid[p] && want_port[p][o] && want_vc[p] == VC_IDX_W'(u);
       end
+
+      // A turn won here leaves the pointer where it was
+      assign turn_here = turn_valid && out_req[o][u][i_port_phase];
 
       cz_rr_arb #(
           .N(NUM_PORTS)
@@ -110,13 +130,15 @@ module cz_rtr_valloc #(
           .i_clk      (i_clk),
           .i_rst_n    (i_rst_n),
           .i_req      (out_req[o][u]),
-          .i_advance  (1'b1),
-          .o_grant    (out_grant[o][u]),
+          .i_advance  (!turn_here),
+          .o_grant    (rr_grant),
           .o_grant_idx(unused_idx),
           .o_valid    (valid)
       );
 
-      assign o_claim[o][u] = valid;
+      assign out_grant[o][u] = turn_here ? NUM_PORTS'(1) << i_port_phase : rr_grant;
+
+      assign o_claim[o][u]   = valid;
     end
   end
 
@@ -130,6 +152,8 @@ module cz_rtr_valloc #(
   end
 
   // Assertions
+  a_turn_granted :
+  assert property (@(posedge i_clk) i_rst_n && turn_valid |-> o_grant[i_port_phase]);
   a_lone_request_granted :
   assert property (@(posedge i_clk) i_rst_n && $onehot(i_req) |-> o_grant != '0);
   a_grant_requested :
