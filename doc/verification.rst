@@ -217,7 +217,10 @@ top_amo_contention_k3     3      every tile adds to one word 6 times at once, th
 top_amo_contention_k8     8      the same with 64 tiles, twice each
 top_amo_random_bp_k2      2      random loads, stores, evictions and 15% AMOs with backpressure
 top_amo_random_bp_k3      3      the same at K = 3
-top_amo_axi_err_k2        2      random traffic with 25% AMOs and 8% memory read errors
+top_amo_axi_err_k2        2      random traffic with 25% AMOs and 8% memory read errors, then one AMO
+                                 per tile to a line whose memory read fails (see "AMO errors from
+                                 memory in top_amo_axi_err_k2"). top_amo_axi_err_k2_seed1028 runs
+                                 it with seed 1028 as well
 top_amo_reset_k2          2      three resets in AMO traffic, an AMO from every tile in the first
                                  cycle after each
 top_dma_bursts_k2         2      400 random bursts on two 4 KB pages: INCR, WRAP and FIXED, every size
@@ -239,6 +242,8 @@ top_dma_reset_k2          2      three resets in DMA and L2 traffic, the port re
                                  in reset, DMA bursts from the first cycle after each
 top_mix_bp_k2             2      random L2 loads, stores and AMOs and DMA bursts on one line pool with
                                  backpressure on every port
+top_dma_smoke_k2          2      the same without AMOs, 200 operations per tile on 6 lines. The bytes a
+                                 read burst returns from one line must come from one version of it
 top_mix_bp_k3             3      the same at K = 3
 top_model_check_k2        2      the reference model alone on made-up events: AMO answers out of
                                  order, a copy showing a DMA write and an AMO before either is
@@ -437,6 +442,299 @@ commits that map with WAVE_START. After the wave, the hardware's
 unreachable report (UNREACH_LO and UNREACH_HI of every alive node, which
 name live destinations only) must equal the live destinations whose count
 is zero.
+
+Unit tests
+~~~~~~~~~~
+
+Every unit has a testbench of its own under ``dv/``, and the unit's document
+describes what that testbench checks on every message. The tables below
+give what each test adds. Seeds and plusargs are in the unit's
+``tests.list``, and a test runs in both builds unless the table says "full
+build".
+
+The coherence agent runs against an L2 model and a home model (``tb_agent``).
+
+======================  ==================================================================
+test                    what it adds
+======================  ==================================================================
+agent_random_1          2,000 random requests on 12 lines
+agent_random_2          3,000 random requests on 12 lines
+agent_hot_lines         random traffic on 4 lines, with forwards from other tiles twice as
+                        often
+agent_many_lines        40 lines and 40 requests open with slow fills, so every tracker is
+                        busy
+agent_stalls            long stalls on every channel, network delays up to 120 cycles, 10%
+                        Data errors and 10% AMOs
+agent_reset             four resets in traffic, a request in the first cycle after each
+agent_fwd_wb            FwdGetS, FwdGetM, FwdReadOnce and an owner Recall served from a
+                        writeback buffer after PutE and PutM, then the Put, then a miss
+                        that must wait for the PutAck
+agent_upgrade_inv       Inv and Recall meeting an Upgrade that is at home and one still in
+                        the agent, which must leave as GetM, and an Upgrade that gets Grant
+agent_recall_stale_wb   a Recall without ``owner`` and an Inv meeting a buffer that has
+                        served a FwdGetS, both answered without data (review case R2)
+agent_acks_first        InvAcks long before their Data or Grant, and long after the Data
+agent_full              every tracker busy with fills stalled, then every writeback
+                        buffer busy with PutAcks held
+agent_put_loses         a Put held at the L2 port while FwdGetM, FwdGetS and an owner
+                        Recall take its line
+agent_unexpected        stray Data, InvAck, PutAck and Grant, a class F type the agent
+                        never serves, a forward for a line the tile does not hold and an
+                        Inv that finds M, each reported and dropped
+agent_amo               AMOs with the line in M, E, S and I at the L2, behind a pending
+                        writeback, on extreme operands at both sizes, and every error
+                        outcome
+agent_readonce          FwdReadOnce served from the L2 in E and M and from a writeback
+                        buffer, the state kept for a later forward
+agent_err_same_cycle    error reports from several agent sources in the same cycle as an
+                        intake report, none of them lost
+agent_amo_random        3,000 random requests on 8 lines, a quarter of them AMOs, with 5%
+                        Data and AmoResult errors
+======================  ==================================================================
+
+The AMO datapath runs against the testbench's own AMO model (``tb_amo``,
+full build).
+
+======================  ==================================================================
+test                    what it adds
+======================  ==================================================================
+amo_edges_random        every operation at both sizes on pairs of boundary operands at
+                        every offset, then 20,000 random operations back to back
+amo_gaps                the same boundary runs, then 5,000 random operations with idle
+                        cycles between them
+======================  ==================================================================
+
+The register block runs with the configuration receivers of every tile
+(``tb_csr_k2``, ``tb_csr_k7`` and ``tb_csr_k8``). Each of the five tests
+runs at K = 2, 7 and 8, and its name ends in the mesh size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - what it adds
+   * - csr_regs_k2, csr_regs_k7, csr_regs_k8
+     - reset values, writes under their masks, read-only registers that
+       ignore writes, PSLVERR on every undefined and unaligned address
+   * - csr_commit_k2, csr_commit_k7, csr_commit_k8
+     - no link or injection open before the first COMMIT, then commits of
+       the fault-free map, of the reference die with node 27 dead (K = 7)
+       and of four random maps with remap tables, every message and link
+       record checked, a write held until a commit ends, and the summaries
+       and ``o_irq`` on the last map
+   * - csr_errors_k2, csr_errors_k7, csr_errors_k8
+     - error causes with and without their enables, write-one-to-clear,
+       ERR_CLEAR, per-tile readback, saturating counts, an error in the
+       cycle its clear arrives, and a dead tile driving junk that must
+       reach no read and no interrupt
+   * - csr_multi_k2, csr_multi_k7, csr_multi_k8
+     - reports from two, three and all units of one tile in one cycle
+       (which is kept, which is counted as lost), reports in the cycle of a
+       clear, and random bursts
+   * - csr_reset_k2, csr_reset_k7, csr_reset_k8
+     - reset during a readback, during a commit and during a write held by
+       a commit, and an access in the first cycle after reset
+
+The fault-routing tests build a K by K mesh of both routers and ``cz_reach``
+in every tile (``tb_ft_k7`` and ``tb_ft_k8``), and the last two run the
+wave's proof harness in simulation (``tb_reach_fv`` at K = 3 and
+``tb_reach_fv_k4``). All run in the full build.
+
+======================  ==================================================================
+test                    what it adds
+======================  ==================================================================
+ft_paper_k7             the reference 7 by 7 fault set (14 failed links and a dead node),
+                        two waves, traffic between every pair with a minimal path
+ft_paper_bp_k7          the same at full injection with sinks draining a quarter of the
+                        cycles
+ft_chain_k7             fault chains on the row and column of node (5, 5), traffic into it
+ft_none_k7              no faults, traffic offered from reset on, then a wave that must
+                        give the reset table
+ft_none_k8              the same at K = 8
+ft_random_k7            four random maps with dead, failed and fused-off tiles
+ft_random_k8            three random maps at K = 8
+reach_fv_k3             400 random maps with restarts and resets, every wave settled
+reach_fv_k4             300 random maps at K = 4
+======================  ==================================================================
+
+The home slice runs against agent, bridge and I/O port models
+(``tb_home`` at 64 sets, ``tb_home_small`` at 4 and ``tb_home_full`` at
+512). Random tests spread their lines over a few sets of the directory.
+
+======================  ==================================================================
+test                    what it adds
+======================  ==================================================================
+home_txn                every row of the transaction table, and sharer pointers turning
+                        coarse
+home_races              PutM against FwdGetM, PutE against FwdGetS, an Upgrade meeting an
+                        Inv, two Upgrades, and every request on one line at once
+home_victims            a full set recalled with owned, shared and coarse victims, and a
+                        victim whose sharer has an Upgrade in flight
+home_victim_b2b         a GetM right behind the miss that takes its line as the victim
+home_trackers           48 requests on one line, then 40 lines of one set, so that the
+                        intake rule holds and every way is busy
+home_buffers            PutMs and CopyBacks against slow memory, so that every line buffer
+                        is bound
+home_latency            a hit and a miss at zero load, at most 5 cycles from the head at
+                        the input to the first message
+home_rate               the accepted rate with the requests spread over both banks, in one
+                        bank and in one set
+home_ecc                single-bit errors once, and a stuck read bit in a bank
+home_dbe                a double-bit error, then misses and a hit in that set
+home_reset              reset in traffic, and a request waiting through the init sweep
+home_stray              stray requests and responses, an Unblock from the wrong node and
+                        requests from the owner, logged and dropped
+home_random             4,000 random operations from 8 nodes on 24 lines
+home_random_small       4 sets, 40 lines in two of them and 12 nodes, so sets fill and
+                        victims are frequent
+home_random_dead        16 nodes with dead tiles in their coarse groups
+home_random_bp          ready at 30%, stalls and input gaps
+home_random_full        512 sets, 96 lines over 64 of them (full build)
+home_random_hot         4 sets, 48 lines in two of them, 16 nodes, ready at 50%
+home_random_coarse      24 nodes on 6 lines with dead tiles in their groups and up to 3
+                        requests open per node, so entries stay coarse
+home_amo                every AMO operation at both sizes on an uncached line, and AMOs on
+                        lines owned, shared, held by the requester and coarse with a dead
+                        tile (full build, as are all AMO and DMA tests below)
+home_amo_err            misaligned and unknown AMOs, memory read errors on an uncached and
+                        a shared line, and a memory write error
+home_amo_parallel       20 AMOs at once on lines in every state, at least 4 running together
+home_dma_read           ReadOnce from memory, from owners in E and M that keep the line,
+                        from an owner at the I/O port's node, from shared and coarse lines,
+                        and read errors
+home_dma_write          WriteLine to owned, shared, coarse and uncached lines, WritePartial
+                        with and without dirty owner data, and write errors
+home_dma_amo_buffers    partial DMA writes and AMOs while PutMs and CopyBacks against slow
+                        memory hold all eight line buffers
+home_dbe_dma            AMO and DMA misses beside a retired way, which end in errors without
+                        a memory access, and an AMO that hits in that set
+home_random_amo         random traffic with 15% AMOs and DMA requests
+home_random_amo_small   the same at 4 sets with 40 lines in two of them
+home_random_amo_bp      20% AMOs and DMA requests with heavy backpressure and dead tiles
+home_owner_ack          an owner that answers its Recall without data, so the AMO reads
+                        memory and the WritePartial is written with its mask
+home_amo_same_line      four tiles' AMOs on one line at once at their own offsets, on 12
+                        lines
+home_amo_revisit        AMO sequences that bring a line back to an earlier value, each read
+                        back
+======================  ==================================================================
+
+The I/O port runs between a random AXI master and a model of the homes
+(``tb_iop``, full build).
+
+======================  ==================================================================
+test                    what it adds
+======================  ==================================================================
+iop_smoke               200 mixed bursts
+iop_rand                3,000 mixed bursts
+iop_many_ids            32 IDs and a slow home, 8 reads and 8 line writes at their homes at
+                        once, checked in every window where 8 writes are allowed (see
+                        "Writes at home in iop_many_ids")
+iop_many_ids_seed2003   the same with seed 2003
+iop_narrow_wrap         mostly narrow and WRAP bursts with sparse strobes
+iop_long                long INCR bursts on one page
+iop_same_line           reads and writes on two lines of one page
+iop_errors              30% of lines answered with ``err``, 15% unsupported bursts and
+                        messages that nothing waits for
+iop_backpressure        R and B ready at 10%, slow request streams and gaps
+iop_both_full           R and B ready at 2% with AWs held back, and AR and AW refused in
+                        the same cycle at least 100 times
+iop_reset               six resets in traffic
+iop_mixed               resets, errors, unsupported bursts and strays together
+iop_wrap_lines          mostly WRAP bursts with full strobes, so split lines become
+                        WriteLines
+iop_wrap_read_2         WRAP reads of 2 beats of 16 bytes that start inside a line, while
+                        the homes change every line they have just read
+iop_wrap_read_4         the same with 4 beats
+iop_wrap_read_8         the same with 8 beats, at least 700 of them coming back to their
+                        first line
+iop_wrap_read_16        the same with 16 beats, over four lines each
+iop_wrap_read_mixed     mostly WRAP reads and writes of every size starting inside a line,
+                        with the same churn, errors and R ready at 40%
+======================  ==================================================================
+
+The memory bridge runs against an AXI4 memory model (``tb_mem``).
+mem_smoke and mem_reset run in both builds, the others in the full build.
+
+======================  ==================================================================
+test                    what it adds
+======================  ==================================================================
+mem_smoke               300 mixed reads and writes
+mem_rand                10,000 mixed operations
+mem_rand_read_heavy     80% reads and 60% partial writes over 16 lines
+mem_full                bursts of 100 against slow memory, 32 reads and 16 writes
+                        outstanding at once
+mem_same_line           writes piling up on three lines
+mem_axi_err             SLVERR and DECERR on 30% of the lines
+mem_reset               six resets in traffic, a message in the first cycle after each
+mem_stray               unexpected message types with and without bodies
+mem_backpressure        AXI ready at 30% and a mostly blocked class R stream
+mem_mixed               resets, errors and strays together on eight lines
+======================  ==================================================================
+
+The network interface runs alone against modelled router ports
+(``tb_ni``), and the meshes of 2 by 2 and 8 by 8 tiles with both routers and
+an NI per tile (``tb_mesh_k2`` and ``tb_mesh_k8``).
+
+======================  ==================================================================
+test                    what it adds
+======================  ==================================================================
+ni_unit_s1              credits, VC classes and header fields at the link, unreachable
+                        drops and reports, held injection, a stalled agent F stream,
+                        reset in traffic, long packets back to back (seed 1)
+ni_unit_s2              the same with seed 2
+ni_unit_s3              the same with seed 3
+mesh2_random_s1         random traffic in every class with backpressure, until drained
+mesh2_random_s2         the same with sinks stalled half of the cycles
+mesh2_transpose         node (y, x) sends to (x, y)
+mesh2_reset             three resets in traffic, traffic from the first cycle after each
+mesh2_hold              injection held from reset and in traffic, nothing lost
+mesh2_unreach           a random fifth of the destinations unreachable from each tile
+mesh2_stream            one source streaming to one consumer, locally and across the mesh
+mesh8_random            random traffic at 3% injection
+mesh8_transpose         transpose traffic at 4% injection
+mesh8_latency           3 cycles per hop for a multi-flit head and 2 for a single flit
+mesh8_stream            one source streaming to one consumer at one flit per cycle
+mesh8_throughput        uniform random single-flit class R at saturation, at least 0.30
+                        flits per node per cycle
+mesh8_reset             three resets in traffic
+mesh8_unreach           a fifth of the destinations unreachable from each tile
+======================  ==================================================================
+
+The request router (``tb_rtr_req``) and the response router
+(``tb_rtr_rsp``) run one router against modelled neighbours. Each test runs
+on both, with ``req`` or ``rsp`` in its name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - what it adds
+   * - rtr_req_random, rtr_rsp_random
+     - 6,000 cycles of random traffic on every port and VC
+   * - rtr_req_random_stall, rtr_rsp_random_stall
+     - heavier injection and credit delays of up to 40 cycles
+   * - rtr_req_corner, rtr_rsp_corner
+     - random traffic at corner nodes 0 and 63, the off-mesh ports driven
+       with noise
+   * - rtr_req_faults, rtr_rsp_faults
+     - random usable tables and PF bits (full build)
+   * - rtr_req_latency, rtr_rsp_latency
+     - a hop of 3 cycles for a head and 2 for a single flit on every input,
+       one flit a cycle inside a packet, and a stream without gaps
+   * - rtr_req_reset, rtr_rsp_reset
+     - resets in traffic with noise during reset, and a flit on every input
+       in the first cycle after
+   * - rtr_req_deadlink, rtr_rsp_deadlink
+     - failed links driven with random values and X
+   * - rtr_req_route, rtr_rsp_route
+     - lone packets at random nodes and tables, checked against the routing
+       rules and for alternating ties
+   * - rtr_req_tie, rtr_rsp_tie
+     - 8 rounds of lone heads with ties, which must take X, Y, X in turn
+       from each reset, with resets while a tie is pending
 
 Cover points
 ------------
