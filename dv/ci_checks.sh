@@ -67,6 +67,9 @@ cores=$(nproc)
 test_jobs=$((cores > 4 ? cores - 2 : 2))
 background=()
 
+# Every listed test named in the verification plan
+check plan_tests dv/plan_tests.sh
+
 # Longest first: the proofs, then the lints and structural checks, which
 # take a minute or two each. The proofs get 25 minutes, and a proof still
 # running then fails.
@@ -107,7 +110,7 @@ add_tally mutants "$out/mutants.log" mutants
 echo "mutants done after $((SECONDS - start)) s"
 
 wait "${background[@]}"
-for name in lint_full lint_min elab_full elab_min formal; do
+for name in lint_full lint_min elab_full elab_min formal plan_tests; do
   add_check "$name"
 done
 
