@@ -31,8 +31,9 @@ Where the covering test does not exist yet, or fails, the row says so.
        or Data for any Upgrade.
      - ``top_dr1_k3`` (the exact sequence, with A's Upgrade held at the L2
        port until the entry is coarse again), ``top_coarse_k3`` and the
-       home unit tests ``home_races`` and ``home_random_coarse``; the
-       message model runs with one pointer and coarse groups of two.
+       home unit tests ``home_races`` and ``home_random_coarse``, and
+       ``make model``, whose message model has one pointer and coarse
+       groups of two.
    * - 2
      - The requester sends Unblock while the L2 still holds the fill back.
        Home starts the next GetM, whose Inv reaches the L2 before the fill,
@@ -53,7 +54,7 @@ Where the covering test does not exist yet, or fails, the row says so.
      - ``home_trackers``, ``home_random_small``, ``home_random_hot``,
        ``top_hot_k8``, ``top_victims_bp_k2`` and ``top_victims_bp_k3``
        (full sets of a 64-set directory under random traffic), and the home
-       pipeline model.
+       pipeline model in ``make model``.
    * - 4
      - A younger request passes its busy check one cycle before an older
        request picks the younger one's line as its victim.
@@ -61,8 +62,9 @@ Where the covering test does not exist yet, or fails, the row says so.
      - The busy check sees every older request's effects, including a
        victim chosen while the younger one was in the pipeline, and the
        younger request sleeps behind the victim's tracker.
-     - ``home_victim_b2b``; the home pipeline model (its counterexample
-       ``victim_same_cycle`` in "Coherence protocol").
+     - ``home_victim_b2b``, and the home pipeline model in ``make model``
+       (the case is its counterexample ``victim_same_cycle`` in "Coherence
+       protocol").
    * - 5
      - Reset leaves the reach table empty, so an L2 request in the first
        cycle is dropped as unreachable. A firmware wave does the same to
@@ -120,7 +122,7 @@ Where the covering test does not exist yet, or fails, the row says so.
      - Raw tag compare and per-way counts move to cycle 3 beside the
        syndromes, cycle 4 selects and computes the next state, and cycle 5
        encodes and builds the header.
-     - ``home_latency`` (5 cycles inside home, 7 with the NI) and
+     - ``home_latency`` (at most 5 cycles inside home) and
        ``make syn-unit UNIT=cz_home`` (met at 2.5 ns). The tile misses by
        4 ps in a path through the bridge (known issues).
    * - 10
@@ -168,9 +170,10 @@ Where the covering test does not exist yet, or fails, the row says so.
      - Recall carries an owner bit, set only when the directory names the
        tile as owner. Without it the agent invalidates its L2 copy and
        answers RecallAck, never with writeback-buffer data.
-     - ``agent_recall_stale_wb``; the message model's
-       ``recall_stale_wb`` variant; ``top_amo_stale_wb_k3`` (the AMO recall
-       of the original case at the top level). ``top_put_cross_recall_k3``
+     - ``agent_recall_stale_wb``, ``top_amo_stale_wb_k3`` (the AMO recall
+       of the original case at the top level) and the message model in
+       ``make model`` (the case is its counterexample ``recall_stale_wb`` in
+       "Coherence protocol"). ``top_put_cross_recall_k3``
        recalls a line whose stale pointer names a tile that has just sent
        a PutE.
    * - R3
@@ -204,5 +207,6 @@ Where the covering test does not exist yet, or fails, the row says so.
      - medium
      - The replay uses the corrected row held in a register, not a new RAM
        read.
-     - ``home_ecc`` (single error and stuck bit); the pipeline model's
-       ``held_row_replay``.
+     - ``home_ecc`` (single error and stuck bit), and the home pipeline
+       model in ``make model`` (the case is its counterexample
+       ``held_row_replay`` in "Coherence protocol").
