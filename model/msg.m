@@ -1,17 +1,20 @@
 -- Carrizozo-DIR coherence protocol, message level
 
 const
-  NODES: 4;            -- node 3 is a dead tile in coarse group 1
+  NODES: 4;                  -- node 3 is a dead tile in coarse group 1
   CACHES: 3;
   LINES: 2;
   VALUES: 2;
   MAX_ACKS: 2;
-  LINE1_CACHE: 0;      -- the one cache that loads line 1
-  LINE1_USED: 1;       -- 0 leaves line 1 idle, and with it every victim
-  PTRS: 1;             -- sharer pointers before an entry turns coarse
-  STORERS: 3;          -- caches 0 to STORERS-1 store to line 0
-  AMO_CACHES: 0;       -- caches 0 to AMO_CACHES-1 send AMOs on line 0
-  IOP_LINES: 0;        -- the I/O port uses lines 0 to IOP_LINES-1
+  LINE1_CACHE: 0;            -- the one cache that loads line 1
+  LINE1_USED: 1;             -- 0 leaves line 1 idle, and with it every victim
+  PTRS: 1;                   -- sharer pointers before an entry turns coarse
+  STORERS: 3;                -- caches 0 to STORERS-1 store to line 0
+  AMO_CACHES: 0;             -- caches 0 to AMO_CACHES-1 send AMOs on line 0
+  IOP_LINES: 0;              -- the I/O port uses lines 0 to IOP_LINES-1
+  IOP_READS: true;           -- the I/O port sends ReadOnce
+  IOP_LINE_WRITES: true;     -- the I/O port sends WriteLine
+  IOP_PARTIAL_WRITES: true;  -- the I/O port sends WritePartial
 
 type
   Node: 0..NODES-1;
@@ -157,9 +160,19 @@ begin
   return l = 0 & c < AMO_CACHES;
 end;
 
-function IopUses(l: Line): boolean;
+function IopReads(l: Line): boolean;
 begin
-  return l < IOP_LINES;
+  return l < IOP_LINES & IOP_READS;
+end;
+
+function IopLineWrites(l: Line): boolean;
+begin
+  return l < IOP_LINES & IOP_LINE_WRITES;
+end;
+
+function IopPartialWrites(l: Line): boolean;
+begin
+  return l < IOP_LINES & IOP_PARTIAL_WRITES;
 end;
 
 function Quiet(): boolean;
@@ -1007,7 +1020,7 @@ end;
 ruleset l: Line do
 
   rule "DMA read"
-    IopUses(l) & !draining & iop[l].pend = IopNone
+    IopReads(l) & !draining & iop[l].pend = IopNone
   ==>
   begin
     iop[l].pend := IopRead;
@@ -1016,7 +1029,7 @@ ruleset l: Line do
   end;
 
   rule "DMA line write"
-    IopUses(l) & !draining & iop[l].pend = IopNone
+    IopLineWrites(l) & !draining & iop[l].pend = IopNone
   ==>
   begin
     iop[l].pend := IopWrite;
@@ -1024,7 +1037,7 @@ ruleset l: Line do
   end;
 
   rule "DMA partial write"
-    IopUses(l) & !draining & iop[l].pend = IopNone
+    IopPartialWrites(l) & !draining & iop[l].pend = IopNone
   ==>
   begin
     iop[l].pend := IopWrite;

@@ -65,7 +65,9 @@ check msg_ptr1_line1_cache0 msg.m PTRS=1 LINE1_CACHE=0
 check msg_ptr2_line1_cache0 msg.m PTRS=2 LINE1_CACHE=0
 check msg_amo_two msg.m PTRS=1 STORERS=2 AMO_CACHES=2
 check msg_dma_line0 msg.m PTRS=1 IOP_LINES=1 LINE1_USED=0
-check msg_dma_victim msg.m PTRS=1 STORERS=1 IOP_LINES=1
+check msg_dma_victim_read msg.m PTRS=1 STORERS=1 IOP_LINES=1 IOP_LINE_WRITES=false IOP_PARTIAL_WRITES=false
+check msg_dma_victim_line msg.m PTRS=1 STORERS=1 IOP_LINES=1 IOP_READS=false IOP_PARTIAL_WRITES=false
+check msg_dma_victim_partial msg.m PTRS=1 STORERS=1 IOP_LINES=1 IOP_READS=false IOP_LINE_WRITES=false
 check pipe_trk3_buf2 pipe.m TRACKERS=3 LINE_BUFS=2
 
 exit $status
