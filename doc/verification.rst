@@ -459,8 +459,8 @@ test                    what it adds
 ======================  ==================================================================
 agent_random_1          2,000 random requests on 12 lines
 agent_random_2          3,000 random requests on 12 lines
-agent_hot_lines         random traffic on 4 lines, with forwards from other tiles twice as
-                        often
+agent_hot_lines         random traffic on 4 lines, with the other tiles' forwards, Invs and
+                        Recalls started twice as often
 agent_many_lines        40 lines and 40 requests open with slow fills, so every tracker is
                         busy
 agent_stalls            long stalls on every channel, network delays up to 120 cycles, 10%
@@ -638,8 +638,8 @@ iop_same_line           reads and writes on two lines of one page
 iop_errors              30% of lines answered with ``err``, 15% unsupported bursts and
                         messages that nothing waits for
 iop_backpressure        R and B ready at 10%, slow request streams and gaps
-iop_both_full           R and B ready at 2% with AWs held back, and AR and AW refused in
-                        the same cycle at least 100 times
+iop_both_full           R and B ready at 2% with AWs held back, and AR and AW both refused
+                        in at least 100 cycles
 iop_reset               six resets in traffic
 iop_mixed               resets, errors, unsupported bursts and strays together
 iop_wrap_lines          mostly WRAP bursts with full strobes, so split lines become
