@@ -1023,7 +1023,9 @@ owner's RecallData is discarded by WriteLine and merged by WritePartial when
 it is dirty. Data values are counted modulo two, so a write is an increment
 of the line's value, and a partial write without dirty data is an increment
 done by memory on its own copy. An AMO or DMA write that misses takes the
-way, and the entry ends invalid.
+way, and the entry ends invalid. Three more constants say which of the
+three requests the port may send (``IOP_READS``, ``IOP_LINE_WRITES`` and
+``IOP_PARTIAL_WRITES``).
 
 It checks:
 
@@ -1060,57 +1062,83 @@ on the environment, some tracker must start or retire at least once every
    * - configuration
      - states
      - time (s)
-   * - message model, one pointer
+   * - message model, one pointer (``msg_ptr1_line1_cache0``)
      - 4,607,452
-     - 259
-   * - message model, two pointers
+     - 258
+   * - message model, two pointers (``msg_ptr2_line1_cache0``)
      - 4,095,412
-     - 203
+     - 206
    * - message model, AMOs from caches 0 and 1, cache 2 loads only
+       (``msg_amo_two``)
      - 4,588,848
-     - 161
-   * - message model, DMA on line 0, line 1 idle
+     - 241
+   * - message model, DMA on line 0, line 1 idle (``msg_dma_line0``)
      - 2,164,784
-     - 83
-   * - message model, DMA on line 0, victims, cache 0 stores
-     - 6,717,480
-     - 221
+     - 100
+   * - message model, DMA on line 0, victims, cache 0 stores, ReadOnce
+       only (``msg_dma_victim_read``)
+     - 1,823,820
+     - 88
+   * - the same, WriteLine only (``msg_dma_victim_line``)
+     - 3,352,672
+     - 159
+   * - the same, WritePartial only (``msg_dma_victim_partial``)
+     - 3,411,424
+     - 173
    * - home pipeline model, three trackers, two line buffers
+       (``pipe_trk3_buf2``)
      - 3,223,324
-     - 225
+     - 256
 
-The times are for the check alone, with the checker held to two threads
-(``MODEL_THREADS=2 make model``) on a machine that other jobs kept at a
-load average of about 50 on its eight cores. Generating and compiling each
-verifier adds about 20 seconds. With two threads the DMA configuration with
-victims reached only 5.65 million states in five minutes and failed, so its
-time in the table is from a run with three threads. With all eight cores on a
-quiet machine, the first two rows and the pipeline model took earlier
-between 23 and 36 seconds.
+The times are for the check alone, from one run of ``MODEL_THREADS=2 nice
+-n 10 make model``, with the checker held to two threads on a machine that
+other jobs kept at a load average of 34 to 50 on its eight cores. Every
+configuration passed. Generating and compiling each verifier adds about 20
+seconds, and the whole run took 29 minutes. At that load only the two
+smallest configurations finished in under 150 seconds, and the others took
+159 to 258 seconds, inside the script's limit of five minutes but without
+much margin on a loaded machine. With all eight cores on a quiet machine,
+the first two rows and the pipeline model took earlier between 23 and 36
+seconds.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The message model checks the AMO and DMA flows only in the three reduced
+The message model checks the AMO and DMA flows only in the reduced
 configurations of the table. With AMOs and DMA together the model passed 6
 million states, and DMA with two storing caches and victims passed 8
 million, without finishing in five minutes on the shared machine, so AMOs
 and DMA never run in one configuration, the AMO configuration lets only two
 caches store and send AMOs, and the DMA configurations either leave line 1
 idle (no victims) or let only cache 0 store. The I/O port uses line 0 only,
-and the models use one sharer pointer for these flows. Byte masks are not
-modelled: a partial write changes the whole value, which is enough to tell
-a merge with the owner's dirty data from a write over memory. The model
-also leaves out the error responses, the L2 port handshakes (a fill and its Unblock are one
-step) and the network's finite buffers, whose deadlock freedom rests on the
-argument above rather than on the model. With one pointer, S1 entries are
-not reachable (two sharers already make the entry coarse), so the Grant path
-of Upgrade is covered by the two-pointer configuration. Line 1 is
-restricted because all three caches on both lines give more than 30
-million states. Line 1's misses still take line 0's way in every state of
-line 0, which is where the victim races are. Which cache uses line 1 makes
-no difference, because an agent shares nothing between lines in the model,
-and all three choices give the same state count.
+and the models use one sharer pointer for these flows.
+
+With victims and cache 0 storing, the port's three requests together gave
+6.7 million states in ``make model`` before the split, and the two writes
+alone 5.2 million (one run of the same configuration with ``IOP_READS``
+false, outside ``make model``), which is too many for the time limit on a
+loaded machine. Each configuration with
+victims therefore lets the port send one request type, so ReadOnce,
+WriteLine and WritePartial each meet victims, but never in the same run.
+The port has only one request open per line in any case, so no two of them
+can overlap. What the split loses is a sequence of different types on the
+line in one run, for example a ReadOnce that reads memory right after a
+WriteLine has left the entry invalid. The configuration with line 1 idle
+still sends all three.
+
+Byte masks are not modelled: a partial write changes the whole value, which
+is enough to tell a merge with the owner's dirty data from a write over
+memory. The model also leaves out the error responses, the L2 port
+handshakes (a fill and its Unblock are one step) and the network's finite
+buffers, whose deadlock freedom rests on the argument above rather than on
+the model. With one pointer, S1 entries are not reachable (two sharers
+already make the entry coarse), so the Grant path of Upgrade is covered by
+the two-pointer configuration. Line 1 is restricted because all three
+caches on both lines give more than 30 million states. Line 1's misses
+still take line 0's way in every state of line 0, which is where the victim
+races are. Which cache uses line 1 makes no difference, because an agent
+shares nothing between lines in the model, and all three choices give the
+same state count.
 
 The pipeline model leaves out Upgrade, PutE, the DMA requests and AMO
 (their resource needs are those of GetM and PutM), the second bank (with one
