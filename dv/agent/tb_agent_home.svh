@@ -55,9 +55,17 @@ bit fwd_err_expect[MAX_LINES];
 
 // Fill state of the agent's current request, per line
 bit l2_filled[MAX_LINES];
+cz_fill_e l2_last_fill[MAX_LINES];
+
+// Race covers: an Inv or Recall probing an S line whose Upgrade is
+// outstanding, and an Inv or non-owner Recall taken by the agent while the
+// PutAck for its writeback is already on the way
+int unsigned probe_inv_upgrade[MAX_LINES];
+int unsigned inv_meets_acked_wb[MAX_LINES];
 
 // Directed-test controls
 bit home_hold[MAX_LINES];
+bit putack_hold[MAX_LINES];
 tx_e forced_tx[MAX_LINES][$];
 int data_delay;
 int ack_delay;
@@ -104,7 +112,11 @@ task automatic home_line_reset(input int unsigned idx);
   l2_filled[idx] = 1'b0;
   expect_fill_err[idx] = 1'b0;
   home_hold[idx] = 1'b0;
+  putack_hold[idx] = 1'b0;
   forced_tx[idx].delete();
+  probe_inv_upgrade[idx] = 0;
+  inv_meets_acked_wb[idx] = 0;
+  l2_last_fill[idx] = FILL_S;
 endtask
 
 task automatic net_init();
@@ -468,6 +480,32 @@ task automatic net_step();
   net_home_step();
 endtask
 
+function automatic bit putack_in_flight(input int unsigned idx);
+  foreach (r_q[k]) begin
+    if (r_q[k].hdr.msg == MSG_PUTACK && r_q[k].hdr.line == line_of(idx)) begin
+      return 1'b1;
+    end
+  end
+  return r_open && r_cur.hdr.msg == MSG_PUTACK && r_cur.hdr.line == line_of(idx);
+endfunction
+
+// A PutAck for a line in putack_hold stays in the network
+function automatic bit pkt_held(input cz_hdr_t hdr);
+  int idx;
+  idx = line_index(hdr.line);
+  return hdr.msg == MSG_PUTACK && idx >= 0 && putack_hold[idx];
+endfunction
+
+task automatic note_f_taken(input cz_hdr_t hdr);
+  int idx;
+  idx = line_index(hdr.line);
+  if (idx >= 0 && (hdr.msg == MSG_INV || hdr.msg == MSG_RECALL && !hdr.owner)
+      && put_pending[idx] != 0 && !hq_has(idx, MSG_PUTE) && !hq_has(idx, MSG_PUTM)
+      && putack_in_flight(idx)) begin
+    inv_meets_acked_wb[idx]++;
+  end
+endtask
+
 function automatic bit hq_has(input int unsigned idx, input cz_msg_e msg);
   for (int k = 0; k < hq[idx].size(); k++) begin
     if (hq[idx][k].hdr.msg == msg) begin
@@ -627,6 +665,7 @@ endtask
 
 // Hooks from the L2 model
 task automatic fill_done_hook(input int idx, input cz_fill_e kind);
+  l2_last_fill[idx] = kind;
   if (kind != FILL_AMO) begin
     l2_filled[idx] = 1'b1;
   end
@@ -645,6 +684,9 @@ task automatic probe_hook(input int idx, input cz_probe_e kind, input cz_l2_stat
     fail($sformatf("probe kind %0d for line %h, expected %0d", kind, line_of(idx), f_kind[idx]));
   end
   f_out[idx]--;
+  if (kind == PROBE_INV && state == L2_STATE_S && l2_out[idx] && l2_out_op[idx] == L2_UPGRADE) begin
+    probe_inv_upgrade[idx]++;
+  end
   // The L2 or the writeback buffer that took its eviction holds the answer
   fwd_expect[idx] = given[idx];
   fwd_dirty[idx] = state == L2_STATE_M || (state != L2_STATE_E && given_dirty[idx]);

@@ -33,7 +33,7 @@ function automatic int unsigned pick_due(ref pkt_t queue[$]);
   int pick;
   pick = -1;
   for (int i = 0; i < queue.size(); i++) begin
-    if (queue[i].due <= cycle && (pick < 0 || chance(30))) begin
+    if (queue[i].due <= cycle && !pkt_held(queue[i].hdr) && (pick < 0 || chance(30))) begin
       pick = i;
     end
   end
@@ -143,6 +143,7 @@ task automatic net_tx_step();
   if (f_v && rxf_ready) begin
     f_v = 1'b0;
     net_last_progress = cycle;
+    note_f_taken(f_cur.hdr);
   end
   if (!f_v) begin
     pick = pick_due(f_q);

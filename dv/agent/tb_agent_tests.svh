@@ -542,6 +542,82 @@ task automatic case_readonce();
   end
 endtask
 
+// Counterexample inv_to_acked_wb. The tile evicts E and home takes the
+// PutE, but its PutAck is held in the network. Meanwhile another tile's
+// upgrade finds the entry coarse with this tile's group set and sends Inv,
+// which must be acknowledged without touching the buffer.
+task automatic case_inv_to_acked_wb();
+  for (int unsigned dirty = 0; dirty < 2; dirty++) begin
+    int unsigned idx;
+    idx = dirty;
+    own_line(idx, dirty[0]);
+    putack_hold[idx] = 1'b1;
+    evict_held(idx);
+    home_hold[idx] = 1'b0;
+    while (hq[idx].size() != 0 || !putack_in_flight(idx)) begin
+      tick(1);
+    end
+    check(h_own[idx] == OWN_NONE, "home still names the tile as owner after its Put");
+
+    // Cache 1 in E, then cache 2's GetS makes the entry coarse with group 0
+    h_others[idx] = 2;
+    h_coarse[idx] = 1'b1;
+    wait_other(idx, TX_GETM);
+    check(inv_meets_acked_wb[idx] != 0, "Inv did not reach the agent while its PutAck was in flight");
+    check(h_last_answer[idx] == MSG_INVACK, "Inv to a writeback buffer not answered with InvAck");
+
+    // The buffer still retires on its PutAck, and the line can be missed again
+    putack_hold[idx] = 1'b0;
+    wait_all_done();
+    l2_issue(idx, L2_GETS);
+    wait_all_done();
+    check(l2_st[idx] == L2_STATE_S, "miss after the writeback did not fill S");
+  end
+endtask
+
+// Counterexample inv_keeps_upgrade_copy. The tile and one other share the
+// line by pointers and both upgrade. The other's Upgrade wins and sends Inv
+// to this tile while its Upgrade waits at home. The Inv must take the S
+// copy, and the Upgrade is then answered with Data as a GetM.
+task automatic case_inv_keeps_upgrade_copy();
+  int unsigned idx;
+  idx = 0;
+  share_line(idx);
+  home_hold[idx] = 1'b1;
+  l2_issue(idx, L2_UPGRADE);
+  wait_at_home(idx, MSG_UPGRADE);
+  wait_other(idx, TX_GETM);
+  check(probe_inv_upgrade[idx] != 0, "Inv did not probe the S copy of a pending Upgrade");
+  check(l2_st[idx] == L2_STATE_I, "S copy kept after the Inv to a pending Upgrade");
+  check(l2_out[idx], "Upgrade completed before home served it");
+  home_hold[idx] = 1'b0;
+  wait_line_done(idx);
+  check(l2_last_fill[idx] == FILL_M, "Upgrade that lost its copy not filled with FILL_M");
+  check(l2_st[idx] == L2_STATE_M, "Upgrade did not end in M");
+  wait_all_done();
+endtask
+
+// Counterexample upgrade_after_silent_evict. The tile holds S named by a
+// pointer and upgrades, and home answers with Grant. The L2 keeps the S
+// line while the Upgrade is outstanding, so the Grant completes it with the
+// data the L2 already holds.
+task automatic case_upgrade_after_silent_evict();
+  int unsigned idx;
+  idx = 0;
+  share_line(idx);
+  home_hold[idx] = 1'b1;
+  l2_issue(idx, L2_UPGRADE);
+  wait_at_home(idx, MSG_UPGRADE);
+  tick(200);
+  check(l2_st[idx] == L2_STATE_S, "S line dropped while its Upgrade was outstanding");
+  home_hold[idx] = 1'b0;
+  wait_line_done(idx);
+  check(l2_last_fill[idx] == FILL_UPGRADE, "Upgrade from a named sharer not completed by Grant");
+  check(l2_st[idx] == L2_STATE_M, "Upgrade did not end in M");
+  check(l2_data[idx] == gold[idx], "line after the Grant differs from the latest value");
+  wait_all_done();
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "fwd_wb": case_fwd_wb();
@@ -554,6 +630,9 @@ task automatic run_scenario(input string name);
     "amo": case_amo();
     "readonce": case_readonce();
     "err_same_cycle": case_err_same_cycle();
+    "inv_to_acked_wb": case_inv_to_acked_wb();
+    "inv_keeps_upgrade_copy": case_inv_keeps_upgrade_copy();
+    "upgrade_after_silent_evict": case_upgrade_after_silent_evict();
     default: $fatal(1, "unknown scenario %s", name);
   endcase
   wait_all_done();
