@@ -218,6 +218,7 @@ module tb_home_env #(
   msg_c         to_mem[$];
   int           line_index[cz_line_t];
   longint       hold_until[MAX_NODES];
+  longint       copyback_hold;
   cz_err_rec_t  errors_seen[$];
   int unsigned  sbe_seen;
   int unsigned  ops_issued;
@@ -306,6 +307,7 @@ module tb_home_env #(
   endfunction
 
   function automatic void reset_world();
+    copyback_hold = 0;
     for (int n = 0; n < int'(MAX_NODES); n++) begin
       outstanding[n] = 0;
       hold_until[n] = 0;
@@ -380,8 +382,11 @@ module tb_home_env #(
 
   function automatic void send_home_r(input cz_hdr_t hdr, input line_data_t data);
     msg_c m;
+    longint due;
     hdr.dunit = UNIT_HOME;
-    m = new(hdr, data, due_in());
+    due = due_in();
+    if (hdr.msg == MSG_COPYBACK && copyback_hold > due) due = copyback_hold;
+    m = new(hdr, data, due);
     u_r.post(m);
   endfunction
 

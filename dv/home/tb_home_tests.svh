@@ -605,6 +605,7 @@ task automatic test_random();
 endtask
 
 `include "tb_home_amo.svh"
+`include "tb_home_cex.svh"
 
 task automatic tb_home_tests();
   wait_init();
@@ -631,6 +632,16 @@ task automatic tb_home_tests();
     "dbe": test_dbe();
     "reset": test_reset();
     "stray": test_stray();
+    "pute_waits_memack": test_pute_waits_memack();
+    "copyback_unwaited": test_copyback_unwaited();
+    "dead_tile_ack": test_dead_tile_ack();
+    "coarse_upgrade_grant": test_coarse_upgrade_grant();
+    "put_miss_allocates": test_put_miss_allocates();
+    "held_row_replay": test_held_row_replay();
+    "amo_dirty_owner": test_amo_dirty_owner();
+    "partial_dirty_owner": test_partial_dirty_owner();
+    "match_retiring_tracker", "match_self_reuse", "victim_same_cycle", "intake_one_free":
+      test_pipe_race(test_name);
     default: test_random();
   endcase
 endtask
