@@ -1190,7 +1190,7 @@ rule of a passing model, and they are not part of ``make model``.
    * - test name
      - sequence
      - fix
-   * - inv_to_acked_wb
+   * - agent_inv_to_acked_wb
      - Cache 0 gets X in E and evicts (PutE, EI_A). Home takes the PutE and
        sends PutAck, which is still in flight. Cache 1 gets E, cache 2's
        GetS makes the entry coarse with group 0 set, cache 1 upgrades, and
@@ -1198,7 +1198,7 @@ rule of a passing model, and they are not part of ``make model``.
      - The agent acknowledged only Invs it expected. An Inv (and a Recall
        without ``owner``) is now acknowledged in every writeback state,
        leaving the buffer alone.
-   * - coarse_upgrade_grant
+   * - home_coarse_upgrade_grant
      - Caches 0 and 2 share X (coarse) and both send Upgrade. Cache 2's is
        served and invalidates cache 0. Cache 1's GetS makes X coarse with
        group 0 set. Cache 0's Upgrade meets group 0 set and, in the faulty
@@ -1206,7 +1206,7 @@ rule of a passing model, and they are not part of ``make model``.
      - Only a pointer naming the requester earns a Grant (design review 1).
        The variant fails "Grant after the copy was invalidated" and then
        single writer.
-   * - recall_stale_wb
+   * - agent_recall_stale_wb
      - Cache 0 holds X in M with v0 and evicts (PutM, MI_A). Home takes the
        PutM, writes v0 and sends PutAck, which is still in flight. Cache 2
        gets X, writes v1 and evicts, and cache 1's GetS is served from cache
@@ -1216,39 +1216,39 @@ rule of a passing model, and they are not part of ``make model``.
      - In the faulty variant the buffer answers with dirty RecallData and
        memory goes back to v0. A Recall without ``owner`` never reads a
        writeback buffer.
-   * - dead_tile_ack
+   * - home_dead_tile_ack
      - Cache 2 (group 1 with dead node 3) and cache 0 share X, coarse with
        both groups set. Cache 1's GetM counts node 3 and waits for an InvAck
        that never comes.
      - The count and the Inv sequencer skip dead tiles. The variant
        deadlocks.
-   * - upgrade_after_silent_evict
+   * - agent_upgrade_after_silent_evict
      - With two pointers, cache 0 holds S, sends Upgrade and silently drops
        the line. Home still names cache 0 and sends Grant.
      - The L2 keeps an S line while its Upgrade is outstanding.
-   * - inv_keeps_upgrade_copy
+   * - agent_inv_keeps_upgrade_copy
      - With two pointers, caches 0 and 2 share X (S2) and both upgrade.
        Cache 0's Upgrade is served with Grant and Inv to cache 2, whose
        pending Upgrade in the faulty variant keeps its copy. Cache 0 fills
        M while cache 2 still holds S.
      - An Inv or Recall reaching a pending Upgrade invalidates the copy
        and turns the Upgrade into a GetM. The variant fails single writer.
-   * - pute_waits_memack
+   * - home_pute_waits_memack
      - Cache 0 evicts E with PutE, and home waits for a MemWriteAck that no
        MemWrite will produce.
      - PutE retires at once (design review 7). The variant deadlocks.
-   * - put_miss_allocates
+   * - home_put_miss_allocates
      - Cache 2 evicts X from E (PutE, EI_A). Before home takes the PutE, a
        miss on line Y takes X's way and the owner Recall is served from the
        buffer. The PutE then misses, and in the faulty variant it takes the
        way back from Y, whose owner is still waiting for its data, so the
        owner Recall for Y finds no copy.
      - Puts never take a way.
-   * - copyback_unwaited
+   * - home_copyback_unwaited
      - Home frees the line after Unblock without waiting for the CopyBack,
        which then reaches a tracker that no longer expects it.
      - A FwdGetS transaction waits for both Unblock and CopyBack.
-   * - victim_same_cycle
+   * - home_victim_same_cycle
      - Pipeline model. A tracker for line 1 retires at the start of a
        cycle. In that cycle a replayed GetS of line 0 takes line 1's way at
        cycle 4, reusing the released tracker as victim tracker, while a
@@ -1256,56 +1256,56 @@ rule of a passing model, and they are not part of ``make model``.
        and finds none. Without the cycle 4 match both trackers work on
        line 1.
      - The cycle 4 match (design review 4).
-   * - held_row_replay
+   * - home_held_row_replay
      - Pipeline model. A stuck bit makes every read of the set show a
        single-bit error. Without the held row the request replays forever.
      - The replay takes the held row instead of reading the RAM.
-   * - intake_one_free
+   * - home_intake_one_free
      - Pipeline model. With requests taken while one tracker is free, a
        GetS needing a victim sleeps while the other trackers sleep behind
        it, and nothing can retire.
      - Intake needs two free trackers (design review 3).
-   * - match_retiring_tracker
+   * - home_match_retiring_tracker
      - Pipeline model. A request's cycle 1 match names a tracker that
        retires in the same cycle, so it sleeps behind a tracker that will
        never wake it.
      - The new tracker goes straight to replay.
-   * - match_self_reuse
+   * - home_match_self_reuse
      - Pipeline model. A request's cycle 1 match names a tracker that
        retires in the same cycle, and that tracker is the one allocated to
        the request, which would then sleep behind itself.
      - Whether the matched tracker retired is decided before the new
        tracker is allocated, and the request then goes to replay.
-   * - pipe_request_encoding
+   * - pipe_request_encoding (modelling slip)
      - Pipeline model, a modelling slip. The request choice ranged over
        twice the encodings, so a line number out of range was offered.
      - Range corrected.
-   * - variant_slips
+   * - variant_slips (modelling slip)
      - Slips in the faulty variants themselves (an acknowledgement count
        range too narrow for the dead-tile variant, a PutE variant reading
        data a PutE does not carry, a coarse Grant variant reading the
        pointers of a coarse entry).
      - Each variant was corrected until it failed for the reason it was
        built to show.
-   * - recall_undefined_req
+   * - recall_undefined_req (modelling slip)
      - Message model, a modelling slip. The agent read the ``req`` field
        of every F message, and a Recall has none.
      - ``req`` is read only for forwards and Invs. In the RTL a Recall's
        ``req`` is zero and ignored.
-   * - readonce_late_check
+   * - readonce_late_check (modelling slip)
      - Message model, a modelling slip. The I/O port compared its ReadOnce
        data with the line's last write when the data arrived, but an owner
        in M keeps storing after it has answered the forward.
      - The value is checked where it is read, at the owner or at home for
        a memory read.
-   * - amo_dirty_owner
+   * - home_amo_dirty_owner
      - Faulty variant. Cache 0 gets X in M and stores v1. Cache 1 sends an
        AMO on X. Home recalls cache 0 with ``owner``, and in the variant it
        also reads memory and applies the AMO to the memory value v0.
      - The AMO takes the line from the owner's RecallData. The variant
        fails "AMO applied to a stale line". The test checks that cache 1's
        AmoResult holds v1 and that memory then holds the AMO applied to v1.
-   * - partial_dirty_owner
+   * - home_partial_dirty_owner
      - Faulty variant. Cache 1 gets X in M and stores v1. The I/O port
        sends WritePartial on X. Home recalls cache 1, which answers with
        dirty RecallData, and in the variant home writes the new bytes over
