@@ -481,47 +481,65 @@ Every unit has a testbench of its own under ``dv/``, and the unit's document
 describes what that testbench checks on every message. The tables below
 give what each test adds. Seeds and plusargs are in the unit's
 ``tests.list``, and a test runs in both builds unless the table says "full
-build".
+build". A test named in the "Counterexamples" table of "Coherence protocol"
+drives that counterexample's sequence and fails when the sequence was not
+reached.
 
 The coherence agent runs against an L2 model and a home model (``tb_agent``).
 
-======================  ==================================================================
-test                    what it adds
-======================  ==================================================================
-agent_random_1          2,000 random requests on 12 lines
-agent_random_2          3,000 random requests on 12 lines
-agent_hot_lines         random traffic on 4 lines, with the other tiles' forwards, Invs and
-                        Recalls started twice as often
-agent_many_lines        40 lines and 40 requests open with slow fills, so every tracker is
-                        busy
-agent_stalls            long stalls on every channel, network delays up to 120 cycles, 10%
-                        Data errors and 10% AMOs
-agent_reset             four resets in traffic, a request in the first cycle after each
-agent_fwd_wb            FwdGetS, FwdGetM, FwdReadOnce and an owner Recall served from a
-                        writeback buffer after PutE and PutM, then the Put, then a miss
-                        that must wait for the PutAck
-agent_upgrade_inv       Inv and Recall meeting an Upgrade that is at home and one still in
-                        the agent, which must leave as GetM, and an Upgrade that gets Grant
-agent_recall_stale_wb   a Recall without ``owner`` and an Inv meeting a buffer that has
-                        served a FwdGetS, both answered without data (review case R2)
-agent_acks_first        InvAcks long before their Data or Grant, and long after the Data
-agent_full              every tracker busy with fills stalled, then every writeback
-                        buffer busy with PutAcks held
-agent_put_loses         a Put held at the L2 port while FwdGetM, FwdGetS and an owner
-                        Recall take its line
-agent_unexpected        stray Data, InvAck, PutAck and Grant, a class F type the agent
-                        never serves, a forward for a line the tile does not hold and an
-                        Inv that finds M, each reported and dropped
-agent_amo               AMOs with the line in M, E, S and I at the L2, behind a pending
-                        writeback, on extreme operands at both sizes, and every error
-                        outcome
-agent_readonce          FwdReadOnce served from the L2 in E and M and from a writeback
-                        buffer, the state kept for a later forward
-agent_err_same_cycle    error reports from several agent sources in the same cycle as an
-                        intake report, none of them lost
-agent_amo_random        3,000 random requests on 8 lines, a quarter of them AMOs, with 5%
-                        Data and AmoResult errors
-======================  ==================================================================
+================================  ==========================================================
+test                              what it adds
+================================  ==========================================================
+agent_random_1                    2,000 random requests on 12 lines
+agent_random_2                    3,000 random requests on 12 lines
+agent_hot_lines                   random traffic on 4 lines, with the other tiles' forwards,
+                                  Invs and Recalls started twice as often
+agent_many_lines                  40 lines and 40 requests open with slow fills, so every
+                                  tracker is busy
+agent_stalls                      long stalls on every channel, network delays up to 120
+                                  cycles, 10% Data errors and 10% AMOs
+agent_reset                       four resets in traffic, a request in the first cycle after
+                                  each
+agent_fwd_wb                      FwdGetS, FwdGetM, FwdReadOnce and an owner Recall served
+                                  from a writeback buffer after PutE and PutM, then the Put,
+                                  then a miss that must wait for the PutAck
+agent_upgrade_inv                 Inv and Recall meeting an Upgrade that is at home and one
+                                  still in the agent, which must leave as GetM, and an
+                                  Upgrade that gets Grant
+agent_recall_stale_wb             a Recall without ``owner`` and an Inv meeting a buffer
+                                  that has served a FwdGetS, both answered without data
+                                  (review case R2)
+agent_acks_first                  InvAcks long before their Data or Grant, and long after
+                                  the Data
+agent_full                        every tracker busy with fills stalled, then every
+                                  writeback buffer busy with PutAcks held
+agent_put_loses                   a Put held at the L2 port while FwdGetM, FwdGetS and an
+                                  owner Recall take its line
+agent_unexpected                  stray Data, InvAck, PutAck and Grant, a class F type the
+                                  agent never serves, a forward for a line the tile does not
+                                  hold and an Inv that finds M, each reported and dropped
+agent_amo                         AMOs with the line in M, E, S and I at the L2, behind a
+                                  pending writeback, on extreme operands at both sizes, and
+                                  every error outcome
+agent_readonce                    FwdReadOnce served from the L2 in E and M and from a
+                                  writeback buffer, the state kept for a later forward
+agent_err_same_cycle              error reports from several agent sources in the same cycle
+                                  as an intake report, none of them lost
+agent_amo_random                  3,000 random requests on 8 lines, a quarter of them AMOs,
+                                  with 5% Data and AmoResult errors
+agent_inv_to_acked_wb             an Inv reaching a writeback buffer after PutE and after
+                                  PutM, once home has taken the Put and while its PutAck is
+                                  held in the network, answered with InvAck before the
+                                  PutAck frees the buffer. It fails unless the Inv was taken
+                                  with the PutAck in flight.
+agent_inv_keeps_upgrade_copy      an Inv reaching an S line whose Upgrade waits at home
+                                  takes the L2 copy, and the Upgrade ends with FILL_M. It
+                                  fails unless the Inv probed the S copy while the Upgrade
+                                  was outstanding.
+agent_upgrade_after_silent_evict  an Upgrade from a tile named by a pointer, held at home
+                                  for 200 cycles and answered with Grant, ends in M with the
+                                  line the L2 kept in S
+================================  ==========================================================
 
 The AMO datapath runs against the testbench's own AMO model (``tb_amo``,
 full build).
@@ -593,63 +611,99 @@ The home slice runs against agent, bridge and I/O port models
 (``tb_home`` at 64 sets, ``tb_home_small`` at 4 and ``tb_home_full`` at
 512). Random tests spread their lines over a few sets of the directory.
 
-======================  ==================================================================
-test                    what it adds
-======================  ==================================================================
-home_txn                every row of the transaction table, and sharer pointers turning
-                        coarse
-home_races              PutM against FwdGetM, PutE against FwdGetS, an Upgrade meeting an
-                        Inv, two Upgrades, and every request on one line at once
-home_victims            a full set recalled with owned, shared and coarse victims, and a
-                        victim whose sharer has an Upgrade in flight
-home_victim_b2b         a GetM right behind the miss that takes its line as the victim
-home_trackers           48 requests on one line, then 40 lines of one set, so that the
-                        intake rule holds and every way is busy
-home_buffers            PutMs and CopyBacks against slow memory, so that every line buffer
-                        is bound
-home_latency            a hit and a miss at zero load, at most 5 cycles from the head at
-                        the input to the first message
-home_rate               the accepted rate with the requests spread over both banks, in one
-                        bank and in one set
-home_ecc                single-bit errors once, and a stuck read bit in a bank
-home_dbe                a double-bit error, then misses and a hit in that set
-home_reset              reset in traffic, and a request waiting through the init sweep
-home_stray              stray requests and responses, an Unblock from the wrong node and
-                        requests from the owner, logged and dropped
-home_random             4,000 random operations from 8 nodes on 24 lines
-home_random_small       4 sets, 40 lines in two of them and 12 nodes, so sets fill and
-                        victims are frequent
-home_random_dead        16 nodes with dead tiles in their coarse groups
-home_random_bp          ready at 30%, stalls and input gaps
-home_random_full        512 sets, 96 lines over 64 of them (full build)
-home_random_hot         4 sets, 48 lines in two of them, 16 nodes, ready at 50%
-home_random_coarse      24 nodes on 6 lines with dead tiles in their groups and up to 3
-                        requests open per node, so entries stay coarse
-home_amo                every AMO operation at both sizes on an uncached line, and AMOs on
-                        lines owned, shared, held by the requester and coarse with a dead
-                        tile (full build, as are all AMO and DMA tests below)
-home_amo_err            misaligned and unknown AMOs, memory read errors on an uncached and
-                        a shared line, and a memory write error
-home_amo_parallel       20 AMOs at once on lines in every state, at least 4 running together
-home_dma_read           ReadOnce from memory, from owners in E and M that keep the line,
-                        from an owner at the I/O port's node, from shared and coarse lines,
-                        and read errors
-home_dma_write          WriteLine to owned, shared, coarse and uncached lines, WritePartial
-                        with and without dirty owner data, and write errors
-home_dma_amo_buffers    partial DMA writes and AMOs while PutMs and CopyBacks against slow
-                        memory hold all eight line buffers
-home_dbe_dma            AMO and DMA misses beside a retired way, which end in errors without
-                        a memory access, and an AMO that hits in that set
-home_random_amo         random traffic with 15% AMOs and DMA requests
-home_random_amo_small   the same at 4 sets with 40 lines in two of them
-home_random_amo_bp      20% AMOs and DMA requests with heavy backpressure and dead tiles
-home_owner_ack          an owner that answers its Recall without data, so the AMO reads
-                        memory and the WritePartial is written with its mask
-home_amo_same_line      four tiles' AMOs on one line at once at their own offsets, on 12
-                        lines
-home_amo_revisit        AMO sequences that bring a line back to an earlier value, each read
-                        back
-======================  ==================================================================
+===========================  ===============================================================
+test                         what it adds
+===========================  ===============================================================
+home_txn                     every row of the transaction table, and sharer pointers turning
+                             coarse
+home_races                   PutM against FwdGetM, PutE against FwdGetS, an Upgrade meeting
+                             an Inv, two Upgrades, and every request on one line at once
+home_victims                 a full set recalled with owned, shared and coarse victims, and
+                             a victim whose sharer has an Upgrade in flight
+home_victim_b2b              a GetM right behind the miss that takes its line as the victim
+home_trackers                48 requests on one line, then 40 lines of one set, so that the
+                             intake rule holds and every way is busy
+home_buffers                 PutMs and CopyBacks against slow memory, so that every line
+                             buffer is bound
+home_latency                 a hit and a miss at zero load, at most 5 cycles from the head
+                             at the input to the first message
+home_rate                    the accepted rate with the requests spread over both banks, in
+                             one bank and in one set
+home_ecc                     single-bit errors once, and a stuck read bit in a bank
+home_dbe                     a double-bit error, then misses and a hit in that set
+home_reset                   reset in traffic, and a request waiting through the init sweep
+home_stray                   stray requests and responses, an Unblock from the wrong node
+                             and requests from the owner, logged and dropped
+home_random                  4,000 random operations from 8 nodes on 24 lines
+home_random_small            4 sets, 40 lines in two of them and 12 nodes, so sets fill and
+                             victims are frequent
+home_random_dead             16 nodes with dead tiles in their coarse groups
+home_random_bp               ready at 30%, stalls and input gaps
+home_random_full             512 sets, 96 lines over 64 of them (full build)
+home_random_hot              4 sets, 48 lines in two of them, 16 nodes, ready at 50%
+home_random_coarse           24 nodes on 6 lines with dead tiles in their groups and up to 3
+                             requests open per node, so entries stay coarse
+home_amo                     every AMO operation at both sizes on an uncached line, and AMOs
+                             on lines owned, shared, held by the requester and coarse with a
+                             dead tile (full build, as are all AMO and DMA tests below)
+home_amo_err                 misaligned and unknown AMOs, memory read errors on an uncached
+                             and a shared line, and a memory write error
+home_amo_parallel            20 AMOs at once on lines in every state, at least 4 running
+                             together
+home_dma_read                ReadOnce from memory, from owners in E and M that keep the
+                             line, from an owner at the I/O port's node, from shared and
+                             coarse lines, and read errors
+home_dma_write               WriteLine to owned, shared, coarse and uncached lines,
+                             WritePartial with and without dirty owner data, and write
+                             errors
+home_dma_amo_buffers         partial DMA writes and AMOs while PutMs and CopyBacks against
+                             slow memory hold all eight line buffers
+home_dbe_dma                 AMO and DMA misses beside a retired way, which end in errors
+                             without a memory access, and an AMO that hits in that set
+home_random_amo              random traffic with 15% AMOs and DMA requests
+home_random_amo_small        the same at 4 sets with 40 lines in two of them
+home_random_amo_bp           20% AMOs and DMA requests with heavy backpressure and dead
+                             tiles
+home_owner_ack               an owner that answers its Recall without data, so the AMO reads
+                             memory and the WritePartial is written with its mask
+home_amo_same_line           four tiles' AMOs on one line at once at their own offsets, on
+                             12 lines
+home_amo_revisit             AMO sequences that bring a line back to an earlier value, each
+                             read back
+home_pute_waits_memack       PutE from the owner on four lines, each answered with one
+                             PutAck and no MemWrite, its tracker free at once
+home_copyback_unwaited       FwdGetS to a clean and to a dirty owner with the CopyBack held
+                             400 cycles, so the line stays busy past the Unblock until the
+                             CopyBack is in and memory is current
+home_dead_tile_ack           GetM on a coarse entry whose group holds dead node 3, with six
+                             Invs counted and none sent to the dead node
+home_coarse_upgrade_grant    an Upgrade held while another sharer's Upgrade invalidates its
+                             copy and five GetS make the entry coarse with its group set,
+                             then answered with Data and never Grant
+home_put_miss_allocates      a PutE held while a miss makes its line the victim and recalls
+                             it from the writeback buffer, then answered as a stale Put, and
+                             the new line keeps its entry
+home_held_row_replay         a stuck read bit in bank 1 under 12 requests, each fixed at
+                             most once and replayed from the held row
+home_amo_dirty_owner         AMOs on lines owned in M after a store, with the owner
+                             recalled, no memory read, and the result and memory taken from
+                             the owner's data (full build)
+home_partial_dirty_owner     WritePartial on lines owned in M after a store, with the dirty
+                             RecallData merged under the mask and written as a full line
+                             (full build)
+home_match_retiring_tracker  random traffic at 4 sets with the tracker watch (no two busy
+                             trackers on one line, no intake with fewer than two trackers
+                             free, no request asleep behind a tracker that retired as it
+                             matched). It fails unless a request matched a retiring tracker.
+home_match_self_reuse        the same, and it fails unless a retiring tracker that was
+                             matched lay below the lowest free one, so that counting it free
+                             would have reused it
+home_victim_same_cycle       the same, and it fails unless a request met a victim tracker
+                             allocated in its cycle 1 and another met one in its cycle 2 or
+                             3
+home_intake_one_free         the same at 1 set and 32 nodes, and it fails unless a request
+                             waited with one tracker free and a victim took the last one
+===========================  ===============================================================
 
 The I/O port runs between a random AXI master and a model of the homes
 (``tb_iop``, full build).
