@@ -563,7 +563,7 @@ task automatic case_inv_to_acked_wb();
     h_others[idx] = 2;
     h_coarse[idx] = 1'b1;
     wait_other(idx, TX_GETM);
-    check(inv_meets_acked_wb[idx] != 0, "Inv did not reach the agent while its PutAck was in flight");
+    check(inv_meets_acked_wb[idx] != 0, "Inv not taken while the PutAck was in flight");
     check(h_last_answer[idx] == MSG_INVACK, "Inv to a writeback buffer not answered with InvAck");
 
     // The buffer still retires on its PutAck, and the line can be missed again

@@ -36,7 +36,9 @@ always @(posedge clk) begin
 
     if (u_dut.u_trk.i_new_valid) begin
       if (u_dut.u_trk.avail < 2) fail("request taken with fewer than two trackers free");
-      if (u_dut.u_trk.cam_hit[u_dut.u_trk.low_free]) fail("request allocated the tracker it matched");
+      if (u_dut.u_trk.cam_hit[u_dut.u_trk.low_free]) begin
+        fail("request allocated the tracker it matched");
+      end
       if ((u_dut.u_trk.cam_hit & u_dut.u_trk.retire) != 0) begin
         cv_match_retire++;
         replay_due = 1'b1;
@@ -258,7 +260,9 @@ task automatic test_held_row_replay();
     fixes0 = ev_fix;
     op(cz_node_t'((l + 3) % 8), l, MSG_GETS);
     wait_quiet(2000);
-    if (ev_fix - fixes0 > 1) fail($sformatf("request to %h fixed %0d times", lines[l], ev_fix - fixes0));
+    if (ev_fix - fixes0 > 1) begin
+      fail($sformatf("request to %h fixed %0d times", lines[l], ev_fix - fixes0));
+    end
   end
   release u_dut.u_pipe.u_dir.g_bank[1].u_ram.o_rdata[5];
   if (ev_fix - fixes_all < 4) fail("stuck bit made too few fix replays");
@@ -318,14 +322,21 @@ task automatic test_pipe_race(input string name);
   pipe_checks = 1'b1;
   test_random();
   pipe_checks = 1'b0;
-  $display("COVER match_retire %0d match_retire_low %0d new_behind_victim %0d pipe_victim_match %0d one_free_wait %0d one_free_victim %0d",
-           cv_match_retire, cv_match_retire_low, cv_new_behind_victim, cv_pipe_victim_match,
-           cv_one_free_wait, cv_one_free_victim);
+  $display("COVER match_retire %0d match_retire_low %0d new_behind_victim %0d", cv_match_retire,
+           cv_match_retire_low, cv_new_behind_victim);
+  $display("COVER pipe_victim_match %0d one_free_wait %0d one_free_victim %0d",
+           cv_pipe_victim_match, cv_one_free_wait, cv_one_free_victim);
   case (name)
-    "match_retiring_tracker": if (cv_match_retire == 0) fail("no request matched a retiring tracker");
-    "match_self_reuse": if (cv_match_retire_low == 0) fail("no matched retiring tracker below the lowest free one");
+    "match_retiring_tracker": begin
+      if (cv_match_retire == 0) fail("no request matched a retiring tracker");
+    end
+    "match_self_reuse": begin
+      if (cv_match_retire_low == 0) fail("no matched retiring tracker below the lowest free one");
+    end
     "victim_same_cycle": begin
-      if (cv_new_behind_victim == 0) fail("no request met a victim tracker allocated in its cycle 1");
+      if (cv_new_behind_victim == 0) begin
+        fail("no request met a victim tracker allocated in its cycle 1");
+      end
       if (cv_pipe_victim_match == 0) fail("no request in cycles 2 and 3 met a fresh victim");
     end
     default: begin
