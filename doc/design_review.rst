@@ -62,9 +62,9 @@ Where the covering test does not exist yet, or fails, the row says so.
      - The busy check sees every older request's effects, including a
        victim chosen while the younger one was in the pipeline, and the
        younger request sleeps behind the victim's tracker.
-     - ``home_victim_b2b``, and the home pipeline model in ``make model``
-       (the case is its counterexample ``victim_same_cycle`` in "Coherence
-       protocol").
+     - ``home_victim_b2b`` and ``home_victim_same_cycle``, and the home
+       pipeline model in ``make model`` (the case is one of its
+       counterexamples in "Coherence protocol").
    * - 5
      - Reset leaves the reach table empty, so an L2 request in the first
        cycle is dropped as unreachable. A firmware wave does the same to
@@ -207,6 +207,6 @@ Where the covering test does not exist yet, or fails, the row says so.
      - medium
      - The replay uses the corrected row held in a register, not a new RAM
        read.
-     - ``home_ecc`` (single error and stuck bit), and the home pipeline
-       model in ``make model`` (the case is its counterexample
-       ``held_row_replay`` in "Coherence protocol").
+     - ``home_ecc`` (single error and stuck bit), ``home_held_row_replay``,
+       and the home pipeline model in ``make model`` (the case is one of
+       its counterexamples in "Coherence protocol").
