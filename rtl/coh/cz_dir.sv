@@ -5,7 +5,9 @@
 // at once, and the array takes no access until it ends.
 module cz_dir #(
     parameter int unsigned DIR_SETS = 512,
-    parameter int unsigned ROW_W = 1088
+    parameter int unsigned ROW_W = 1088,
+    // Proofs that start from a chosen directory leave the sweep out
+    parameter bit INIT_SWEEP = 1'b1
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -36,7 +38,7 @@ module cz_dir #(
   // Init sweep
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_r <= 1'b1;
+      sweep_r <= INIT_SWEEP;
       sweep_addr_r <= '0;
     end else if (sweep_r) begin
       sweep_addr_r <= sweep_addr_r + 1'b1;

@@ -14,7 +14,10 @@ module cz_home
     parameter int unsigned DIR_SETS = 512,
     // verilator lint_on VARHIDDEN
     // Pointers before an entry turns coarse, fewer only in proofs
-    parameter int unsigned SHARER_PTRS = DIR_PTRS
+    parameter int unsigned SHARER_PTRS = DIR_PTRS,
+    // Directory cleared after reset, off only in proofs that choose its
+    // starting contents
+    parameter bit INIT_SWEEP = 1'b1
 ) (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -324,7 +327,8 @@ module cz_home
   cz_home_pipe #(
       .K          (K),
       .DIR_SETS   (DIR_SETS),
-      .SHARER_PTRS(SHARER_PTRS)
+      .SHARER_PTRS(SHARER_PTRS),
+      .INIT_SWEEP (INIT_SWEEP)
   ) u_pipe (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),

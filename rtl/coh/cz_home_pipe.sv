@@ -13,7 +13,8 @@ module cz_home_pipe
     // verilator lint_off VARHIDDEN
     parameter int unsigned DIR_SETS = 512,
     // verilator lint_on VARHIDDEN
-    parameter int unsigned SHARER_PTRS = DIR_PTRS
+    parameter int unsigned SHARER_PTRS = DIR_PTRS,
+    parameter bit INIT_SWEEP = 1'b1
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -122,8 +123,9 @@ module cz_home_pipe
   assign issue_read = i_issue_valid && !replay;
 
   cz_dir #(
-      .DIR_SETS(DIR_SETS),
-      .ROW_W   (ROW_W)
+      .DIR_SETS  (DIR_SETS),
+      .ROW_W     (ROW_W),
+      .INIT_SWEEP(INIT_SWEEP)
   ) u_dir (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
