@@ -1317,7 +1317,41 @@ and line, silent eviction from S, and AMOs from any state), and each
 response answers a message that the home sent, from the node that was
 asked, in any order and after any delay. An Unblock follows as many Invs as
 the requester was promised. The live mask is a free constant with both
-tiles live, and the stream ready inputs are free.
+tiles live. Nodes 2 and 3 belong to coarse group 0 with the tiles but lie
+outside the 2 by 2 mesh, and each of them may be live or dead. The stream
+ready inputs are free.
+
+A run from reset spends its first cycles on the init sweep and on filling
+the directory. In the 12 cycles that an earlier version of this proof
+reached, the home sent no forward and no Inv. The proof therefore starts
+from any directory that the entries' own rules allow, with the tiles in
+states that agree with it and no transaction in flight. The home has a
+parameter ``INIT_SWEEP``, which is 1 in the shipped design and 0 in the
+proof, so the array keeps what the proof puts in it. The environment
+chooses set 0 (row 0 of bank 0) in the cycle after reset, because in the
+reset cycle the row write register of pipeline cycle 6 has no value yet and
+may write the array. Each line is either absent or held in a way of its
+own, the other ways are invalid, and the tiles' states must fit the entry:
+
+=========  ========================  ==========================
+entry      first tile                other tile
+=========  ========================  ==========================
+absent     I                         I
+O          E or M                    I
+S1         S or I                    I
+S2         S or I                    S or I
+C          S or I                    S or I
+=========  ========================  ==========================
+
+The first tile is the one that pointer 0 names, and either tile for an
+absent or coarse entry. A tile in I that the entry still names has dropped
+its copy silently. Pointers past the ones in use are zero, as the home
+writes them, the check bits are those of the entry, and a coarse entry
+names group 0 alone. With two tiles and four pointers the home never makes
+a coarse entry itself. In the product a fifth sharer does, and the sharers
+may drop their copies later, which leaves an entry like this one. The
+start has no transaction in flight, no other line in set 0 and no retired
+way.
 
 =========================  =====================================================
 property                   statement
@@ -1329,34 +1363,76 @@ single writer              E or M is granted (by MemRead, Grant, Data or
 acknowledgement count      the Invs sent for a line never exceed the count
                            promised in its MemRead or Grant, they are equal at
                            the requester's Unblock, and every Inv belongs to a
-                           GetM or Upgrade in progress
-live targets               forwards, Invs and Recalls go to live tiles and never
-                           to the requester
+                           GetM or Upgrade in progress. The count is at most
+                           the live nodes of group 0 other than the requester.
+live targets               forwards, Invs and Recalls go to live nodes and never
+                           to the requester, forwards go to a tile, and Invs and
+                           Recalls stay inside group 0
 no error                   the home logs no unexpected message
 =========================  =====================================================
 
-With two tiles and four sharer pointers an entry never turns coarse. The
-home therefore has a parameter ``SHARER_PTRS``, the pointers in use before
-an entry turns coarse, which is ``DIR_PTRS`` (4) in the shipped design and
-1 in the proof's ``cover`` task. With one pointer, a GetS to an owned line
-makes the entry coarse instead of S2, so tile 1's GetS after tile 0's makes
-group 0 coarse, and tile 0's Upgrade then invalidates it. Nodes 2 and 3 of
-group 0 are outside the 2 by 2 mesh, and the live mask is free for them.
-The task covers four events, and passes only when all of them are reached:
+The bound on the count and the limits on the targets hold only for this
+small system, so ``cz_home_sva`` has no counterpart of them.
 
-========================  =====================================================
-cover                     event
-========================  =====================================================
-``c_owner_moves``         a FwdGetM hands a write permission to the other tile
-``c_inv_sent``            an Inv leaves the home
-``c_acks_settled``        a requester that was promised one acknowledgement
-                          sends its Unblock
-``c_coarse_dead``         a coarse entry whose group has a dead node is
-                          invalidated
-========================  =====================================================
+The properties are checked by bounded model checking from this start
+(abc bmc3). The home takes the requests of a line one at a time, so a
+grant and its Invs belong to one transaction, which runs from the request
+to the requester's Unblock, and from the free start that transaction can
+begin in the first cycle after reset whatever entry it finds. The cover
+traces give its length, counting cycle 0 as the reset cycle:
+
+* The earliest request is offered, and taken, in cycle 1.
+* A FwdGetM names a new writer in cycle 6 (``c_owner_moves``).
+* A GetM to a line that the other tile shares sends MemRead with one
+  acknowledgement and then the Inv, which leaves in cycle 8 at the
+  earliest, and the requester's Unblock is in cycle 9, where the count is
+  compared (``c_acks_settled``).
+* An Upgrade to a coarse line whose group is all live, which the home
+  treats like a GetM, sends MemRead in cycle 6 and its three Invs in
+  cycles 8 to 10, and the Unblock is in cycle 11 (``c_three_acks``).
+
+The environment offers a request in the cycle in which it chooses it, and
+an Unblock can follow the last Inv in the next cycle, so these are the
+shortest sequences that the home allows. A run of depth N checks every
+behaviour up to cycle N-1, so a slower sequence is checked only as far as
+it gets by then. The default task ``bmc`` runs to depth 10 (cycles 0 to
+9), which holds every grant of a first transaction on a line and the whole
+of a GetM or Upgrade with one Inv when nothing stalls it, including one
+from a coarse entry with a dead node. Task ``bmc_long`` runs to depth 12,
+which also holds the three-Inv sequence. It takes far longer than CI
+allows and is outside the default set, like ``cover_long``, which adds
+``c_three_acks`` to the covers (see Results). Neither depth holds two
+transactions on one line one after the other, such as a request that
+waits behind another and replays, or a Put that crosses a forward. Those
+races are checked in simulation only, by ``cz_home_sva`` in home_races and
+the random tests.
+
+The cover task runs to depth 10, is in the default set, and passes only
+when every cover is reached:
+
+========================  =====  ================================================
+cover                     cycle  event
+========================  =====  ================================================
+``c_coarse_dead``         5      a GetM or Upgrade invalidates a coarse entry
+                                 whose group has a dead node
+``c_owner_moves``         6      a FwdGetM hands a write permission to the other
+                                 tile
+``c_inv_sent``            8      an Inv leaves the home
+``c_acks_settled``        9      a requester that was promised one
+                                 acknowledgement sends its Unblock
+``c_coarse_settled``      9      the requester of ``c_coarse_dead`` sends its
+                                 Unblock
+``c_three_acks``          11     a requester that was promised three
+                                 acknowledgements sends its Unblock (only in
+                                 ``cover_long``)
+========================  =====  ================================================
+
+The cycle is the earliest one in which the cover can be reached, as the
+cover run found it.
 
 The home unit's tests home_random_dead and home_random_coarse reach the
-same cases in simulation, where ``cz_home_sva`` checks the counts.
+coarse and dead-node cases in simulation as well, where ``cz_home_sva``
+checks the counts.
 
 Reachability wave
 ~~~~~~~~~~~~~~~~~
@@ -1367,13 +1443,16 @@ Proof. Both of its tasks are in the default set.
 Results
 ~~~~~~~
 
-The figures below are from one ``make formal`` run (3 tasks at a time) on
-this session's machine while other jobs kept it at a load average of 40 to
-60 on eight cores, so the wall times are several times what a quiet
-machine needs. The processor time of each task, summed over its processes,
-is the closer guide to a quiet machine. The whole run took 996 s of wall time and 631 s of processor time, most of
-it in the home task, whose elaboration alone took over ten minutes of wall
-time.
+The router and reachability figures below are from one ``make formal`` run
+(3 tasks at a time) on this session's machine while other jobs kept it at a
+load average of 40 to 60 on eight cores, so the wall times are several
+times what a quiet machine needs. That run took 996 s of wall time and
+631 s of processor time. The home figures are from later runs of the home
+tasks alone (``FORMAL_JOBS=^home/ make formal``, two at a time, and the
+long tasks with ``sby -f home.sby TASK``), at a load average of 40 to 70. The processor time of each task, summed over its
+processes, is the closer guide to a quiet machine. With the machine nearly
+idle, the earlier home task (from reset, to depth 12) took 319 s of wall
+time, about 190 s of it in elaboration, which every home task repeats.
 
 .. list-table::
    :header-rows: 1
@@ -1392,9 +1471,14 @@ time.
      - smtbmc with Bitwuzla, induction of depth 1, proved
      - 574 s (166 s)
    * - ``home.sby`` bmc
-     - single writer, acknowledgement count, live targets, no error
-     - abc bmc3, depth 12 reached
-     - 991 s (344 s)
+     - single writer, acknowledgement count, live targets, no error, from the
+       free start
+     - abc bmc3, depth 10 reached
+     - 1408 s (817 s)
+   * - ``home.sby`` cover
+     - the five covers of the default run
+     - smtbmc with Bitwuzla, all reached by cycle 9
+     - 754 s (375 s)
    * - ``reach.sby`` prove
      - the reachability wave against path existence
      - smtbmc with Yices, induction of depth 8, proved
@@ -1426,33 +1510,31 @@ These tasks are outside the default set:
      - credits never overflow, no buffer overflow, node 27 of 8 by 8
      - abc pdr, proved in an earlier run
      - 41 min (6 min)
-   * - ``home.sby`` bmc, depth raised to 20
-     - single writer, acknowledgement count, live targets, no error
-     - abc bmc3, no failure to depth 14, stopped in depth 15
-     - 19 min
-   * - ``home.sby`` cover
-     - the four covers, one sharer pointer
-     - smtbmc with Bitwuzla, no cover reached by step 11, stopped
-     - 9 min
+   * - ``home.sby`` bmc_long
+     - as bmc, to depth 12
+     - abc bmc3, not yet run to its end
+     - 
+   * - ``home.sby`` cover_long
+     - the six covers
+     - smtbmc with Bitwuzla, all reached, ``c_three_acks`` in cycle 11
+     - 824 s (534 s)
 
-The home bmc task is the only bounded task of the default set, and its
-depth does not cover the sequences that its properties need. In the
-earliest failing trace of an earlier harness the first forward of a line
-left at cycle 17, so 12 cycles hold the first transaction of each line and
-its Puts, but no forward and no Inv, and the acknowledgement count is
-checked only where it is zero. An Inv needs three transactions on one line
-(a miss, a GetS that shares the line or turns the entry coarse, then a GetM
-or Upgrade), which lies well beyond cycle 17. The cover task aims there
-with one sharer pointer. It is the check that must pass before the home
-proof can claim the coarse and dead-tile cases, and until it does those
-cases are covered only in simulation, by home_random_dead and
-home_random_coarse. Both cover engines were stopped far short of it: Yices
-at step 13 after 7 minutes of solving and Bitwuzla at step 11 after 3.5
-minutes, with every step slower than the one before.
+The home tasks are the only bounded tasks of the default set. Depth 10
+holds a whole GetM or Upgrade with one Inv from the free start, up to the
+Unblock where the acknowledgement count is compared, and every grant of a
+first transaction on a line (see Home). The three-Inv sequence needs depth
+12, the depth of ``bmc_long``. Two transactions in a row on one line
+lie beyond both depths, and the start has no transaction in flight, so the
+races between requests on a line rest on simulation. Each further cycle
+costs several times the one before. In the default task the solver had
+cleared cycles 0 to 8 after 214 s of wall time and cycle 9 after 781 s,
+and elaboration took about 310 s of processor time before it, so ``bmc``
+is the longest task of the default set.
 
 The checkers ran in the simulator with ``make test TESTS='rtr|home'
 JOBS=2`` (49 tests, all passed, 174 s of wall time), after the home gained
-its pointer parameter.
+its pointer parameter, and again with ``make test TESTS=home JOBS=1`` (32
+tests, all passed) after it gained ``INIT_SWEEP``.
 
 Netlist simulation
 ------------------
