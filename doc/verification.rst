@@ -1444,7 +1444,7 @@ Results
 ~~~~~~~
 
 The router and reachability figures below are from one ``make formal`` run
-(3 tasks at a time) on this session's machine while other jobs kept it at a
+(3 tasks at a time) on a shared machine while other jobs kept it at a
 load average of 40 to 60 on eight cores, so the wall times are several
 times what a quiet machine needs. That run took 996 s of wall time and
 631 s of processor time. The home figures are from later runs of the home
@@ -1512,8 +1512,8 @@ These tasks are outside the default set:
      - 41 min (6 min)
    * - ``home.sby`` bmc_long
      - as bmc, to depth 12
-     - abc bmc3, not yet run to its end
-     - 
+     - abc bmc3, no failure to depth 11, stopped in depth 12
+     - 42 min (about 38 min)
    * - ``home.sby`` cover_long
      - the six covers
      - smtbmc with Bitwuzla, all reached, ``c_three_acks`` in cycle 11
@@ -1523,13 +1523,21 @@ The home tasks are the only bounded tasks of the default set. Depth 10
 holds a whole GetM or Upgrade with one Inv from the free start, up to the
 Unblock where the acknowledgement count is compared, and every grant of a
 first transaction on a line (see Home). The three-Inv sequence needs depth
-12, the depth of ``bmc_long``. Two transactions in a row on one line
-lie beyond both depths, and the start has no transaction in flight, so the
-races between requests on a line rest on simulation. Each further cycle
+12, the depth of ``bmc_long``, which was stopped after it had cleared
+depth 11, so the Invs of that sequence were checked against their count
+but the Unblock that closes it was not. Two transactions in a row on one
+line lie beyond both depths, and the start has no transaction in flight,
+so the races between requests on a line rest on simulation. Each further cycle
 costs several times the one before. In the default task the solver had
 cleared cycles 0 to 8 after 214 s of wall time and cycle 9 after 781 s,
 and elaboration took about 310 s of processor time before it, so ``bmc``
 is the longest task of the default set.
+
+A planted fault in a copy of the home, which left the requester in the
+acknowledgement count, made ``bmc`` fail ``a_ack_count`` in cycle 6 (408 s
+of wall time). Its trace starts from a coarse entry whose group has nodes 2
+and 3 dead, and tile 0's GetM promises two acknowledgements where only
+tile 1 can answer.
 
 The checkers ran in the simulator with ``make test TESTS='rtr|home'
 JOBS=2`` (49 tests, all passed, 174 s of wall time), after the home gained
