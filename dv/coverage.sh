@@ -5,49 +5,77 @@
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
-filter=${1:-.}
 out=${COVERAGE_OUT:-$root/build/coverage}
 jobs=${JOBS:-2}
 limit=${TEST_TIMEOUT:-1800}
-mkdir -p "$out"
-# A run of every test starts afresh. A run of some tests replaces only
-# their results, so that a test can be run again and merged with the rest.
-[ "$filter" = . ] && rm -f "$out"/*/*.result "$out"/*/*.dat "$out"/*/*.log
-
-# Tests left out, with the reason, one per line: NAME REASON
 skipped=$root/dv/coverage_skip.list
+mkdir -p "$out/models"
 
-# One Verilator model per build, top and file list. Verilator's line
-# coverage also places a point on each side of every if and case, which
-# verilator_coverage reports as branch coverage. The C++ is compiled without
-# optimization, which builds several times faster and is fast enough for
-# these tests. A model newer than every source and the options is used
-# again.
+# Options of every model. Verilator's line coverage also places a point on
+# each side of every if and case, which verilator_coverage reports as branch
+# coverage. The C++ is compiled without optimization, which builds several
+# times faster and is fast enough for these tests.
+options=(--main --exe --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style
+  --x-assign unique --x-initial unique +incdir+rtl/common)
+compile=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+
+# The testbench is not measured, so Verilator places no point in it. This
+# keeps its classes out of the coverage counters, and the RTL, which never
+# lies under dv/, is not touched.
+testbench_vlt=$out/testbench.vlt
+options+=("$testbench_vlt")
+
+defines_of() {
+  [ "$1" = min ] && echo +define+CZ_NO_AMO +define+CZ_NO_IOP +define+CZ_NO_FT
+}
+
+# Verilator's own library is compiled once and copied into each model,
+# because it takes longer than most small models do. The models' options
+# and so its flags are the same for all.
+build_runtime() {
+  local dir=$COVERAGE_RUNTIME
+  [ -e "$dir/obj/verilated.o" ] && return 0
+  rm -rf "$dir"
+  mkdir -p "$dir/obj"
+  printf '%s\n' 'module cz_cov_runtime;' '  initial #1 $finish;' 'endmodule' >"$dir/cz_cov_runtime.sv"
+  if ! { verilator "${options[@]}" --top-module cz_cov_runtime --Mdir "$dir/obj" -o ../Vcz_cov_runtime \
+      "$dir/cz_cov_runtime.sv" && make -C "$dir/obj" -f Vcz_cov_runtime.mk "${compile[@]}"; } >"$dir/build.log" 2>&1; then
+    rm -f "$dir/obj/verilated.o"
+    echo "Verilator's library was not built (log $dir/build.log)"
+  fi
+}
+
+# A model is named by a hash of its top, options and preprocessed source,
+# so a testbench whose source is the same in both builds is built once, and
+# a model is built again only when its source or options change. The
+# top-level models are split into more C++ files, which compile in parallel
+# under the jobs of this script.
 build_model() {
-  local build=$1 top=$2 filelist=$3 dir defines=()
-  dir=$out/$build/model_${top}_$(basename "$(dirname "$filelist")")
-  [ "$build" = min ] && defines=(+define+CZ_NO_AMO +define+CZ_NO_IOP +define+CZ_NO_FT)
-  mkdir -p "$dir"
-  if [ -x "$dir/V$top" ] && [ -z "$(find rtl dv -newer "$dir/V$top" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) -print -quit)" ]; then
-    echo "model $top of the $build build is up to date"
-  elif ! verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-      -f "$filelist" +incdir+rtl/common "${defines[@]}" \
-      --top-module "$top" --Mdir "$dir/obj" -o "../V$top" >"$dir/build.log" 2>&1; then
+  local key=$1 top=$2 filelist=$3 groups=$4 dir
+  shift 4
+  dir=$out/models/$key
+  rm -rf "$dir"
+  mkdir -p "$dir/obj"
+  # The library's objects are copied after Verilator has written the
+  # makefile, or make would take them as older than it
+  if ! { verilator "${options[@]}" --output-groups "$groups" -f "$filelist" "$@" \
+      --top-module "$top" --Mdir "$dir/obj" -o "../V$top" \
+      && { cp "$COVERAGE_RUNTIME"/obj/verilated*.[od] "$dir/obj/" 2>/dev/null || :; } \
+      && make -C "$dir/obj" -f "V$top.mk" "${compile[@]}"; } >"$dir/build.log" 2>&1; then
     rm -f "$dir/V$top"
-    echo "no model for $top in the $build build (log $dir/build.log)"
+    echo "no model for $top ($key, log $dir/build.log)"
   fi
 }
 
 # One test; a test passes as in the simulator flow, by exit 0 and TEST PASSED
 run_test() {
-  local build=$1 name=$2 top=$4 filelist=$5 seed=$6 dir extra=()
+  local build=$1 name=$2 top=$4 filelist=$5 seed=$6 key extra=()
   shift 6
-  dir=$out/$build/model_${top}_$(basename "$(dirname "$filelist")")
+  key=$(awk -v t="$top" -v f="$filelist" '$1 == t && $2 == f {print $3}' "$out/$build/models")
   for arg in "$@"; do
     [ "$arg" = +random_init ] && extra=(+verilator+rand+reset+2)
   done
-  if timeout "$limit" "$dir/V$top" +verilator+seed+"$seed" "${extra[@]}" "$@" \
+  if [ -n "$key" ] && timeout "$limit" "$out/models/$key/V$top" +verilator+seed+"$seed" "${extra[@]}" "$@" \
       +verilator+coverage+file+"$out/$build/$name.dat" >"$out/$build/$name.log" 2>&1 \
       && grep -q '^TEST PASSED' "$out/$build/$name.log"; then
     echo "PASS $name" >"$out/$build/$name.result"
@@ -55,9 +83,40 @@ run_test() {
     echo "FAIL $name" >"$out/$build/$name.result"
   fi
 }
-export -f build_model run_test
-export out limit
 
+# The steps run from a makefile that this script writes, which calls it
+# back with one of these
+TIMEFORMAT='%R %U %S'
+case "${1:-}" in
+  --runtime)
+    build_runtime
+    exit 0
+    ;;
+  --model)
+    rm -f "$out/models/$2.time"
+    if [ -x "$out/models/$2/V$3" ]; then
+      echo "model $3 ($2) is up to date"
+    else
+      { time build_model "${@:2}" 2>&1; } 2>"$out/models/$2.time"
+    fi
+    exit 0
+    ;;
+  --test)
+    { time run_test "${@:2}" 2>&1; } 2>"$out/$2/$3.time"
+    exit 0
+    ;;
+esac
+filter=${1:-.}
+printf '%s\n' '`verilator_config' 'coverage_off -file "dv/*"' >"$testbench_vlt"
+[ "$filter" = . ] && rm -f "$out"/*/*.result "$out"/*/*.dat "$out"/*/*.log "$out"/*/*.time
+start=$SECONDS
+
+# Processor time of this script's finished children, in seconds
+cpu_seconds() {
+  awk -v tick="$(getconf CLK_TCK)" '{printf "%.0f\n", ($16 + $17) / tick}' /proc/$$/stat
+}
+
+# Tests left out, with the reason, one per line: NAME REASON
 for build in full min; do
   mkdir -p "$out/$build"
   # SEEDS=N adds NAME.s1 to NAME.sN with the listed seed plus 1000 * i, as
@@ -69,19 +128,63 @@ for build in full min; do
      ($2 == "all" || $2 == b) && !($1 in left) {$1 = $1; print; name = $1; seed = $5
        for (i = 1; i <= seeds; i++) {$1 = name ".s" i; $5 = seed + 1000 * i; print}}' >"$out/$build/tests"
   awk '{print $1}' "$out/$build/tests" | while read -r name; do
-    rm -f "$out/$build/$name.result" "$out/$build/$name.dat" "$out/$build/$name.log"
+    rm -f "$out/$build/$name".{result,dat,log,time}
   done
 done
-# Models first, then every test on its own, the top-level testbenches first
-# in both steps because they take longest
+
+# Model of each testbench of each build, one line each: TOP FILELIST KEY
+option_key=$( (printf '%s\n' "${options[@]}" | grep -vxF "$testbench_vlt"; cat "$testbench_vlt") | sha1sum | cut -c1-16)
 for build in full min; do
-  awk -v b="$build" '{print b, $3, $4}' "$out/$build/tests" | sort -u
-done | awk '{print ($2 ~ /^tb_top/ ? 0 : 1), $0}' | sort -s -k1,1n | cut -d' ' -f2- \
-  | xargs -r -P "$jobs" -L 1 bash -c 'build_model "$@"' _
+  awk '{print $4}' "$out/$build/tests" | sort -u | while read -r filelist; do
+    source_key=$(verilator -E -f "$filelist" +incdir+rtl/common $(defines_of "$build") 2>&1 | sha1sum | cut -c1-16)
+    awk -v f="$filelist" '$4 == f {print $3}' "$out/$build/tests" | sort -u | while read -r top; do
+      echo "$top $filelist $(echo "$top $filelist $option_key $source_key" | sha1sum | cut -c1-16) $build"
+    done
+  done >"$out/$build/models"
+done
+export COVERAGE_RUNTIME=$out/models/runtime_$option_key
+
+# Every model and test is a target of one makefile, so that the tests of a
+# model start as soon as it is built and the jobs never exceed JOBS. The
+# compilers of a model take their jobs from make (the + below). The
+# top-level testbenches come first, because their models and tests take
+# longest.
+self=$root/dv/coverage.sh
+{
+  echo "all:"
+  echo "runtime:"
+  echo "	@$self --runtime"
+  cat "$out"/full/models "$out"/min/models | awk '!seen[$3]++' | awk '{print ($1 ~ /^tb_top/ ? 0 : 1), $0}' \
+    | sort -s -k1,1n | cut -d' ' -f2- | while read -r top filelist key build; do
+    groups=1
+    [[ $top == tb_top* ]] && groups=8
+    echo "model.$key: runtime"
+    echo "	+@$self --model $key $top $filelist $groups $(defines_of "$build")"
+  done
+  for build in full min; do
+    awk '{print ($3 ~ /^tb_top/ ? 0 : 1), $0}' "$out/$build/tests" | sort -s -k1,1n | cut -d' ' -f2- \
+      | while read -r line; do
+        read -r name _ top filelist _ <<<"$line"
+        key=$(awk -v t="$top" -v f="$filelist" '$1 == t && $2 == f {print $3}' "$out/$build/models")
+        echo "all: test.$build.$name"
+        echo "test.$build.$name: model.$key"
+        echo "	@$self --test $build ${line//\$/\$\$}"
+      done
+  done
+} >"$out/steps.mk"
+rm -f "$out"/models/*.time
+cpu_start=$(cpu_seconds)
+make -k -j "$jobs" -f "$out/steps.mk" all >"$out/steps.log" 2>&1
+grep -E "^(no model|Verilator's library)" "$out/steps.log"
+steps_cpu=$(($(cpu_seconds) - cpu_start))
+steps_wall=$((SECONDS - start))
+
+# A test whose model was not built fails
 for build in full min; do
-  awk -v b="$build" '{print b, $0}' "$out/$build/tests"
-done | awk '{print ($4 ~ /^tb_top/ ? 0 : 1), $0}' | sort -s -k1,1n | cut -d' ' -f2- \
-  | xargs -r -P "$jobs" -L 1 bash -c 'run_test "$@"' _
+  awk '{print $1}' "$out/$build/tests" | while read -r name; do
+    [ -e "$out/$build/$name.result" ] || echo "FAIL $name" >"$out/$build/$name.result"
+  done
+done
 
 # Tally of the runs. As in the simulator flow, a failure of a test named in
 # dv/known_issues.list is shown but not counted.
@@ -119,6 +222,8 @@ unit_of() {
     -e 's#^rtl/coh/cz_dir.*#home#' -e 's#^rtl/[a-z]+/cz_([a-z]+)[_.].*#\1#'
 }
 below=0
+merge_start=$SECONDS
+cpu_start=$(cpu_seconds)
 for build in full min; do
   dir=$out/$build
   rm -rf "$dir/points"
@@ -170,6 +275,14 @@ for build in full min; do
     fi
   done
 done
+
+# Time of each step. The models and tests run side by side, so their
+# processor times are summed from each one's own and the wall time is that
+# of both.
+echo "time: models and tests $steps_wall s wall, $steps_cpu s processor"
+echo "time: models $(cat "$out"/models/*.time 2>/dev/null | awk '{cpu += $2 + $3; n++} END {printf "%d built, %.0f s processor", n, cpu}')"
+echo "time: tests $(for build in full min; do awk -v d="$out/$build" '{print d "/" $1 ".time"}' "$out/$build/tests"; done | xargs cat 2>/dev/null | awk '{cpu += $2 + $3; n++} END {printf "%d run, %.0f s processor", n, cpu}')"
+echo "time: merge $((SECONDS - merge_start)) s wall, $(($(cpu_seconds) - cpu_start)) s processor"
 
 # Cover points, unless the caller reads them after the simulator's tests
 points=0
