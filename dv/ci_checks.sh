@@ -1,8 +1,7 @@
 #!/usr/bin/env bash
-# CI: lint, structural check and tests of both builds, proofs and mutants,
-# with one closing tally. Every check counts, and a check that cannot run is
-# a failure. Coverage and the cover points are not run here yet, because a
-# whole coverage run of both builds takes about an hour on eight cores.
+# CI: lint, structural check and tests of both builds, proofs, mutants,
+# coverage and cover points, with one closing tally. Every check counts, and
+# a check that cannot run is a failure.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -60,16 +59,23 @@ add_tally() {
   fi
 }
 
-# Cores: the proofs run one job at a time with up to three solvers, and
-# the tests of the two builds share the rest. The 8 by 8 simulations take
-# up to 2 GB each and a proof about 1 GB.
+# Cores: the proofs run one job at a time with up to three solvers for
+# their first ten minutes, and the lints take one. Coverage and the tests
+# of the two builds share the rest from the start, half each. The 8 by 8
+# simulations take up to 2 GB each, a top-level Verilator model about 2 GB
+# to build and a proof about 1 GB.
 cores=$(nproc)
-test_jobs=$((cores > 4 ? cores - 2 : 2))
+coverage_jobs=$((cores > 4 ? cores / 2 : 2))
+test_jobs=$((cores > 4 ? cores / 2 : 2))
 background=()
 
-# Longest first: the proofs, then the lints and structural checks, which
-# take a minute or two each. The proofs get 25 minutes, and a proof still
-# running then fails.
+# Longest first: coverage, whose top-level models take longest to build,
+# the proofs, then the lints and structural checks, which take a minute or
+# two each. The proofs get 25 minutes, and a proof still running then
+# fails. The cover points are checked once the simulator's tests and
+# coverage are both done.
+check coverage env JOBS=$coverage_jobs COVER_POINTS=0 make coverage &
+coverage=$!
 check formal timeout "${FORMAL_LIMIT:-1500}" make formal &
 background+=($!)
 {
@@ -106,8 +112,17 @@ grep -E 'surviv|no test|gone|does not build' "$out/mutants.log" | head -n 20
 add_tally mutants "$out/mutants.log" mutants
 echo "mutants done after $((SECONDS - start)) s"
 
+# Coverage counts one per test, as the tests do, and once more for its
+# figures, which fail under the threshold
+wait "$coverage"
+grep -E '^(FAILED|known issue|FAIL|no model|time):' "$out/coverage.log"
+add_tally coverage_tests "$out/coverage.log" coverage
+echo "coverage done after $((SECONDS - start)) s"
+check cover_points dv/cover_points.sh "${COVERAGE_OUT:-build/coverage}"
+grep -E '^(cover points|counted but)|NOT HIT' "$out/cover_points.log"
+
 wait "${background[@]}"
-for name in lint_full lint_min elab_full elab_min formal; do
+for name in lint_full lint_min elab_full elab_min formal coverage cover_points; do
   add_check "$name"
 done
 
