@@ -13,11 +13,14 @@ mkdir -p "$out/models"
 
 # Options of every model. Verilator's line coverage also places a point on
 # each side of every if and case, which verilator_coverage reports as branch
-# coverage. The C++ is compiled without optimization, which builds several
-# times faster and is fast enough for these tests.
+# coverage. The C++ is compiled without optimization, which builds about
+# twice as fast as -O1. A top-level model that runs many tests compiles its
+# per-cycle code with -O1 (MODEL_OPT below), because its tests then run
+# about three times faster.
 options=(--main --exe --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique +incdir+rtl/common)
-compile=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+compile=(OPT_FAST="${MODEL_OPT:--O0}" OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+optimized_tests=8
 
 # The testbench is not measured, so Verilator places no point in it. This
 # keeps its classes out of the coverage counters, and the RTL, which never
@@ -138,7 +141,9 @@ for build in full min; do
   awk '{print $4}' "$out/$build/tests" | sort -u | while read -r filelist; do
     source_key=$(verilator -E -f "$filelist" +incdir+rtl/common $(defines_of "$build") 2>&1 | sha1sum | cut -c1-16)
     awk -v f="$filelist" '$4 == f {print $3}' "$out/$build/tests" | sort -u | while read -r top; do
-      echo "$top $filelist $(echo "$top $filelist $option_key $source_key" | sha1sum | cut -c1-16) $build"
+      opt=-O0
+      [[ $top == tb_top* ]] && [ "$(awk -v t="$top" '$3 == t' "$out/$build/tests" | wc -l)" -ge "$optimized_tests" ] && opt=-O1
+      echo "$top $filelist $(echo "$top $filelist $option_key $source_key $opt" | sha1sum | cut -c1-16) $build $opt"
     done
   done >"$out/$build/models"
 done
@@ -155,11 +160,11 @@ self=$root/dv/coverage.sh
   echo "runtime:"
   echo "	@$self --runtime"
   cat "$out"/full/models "$out"/min/models | awk '!seen[$3]++' | awk '{print ($1 ~ /^tb_top/ ? 0 : 1), $0}' \
-    | sort -s -k1,1n | cut -d' ' -f2- | while read -r top filelist key build; do
+    | sort -s -k1,1n | cut -d' ' -f2- | while read -r top filelist key build opt; do
     groups=1
     [[ $top == tb_top* ]] && groups=8
     echo "model.$key: runtime"
-    echo "	+@$self --model $key $top $filelist $groups $(defines_of "$build")"
+    echo "	+@MODEL_OPT=$opt $self --model $key $top $filelist $groups $(defines_of "$build")"
   done
   for build in full min; do
     awk '{print ($3 ~ /^tb_top/ ? 0 : 1), $0}' "$out/$build/tests" | sort -s -k1,1n | cut -d' ' -f2- \
