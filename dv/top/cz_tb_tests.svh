@@ -1039,6 +1039,9 @@ class cz_tb_tests;
         end
       end
     end
+
+    // This test skips env.finish(), which prints the cover counts
+    rm.report();
   endtask
 
   // Races and victims, and the harvested dies

@@ -489,6 +489,9 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
     rm.restart();
     rm.touched.delete();
     env.dma.next_seq = 0;
+
+    // This test skips env.finish(), which prints the cover counts
+    rm.report();
   endtask
 
   // WRAP reads that start inside a line while an L2 writes new versions of
