@@ -115,7 +115,7 @@ echo "mutants done after $((SECONDS - start)) s"
 # Coverage counts one per test, as the tests do, and once more for its
 # figures, which fail under the threshold
 wait "$coverage"
-grep -E '^(FAILED|known issue|FAIL|no model|time):' "$out/coverage.log"
+grep -E '^(FAILED:|known issue:|FAIL |no model|time:)' "$out/coverage.log"
 add_tally coverage_tests "$out/coverage.log" coverage
 echo "coverage done after $((SECONDS - start)) s"
 check cover_points dv/cover_points.sh "${COVERAGE_OUT:-build/coverage}"
