@@ -445,18 +445,20 @@ The reference model counts named events at the ports and prints them as
 ``COVER name count`` at the end of each test. The testbenches have no SVA
 cover property and no covergroup, so these counts are the cover points.
 
-``make coverage`` reads the ``COVER`` lines of every passed test from both
-simulators: the simulator's logs of ``make test`` of each build
-(``build/full/test`` and ``build/min/test``) and Verilator's logs of its own
-coverage runs. It fails when a point of the table below was hit in
-neither. The first column is read by ``dv/cover_points.sh``, so every word
-in it must be an exact cover name. The report
-(``build/coverage/cover_points.txt``) gives each point's hits in each
-simulator and the first test that hit it, and it lists the names the model
-counted that the table leaves out. The 7 by 7 and 8 by 8 tests run in the
-simulator only, so their points (``paths_counted`` or ``dead_router_junk_seen``
-for example) are found in the simulator's logs. Run ``make test`` of both
-builds before ``make coverage``.
+``dv/cover_points.sh`` reads the ``COVER`` lines of every passed test from
+both simulators: the simulator's logs of ``make test`` of each build
+(``build/full/test`` and ``build/min/test``) and Verilator's logs of
+``make coverage`` (``build/coverage/full`` and ``build/coverage/min``). It
+fails when a point of the table below was hit in neither, when no passed
+test of either simulator printed a cover point, or when a word of the
+table's first column is not a cover name. CI runs it after both the
+simulator's tests and coverage. ``make coverage`` also runs it at the end,
+unless ``COVER_POINTS=0``. The report (``build/coverage/cover_points.txt``)
+gives each point's hits in each simulator and the first test that hit it,
+and it lists the names the model counted that the table leaves out. The 7
+by 7 and 8 by 8 tests run in the simulator only, so their points
+(``paths_counted`` or ``dead_router_junk_seen`` for example) are found in
+the simulator's logs alone.
 
 =========================================  ===============================================  ========================
 cover point                                event                                            required by
@@ -616,6 +618,22 @@ dead_router_junk_seen                      a dead router's links showed the forc
 Entries marked "check" are also asserted directly by the test, which
 expects that fill or probe at that step.
 
+In the runs behind the coverage figures below, 139 of the 140 points were
+hit: 70 in both simulators, 39 in the simulator only and 30 in Verilator
+only. The simulator ran only the tests that some point needs from it (the
+7 by 7 and 8 by 8 tests with points, the tests at K = 3 and the
+minimal build's DMA and AMO error tests), and Verilator did not run the
+tests at K = 3, so most points seen in one simulator only come from a test
+that the other did not run. ``race_probe_before_put_accepted`` was hit by
+no test. ``top_races_k2``, which the table names for it, passed in
+Verilator in both builds and in the simulator with seeds 3 (with and
+without ``+bp_all``), 1003 and 2003 (with ``+bp_all``), and in no run did
+tile 0 see a probe while it still held the evicted line. No stimulus
+for it has been added yet, so the cover-point check fails on it.
+``paths_counted`` and ``model_checked`` were never printed before, because
+their tests end without the environment's closing checks; both tests now
+print their counts.
+
 Coverage
 --------
 
@@ -630,6 +648,23 @@ one on each side of every ``if`` and ``case`` item, and
 coverage. Continuous assignments carry no points, so a condition written as
 ``?:`` in an ``assign`` is not measured.
 
+The script writes a makefile with one target per model and one per test,
+and runs it with ``JOBS`` jobs, so a test starts as soon as its model is
+built. The top-level models come first, because they take longest. A model
+is named by a hash of its top module, the Verilator options and the
+preprocessed source (``verilator -E``), so a testbench whose source is the
+same in both builds (the memory bridge and NI tests) is built once, and a
+model is built again only when its source or options change. The C++ is
+compiled without optimization, except the per-cycle code of a top-level
+model that runs at least eight tests, which is compiled with -O1. On the
+agent's model -O1 doubled the compile time and ran a test 3.5 times faster,
+and a top-level test takes about a minute. Verilator's own library is
+compiled once and copied into every model, because it took longer to
+compile than most unit models. The top-level models are split into eight
+C++ files, whose compilers take their jobs from the same makefile. At the
+end the script prints the wall and processor time of the models and tests
+and of the merge.
+
 A test passes as in the simulator flow, by exit status 0 and ``TEST
 PASSED``. Only the points of passed tests are merged. The failure of a test
 in the known-issues list is shown but not counted as a failure, and any
@@ -640,7 +675,8 @@ instance, so a router line run at K=2 and at K=4 would be two points. The
 script takes both out of the keys before merging, and a point counts as
 covered when any test of the build reaches it in any configuration. The
 report (``build/coverage/full/summary.txt`` and the same for ``min``) gives
-every RTL file, every unit and the whole RTL of the build. A unit is the
+every RTL file, every unit and the whole RTL of the build, and the
+annotated sources are in ``build/coverage/full/annotated``. A unit is the
 set of files of one block: ``cz_agent*`` (agent), ``cz_amo`` (amo),
 ``cz_home*`` and ``cz_dir*`` (home), ``cz_mem`` (mem), ``cz_ni*`` (ni),
 ``cz_reach`` (reach), ``cz_rtr*`` and ``cz_route`` (rtr), ``rtl/io`` (iop),
@@ -652,14 +688,18 @@ lines or below 90% of branches.
 Exclusions
 ~~~~~~~~~~
 
-No coverage pragma is used and no RTL file or line is filtered. The
-following are left out of the figures, each with its reason in the place
-where it is made.
+No coverage pragma is placed in the RTL and no RTL file or line is
+filtered. The following are left out of the figures, each with its reason
+in the place where it is made.
 
 ==============================  ==================================================================
 left out                        reason
 ==============================  ==================================================================
 points outside ``rtl/``         testbench code is not measured (``dv/coverage.sh``)
+every file under ``dv/``        the same reason. Verilator places no point in the testbench
+                                (``coverage_off -file "dv/*"`` in a configuration file that
+                                ``dv/coverage.sh`` writes), which makes the top-level models'
+                                C++ about 5% smaller. No RTL file lies under ``dv/``
 points of a failed test         a failed run says nothing about what the design did right
                                 (``dv/coverage.sh``)
 the 7 by 7 and 8 by 8 tests     Verilator needs more than 3 GB and many minutes to build a mesh of
@@ -671,215 +711,103 @@ the 7 by 7 and 8 by 8 tests     Verilator needs more than 3 GB and many minutes 
 Figures
 ~~~~~~~
 
-The figures below come from an earlier form of ``make coverage``, which
-merged the tests of both builds into one figure, counted the points of
-failed tests and had no threshold. It ran on the full build, before the I/O
-port (``rtl/io``) was added, so the I/O port is not in them. All 135 tests of
-the full build outside the skip list ran. 123 passed, 11 failed that were
-in the known-issues list at that time (the top-level AMO and DMA tests and
-``top_dr1_k3``), and one failed that passes in the simulator:
-``home_amo_parallel`` (seed 63) reports in Verilator that node 20 filled
-line version 1 where the last store was version 3. Its points are
-counted. The testbench was at fault, as "Seed sweep" explains. The build
-without options (``BUILD=min``) was started after the I/O port arrived
-and was stopped before it finished, so none of its tests are in these
-figures.
+No whole ``make coverage`` of both builds has finished yet. The figures
+below come from its steps run in parts on a shared machine, and they leave
+out the tests of ``tb_top_k3``, ``tb_top_k2_d64`` and ``tb_top_k3_d64`` in
+both builds (24 tests), whose models were not built in the time. Every
+unit test of both builds ran (124 in the full build, 78 in the minimal
+build), and the tests of ``tb_top`` (27 and 16). All 245 passed in
+Verilator. The merge and report are those of ``make coverage``, which
+reads the results of earlier runs when it is given a pattern that selects
+no test.
 
 .. list-table::
    :header-rows: 1
 
-   * - file
-     - line points
-     - branch points
-   * - ``coh/cz_agent.sv``
-     - 80.0% (4/5)
-     - 100.0% (6/6)
-   * - ``coh/cz_agent_fill.sv``
-     - 100.0% (8/8)
-     - 100.0% (10/10)
-   * - ``coh/cz_agent_mshr.sv``
-     - 100.0% (41/41)
-     - 100.0% (50/50)
-   * - ``coh/cz_agent_probe.sv``
-     - 100.0% (32/32)
-     - 97.9% (47/48)
-   * - ``coh/cz_agent_rx.sv``
-     - 100.0% (5/5)
-     - 100.0% (12/12)
-   * - ``coh/cz_agent_tx.sv``
-     - 100.0% (3/3)
-     - 100.0% (8/8)
-   * - ``coh/cz_agent_wb.sv``
-     - 100.0% (15/15)
+   * - unit
+     - full build, lines
+     - full build, branches
+     - minimal build, lines
+     - minimal build, branches
+   * - agent
+     - 99.1% (105/106)
+     - 100.0% (164/164)
+     - 99.0% (101/102)
+     - 100.0% (160/160)
+   * - amo
+     - 100.0% (20/20)
      - 100.0% (30/30)
-   * - ``coh/cz_amo.sv``
-     - 100.0% (23/23)
-     - 100.0% (28/28)
-   * - ``coh/cz_dir.sv``
-     - 100.0% (4/4)
-     - 100.0% (12/12)
-   * - ``coh/cz_dir_ecc_chk.sv``
      - --
-     - 100.0% (2/2)
-   * - ``coh/cz_dir_ecc_enc.sv``
-     - 40.0% (2/5)
      - --
-   * - ``coh/cz_dir_ecc_fix.sv``
-     - 100.0% (3/3)
+   * - common
+     - 65.0% (13/20)
+     - 94.1% (32/34)
+     - 65.0% (13/20)
+     - 94.1% (32/34)
+   * - home
+     - 96.7% (174/180)
+     - 98.4% (313/318)
+     - 92.0% (162/176)
+     - 86.1% (267/310)
+   * - iop
+     - 100.0% (92/92)
+     - 100.0% (156/156)
      - --
-   * - ``coh/cz_dir_match.sv``
-     - 100.0% (9/9)
-     - 100.0% (2/2)
-   * - ``coh/cz_dir_victim.sv``
      - --
-     - 100.0% (2/2)
-   * - ``coh/cz_home.sv``
-     - 100.0% (19/19)
-     - 96.9% (31/32)
-   * - ``coh/cz_home_action.sv``
-     - 100.0% (32/32)
-     - 100.0% (30/30)
-   * - ``coh/cz_home_amo.sv``
-     - 100.0% (4/4)
+   * - mem
+     - 95.9% (47/49)
+     - 100.0% (66/66)
+     - 95.9% (47/49)
+     - 97.0% (64/66)
+   * - ni
+     - 100.0% (35/35)
+     - 100.0% (52/52)
+     - 100.0% (35/35)
+     - 100.0% (52/52)
+   * - ram
      - 100.0% (8/8)
-   * - ``coh/cz_home_lbuf.sv``
-     - 100.0% (7/7)
-     - 100.0% (36/36)
-   * - ``coh/cz_home_pipe.sv``
-     - 100.0% (23/23)
-     - 100.0% (46/46)
-   * - ``coh/cz_home_resp.sv``
-     - 100.0% (8/8)
-     - 100.0% (2/2)
-   * - ``coh/cz_home_seq.sv``
-     - 100.0% (8/8)
-     - 100.0% (12/12)
-   * - ``coh/cz_home_trk.sv``
-     - 100.0% (32/32)
-     - 96.3% (104/108)
-   * - ``coh/cz_home_tx.sv``
-     - 95.5% (21/22)
-     - 100.0% (24/24)
-   * - ``coh/cz_mem.sv``
-     - 97.8% (45/46)
-     - 100.0% (62/62)
-   * - ``common/cz_fifo.sv``
-     - 100.0% (2/2)
-     - 100.0% (12/12)
-   * - ``common/cz_ram_1r1w.sv``
-     - 100.0% (2/2)
-     - 100.0% (4/4)
-   * - ``common/cz_ram_sp.sv``
-     - 100.0% (1/1)
-     - 100.0% (4/4)
-   * - ``common/cz_rr_arb.sv``
-     - 100.0% (4/4)
-     - 100.0% (10/10)
-   * - ``net/cz_ni.sv``
-     - 100.0% (4/4)
-     - 100.0% (6/6)
-   * - ``net/cz_ni_rx.sv``
-     - 100.0% (7/7)
-     - 100.0% (12/12)
-   * - ``net/cz_ni_src.sv``
-     - 100.0% (10/10)
-     - 100.0% (14/14)
-   * - ``net/cz_ni_tx.sv``
-     - 100.0% (10/10)
      - 100.0% (16/16)
-   * - ``net/cz_reach.sv``
+     - 100.0% (8/8)
+     - 100.0% (16/16)
+   * - reach
      - 80.0% (8/10)
      - 100.0% (10/10)
-   * - ``net/cz_route.sv``
-     - 100.0% (5/5)
-     - 100.0% (18/18)
-   * - ``net/cz_rtr.sv``
-     - 100.0% (16/16)
-     - 94.4% (17/18)
-   * - ``net/cz_rtr_input.sv``
-     - 100.0% (14/14)
-     - 100.0% (24/24)
-   * - ``net/cz_rtr_output.sv``
-     - 100.0% (5/5)
-     - 100.0% (10/10)
-   * - ``net/cz_rtr_salloc.sv``
-     - 100.0% (6/6)
-     - 100.0% (6/6)
-   * - ``net/cz_rtr_valloc.sv``
-     - 100.0% (5/5)
-     - 100.0% (2/2)
-   * - ``top/cz_axi_decerr.sv``
-     - 100.0% (8/8)
-     - 91.7% (11/12)
-   * - ``top/cz_cfg_rx.sv``
-     - 95.5% (21/22)
-     - 100.0% (22/22)
-   * - ``top/cz_csr.sv``
-     - 98.5% (65/66)
-     - 100.0% (48/48)
-   * - ``top/cz_fabric.sv``
-     - 0.0% (0/2)
-     - 0.0% (0/2)
-   * - ``top/cz_tile.sv``
-     - 100.0% (2/2)
      - --
+     - --
+   * - rtr
+     - 100.0% (51/51)
+     - 98.7% (77/78)
+     - 98.0% (50/51)
+     - 94.4% (68/72)
+   * - top
+     - 95.7% (88/92)
+     - 97.2% (70/72)
+     - 96.0% (96/100)
+     - 96.4% (81/84)
    * - all RTL
-     - 97.8% (543/555)
-     - 98.8% (810/820)
+     - 96.7% (641/663)
+     - 99.0% (986/996)
+     - 94.6% (512/541)
+     - 93.2% (740/794)
 
-For all of the RTL both figures are above the requirements' 90%, for this
-build and with the tests above left out. Four files are below 90%
-(``cz_fabric.sv``, ``cz_dir_ecc_enc.sv``, ``cz_agent.sv`` and
-``cz_reach.sv``), each because of a constant function or a property
-declaration in the list below. The source lines and branches that no test
-reaches are these, largest first:
+Both builds are above 90% of lines and branches for all of the RTL, with
+these tests alone. Four units are below 90% in one figure:
 
-.. list-table::
-   :header-rows: 1
+* ``common``, both builds: the bit-flip backdoor that the home tests use
+  on the directory RAM (``cz_ram_sp.sv``), which sits in the RTL under
+  ``ifndef SYNTHESIS``. Only the flip-flop form of the array is flipped by
+  a test.
+* ``reach`` and ``top`` (``cz_fabric.sv``), and ``cz_dir_ecc_enc.sv`` in
+  ``home``: constant functions (``mesh_nodes``, ``bridge_at``,
+  ``check_masks``), which run only while the design is elaborated.
+* ``home``, minimal build, branches (86.1%): ``cz_home_action.sv`` (16 of
+  28) and ``cz_home_trk.sv`` (86 of 108). Most of the branches not taken
+  serve AMOs and DMA, which cannot reach home in this build. The
+  victim and coarse tests at K = 3, which were not run here, reach some of
+  the rest.
 
-   * - place
-     - what is not reached
-     - test that will reach it
-   * - ``cz_home_trk.sv``, the s5 update
-     - an AMO or DMA write whose owner is not a live tile, so that the
-       request goes on as if the owner had answered without data (7 lines
-       and three branches)
-     - a home test that kills the owner of a line in M before an AMO and a
-       DMA write to it
-   * - ``cz_fabric.sv`` ``bridge_at``, ``cz_reach.sv`` ``mesh_nodes``,
-       ``cz_dir_ecc_enc.sv`` ``check_masks``
-     - constant functions, evaluated only while the design is elaborated
-       (21 lines and two branches)
-     - none; these are candidates for exclusion with that reason
-   * - ``p_hold`` in ``cz_agent.sv``, ``cz_mem.sv`` and ``cz_home_tx.sv``
-     - the bodies of property declarations, which Verilator counts as
-       blocks (9 lines)
-     - none; candidates for exclusion as assertion code
-   * - ``cz_home_trk.sv`` ``line_clash``
-     - the check that two busy trackers never hold one line, which only a
-       failing assertion reaches
-     - none; a candidate for exclusion as assertion support logic
-   * - ``cz_agent_probe.sv``, the error record of a reply
-     - a probe reply that the agent finds unexpected
-     - the agent's unexpected-message case, with a probe reply for a
-       forward that is no longer pending
-   * - ``cz_home.sv`` (``HAS_AMO`` false), ``cz_axi_decerr.sv`` (B held
-       while not ready)
-     - code of the build without AMOs and DMA, whose tests were not run
-     - the ``BUILD=min`` half of ``make coverage``
-   * - ``cz_rtr.sv``, the input entry that is not yet due
-     - one branch of the entry timing
-     - a router test with an entry that waits for its slot
-   * - ``cz_cfg_rx.sv`` and ``cz_csr.sv`` ``default`` items
-     - defaults of fully decoded cases
-     - none; candidates for exclusion as unreachable
-
-The present flow has not finished a run yet. Two runs were started as part
-of whole CI runs and stopped before any coverage test ran (see Continuous
-integration). So it is not yet known whether each build reaches 90% of
-lines and branches or which units fall below it and need tests.
-``home_amo_parallel`` passes in Verilator with its seed and ten more (see
-Seed sweep).
+None of these has been excluded. The annotated sources of this run are in
+``build/coverage/full/annotated`` and ``build/coverage/min/annotated``.
 
 Seed sweep
 ----------
@@ -1596,25 +1524,54 @@ check                    counted as
 ``make elab``            one per build
 ``make formal``          one, failed by any task that fails or ends undecided, or by
                          proofs still running after 25 minutes
+``make coverage``        one per test run in Verilator, and one more for the figures,
+                         failed when either build is under 90% of lines or branches, a
+                         model is not built or a test fails
+``dv/cover_points.sh``   one, failed when a point of the Cover points table was hit by
+                         no passed test in either simulator
 =======================  ==============================================================
 
-The longest jobs start first. The proofs start in the background, then the
-lints and structural checks of both builds one after the other, while the
-tests of both builds share the remaining cores with the 8 by 8 and 7 by 7
-tests first. The mutants run once the tests are done. On 8 cores the
-script gives six cores to the tests and one proof job at a time to
-``make formal``.
+The longest jobs start first. ``make coverage`` starts at once, so that the
+top-level Verilator models are built while the proofs, the lints and the
+simulator's tests run. On 8 cores it gets four jobs and the tests of the
+two builds get two each, with the 8 by 8 and 7 by 7 tests first. The
+proofs run one job at a time beside them (up to three solvers for about
+ten minutes), and the lints and structural checks of both builds run one
+after the other. The mutants run once the simulator's tests are done, with
+the tests' four jobs. The cover-point check runs last, because it reads the
+logs of both the simulator's tests and the coverage runs.
 
-``make coverage`` and the cover-point check (``dv/cover_points.sh``) are
-written to run in CI, and each fails as the Coverage section says, but
-they are left out of ``make ci`` for now. No whole coverage run of both
-builds has finished. In a CI run with coverage beside the tests, on 8
-cores, the top-level Verilator models took about 12 minutes each to build
-and a Verilator test takes about 30 s, so with 35 models and about 270
-tests a CI run would take well over an hour by our estimate, against the
-half hour CI aims at. That run was stopped once the proofs, the lints, the
-structural checks and the minimal build's tests had passed, with 132 of
-the full build's tests passed and no coverage test run.
+Our estimate of a whole CI run with coverage is about 30 minutes on 8 idle
+cores, which is at the limit that CI aims at. It adds the processor time of
+coverage to that of the last CI run without it (6,552 s) and divides by
+the cores. The processor times of coverage were measured on a shared
+machine with other jobs running, by ``make coverage`` and by single runs of
+its steps:
+
+================================  ==========  ==========================================
+step                              count       processor time each
+================================  ==========  ==========================================
+top-level model, -O0              8           476 s for ``tb_top`` of the full build and
+                                              439 s for that of the minimal build, about
+                                              70 s of it in Verilator
+top-level model, -O1 extra        3           about 250 s more, estimated from the agent's
+                                              model (49 s at -O0, 91 s at -O1)
+unit model                        25          6 s (AMO unit) to 207 s (2 by 2 mesh),
+                                              about 2,600 s in all
+top-level test, -O0               65          53 s on average over the 27 tests of
+                                              ``tb_top`` in the full build
+top-level test, -O1               53 of 65    about a third of that, from the agent's test
+                                              (1.2 s at -O0, 0.35 s at -O1)
+unit test                         202         775 s in all, 3.8 s on average
+merge and report                  2           under a minute each
+================================  ==========  ==========================================
+
+That is about 9,300 s, or 155 processor-minutes on the shared machine
+(176 without -O1). The same top-level model and test took a quarter less
+on a quiet machine, so we expect about 118 minutes in CI, and with the
+rest of CI about 227 of the 240 processor-minutes that 8 cores give in 30
+minutes. The eight top-level models are about half of the coverage time.
+No whole CI run with coverage has been measured yet.
 
 Lint
 ~~~~
