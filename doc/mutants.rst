@@ -559,7 +559,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M30
      - reach
-     - ``cz_reach.sv:116``
+     - ``cz_reach.sv:119``
      - data
      - ``round_r  <= round_r + 1'b1;``
      - ``round_r  <= round_r + 1'b0;``

@@ -1071,9 +1071,11 @@ lines or below 90% of branches.
 Exclusions
 ~~~~~~~~~~
 
-No coverage pragma is placed in the RTL and no RTL file or line is
-filtered. The following are left out of the figures, each with its reason
-in the place where it is made.
+No RTL file or line is filtered. The coverage pragmas in the RTL
+(``/* verilator coverage_off */`` to ``coverage_on``) surround code that
+is not hardware or never runs in simulation, and each carries its reason
+beside it. The following are left out of the figures, each with its
+reason in the place where it is made.
 
 ==============================  ==================================================================
 left out                        reason
@@ -1089,6 +1091,11 @@ the 7 by 7 and 8 by 8 tests     Verilator needs more than 3 GB and many minutes 
                                 49 or 64 nodes. Every RTL file they run is also run by the 2 by 2
                                 and 3 by 3 tests and the unit tests (``dv/coverage_skip.list``,
                                 one line per test)
+the RAM's bit-flip backdoor     testbench code inside ``ifndef SYNTHESIS`` that the home tests use
+                                to plant RAM errors (``rtl/common/cz_ram_sp.sv``, four blocks)
+constant functions              ``bridge_at`` (``cz_fabric``), ``mesh_nodes`` (``cz_reach``) and
+                                ``check_masks`` (``cz_dir_ecc_enc``) only compute parameters, so
+                                they run while the design is elaborated and never in simulation
 ==============================  ==================================================================
 
 Figures

@@ -12,7 +12,9 @@ module cz_dir_ecc_enc
 
   typedef logic [HAM_W-1:0][DATA_W-1:0] mask_table_t;
 
-  // Data bits covered by each Hamming bit
+  // Data bits covered by each Hamming bit.
+  // It runs only at elaboration, so coverage leaves it out.
+  /* verilator coverage_off */
   function automatic mask_table_t check_masks();
     mask_table_t masks;
     masks = '0;
@@ -23,6 +25,7 @@ module cz_dir_ecc_enc
     end
     return masks;
   endfunction
+  /* verilator coverage_on */
 
   localparam mask_table_t MASKS = check_masks();
 

@@ -23,6 +23,8 @@ module cz_ram_sp #(
   // Testbench backdoor: flip_bit() inverts one stored bit, wherever the
   // array is kept. Requests go into a log, because several can be made in
   // one time step, and every storage block applies those that name it.
+  // Coverage leaves the backdoor out, because it is testbench code.
+  /* verilator coverage_off */
   int unsigned flip_addr_log[$];
   int unsigned flip_pos_log[$];
   event flip_event;
@@ -32,6 +34,7 @@ module cz_ram_sp #(
     flip_pos_log.push_back(bit_pos);
     ->flip_event;
   endfunction
+  /* verilator coverage_on */
 `endif
 
   if (WIDTH * DEPTH <= FLOP_MAX_BITS) begin : g_flops
@@ -52,6 +55,7 @@ module cz_ram_sp #(
     end
 
 `ifndef SYNTHESIS
+    /* verilator coverage_off */
     initial begin
       int unsigned done;
       done = 0;
@@ -63,6 +67,7 @@ module cz_ram_sp #(
         end
       end
     end
+    /* verilator coverage_on */
 `endif
   end else begin : g_macros
     localparam int unsigned MACRO_DEPTH = 256;
@@ -127,6 +132,7 @@ module cz_ram_sp #(
           );
 
 `ifndef SYNTHESIS
+          /* verilator coverage_off */
           initial begin
             int unsigned done;
             done = 0;
@@ -140,6 +146,7 @@ module cz_ram_sp #(
               end
             end
           end
+          /* verilator coverage_on */
 `endif
         end else begin : g_wide
           fakeram7_256x256 u_macro (
@@ -152,6 +159,7 @@ module cz_ram_sp #(
           );
 
 `ifndef SYNTHESIS
+          /* verilator coverage_off */
           initial begin
             int unsigned done;
             done = 0;
@@ -165,6 +173,7 @@ module cz_ram_sp #(
               end
             end
           end
+          /* verilator coverage_on */
 `endif
         end
       end

@@ -29,7 +29,9 @@ module cz_reach #(
 
   typedef logic [ROUND_W-1:0] round_t;
 
-  // Nodes inside the K by K mesh
+  // Nodes inside the K by K mesh.
+  // It runs only at elaboration, so coverage leaves it out.
+  /* verilator coverage_off */
   function automatic logic [MAX_NODES-1:0] mesh_nodes();
     logic [MAX_NODES-1:0] nodes;
     for (int unsigned n = 0; n < MAX_NODES; n++) begin
@@ -39,6 +41,7 @@ module cz_reach #(
     end
     return nodes;
   endfunction
+  /* verilator coverage_on */
 
   localparam logic [MAX_NODES-1:0] MESH_NODES = mesh_nodes();
 

@@ -348,6 +348,8 @@ module cz_fabric #(
   // Bridge index at a tile position, or NUM_BRIDGES where there is none.
   // Placement comes from cz_bridge_node, which home also uses to address
   // MemRead and MemWrite, so the two cannot disagree.
+  // It runs only at elaboration, so coverage leaves it out.
+  /* verilator coverage_off */
   function automatic int unsigned bridge_at(input int unsigned x, input int unsigned y);
     for (int unsigned b = 0; b < NUM_BRIDGES; b++) begin
       cz_node_t node;
@@ -358,5 +360,6 @@ module cz_fabric #(
     end
     return NUM_BRIDGES;
   endfunction
+  /* verilator coverage_on */
 
 endmodule
