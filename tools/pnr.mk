@@ -11,11 +11,17 @@ PNR_EQ_WALL := 3600
 # on the build machine, so it runs on one thread under a cap.
 PNR_EQ_THREADS := 1
 PNR_EQ_MEMORY := 8
+# Clock and synchronous reset of the search, the reset active low and held
+# for two ticks
+PNR_EQ_CLOCK := i_clk
+PNR_EQ_RESET := i_rst_n
+PNR_EQ_RESET_CYCLES := 2
 
 PNR_ENV = PNR_THREADS='$(PNR_THREADS)' PNR_WC_LIBS='$(PNR_WC_LIBS)' \
 	PNR_BC_LIBS='$(PNR_BC_LIBS)' PNR_SDC='$(SYN_SDC)' PNR_REF_LIBS='$(SYN_LIBS)' \
 	PNR_EQ_WALL='$(PNR_EQ_WALL)' PNR_EQ_THREADS='$(PNR_EQ_THREADS)' \
-	PNR_EQ_MEMORY='$(PNR_EQ_MEMORY)'
+	PNR_EQ_MEMORY='$(PNR_EQ_MEMORY)' PNR_EQ_CLOCK='$(PNR_EQ_CLOCK)' \
+	PNR_EQ_RESET='$(PNR_EQ_RESET)' PNR_EQ_RESET_CYCLES='$(PNR_EQ_RESET_CYCLES)'
 
 # pnr_run: layout name, top, synthesis folder, file list, parameters
 pnr_run = $(PNR_ENV) PNR_FILELIST='$(4)' PNR_PARAMS='$(5)' \

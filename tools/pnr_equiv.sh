@@ -3,8 +3,9 @@
 # reference that gatesyn writes from the sources.
 # usage: tools/pnr_equiv.sh NETLIST STAGES_DIR OUT_DIR
 # Settings from the environment: PNR_TOP, PNR_FILELIST, PNR_PARAMS,
-# PNR_REF_LIBS, PNR_EQ_WALL (seconds), PNR_EQ_THREADS and PNR_EQ_MEMORY
-# (GB). Exit 0 only when eqcheck proves the two equal; a difference, no
+# PNR_REF_LIBS, PNR_EQ_CLOCK, PNR_EQ_RESET (an active-low reset input),
+# PNR_EQ_RESET_CYCLES, PNR_EQ_WALL (seconds), PNR_EQ_THREADS and
+# PNR_EQ_MEMORY (GB). Exit 0 only when eqcheck proves the two equal; a difference, no
 # answer or a refused input is a failure.
 set -uo pipefail
 set -f
@@ -69,7 +70,9 @@ liberty_files: [$lib_list]
 mode: replace
 golden_x: $golden_x
 coarse_cells: true
-clock: ['i_clk']
+clock: ['${PNR_EQ_CLOCK:-i_clk}']
+reset: {${PNR_EQ_RESET:-i_rst_n}: 0}
+reset_cycles: ${PNR_EQ_RESET_CYCLES:-2}
 hints: ['in/stages']
 budget_wall_s: ${PNR_EQ_WALL:-3600}
 threads: ${PNR_EQ_THREADS:-1}
@@ -77,6 +80,13 @@ budget_rss_gb: ${PNR_EQ_MEMORY:-8}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
+
+# What the reset sets in each design, for the log
+for design in 1 2; do
+  (cd "$out" && timeout 600 eqcheck resets --config job.yaml --design "$design") \
+    >"$out/resets_$design.txt" 2>&1 ||
+    echo "the reset of design $design was not listed (see $out/resets_$design.txt)"
+done
 
 echo "checking $top against its RTL (log $out/eqcheck.log)"
 start=$(date +%s)
