@@ -11,10 +11,11 @@ PNR_EQ_WALL := 3600
 # on the build machine, so it runs on one thread under a cap.
 PNR_EQ_THREADS := 1
 PNR_EQ_MEMORY := 8
-# Clock and synchronous reset of the search, the reset active low and held
-# for two ticks
 PNR_EQ_CLOCK := i_clk
-PNR_EQ_RESET := i_rst_n
+# The router pair was proved from any power-up state, with no reset named.
+# The tile's search found no pairing of its registers that way, so its job
+# starts from the synchronous reset, active low and held for two ticks.
+PNR_EQ_RESET :=
 PNR_EQ_RESET_CYCLES := 2
 
 PNR_ENV = PNR_THREADS='$(PNR_THREADS)' PNR_WC_LIBS='$(PNR_WC_LIBS)' \
@@ -30,6 +31,7 @@ pnr_run = $(PNR_ENV) PNR_FILELIST='$(4)' PNR_PARAMS='$(5)' \
 .PHONY: pnr pnr-tile pnr-mesh2 pnr-routers
 
 pnr-tile pnr-routers: SYN_STAGES := 1
+pnr-tile: PNR_EQ_RESET := i_rst_n
 
 # Memory bridge tile with its RAM macros
 pnr-tile:

@@ -3,8 +3,8 @@
 # reference that gatesyn writes from the sources.
 # usage: tools/pnr_equiv.sh NETLIST STAGES_DIR OUT_DIR
 # Settings from the environment: PNR_TOP, PNR_FILELIST, PNR_PARAMS,
-# PNR_REF_LIBS, PNR_EQ_CLOCK, PNR_EQ_RESET (an active-low reset input),
-# PNR_EQ_RESET_CYCLES, PNR_EQ_WALL (seconds), PNR_EQ_THREADS and
+# PNR_REF_LIBS, PNR_EQ_CLOCK, PNR_EQ_RESET (an active-low reset input, or
+# empty for none), PNR_EQ_RESET_CYCLES, PNR_EQ_WALL (seconds), PNR_EQ_THREADS and
 # PNR_EQ_MEMORY (GB). Exit 0 only when eqcheck proves the two equal; a difference, no
 # answer or a refused input is a failure.
 set -uo pipefail
@@ -71,8 +71,6 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['${PNR_EQ_CLOCK:-i_clk}']
-reset: {${PNR_EQ_RESET:-i_rst_n}: 0}
-reset_cycles: ${PNR_EQ_RESET_CYCLES:-2}
 hints: ['in/stages']
 budget_wall_s: ${PNR_EQ_WALL:-3600}
 threads: ${PNR_EQ_THREADS:-1}
@@ -81,12 +79,19 @@ report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
 
-# What the reset sets in each design, for the log
-for design in 1 2; do
-  (cd "$out" && timeout 600 eqcheck resets --config job.yaml --design "$design") \
-    >"$out/resets_$design.txt" 2>&1 ||
-    echo "the reset of design $design was not listed (see $out/resets_$design.txt)"
-done
+# With a reset named, the search starts after it, and the log lists what
+# it sets in each design
+if [ -n "${PNR_EQ_RESET:-}" ]; then
+  cat >>"$out/job.yaml" <<EOF
+reset: {$PNR_EQ_RESET: 0}
+reset_cycles: ${PNR_EQ_RESET_CYCLES:-2}
+EOF
+  for design in 1 2; do
+    (cd "$out" && timeout 600 eqcheck resets --config job.yaml --design "$design") \
+      >"$out/resets_$design.txt" 2>&1 ||
+      echo "the reset of design $design was not listed (see $out/resets_$design.txt)"
+  done
+fi
 
 echo "checking $top against its RTL (log $out/eqcheck.log)"
 start=$(date +%s)
