@@ -87,7 +87,7 @@ reset: {$PNR_EQ_RESET: 0}
 reset_cycles: ${PNR_EQ_RESET_CYCLES:-2}
 EOF
   for design in 1 2; do
-    (cd "$out" && timeout 600 eqcheck resets --config job.yaml --design "$design") \
+    (cd "$out" && timeout 300 eqcheck resets --config job.yaml --design "$design") \
       >"$out/resets_$design.txt" 2>&1 ||
       echo "the reset of design $design was not listed (see $out/resets_$design.txt)"
   done
