@@ -120,19 +120,21 @@ netlist and of three groups: between tiles (the mesh links and the reach
 vectors), from the register block into the tiles, and from the tiles
 into the register block. The figures of the whole design add the tiles
 by kind to the fabric's own cells, and its worst slack is the lowest of
-the tiles' own and of the fabric's timing. Each step runs alone, the
-largest in about 1 GB.
+the tiles' own and of the fabric's timing. Each step runs alone.
 
 Results
 -------
 
-Each figure names the make target in its first column. The rows of the
-bridge (``cz_mem``), the I/O port (``cz_iop``) and the bridge tile were
-taken after the bridge was split into three modules and the I/O port's
-WRAP reads were changed. The other rows come from the landing before, and
-the ``synth`` rows have not been rerun since those two changes. The slack is the synthesis tool's
-estimate of the layout, with wires, the clock tree and port buffers. The
-area includes the RAM macros, whose share is given beside it.
+Each figure names the make target in its first column. The ``synth``
+rows were taken by ``make synth`` on the RTL of this landing, after the
+bridge was split into three modules, the I/O port's WRAP reads were
+changed and the agent's error sources were added. The rows of the bridge
+(``cz_mem``), the I/O port (``cz_iop``) and ``syn-unit UNIT=cz_tile`` were
+taken after the first two of those changes and before the third, and the
+other unit rows come from the landing before. The slack is the synthesis
+tool's estimate of the layout, with wires, the clock tree and port
+buffers. The area includes the RAM macros, whose share is given beside
+it.
 
 =====================================  ==========  ==========  ==========  ==========  ============
 make target                            flip-flops  cells       area (um2)  of it,      worst setup
@@ -148,11 +150,11 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
 ``syn-unit UNIT=cz_tile`` (bridge)     45,550      245,228     58,253      24,400      67
-``synth``, plain tile (59)             41,125      224,865     54,971      23,850      68
-``synth``, bridge tile (4)             45,550      244,969     58,236      24,400      36
-``synth``, I/O tile (1)                52,850      272,256     61,729      23,850      43
+``synth``, plain tile (59)             41,173      226,367     55,195      23,850      107
+``synth``, bridge tile (4)             45,598      243,347     58,110      24,400      80
+``synth``, I/O tile (1)                52,944      273,099     62,157      23,850      71
 ``synth``, fabric without tiles        1,290       6,185       890         0           301
-``synth``, whole 8 by 8 design         2,662,715   14,525,352  3,538,844   1,528,582   36
+``synth``, whole 8 by 8 design         2,665,833   14,608,325  3,552,013   1,528,582   71
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The two routers of a tile use 13,598 flip-flops against the budget of
@@ -162,13 +164,13 @@ seven one-flit input registers (917 flip-flops), of which a plain tile
 keeps four, because the bridge's and the I/O port's streams are tied off
 there.
 
-``make synth`` timed the fabric netlist with the tile models at 344.9 ps
-of slack: 705.5 ps between tiles, 1,482.1 ps from the register block into
-the tiles and 1,602.0 ps from the tiles into the register block. These
+``make synth`` timed the fabric netlist with the tile models at 300.3 ps
+of slack: 746.1 ps between tiles, 1,451.2 ps from the register block into
+the tiles and 1,599.8 ps from the tiles into the register block. These
 paths have no wires between tiles, because nothing is placed. The whole
-design meets the clock, with its worst path (36 ps) inside the bridge
-tile. The rows of the AMO unit, the tile kinds and the whole design were
-taken after the AMO unit's add was split (below). The fabric gives the
+design meets the clock, with its worst path (71 ps) inside the I/O tile.
+The run took 12.6 minutes of wall time on three threads, on a machine
+shared with other jobs, and its jobs together held 2.6 GB at most. The fabric gives the
 tiles zeros on the memory and DMA ports that they do not use, so that
 those ports reach only the tiles that read them.
 
@@ -190,19 +192,19 @@ flip-flops exceed the budget, or when the slack is negative.
 Worst paths
 -----------
 
-======================  ================================================  ===============================================  =====
-top                     start                                             end                                              slack
-======================  ================================================  ===============================================  =====
-router pair             ``i_rsp_out_credit[8]``                           ``u_rsp_rtr.g_input[1].u_input.out_port_r[2]``   25
-NI                      ``u_src_r.g_arb.u_arb.ptr_r[1]``                  ``o_iop_q_ready``                                20
-agent                   ``u_req_fifo.rd_ptr_r``                           ``u_mshr.bal_r[12][7]``                          33
-AMO unit                ``s1_old_r[32]``                                  ``s2_sum_high_carry_r[31]``                      356
-home                    ``u_trk.trk_r[1][83]``                            ``u_tx.f_flit_r[127]``                           30
-I/O port                ``u_wr.done_r[1]``                                ``u_wr.q_hdr_r[31]``                             288
-bridge tile             ``u_home.u_trk.trk_r[4][83]``                     ``u_home.u_tx.r_flit_r[128]``                    36
-plain tile              ``u_home.u_trk.trk_r[27][82]``                    ``u_home.u_tx.r_flit_r[37]``                     68
-I/O tile                ``u_home.u_trk.trk_r[19][82]``                    ``u_home.u_tx.f_flit_r[127]``                    43
-======================  ================================================  ===============================================  =====
+===========  =================================  =================================================================  =====
+top          start                              end                                                                slack
+===========  =================================  =================================================================  =====
+router pair  ``i_rsp_out_credit[8]``            ``u_rsp_rtr.g_input[1].u_input.out_port_r[2]``                     25
+NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``   ``o_iop_q_ready``                                                  20
+agent        ``u_req_fifo.rd_ptr_r``            ``u_mshr.bal_r[12][7]``                                            33
+AMO unit     ``s1_old_r[32]``                   ``s2_sum_high_carry_r[31]``                                        356
+home         ``u_trk.trk_r[1][83]``             ``u_tx.f_flit_r[127]``                                             30
+I/O port     ``u_wr.done_r[1]``                 ``u_wr.q_hdr_r[31]``                                               288
+bridge tile  ``u_home.u_trk.trk_r[30][83]``     ``u_home.u_tx.f_flit_r[123]``                                      80
+plain tile   ``u_home.u_pipe.s4_double_r[14]``  ``u_home.u_pipe.u_dir.g_bank[0].u_ram``, a macro's ``addr_in[3]``  107
+I/O tile     ``u_home.u_trk.trk_r[5][169]``     ``u_home.u_tx.r_flit_r[128]``                                      71
+===========  =================================  =================================================================  =====
 
 The bridge tile used to miss by 4 ps on a path from the bridge's line
 buffer read data, through the NI's reachability lookup and source
@@ -224,8 +226,9 @@ The plain tile first missed by 165 ps in the AMO unit, where synthesis
 built the 64-bit add of stage 2 as a ripple of full adders (it had met by
 1 ps alone). The unit now adds and compares in 32-bit halves in stage 2,
 with the upper sum formed for both carries, and joins them in stage 3.
-Its own slack went to 356 ps, and every tile's worst path is now in the
-home's tracker file. Two
+Its own slack went to 356 ps. In ``make synth`` the worst paths of the
+bridge and I/O tiles are in the home's tracker file, and the plain tile's
+runs from the home pipeline into the address of a directory macro. Two
 cross-unit paths remain on the ejection side, outside the top paths
 above: home's class Q and class R readies depend on the offered flit, so
 a path runs from the NI's ejection buffers through home back into the
