@@ -279,11 +279,12 @@ The port delays count from the virtual clock ``clk_ports``, which stands
 for the clock of the neighbouring block. That block sits behind a clock
 tree like ours at the same corner, so at each corner ``clk_ports`` takes
 the earliest and the latest arrival of ``i_clk`` at our registers at that
-corner as its source latency. On the tile that is 351 to 404 ps at the slow
-corner and 204 to 235 ps at the fast one.
+corner as its source latency. On the tile that is 364.1 to 441.3 ps at
+the slow corner and 223.0 to 260.1 ps at the fast one.
 
 The layout tool keeps a single timing mode for both corners while it
-works, so its port clock spans both trees (221 to 400 ps on the tile).
+works, so its port clock spans both trees (269 to 503 ps on the tile
+after global routing).
 That window is wider than either corner's own, so the layout tool reads
 port setup worse than it is, and port paths can get hold buffers that
 sign-off does not need. This costs area, while sign-off still judges each
@@ -294,35 +295,47 @@ Layout of the memory bridge tile
 
 The tile is the netlist of ``make syn-unit UNIT=cz_tile`` (``IS_BRIDGE=1``,
 K = 8), with all four macro kinds. The core is sized for 50% utilization
-before repair and is square. The figures were taken by the steps of
-``make pnr-tile`` on that netlist, with the layout on three threads.
+before repair and is square. The figures below were taken by
+``make pnr-tile SYN_THREADS=3`` on the RTL of this landing, after the
+bridge split, the I/O port's WRAP change and the agent's error sources,
+with the layout on three threads on a machine shared with other jobs.
+Its synthesis gave the same netlist figures as the bridge tile of
+``make synth`` (45,598 flip-flops, 243,347 cells, 80 ps).
 
 ==================================  ==========================================
 figure (``make pnr-tile``)          result
 ==================================  ==========================================
-die, core                           119,984 um2, 117,099 um2 (346 um square)
-cell area, utilization              63,760 um2 with the macros, 54%
-standard cells, macros              310,199 (11,437 of them tap cells), 14
-hold buffers added in layout        29,047
-detailed route                      304,045 nets, none unrouted, no DRC
+die, core                           119,729 um2, 116,878 um2 (346 um square)
+cell area, utilization              64,210 um2 with the macros, 55%
+standard cells, macros              311,993 (10,037 of them tap cells), 14
+hold buffers added in layout        34,153
+detailed route                      307,237 nets, none unrouted, no DRC
                                     violation
-setup, slow corner                  met, 108.9 ps worst slack
-hold, slow corner                   met, 56.2 ps
-setup, fast corner                  met, 979.0 ps
-hold, fast corner                   met, 11.9 ps
-equivalence with the RTL            not decided (no answer)
-layout time                         43 minutes, 4.3 GB at most
+port clock latency                  364.1 to 441.3 ps at the slow corner,
+                                    223.0 to 260.1 ps at the fast corner
+setup, slow corner                  met, 124.3 ps worst slack
+hold, slow corner                   met, 56.6 ps
+setup, fast corner                  met, 919.2 ps
+hold, fast corner                   met, 9.3 ps
+equivalence with the RTL            not decided (no answer in 60 minutes)
+layout time                         38 minutes, 4.3 GB at most
 ==================================  ==========================================
 
-Every sign-off item but equivalence is met. The equivalence check of the
-routed tile gave no answer, so ``make pnr-tile`` fails. On four threads
-its search passed 9 GB and was stopped by the machine. On one thread,
-capped at 8 GB, it ended after 52 minutes without a verdict: it found no
-pairing of the registers, and it had set the synthesis stages aside as
-too costly. The next try names the reset (``i_rst_n``) in the job. A
-check unit by unit would need a netlist that keeps the units apart, which
-this flat layout does not. The router pair's 80,000 cells were proved in
-82 s.
+Every sign-off item but equivalence is met, so ``make pnr-tile`` fails.
+The equivalence check of the routed tile has now given no answer twice.
+In the landing before, on four threads its search passed 9 GB and was
+stopped by the machine, and on one thread, capped at 8 GB, it ended after
+52 minutes without a verdict. In this run the job also named the clock
+and the synchronous reset (``i_rst_n`` low for two ticks), so the search
+started after reset, on one thread with an 8 GB cap and a 60-minute
+budget. Reset sets 7,989 registers of the reference and 7,772 of the
+netlist. The search used its whole budget (3,598 s, 6.7 GB at most) and
+found no relation between the 46,260 registers of the reference and the
+45,598 of the netlist, so none of the 4,725 compare points (1,859 outputs
+and 2,866 macro pins) was compared. The synthesis stages were set aside
+again, because time or memory ran short while they were read. A check
+unit by unit would need a netlist that keeps the units apart, which this
+flat layout does not. The router pair's 80,000 cells were proved in 119 s.
 
 Layout of the router pair
 -------------------------
@@ -335,8 +348,9 @@ early from the fast tree (133 ps) and late from the slow one (243 ps), so
 at the fast corner an output register launched about 110 ps before the
 virtual clock captured. With a latency per corner (see Layout) the port
 clock follows the fast tree at the fast corner, and the same outputs meet
-hold. The figures below were taken by ``make pnr-routers`` on the current
-RTL, with three threads.
+hold. The figures below were taken by ``make pnr-routers SYN_THREADS=3``
+on the RTL of this landing, whose routers are those of the run before,
+and the figures came out the same.
 
 ==================================  ==========================================
 figure (``make pnr-routers``)       result
@@ -353,18 +367,20 @@ setup, slow corner                  met, 233.0 ps worst slack
 hold, slow corner                   met, 64.7 ps
 setup, fast corner                  met, 1,116.0 ps
 hold, fast corner                   met, 24.0 ps
-equivalence with the RTL            proved equal in 82 s
-layout time                         7 minutes, 1.2 GB at most
+equivalence with the RTL            proved equal in 119 s, from any
+                                    power-up state
+layout time                         8 minutes, 1.2 GB at most
 ==================================  ==========================================
 
 Layout of the 2 by 2 mesh
 -------------------------
 
-The mesh is the netlist of ``make syn-mesh2``: 894,679 cells, 172,081
-flip-flops and 56 macros (40 fakeram7_256x256, 8 fakeregfile_128x64 and
-8 fakeregfile_64x64), 238,857 um2 in all, with 62 ps of setup slack by the
+The mesh is the netlist of ``make syn-mesh2``. On the RTL of this landing
+(synthesized by ``make gls``) it has 892,601 cells, 172,326 flip-flops and
+56 macros (40 fakeram7_256x256, 8 fakeregfile_128x64 and 8
+fakeregfile_64x64), 238,809 um2 in all, with 59 ps of setup slack by the
 synthesis estimate. The settings are in ``syn/mesh2/config.mk``, but the
-mesh has not been laid out. The tile took 43 minutes and 4.3 GB in
+mesh has not been laid out. The tile took 38 minutes and 4.3 GB in
 layout, and the mesh is 3.7 times as large. At the same rate we expect
 more than two hours and about 16 GB, past the 12 GB that one layout may
 take on the build machine. No routed mesh netlist exists, so none has
@@ -378,6 +394,12 @@ Not run
   mesh (see Layout of the 2 by 2 mesh).
 * The reduced build (``CZ_NO_AMO``, ``CZ_NO_IOP``, ``CZ_NO_FT``), which only
   removes logic.
+* ``make syn-routers`` and ``make syn-unit`` on the RTL of this landing.
+  Their rows in Results come from the runs named there. ``make
+  pnr-routers`` and ``make pnr-tile`` synthesized the router pair and the
+  bridge tile again, with the figures given in their layout sections.
+* A proof that the routed bridge tile equals its RTL (see Layout of the
+  memory bridge tile).
 * The timing of the full design has no wires between the tiles, because
   nothing is placed between them. The bridge tile was laid out 346 um on
   a side, so the links cross about that distance.
