@@ -120,19 +120,21 @@ netlist and of three groups: between tiles (the mesh links and the reach
 vectors), from the register block into the tiles, and from the tiles
 into the register block. The figures of the whole design add the tiles
 by kind to the fabric's own cells, and its worst slack is the lowest of
-the tiles' own and of the fabric's timing. Each step runs alone, the
-largest in about 1 GB.
+the tiles' own and of the fabric's timing. Each step runs alone.
 
 Results
 -------
 
-Each figure names the make target in its first column. The rows of the
-bridge (``cz_mem``), the I/O port (``cz_iop``) and the bridge tile were
-taken after the bridge was split into three modules and the I/O port's
-WRAP reads were changed. The other rows come from the landing before, and
-the ``synth`` rows have not been rerun since those two changes. The slack is the synthesis tool's
-estimate of the layout, with wires, the clock tree and port buffers. The
-area includes the RAM macros, whose share is given beside it.
+Each figure names the make target in its first column. The ``synth``
+rows were taken by ``make synth`` on the RTL of this landing, after the
+bridge was split into three modules, the I/O port's WRAP reads were
+changed and the agent's error sources were added. The rows of the bridge
+(``cz_mem``), the I/O port (``cz_iop``) and ``syn-unit UNIT=cz_tile`` were
+taken after the first two of those changes and before the third, and the
+other unit rows come from the landing before. The slack is the synthesis
+tool's estimate of the layout, with wires, the clock tree and port
+buffers. The area includes the RAM macros, whose share is given beside
+it.
 
 =====================================  ==========  ==========  ==========  ==========  ============
 make target                            flip-flops  cells       area (um2)  of it,      worst setup
@@ -148,11 +150,11 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
 ``syn-unit UNIT=cz_tile`` (bridge)     45,550      245,228     58,253      24,400      67
-``synth``, plain tile (59)             41,125      224,865     54,971      23,850      68
-``synth``, bridge tile (4)             45,550      244,969     58,236      24,400      36
-``synth``, I/O tile (1)                52,850      272,256     61,729      23,850      43
+``synth``, plain tile (59)             41,173      226,367     55,195      23,850      107
+``synth``, bridge tile (4)             45,598      243,347     58,110      24,400      80
+``synth``, I/O tile (1)                52,944      273,099     62,157      23,850      71
 ``synth``, fabric without tiles        1,290       6,185       890         0           301
-``synth``, whole 8 by 8 design         2,662,715   14,525,352  3,538,844   1,528,582   36
+``synth``, whole 8 by 8 design         2,665,833   14,608,325  3,552,013   1,528,582   71
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The two routers of a tile use 13,598 flip-flops against the budget of
@@ -162,13 +164,13 @@ seven one-flit input registers (917 flip-flops), of which a plain tile
 keeps four, because the bridge's and the I/O port's streams are tied off
 there.
 
-``make synth`` timed the fabric netlist with the tile models at 344.9 ps
-of slack: 705.5 ps between tiles, 1,482.1 ps from the register block into
-the tiles and 1,602.0 ps from the tiles into the register block. These
+``make synth`` timed the fabric netlist with the tile models at 300.3 ps
+of slack: 746.1 ps between tiles, 1,451.2 ps from the register block into
+the tiles and 1,599.8 ps from the tiles into the register block. These
 paths have no wires between tiles, because nothing is placed. The whole
-design meets the clock, with its worst path (36 ps) inside the bridge
-tile. The rows of the AMO unit, the tile kinds and the whole design were
-taken after the AMO unit's add was split (below). The fabric gives the
+design meets the clock, with its worst path (71 ps) inside the I/O tile.
+The run took 12.6 minutes of wall time on three threads, on a machine
+shared with other jobs, and its jobs together held 2.6 GB at most. The fabric gives the
 tiles zeros on the memory and DMA ports that they do not use, so that
 those ports reach only the tiles that read them.
 
@@ -190,19 +192,19 @@ flip-flops exceed the budget, or when the slack is negative.
 Worst paths
 -----------
 
-======================  ================================================  ===============================================  =====
-top                     start                                             end                                              slack
-======================  ================================================  ===============================================  =====
-router pair             ``i_rsp_out_credit[8]``                           ``u_rsp_rtr.g_input[1].u_input.out_port_r[2]``   25
-NI                      ``u_src_r.g_arb.u_arb.ptr_r[1]``                  ``o_iop_q_ready``                                20
-agent                   ``u_req_fifo.rd_ptr_r``                           ``u_mshr.bal_r[12][7]``                          33
-AMO unit                ``s1_old_r[32]``                                  ``s2_sum_high_carry_r[31]``                      356
-home                    ``u_trk.trk_r[1][83]``                            ``u_tx.f_flit_r[127]``                           30
-I/O port                ``u_wr.done_r[1]``                                ``u_wr.q_hdr_r[31]``                             288
-bridge tile             ``u_home.u_trk.trk_r[4][83]``                     ``u_home.u_tx.r_flit_r[128]``                    36
-plain tile              ``u_home.u_trk.trk_r[27][82]``                    ``u_home.u_tx.r_flit_r[37]``                     68
-I/O tile                ``u_home.u_trk.trk_r[19][82]``                    ``u_home.u_tx.f_flit_r[127]``                    43
-======================  ================================================  ===============================================  =====
+===========  =================================  =================================================================  =====
+top          start                              end                                                                slack
+===========  =================================  =================================================================  =====
+router pair  ``i_rsp_out_credit[8]``            ``u_rsp_rtr.g_input[1].u_input.out_port_r[2]``                     25
+NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``   ``o_iop_q_ready``                                                  20
+agent        ``u_req_fifo.rd_ptr_r``            ``u_mshr.bal_r[12][7]``                                            33
+AMO unit     ``s1_old_r[32]``                   ``s2_sum_high_carry_r[31]``                                        356
+home         ``u_trk.trk_r[1][83]``             ``u_tx.f_flit_r[127]``                                             30
+I/O port     ``u_wr.done_r[1]``                 ``u_wr.q_hdr_r[31]``                                               288
+bridge tile  ``u_home.u_trk.trk_r[30][83]``     ``u_home.u_tx.f_flit_r[123]``                                      80
+plain tile   ``u_home.u_pipe.s4_double_r[14]``  ``u_home.u_pipe.u_dir.g_bank[0].u_ram``, a macro's ``addr_in[3]``  107
+I/O tile     ``u_home.u_trk.trk_r[5][169]``     ``u_home.u_tx.r_flit_r[128]``                                      71
+===========  =================================  =================================================================  =====
 
 The bridge tile used to miss by 4 ps on a path from the bridge's line
 buffer read data, through the NI's reachability lookup and source
@@ -224,8 +226,9 @@ The plain tile first missed by 165 ps in the AMO unit, where synthesis
 built the 64-bit add of stage 2 as a ripple of full adders (it had met by
 1 ps alone). The unit now adds and compares in 32-bit halves in stage 2,
 with the upper sum formed for both carries, and joins them in stage 3.
-Its own slack went to 356 ps, and every tile's worst path is now in the
-home's tracker file. Two
+Its own slack went to 356 ps. In ``make synth`` the worst paths of the
+bridge and I/O tiles are in the home's tracker file, and the plain tile's
+runs from the home pipeline into the address of a directory macro. Two
 cross-unit paths remain on the ejection side, outside the top paths
 above: home's class Q and class R readies depend on the offered flit, so
 a path runs from the NI's ejection buffers through home back into the
@@ -276,11 +279,12 @@ The port delays count from the virtual clock ``clk_ports``, which stands
 for the clock of the neighbouring block. That block sits behind a clock
 tree like ours at the same corner, so at each corner ``clk_ports`` takes
 the earliest and the latest arrival of ``i_clk`` at our registers at that
-corner as its source latency. On the tile that is 351 to 404 ps at the slow
-corner and 204 to 235 ps at the fast one.
+corner as its source latency. On the tile that is 364.1 to 441.3 ps at
+the slow corner and 223.0 to 260.1 ps at the fast one.
 
 The layout tool keeps a single timing mode for both corners while it
-works, so its port clock spans both trees (221 to 400 ps on the tile).
+works, so its port clock spans both trees (269 to 503 ps on the tile
+after global routing).
 That window is wider than either corner's own, so the layout tool reads
 port setup worse than it is, and port paths can get hold buffers that
 sign-off does not need. This costs area, while sign-off still judges each
@@ -291,35 +295,47 @@ Layout of the memory bridge tile
 
 The tile is the netlist of ``make syn-unit UNIT=cz_tile`` (``IS_BRIDGE=1``,
 K = 8), with all four macro kinds. The core is sized for 50% utilization
-before repair and is square. The figures were taken by the steps of
-``make pnr-tile`` on that netlist, with the layout on three threads.
+before repair and is square. The figures below were taken by
+``make pnr-tile SYN_THREADS=3`` on the RTL of this landing, after the
+bridge split, the I/O port's WRAP change and the agent's error sources,
+with the layout on three threads on a machine shared with other jobs.
+Its synthesis gave the same netlist figures as the bridge tile of
+``make synth`` (45,598 flip-flops, 243,347 cells, 80 ps).
 
 ==================================  ==========================================
 figure (``make pnr-tile``)          result
 ==================================  ==========================================
-die, core                           119,984 um2, 117,099 um2 (346 um square)
-cell area, utilization              63,760 um2 with the macros, 54%
-standard cells, macros              310,199 (11,437 of them tap cells), 14
-hold buffers added in layout        29,047
-detailed route                      304,045 nets, none unrouted, no DRC
+die, core                           119,729 um2, 116,878 um2 (346 um square)
+cell area, utilization              64,210 um2 with the macros, 55%
+standard cells, macros              311,993 (10,037 of them tap cells), 14
+hold buffers added in layout        34,153
+detailed route                      307,237 nets, none unrouted, no DRC
                                     violation
-setup, slow corner                  met, 108.9 ps worst slack
-hold, slow corner                   met, 56.2 ps
-setup, fast corner                  met, 979.0 ps
-hold, fast corner                   met, 11.9 ps
-equivalence with the RTL            not decided (no answer)
-layout time                         43 minutes, 4.3 GB at most
+port clock latency                  364.1 to 441.3 ps at the slow corner,
+                                    223.0 to 260.1 ps at the fast corner
+setup, slow corner                  met, 124.3 ps worst slack
+hold, slow corner                   met, 56.6 ps
+setup, fast corner                  met, 919.2 ps
+hold, fast corner                   met, 9.3 ps
+equivalence with the RTL            not decided (no answer in 60 minutes)
+layout time                         38 minutes, 4.3 GB at most
 ==================================  ==========================================
 
-Every sign-off item but equivalence is met. The equivalence check of the
-routed tile gave no answer, so ``make pnr-tile`` fails. On four threads
-its search passed 9 GB and was stopped by the machine. On one thread,
-capped at 8 GB, it ended after 52 minutes without a verdict: it found no
-pairing of the registers, and it had set the synthesis stages aside as
-too costly. The next try names the reset (``i_rst_n``) in the job. A
-check unit by unit would need a netlist that keeps the units apart, which
-this flat layout does not. The router pair's 80,000 cells were proved in
-82 s.
+Every sign-off item but equivalence is met, so ``make pnr-tile`` fails.
+The equivalence check of the routed tile has now given no answer twice.
+In the landing before, on four threads its search passed 9 GB and was
+stopped by the machine, and on one thread, capped at 8 GB, it ended after
+52 minutes without a verdict. In this run the job also named the clock
+and the synchronous reset (``i_rst_n`` low for two ticks), so the search
+started after reset, on one thread with an 8 GB cap and a 60-minute
+budget. Reset sets 7,989 registers of the reference and 7,772 of the
+netlist. The search used its whole budget (3,598 s, 6.7 GB at most) and
+found no relation between the 46,260 registers of the reference and the
+45,598 of the netlist, so none of the 4,725 compare points (1,859 outputs
+and 2,866 macro pins) was compared. The synthesis stages were set aside
+again, because time or memory ran short while they were read. A check
+unit by unit would need a netlist that keeps the units apart, which this
+flat layout does not. The router pair's 80,000 cells were proved in 119 s.
 
 Layout of the router pair
 -------------------------
@@ -332,8 +348,9 @@ early from the fast tree (133 ps) and late from the slow one (243 ps), so
 at the fast corner an output register launched about 110 ps before the
 virtual clock captured. With a latency per corner (see Layout) the port
 clock follows the fast tree at the fast corner, and the same outputs meet
-hold. The figures below were taken by ``make pnr-routers`` on the current
-RTL, with three threads.
+hold. The figures below were taken by ``make pnr-routers SYN_THREADS=3``
+on the RTL of this landing, whose routers are those of the run before,
+and the figures came out the same.
 
 ==================================  ==========================================
 figure (``make pnr-routers``)       result
@@ -350,18 +367,20 @@ setup, slow corner                  met, 233.0 ps worst slack
 hold, slow corner                   met, 64.7 ps
 setup, fast corner                  met, 1,116.0 ps
 hold, fast corner                   met, 24.0 ps
-equivalence with the RTL            proved equal in 82 s
-layout time                         7 minutes, 1.2 GB at most
+equivalence with the RTL            proved equal in 119 s, from any
+                                    power-up state
+layout time                         8 minutes, 1.2 GB at most
 ==================================  ==========================================
 
 Layout of the 2 by 2 mesh
 -------------------------
 
-The mesh is the netlist of ``make syn-mesh2``: 894,679 cells, 172,081
-flip-flops and 56 macros (40 fakeram7_256x256, 8 fakeregfile_128x64 and
-8 fakeregfile_64x64), 238,857 um2 in all, with 62 ps of setup slack by the
+The mesh is the netlist of ``make syn-mesh2``. On the RTL of this landing
+(synthesized by ``make gls``) it has 892,601 cells, 172,326 flip-flops and
+56 macros (40 fakeram7_256x256, 8 fakeregfile_128x64 and 8
+fakeregfile_64x64), 238,809 um2 in all, with 59 ps of setup slack by the
 synthesis estimate. The settings are in ``syn/mesh2/config.mk``, but the
-mesh has not been laid out. The tile took 43 minutes and 4.3 GB in
+mesh has not been laid out. The tile took 38 minutes and 4.3 GB in
 layout, and the mesh is 3.7 times as large. At the same rate we expect
 more than two hours and about 16 GB, past the 12 GB that one layout may
 take on the build machine. No routed mesh netlist exists, so none has
@@ -375,6 +394,12 @@ Not run
   mesh (see Layout of the 2 by 2 mesh).
 * The reduced build (``CZ_NO_AMO``, ``CZ_NO_IOP``, ``CZ_NO_FT``), which only
   removes logic.
+* ``make syn-routers`` and ``make syn-unit`` on the RTL of this landing.
+  Their rows in Results come from the runs named there. ``make
+  pnr-routers`` and ``make pnr-tile`` synthesized the router pair and the
+  bridge tile again, with the figures given in their layout sections.
+* A proof that the routed bridge tile equals its RTL (see Layout of the
+  memory bridge tile).
 * The timing of the full design has no wires between the tiles, because
   nothing is placed between them. The bridge tile was laid out 346 um on
   a side, so the links cross about that distance.
