@@ -177,7 +177,10 @@ module tb_top #(
 `endif
 
   // ReadOnce heads handed to each home by its NI. Sampled on the falling
-  // edge, where the handshake of the next rising edge is settled.
+  // edge, where the handshake of the next rising edge is settled. The
+  // netlist build has no NI by name, so it leaves the count out, and its
+  // tests do not ask for +dma_line_once.
+`ifndef CZ_NETLIST
   for (genvar y = 0; y < K; y++) begin : g_ro_row
     for (genvar x = 0; x < K; x++) begin : g_ro_col
       always @(negedge clk) begin
@@ -192,6 +195,7 @@ module tb_top #(
       end
     end
   end
+`endif
 
   // Test program
   initial begin
