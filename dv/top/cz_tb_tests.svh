@@ -237,10 +237,13 @@ class cz_tb_tests;
     store(3, line, FILL_UPGRADE);
     expect_count("Upgrade: PROBE_INV at the silent evictor", probes(2, line, PROBE_INV), 1);
 
-    // PutE, then GetS to the same line
+    // PutE, then GetS to the same line. An eviction ends at the L2 port,
+    // so we wait for the Put to reach home. A GetS that gets there first
+    // is forwarded to the writeback buffer and rightly gets FILL_S.
     line = new_line();
     load(2, line, FILL_E);
     evict(2, line);
+    env.wait_idle();
     load(3, line, FILL_E);
     load(2, line, FILL_S);
 
@@ -248,6 +251,7 @@ class cz_tb_tests;
     line = new_line();
     store(1, line, FILL_M);
     evict(1, line);
+    env.wait_idle();
     load(0, line, FILL_E);
     load(1, line, FILL_S);
     store(3, line, FILL_M);
