@@ -6,16 +6,16 @@
 # Tests named in dv/known_issues.list still run; their failures are shown but
 # not counted as failures. Each test's wall time goes to NAME.seconds.
 # SEEDS=N runs every selected line N more times as NAME.s1 to NAME.sN, with
-# the listed seed plus 1000 * i. SEEDS_FROM=M starts at NAME.sM instead and
-# leaves out the listed seed, to go on from an earlier sweep.
+# the listed seed plus 1000 * i. With SEEDS_FROM=M only NAME.sM to NAME.sN
+# run, without the listed seed, to go on from an earlier sweep.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${TEST_OUT:-$root/build/test}
 filter=${TESTS:-.}
 jobs=${JOBS:-$(nproc)}
 seeds=${SEEDS:-0}
-seeds_from=${SEEDS_FROM:-1}
-if ! [[ $seeds =~ ^[0-9]+$ && $seeds_from =~ ^[1-9][0-9]*$ ]]; then
+seeds_from=${SEEDS_FROM:-0}
+if ! [[ $seeds =~ ^[0-9]+$ && $seeds_from =~ ^[0-9]+$ ]]; then
   echo "SEEDS must be a count of seeds and SEEDS_FROM a seed number, not '$seeds' and '$seeds_from'" >&2
   exit 1
 fi
@@ -46,8 +46,8 @@ cat "$root"/dv/*/tests.list 2>/dev/null | sed -e 's/#.*//' -e '/^[[:space:]]*$/d
       $1 in rank {head[rank[$1]] = $0; next}
       {tail[++t] = $0}
       END {for (i = 1; i <= n; i++) if (i in head) print head[i]; for (i = 1; i <= t; i++) print tail[i]}' \
-  | awk -v seeds="$seeds" -v from="$seeds_from" '{if (from == 1) print; name = $1; seed = $5
-      for (i = from; i <= seeds; i++) {$1 = name ".s" i; $5 = seed + 1000 * i; print}}' \
+  | awk -v seeds="$seeds" -v from="$seeds_from" '{if (from == 0) print; name = $1; seed = $5
+      for (i = (from > 0 ? from : 1); i <= seeds; i++) {$1 = name ".s" i; $5 = seed + 1000 * i; print}}' \
   | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 known=$(sed -e 's/#.*//' "$root/dv/known_issues.list" 2>/dev/null | awk 'NF {print $1}')
