@@ -50,6 +50,7 @@ class cz_tb_l2;
   presp_t presp_q[$];
   int presp_beat;
   bit presp_v;
+  bit presp_reordered;
   bit probe_id_busy[AGENT_PROBES];
 
   typedef struct {
@@ -593,16 +594,20 @@ class cz_tb_l2;
     vif.fill_ready <= cycle >= fill_hold_until && !chance(cfg.l2_fill_bp);
     vif.probe_ready <= !chance(cfg.l2_probe_bp);
 
-    // Probe responses, reordered between probes when asked
+    // Probe responses, reordered between probes when asked. Two responses
+    // wait at one L2 only a few times in a test, so the first such chance
+    // always reorders and later ones reorder at the asked rate.
     if (!presp_v && presp_q.size() > 0 && !chance(cfg.l2_presp_gap)) begin
-      if (presp_beat == 0 && presp_q.size() > 1 && chance(cfg.probe_reorder)) begin
+      if (presp_beat == 0 && presp_q.size() > 1 && cfg.probe_reorder > 0 &&
+          (!presp_reordered || chance(cfg.probe_reorder))) begin
         presp_t pick;
         int index;
-        index = $urandom_range(presp_q.size() - 1);
+        index = $urandom_range(presp_q.size() - 1, 1);
         pick  = presp_q[index];
         presp_q.delete(index);
         presp_q.push_front(pick);
-        if (index != 0) rm.hit("probe_response_reordered");
+        presp_reordered = 1'b1;
+        rm.hit("probe_response_reordered");
       end
       presp_v = 1'b1;
     end
