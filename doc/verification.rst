@@ -889,7 +889,9 @@ seeds, ``SEEDS=N`` makes ``make test`` and ``dv/coverage.sh`` run each
 selected line N more times, as ``NAME.s1`` to ``NAME.sN`` with the listed
 seed plus 1000 times i (``home_amo_parallel.s2`` runs seed 2063). Each run
 keeps its own log and result and counts in the tally like any other test.
-Without ``SEEDS`` nothing changes. Note that the simulator and Verilator
+Without ``SEEDS`` nothing changes. ``SEEDS_FROM=M`` on ``make test`` runs
+only ``NAME.sM`` to ``NAME.sN``, without the listed seed, so a sweep can go
+on where an earlier one stopped. Note that the simulator and Verilator
 draw different random streams from one seed, so a seed that fails in one
 of them can pass in the other.
 
@@ -983,6 +985,51 @@ read. The AMO must read memory and end with ``err``, and either failure is
 reported as an error. Tests without AMOs in their traffic skip this step.
 A copy of the home unit that drops the memory error for AMOs fails the
 test with seed 1028, in the random traffic and at each of these AMOs.
+
+A Put overtaken by a GetS in top_txn_k2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_txn_k2`` drives each transaction on a line of its own and names the
+fill it expects. Two of its steps evict a line from its owner and then
+load it from another tile, expecting ``FILL_E`` because the Put has
+emptied the entry. An eviction ends for the L2 when the port takes the
+last beat of the PutE or PutM, and the L2 port has no acknowledgement of
+the Put. The next load can therefore reach home before the Put does.
+
+With seed 3002 in both builds, tile 1 had line ``0x19614a05bb8`` in M and
+its PutM was taken at cycle 1497. Tile 0's GetS reached home first, home
+forwarded it to tile 1, and tile 1's agent answered from its writeback
+buffer with a PROBE_SHARE on the L2, which no longer held the line (cycle
+1525). Tile 0 got ``FILL_S`` at cycle 1550. This is the race "PutE or PutM
+crossing FwdGetS" of the protocol specification, and the answer was
+right, so the testbench was at fault and the RTL is unchanged.
+
+Both steps now wait until the fabric is idle after the eviction, as the
+copy-back step of the same test already did. Seed 3002 passes in the
+simulator after the change and stays in the suite as
+``top_txn_k2_seed3002``.
+
+Probe responses reordered in top_random_bp_k2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_random_bp_k2`` requires the cover point ``probe_response_reordered``.
+The L2 model could reorder only when two probe responses waited at once,
+and then it picked the response to send at random among all of them, so
+a chance reordered with probability 1/2 times 1/2 when two waited. With
+seeds 2013 and 5013 in the full build and 4013 in the build without
+options the point was not hit, and every other check passed. We counted
+the chances with seed 2013. Two responses waited at one L2 five times in
+the whole test, and none of them was reordered. Seed 1013, which passed,
+had 12 such chances and three reorders. So the stimulus missed the point,
+and nothing points at the agent or the home.
+
+The L2 model now reorders at the first chance in a test and at the asked
+rate (50% with ``+bp_all``) after that, and a reorder always sends a
+response other than the oldest. Seeds 2013 and 5013 then pass with four
+reorders each, and the three seeds stay in the suite as
+``top_random_bp_k2_seed2013``, ``top_random_bp_k2_seed5013`` (full build)
+and ``top_random_bp_k2_seed4013`` (build without options). A seed that
+never has two responses waiting at one L2 would still miss the point.
 
 Runs
 ~~~~
