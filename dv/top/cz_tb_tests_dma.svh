@@ -131,10 +131,14 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
       wait_dma_below(8);
       void'(random_xfer(line, $urandom_range(1), i % 16 == 0 ? 256 : 20, 1'b1));
       if (i % 64 == 0) begin
-        // The longest burst: a whole page
+        // The longest burst: a whole page. A page write that meets pending
+        // writes of two AWIDs goes out as a read, so the first page burst is
+        // a write, made while only one burst waits, and the second a read.
+        bit write;
+        write = i == 0 ? 1'b1 : i == 64 ? 1'b0 : 1'($urandom_range(1));
         wait_dma_below(8);
         void'(submit_ax(env.dma.make_ax(AXI_ID_W'($urandom), line_addr(base + cz_line_t'(64 * $urandom_range(1))),
-                                        255, AXI_BURST_INCR), $urandom_range(1), 1'b1));
+                                        255, AXI_BURST_INCR), write, 1'b1));
       end
     end
     env.dma.wait_idle(cfg.max_cycles);
