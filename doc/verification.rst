@@ -1031,15 +1031,35 @@ reorders each, and the three seeds stay in the suite as
 and ``top_random_bp_k2_seed4013`` (build without options). A seed that
 never has two responses waiting at one L2 would still miss the point.
 
+Page bursts in top_dma_bursts_k2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_dma_bursts_k2`` requires a read and a write of 256 beats
+(``dma_read_len256`` and ``dma_write_len256``). Besides its random bursts
+the test sends a whole page every 64 operations, seven in all with
+``+ops=400``, each a read or a write at random. To keep the golden memory
+in AXI order, the test sends a write whose lines meet pending writes of two
+AWIDs as a read instead, and a page write meets such writes most of the
+time. With seed 1030 all seven page bursts went out as reads, so the write
+point was missed, while every data and response check passed. That was a
+gap in the stimulus.
+
+The first page burst is now a write, sent after one random burst when no
+other write can be pending, and the second is a read. The rest are still
+drawn. Seed 1030 then passes with three writes and four reads of 256
+beats, and it stays in the suite as ``top_dma_bursts_k2_seed1030``.
+
 Runs
 ~~~~
 
 Each batch below ran at nice 10 beside other jobs, with a load average
-between 45 and 65 on eight cores, so the wall times are far above what an
-idle machine needs. Every seed of a batch is the listed one and the listed
-one plus 1000 times i, for i from 1 to the count given. The simulator
-batches are ``make test`` with ``SEEDS``, and the Verilator batches are
-``dv/coverage.sh`` with ``SEEDS`` and ``COVERAGE_OUT``.
+between 25 and 70 on eight cores, so the wall times are far above what an
+idle machine needs. Every seed of a batch is the listed one plus 1000
+times i. Where the further seeds are given as a count N, i runs from 1 to
+N and the listed seed ran as well. Where they are given as a range, i runs
+over the range and the listed seed did not run (``SEEDS_FROM``). The
+simulator batches are ``make test`` with ``SEEDS``, and the Verilator
+batches are ``dv/coverage.sh`` with ``SEEDS`` and ``COVERAGE_OUT``.
 
 .. list-table::
    :header-rows: 1
@@ -1145,6 +1165,23 @@ batches are ``make test`` with ``SEEDS``, and the Verilator batches are
      - 12
      - all passed
      - 10 min
+   * - every top-level test at K = 2 and K = 3 (``tb_top``, ``tb_top_k3``,
+       ``tb_top_k2_d64``, ``tb_top_k3_d64``), 40 lines, without the lines
+       that pin a seed
+     - full
+     - the simulator
+     - 1 to 5
+     - 200
+     - 197 passed, ``top_random_bp_k2`` with seeds 2013 and 5013 and
+       ``top_dma_bursts_k2`` with seed 1030 failed
+     - 130 min
+   * - the same, 24 lines
+     - min
+     - the simulator
+     - 1 to 5
+     - 120
+     - 119 passed, ``top_random_bp_k2`` with seed 4013 failed
+     - 90 min
 
 The batches were run with these commands, each with ``nice -n 10`` in
 front and with ``OUT=`` or ``COVERAGE_OUT=`` set to a folder of its own so
@@ -1191,6 +1228,22 @@ In two runs of home_random_coarse in the build without options (seeds 3051
 and 4051) the simulator noted an internal fault of its own and started the
 run again, which took 267 and 234 s against 8 to 20 s for the same test in
 the full build. Both passed.
+
+The top-level batches at K = 2 and K = 3 were run as below. A first start
+with the listed seeds was stopped after ``top_smoke_k2``, ``top_txn_k2``
+and part of ``top_races_k2`` to leave the listed seeds out, so
+``top_smoke_k2`` counts from it. There ``top_txn_k2`` failed with seed 3002
+in both builds, and the change described above was made before the
+second start, which ran ``top_txn_k2`` again. The changes to the probe
+responses and the page bursts were made while the full build's batch ran,
+so the tests it started after each change ran with it.
+
+.. code-block:: sh
+
+   make test BUILD=full OUT=build/sweep/top_full SEEDS=5 SEEDS_FROM=1 JOBS=2 \
+       TESTS='^top_([^s]|s[^m])[^ ]*_k[23] +[^ ]+ +tb_top(_k3|_k2_d64|_k3_d64)? '
+   make test BUILD=min OUT=build/sweep/top_min SEEDS=5 SEEDS_FROM=1 JOBS=1 \
+       TESTS='^top_([^s]|s[^m])[^ ]*_k[23] +[^ ]+ +tb_top(_k3|_k2_d64|_k3_d64)? '
 
 Not swept: the top-level tests other than those above, the 7 by 7 and
 8 by 8 tests (``ft_*``, ``mesh8_*``, ``top_*_k7``, ``top_*_k8``), every
