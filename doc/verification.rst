@@ -1182,6 +1182,32 @@ batches are ``dv/coverage.sh`` with ``SEEDS`` and ``COVERAGE_OUT``.
      - 120
      - 119 passed, ``top_random_bp_k2`` with seed 4013 failed
      - 90 min
+   * - top_txn_k2, top_random_bp_k2 and top_dma_bursts_k2 with the lines
+       that pin their failing seeds, after the changes
+     - full and min
+     - Verilator
+     - 3
+     - 44
+     - all passed
+     - 54 min
+   * - the agent, AMO unit, register block, I/O port, memory bridge, NI,
+       2 by 2 mesh, router and reachability tests as above, 91 lines
+       (``iop_many_ids_seed2003`` left out)
+     - full
+     - the simulator
+     - 6 to 10
+     - 455
+     - all passed
+     - 9 min
+   * - agent_err_same_cycle, iop_wrap_read_2, iop_wrap_read_4,
+       iop_wrap_read_8, iop_wrap_read_16 and iop_wrap_read_mixed, added
+       after the batch with 5 seeds
+     - full
+     - the simulator
+     - 1 to 5
+     - 30
+     - all passed
+     - 1 min
 
 The batches were run with these commands, each with ``nice -n 10`` in
 front and with ``OUT=`` or ``COVERAGE_OUT=`` set to a folder of its own so
