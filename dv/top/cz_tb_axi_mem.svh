@@ -318,6 +318,11 @@ class cz_tb_axi_mem;
       if (ready_ids.size() > 0) begin
         int pick;
         pick = ready_ids[$urandom_range(ready_ids.size()-1)];
+        // Two reads ready in the middle of a burst happen only a few times
+        // in some tests, so the first such chance always interleaves
+        if (interleaved == 0 && rd.exists(r_id) && rd[r_id].beat != 0) begin
+          foreach (ready_ids[i]) if (ready_ids[i] != r_id) pick = ready_ids[i];
+        end
         if (rd.exists(r_id) && rd[r_id].beat != 0 && pick != r_id) begin
           interleaved++;
           rm.hit("axi_read_interleaved");
