@@ -1031,6 +1031,28 @@ reorders each, and the three seeds stay in the suite as
 and ``top_random_bp_k2_seed4013`` (build without options). A seed that
 never has two responses waiting at one L2 would still miss the point.
 
+Read interleaving in top_random_bp_k2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_random_bp_k2`` also requires ``axi_read_interleaved``, which the
+memory model hits when it sends a beat of another read while a burst is
+half sent. It picked the next read at random among those ready, so two
+reads had to be ready in the middle of a burst, and then it switched with
+probability 1/2. The six lines of the test fall on two or three of the
+four bridges, and with at most two reads out at a bridge this chance is
+rare. After the change to the probe responses had moved the random
+streams, seeds 2013 and 4013 of the build without options missed the
+point, with every other check passing. Seed 2013 had three chances in the
+whole test and switched at none. The bridges had two reads out at once,
+so they did not hold reads back, and this was another gap in the stimulus.
+
+The memory model now interleaves at its first chance in each test, and
+then at random as before. Seeds 2013 and 4013 of the build without options
+then pass, with 3 and 19 interleaved beats, and seed 2013 stays in the
+suite as ``top_random_bp_k2_seed2013`` of that build, beside
+``top_random_bp_k2_seed4013``. Here too a seed without a single chance
+would miss the point.
+
 Page bursts in top_dma_bursts_k2
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
