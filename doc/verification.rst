@@ -1038,9 +1038,8 @@ Read interleaving in top_random_bp_k2
 memory model hits when it sends a beat of another read while a burst is
 half sent. It picked the next read at random among those ready, so two
 reads had to be ready in the middle of a burst, and then it switched with
-probability 1/2. The six lines of the test fall on two or three of the
-four bridges, and with at most two reads out at a bridge this chance is
-rare. After the change to the probe responses had moved the random
+probability 1/2. The six lines of the test spread over the four bridges,
+which seldom have more than one read out, so this chance is rare. After the change to the probe responses had moved the random
 streams, seeds 2013 and 4013 of the build without options missed the
 point, with every other check passing. Seed 2013 had three chances in the
 whole test and switched at none. The bridges had two reads out at once,
@@ -1048,7 +1047,7 @@ so they did not hold reads back, and this was another gap in the stimulus.
 
 The memory model now interleaves at its first chance in each test, and
 then at random as before. Seeds 2013 and 4013 of the build without options
-then pass, with 3 and 19 interleaved beats, and seed 2013 stays in the
+then pass, with 3 and 19 interleaves, and seed 2013 stays in the
 suite as ``top_random_bp_k2_seed2013`` of that build, beside
 ``top_random_bp_k2_seed4013``. Here too a seed without a single chance
 would miss the point.
