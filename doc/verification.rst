@@ -1229,6 +1229,21 @@ batches are ``dv/coverage.sh`` with ``SEEDS`` and ``COVERAGE_OUT``.
      - 30
      - all passed
      - 1 min
+   * - the same 91 lines as for seeds 6 to 10
+     - full
+     - the simulator
+     - 11 to 20
+     - 910
+     - all passed
+     - 17 min
+   * - the lines that pin a failing seed of top_txn_k2, top_random_bp_k2
+       and top_dma_bursts_k2, after the last change
+     - full and min
+     - the simulator
+     - 0
+     - 7
+     - all passed
+     - 5 min
 
 The batches were run with these commands, each with ``nice -n 10`` in
 front and with ``OUT=`` or ``COVERAGE_OUT=`` set to a folder of its own so
