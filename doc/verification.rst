@@ -1204,7 +1204,8 @@ batches are ``dv/coverage.sh`` with ``SEEDS`` and ``COVERAGE_OUT``.
      - 119 passed, ``top_random_bp_k2`` with seed 4013 failed
      - 90 min
    * - top_txn_k2, top_random_bp_k2 and top_dma_bursts_k2 with the lines
-       that pin their failing seeds, after the changes
+       that pin their failing seeds, after the changes to top_txn_k2, the
+       probe responses and the page bursts
      - full and min
      - Verilator
      - 3
@@ -1307,11 +1308,52 @@ so the tests it started after each change ran with it.
    make test BUILD=min OUT=build/sweep/top_min SEEDS=5 SEEDS_FROM=1 JOBS=1 \
        TESTS='^top_([^s]|s[^m])[^ ]*_k[23] +[^ ]+ +tb_top(_k3|_k2_d64|_k3_d64)? '
 
-Not swept: the top-level tests other than those above, the 7 by 7 and
-8 by 8 tests (``ft_*``, ``mesh8_*``, ``top_*_k7``, ``top_*_k8``), every
-unit other than home in Verilator, and in Verilator the home tests of the
-build without options and home_victim_b2b, home_random_full,
-home_random_coarse and home_random_amo_bp.
+The unit and pinned-seed batches after the top-level ones used the same
+runner, each with ``OUT=build/sweep/NAME`` of its own.
+
+.. code-block:: sh
+
+   U='^(agent_|amo_|csr_|iop_|mem_|ni_|mesh2_|rtr_|reach_fv)([^ _]|_[^ s]|_s[^ e])* '
+   make test BUILD=full TESTS="$U" SEEDS=10 SEEDS_FROM=6 JOBS=2
+   make test BUILD=full TESTS="$U" SEEDS=20 SEEDS_FROM=11 JOBS=2
+   make test BUILD=full TESTS='^(agent_err_same_cycle|iop_wrap_read_[0-9a-z]+) ' \
+       SEEDS=5 SEEDS_FROM=1 JOBS=2
+   make test BUILD=full TESTS='^top_(txn_k2|random_bp_k2|dma_bursts_k2)_seed[0-9]+ ' JOBS=1
+   make test BUILD=min TESTS='^top_(txn_k2|random_bp_k2|dma_bursts_k2)_seed[0-9]+ ' JOBS=1
+   make test BUILD=min TESTS='^top_(txn_k2|random_bp_k2|dma_bursts_k2) ' \
+       SEEDS=5 SEEDS_FROM=1 JOBS=1
+   T='^top_[^ ]*_k[23](_seed[0-9]+)? +[^ ]+ +tb_top(_k3|_k2_d64|_k3_d64)? '
+   make test BUILD=full TESTS="$T" JOBS=2
+   make test BUILD=min TESTS="$T" JOBS=1
+   COVERAGE_OUT=build/sweep/vl_fixed COVER_POINTS=0 SEEDS=3 JOBS=1 \
+       dv/coverage.sh '^top_(txn_k2|random_bp_k2|dma_bursts_k2)[ _]'
+
+The first pattern leaves out ``iop_many_ids_seed2003``, whose further seeds
+would repeat those of ``iop_many_ids``. The Verilator batch exits with a
+failure because its few tests reach less than 90% of the lines and
+branches of the build without options, which is not a result of the sweep.
+
+The changes to the L2 and memory models alter the random stream of every
+top-level test. The seeds 1 to 5 of the K = 2 and K = 3 tests ran before
+the last change, so after it we ran the listed seed of every such line
+once more in both builds (the last two ``make test`` lines above), and
+seeds 1 to 5 of the three tests that had failed again in the build
+without options. In the full build only their pinned seeds ran again. The
+Verilator batch ran before the change to read interleaving.
+
+Not swept, for want of machine time:
+
+* in the simulator, seeds 6 to 20 of the top-level tests at K = 2 and
+  K = 3 in both builds, seeds 6 to 20 of the unit tests of the build
+  without options (they have seeds 1 to 5, and ``agent_err_same_cycle``
+  has none), and every 7 by 7 and 8 by 8 test (``ft_*``, ``mesh8_*``,
+  ``top_*_k7``, ``top_*_k8``), none of which ran with the last changes to
+  the top-level testbench;
+* in Verilator, every unit other than home, the top-level tests other than
+  the three above, the home tests of the build without options, and
+  home_victim_b2b, home_random_full, home_random_coarse and
+  home_random_amo_bp. The 7 by 7 and 8 by 8 tests do not run in Verilator
+  at all (``dv/coverage_skip.list``).
 
 Targets
 -------
