@@ -1245,6 +1245,29 @@ batches are ``dv/coverage.sh`` with ``SEEDS`` and ``COVERAGE_OUT``.
      - 7
      - all passed
      - 5 min
+   * - every top-level line at K = 2 and K = 3, pinned seeds included,
+       after the last change
+     - full
+     - the simulator
+     - 0
+     - 45
+     - all passed
+     - 19 min
+   * - the same, 27 lines
+     - min
+     - the simulator
+     - 0
+     - 27
+     - all passed
+     - 13 min
+   * - top_txn_k2, top_random_bp_k2 and top_dma_bursts_k2 (the last is
+       full only, so two lines), after the last change
+     - min
+     - the simulator
+     - 1 to 5
+     - 10
+     - all passed
+     - 3 min
 
 The batches were run with these commands, each with ``nice -n 10`` in
 front and with ``OUT=`` or ``COVERAGE_OUT=`` set to a folder of its own so
