@@ -1207,7 +1207,9 @@ seeds, ``SEEDS=N`` makes ``make test`` and ``dv/coverage.sh`` run each
 selected line N more times, as ``NAME.s1`` to ``NAME.sN`` with the listed
 seed plus 1000 times i (``home_amo_parallel.s2`` runs seed 2063). Each run
 keeps its own log and result and counts in the tally like any other test.
-Without ``SEEDS`` nothing changes. Note that the simulator and Verilator
+Without ``SEEDS`` nothing changes. ``SEEDS_FROM=M`` on ``make test`` runs
+only ``NAME.sM`` to ``NAME.sN``, without the listed seed, so a sweep can go
+on where an earlier one stopped. Note that the simulator and Verilator
 draw different random streams from one seed, so a seed that fails in one
 of them can pass in the other.
 
@@ -1302,15 +1304,101 @@ reported as an error. Tests without AMOs in their traffic skip this step.
 A copy of the home unit that drops the memory error for AMOs fails the
 test with seed 1028, in the random traffic and at each of these AMOs.
 
+A Put overtaken by a GetS in top_txn_k2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_txn_k2`` drives each transaction on a line of its own and names the
+fill it expects. Two of its steps evict a line from its owner and then
+load it from another tile, expecting ``FILL_E`` because the Put has
+emptied the entry. An eviction ends for the L2 when the port takes the
+last beat of the PutE or PutM, and the L2 port has no acknowledgement of
+the Put. The next load can therefore reach home before the Put does.
+
+With seed 3002 in both builds, tile 1 had line ``0x19614a05bb8`` in M and
+its PutM was taken at cycle 1497. Tile 0's GetS reached home first, home
+forwarded it to tile 1, and tile 1's agent answered from its writeback
+buffer with a PROBE_SHARE on the L2, which no longer held the line (cycle
+1525). Tile 0 got ``FILL_S`` at cycle 1550. This is the race "PutE or PutM
+crossing FwdGetS" of the protocol specification, and the answer was
+right, so the testbench was at fault and the RTL is unchanged.
+
+Both steps now wait until the fabric is idle after the eviction, as the
+copy-back step of the same test already did. Seed 3002 passes in the
+simulator after the change and stays in the suite as
+``top_txn_k2_seed3002``.
+
+Probe responses reordered in top_random_bp_k2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_random_bp_k2`` requires the cover point ``probe_response_reordered``.
+The L2 model could reorder only when two probe responses waited at once,
+and then it picked the response to send at random among all of them, so
+a chance reordered with probability 1/2 times 1/2 when two waited. With
+seeds 2013 and 5013 in the full build and 4013 in the build without
+options the point was not hit, and every other check passed. We counted
+the chances with seed 2013. Two responses waited at one L2 five times in
+the whole test, and none of them was reordered. Seed 1013, which passed,
+had 12 such chances and three reorders. So the stimulus missed the point,
+and nothing points at the agent or the home.
+
+The L2 model now reorders at the first chance in a test and at the asked
+rate (50% with ``+bp_all``) after that, and a reorder always sends a
+response other than the oldest. Seeds 2013 and 5013 then pass with four
+reorders each, and the three seeds stay in the suite as
+``top_random_bp_k2_seed2013``, ``top_random_bp_k2_seed5013`` (full build)
+and ``top_random_bp_k2_seed4013`` (build without options). A seed that
+never has two responses waiting at one L2 would still miss the point.
+
+Read interleaving in top_random_bp_k2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_random_bp_k2`` also requires ``axi_read_interleaved``, which the
+memory model hits when it sends a beat of another read while a burst is
+half sent. It picked the next read at random among those ready, so two
+reads had to be ready in the middle of a burst, and then it switched with
+probability 1/2. The six lines of the test spread over the four bridges,
+which seldom have more than one read out, so this chance is rare. After the change to the probe responses had moved the random
+streams, seeds 2013 and 4013 of the build without options missed the
+point, with every other check passing. Seed 2013 had three chances in the
+whole test and switched at none. The bridges had two reads out at once,
+so they did not hold reads back, and this was another gap in the stimulus.
+
+The memory model now interleaves at its first chance in each test, and
+then at random as before. Seeds 2013 and 4013 of the build without options
+then pass, with 3 and 19 interleaves, and seed 2013 stays in the
+suite as ``top_random_bp_k2_seed2013`` of that build, beside
+``top_random_bp_k2_seed4013``. Here too a seed without a single chance
+would miss the point.
+
+Page bursts in top_dma_bursts_k2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_dma_bursts_k2`` requires a read and a write of 256 beats
+(``dma_read_len256`` and ``dma_write_len256``). Besides its random bursts
+the test sends a whole page every 64 operations, seven in all with
+``+ops=400``, each a read or a write at random. To keep the golden memory
+in AXI order, the test sends a write whose lines meet pending writes of two
+AWIDs as a read instead, and a page write meets such writes most of the
+time. With seed 1030 all seven page bursts went out as reads, so the write
+point was missed, while every data and response check passed. That was a
+gap in the stimulus.
+
+The first page burst is now a write, sent after one random burst when no
+other write can be pending, and the second is a read. The rest are still
+drawn. Seed 1030 then passes with three writes and four reads of 256
+beats, and it stays in the suite as ``top_dma_bursts_k2_seed1030``.
+
 Runs
 ~~~~
 
 Each batch below ran at nice 10 beside other jobs, with a load average
-between 45 and 65 on eight cores, so the wall times are far above what an
-idle machine needs. Every seed of a batch is the listed one and the listed
-one plus 1000 times i, for i from 1 to the count given. The simulator
-batches are ``make test`` with ``SEEDS``, and the Verilator batches are
-``dv/coverage.sh`` with ``SEEDS`` and ``COVERAGE_OUT``.
+between 25 and 70 on eight cores, so the wall times are far above what an
+idle machine needs. Every seed of a batch is the listed one plus 1000
+times i. Where the further seeds are given as a count N, i runs from 1 to
+N and the listed seed ran as well. Where they are given as a range, i runs
+over the range and the listed seed did not run (``SEEDS_FROM``). The
+simulator batches are ``make test`` with ``SEEDS``, and the Verilator
+batches are ``dv/coverage.sh`` with ``SEEDS`` and ``COVERAGE_OUT``.
 
 .. list-table::
    :header-rows: 1
@@ -1416,6 +1504,88 @@ batches are ``make test`` with ``SEEDS``, and the Verilator batches are
      - 12
      - all passed
      - 10 min
+   * - every top-level test at K = 2 and K = 3 (``tb_top``, ``tb_top_k3``,
+       ``tb_top_k2_d64``, ``tb_top_k3_d64``), 40 lines, without the lines
+       that pin a seed
+     - full
+     - the simulator
+     - 1 to 5
+     - 200
+     - 197 passed, ``top_random_bp_k2`` with seeds 2013 and 5013 and
+       ``top_dma_bursts_k2`` with seed 1030 failed
+     - 130 min
+   * - the same, 24 lines
+     - min
+     - the simulator
+     - 1 to 5
+     - 120
+     - 119 passed, ``top_random_bp_k2`` with seed 4013 failed
+     - 90 min
+   * - top_txn_k2, top_random_bp_k2 and top_dma_bursts_k2 with the lines
+       that pin their failing seeds, after the changes to top_txn_k2, the
+       probe responses and the page bursts
+     - full and min
+     - Verilator
+     - 3
+     - 44
+     - all passed
+     - 54 min
+   * - the agent, AMO unit, register block, I/O port, memory bridge, NI,
+       2 by 2 mesh, router and reachability tests as above, 91 lines
+       (``iop_many_ids_seed2003`` left out)
+     - full
+     - the simulator
+     - 6 to 10
+     - 455
+     - all passed
+     - 9 min
+   * - agent_err_same_cycle, iop_wrap_read_2, iop_wrap_read_4,
+       iop_wrap_read_8, iop_wrap_read_16 and iop_wrap_read_mixed, added
+       after the batch with 5 seeds
+     - full
+     - the simulator
+     - 1 to 5
+     - 30
+     - all passed
+     - 1 min
+   * - the same 91 lines as for seeds 6 to 10
+     - full
+     - the simulator
+     - 11 to 20
+     - 910
+     - all passed
+     - 17 min
+   * - the lines that pin a failing seed of top_txn_k2, top_random_bp_k2
+       and top_dma_bursts_k2, after the last change
+     - full and min
+     - the simulator
+     - 0
+     - 7
+     - all passed
+     - 5 min
+   * - every top-level line at K = 2 and K = 3, pinned seeds included,
+       after the last change
+     - full
+     - the simulator
+     - 0
+     - 45
+     - all passed
+     - 19 min
+   * - the same, 27 lines
+     - min
+     - the simulator
+     - 0
+     - 27
+     - all passed
+     - 13 min
+   * - top_txn_k2, top_random_bp_k2 and top_dma_bursts_k2 (the last is
+       full only, so two lines), after the last change
+     - min
+     - the simulator
+     - 1 to 5
+     - 10
+     - all passed
+     - 3 min
 
 The batches were run with these commands, each with ``nice -n 10`` in
 front and with ``OUT=`` or ``COVERAGE_OUT=`` set to a folder of its own so
@@ -1463,11 +1633,68 @@ and 4051) the simulator noted an internal fault of its own and started the
 run again, which took 267 and 234 s against 8 to 20 s for the same test in
 the full build. Both passed.
 
-Not swept: the top-level tests other than those above, the 7 by 7 and
-8 by 8 tests (``ft_*``, ``mesh8_*``, ``top_*_k7``, ``top_*_k8``), every
-unit other than home in Verilator, and in Verilator the home tests of the
-build without options and home_victim_b2b, home_random_full,
-home_random_coarse and home_random_amo_bp.
+The top-level batches at K = 2 and K = 3 were run as below. A first start
+with the listed seeds was stopped after ``top_smoke_k2``, ``top_txn_k2``
+and part of ``top_races_k2`` to leave the listed seeds out, so
+``top_smoke_k2`` counts from it. There ``top_txn_k2`` failed with seed 3002
+in both builds, and the change described above was made before the
+second start, which ran ``top_txn_k2`` again. The changes to the probe
+responses and the page bursts were made while the full build's batch ran,
+so the tests it started after each change ran with it.
+
+.. code-block:: sh
+
+   make test BUILD=full OUT=build/sweep/top_full SEEDS=5 SEEDS_FROM=1 JOBS=2 \
+       TESTS='^top_([^s]|s[^m])[^ ]*_k[23] +[^ ]+ +tb_top(_k3|_k2_d64|_k3_d64)? '
+   make test BUILD=min OUT=build/sweep/top_min SEEDS=5 SEEDS_FROM=1 JOBS=1 \
+       TESTS='^top_([^s]|s[^m])[^ ]*_k[23] +[^ ]+ +tb_top(_k3|_k2_d64|_k3_d64)? '
+
+The unit and pinned-seed batches after the top-level ones used the same
+runner, each with ``OUT=build/sweep/NAME`` of its own.
+
+.. code-block:: sh
+
+   U='^(agent_|amo_|csr_|iop_|mem_|ni_|mesh2_|rtr_|reach_fv)([^ _]|_[^ s]|_s[^ e])* '
+   make test BUILD=full TESTS="$U" SEEDS=10 SEEDS_FROM=6 JOBS=2
+   make test BUILD=full TESTS="$U" SEEDS=20 SEEDS_FROM=11 JOBS=2
+   make test BUILD=full TESTS='^(agent_err_same_cycle|iop_wrap_read_[0-9a-z]+) ' \
+       SEEDS=5 SEEDS_FROM=1 JOBS=2
+   make test BUILD=full TESTS='^top_(txn_k2|random_bp_k2|dma_bursts_k2)_seed[0-9]+ ' JOBS=1
+   make test BUILD=min TESTS='^top_(txn_k2|random_bp_k2|dma_bursts_k2)_seed[0-9]+ ' JOBS=1
+   make test BUILD=min TESTS='^top_(txn_k2|random_bp_k2|dma_bursts_k2) ' \
+       SEEDS=5 SEEDS_FROM=1 JOBS=1
+   T='^top_[^ ]*_k[23](_seed[0-9]+)? +[^ ]+ +tb_top(_k3|_k2_d64|_k3_d64)? '
+   make test BUILD=full TESTS="$T" JOBS=2
+   make test BUILD=min TESTS="$T" JOBS=1
+   COVERAGE_OUT=build/sweep/vl_fixed COVER_POINTS=0 SEEDS=3 JOBS=1 \
+       dv/coverage.sh '^top_(txn_k2|random_bp_k2|dma_bursts_k2)[ _]'
+
+The first pattern leaves out ``iop_many_ids_seed2003``, whose further seeds
+would repeat those of ``iop_many_ids``. The Verilator batch exits with a
+failure because its few tests reach less than 90% of the lines and
+branches of the build without options, which is not a result of the sweep.
+
+The changes to the L2 and memory models alter the random stream of every
+top-level test. The seeds 1 to 5 of the K = 2 and K = 3 tests ran before
+the last change, so after it we ran the listed seed of every such line
+once more in both builds (the last two ``make test`` lines above), and
+seeds 1 to 5 of the three tests that had failed again in the build
+without options. In the full build only their pinned seeds ran again. The
+Verilator batch ran before the change to read interleaving.
+
+Not swept, for want of machine time:
+
+* in the simulator, seeds 6 to 20 of the top-level tests at K = 2 and
+  K = 3 in both builds, seeds 6 to 20 of the unit tests of the build
+  without options (they have seeds 1 to 5, and ``agent_err_same_cycle``
+  has none), and every 7 by 7 and 8 by 8 test (``ft_*``, ``mesh8_*``,
+  ``top_*_k7``, ``top_*_k8``), none of which ran with the last changes to
+  the top-level testbench;
+* in Verilator, every unit other than home, the top-level tests other than
+  the three above, the home tests of the build without options, and
+  home_victim_b2b, home_random_full, home_random_coarse and
+  home_random_amo_bp. The 7 by 7 and 8 by 8 tests do not run in Verilator
+  at all (``dv/coverage_skip.list``).
 
 Targets
 -------
