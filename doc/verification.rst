@@ -171,7 +171,7 @@ test                      K      stimulus
 top_smoke_k2              2      one line per tile read, written and evicted
 top_txn_k2                2      GetS to I, E, S and M (with copy-back), GetM to S, E and M, store to E,
                                  Upgrade with one and two sharers, PutE then GetS to the same line,
-                                 PutM then GetS
+                                 PutM then GetS. top_txn_k2_seed3002 runs it with seed 3002 as well
 top_races_k2              2      two Upgrades on one line, Upgrade against a GetM, PutM against GetM
                                  and PutE against GetS and GetM swept over 18 offsets, a PutM whose
                                  last beat is held until another tile has the line (a stale Put,
@@ -190,7 +190,9 @@ top_coarse_k3             3      every tile in turn writes a line that all other
 top_dr1_k3                3      design review 1, below
 top_dr2_k2                2      design review 2, below
 top_random_k2             2      400 random operations per tile on 6 lines
-top_random_bp_k2          2      the same with backpressure and gaps on every channel
+top_random_bp_k2          2      the same with backpressure and gaps on every channel.
+                                 top_random_bp_k2_seed2013, top_random_bp_k2_seed4013 and
+                                 top_random_bp_k2_seed5013 run it with those seeds as well
 top_random_bp_k3          3      200 operations per tile on 10 lines with backpressure
 top_axi_err_k2            2      random traffic with 8% read and 4% write errors, then the error
                                  record, ERR_PENDING, IRQ_STATUS and ``o_irq``, and their clearing
@@ -244,7 +246,8 @@ top_amo_reset_k2          2      three resets in AMO traffic, an AMO from every 
 top_dma_bursts_k2         2      400 random bursts on two 4 KB pages: INCR, WRAP and FIXED, every size
                                  up to 16 bytes, lengths up to 256 beats, starts and ends inside lines,
                                  line-crossing, random strobes, exclusive accesses, backpressure on
-                                 every DMA and memory channel
+                                 every DMA and memory channel. top_dma_bursts_k2_seed1030 runs it
+                                 with seed 1030 as well
 top_dma_cases_k3          3      full-line write to a coarse line with tile 4 not live and to a line in
                                  M, partial write to a line in M and to an uncached line, reads of
                                  lines in M and E (the owner keeps the line and hits, its eviction
