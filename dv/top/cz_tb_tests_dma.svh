@@ -229,7 +229,10 @@ class cz_tb_tests_dma extends cz_tb_tests_amo;
           expect_count("requests for a store after a DMA read",
                        rm.covered("req_L2_GETM") + rm.covered("req_L2_UPGRADE"), requests);
         end
+        // The Put must reach home before the GetS, or the GetS is
+        // forwarded to the writeback buffer and rightly gets FILL_S
         evict(owner, line);
+        env.wait_idle();
         dma_line_read(line);
         load(2, line, FILL_E);
       end
