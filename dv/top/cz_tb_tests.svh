@@ -355,7 +355,115 @@ class cz_tb_tests;
                    writes_before);
       load(2, line, FILL_S);
     end
+
+    held_put_races();
     env.finish();
+  endtask
+
+  // A Put held at the L2 port. Tile 0 first evicts enough M lines of one
+  // home to take all of that slice's line buffers while memory is slow, so
+  // the next four PutMs wait there and keep tile 0's writeback buffers until
+  // memory answers. The target line has another home, and tile 1's GetS or
+  // GetM for it is swept over offsets from the target's own eviction, past
+  // the end of its wait.
+  task held_put_races();
+    int crowd_home;
+    int target_home;
+    int crowd_puts;
+    int held_latency;
+    int hits[3];
+    int longest_wait;
+    crowd_home   = 3;
+    target_home  = 1;
+    crowd_puts   = 11;
+    held_latency = 400;
+    longest_wait = 0;
+    for (int offset = 0; offset <= 450; offset += 50) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        cz_line_t line;
+        cz_line_t crowd[$];
+        cz_tb_op fills[$];
+        cz_tb_op evictions[$];
+        cz_tb_op target;
+        cz_tb_op other;
+        int reads_before;
+        int writes_before;
+        int probes_before;
+        int saved_min;
+        int saved_max;
+        bit held_at_request;
+
+        // Setup with normal memory
+        line = new_line(target_home);
+        for (int i = 0; i < crowd_puts; i++) crowd.push_back(new_line(crowd_home));
+        foreach (crowd[i]) fills.push_back(start(0, OP_STORE, crowd[i], FILL_M));
+        foreach (fills[i]) env.wait_op(fills[i]);
+        if (kind == 0) store(0, line, FILL_M);
+        else load(0, line, FILL_E);
+        env.wait_idle(20000, "held Put setup");
+        reads_before = rm.reads_of(line);
+        writes_before = rm.writes_of(line);
+        probes_before = env.l2[0].probes_with_copy(line);
+
+        // Crowd the home, then evict the target behind it
+        saved_min = cfg.mem_lat_min;
+        saved_max = cfg.mem_lat_max;
+        cfg.mem_lat_min = held_latency;
+        cfg.mem_lat_max = held_latency;
+        foreach (crowd[i]) evictions.push_back(start(0, OP_EVICT, crowd[i]));
+        target = start(0, OP_EVICT, line);
+        while (target.req_cycle == 0 && !target.done) env.wait_cycles(1);
+        env.wait_cycles(offset);
+        held_at_request = !target.done;
+        other = start(1, kind == 1 ? OP_LOAD : OP_STORE, line);
+        env.wait_op(target);
+        env.wait_op(other);
+        foreach (evictions[i]) env.wait_op(evictions[i]);
+        cfg.mem_lat_min = saved_min;
+        cfg.mem_lat_max = saved_max;
+        env.wait_idle(20000, "held Put round");
+        if (target.accept_cycle > target.req_cycle &&
+            int'(target.accept_cycle - target.req_cycle) > longest_wait) begin
+          longest_wait = int'(target.accept_cycle - target.req_cycle);
+        end
+
+        // The forward found the line in the L2: the requester gets the L2's
+        // data with no memory access, and the Put is discarded
+        if (env.l2[0].probes_with_copy(line) > probes_before) begin
+          hits[kind]++;
+          rm.hit("race_probe_before_put_accepted");
+          if (other.fill_kind != (kind == 1 ? FILL_S : FILL_M)) begin
+            rm.error(
+                $sformatf(
+                "held Put of line %h: tile 1 got %s after the forward", line, other.fill_kind.name()
+                ));
+          end
+          expect_count($sformatf("held Put of line %h: memory reads", line), rm.reads_of(line),
+                       reads_before);
+          expect_count($sformatf("held Put of line %h: memory writes", line), rm.writes_of(line),
+                       writes_before);
+        end else if (rm.reads_of(line) == reads_before) begin
+          rm.hit(kind == 0 ? "race_putm_crossing_fwdgetm" : "race_pute_crossing_forward");
+          if (kind == 0 && rm.writes_of(line) != writes_before) begin
+            rm.error($sformatf("line %h: PutM crossing a forward was written to memory", line));
+          end
+        end else begin
+          rm.hit("race_put_before_request");
+        end
+        if (held_at_request && env.l2[0].probes_with_copy(line) == probes_before) begin
+          rm.note($sformatf("held Put, kind %0d, offset %0d: no probe found the line", kind, offset
+                  ));
+        end
+        expect_state(0, line, L2_STATE_I, "held Put");
+      end
+    end
+    rm.note($sformatf(
+            "held Puts: forwards served by the L2 %0d, %0d and %0d, longest wait %0d cycles",
+            hits[0],
+            hits[1],
+            hits[2],
+            longest_wait
+            ));
   endtask
 
   // AMOs complete with err set and touch nothing
