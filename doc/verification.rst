@@ -175,7 +175,11 @@ top_txn_k2                2      GetS to I, E, S and M (with copy-back), GetM to
 top_races_k2              2      two Upgrades on one line, Upgrade against a GetM, PutM against GetM
                                  and PutE against GetS and GetM swept over 18 offsets, a PutM whose
                                  last beat is held until another tile has the line (a stale Put,
-                                 which must not reach memory)
+                                 which must not reach memory). Then tile 0 evicts 11 M lines of one
+                                 home while memory answers after 400 cycles, so that the home's line
+                                 buffers and tile 0's four writeback buffers are all taken, and the
+                                 PutM or PutE of a line of another home waits at the L2 port while
+                                 tile 1's GetM or GetS for it starts 0 to 450 cycles later.
 top_amo_err_k2            2      AMO from a line in I, S, E and M, completed with ``err``
 top_first_cycle_k2        2      20 requests per tile and a DMA read from the first cycle after
                                  reset, no completion before COMMIT, then all complete; twice
@@ -1008,11 +1012,14 @@ only. The simulator ran only the tests that some point needs from it (the
 minimal build's DMA and AMO error tests), and Verilator did not run the
 tests at K = 3, so most points seen in one simulator only come from a test
 that the other did not run. ``race_probe_before_put_accepted`` was hit by
-no test. ``top_races_k2``, which the table names for it, passed in
-Verilator in both builds and in the simulator with seeds 3 (with and
-without ``+bp_all``), 1003 and 2003 (with ``+bp_all``), and in no run did
-tile 0 see a probe while it still held the evicted line. No stimulus
-for it has been added yet, so the cover-point check fails on it.
+no test in those runs. The agent takes an eviction as soon as it has a
+free writeback buffer, so the offsets of ``top_races_k2`` never brought a
+forward to tile 0 while it still held the evicted line. The test now holds
+the Put at the L2 port behind four busy writeback buffers (see "Tests")
+and names the point in ``+cover=``. With ``make test TESTS=top_races_k2
+SEEDS=2`` in each build, the simulator hit it in 24 of the 30 held rounds
+with seeds 3, 1003 and 2003, where the forward came within the 393 cycles
+that the Put waited. The coverage runs above have not been repeated since.
 ``paths_counted`` and ``model_checked`` were never printed before, because
 their tests end without the environment's closing checks; both tests now
 print their counts.
