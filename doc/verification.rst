@@ -1019,7 +1019,10 @@ the Put at the L2 port behind four busy writeback buffers (see "Tests")
 and names the point in ``+cover=``. With ``make test TESTS=top_races_k2
 SEEDS=2`` in each build, the simulator hit it in 24 of the 30 held rounds
 with seeds 3, 1003 and 2003, where the forward came within the 393 cycles
-that the Put waited. The coverage runs above have not been repeated since.
+that the Put waited. The same count was seen with seed 3 and ``+bp_all``
+in the simulator (full build), and with seeds 3, 1003 and 2003 in Verilator
+(full build, ``tb_top`` built with ``--binary --timing`` from
+``dv/top/tb.f``). The coverage runs above have not been repeated since.
 ``paths_counted`` and ``model_checked`` were never printed before, because
 their tests end without the environment's closing checks; both tests now
 print their counts.
