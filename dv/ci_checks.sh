@@ -90,14 +90,18 @@ background+=($!)
 background+=($!)
 
 # Longest tests of the last measured run, longest first (NAME.seconds in
-# each build's test folder)
+# each build's test folder). Beside coverage and the proofs the 8 by 8
+# tests take up to twice their time on a quiet machine, so the wall-clock
+# limit of a test is 30 minutes here. A hang still fails sooner, by the
+# testbench's cycle watchdog.
 slow_tests="top_hot_k8 top_die56_reset_k8 top_die56_k8 top_die56_errors_k8 top_chain_hops_k7 top_paths_k7
   top_random_bp_k3 mesh8_reset mesh8_stream mesh8_throughput top_smoke_k8 mesh8_random top_reset_mid_k2
   mesh8_unreach mesh8_transpose mesh8_latency top_random_k2 ft_random_k8 top_axi_err_k2
   top_amo_contention_k8 top_dma_column0_k8"
 declare -A tests
 for build in full min; do
-  TEST_FIRST="$slow_tests" JOBS=$(((test_jobs + 1) / 2)) make test BUILD=$build >"$out/test_$build.log" 2>&1 &
+  TEST_FIRST="$slow_tests" TEST_TIMEOUT=${TEST_TIMEOUT:-1800} JOBS=$(((test_jobs + 1) / 2)) \
+    make test BUILD=$build >"$out/test_$build.log" 2>&1 &
   tests[$build]=$!
 done
 for build in full min; do
