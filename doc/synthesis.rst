@@ -140,7 +140,7 @@ it.
 make target                            flip-flops  cells       area (um2)  of it,      worst setup
                                                                            macros      slack (ps)
 =====================================  ==========  ==========  ==========  ==========  ============
-``syn-routers``                        13,598      59,545      8,387       0           25
+``syn-routers``                        13,619      60,377      8,493       0           56
 ``syn-unit UNIT=cz_ni``                3,685       14,255      2,078       0           20
 ``syn-unit UNIT=cz_reach``             197         952         130         0           1,227
 ``syn-unit UNIT=cz_mem``               4,291       16,293      2,915       550         673
@@ -157,7 +157,7 @@ make target                            flip-flops  cells       area (um2)  of it
 ``synth``, whole 8 by 8 design         2,665,833   14,608,325  3,552,013   1,528,582   71
 =====================================  ==========  ==========  ==========  ==========  ============
 
-The two routers of a tile use 13,598 flip-flops against the budget of
+The two routers of a tile use 13,619 flip-flops against the budget of
 14,000, and the estimate of the microarchitecture document was 13,635.
 The reachability unit adds its 197 flip-flops beside them. The NI holds
 seven one-flit input registers (917 flip-flops), of which a plain tile
@@ -195,7 +195,7 @@ Worst paths
 ===========  =================================  =================================================================  =====
 top          start                              end                                                                slack
 ===========  =================================  =================================================================  =====
-router pair  ``i_rsp_out_credit[8]``            ``u_rsp_rtr.g_input[1].u_input.out_port_r[2]``                     25
+router pair  ``i_rsp_out_credit[7]``            ``u_rsp_rtr.g_input[0].u_input.out_port_r[1][2]``                  56
 NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``   ``o_iop_q_ready``                                                  20
 agent        ``u_req_fifo.rd_ptr_r``            ``u_mshr.bal_r[12][7]``                                            33
 AMO unit     ``s1_old_r[32]``                   ``s2_sum_high_carry_r[31]``                                        356
@@ -296,9 +296,12 @@ Layout of the memory bridge tile
 The tile is the netlist of ``make syn-unit UNIT=cz_tile`` (``IS_BRIDGE=1``,
 K = 8), with all four macro kinds. The core is sized for 50% utilization
 before repair and is square. The figures below were taken by
-``make pnr-tile SYN_THREADS=3`` on the RTL of this landing, after the
-bridge split, the I/O port's WRAP change and the agent's error sources,
-with the layout on three threads on a machine shared with other jobs.
+``make pnr-tile SYN_THREADS=3`` after the bridge split, the I/O port's
+WRAP change and the agent's error sources, but before the routers gained
+the phase counters of the grant bound (see "Router
+microarchitecture", section Allocation), with the layout on three threads on a machine shared
+with other jobs. That change adds 21 flip-flops to a tile's routers and
+left their own layout with more setup slack than before.
 Its synthesis gave the same netlist figures as the bridge tile of
 ``make synth`` (45,598 flip-flops, 243,347 cells, 80 ps).
 
@@ -340,36 +343,37 @@ flat layout does not. The router pair's 80,000 cells were proved in 119 s.
 Layout of the router pair
 -------------------------
 
-The router pair is the netlist of ``make syn-routers`` (13,598 flip-flops,
-59,545 cells). Its first layout, from the router RTL of an earlier landing,
+The router pair is the netlist of ``make syn-routers`` (13,619 flip-flops,
+60,377 cells). Its first layout, from the router RTL of an earlier landing,
 met setup at both corners but missed hold at the fast corner by up to 13 ps
 at the outputs. Sign-off then took the layout tool's port clock window,
 early from the fast tree (133 ps) and late from the slow one (243 ps), so
 at the fast corner an output register launched about 110 ps before the
 virtual clock captured. With a latency per corner (see Layout) the port
 clock follows the fast tree at the fast corner, and the same outputs meet
-hold. The figures below were taken by ``make pnr-routers SYN_THREADS=3``
-on the RTL of this landing, whose routers are those of the run before,
-and the figures came out the same.
+hold. The figures below were taken by ``make pnr-routers`` on the routers
+of this landing, with the phase counters of the grant bound, on three
+threads. The same target on the routers before that change gave 19,745
+um2, +233.0 and +64.7 ps at the slow corner and +1,116.0 and +24.0 ps at
+the fast one, and proved equal in 119 s.
 
 ==================================  ==========================================
 figure (``make pnr-routers``)       result
 ==================================  ==========================================
-die, core                           19,745 um2, 18,606 um2
-cell area, utilization              9,969 um2, 54%
-standard cells                      79,642 (2,277 of them tap cells)
-hold buffers added in layout        11,800
-detailed route                      78,938 nets, none unrouted, no DRC
+die, core                           19,989 um2, 18,835 um2
+cell area, utilization              10,231 um2, 54%
+standard cells                      82,824 (2,291 of them tap and end cells)
+hold buffers added in layout        13,385
+detailed route                      82,100 nets, none unrouted, no DRC
                                     violation
-port clock latency                  197 to 224 ps at the slow corner, 111 to
-                                    129 ps at the fast corner
-setup, slow corner                  met, 233.0 ps worst slack
+port clock latency                  234 to 262 ps at the slow corner, 136 to
+                                    154 ps at the fast corner
+setup, slow corner                  met, 236.3 ps worst slack
 hold, slow corner                   met, 64.7 ps
-setup, fast corner                  met, 1,116.0 ps
-hold, fast corner                   met, 24.0 ps
-equivalence with the RTL            proved equal in 119 s, from any
-                                    power-up state
-layout time                         8 minutes, 1.2 GB at most
+setup, fast corner                  met, 1,114.5 ps
+hold, fast corner                   met, 23.9 ps
+equivalence with the RTL            proved equal in 100 s
+layout time                         8 minutes, then 5 minutes of checks
 ==================================  ==========================================
 
 Layout of the 2 by 2 mesh
