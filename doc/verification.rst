@@ -2307,12 +2307,17 @@ check                    counted as
                          model is not built or a test fails
 ``dv/cover_points.sh``   one, failed when a point of the Cover points table was hit by
                          no passed test in either simulator
+``dv/plan_tests.sh``     one, failed when a test of a list is not named in Tests, or a
+                         counterexample of "Coherence protocol" has no test
 =======================  ==============================================================
 
 The longest jobs start first. ``make coverage`` starts at once, so that the
 top-level Verilator models are built while the proofs, the lints and the
 simulator's tests run. On 8 cores it gets four jobs and the tests of the
-two builds get two each, with the 8 by 8 and 7 by 7 tests first. The
+two builds get two each, with the 8 by 8 and 7 by 7 tests first and a
+wall-clock limit of 30 minutes per test (15 elsewhere), because beside
+coverage and the proofs they take up to twice their time on a quiet
+machine. The
 proofs run one job at a time beside them (up to three solvers for about
 ten minutes), and the lints and structural checks of both builds run one
 after the other. The mutants run once the simulator's tests are done, with

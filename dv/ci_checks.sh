@@ -59,14 +59,18 @@ add_tally() {
   fi
 }
 
-# Cores: the proofs run one job at a time with up to three solvers for
-# their first ten minutes, and the lints take one. Coverage and the tests
-# of the two builds share the rest from the start, half each. The 8 by 8
-# simulations take up to 2 GB each, a top-level Verilator model about 2 GB
-# to build and a proof about 1 GB.
+# Cores: the proofs run up to three solvers and the lints one. The
+# simulator's tests of the two builds get three jobs and two, in
+# proportion to their processor time. Coverage gets a job for every core
+# but one at a lower priority, so it takes what the others leave and most
+# of the machine once they are done. Memory stays under about 20 GB: the
+# 8 by 8 simulations take up to 2 GB each, a compiler of a top-level
+# Verilator model up to 1.6 GB and a proof about 1 GB.
 cores=$(nproc)
-coverage_jobs=$((cores > 4 ? cores / 2 : 2))
-test_jobs=$((cores > 4 ? cores / 2 : 2))
+coverage_jobs=$((cores > 4 ? cores - 1 : 2))
+full_jobs=$((cores > 4 ? cores * 3 / 8 : 1))
+min_jobs=$((cores > 4 ? cores / 4 : 1))
+test_jobs=$((full_jobs + min_jobs))
 background=()
 
 # Every listed test named in the verification plan
@@ -74,12 +78,12 @@ check plan_tests dv/plan_tests.sh
 
 # Longest first: coverage, whose top-level models take longest to build,
 # the proofs, then the lints and structural checks, which take a minute or
-# two each. The proofs get 25 minutes, and a proof still running then
+# two each. The proofs get 40 minutes, and a proof still running then
 # fails. The cover points are checked once the simulator's tests and
 # coverage are both done.
-check coverage env JOBS=$coverage_jobs COVER_POINTS=0 make coverage &
+check coverage nice -n 10 env JOBS=$coverage_jobs COVER_POINTS=0 make coverage &
 coverage=$!
-check formal timeout "${FORMAL_LIMIT:-1500}" make formal &
+check formal timeout "${FORMAL_LIMIT:-2400}" make formal &
 background+=($!)
 {
   for build in full min; do
@@ -99,8 +103,9 @@ slow_tests="top_hot_k8 top_die56_reset_k8 top_die56_k8 top_die56_errors_k8 top_c
   mesh8_unreach mesh8_transpose mesh8_latency top_random_k2 ft_random_k8 top_axi_err_k2
   top_amo_contention_k8 top_dma_column0_k8"
 declare -A tests
+declare -A jobs=([full]=$full_jobs [min]=$min_jobs)
 for build in full min; do
-  TEST_FIRST="$slow_tests" TEST_TIMEOUT=${TEST_TIMEOUT:-1800} JOBS=$(((test_jobs + 1) / 2)) \
+  TEST_FIRST="$slow_tests" TEST_TIMEOUT=${TEST_TIMEOUT:-1800} JOBS=${jobs[$build]} \
     make test BUILD=$build >"$out/test_$build.log" 2>&1 &
   tests[$build]=$!
 done
