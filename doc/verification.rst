@@ -2301,7 +2301,7 @@ check                    counted as
 ``make lint``            one per build
 ``make elab``            one per build
 ``make formal``          one, failed by any task that fails or ends undecided, or by
-                         proofs still running after 25 minutes
+                         proofs still running after 40 minutes
 ``make coverage``        one per test run in Verilator, and one more for the figures,
                          failed when either build is under 90% of lines or branches, a
                          model is not built or a test fails
@@ -2313,15 +2313,17 @@ check                    counted as
 
 The longest jobs start first. ``make coverage`` starts at once, so that the
 top-level Verilator models are built while the proofs, the lints and the
-simulator's tests run. On 8 cores it gets four jobs and the tests of the
-two builds get two each, with the 8 by 8 and 7 by 7 tests first and a
+simulator's tests run. On 8 cores it gets seven jobs at a lower priority
+(nice 10), so it takes the processor time that the other checks leave and
+most of the machine once they are done. The simulator's tests get three
+jobs for the full build and two for the minimal build, in proportion to
+their processor time, with the 8 by 8 and 7 by 7 tests first and a
 wall-clock limit of 30 minutes per test (15 elsewhere), because beside
 coverage and the proofs they take up to twice their time on a quiet
-machine. The
-proofs run one job at a time beside them (up to three solvers for about
-ten minutes), and the lints and structural checks of both builds run one
+machine. The proofs run beside them (up to three solvers) with a limit of
+40 minutes, and the lints and structural checks of both builds run one
 after the other. The mutants run once the simulator's tests are done, with
-the tests' four jobs. The cover-point check runs last, because it reads the
+their five jobs. The cover-point check runs last, because it reads the
 logs of both the simulator's tests and the coverage runs.
 
 Our estimate of a whole CI run with coverage is about 30 minutes on 8 idle
