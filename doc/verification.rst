@@ -2408,8 +2408,8 @@ Not run yet
 
 The 7 by 7 and 8 by 8 tests have not been run in Verilator (see the skip
 list under Coverage), and the seed sweep left out the tests listed under
-Seed sweep. The router grant bound is undecided and outside the default
-proof set, and the home proof is bounded (see Formal proofs). Only the
+Seed sweep. The home proof is bounded (see Formal proofs). Only the
 synthesized netlist of the 2 by 2 mesh has been simulated, with no delays
-(see Netlist simulation). The layout and equivalence results are in
-"Synthesis and timing".
+(see Netlist simulation), and ``make gls`` has not been run since the
+routers gained their phase counters. The layout and equivalence results
+are in "Synthesis and timing".
