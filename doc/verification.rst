@@ -1114,8 +1114,22 @@ constant functions              ``bridge_at`` (``cz_fabric``), ``mesh_nodes`` (`
 Figures
 ~~~~~~~
 
-No whole ``make coverage`` of both builds has finished yet. The figures
-below come from its steps run in parts on a shared machine, and they leave
+The whole ``make coverage`` of the last CI run (see "Measured time") ran
+all 311 tests outside the skip list, and all passed. Its figures, with
+the exclusions above:
+
+=========  ================  ================  ====================================
+build      lines             branches          units below 95%
+=========  ================  ================  ====================================
+full       98.8% (639/647)   99.5% (1001/1006) none
+minimal    96.8% (510/527)   93.9% (755/804)   home, 93.6% of lines and 86.1% of
+                                               branches: the AMO and DMA branches
+                                               cannot be reached in that build
+=========  ================  ================  ====================================
+
+The per-file and per-unit figures are in ``build/coverage/full/summary.txt``
+and the same for ``min`` after a run. The figures below are from an
+earlier form of the run, in parts on a shared machine, and they leave
 out the tests of ``tb_top_k3``, ``tb_top_k2_d64`` and ``tb_top_k3_d64`` in
 both builds (24 tests), whose models were not built in the time. Every
 unit test of both builds ran (124 in the full build, 78 in the minimal
@@ -2326,37 +2340,12 @@ after the other. The mutants run once the simulator's tests are done, with
 their five jobs. The cover-point check runs last, because it reads the
 logs of both the simulator's tests and the coverage runs.
 
-Our estimate of a whole CI run with coverage is about 30 minutes on 8 idle
-cores, which is at the limit that CI aims at. It adds the processor time of
-coverage to that of the last CI run without it (6,552 s) and divides by
-the cores. The processor times of coverage were measured on a shared
-machine with other jobs running, by ``make coverage`` and by single runs of
-its steps:
-
-================================  ==========  ==========================================
-step                              count       processor time each
-================================  ==========  ==========================================
-top-level model, -O0              8           476 s for ``tb_top`` of the full build and
-                                              439 s for that of the minimal build, about
-                                              70 s of it in Verilator
-top-level model, -O1 extra        3           about 250 s more, estimated from the agent's
-                                              model (49 s at -O0, 91 s at -O1)
-unit model                        25          6 s (AMO unit) to 207 s (2 by 2 mesh),
-                                              about 2,600 s in all
-top-level test, -O0               65          53 s on average over the 27 tests of
-                                              ``tb_top`` in the full build
-top-level test, -O1               53 of 65    about a third of that, from the agent's test
-                                              (1.2 s at -O0, 0.35 s at -O1)
-unit test                         202         775 s in all, 3.8 s on average
-merge and report                  2           under a minute each
-================================  ==========  ==========================================
-
-That is about 9,300 s, or 155 processor-minutes on the shared machine
-(176 without -O1). The same top-level model and test took a quarter less
-on a quiet machine, so we expect about 118 minutes in CI, and with the
-rest of CI about 227 of the 240 processor-minutes that 8 cores give in 30
-minutes. The eight top-level models are about half of the coverage time.
-No whole CI run with coverage has been measured yet.
+The whole CI run with coverage is measured under "Measured time". It is
+limited by processor time. ``make coverage`` alone used 12,164 s of
+processor time (33 models 9,148 s, 311 tests 2,984 s, the merge 28 s),
+the eight top-level models 12 to 14 minutes each of it, and the
+simulator's tests about 80 processor-minutes, while 8 cores give 240
+processor-minutes in 30 minutes.
 
 Lint
 ~~~~
@@ -2395,13 +2384,16 @@ Measured time
 ~~~~~~~~~~~~~
 
 The last whole run of ``bash .ci/run`` on a clean clone (8 cores, nothing
-else running, an empty ``HOME``) took 15 minutes and 6 seconds and ended
-with 339 passed and 0 failed: 188 tests of the full build and 110 of the
-minimal build, 36 mutant rows, the lints and structural checks of both
-builds and the proofs. The tests of both builds were done after 874 s, the
-mutants after 903 s and the proofs after 615 s. The longest single tests
-were ``top_hot_k8`` (359 s) and ``top_die56_reset_k8`` (224 s). The run
-used 6,552 s of processor time, and no process took more than 2.5 GB.
+else running, an empty ``HOME``) took 51 minutes and 55 seconds and ended
+with 697 passed and 0 failed: 212 tests of the full build and 130 of the
+minimal build in the simulator, 311 coverage tests in Verilator, 36
+mutant rows, the lints and structural checks of both builds, the proofs,
+the coverage figures, the cover points and the plan's test list. The
+simulator's tests were done after 1,377 s, the mutants after 1,424 s, the
+proofs after 1,587 s and coverage after 3,104 s. The longest simulator
+tests were ``top_hot_k8`` (421 s) and ``top_die56_reset_k8`` (267 s).
+This misses the 30 minutes that CI aims at. Before coverage joined it,
+the same CI took 15 minutes.
 
 Not run yet
 -----------

@@ -7,6 +7,9 @@ hashed over up to 64 home slices, and carries the protocol on two 128-bit
 and routers. The fabric ends at an L2 port per tile, four AXI4 memory
 masters, an AXI4 DMA slave and APB3 for configuration and errors.
 
+This is release 1.0. The identification register (`ID`, offset 0x000)
+reads 0x435A0100: major version 1, minor version 0.
+
 ```
                               cz_fabric
   APB3 ---- cz_csr --- config broadcast / readback / error summaries
@@ -43,7 +46,8 @@ masters, an AXI4 DMA slave and APB3 for configuration and errors.
   ID, full-line writes that invalidate and partial writes merged at home.
 - Two 128-bit meshes: a request network (2 VCs) and a response network
   with classes F and R on 2 VCs each. Five-port wormhole routers, two
-  stages, credit flow control, double-Y virtual channels.
+  stages, credit flow control, double-Y virtual channels. A ready VC is
+  granted within 5 times its port's VC count cycles, proved for all time.
 - Fault-tolerant minimal routing after the MinFT rules of M. Ahmed,
   V. Laxmi and M. S. Gaur, "Performance analysis of minimal path fault
   tolerant routing in NoC" (Journal of Electronics (China), 2011),
@@ -65,15 +69,15 @@ timing".
 
 | command | what it does |
 |---|---|
-| `make ci` | the CI checks: lint, structural check and tests of both builds, the proofs and the mutants; ends with `N passed, N failed` |
+| `make ci` | the CI checks: lint, structural check, tests and coverage of both builds, the cover points, the proofs, the mutants and the plan's test list; ends with `N passed, N failed` |
 | `make lint BUILD=full` or `BUILD=min` | Verilator `-Wall` on each kind of tile and on the fabric around a stub tile at K = 8, and slang on the whole design |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test BUILD=full` or `BUILD=min` | every unit and top-level test of that build; `SEEDS=N` adds N further seeds of each selected test, `TESTS=regex` selects |
 | `make mutants` | the planted-fault table against its tests |
-| `make coverage` | line and branch coverage of the RTL of both builds from the tests run in Verilator; fails under 90% of lines or branches (outside CI for now, see known issues) |
-| `dv/cover_points.sh` | the verification plan's cover points against the logs of `make test` and `make coverage` of both builds (outside CI for now) |
+| `make coverage` | line and branch coverage of the RTL of both builds from the tests run in Verilator, per file, per unit and in all; fails under 90% of lines or branches |
+| `dv/cover_points.sh` | the verification plan's cover points against the logs of `make test` and `make coverage` of both builds; fails on a point hit in neither simulator |
 | `make formal` | the default SymbiYosys proof tasks; fails on a failed or undecided task |
-| `make model` | the protocol's Murphi models (outside CI; needs Debian's rumur) |
+| `make model` | the protocol's Murphi models in eight configurations (outside CI; needs Debian's rumur) |
 | `make syn-routers`, `make syn-unit UNIT=...` | synthesis and timing of one tile's routers or of one unit |
 | `make synth` | synthesis and timing of the full 8 by 8 design |
 | `make pnr` | release step: layout, sign-off timing at both corners and equivalence of the memory bridge tile (`make pnr-tile`), the 2 by 2 mesh (`make pnr-mesh2`) and one tile's router pair (`make pnr-routers`), then the netlist test (`make gls`) |
@@ -101,63 +105,90 @@ has the details.
 | zero-load hop, multi-flit head | 3 cycles | 3 cycles | `make test` (`mesh8_latency`, `rtr_*_latency`) |
 | zero-load hop, single-flit packet | 2 cycles | 2 cycles | `make test` (`mesh8_latency`) |
 | directory hit to first message | at most 8 cycles | 8: 5 in home, measured, and the NI's 3 | `make test` (`home_latency`) |
-| 8x8 response network, uniform random single-flit | 0.30 flits/node/cycle | 0.347 | `make test` (`mesh8_throughput`) |
+| 8x8 response network, uniform random single-flit | 0.30 flits/node/cycle | 0.346 (0.349 in the build without options) | `make test` (`mesh8_throughput`) |
 | 7x7, paper's 14 failed links and failed node 24 | every minimally connected pair in its Manhattan distance, no hang | met, random and transpose, both networks, and coherent traffic at the top level | `make test` (`ft_paper_k7`, `ft_paper_bp_k7`, `top_chain_hops_k7`) |
 | reachability against the paper's path count | nonzero count exactly where reachable | equal for every live pair | `make test` (`top_paths_k7`, `ft_paper_k7`) |
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
-| flip-flops of a tile's two routers | at most 14,000 | 13,598 | `make syn-routers` |
-| 2.5 ns, plain / bridge / I/O tile | met | +68 / +36 / +43 ps, before the bridge split, the WRAP change and the agent's error sources | `make synth` |
-| whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,662,715 flip-flops, 14.5 million cells, 3.54 mm2 (1.53 mm2 of RAM macros), worst slack +36 ps, before the same three changes | `make synth` |
-| bridge tile after those changes | 2.5 ns | 45,550 flip-flops, 245,228 cells, +67 ps | `make syn-unit UNIT=cz_tile` |
-| layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met: 19,745 um2 at 54% utilization; setup and hold +233.0 and +64.7 ps slow, +1,116.0 and +24.0 ps fast; routed netlist proved equal | `make pnr-routers` |
-| layout of the memory bridge tile with its 14 RAM macros | the same | routed, no DRC violation, 346 um square at 54%; setup and hold +108.9 and +56.2 ps slow, +979.0 and +11.9 ps fast; equivalence undecided (see known issues); on the RTL before the bridge split, the WRAP change and the agent's error sources | `make pnr-tile` |
-| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | passed: 894,679 cells, 14,025 cycles, no X on 144 control signals after reset; on the RTL before the same three changes | `make gls` |
+| flip-flops of a tile's two routers | at most 14,000 | 13,619, +56 ps by the synthesis estimate | `make syn-routers` (as run by `make pnr-routers`) |
+| 2.5 ns, plain / bridge / I/O tile | met | +107 / +80 / +71 ps, before the routers' phase counters | `make synth` |
+| whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,665,833 flip-flops, 14.6 million cells, 3.55 mm2 (1.53 mm2 of RAM macros), worst slack +71 ps (I/O tile), +300 ps between tiles; before the routers' phase counters | `make synth` |
+| layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met: 19,989 um2 at 54% utilization; setup and hold +236.3 and +64.7 ps slow, +1,114.5 and +23.9 ps fast; routed netlist proved equal | `make pnr-routers` |
+| layout of the memory bridge tile with its 14 RAM macros | the same | routed, no DRC violation, 346 um square at 55%; setup and hold +124.3 and +56.6 ps slow, +919.2 and +9.3 ps fast; equivalence undecided (see known issues); before the routers' phase counters | `make pnr-tile` |
+| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | not run on this landing (see known issues); before the routers' phase counters its netlist (892,601 cells) passed 14,032 cycles with no X on 144 control signals after reset, with the testbench's ReadOnce count left out by hand | `make gls` |
 
 Planted faults (`make mutants`, run in CI): of 36 one-line RTL faults, 34
 are caught by their tests, one is proved equivalent and one is waived with
 its reason.
 
-CI (`bash .ci/run` on a clean clone, 8 cores, nothing else running): 339
-passed, 0 failed in 15 minutes. Coverage is not part of it yet (see known
-issues).
+CI (`bash .ci/run` on a clean clone, 8 cores, nothing else running):
+697 passed, 0 failed in 51 minutes 55 seconds: 212 tests of the full
+build and 130 of the minimal build in the simulator, 311 tests in
+Verilator with coverage, 36 mutant rows, the proofs, the lints and
+structural checks of both builds, the coverage figures, the cover points
+and the plan's test list. Coverage took 3,104 s of it (12,164 s of
+processor time, three quarters of it building 33 Verilator models), and
+the simulator's tests were done after 1,377 s. This misses the 30-minute
+aim (see known issues).
 
-Proofs (`make formal`, run in CI, 615 s in the last CI run): the router's
-ten safety properties (no flit lost or duplicated, packet order per VC,
-productive hops, the Y-hop VC, credits and buffers) are proved for all
-time by induction on the request and the response router. The
-reachability wave's settled table equals path existence on a 3 by 3 mesh
-(k-induction). The home's single writer and acknowledgement counts hold
-to depth 12 with two tiles and two lines. The router's grant bound is not
-proved (see known issues). The protocol's Murphi models (`make model`),
-with AMOs and the DMA requests, run clean.
+Proofs (`make formal`, run in CI, 1,587 s in the last CI run): the
+router's eleven properties (no flit lost or duplicated, packet order per
+VC, productive hops, the Y-hop VC, credits and buffers, and the grant
+bound) are proved for all time by induction on the request and the
+response router. The grant bound first failed a bounded check (a VC of
+the request router waited 10 cycles, 12 steps after reset), and the
+routers gained phase counters that give every input VC a first turn once
+in 5 times the VC count cycles. The reachability wave's settled table
+equals path existence on a 3 by 3 mesh (k-induction). The home's single
+writer and acknowledgement counts hold to depth 10 with two tiles and two
+lines from any directory entry that the entry rules allow, which holds a
+whole GetM or Upgrade with one Inv, and the cover task reaches an Inv and
+the invalidation of a coarse entry with a dead node. The protocol's Murphi
+models (`MODEL_THREADS=2 make model`) pass in all eight configurations, in
+88 to 258 s each on a machine at a load average of about 40.
 
-Line and branch coverage (`make coverage`): the last whole run was on the
-full build before the I/O port was added, 97.8% of lines and 98.8% of
-branches as Verilator counts them, with the 8 by 8 and 7 by 7 tests left
-out. Since then the I/O port's tests alone reached every line and branch
-of `rtl/io`, and the agent's tests 99.1% of the agent's lines and every
-branch, each in Verilator.
+Line and branch coverage (`make coverage`, run in CI, Verilator's
+counts, the 7 by 7 and 8 by 8 tests left out): full build 98.8% of lines and 99.5% of
+branches, minimal build 96.8% and 93.9%. Every unit of the full build is
+at 95.9% or more in both; in the minimal build the home unit is at 93.6%
+of lines and 86.1% of branches, because its AMO and DMA branches cannot
+be reached there. The plan lists the two exclusions, each with its
+reason beside it in the RTL: the RAM's testbench backdoor and three
+functions that run only at elaboration.
 
-Seed sweep (outside CI, `make test SEEDS=N` and `dv/coverage.sh` with
-`SEEDS=N`): every home unit test with 20 further seeds in the simulator
-on both builds and 10 in Verilator (most of them), the other unit tests
-with 5 and the top-level AMO tests at K = 2 with 2, all passing after two
-testbench gaps and one false report of the home testbench were fixed. The
-verification plan lists what was not swept.
+Cover points (`dv/cover_points.sh`, run in CI): all 140 points of the plan hit in at least
+one simulator.
+
+Seed sweep (outside CI, `make test SEEDS=N SEEDS_FROM=M` and
+`dv/coverage.sh` with `SEEDS=N`): in the simulator every unit test of
+the full build and every home test of both builds with 20 further
+seeds, the other unit tests of the minimal build with 5, and the
+top-level tests at K = 2 and K = 3 of both builds with 5; in Verilator
+the home tests with 10 and three top-level tests with 3. Four seeds found
+gaps in the top-level testbench (a GetS that overtook a PutM, and three
+cover points that depended on the seed), each fixed and kept as a test
+of its own. No RTL fault was found. The verification plan lists what was
+not swept.
+
+Every counterexample of the protocol models that is not a modelling slip
+has a directed test (3 in the agent's testbench, 12 in the home's), and
+every test is named in the verification plan, which CI checks.
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| router grant bound | not proved: the unbounded tasks stayed undecided (the request router at frame 8 after 26 minutes) and lie outside the default proof set; the grant bound is checked in simulation only |
-| home proof | bounded: no failure of single writer and acknowledgement count to depth 12 (14 in a longer run); the cover task that looks for an Inv and a coarse entry with a dead member reached neither by step 13, so those cases rest on simulation |
-| `make model` | the DMA configuration with victims took over 300 s with two checker threads on a loaded machine (221 s with three); the AMO and DMA configurations cut AMOs and DMA apart and reduce byte masks (the protocol specification says what they leave out) |
+| CI time | 51 minutes 55 seconds on 8 idle cores against the 30-minute aim (the 120-minute limit is met). The 8 top-level Verilator models take 12 to 14 processor-minutes each to build, coverage 203 processor-minutes in all, and the simulator's tests about 80; 8 cores give 240 processor-minutes in 30 minutes. The run is limited by processor time, not by its order |
+| minimal build, home branches | 86.1% of the home unit's branches in the minimal build: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 93.9% |
+| home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
-| layout of the bridge tile | `make pnr-tile` fails on equivalence: the check of the routed tile gave no answer after 52 minutes on one thread under 8 GB, and on four threads it passed 9 GB; layout and timing pass |
-| layout of the 2 by 2 mesh | not laid out, so `make pnr` fails: the 894,679 cells of `make syn-mesh2` (+62 ps by the synthesis estimate) need about 16 GB by estimate, more than the build machine gives one job; no routed mesh was checked for equivalence |
-| hold buffers | the layout flow times both corners in one mode, so it adds hold buffers that the per-corner sign-off does not need (29,047 on the tile, 11,800 on the router pair) |
+| failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
+| commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
+| PutM to a retired directory way | specified (the data is dropped and logged) but not tested at the top level, whose testbench cannot plant directory errors |
+| INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
+| layout of the bridge tile | `make pnr-tile` fails on equivalence. The second attempt (reset and clock named, one thread, 8 GB cap) used its 60-minute budget at 6.7 GB without relating any registers; the first passed 9 GB on four threads. Layout and timing pass, on the RTL before the routers' phase counters |
+| layout of the 2 by 2 mesh | not laid out, so `make pnr` fails: the 892,601 cells of `make syn-mesh2` (+59 ps by the synthesis estimate) need about 16 GB by estimate, more than the build machine gives one job; no routed mesh was checked for equivalence |
+| hold buffers | the layout flow times both corners in one mode, so it adds hold buffers that the per-corner sign-off does not need (34,153 on the tile, 13,385 on the router pair) |
+| `make synth`, `make gls` | not rerun after the routers gained their phase counters (21 more flip-flops in a tile's routers, whose own slack rose from +25 to +56 ps). `make gls` on the RTL before failed to compile, because the testbench read the NI by name; the testbench now leaves that count out of the netlist build, and a copy with the same change passed on that netlist |
 | netlist test | only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
-| `make synth` | not rerun after the bridge split, the WRAP change and the agent's error sources; the tile and whole-design rows are from the landing before |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
-| seed sweep | partial: the top-level tests other than the AMO tests at K = 2, and every 7 by 7 and 8 by 8 test, got no further seeds, and in Verilator only the home tests and two others were swept |
-| coverage in CI | `make coverage` and the cover-point check are built but not in CI: no whole run of both builds has finished. In a CI run on eight cores the top-level Verilator models took about 12 minutes each to build beside the tests, and from that and about 30 s per test we estimate a whole CI run with coverage at well over an hour, so it was stopped. The 90% threshold and the cover points are unchecked on the current design |
+| seed sweep | partial: the top-level tests at K = 2 and K = 3 got 5 further seeds in the simulator instead of 20, the minimal build's unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
