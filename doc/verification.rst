@@ -1118,14 +1118,14 @@ The whole ``make coverage`` of the last CI run (see "Measured time") ran
 all 311 tests outside the skip list, and all passed. Its figures, with
 the exclusions above:
 
-=========  ================  ================  ====================================
-build      lines             branches          units below 95%
-=========  ================  ================  ====================================
-full       98.8% (639/647)   99.5% (1001/1006) none
-minimal    96.8% (510/527)   93.9% (755/804)   home, 93.6% of lines and 86.1% of
-                                               branches: the AMO and DMA branches
-                                               cannot be reached in that build
-=========  ================  ================  ====================================
+=========  ==================  ==================  ====================================
+build      lines               branches            units below 95%
+=========  ==================  ==================  ====================================
+full       98.8% (639/647)     99.5% (1001/1006)   none
+minimal    96.8% (510/527)     93.9% (755/804)     home, 93.6% of lines and 86.1% of
+                                                   branches: the AMO and DMA branches
+                                                   cannot be reached in that build
+=========  ==================  ==================  ====================================
 
 The per-file and per-unit figures are in ``build/coverage/full/summary.txt``
 and the same for ``min`` after a run. The figures below are from an
