@@ -43,16 +43,22 @@ run_task() {
   mkdir -p "$dir"
   local args=("$name.sby")
   local label=$unit/$name
-  local workdir=$dir/$name
+  # Each task gets a folder of its own: the proof tool keeps a status
+  # database beside the prefix, and two tasks of one job started together
+  # must not share it.
+  local prefix=$dir/$name/$name
+  local workdir=$prefix
   if [ "$task" != - ]; then
     args+=("$task")
     label="$label $task"
-    workdir=${workdir}_$task
+    prefix=$dir/${name}_$task/$name
+    workdir=${prefix}_$task
   fi
+  mkdir -p "$(dirname "$prefix")"
   log=$dir/$name.log
   [ "$task" != - ] && log=$dir/${name}_$task.log
   start=$(date +%s)
-  (cd "$(dirname "$job")" && sby -f -j 1 --prefix "$dir/$name" "${args[@]}") >"$log" 2>&1
+  (cd "$(dirname "$job")" && sby -f -j 1 --prefix "$prefix" "${args[@]}") >"$log" 2>&1
   status=$?
   result=$(cat "$workdir/status" 2>/dev/null | cut -d' ' -f1)
   if [ "$status" -eq 0 ] && [ "$result" = PASS ]; then
