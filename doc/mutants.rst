@@ -479,7 +479,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M20
      - home
-     - ``cz_home_trk.sv:617``
+     - ``cz_home_trk.sv:618``
      - control
      - ``if (i_pf_taken && pf_idx == trk_idx_t'(i)) begin``
      - ``if (i_pf_taken && pf_idx != trk_idx_t'(i)) begin``
@@ -543,7 +543,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M28
      - home
-     - ``cz_home_trk.sv:568``
+     - ``cz_home_trk.sv:569``
      - data
      - ``t.filling = 1'b1;``
      - ``t.filling = 1'b0;``
@@ -551,7 +551,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M29
      - home
-     - ``cz_home_trk.sv:627``
+     - ``cz_home_trk.sv:628``
      - data
      - ``t.send_seq = 1'b0;``
      - ``t.send_seq = 1'b1;``
@@ -655,7 +655,7 @@ strobed beats, memory errors, stray responses and resets.
      - result
    * - M31
      - iop
-     - ``cz_iop_split.sv:188``
+     - ``cz_iop_split.sv:189``
      - data
      - ``room_r <= 8'(head_room >> head.size) - 1'b1;``
      - ``room_r <= 8'(head_room >> head.size) - 1'b0;``

@@ -571,7 +571,8 @@ module cz_agent_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_end |-> i_rsp_tail.msg == MSG_DATA || i_rsp_tail.msg == MSG_AMORESULT);
   a_amo_alloc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc && alloc_op == OP_AMO |-> !amo_staged);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc && alloc_op == OP_AMO |-> !amo_staged);
   a_amo_one_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       q_load && op_r[q_grant_id] == OP_AMO |-> amo_staged);

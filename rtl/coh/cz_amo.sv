@@ -213,7 +213,8 @@ module cz_amo #(
     end
   end
 
-  assign old_value = s2_dw_r ? s2_old_r : {{(DWORD_W - WORD_W) {s2_old_r[WORD_W-1]}}, s2_old_r[WORD_W-1:0]};
+  assign old_value = s2_dw_r ? s2_old_r
+      : {{(DWORD_W - WORD_W) {s2_old_r[WORD_W-1]}}, s2_old_r[WORD_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

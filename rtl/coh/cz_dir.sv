@@ -59,7 +59,8 @@ module cz_dir #(
     assign wr_here = i_wr_valid && i_wr_set[0] == 1'(b);
     assign bank_en[b] = sweep_r || rd_here || wr_here;
     assign bank_we[b] = sweep_r || wr_here;
-    assign bank_addr[b] = sweep_r ? sweep_addr_r : wr_here ? i_wr_set[SET_W-1:1] : i_rd_set[SET_W-1:1];
+    assign bank_addr[b] = sweep_r ? sweep_addr_r
+        : wr_here ? i_wr_set[SET_W-1:1] : i_rd_set[SET_W-1:1];
     assign bank_wdata[b] = sweep_r ? '0 : i_wr_row;
 
     cz_ram_sp #(

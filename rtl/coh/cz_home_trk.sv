@@ -292,7 +292,8 @@ module cz_home_trk
       pr_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_r && trk_r[i].recalls == '0
           && !trk_r[i].send_seq && (r_src[i] != RDATA_LINE || i_buf_full[trk_r[i].req.buf_idx])
           && !(trk_r[i].r_msg == MSG_WRITEDONE && (trk_r[i].wait_memack || trk_r[i].send_mw));
-      mw_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_mw && i_buf_full[trk_r[i].req.buf_idx];
+      mw_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_mw
+          && i_buf_full[trk_r[i].req.buf_idx];
       // A recall waits until the request's own flits are in its buffer
       seq_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_seq
           && (!trk_r[i].recall || i_buf_loaded[trk_r[i].req.buf_idx]);

@@ -111,8 +111,8 @@ module cz_home_tx
 
   // Only a MemWrite carries data on class F, so the flit count comes from
   // the grant and the partial bit instead of decoding the chosen header.
-  assign f_hdr_flits = (!i_fast_f_valid && f_grant[0]) ? (i_mw_hdr.partial ? flits_t'(5) : flits_t'(4))
-      : '0;
+  assign f_hdr_flits = (!i_fast_f_valid && f_grant[0])
+      ? (i_mw_hdr.partial ? flits_t'(5) : flits_t'(4)) : '0;
   assign o_rd_buf = f_buf_r;
   assign o_rd_beat = f_beat_r;
 

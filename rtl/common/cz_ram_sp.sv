@@ -139,7 +139,8 @@ module cz_ram_sp #(
             forever begin
               @(flip_event);
               while (done < flip_addr_log.size()) begin
-                if (flip_addr_log[done] / MACRO_DEPTH == r && flip_pos_log[done] / WIDE_W == c) begin
+                if (flip_addr_log[done] / MACRO_DEPTH == r
+                    && flip_pos_log[done] / WIDE_W == c) begin
                   u_macro.mem_r[flip_addr_log[done]%MACRO_DEPTH][flip_pos_log[done]%WIDE_W] ^= 1'b1;
                 end
                 done++;
@@ -166,7 +167,8 @@ module cz_ram_sp #(
             forever begin
               @(flip_event);
               while (done < flip_addr_log.size()) begin
-                if (flip_addr_log[done] / MACRO_DEPTH == r && flip_pos_log[done] / WIDE_W == c) begin
+                if (flip_addr_log[done] / MACRO_DEPTH == r
+                    && flip_pos_log[done] / WIDE_W == c) begin
                   u_macro.mem_r[flip_addr_log[done]%MACRO_DEPTH][flip_pos_log[done]%WIDE_W] ^= 1'b1;
                 end
                 done++;

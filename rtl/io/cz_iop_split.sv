@@ -127,7 +127,8 @@ module cz_iop_split
   // start at offset zero. The count is kept in a register so that the run
   // choice is only a compare.
   assign head_step = iop_offset_t'(1) << head.size;
-  assign head_room = (OFFSET_W + 1)'(LINE_BYTES) - {1'b0, head.addr[OFFSET_W-1:0] & ~(head_step - 1'b1)};
+  assign head_room = (OFFSET_W + 1)'(LINE_BYTES)
+      - {1'b0, head.addr[OFFSET_W-1:0] & ~(head_step - 1'b1)};
 
   // A WRAP burst over several lines that starts inside a line
   assign head_split = MERGE_WRAP && !head_single && head.burst == AXI_BURST_WRAP

@@ -336,7 +336,8 @@ module cz_rtr #(
     a_hop_productive :
     assert property (@(posedge i_clk) i_rst_n && out_head |-> cz_productive(i_node, out_dst, PORT));
     a_y_hop_vc :
-    assert property (@(posedge i_clk) i_rst_n && out_head && Y_PORT |-> o_out_link[o].vc[0] == out_ybit);
+    assert property (@(posedge i_clk)
+        i_rst_n && out_head && Y_PORT |-> o_out_link[o].vc[0] == out_ybit);
     a_port_good :
     assert property (@(posedge i_clk) i_rst_n && o_out_link[o].valid |-> port_good[o]);
   end
