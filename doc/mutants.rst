@@ -164,8 +164,8 @@ the reset value of ``held_r``. Its text is now at lines 58 and 64, and the
 runner takes line 58, which is still the reset value. When the memory
 bridge was split into three files, M03 and M09 moved to ``cz_mem_rd.sv``
 and M08 stayed in ``cz_mem.sv`` at a new line. M31 to M33 were updated
-after the change to the I/O port's WRAP reads. Rows M04, M05, M10,
-M13, M14 and M15 still carry the lines they were drawn with.
+after the change to the I/O port's WRAP reads. Every row of the table
+now names the line that holds its old text.
 
 ==============================  ===========================================  ===========
 verdict                         meaning                                      counts as
@@ -455,7 +455,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M17
      - home
-     - ``cz_home_pipe.sv:181``
+     - ``cz_home_pipe.sv:183``
      - control
      - ``assign s5_write = s5_valid_r && (s5_act_r.kind == ACT_FIX || (s5_act_r.kind == ACT_DO``
      - ``assign s5_write = s5_valid_r && (s5_act_r.kind != ACT_FIX || (s5_act_r.kind == ACT_DO``
@@ -463,7 +463,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M18
      - agent
-     - ``cz_agent.sv:242``
+     - ``cz_agent.sv:250``
      - data
      - ``assign rsp_keep = !rsp_head_is_ack && mshr_keep;``
      - ``assign rsp_keep = !rsp_head_is_ack || mshr_keep;``
@@ -487,7 +487,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M21
      - dir
-     - ``cz_dir.sv:57``
+     - ``cz_dir.sv:59``
      - data
      - ``assign wr_here = i_wr_valid && i_wr_set[0] == 1'(b);``
      - ``assign wr_here = i_wr_valid && i_wr_set[0] != 1'(b);``
@@ -503,7 +503,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M23
      - home
-     - ``cz_home.sv:202``
+     - ``cz_home.sv:205``
      - control
      - ``assign wake_take = wake_valid && !pipe_own;``
      - ``assign wake_take = wake_valid || !pipe_own;``
@@ -535,7 +535,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M27
      - agent
-     - ``cz_agent.sv:357``
+     - ``cz_agent.sv:368``
      - data
      - ``err_r <= '{code: ERR_UNEXPECTED, msg: rsp_head.msg, line: rsp_head.line};``
      - ``err_r <= err_r;``
