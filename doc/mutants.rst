@@ -9,7 +9,7 @@ killed. If it passes, the mutant survived, and we have found behaviour that
 no test looks at.
 
 The rows live in ``dv/mutants/mutants.tsv``. There are 36 rows in all, drawn
-over the units in three parts. ``make mutants`` runs every active row.
+over the units in five parts. ``make mutants`` runs every active row.
 
 Drawing the rows
 ----------------
@@ -110,7 +110,7 @@ it exercises. The test runs in the full build.
      - ``csr_commit_k8``
    * - cfg_rx
      - ``rtl/top/cz_cfg_rx.sv``
-     - ``csr_errors_k8``
+     - ``csr_multi_k8``
    * - agent
      - ``rtl/coh/cz_agent.sv`` and its rx, tx, mshr, wb, probe and fill files
      - ``agent_stalls``
@@ -124,6 +124,12 @@ it exercises. The test runs in the full build.
    * - reach
      - ``rtl/net/cz_reach.sv``
      - ``reach_fv_k4``
+   * - amo
+     - ``rtl/coh/cz_amo.sv``
+     - ``amo_edges_random``
+   * - iop
+     - ``rtl/io/cz_iop.sv`` and its split, rd, wr and tx files
+     - ``iop_mixed``
    * - tile
      - ``rtl/top/cz_tile.sv``
      - ``top_random_k2`` (no rows)
