@@ -172,7 +172,7 @@ Where the covering test does not exist yet, or fails, the row says so.
        answers RecallAck, never with writeback-buffer data.
      - ``agent_recall_stale_wb``, ``top_amo_stale_wb_k3`` (the AMO recall
        of the original case at the top level) and the message model in
-       ``make model`` (the case is its counterexample ``recall_stale_wb`` in
+       ``make model`` (the case is its counterexample ``agent_recall_stale_wb`` in
        "Coherence protocol"). ``top_put_cross_recall_k3``
        recalls a line whose stale pointer names a tile that has just sent
        a PutE.

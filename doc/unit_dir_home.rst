@@ -527,7 +527,7 @@ test                      case
                           groups, heavy backpressure, 512 sets
 ========================  =====================================================================
 
-Measured on the current design:
+Measured by ``make test`` (``home_latency`` and ``home_rate``):
 
 ==========================================  ================================================
 figure                                      result
@@ -538,5 +538,7 @@ requests in one bank                        0.51 per cycle (128 in 253 cycles)
 requests in one set                         0.52 per cycle (16 in 31 cycles)
 ==========================================  ================================================
 
-The directed tests of the protocol specification's model results are not
-in the list yet, because that section has not been written.
+The twelve home tests that replay the protocol models' counterexamples
+(``home_coarse_upgrade_grant`` to ``home_partial_dirty_owner``) are not in
+the table above. Each is listed with its sequence in the Counterexamples
+table of "Coherence protocol".

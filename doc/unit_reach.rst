@@ -101,8 +101,9 @@ register      bits  contents
 ``round_r``   4     rounds done, ``$clog2(2K-1)`` bits
 ============  ====  ==================================
 
-Synthesis of the unit alone at K = 8, with ``i_node`` left as an input, gives
-197 flip-flops. With the node fixed at (3,3), as in a tile, it gives 167.
+Synthesis of the unit alone at K = 8, with ``i_node`` left as an input
+(``make syn-unit UNIT=cz_reach``), gives 197 flip-flops. With the node
+fixed at (3,3), as in a tile, it gives 167.
 Table bits that are never productive (the X bit of every node in the own
 column, for example) are constants, and for a destination in the own row or
 column ``R[d]`` equals its one table bit, so synthesis merges the two. The

@@ -1223,8 +1223,10 @@ these tests alone. Four units are below 90% in one figure:
   victim and coarse tests at K = 3, which were not run here, reach some of
   the rest.
 
-None of these has been excluded. The annotated sources of this run are in
-``build/coverage/full/annotated`` and ``build/coverage/min/annotated``.
+None of these was excluded in that run. The backdoor and the constant
+functions are now left out, as listed under Exclusions. The annotated
+sources of a run are in ``build/coverage/full/annotated`` and
+``build/coverage/min/annotated``.
 
 Seed sweep
 ----------
