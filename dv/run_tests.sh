@@ -35,7 +35,16 @@ run_one() {
   fi
   echo "$((SECONDS - start))" >"$out/$name.seconds"
 }
-export -f run_one
+
+# One line of a list, split on blanks only. xargs would take quotes and
+# backslashes in a plusarg as its own syntax, and with -L it would join a
+# line that ends in a blank to the next one.
+run_line() {
+  local fields
+  read -r -a fields <<<"$1"
+  run_one "${fields[@]}"
+}
+export -f run_one run_line
 build=${BUILD:-full}
 export root out build
 
@@ -48,7 +57,13 @@ cat "$root"/dv/*/tests.list 2>/dev/null | sed -e 's/#.*//' -e '/^[[:space:]]*$/d
       END {for (i = 1; i <= n; i++) if (i in head) print head[i]; for (i = 1; i <= t; i++) print tail[i]}' \
   | awk -v seeds="$seeds" -v from="$seeds_from" '{if (from == 0) print; name = $1; seed = $5
       for (i = (from > 0 ? from : 1); i <= seeds; i++) {$1 = name ".s" i; $5 = seed + 1000 * i; print}}' \
-  | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+  | tee "$out/selected.list" \
+  | xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_line "$1"' _
+
+# A selected test of this build that left no result failed to run
+awk -v b="$build" '$2 == "all" || $2 == b {print $1}' "$out/selected.list" | while read -r name; do
+  [ -e "$out/$name.result" ] || echo "FAIL $name" >"$out/$name.result"
+done
 
 known=$(sed -e 's/#.*//' "$root/dv/known_issues.list" 2>/dev/null | awk 'NF {print $1}')
 passed=0
