@@ -31,15 +31,18 @@ fi
 
 # Hits from every passed test: "COVER name count [name count ...]" lines.
 # The simulator's logs come from make test of each build, Verilator's from
-# the coverage runs.
+# the coverage runs. A test counts only with a PASS result of the last run,
+# because the runners keep the logs of earlier runs and of tests that have
+# left the lists, and a log can end in TEST PASSED while the run failed.
 hits() {
-  local tool=$1 dir log name
+  local tool=$1 dir result verdict name log
   shift
   for dir in "$@"; do
-    for log in "$dir"/*.log; do
-      [ -e "$log" ] || continue
-      grep -q '^TEST PASSED' "$log" || continue
-      name=$(basename "$log" .log)
+    for result in "$dir"/*.result; do
+      [ -e "$result" ] || continue
+      read -r verdict name <"$result"
+      log=$dir/$name.log
+      [ "$verdict" = PASS ] && [ -e "$log" ] && grep -q '^TEST PASSED' "$log" || continue
       awk -v tool="$tool" -v test="$name" '$1 == "COVER" {for (i = 2; i < NF; i += 2) print tool, $i, $(i + 1), test}' "$log"
     done
   done
