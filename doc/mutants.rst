@@ -161,13 +161,14 @@ rows, active or not.
 A row keeps its old text, new text and test for good. Its file and line
 number follow the text: when an edit moves the line, or a split moves it
 into another file, the row is updated to the place that holds the text now.
-The runner locates the line by its old text, and where the text occurs
-more than once in the file it takes the occurrence nearest the recorded
-number. When the line has moved since the row was last updated, the
-verdict also names the recorded line, so that a wrong match is easy to
-spot. For example, M14 was drawn at line 55 of ``cz_rtr_output.sv``, on
+The runner locates the line by its old text. When the line has moved
+since the row was last updated and its text occurs once in the file, the
+runner takes it there, and the verdict also names the recorded line. When
+the text occurs more than once, the nearest occurrence need not be the
+line that was drawn, so the row fails as ``line moved`` until its line is
+updated. For example, M14 was drawn at line 55 of ``cz_rtr_output.sv``, on
 the reset value of ``held_r``. Its text is now at lines 58 and 64, and the
-runner takes line 58, which is still the reset value. When the memory
+row names line 58, which is still the reset value. When the memory
 bridge was split into three files, M03 and M09 moved to ``cz_mem_rd.sv``
 and M08 stayed in ``cz_mem.sv`` at a new line. M31 to M33 were updated
 after the change to the I/O port's WRAP reads. Every row of the table
@@ -184,6 +185,7 @@ equivalent, proof not rerun     marked ``equivalent`` in the table           pas
 equivalent, proved              proof repeated with ``PROVE=1``              pass
 does not build                  elaboration failed, so the row is dropped    fail
 line gone                       the old text is no longer in the file        fail
+line moved                      the text moved and occurs more than once     fail
 timed out                       the run reached ``MUTANT_TIMEOUT`` (180 s)   fail
 log limit                       the log reached ``MUTANT_LOG_MB`` (1 GB)     fail
 ==============================  ===========================================  ===========

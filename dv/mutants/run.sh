@@ -97,7 +97,7 @@ export root out limit log_limit table
 
 # One mutant: copy, change one line, build, run
 mutant_one() {
-  local id=$1 dir=$out/$1 row unit file line old new test waiver filelist top result seconds status where moved
+  local id=$1 dir=$out/$1 row unit file line old new test waiver filelist top result seconds status where copies moved
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   if [ -z "$row" ]; then
     echo "$id	no such row" >"$out/$id.verdict"
@@ -121,12 +121,18 @@ mutant_one() {
   make_copy "$dir"
 
   # Locate the old text at or nearest the recorded line
-  where=$(OLD=$old awk -v want="$line" 'BEGIN {old = ENVIRON["OLD"]; best = 0}
+  read -r where copies <<<"$(OLD=$old awk -v want="$line" 'BEGIN {old = ENVIRON["OLD"]; best = 0; n = 0}
     {t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t)
-     if (t == old) { d = NR - want; if (d < 0) d = -d; if (best == 0 || d < bestd) { best = NR; bestd = d } } }
-    END {print best}' "$dir/$file" 2>/dev/null)
+     if (t == old) { n++; d = NR - want; if (d < 0) d = -d; if (best == 0 || d < bestd) { best = NR; bestd = d } } }
+    END {print best, n}' "$dir/$file" 2>/dev/null)"
   if [ -z "$where" ] || [ "$where" -eq 0 ]; then
     echo "$id	line gone	$file:$line" >"$out/$id.verdict"
+    return
+  fi
+  # The nearest of several equal lines may not be the one drawn, so the row
+  # must name its line again before it runs
+  if [ "$where" -ne "$line" ] && [ "$copies" -gt 1 ]; then
+    echo "$id	line moved	$file:$line, text on $copies lines, nearest $where" >"$out/$id.verdict"
     return
   fi
   NEW=$new awk -v at="$where" 'BEGIN {new = ENVIRON["NEW"]}
@@ -218,7 +224,7 @@ for id in $selected; do
 done
 summary=""
 for status in killed "equivalent, proved" "equivalent, proof not rerun" "survived, waived" "survived, known issue" \
-  survived "equivalent, proof fails" "does not build" "line gone" "timed out" "log limit" "not applied" "no test" "no result" "no such row"; do
+  survived "equivalent, proof fails" "does not build" "line gone" "line moved" "timed out" "log limit" "not applied" "no test" "no result" "no such row"; do
   [ -n "${count[$status]:-}" ] && summary="$summary${summary:+; }${count[$status]} $status"
 done
 echo "mutants: $summary"
