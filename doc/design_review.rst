@@ -112,7 +112,7 @@ Where the covering test does not exist yet, or fails, the row says so.
        rotates, and the fault-tolerant ranking yields to the other usable
        port when the preferred one has no free VC or credit.
      - ``mesh8_latency`` (3 and 2 cycles per hop) and ``mesh8_throughput``
-       (0.347 flits per node per cycle). The first fix alone gave 0.246.
+       (0.346 flits per node per cycle). The first fix alone gave 0.246.
        Local heads are now also held off the last credit of a mesh
        output, so that injection cannot choke through traffic.
    * - 9

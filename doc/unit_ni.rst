@@ -237,6 +237,9 @@ cycles after a 1,000-cycle warm-up and fails below 0.30.
 Results
 -------
 
+The network figures are printed by ``make test`` (``mesh8_latency``,
+``mesh8_stream`` and ``mesh8_throughput``), the throughput in both builds.
+
 =========================================  ==================================
 measurement                                result
 =========================================  ==================================
@@ -245,7 +248,7 @@ hop latency, single-flit packet            2 cycles, both networks
 NI to NI through one router (0 hops)       6 cycles multi-flit, 5 single-flit
 single-flit stream, one source             1.00 flit per cycle
 five-flit stream over 14 hops              0.76 to 0.79 flit per cycle
-8 by 8 uniform random single-flit class R  0.347 flits per node per cycle
+8 by 8 uniform random single-flit class R  0.346 flits per node per cycle
                                            (0.349 without fault tolerance,
                                            target 0.30)
 synthesis, one NI, slow corner             3,685 flip-flops, 2.5 ns met by 20 ps
