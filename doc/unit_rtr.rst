@@ -344,11 +344,13 @@ reset           resets in mid-traffic with noise driven during reset, and a
 deadlink        random failed links driven with random values and X
 route           lone packets at random nodes and tables, checked against the
                 MinFT rules and for alternating ties
+tie             lone heads at zero load from every input of a random node,
+                ties leaving X, Y, X counted from the last reset
 ==============  =============================================================
 
-All sixteen tests pass in the full build and the fourteen that apply pass in
-the build without fault tolerance, in the simulator and in Verilator. Run
-them with ``TESTS=rtr_ dv/run_tests.sh``.
+The eighteen tests of the full build and the sixteen that apply to the
+build without fault tolerance passed in the simulator and in Verilator in
+the last CI run. Run them with ``TESTS=rtr_ dv/run_tests.sh``.
 
 Formal
 ------

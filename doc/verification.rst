@@ -835,18 +835,19 @@ The reference model counts named events at the ports and prints them as
 ``COVER name count`` at the end of each test. The testbenches have no SVA
 cover property and no covergroup, so these counts are the cover points.
 
-``dv/cover_points.sh`` reads the ``COVER`` lines of every passed test from
-both simulators: the simulator's logs of ``make test`` of each build
-(``build/full/test`` and ``build/min/test``) and Verilator's logs of
-``make coverage`` (``build/coverage/full`` and ``build/coverage/min``). It
-fails when a point of the table below was hit in neither, when no passed
-test of either simulator printed a cover point, or when a word of the
-table's first column is not a cover name. CI runs it after both the
-simulator's tests and coverage. ``make coverage`` also runs it at the end,
-unless ``COVER_POINTS=0``. The report (``build/coverage/cover_points.txt``)
-gives each point's hits in each simulator and the first test that hit it,
-and it lists the names the model counted that the table leaves out. The 7
-by 7 and 8 by 8 tests run in the simulator only, so their points
+``dv/cover_points.sh`` reads the ``COVER`` lines of every test that passed
+in the last run, from both simulators: the simulator's logs of
+``make test`` of each build (``build/full/test`` and ``build/min/test``)
+and Verilator's logs of ``make coverage`` (``build/coverage/full`` and
+``build/coverage/min``). It fails when a point of the table below was hit
+in neither, when no passed test of either simulator printed a cover point,
+or when a word of the table's first column is not a cover name. CI runs it
+after both the simulator's tests and coverage. ``make coverage`` also runs
+it at the end, unless ``COVER_POINTS=0``. The report
+(``build/coverage/cover_points.txt``) gives each point's hits in each
+simulator and the first test that hit it, and it lists the names the model
+counted that the table leaves out. The 7 by 7 and 8 by 8 tests run in the
+simulator only, so their points
 (``paths_counted`` or ``dead_router_junk_seen`` for example) are found in
 the simulator's logs alone.
 
