@@ -125,13 +125,12 @@ the tiles' own and of the fabric's timing. Each step runs alone.
 Results
 -------
 
-Each figure names the make target in its first column. The ``synth``
-rows were taken by ``make synth`` on the RTL of this landing, after the
-bridge was split into three modules, the I/O port's WRAP reads were
-changed and the agent's error sources were added. The rows of the bridge
-(``cz_mem``), the I/O port (``cz_iop``) and ``syn-unit UNIT=cz_tile`` were
-taken after the first two of those changes and before the third, and the
-other unit rows come from the landing before. The slack is the synthesis
+Each figure names the make target in its first column. The
+``syn-routers`` and ``syn-unit`` rows were taken on the RTL of release 1.0
+with one thread each. The ``synth`` rows were taken by ``make synth``
+after the bridge was split into three modules, the I/O port's WRAP reads
+were changed and the agent's error sources were added, but before the
+routers gained their phase counters. The slack is the synthesis
 tool's estimate of the layout, with wires, the clock tree and port
 buffers. The area includes the RAM macros, whose share is given beside
 it.
@@ -145,11 +144,11 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_reach``             197         952         130         0           1,227
 ``syn-unit UNIT=cz_mem``               4,291       16,293      2,915       550         673
 ``syn-unit UNIT=cz_csr``               1,290       5,926       876         0           643
-``syn-unit UNIT=cz_home``              16,849      119,753     39,406      23,391      30
-``syn-unit UNIT=cz_agent``             6,568       29,620      4,737       459         33
+``syn-unit UNIT=cz_home``              16,884      119,373     39,373      23,391      57
+``syn-unit UNIT=cz_agent``             6,616       29,840      4,754       459         9
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
-``syn-unit UNIT=cz_tile`` (bridge)     45,550      245,228     58,253      24,400      67
+``syn-unit UNIT=cz_tile`` (bridge)     45,619      245,830     58,369      24,400      16
 ``synth``, plain tile (59)             41,173      226,367     55,195      23,850      107
 ``synth``, bridge tile (4)             45,598      243,347     58,110      24,400      80
 ``synth``, I/O tile (1)                52,944      273,099     62,157      23,850      71
@@ -197,10 +196,10 @@ top          start                              end                             
 ===========  =================================  =================================================================  =====
 router pair  ``i_rsp_out_credit[7]``            ``u_rsp_rtr.g_input[0].u_input.out_port_r[1][2]``                  56
 NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``   ``o_iop_q_ready``                                                  20
-agent        ``u_req_fifo.rd_ptr_r``            ``u_mshr.bal_r[12][7]``                                            33
+agent        ``u_req_fifo.rd_ptr_r``            ``u_mshr.bal_r[8][4]``                                             9
 AMO unit     ``s1_old_r[32]``                   ``s2_sum_high_carry_r[31]``                                        356
-home         ``u_trk.trk_r[1][83]``             ``u_tx.f_flit_r[127]``                                             30
-I/O port     ``u_wr.done_r[1]``                 ``u_wr.q_hdr_r[31]``                                               288
+home         ``i_rxr_flit[95]``                 ``o_rxq_ready``                                                    57
+I/O port     ``i_rst_n``                        ``u_wr.u_fill.count_r[4]``                                         278
 bridge tile  ``u_home.u_trk.trk_r[30][83]``     ``u_home.u_tx.f_flit_r[123]``                                      80
 plain tile   ``u_home.u_pipe.s4_double_r[14]``  ``u_home.u_pipe.u_dir.g_bank[0].u_ram``, a macro's ``addr_in[3]``  107
 I/O tile     ``u_home.u_trk.trk_r[5][169]``     ``u_home.u_tx.r_flit_r[128]``                                      71
@@ -398,10 +397,10 @@ Not run
   mesh (see Layout of the 2 by 2 mesh).
 * The reduced build (``CZ_NO_AMO``, ``CZ_NO_IOP``, ``CZ_NO_FT``), which only
   removes logic.
-* ``make syn-routers`` and ``make syn-unit`` on the RTL of this landing.
-  Their rows in Results come from the runs named there. ``make
-  pnr-routers`` and ``make pnr-tile`` synthesized the router pair and the
-  bridge tile again, with the figures given in their layout sections.
+* ``make synth`` on the RTL of this landing. Its rows in Results predate
+  the routers' phase counters. ``make pnr-routers`` and ``make pnr-tile``
+  synthesized the router pair and the bridge tile again, with the figures
+  given in their layout sections.
 * A proof that the routed bridge tile equals its RTL (see Layout of the
   memory bridge tile).
 * The timing of the full design has no wires between the tiles, because
