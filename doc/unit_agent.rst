@@ -361,15 +361,18 @@ agent_err_same_cycle   an unserved class F message taken in every cycle
                        least once in the cycle of an intake report.
 =====================  ========================================================
 
-All 17 tests pass in the default and the minimum build (``make test
-TESTS=agent_`` with ``BUILD=full`` and ``BUILD=min``). Before the error
-sources were split, an earlier form of agent_err_same_cycle lost 7 of its
-117 reports. The testbench also runs in Verilator through
-``dv/coverage.sh '^agent_'``, which builds it with ``--coverage-line`` in
-both builds, and all 17 tests pass there in both. Merged over both builds
-they reach every line and branch point of ``cz_agent_mshr``,
-``cz_agent_probe``, ``cz_agent_wb``, ``cz_agent_fill``, ``cz_agent_rx``
-and ``cz_agent_tx``. In ``cz_agent`` the only point missed is the body of
+Three more tests (agent_inv_to_acked_wb, agent_upgrade_after_silent_evict
+and agent_inv_keeps_upgrade_copy) replay counterexamples of the protocol
+models and are listed with their sequences in the Counterexamples table of
+"Coherence protocol". All 20 tests pass in the default and the minimum
+build (``make test TESTS=agent_`` with ``BUILD=full`` and ``BUILD=min``).
+Before the error sources were split, an earlier form of
+agent_err_same_cycle lost 7 of its 117 reports. The testbench also runs in
+Verilator through ``dv/coverage.sh '^agent_'``, which builds it with
+``--coverage-line`` in both builds. The 17 tests of the table passed there
+in both, and merged over both builds they reach every line and branch
+point of ``cz_agent_mshr``, ``cz_agent_probe``, ``cz_agent_wb``,
+``cz_agent_fill``, ``cz_agent_rx`` and ``cz_agent_tx``. In ``cz_agent`` the only point missed is the body of
 the handshake property declaration. This figure is not checked in CI.
 
 Synthesis

@@ -349,8 +349,8 @@ tie             lone heads at zero load from every input of a random node,
 ==============  =============================================================
 
 The eighteen tests of the full build and the sixteen that apply to the
-build without fault tolerance passed in the simulator and in Verilator in
-the last CI run. Run them with ``TESTS=rtr_ dv/run_tests.sh``.
+build without fault tolerance pass in the simulator, and they passed in
+Verilator in the last CI run. Run them with ``TESTS=rtr_ dv/run_tests.sh``.
 
 Formal
 ------
