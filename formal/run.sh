@@ -6,6 +6,7 @@
 # FORMAL_JOBS  regex on "unit/job task", for example 'rtr_prop req_' or 'home'
 # FORMAL_PROCS tasks run at once (3), each task runs one solver
 # FORMAL_LONG  1 adds the jobs named *_long.sby, which take far longer
+# FORMAL_TASK_LIMIT  seconds a task may run before it fails (2300)
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -58,9 +59,10 @@ run_task() {
   log=$dir/$name.log
   [ "$task" != - ] && log=$dir/${name}_$task.log
   start=$(date +%s)
-  (cd "$(dirname "$job")" && sby -f -j 1 --prefix "$prefix" "${args[@]}") >"$log" 2>&1
+  (cd "$(dirname "$job")" && timeout "${FORMAL_TASK_LIMIT:-2300}" sby -f -j 1 --prefix "$prefix" "${args[@]}") >"$log" 2>&1
   status=$?
   result=$(cat "$workdir/status" 2>/dev/null | cut -d' ' -f1)
+  [ "$status" -eq 124 ] && result="timed out"
   if [ "$status" -eq 0 ] && [ "$result" = PASS ]; then
     echo "PASS $label ($(($(date +%s) - start)) s)"
   else
