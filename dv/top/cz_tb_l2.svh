@@ -392,6 +392,7 @@ class cz_tb_l2;
       FILL_S, FILL_E, FILL_M: begin
         if (err) begin
           if (rm.read_err_injected.exists(line)) rm.hit("fill_err");
+          else if (rm.in_retired_set(line)) rm.hit("fill_err_retired_way");
           else
             rm.error($sformatf(
                      "tile %0d line %h: fill with err but memory reported none", tile, line));

@@ -73,6 +73,7 @@ package cz_tb_pkg;
 
   `include "cz_tb_cfg.svh"
   `include "cz_tb_memory.svh"
+  `include "cz_tb_dir_ctl.svh"
   `include "cz_tb_ref.svh"
   `include "cz_tb_l2.svh"
   `include "cz_tb_axi_mem.svh"

@@ -55,6 +55,9 @@ class cz_tb_ref;
   int hist_users[cz_line_t];
   int write_err_injected[cz_line_t];
 
+  // Directory sets holding a retired way, by home tile and set, until reset
+  bit retired_sets[longint unsigned];
+
   // Evidence search: steps of the order found, 0 for a DMA piece and 1 + i
   // for pending AMO i
   int path[$];
@@ -104,6 +107,14 @@ class cz_tb_ref;
     return int'(cz_fold2(line));
   endfunction
 
+  function void retire_set(cz_line_t line);
+    retired_sets[dir_row_key(home_tile(line), dir_set_of(line))] = 1'b1;
+  endfunction
+
+  function bit in_retired_set(cz_line_t line);
+    return retired_sets.exists(dir_row_key(home_tile(line), dir_set_of(line)));
+  endfunction
+
   function line_data_t gold(cz_line_t line);
     if (!golden.exists(line)) golden[line] = mem.read(line);
     touched[line] = 1'b1;
@@ -124,6 +135,7 @@ class cz_tb_ref;
     dma_pend.delete();
     hist.delete();
     hist_users.delete();
+    retired_sets.delete();
   endfunction
 
   function void poison(cz_line_t line, string why);

@@ -197,6 +197,14 @@ module tb_top #(
   end
 `endif
 
+  // Directory rows and planted directory errors. The netlist build has no
+  // RAM backdoor.
+`ifndef CZ_NETLIST
+  `include "cz_tb_top_dir.svh"
+`endif
+
+  initial cz_tb_pkg::dir_sets = DIR_SETS;
+
   // Test program
   initial begin
     cz_tb_cfg   cfg;
