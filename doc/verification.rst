@@ -95,8 +95,9 @@ interrupt                                      ``o_irq`` stays low in a test tha
                                                error
 =============================================  ================================================
 
-A fill with ``err`` set must follow an injected memory error on that line.
-Its data is not checked, and the line is left out of the data checks for
+A fill with ``err`` set must follow an injected memory error on that line,
+or be a miss in a directory set that holds a retired way (see "Directory
+errors" below). Its data is not checked, and the line is left out of the data checks for
 the rest of the test. The same holds for a line whose memory write was
 answered with an error, because the memory model then does not perform it.
 
@@ -213,6 +214,11 @@ top_err_log_traffic_k2    2      random traffic with 20% memory read and write e
                                  ERR_INFO again, and every fourth one cleared. VALID, CODE and MSG must
                                  agree, COUNT only grow with LOST set from 2 on, and the line must be
                                  one with an error at that bridge
+top_dir_dbe_k2            2      a double-bit error planted in the directory way of a line held in M,
+                                 in E, or in S at two tiles, then its PutM, its PutE, or one sharer's
+                                 silent eviction and the other's Upgrade, three rounds of each. See
+                                 "Directory errors" below. top_dir_dbe_bp_k2 runs it with
+                                 backpressure and gaps on every channel
 top_reset_mid_k2          2      three resets in the middle of random traffic, each followed by
                                  requests from the first cycle after reset
 top_commit_traffic_k2     2      up to 12 commits of unchanged tables during random L2 traffic with
@@ -416,6 +422,51 @@ L2 saw no probe with a copy. The cover points require rounds in which a
 recall of X followed the crossing. The PutAck of the stale Put is not seen
 at the ports, so whether the Put was still in the network when the recall
 started cannot be checked.
+
+Directory errors
+~~~~~~~~~~~~~~~~
+
+The top-level testbench plants directory errors through the RAM wrapper's
+bit-flip backdoor, which is testbench code inside ``ifndef SYNTHESIS``.
+This is the one place where it names the design's hierarchy below the
+fabric's ports: tb_top watches the row writes of both directory banks of
+every home slice (``u_home.u_pipe.u_dir.g_bank[b].u_ram``) while a test
+asks for it, and calls the backdoor of a bank when a test queues a flip.
+The test finds a line's way in the last row written to its set, using the
+entry layout of "Directory and home microarchitecture" (Directory), and
+flips two random bits of that entry. The netlist build leaves all of this
+out.
+
+top_dir_dbe_k2 runs nine rounds, three of each kind, over all four homes
+and with one to three other lines of the set held in E at another tile, so
+the retired way is way 1, 2 or 3. A round expects what the interface
+specification (Interrupt and error log, Where requests meet) and "Coherence
+protocol" (Directory errors) state:
+
+=====================================  =====================================================
+step                                   expected
+=====================================  =====================================================
+the owner's PutM or PutE, or the       home's record is VALID with CODE DIR_DBE, MSG the type
+Upgrade of a sharer whose partner      of that request, COUNT 1, LOST 0 and the line in
+dropped its copy                       ERR_LINE. ERR_CAUSE and IRQ_STATUS hold DIR_DBE alone,
+                                       SBE_COUNT is 0, ERR_PENDING names the home and
+                                       ``o_irq`` is high
+the Upgrade                            FILL_M with ``err``
+the owner's next GetS of the line      completes, which it can only once home has
+                                       acknowledged the Put, with FILL_S, ``err`` and zero
+                                       data
+another tile's GetM of the line        FILL_M with ``err``, and its PutM is dropped too
+memory                                 no write of the line, which keeps its old value
+a GetS of another line of the set      served as a hit, forwarded to its owner, without
+                                       ``err``
+the record after these misses          unchanged, since an error fill logs nothing
+a GetS of each line after reset        FILL_E from memory without ``err``
+=====================================  =====================================================
+
+The PutAck itself is not seen at the ports. S copies leave silently, so a
+line shared by two tiles reaches the retired way only through a request
+such as the Upgrade. Without the planted flips the test fails at the first
+record check, which we tried once on a scratch copy.
 
 Harvested dies
 ~~~~~~~~~~~~~~
@@ -1104,8 +1155,9 @@ the 7 by 7 and 8 by 8 tests     Verilator needs more than 3 GB and many minutes 
                                 49 or 64 nodes. Every RTL file they run is also run by the 2 by 2
                                 and 3 by 3 tests and the unit tests (``dv/coverage_skip.list``,
                                 one line per test)
-the RAM's bit-flip backdoor     testbench code inside ``ifndef SYNTHESIS`` that the home tests use
-                                to plant RAM errors (``rtl/common/cz_ram_sp.sv``, four blocks)
+the RAM's bit-flip backdoor     testbench code inside ``ifndef SYNTHESIS`` that the home tests and
+                                top_dir_dbe_k2 use to plant RAM errors
+                                (``rtl/common/cz_ram_sp.sv``, four blocks)
 constant functions              ``bridge_at`` (``cz_fabric``), ``mesh_nodes`` (``cz_reach``) and
                                 ``check_masks`` (``cz_dir_ecc_enc``) only compute parameters, so
                                 they run while the design is elaborated and never in simulation

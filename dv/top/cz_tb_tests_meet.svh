@@ -13,6 +13,7 @@ class cz_tb_tests_meet extends cz_tb_tests_dma;
       "write_err": t_write_err();
       "put_cross_victim": t_put_cross_victim();
       "err_record_traffic": t_err_record_traffic();
+      "dir_dbe": t_dir_dbe();
       default: super.run_more(name, found);
     endcase
   endtask
@@ -491,6 +492,236 @@ class cz_tb_tests_meet extends cz_tb_tests_dma;
       1: return "copyback";
       2: return "victim";
       default: return "amo";
+    endcase
+  endfunction
+
+  // A double-bit error planted in the directory way of a line that one
+  // tile holds in M or E, or that two tiles share. The owner then evicts
+  // the line, or one sharer drops it and the other stores to it. The first
+  // request to reach the set retires the way and is logged at home with its
+  // own type and line. A Put that finds its way retired is acknowledged and
+  // its data dropped, every later miss in the set gets an error fill, which
+  // is not logged again, and a hit in another way of the set is served.
+  // Reset clears the retired ways.
+  task t_dir_dbe();
+    cz_line_t retired[$];
+    env.irq_allowed = 1'b1;
+    env.configure();
+    dir_watch = 1'b1;
+    for (int round = 0; round < 9; round++) begin
+      int kind;
+      int first;
+      int second;
+      int reader;
+      int home;
+      int way;
+      int bit_a;
+      int bit_b;
+      cz_node_t node;
+      cz_line_t line;
+      cz_line_t mates[$];
+      cz_line_t mate;
+      line_data_t old;
+      int writes;
+      cz_msg_e finder;
+      cz_tb_op op;
+      string what;
+      kind   = round % 3;
+      what   = dbe_kind_name(kind);
+      first  = (round + round / 3) % int'(env.tiles);
+      second = (first + 1) % int'(env.tiles);
+      reader = (first + 2) % int'(env.tiles);
+      home   = round % int'(env.tiles);
+      node   = tile_node(env.k, home);
+      do line = new_line(home); while (rm.in_retired_set(line));
+      mates.delete();
+      for (int i = 1; i <= 1 + round / 3; i++) begin
+        mates.push_back(set_mate(line, i));
+        used[mates[$]] = 1'b1;
+      end
+      mate = mates[0];
+      env.apb.write(env.apb.REG_ERR_CLEAR, 32'h100);
+      env.apb.write(env.apb.REG_IRQ_STATUS, 32'h3f);
+      old = env.mem.read(line);
+      writes = rm.writes_of(line);
+
+      // Lines of the same set at a third tile, then the line itself
+      foreach (mates[i]) load(reader, mates[i], FILL_E);
+      case (kind)
+        0: store(first, line, FILL_M);
+        1: load(first, line, FILL_E);
+        default: begin
+          load(first, line, FILL_E);
+          load(second, line, FILL_S);
+        end
+      endcase
+      env.wait_idle();
+
+      // Two bits of the line's entry flipped
+      way = dir_way_of(home, line);
+      if (way < 0) begin
+        rm.error($sformatf(
+                 "line %h: no way of set %0d at tile %0d holds it", line, dir_set_of(line), home));
+        continue;
+      end
+      bit_a = $urandom_range(dir_entry_bits() - 1);
+      do bit_b = $urandom_range(dir_entry_bits() - 1); while (bit_b == bit_a);
+      dir_flip(home, line, way, bit_a);
+      dir_flip(home, line, way, bit_b);
+      env.wait_cycles(2);
+      if (dir_flips.size() != 0) rm.error("planted directory bit flips not applied");
+      rm.note($sformatf(
+              "line %h (%0s): bits %0d and %0d of way %0d flipped at tile %0d",
+              line,
+              what,
+              bit_a,
+              bit_b,
+              way,
+              home
+              ));
+      rm.poison(line, "directory way retired");
+      rm.retire_set(line);
+      retired.push_back(line);
+
+      case (kind)
+        0: begin
+          evict(first, line);
+          finder = MSG_PUTM;
+        end
+        1: begin
+          evict(first, line);
+          finder = MSG_PUTE;
+        end
+        default: begin
+          // The sharer's eviction is silent, so the Upgrade finds the error,
+          // misses and gets FILL_M with err. The line then leaves by PutM.
+          evict(second, line);
+          op = start(first, OP_STORE, line, FILL_M);
+          env.wait_op(op);
+          if (!op.fill_err)
+            rm.error($sformatf("line %h: Upgrade to a retired way without err", line));
+          else rm.hit("dir_dbe_upgrade_err_fill");
+          evict(first, line);
+          finder = MSG_UPGRADE;
+        end
+      endcase
+      env.wait_idle();
+      dbe_record(node, line, finder, $sformatf("after the %0s", what));
+
+      // The evicting tile's next request for the line completes, which it
+      // cannot before home has acknowledged the Put. Then a miss for M.
+      op = start(first, OP_LOAD, line, FILL_S);
+      env.wait_op(op);
+      dbe_fill(op, first, line);
+      evict(first, line);
+      op = start(second, OP_STORE, line, FILL_M);
+      env.wait_op(op);
+      dbe_fill(op, second, line);
+      evict(second, line);
+      env.wait_idle();
+
+      // No memory write: the Put's data was dropped
+      writes = rm.writes_of(line) - writes;
+      expect_count($sformatf("line %h: memory writes after the %0s", line, what), writes, 0);
+      if (env.mem.read(line) !== old) begin
+        rm.error($sformatf("line %h: memory changed after the %0s to a retired way", line, what));
+      end else if (kind == 0) begin
+        rm.hit("dir_dbe_putm_dropped");
+      end else if (kind == 1) begin
+        rm.hit("dir_dbe_pute_acked");
+      end
+
+      // Another way of the set still hits, so the GetS is forwarded to the
+      // reader and answered without err
+      op = start(first, OP_LOAD, mate, FILL_S);
+      env.wait_op(op);
+      if (op.fill_err)
+        rm.error($sformatf("line %h: hit in a set with a retired way got err", mate));
+      else rm.hit("dir_dbe_hit_served");
+      foreach (mates[i]) evict(reader, mates[i]);
+      evict(first, mate);
+      env.wait_idle();
+
+      // The error fills logged nothing
+      dbe_record(node, line, finder, $sformatf("after the misses that followed the %0s", what));
+    end
+
+    // Reset clears the retired ways, so each line is a plain miss again
+    env.reset();
+    env.configure();
+    foreach (retired[i]) begin
+      cz_tb_op op;
+      int tile;
+      line_data_t memory_data;
+      tile = i % int'(env.tiles);
+      memory_data = env.mem.read(retired[i]);
+      op = start(tile, OP_LOAD, retired[i], FILL_E);
+      env.wait_op(op);
+      if (op.fill_err || env.l2[tile].dat[retired[i]] !== memory_data) begin
+        rm.error($sformatf(
+                 "line %h after reset: err %0b, data %h, memory %h",
+                 retired[i],
+                 op.fill_err,
+                 env.l2[tile].dat[retired[i]],
+                 memory_data
+                 ));
+      end else begin
+        rm.hit("dir_dbe_cleared_by_reset");
+      end
+    end
+    env.apb.read_check(env.apb.REG_IRQ_STATUS, 32'h0);
+    env.finish();
+  endtask
+
+  // Home's record holds exactly the one double error, found by a request
+  // of type msg for the line
+  task dbe_record(cz_node_t node, cz_line_t line, cz_msg_e msg, string step);
+    logic [31:0] info;
+    env.apb.write(env.apb.REG_RB_NODE, 32'(node));
+    env.apb.read(env.apb.REG_ERR_INFO, info);
+    if (info !== {16'd1, 3'b0, 5'(msg), 4'(ERR_DIR_DBE), 4'b0001}) begin
+      rm.error($sformatf(
+               "line %h %0s: node %0d ERR_INFO %h, expected one DIR_DBE of a %s",
+               line,
+               step,
+               node,
+               info,
+               msg.name()
+               ));
+    end
+    env.apb.read_check(env.apb.REG_ERR_LINE_LO, line[31:0]);
+    env.apb.read_check(env.apb.REG_ERR_LINE_HI, 32'(line[LINE_W-1:32]));
+    env.apb.read_check(env.apb.REG_ERR_CAUSE, 32'h1 << (ERR_DIR_DBE - 1));
+    env.apb.read_check(env.apb.REG_SBE_COUNT, 32'h0);
+    env.apb.read_check(env.apb.REG_IRQ_STATUS, 32'h1 << (ERR_DIR_DBE - 1));
+    env.apb.read_check(env.apb.REG_ERR_PENDING_LO, 32'(64'h1 << node));
+    env.apb.read_check(env.apb.REG_ERR_PENDING_HI, 32'((64'h1 << node) >> 32));
+    if (env.apb.vif.irq !== 1'b1) rm.error($sformatf("line %h %0s: interrupt low", line, step));
+  endtask
+
+  // A miss in a set with a retired way: the grant asked for, with err and
+  // the four zero data flits that home sends
+  function void dbe_fill(cz_tb_op op, int tile, cz_line_t line);
+    if (!op.got_fill || !op.fill_err) begin
+      rm.error($sformatf(
+               "tile %0d line %h: miss in a set with a retired way without err", tile, line));
+      return;
+    end
+    if (op.fill_kind == FILL_M) begin
+      rm.hit("dir_dbe_getm_err_fill");
+    end else if (env.l2[tile].dat[line] !== '0) begin
+      rm.error($sformatf(
+               "tile %0d line %h: error fill with data %h", tile, line, env.l2[tile].dat[line]));
+    end else begin
+      rm.hit("dir_dbe_gets_err_fill");
+    end
+  endfunction
+
+  function string dbe_kind_name(int kind);
+    case (kind)
+      0: return "putm";
+      1: return "pute";
+      default: return "upgrade";
     endcase
   endfunction
 endclass
