@@ -6,8 +6,6 @@ module cz_home_prop_fv #(
     parameter int unsigned K = 2,
     parameter int unsigned DIR_SETS = 4,
     parameter int unsigned SLOTS = 8,
-    // Pointers before an entry turns coarse
-    parameter int unsigned SHARER_PTRS = cz_pkg::DIR_PTRS,
     // AMOs from the tiles, for a home that has the AMO unit
     parameter bit AMO_ON = 1'b1,
     // Start from any directory that the entries' own rules allow, instead
@@ -108,10 +106,9 @@ module cz_home_prop_fv #(
   logic        sbe;
 
   cz_home #(
-      .K          (K),
-      .DIR_SETS   (DIR_SETS),
-      .SHARER_PTRS(SHARER_PTRS),
-      .INIT_SWEEP (!FREE_START)
+      .K         (K),
+      .DIR_SETS  (DIR_SETS),
+      .INIT_SWEEP(!FREE_START)
   ) u_dut (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -530,10 +527,7 @@ module cz_home_prop_fv #(
         DIR_I:   start_line_ok[l] = first_state == L_I && other_state == L_I;
         DIR_O:   start_line_ok[l] = first_state == L_O && other_state == L_I;
         DIR_S1:  start_line_ok[l] = first_state inside {L_I, L_S} && other_state == L_I;
-        DIR_S2: begin
-          start_line_ok[l] = first_state inside {L_I, L_S} && other_state inside {L_I, L_S}
-              && SHARER_PTRS >= 2;
-        end
+        DIR_S2:  start_line_ok[l] = first_state inside {L_I, L_S} && other_state inside {L_I, L_S};
         DIR_C:   start_line_ok[l] = first_state inside {L_I, L_S} && other_state inside {L_I, L_S};
         default: start_line_ok[l] = 1'b0;
       endcase
