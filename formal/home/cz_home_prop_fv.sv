@@ -283,6 +283,26 @@ module cz_home_prop_fv #(
   slot_t r_owe;
   logic overflow;
   logic [SLOTS-1:0] free_slots;
+  cz_msg_e recall_msg;
+  logic [1:0] r_grant;
+
+  assign recall_msg = f_hdr.owner ? MSG_RECALLDATA : MSG_RECALLACK;
+  assign r_grant = r_hdr.err ? 2'd3 : (r_hdr.msg == MSG_GRANT ? GRANT_M : r_hdr.grant);
+
+  function automatic slot_t owed(input cz_msg_e msg, input logic [4:0] trk, input cz_node_t src,
+                                 input logic line, input logic [2:0] acks, input logic tile,
+                                 input logic [1:0] grant);
+    slot_t entry;
+    entry.valid = 1'b1;
+    entry.msg   = msg;
+    entry.trk   = trk;
+    entry.src   = src;
+    entry.line  = line;
+    entry.acks  = acks;
+    entry.tile  = tile;
+    entry.grant = grant;
+    return entry;
+  endfunction
 
   always_comb begin
     f_owe[0] = '0;
@@ -291,102 +311,31 @@ module cz_home_prop_fv #(
     if (f_take) begin
       unique case (f_hdr.msg)
         MSG_FWDGETS: begin
-          f_owe[0] = '{
-              valid: 1'b1,
-              msg: MSG_COPYBACK,
-              trk: f_hdr.trk,
-              src: f_hdr.dst,
-              line: f_line,
-              acks: '0,
-              tile: f_tile,
-              grant: GRANT_S
-          };
-          f_owe[1] = '{
-              valid: 1'b1,
-              msg: MSG_UNBLOCK,
-              trk: f_hdr.trk,
-              src: f_hdr.req,
-              line: f_line,
-              acks: '0,
-              tile: f_req_tile,
-              grant: GRANT_S
-          };
+          f_owe[0] = owed(MSG_COPYBACK, f_hdr.trk, f_hdr.dst, f_line, '0, f_tile, GRANT_S);
+          f_owe[1] = owed(MSG_UNBLOCK, f_hdr.trk, f_hdr.req, f_line, '0, f_req_tile, GRANT_S);
         end
         MSG_FWDGETM: begin
-          f_owe[1] = '{
-              valid: 1'b1,
-              msg: MSG_UNBLOCK,
-              trk: f_hdr.trk,
-              src: f_hdr.req,
-              line: f_line,
-              acks: '0,
-              tile: f_req_tile,
-              grant: GRANT_M
-          };
+          f_owe[1] = owed(MSG_UNBLOCK, f_hdr.trk, f_hdr.req, f_line, '0, f_req_tile, GRANT_M);
         end
         MSG_RECALL: begin
-          f_owe[0] = '{
-              valid: 1'b1,
-              msg: f_hdr.owner ? MSG_RECALLDATA : MSG_RECALLACK,
-              trk: f_hdr.trk,
-              src: f_hdr.dst,
-              line: f_line,
-              acks: '0,
-              tile: f_tile,
-              grant: GRANT_S
-          };
+          f_owe[0] = owed(recall_msg, f_hdr.trk, f_hdr.dst, f_line, '0, f_tile, GRANT_S);
         end
         MSG_MEMREAD: begin
           if (f_hdr.dunit == UNIT_HOME) begin
-            f_owe[0] = '{
-                valid: 1'b1,
-                msg: MSG_DATA,
-                trk: f_hdr.trk,
-                src: bridge_of(f_line),
-                line: f_line,
-                acks: '0,
-                tile: 1'b0,
-                grant: GRANT_S
-            };
+            f_owe[0] = owed(MSG_DATA, f_hdr.trk, bridge_of(f_line), f_line, '0, 1'b0, GRANT_S);
           end else begin
-            f_owe[1] = '{
-                valid: 1'b1,
-                msg: MSG_UNBLOCK,
-                trk: f_hdr.trk,
-                src: f_hdr.req,
-                line: f_line,
-                acks: 3'(f_hdr.acks),
-                tile: f_req_tile,
-                grant: f_hdr.grant
-            };
+            f_owe[1] = owed(MSG_UNBLOCK, f_hdr.trk, f_hdr.req, f_line, 3'(f_hdr.acks), f_req_tile,
+                            f_hdr.grant);
           end
         end
         MSG_MEMWRITE: begin
-          f_owe[0] = '{
-              valid: 1'b1,
-              msg: MSG_MEMWRITEACK,
-              trk: f_hdr.trk,
-              src: bridge_of(f_line),
-              line: f_line,
-              acks: '0,
-              tile: 1'b0,
-              grant: GRANT_S
-          };
+          f_owe[0] = owed(MSG_MEMWRITEACK, f_hdr.trk, bridge_of(f_line), f_line, '0, 1'b0, GRANT_S);
         end
         default: ;
       endcase
     end
     if (r_take && (r_hdr.msg == MSG_GRANT || r_hdr.msg == MSG_DATA)) begin
-      r_owe = '{
-          valid: 1'b1,
-          msg: MSG_UNBLOCK,
-          trk: r_hdr.trk,
-          src: r_hdr.dst,
-          line: r_line,
-          acks: 3'(r_hdr.acks),
-          tile: r_tile,
-          grant: r_hdr.err ? 2'd3 : (r_hdr.msg == MSG_GRANT ? GRANT_M : r_hdr.grant)
-      };
+      r_owe = owed(MSG_UNBLOCK, r_hdr.trk, r_hdr.dst, r_line, 3'(r_hdr.acks), r_tile, r_grant);
     end
   end
 
