@@ -247,14 +247,33 @@ endtask
 
 // Stuck bit on a bank's read port: each request sees a single error, is
 // fixed once and replays from the held row
+bit replay_watch;
+int unsigned replays_seen;
+int unsigned replays_beside_write;
+
+// The cycle 6 patch replaces every way of a replay's row, so a replay that
+// read the array would look the same at the ports. We check the read port
+// itself, and count replays that meet a row write in their bank.
+always @(posedge clk) begin
+  if (rst_n && replay_watch && u_dut.u_pipe.o_issue_own) begin
+    replays_seen++;
+    if (u_dut.u_pipe.u_dir.i_rd_valid) fail("fix replay read the directory array");
+    if (u_dut.u_pipe.o_wr_valid && u_dut.u_pipe.o_wr_bank == u_dut.u_pipe.s5_req_r.line[0]) begin
+      replays_beside_write++;
+    end
+  end
+end
+
 task automatic test_held_row_replay();
   int unsigned fixes0;
   int unsigned fixes_all;
+  int pair_first;
   use_nodes(8);
   use_lines(24, 2);
   for (int l = 0; l < 8; l++) op(cz_node_t'(l), l, MSG_GETS);
   wait_quiet(2000);
   fixes_all = ev_fix;
+  replay_watch = 1'b1;
   force u_dut.u_pipe.u_dir.g_bank[1].u_ram.o_rdata[5] = 1'b1;
   for (int l = 1; l < 24; l += 2) begin
     fixes0 = ev_fix;
@@ -264,8 +283,33 @@ task automatic test_held_row_replay();
       fail($sformatf("request to %h fixed %0d times", lines[l], ev_fix - fixes0));
     end
   end
+
+  // Misses to sets 3 and 1 of bank 1, held to one due cycle so that they
+  // issue back to back. The second request then replays in the cycle in
+  // which the first one's fixed row is written.
+  pair_first = lines.size();
+  for (int p = 0; p < 4; p++) begin
+    add_line(line_in_set(3, 100 + p));
+    add_line(line_in_set(1, 100 + p));
+  end
+  for (int p = 0; p < 4; p++) begin
+    fixes0 = ev_fix;
+    hold_until[p] = cycle + longint'(delay_max) + 1;
+    hold_until[p+4] = hold_until[p];
+    issue(cz_node_t'(p), pair_first + 2 * p, MSG_GETS);
+    issue(cz_node_t'(p + 4), pair_first + 2 * p + 1, MSG_GETS);
+    hold_until[p] = 0;
+    hold_until[p+4] = 0;
+    wait_done(cz_node_t'(p), pair_first + 2 * p, 5000);
+    wait_done(cz_node_t'(p + 4), pair_first + 2 * p + 1, 5000);
+    wait_quiet(2000);
+    if (ev_fix - fixes0 > 2) fail($sformatf("pair %0d fixed %0d times", p, ev_fix - fixes0));
+  end
   release u_dut.u_pipe.u_dir.g_bank[1].u_ram.o_rdata[5];
+  replay_watch = 1'b0;
   if (ev_fix - fixes_all < 4) fail("stuck bit made too few fix replays");
+  if (replays_beside_write == 0) fail("no fix replay met a row write in its bank");
+  $display("held row replays %0d, beside a row write %0d", replays_seen, replays_beside_write);
 endtask
 
 // AMO on a line owned dirty: the old value and the new line come from the
