@@ -691,7 +691,10 @@ home_put_miss_allocates      a PutE held while a miss makes its line the victim 
                              it from the writeback buffer, then answered as a stale Put, and
                              the new line keeps its entry
 home_held_row_replay         a stuck read bit in bank 1 under 12 requests, each fixed at
-                             most once and replayed from the held row
+                             most once and replayed from the held row, then four pairs of
+                             misses to sets 3 and 1 due in one cycle. A fix replay must leave
+                             the array's read port idle, and the test fails unless one
+                             replay met the fix write of the request ahead of it.
 home_amo_dirty_owner         AMOs on lines owned in M after a store, with the owner
                              recalled, no memory read, and the result and memory taken from
                              the owner's data (full build)
@@ -711,6 +714,15 @@ home_victim_same_cycle       the same, and it fails unless a request met a victi
 home_intake_one_free         the same at 1 set and 32 nodes, and it fails unless a request
                              waited with one tracker free and a victim took the last one
 ===========================  ===============================================================
+
+home_held_row_replay checks the fix replay at the directory's read port,
+because a replay that reads the array cannot be told apart at the home's
+ports. The cycle 6 patch replaces every way of the replay's row, so such a
+replay, as in the protocol's counterexample, would get the same row and
+send the same messages. A copy of the home whose replays read the
+array passed the earlier version of the test. The present version fails
+on every replay of that copy, and ``cz_dir``'s bank conflict assertion
+also fires where a replay meets a row write in its bank.
 
 The I/O port runs between a random AXI master and a model of the homes
 (``tb_iop``, full build).
@@ -1946,6 +1958,16 @@ a coarse entry itself. In the product a fifth sharer does, and the sharers
 may drop their copies later, which leaves an entry like this one. The
 start has no transaction in flight, no other line in set 0 and no retired
 way.
+
+Every task runs the home with its shipped four sharer pointers. The home's
+``SHARER_PTRS`` parameter (the pointers in use before an entry turns
+coarse) was once set to 1 in a cover task, so that the home made coarse
+entries itself. The free start supplies coarse entries now, and the
+environment no longer sets the parameter. One pointer would add no case
+that the properties can see within depth 10. A request that turns an
+entry coarse sends the same messages as one that adds a pointer, and only
+the next transaction on its line reads the coarse entry, which lies past
+that depth.
 
 =========================  =====================================================
 property                   statement
