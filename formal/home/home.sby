@@ -23,7 +23,7 @@ cover_long: depth 12
 vcd_sim on
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 bmc_long: abc bmc3
 cover: smtbmc bitwuzla
 cover_long: smtbmc bitwuzla
@@ -38,7 +38,7 @@ prep -top cz_home_prop_top
 flatten
 memory_map
 opt
-bmc: techmap
+# The AIGER model of abc needs techmap ahead of setundef, or x bits remain
 bmc_long: techmap
 setundef -undriven -anyseq
 setundef -anyseq
