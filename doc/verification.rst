@@ -1991,8 +1991,9 @@ The bound on the count and the limits on the targets hold only for this
 small system, so ``cz_home_sva`` has no counterpart of them.
 
 The properties are checked by bounded model checking from this start
-(abc bmc3). The home takes the requests of a line one at a time, so a
-grant and its Invs belong to one transaction, which runs from the request
+(smtbmc with Bitwuzla in ``bmc``, abc bmc3 in ``bmc_long``). The home
+takes the requests of a line one at a time, so a grant and its Invs belong
+to one transaction, which runs from the request
 to the requester's Unblock, and from the free start that transaction can
 begin in the first cycle after reset whatever entry it finds. The cover
 traces give its length, counting cycle 0 as the reset cycle:
@@ -2063,9 +2064,11 @@ The router and reachability figures below are from one ``make formal`` run
 (3 tasks at a time) on a shared machine while other jobs kept it at a
 load average of 40 to 60 on eight cores, so the wall times are several
 times what a quiet machine needs. That run took 996 s of wall time and
-631 s of processor time. The home figures are from later runs of the home
-tasks alone (``FORMAL_JOBS=^home/ make formal``, two at a time, and the
-long tasks with ``sby -f home.sby TASK``), at a load average of 40 to 70. The processor time of each task, summed over its
+631 s of processor time. The two home rows of the default set are from a
+later run of the home tasks alone (``FORMAL_JOBS=home FORMAL_PROCS=2 make
+formal``, 683 s of wall time) at a load average of 16 to 20, after ``bmc``
+moved to Bitwuzla. The long home tasks ran with ``sby -f home.sby TASK``
+at a load average of 40 to 70. The processor time of each task, summed over its
 processes, is the closer guide to a quiet machine. With the machine nearly
 idle, the earlier home task (from reset, to depth 12) took 319 s of wall
 time, about 190 s of it in elaboration, which every home task repeats. The two router rows are from a later run of the router job alone
@@ -2092,12 +2095,12 @@ at a load average near 50, after the grant bound joined the proof.
    * - ``home.sby`` bmc
      - single writer, acknowledgement count, live targets, no error, from the
        free start
-     - abc bmc3, depth 10 reached
-     - 1408 s (817 s)
+     - smtbmc with Bitwuzla, depth 10 reached
+     - 683 s (639 s)
    * - ``home.sby`` cover
      - the five covers of the default run
      - smtbmc with Bitwuzla, all reached by cycle 9
-     - 754 s (375 s)
+     - 402 s (352 s)
    * - ``reach.sby`` prove
      - the reachability wave against path existence
      - smtbmc with Yices, induction of depth 8, proved
@@ -2152,15 +2155,55 @@ but the Unblock that closes it was not. Two transactions in a row on one
 line lie beyond both depths, and the start has no transaction in flight,
 so the races between requests on a line rest on simulation. Each further cycle
 costs several times the one before. In the default task the solver had
-cleared cycles 0 to 8 after 214 s of wall time and cycle 9 after 781 s,
-and elaboration took about 310 s of processor time before it, so ``bmc``
-is the longest task of the default set.
+cleared cycles 0 to 8 after 353 s and cycle 9 after about 580 s, after
+99 s of elaboration, so ``bmc`` is still the longest task of the default
+set.
+
+The engine of ``bmc`` was chosen by running the task with each candidate
+on one core (``sby -f home.sby bmc`` on a copy of the job with its engine
+line changed), with the harness as it stands, at a load average of 16 to
+20. The smtbmc rows ran without the techmap pass, and the solver-only rows
+ran the solver on the model of an earlier run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - engine
+     - result
+     - wall time (processor time)
+   * - abc bmc3 (the earlier engine)
+     - depth 10 reached
+     - 1069 s (791 s), and 859 s (783 s) in a second run
+   * - abc bmc3 with CaDiCaL (``-c``)
+     - depth 10 reached
+     - 798 s (779 s)
+   * - abc bmc3 with Glucose (``-g``), solver only
+     - stopped in cycle 9
+     - cycle 8 cleared after 268 s against 128 to 160 s for abc's own
+       solver, stopped after 657 s
+   * - smtbmc with Yices
+     - stopped in cycle 9
+     - cycle 8 cleared after 484 s of solver time, stopped after 1078 s
+   * - smtbmc with Bitwuzla
+     - depth 10 reached
+     - 700 s (646 s), and 683 s (639 s) in the run of the table above
+   * - smtbmc with Bitwuzla, solver only
+     - depth 10 reached
+     - 592 s
+
+Bitwuzla's solver takes about as long as abc's. The time is saved before
+it, because smtbmc reads the word-level model, and the task needs neither
+the techmap pass nor the AIGER export. Its elaboration takes about 100 s
+where abc's took 320 to 440 s. ``bmc_long`` stays on abc bmc3 and keeps
+the techmap pass, without which the AIGER export stops on undefined bits.
+It was not compared with Bitwuzla at depth 12.
 
 A planted fault in a copy of the home, which left the requester in the
-acknowledgement count, made ``bmc`` fail ``a_ack_count`` in cycle 6 (408 s
-of wall time). Its trace starts from a coarse entry whose group has nodes 2
-and 3 dead, and tile 0's GetM promises two acknowledgements where only
-tile 1 can answer.
+acknowledgement count, made ``bmc`` fail ``a_ack_count`` in cycle 6, after
+239 s of wall time with Bitwuzla and 406 s with abc bmc3. Its trace
+starts from a coarse entry whose group has nodes 2 and 3 dead, and tile
+0's GetM promises two acknowledgements where only tile 1 can answer.
 
 The checkers ran in the simulator with ``make test TESTS='rtr|home'
 JOBS=2`` (49 tests, all passed, 174 s of wall time), after the home gained
