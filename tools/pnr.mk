@@ -7,6 +7,8 @@ PNR_THREADS := $(SYN_THREADS)
 PNR_WC_LIBS := $(SYN_LIBS)
 PNR_BC_LIBS := $(subst _SS_,_FF_,$(SYN_LIBS))
 PNR_EQ_WALL := 3600
+# 0 lays out and times without eqcheck; the run then fails as not proved
+PNR_EQUIV ?= 1
 # On four threads the tile's search passed 9 GB, more than a job may take
 # on the build machine, so it runs on one thread under a cap.
 PNR_EQ_THREADS := 1
@@ -22,7 +24,8 @@ PNR_ENV = PNR_THREADS='$(PNR_THREADS)' PNR_WC_LIBS='$(PNR_WC_LIBS)' \
 	PNR_BC_LIBS='$(PNR_BC_LIBS)' PNR_SDC='$(SYN_SDC)' PNR_REF_LIBS='$(SYN_LIBS)' \
 	PNR_EQ_WALL='$(PNR_EQ_WALL)' PNR_EQ_THREADS='$(PNR_EQ_THREADS)' \
 	PNR_EQ_MEMORY='$(PNR_EQ_MEMORY)' PNR_EQ_CLOCK='$(PNR_EQ_CLOCK)' \
-	PNR_EQ_RESET='$(PNR_EQ_RESET)' PNR_EQ_RESET_CYCLES='$(PNR_EQ_RESET_CYCLES)'
+	PNR_EQ_RESET='$(PNR_EQ_RESET)' PNR_EQ_RESET_CYCLES='$(PNR_EQ_RESET_CYCLES)' \
+	PNR_EQUIV='$(PNR_EQUIV)'
 
 # pnr_run: layout name, top, synthesis folder, file list, parameters
 pnr_run = $(PNR_ENV) PNR_FILELIST='$(4)' PNR_PARAMS='$(5)' \

@@ -7,6 +7,7 @@
 # environment: PNR_THREADS, PNR_WC_LIBS, PNR_BC_LIBS, PNR_SDC, and for the
 # equivalence check PNR_FILELIST, PNR_PARAMS, PNR_REF_LIBS and PNR_EQ_WALL.
 # PNR_REUSE=1 keeps a finished layout in OUT_DIR and redoes the checks only.
+# PNR_EQUIV=0 leaves out eqcheck, and the run then fails on equivalence not run.
 # Exit 0 pass, 1 fail.
 set -uo pipefail
 set -f
@@ -79,8 +80,13 @@ LEFS=$lefs DEF=$layout_dir/6_final.def openroad -no_init -exit syn/pnr_nets.tcl 
 syn/pnr_check.py "$out" || failed+=("the layout reports")
 
 # Equivalence of the routed netlist with the RTL
-PNR_TOP=$top tools/pnr_equiv.sh "$layout_dir/6_final.v" "$syn_dir/stages" "$out/equiv" ||
-  failed+=("equivalence")
+if [ "${PNR_EQUIV:-1}" = 0 ]; then
+  echo "EQUIV NOT RUN $top: left out by PNR_EQUIV=0"
+  failed+=("equivalence not run")
+else
+  PNR_TOP=$top tools/pnr_equiv.sh "$layout_dir/6_final.v" "$syn_dir/stages" "$out/equiv" ||
+    failed+=("equivalence")
+fi
 
 echo "checks_seconds=$(($(date +%s) - checks_start))" >>"$out/run.txt"
 if [ "${#failed[@]}" -gt 0 ]; then
