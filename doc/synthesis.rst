@@ -126,15 +126,18 @@ Results
 -------
 
 Each figure names the make target in its first column. The ``synth``
-rows were taken by ``make synth`` on the RTL of this landing, after the
-bridge was split into three modules, the I/O port's WRAP reads were
-changed and the agent's error sources were added. The rows of the bridge
-(``cz_mem``), the I/O port (``cz_iop``) and ``syn-unit UNIT=cz_tile`` were
-taken after the first two of those changes and before the third, and the
-other unit rows come from the landing before. The slack is the synthesis
-tool's estimate of the layout, with wires, the clock tree and port
-buffers. The area includes the RAM macros, whose share is given beside
-it.
+rows were taken by ``make synth SYN_THREADS=2`` on the RTL of release
+1.0, which has the routers' phase counters of the grant bound (see
+"Router microarchitecture", section Allocation). The ``syn-routers`` row
+was taken with the phase counters too (see Layout of the router pair).
+The rows of the bridge (``cz_mem``), the I/O port (``cz_iop``) and
+``syn-unit UNIT=cz_tile`` were taken before the phase counters, after the
+bridge was split into three modules and the I/O port's WRAP reads were
+changed but before the agent's error sources were added. The other unit
+rows come from the landing before those changes. The slack is the
+synthesis tool's estimate of the layout, with wires, the clock tree and
+port buffers. The area includes the RAM macros, whose share is given
+beside it.
 
 =====================================  ==========  ==========  ==========  ==========  ============
 make target                            flip-flops  cells       area (um2)  of it,      worst setup
@@ -150,11 +153,11 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
 ``syn-unit UNIT=cz_tile`` (bridge)     45,550      245,228     58,253      24,400      67
-``synth``, plain tile (59)             41,173      226,367     55,195      23,850      107
-``synth``, bridge tile (4)             45,598      243,347     58,110      24,400      80
-``synth``, I/O tile (1)                52,944      273,099     62,157      23,850      71
+``synth``, plain tile (59)             41,194      224,272     55,056      23,850      48
+``synth``, bridge tile (4)             45,619      245,830     58,369      24,400      16
+``synth``, I/O tile (1)                52,965      272,717     62,191      23,850      86
 ``synth``, fabric without tiles        1,290       6,185       890         0           301
-``synth``, whole 8 by 8 design         2,665,833   14,608,325  3,552,013   1,528,582   71
+``synth``, whole 8 by 8 design         2,667,177   14,494,270  3,544,844   1,528,582   16
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The two routers of a tile use 13,619 flip-flops against the budget of
@@ -164,15 +167,23 @@ seven one-flit input registers (917 flip-flops), of which a plain tile
 keeps four, because the bridge's and the I/O port's streams are tied off
 there.
 
-``make synth`` timed the fabric netlist with the tile models at 300.3 ps
-of slack: 746.1 ps between tiles, 1,451.2 ps from the register block into
-the tiles and 1,599.8 ps from the tiles into the register block. These
+``make synth`` timed the fabric netlist with the tile models at 415.8 ps
+of slack: 669.0 ps between tiles, 1,466.8 ps from the register block into
+the tiles and 1,599.9 ps from the tiles into the register block. These
 paths have no wires between tiles, because nothing is placed. The whole
-design meets the clock, with its worst path (71 ps) inside the I/O tile.
-The run took 12.6 minutes of wall time on three threads, on a machine
-shared with other jobs, and its jobs together held 2.6 GB at most. The fabric gives the
-tiles zeros on the memory and DMA ports that they do not use, so that
-those ports reach only the tiles that read them.
+design meets the clock, with its worst path (16 ps) inside the bridge
+tile. The run took 13.7 minutes of wall time on two threads, on a machine
+shared with other jobs (a load average near 30 on eight cores), and its
+largest job held 2.5 GB. The fabric gives the tiles zeros on the memory
+and DMA ports that they do not use, so that those ports reach only the
+tiles that read them.
+
+Against the run before the phase counters, each kind of tile gained the
+routers' 21 flip-flops and the whole design 1,344. The tiles' slack moved
+further than that change explains (plain 107 to 48 ps, bridge 80 to 16
+ps, I/O 71 to 86 ps), and none of the worst paths is in the routers. All
+three run through the home's tracker file, whose RTL gained only comments
+since that run.
 
 Synthesis builds each top just fast enough for the clock and spends the
 spare time on area, so a few tens of picoseconds of slack is the normal
@@ -201,9 +212,9 @@ agent        ``u_req_fifo.rd_ptr_r``            ``u_mshr.bal_r[12][7]``         
 AMO unit     ``s1_old_r[32]``                   ``s2_sum_high_carry_r[31]``                                        356
 home         ``u_trk.trk_r[1][83]``             ``u_tx.f_flit_r[127]``                                             30
 I/O port     ``u_wr.done_r[1]``                 ``u_wr.q_hdr_r[31]``                                               288
-bridge tile  ``u_home.u_trk.trk_r[30][83]``     ``u_home.u_tx.f_flit_r[123]``                                      80
-plain tile   ``u_home.u_pipe.s4_double_r[14]``  ``u_home.u_pipe.u_dir.g_bank[0].u_ram``, a macro's ``addr_in[3]``  107
-I/O tile     ``u_home.u_trk.trk_r[5][169]``     ``u_home.u_tx.r_flit_r[128]``                                      71
+bridge tile  ``u_home.u_trk.trk_r[18][82]``     ``u_home.u_tx.r_flit_r[36]``                                       16
+plain tile   ``u_home.u_trk.trk_r[22][82]``     ``u_home.u_tx.f_flit_r[123]``                                      48
+I/O tile     ``u_home.u_trk.trk_r[30][83]``     ``u_home.u_tx.f_flit_r[122]``                                      86
 ===========  =================================  =================================================================  =====
 
 The bridge tile used to miss by 4 ps on a path from the bridge's line
@@ -226,9 +237,10 @@ The plain tile first missed by 165 ps in the AMO unit, where synthesis
 built the 64-bit add of stage 2 as a ripple of full adders (it had met by
 1 ps alone). The unit now adds and compares in 32-bit halves in stage 2,
 with the upper sum formed for both carries, and joins them in stage 3.
-Its own slack went to 356 ps. In ``make synth`` the worst paths of the
-bridge and I/O tiles are in the home's tracker file, and the plain tile's
-runs from the home pipeline into the address of a directory macro. Two
+Its own slack went to 356 ps. In ``make synth`` the worst paths of all
+three kinds of tile run from the home's tracker file into its transmit
+flit registers. Before the phase counters the plain tile's ran from the
+home pipeline into the address of a directory macro. Two
 cross-unit paths remain on the ejection side, outside the top paths
 above: home's class Q and class R readies depend on the offered flit, so
 a path runs from the NI's ejection buffers through home back into the
