@@ -391,10 +391,10 @@ layout time                         8 minutes, then 5 minutes of checks
 Layout of the 2 by 2 mesh
 -------------------------
 
-The mesh is the netlist of ``make syn-mesh2``. On the RTL of this landing
-(synthesized by ``make gls``) it has 892,601 cells, 172,326 flip-flops and
+The mesh is the netlist of ``make syn-mesh2``. On the RTL of release 1.0
+(synthesized by ``make gls``) it has 893,798 cells, 172,377 flip-flops and
 56 macros (40 fakeram7_256x256, 8 fakeregfile_128x64 and 8
-fakeregfile_64x64), 238,809 um2 in all, with 59 ps of setup slack by the
+fakeregfile_64x64), 238,788 um2 in all, with 51 ps of setup slack by the
 synthesis estimate. The settings are in ``syn/mesh2/config.mk``, but the
 mesh has not been laid out. The tile took 38 minutes and 4.3 GB in
 layout, and the mesh is 3.7 times as large. At the same rate we expect

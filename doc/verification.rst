@@ -2225,56 +2225,45 @@ the golden memory.
 Results
 ~~~~~~~
 
-On the RTL of this landing, after the bridge split, the I/O port's WRAP
-change and the agent's error sources, ``make gls SYN_THREADS=3`` failed
-before the test ran. Its synthesis of the mesh passed (892,601 cells,
-172,326 flip-flops, the same 56 macros, 59 ps of setup slack by the
-synthesis estimate), and the run script found all 100 link valid and
-credit flip-flops. The simulator then stopped at compilation on
-``tb_top``. The ReadOnce monitor, added to ``tb_top`` with the check of
-DMA read bursts, reads each NI's home request stream by its RTL names
-(``u_dut.g_row[y].g_col[x].u_tile.u_ni.o_home_q_flit`` and the valid and
-ready beside it), which the netlist build does not have. Unlike the die
-monitor, that block is not left out when ``CZ_NETLIST`` is defined. The
-run took 518 s of wall time, about 8 minutes of it synthesis on three
-threads, and its jobs held 2.8 GB at most.
-
-To see whether the netlist itself passes, the same netlist was run once
-through the same run script on a copy of the testbench under ``build/``,
-in which that block is left out when ``CZ_NETLIST`` is defined, as the
-die monitor is. The sequence of ``make gls`` does not use the ReadOnce
-counts. That run passed in 14,032 cycles with no error and every cover
-point hit, and all 144 signals were X before the first edge and none was
-X or Z in the 14,021 cycles after reset. It took 156 s with the netlist
-present, and its jobs held 3.6 GB at most. The change is in no file of
-the project, so ``make gls`` itself still fails.
-
-The figures below come from the last run that passed, on the RTL before
-those three changes. They were taken with ``make gls SYN_THREADS=2`` on a
-machine shared with other jobs (a load average near 50 on eight cores),
-so the times are wall times and above what an idle machine needs.
+``make gls SYN_THREADS=2`` passed on the RTL of release 1.0, which has the
+routers' phase counters of the grant bound. It ran on a machine shared
+with other jobs (a load average near 30 on eight cores), so the times are
+wall times and above what an idle machine needs.
 
 ===========================  ===================================================================
 item                         result
 ===========================  ===================================================================
-netlist                      894,679 cells, 172,081 flip-flops, 40 ``fakeram7_256x256``,
-                             8 ``fakeregfile_128x64`` and 8 ``fakeregfile_64x64``
-test                         passed with no error in 14,025 cycles, every cover point hit
+netlist                      893,798 cells, 172,377 flip-flops, 40 ``fakeram7_256x256``,
+                             8 ``fakeregfile_128x64`` and 8 ``fakeregfile_64x64``,
+                             238,788 um2, 51 ps of setup slack by the synthesis estimate
+probes                       all 100 link valid and credit flip-flops found
+test                         passed with no error in 14,081 cycles, every cover point hit,
+                             memory equal to the golden memory
 X check                      all 144 signals X before the first edge, none X or Z in the
-                             14,014 cycles after reset
-time, netlist present        223 s (compile and simulation), 2.0 GB of memory
-time, with synthesis         605 s, of which synthesis took about 6.5 minutes on 2 threads
+                             14,070 cycles after reset
+time, with synthesis         544 s, of which synthesis took about 5.5 minutes on 2 threads,
+                             2.7 GB for the largest job
 ===========================  ===================================================================
 
-In that run no control signal stayed X, so no register was found that
-lacks a reset. The RTL run of the same sequence and seed
-(``tb_top_k2_d64``) ended in the same cycle with the same count on each
-of its 80 cover points. The netlist has not been checked for equivalence
-with the RTL.
+The run before, on the RTL after the bridge split, the I/O port's WRAP
+change and the agent's error sources but before the phase counters,
+stopped at compilation. The ReadOnce monitor of ``tb_top`` read each NI's
+home request stream by its RTL names, which the netlist build does not
+have. That monitor is now left out when ``CZ_NETLIST`` is defined, as the
+die monitor is, and the sequence of ``make gls`` does not use its counts.
+A copy of the testbench with the same change passed on that run's netlist
+(892,601 cells) in 14,032 cycles.
+
+On an older netlist, from the RTL before the bridge split (894,679 cells,
+172,081 flip-flops), ``make gls`` passed in 14,025 cycles, and no control
+signal stayed X, so no register was found that lacks a reset. The RTL run
+of the same sequence and seed (``tb_top_k2_d64``) ended in the same cycle
+with the same count on each of its 80 cover points. No netlist of the
+mesh has been checked for equivalence with the RTL.
 
 The sequence of top_dma_reset_k2 (seed 35, three resets in DMA and L2
-traffic) was also run once on that netlist, through the same run script with
-that test's plusargs in place of ``make gls``'s. It passed in 10,959 cycles
+traffic) was also run once on that older netlist, through the same run
+script with that test's plusargs in place of ``make gls``'s. It passed in 10,959 cycles
 (186 s), with no control signal X or Z after the first reset or after any
 of the three later ones.
 
@@ -2402,6 +2391,5 @@ The 7 by 7 and 8 by 8 tests have not been run in Verilator (see the skip
 list under Coverage), and the seed sweep left out the tests listed under
 Seed sweep. The home proof is bounded (see Formal proofs). Only the
 synthesized netlist of the 2 by 2 mesh has been simulated, with no delays
-(see Netlist simulation), and ``make gls`` has not been run since the
-routers gained their phase counters. The layout and equivalence results
+(see Netlist simulation). The layout and equivalence results
 are in "Synthesis and timing".
