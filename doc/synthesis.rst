@@ -291,11 +291,11 @@ The port delays count from the virtual clock ``clk_ports``, which stands
 for the clock of the neighbouring block. That block sits behind a clock
 tree like ours at the same corner, so at each corner ``clk_ports`` takes
 the earliest and the latest arrival of ``i_clk`` at our registers at that
-corner as its source latency. On the tile that is 364.1 to 441.3 ps at
-the slow corner and 223.0 to 260.1 ps at the fast one.
+corner as its source latency. On the tile of release 1.0 that is 385.1 to
+442.3 ps at the slow corner and 224.0 to 260.0 ps at the fast one.
 
 The layout tool keeps a single timing mode for both corners while it
-works, so its port clock spans both trees (269 to 503 ps on the tile
+works, so its port clock spans both trees (280 to 510 ps on the tile
 after global routing).
 That window is wider than either corner's own, so the layout tool reads
 port setup worse than it is, and port paths can get hold buffers that
@@ -307,40 +307,69 @@ Layout of the memory bridge tile
 
 The tile is the netlist of ``make syn-unit UNIT=cz_tile`` (``IS_BRIDGE=1``,
 K = 8), with all four macro kinds. The core is sized for 50% utilization
-before repair and is square. The figures below were taken by
-``make pnr-tile SYN_THREADS=3`` after the bridge split, the I/O port's
-WRAP change and the agent's error sources, but before the routers gained
-the phase counters of the grant bound (see "Router
-microarchitecture", section Allocation), with the layout on three threads on a machine shared
-with other jobs. That change adds 21 flip-flops to a tile's routers and
-left their own layout with more setup slack than before.
-Its synthesis gave the same netlist figures as the bridge tile of
-``make synth`` (45,598 flip-flops, 243,347 cells, 80 ps).
+before repair and is square. The first column of figures below was taken
+by ``make pnr-tile SYN_THREADS=2 PNR_EQUIV=0`` on the RTL of release 1.0,
+which has the routers' phase counters of the grant bound (see "Router
+microarchitecture", section Allocation), on a machine shared with other
+jobs. ``PNR_EQUIV=0`` leaves the equivalence check out, and the run then
+fails on it as not run. Its synthesis gave the same netlist figures as
+the bridge tile of ``make synth`` (45,619 flip-flops, 245,830 cells,
+16 ps). The second column is the run before, with ``SYN_THREADS=3``, on
+the RTL after the bridge split, the I/O port's WRAP change and the
+agent's error sources but before the phase counters (45,598 flip-flops,
+243,347 cells, 80 ps).
 
-==================================  ==========================================
-figure (``make pnr-tile``)          result
-==================================  ==========================================
-die, core                           119,729 um2, 116,878 um2 (346 um square)
-cell area, utilization              64,210 um2 with the macros, 55%
-standard cells, macros              311,993 (10,037 of them tap cells), 14
-hold buffers added in layout        34,153
-detailed route                      307,237 nets, none unrouted, no DRC
-                                    violation
-port clock latency                  364.1 to 441.3 ps at the slow corner,
-                                    223.0 to 260.1 ps at the fast corner
-setup, slow corner                  met, 124.3 ps worst slack
-hold, slow corner                   met, 56.6 ps
-setup, fast corner                  met, 919.2 ps
-hold, fast corner                   met, 9.3 ps
-equivalence with the RTL            not decided (no answer in 60 minutes)
-layout time                         38 minutes, 4.3 GB at most
-==================================  ==========================================
+==============================  ==================================  ==============================
+figure (``make pnr-tile``)      release 1.0                         before the phase counters
+==============================  ==================================  ==============================
+die, core                       120,253 um2, 117,321 um2            119,729 um2, 116,878 um2
+                                (347 um square)                     (346 um square)
+cell area, utilization          64,327 um2 with the macros, 55%     64,210 um2 with the macros, 55%
+standard cells, macros          314,986, 14                         311,993, 14
+hold buffers added in layout    32,638                              34,153
+detailed route                  309,037 nets, none unrouted,        307,237 nets, none unrouted,
+                                317 DRC violations                  no DRC violation
+port clock latency, slow        385.1 to 442.3 ps                   364.1 to 441.3 ps
+port clock latency, fast        224.0 to 260.0 ps                   223.0 to 260.1 ps
+setup, slow corner              met, 117.6 ps worst slack           met, 124.3 ps
+hold, slow corner               met, 58.6 ps                        met, 56.6 ps
+setup, fast corner              met, 956.6 ps                       met, 919.2 ps
+hold, fast corner               met, 4.3 ps                         met, 9.3 ps
+equivalence with the RTL        not run                             not decided (no answer in
+                                                                    60 minutes)
+layout time                     29 minutes, then 15 minutes of      38 minutes
+                                checks, 4.5 GB at most              4.3 GB at most
+==============================  ==================================  ==============================
 
-Every sign-off item but equivalence is met, so ``make pnr-tile`` fails.
-The equivalence check of the routed tile has now given no answer twice.
-In the landing before, on four threads its search passed 9 GB and was
-stopped by the machine, and on one thread, capped at 8 GB, it ended after
-52 minutes without a verdict. In this run the job also named the clock
+On release 1.0 the layout fails on its route. Detailed routing stopped
+after 8 rounds with 317 violations on M4 and M5 (105 metal spacing, 106
+end-of-line spacing, 53 end-of-line keep-out and 53 corner spacing), and
+every one of them lies within 0.06 um of x = 231.7 um, between y = 279.2
+and 311.1 um. That is the pin edge of one of the bridge's two
+fakeregfile_128x64 macros (the read line buffer), which the flow placed
+mirrored so that its pins face the other one, 4.9 um away. All but three
+violations are between a signal wire at a macro pin and a supply strap
+(the three are between two such wires), and the router reports the pins
+there as hemmed in by supply wires. The timing figures were taken on
+this layout as it is.
+
+A trial run with the macro halo raised from 2 to 4 um, made with the
+setting changed by hand and in no file of the project, moved the macros
+but left 271 violations (75 of them shorts) at the pin edges of the
+fakeregfile_128x64 macros, all but one at x = 279.6 um, and the flow
+stopped before sign-off because extraction refused the shorts. The other
+macro kinds route cleanly in both runs, and the run before the phase
+counters had no violation, so we think the fault depends on where the
+flow puts the pin edge of this macro against the M4 supply straps.
+Placing these two macros with their pin edge between straps, or cutting
+the straps beside their pins, is the change to try next.
+
+Before the phase counters every sign-off item but equivalence was met.
+The equivalence check of the routed tile has given no answer twice, and
+was not tried a third time on release 1.0. In the landing before that,
+on four threads its search passed 9 GB and was stopped by the machine,
+and on one thread, capped at 8 GB, it ended after 52 minutes without a
+verdict. In the run before the phase counters the job also named the clock
 and the synchronous reset (``i_rst_n`` low for two ticks), so the search
 started after reset, on one thread with an 8 GB cap and a 60-minute
 budget. Reset sets 7,989 registers of the reference and 7,772 of the
@@ -410,12 +439,13 @@ Not run
   mesh (see Layout of the 2 by 2 mesh).
 * The reduced build (``CZ_NO_AMO``, ``CZ_NO_IOP``, ``CZ_NO_FT``), which only
   removes logic.
-* ``make syn-routers`` and ``make syn-unit`` on the RTL of this landing.
-  Their rows in Results come from the runs named there. ``make
+* ``make syn-unit`` on the RTL of release 1.0. Its rows in Results come
+  from the runs named there. ``make
   pnr-routers`` and ``make pnr-tile`` synthesized the router pair and the
   bridge tile again, with the figures given in their layout sections.
-* A proof that the routed bridge tile equals its RTL (see Layout of the
-  memory bridge tile).
+* A proof that the routed bridge tile equals its RTL, and a layout of it
+  on release 1.0 without DRC violations (see Layout of the memory bridge
+  tile).
 * The timing of the full design has no wires between the tiles, because
-  nothing is placed between them. The bridge tile was laid out 346 um on
+  nothing is placed between them. The bridge tile was laid out 347 um on
   a side, so the links cross about that distance.
