@@ -2245,6 +2245,10 @@ time, with synthesis         544 s, of which synthesis took about 5.5 minutes on
                              2.7 GB for the largest job
 ===========================  ===================================================================
 
+The RTL run of the same sequence and seed (``tb_top_k2_d64``, run once
+in the simulator with the plusargs of ``make gls``) also ended in
+cycle 14,081, with the same count on each of its 79 cover points.
+
 The run before, on the RTL after the bridge split, the I/O port's WRAP
 change and the agent's error sources but before the phase counters,
 stopped at compilation. The ReadOnce monitor of ``tb_top`` read each NI's
