@@ -125,15 +125,14 @@ the tiles' own and of the fabric's timing. Each step runs alone.
 Results
 -------
 
-Each figure names the make target in its first column. The
-``syn-routers`` and ``syn-unit`` rows were taken on the RTL of release 1.0
-with one thread each. The ``synth`` rows were taken by ``make synth``
-after the bridge was split into three modules, the I/O port's WRAP reads
-were changed and the agent's error sources were added, but before the
-routers gained their phase counters. The slack is the synthesis
-tool's estimate of the layout, with wires, the clock tree and port
-buffers. The area includes the RAM macros, whose share is given beside
-it.
+Each figure names the make target in its first column. Every row was
+taken on the RTL of release 1.0, which has the routers' phase counters
+of the grant bound (see "Router microarchitecture", section Allocation):
+the ``syn-routers`` and ``syn-unit`` rows with one thread each, the
+``synth`` rows by ``make synth SYN_THREADS=2``. The slack is the
+synthesis tool's estimate of the layout, with wires, the clock tree and
+port buffers. The area includes the RAM macros, whose share is given
+beside it.
 
 =====================================  ==========  ==========  ==========  ==========  ============
 make target                            flip-flops  cells       area (um2)  of it,      worst setup
@@ -149,11 +148,11 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
 ``syn-unit UNIT=cz_tile`` (bridge)     45,619      245,830     58,369      24,400      16
-``synth``, plain tile (59)             41,173      226,367     55,195      23,850      107
-``synth``, bridge tile (4)             45,598      243,347     58,110      24,400      80
-``synth``, I/O tile (1)                52,944      273,099     62,157      23,850      71
+``synth``, plain tile (59)             41,194      224,272     55,056      23,850      48
+``synth``, bridge tile (4)             45,619      245,830     58,369      24,400      16
+``synth``, I/O tile (1)                52,965      272,717     62,191      23,850      86
 ``synth``, fabric without tiles        1,290       6,185       890         0           301
-``synth``, whole 8 by 8 design         2,665,833   14,608,325  3,552,013   1,528,582   71
+``synth``, whole 8 by 8 design         2,667,177   14,494,270  3,544,844   1,528,582   16
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The two routers of a tile use 13,619 flip-flops against the budget of
@@ -163,15 +162,23 @@ seven one-flit input registers (917 flip-flops), of which a plain tile
 keeps four, because the bridge's and the I/O port's streams are tied off
 there.
 
-``make synth`` timed the fabric netlist with the tile models at 300.3 ps
-of slack: 746.1 ps between tiles, 1,451.2 ps from the register block into
-the tiles and 1,599.8 ps from the tiles into the register block. These
+``make synth`` timed the fabric netlist with the tile models at 415.8 ps
+of slack: 669.0 ps between tiles, 1,466.8 ps from the register block into
+the tiles and 1,599.9 ps from the tiles into the register block. These
 paths have no wires between tiles, because nothing is placed. The whole
-design meets the clock, with its worst path (71 ps) inside the I/O tile.
-The run took 12.6 minutes of wall time on three threads, on a machine
-shared with other jobs, and its jobs together held 2.6 GB at most. The fabric gives the
-tiles zeros on the memory and DMA ports that they do not use, so that
-those ports reach only the tiles that read them.
+design meets the clock, with its worst path (16 ps) inside the bridge
+tile. The run took 13.7 minutes of wall time on two threads, on a machine
+shared with other jobs (a load average near 30 on eight cores), and its
+largest job held 2.5 GB. The fabric gives the tiles zeros on the memory
+and DMA ports that they do not use, so that those ports reach only the
+tiles that read them.
+
+Against the run before the phase counters, each kind of tile gained the
+routers' 21 flip-flops and the whole design 1,344. The tiles' slack moved
+further than that change explains (plain 107 to 48 ps, bridge 80 to 16
+ps, I/O 71 to 86 ps), and none of the worst paths is in the routers. All
+three run through the home's tracker file, whose RTL gained only comments
+since that run.
 
 Synthesis builds each top just fast enough for the clock and spends the
 spare time on area, so a few tens of picoseconds of slack is the normal
@@ -200,9 +207,9 @@ agent        ``u_req_fifo.rd_ptr_r``            ``u_mshr.bal_r[8][4]``          
 AMO unit     ``s1_old_r[32]``                   ``s2_sum_high_carry_r[31]``                                        356
 home         ``i_rxr_flit[95]``                 ``o_rxq_ready``                                                    57
 I/O port     ``i_rst_n``                        ``u_wr.u_fill.count_r[4]``                                         278
-bridge tile  ``u_home.u_trk.trk_r[30][83]``     ``u_home.u_tx.f_flit_r[123]``                                      80
-plain tile   ``u_home.u_pipe.s4_double_r[14]``  ``u_home.u_pipe.u_dir.g_bank[0].u_ram``, a macro's ``addr_in[3]``  107
-I/O tile     ``u_home.u_trk.trk_r[5][169]``     ``u_home.u_tx.r_flit_r[128]``                                      71
+bridge tile  ``u_home.u_trk.trk_r[18][82]``     ``u_home.u_tx.r_flit_r[36]``                                       16
+plain tile   ``u_home.u_trk.trk_r[22][82]``     ``u_home.u_tx.f_flit_r[123]``                                      48
+I/O tile     ``u_home.u_trk.trk_r[30][83]``     ``u_home.u_tx.f_flit_r[122]``                                      86
 ===========  =================================  =================================================================  =====
 
 The bridge tile used to miss by 4 ps on a path from the bridge's line
@@ -225,9 +232,10 @@ The plain tile first missed by 165 ps in the AMO unit, where synthesis
 built the 64-bit add of stage 2 as a ripple of full adders (it had met by
 1 ps alone). The unit now adds and compares in 32-bit halves in stage 2,
 with the upper sum formed for both carries, and joins them in stage 3.
-Its own slack went to 356 ps. In ``make synth`` the worst paths of the
-bridge and I/O tiles are in the home's tracker file, and the plain tile's
-runs from the home pipeline into the address of a directory macro. Two
+Its own slack went to 356 ps. In ``make synth`` the worst paths of all
+three kinds of tile run from the home's tracker file into its transmit
+flit registers. Before the phase counters the plain tile's ran from the
+home pipeline into the address of a directory macro. Two
 cross-unit paths remain on the ejection side, outside the top paths
 above: home's class Q and class R readies depend on the offered flit, so
 a path runs from the NI's ejection buffers through home back into the
@@ -278,11 +286,11 @@ The port delays count from the virtual clock ``clk_ports``, which stands
 for the clock of the neighbouring block. That block sits behind a clock
 tree like ours at the same corner, so at each corner ``clk_ports`` takes
 the earliest and the latest arrival of ``i_clk`` at our registers at that
-corner as its source latency. On the tile that is 364.1 to 441.3 ps at
-the slow corner and 223.0 to 260.1 ps at the fast one.
+corner as its source latency. On the tile of release 1.0 that is 385.1 to
+442.3 ps at the slow corner and 224.0 to 260.0 ps at the fast one.
 
 The layout tool keeps a single timing mode for both corners while it
-works, so its port clock spans both trees (269 to 503 ps on the tile
+works, so its port clock spans both trees (280 to 510 ps on the tile
 after global routing).
 That window is wider than either corner's own, so the layout tool reads
 port setup worse than it is, and port paths can get hold buffers that
@@ -294,40 +302,69 @@ Layout of the memory bridge tile
 
 The tile is the netlist of ``make syn-unit UNIT=cz_tile`` (``IS_BRIDGE=1``,
 K = 8), with all four macro kinds. The core is sized for 50% utilization
-before repair and is square. The figures below were taken by
-``make pnr-tile SYN_THREADS=3`` after the bridge split, the I/O port's
-WRAP change and the agent's error sources, but before the routers gained
-the phase counters of the grant bound (see "Router
-microarchitecture", section Allocation), with the layout on three threads on a machine shared
-with other jobs. That change adds 21 flip-flops to a tile's routers and
-left their own layout with more setup slack than before.
-Its synthesis gave the same netlist figures as the bridge tile of
-``make synth`` (45,598 flip-flops, 243,347 cells, 80 ps).
+before repair and is square. The first column of figures below was taken
+by ``make pnr-tile SYN_THREADS=2 PNR_EQUIV=0`` on the RTL of release 1.0,
+which has the routers' phase counters of the grant bound (see "Router
+microarchitecture", section Allocation), on a machine shared with other
+jobs. ``PNR_EQUIV=0`` leaves the equivalence check out, and the run then
+fails on it as not run. Its synthesis gave the same netlist figures as
+the bridge tile of ``make synth`` (45,619 flip-flops, 245,830 cells,
+16 ps). The second column is the run before, with ``SYN_THREADS=3``, on
+the RTL after the bridge split, the I/O port's WRAP change and the
+agent's error sources but before the phase counters (45,598 flip-flops,
+243,347 cells, 80 ps).
 
-==================================  ==========================================
-figure (``make pnr-tile``)          result
-==================================  ==========================================
-die, core                           119,729 um2, 116,878 um2 (346 um square)
-cell area, utilization              64,210 um2 with the macros, 55%
-standard cells, macros              311,993 (10,037 of them tap cells), 14
-hold buffers added in layout        34,153
-detailed route                      307,237 nets, none unrouted, no DRC
-                                    violation
-port clock latency                  364.1 to 441.3 ps at the slow corner,
-                                    223.0 to 260.1 ps at the fast corner
-setup, slow corner                  met, 124.3 ps worst slack
-hold, slow corner                   met, 56.6 ps
-setup, fast corner                  met, 919.2 ps
-hold, fast corner                   met, 9.3 ps
-equivalence with the RTL            not decided (no answer in 60 minutes)
-layout time                         38 minutes, 4.3 GB at most
-==================================  ==========================================
+==============================  ==================================  ==============================
+figure (``make pnr-tile``)      release 1.0                         before the phase counters
+==============================  ==================================  ==============================
+die, core                       120,253 um2, 117,321 um2            119,729 um2, 116,878 um2
+                                (347 um square)                     (346 um square)
+cell area, utilization          64,327 um2 with the macros, 55%     64,210 um2 with the macros, 55%
+standard cells, macros          314,986, 14                         311,993, 14
+hold buffers added in layout    32,638                              34,153
+detailed route                  309,037 nets, none unrouted,        307,237 nets, none unrouted,
+                                317 DRC violations                  no DRC violation
+port clock latency, slow        385.1 to 442.3 ps                   364.1 to 441.3 ps
+port clock latency, fast        224.0 to 260.0 ps                   223.0 to 260.1 ps
+setup, slow corner              met, 117.6 ps worst slack           met, 124.3 ps
+hold, slow corner               met, 58.6 ps                        met, 56.6 ps
+setup, fast corner              met, 956.6 ps                       met, 919.2 ps
+hold, fast corner               met, 4.3 ps                         met, 9.3 ps
+equivalence with the RTL        not run                             not decided (no answer in
+                                                                    60 minutes)
+layout time                     29 minutes, then 15 minutes of      38 minutes
+                                checks, 4.5 GB at most              4.3 GB at most
+==============================  ==================================  ==============================
 
-Every sign-off item but equivalence is met, so ``make pnr-tile`` fails.
-The equivalence check of the routed tile has now given no answer twice.
-In the landing before, on four threads its search passed 9 GB and was
-stopped by the machine, and on one thread, capped at 8 GB, it ended after
-52 minutes without a verdict. In this run the job also named the clock
+On release 1.0 the layout fails on its route. Detailed routing stopped
+after 8 rounds with 317 violations on M4 and M5 (105 metal spacing, 106
+end-of-line spacing, 53 end-of-line keep-out and 53 corner spacing), and
+every one of them lies within 0.06 um of x = 231.7 um, between y = 279.2
+and 311.1 um. That is the pin edge of one of the bridge's two
+fakeregfile_128x64 macros (the read line buffer), which the flow placed
+mirrored so that its pins face the other one, 4.9 um away. All but three
+violations are between a signal wire at a macro pin and a supply strap
+(the three are between two such wires), and the router reports the pins
+there as hemmed in by supply wires. The timing figures were taken on
+this layout as it is.
+
+A trial run with the macro halo raised from 2 to 4 um, made with the
+setting changed by hand and in no file of the project, moved the macros
+but left 271 violations (75 of them shorts) at the pin edges of the
+fakeregfile_128x64 macros, all but one at x = 279.6 um, and the flow
+stopped before sign-off because extraction refused the shorts. The other
+macro kinds route cleanly in both runs, and the run before the phase
+counters had no violation, so we think the fault depends on where the
+flow puts the pin edge of this macro against the M4 supply straps.
+Placing these two macros with their pin edge between straps, or cutting
+the straps beside their pins, is the change to try next.
+
+Before the phase counters every sign-off item but equivalence was met.
+The equivalence check of the routed tile has given no answer twice, and
+was not tried a third time on release 1.0. In the landing before that,
+on four threads its search passed 9 GB and was stopped by the machine,
+and on one thread, capped at 8 GB, it ended after 52 minutes without a
+verdict. In the run before the phase counters the job also named the clock
 and the synchronous reset (``i_rst_n`` low for two ticks), so the search
 started after reset, on one thread with an 8 GB cap and a 60-minute
 budget. Reset sets 7,989 registers of the reference and 7,772 of the
@@ -378,10 +415,10 @@ layout time                         8 minutes, then 5 minutes of checks
 Layout of the 2 by 2 mesh
 -------------------------
 
-The mesh is the netlist of ``make syn-mesh2``. On the RTL of this landing
-(synthesized by ``make gls``) it has 892,601 cells, 172,326 flip-flops and
+The mesh is the netlist of ``make syn-mesh2``. On the RTL of release 1.0
+(synthesized by ``make gls``) it has 893,798 cells, 172,377 flip-flops and
 56 macros (40 fakeram7_256x256, 8 fakeregfile_128x64 and 8
-fakeregfile_64x64), 238,809 um2 in all, with 59 ps of setup slack by the
+fakeregfile_64x64), 238,788 um2 in all, with 51 ps of setup slack by the
 synthesis estimate. The settings are in ``syn/mesh2/config.mk``, but the
 mesh has not been laid out. The tile took 38 minutes and 4.3 GB in
 layout, and the mesh is 3.7 times as large. At the same rate we expect
@@ -397,12 +434,9 @@ Not run
   mesh (see Layout of the 2 by 2 mesh).
 * The reduced build (``CZ_NO_AMO``, ``CZ_NO_IOP``, ``CZ_NO_FT``), which only
   removes logic.
-* ``make synth`` on the RTL of this landing. Its rows in Results predate
-  the routers' phase counters. ``make pnr-routers`` and ``make pnr-tile``
-  synthesized the router pair and the bridge tile again, with the figures
-  given in their layout sections.
-* A proof that the routed bridge tile equals its RTL (see Layout of the
-  memory bridge tile).
+* A proof that the routed bridge tile equals its RTL, and a layout of it
+  on release 1.0 without DRC violations (see Layout of the memory bridge
+  tile).
 * The timing of the full design has no wires between the tiles, because
-  nothing is placed between them. The bridge tile was laid out 346 um on
+  nothing is placed between them. The bridge tile was laid out 347 um on
   a side, so the links cross about that distance.
