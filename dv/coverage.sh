@@ -22,6 +22,35 @@ options=(--main --exe --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wn
 compile=(OPT_FAST="${MODEL_OPT:--O0}" OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 optimized_tests=8
 
+# Compilers. An unoptimized model is compiled by clang where it is
+# installed, which took 58% of g++'s processor time on the 2 by 2 top-level
+# model, for tests that ran 15% slower. An optimized model stays with g++,
+# because clang took over six minutes at -O1 on the testbench's coroutines
+# alone. Verilator's flags for clang are set here, because its makefiles
+# carry those of the compiler it was built with. Note that the two
+# compilers' models give slightly different counts: on one top-level test
+# 42 of 2,143 points differed, all in the AMO unit's datapath, and none
+# changed between hit and missed.
+compiler_of() {
+  if [ "$1" = -O0 ] && [ -n "${COVERAGE_CLANG:-}" ]; then
+    echo clang
+  else
+    echo gcc
+  fi
+}
+compiler=$(compiler_of "${MODEL_OPT:--O0}")
+if [ "$compiler" = clang ]; then
+  compile+=(CXX="$COVERAGE_CLANG" LINK="$COVERAGE_CLANG" CFG_CXXFLAGS_COROUTINES=-std=gnu++20
+    CFG_GCH_IF_CLANG=.gch CFG_CXXFLAGS_PCH_I=-include-pch)
+fi
+
+# At -O1 g++ spends most of its time on Verilator's longest functions, so
+# an optimized model splits them at 500 statements. This took the 2 by 2
+# top-level model's compile from 764 s to 460 s of processor time, and its
+# test ran as fast with the same counts.
+split=()
+[ "${MODEL_OPT:--O0}" = -O1 ] && split=(--output-split-cfuncs 500)
+
 # The testbench is not measured, so Verilator places no point in it. This
 # keeps its classes out of the coverage counters, and the RTL, which never
 # lies under dv/, is not touched.
@@ -36,7 +65,7 @@ defines_of() {
 # because it takes longer than most small models do. The models' options
 # and so its flags are the same for all.
 build_runtime() {
-  local dir=$COVERAGE_RUNTIME
+  local dir=${COVERAGE_RUNTIME}_$compiler
   [ -e "$dir/obj/verilated.o" ] && return 0
   rm -rf "$dir"
   mkdir -p "$dir/obj"
@@ -61,9 +90,9 @@ build_model() {
   mkdir -p "$dir/obj"
   # The library's objects are copied after Verilator has written the
   # makefile, or make would take them as older than it
-  if ! { verilator "${options[@]}" --output-groups "$groups" -f "$filelist" "$@" \
+  if ! { verilator "${options[@]}" "${split[@]}" --output-groups "$groups" -f "$filelist" "$@" \
       --top-module "$top" --Mdir "$dir/obj" -o "../V$top" \
-      && { cp "$COVERAGE_RUNTIME"/obj/verilated*.[od] "$dir/obj/" 2>/dev/null || :; } \
+      && { cp "${COVERAGE_RUNTIME}_$compiler"/obj/verilated*.[od] "$dir/obj/" 2>/dev/null || :; } \
       && make -C "$dir/obj" -f "V$top.mk" "${compile[@]}"; } >"$dir/build.log" 2>&1; then
     rm -f "$dir/V$top"
     echo "no model for $top ($key, log $dir/build.log)"
@@ -135,6 +164,10 @@ for build in full min; do
   done
 done
 
+COVERAGE_CLANG=$(command -v clang++ || ls /usr/bin/clang++-[0-9]* 2>/dev/null | sort -V | tail -n 1)
+export COVERAGE_CLANG
+echo "compilers: -O0 by ${COVERAGE_CLANG:-g++ (no clang)}, -O1 by g++"
+
 # Model of each testbench of each build, one line each: TOP FILELIST KEY
 option_key=$( (printf '%s\n' "${options[@]}" | grep -vxF "$testbench_vlt"; cat "$testbench_vlt") | sha1sum | cut -c1-16)
 for build in full min; do
@@ -143,7 +176,7 @@ for build in full min; do
     awk -v f="$filelist" '$4 == f {print $3}' "$out/$build/tests" | sort -u | while read -r top; do
       opt=-O0
       [[ $top == tb_top* ]] && [ "$(awk -v t="$top" '$3 == t' "$out/$build/tests" | wc -l)" -ge "$optimized_tests" ] && opt=-O1
-      echo "$top $filelist $(echo "$top $filelist $option_key $source_key $opt" | sha1sum | cut -c1-16) $build $opt"
+      echo "$top $filelist $(echo "$top $filelist $option_key $source_key $opt $(compiler_of "$opt")" | sha1sum | cut -c1-16) $build $opt"
     done
   done >"$out/$build/models"
 done
@@ -157,13 +190,15 @@ export COVERAGE_RUNTIME=$out/models/runtime_$option_key
 self=$root/dv/coverage.sh
 {
   echo "all:"
-  echo "runtime:"
-  echo "	@$self --runtime"
+  echo "runtime.gcc:"
+  echo "	@MODEL_OPT=-O1 $self --runtime"
+  echo "runtime.clang:"
+  echo "	@MODEL_OPT=-O0 $self --runtime"
   cat "$out"/full/models "$out"/min/models | awk '!seen[$3]++' | awk '{print ($1 ~ /^tb_top/ ? 0 : 1), $0}' \
     | sort -s -k1,1n | cut -d' ' -f2- | while read -r top filelist key build opt; do
     groups=1
     [[ $top == tb_top* ]] && groups=8
-    echo "model.$key: runtime"
+    echo "model.$key: runtime.$(compiler_of "$opt")"
     echo "	+@MODEL_OPT=$opt $self --model $key $top $filelist $groups $(defines_of "$build")"
   done
   for build in full min; do
