@@ -21,4 +21,12 @@ for arg in "$@"; do
   fi
 done
 
-exec poppy sim -f "$filelist" +incdir+rtl/common --top "$top" --seed "$seed" "${extra[@]}" "$@"
+# Tests of one testbench share its compiled image through a cache beside
+# their build folders (SIM_CACHE overrides it). Poppy keys an image by the
+# top, the defines and the options, rebuilds it when a source has changed
+# and renames a new image into place, so tests that start together do not
+# collide. Seeds, plusargs and the two-state start act at run time.
+cache=${SIM_CACHE:-$(dirname "$build_dir")/sim_cache}
+mkdir -p "$cache"
+
+exec poppy sim -f "$filelist" +incdir+rtl/common --top "$top" --seed "$seed" --cache "$cache" "${extra[@]}" "$@"
