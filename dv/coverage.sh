@@ -22,23 +22,25 @@ options=(--main --exe --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wn
 compile=(OPT_FAST="${MODEL_OPT:--O0}" OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 optimized_tests=8
 
-# Compilers. An unoptimized model is compiled by clang where it is
-# installed, which took 58% of g++'s processor time on the 2 by 2 top-level
-# model, for tests that ran 15% slower. An optimized model stays with g++,
-# because clang took over six minutes at -O1 on the testbench's coroutines
-# alone. Verilator's flags for clang are set here, because its makefiles
-# carry those of the compiler it was built with. Note that the two
-# compilers' models give slightly different counts: on one top-level test
-# 42 of 2,143 points differed, all in the AMO unit's datapath, and none
-# changed between hit and missed.
+# Compilers. An unoptimized top-level model is compiled by clang where it
+# is installed, which took 58% of g++'s processor time on the 2 by 2 model,
+# for tests that ran 15% slower. Every other model stays with g++, because
+# clang spends minutes on the coroutines that Verilator makes of the
+# testbenches' tasks: over six minutes at -O1 on the top-level testbench's
+# classes, and 276 s where g++ took 47 s on the whole agent model at -O0.
+# Verilator's flags for clang are set here, because its makefiles carry
+# those of the compiler it was built with. Note that the two compilers'
+# models give slightly different counts: on one top-level test 42 of 2,143
+# points differed, all in the AMO unit's datapath, and none changed between
+# hit and missed.
 compiler_of() {
-  if [ "$1" = -O0 ] && [ -n "${COVERAGE_CLANG:-}" ]; then
+  if [ "$1" = -O0 ] && [[ $2 == tb_top* ]] && [ -n "${COVERAGE_CLANG:-}" ]; then
     echo clang
   else
     echo gcc
   fi
 }
-compiler=$(compiler_of "${MODEL_OPT:--O0}")
+compiler=${MODEL_COMPILER:-gcc}
 if [ "$compiler" = clang ]; then
   compile+=(CXX="$COVERAGE_CLANG" LINK="$COVERAGE_CLANG" CFG_CXXFLAGS_COROUTINES=-std=gnu++20
     CFG_GCH_IF_CLANG=.gch CFG_CXXFLAGS_PCH_I=-include-pch)
@@ -166,7 +168,7 @@ done
 
 COVERAGE_CLANG=$(command -v clang++ || ls /usr/bin/clang++-[0-9]* 2>/dev/null | sort -V | tail -n 1)
 export COVERAGE_CLANG
-echo "compilers: -O0 by ${COVERAGE_CLANG:-g++ (no clang)}, -O1 by g++"
+echo "compilers: top-level models at -O0 by ${COVERAGE_CLANG:-g++ (no clang)}, the others by g++"
 
 # Model of each testbench of each build, one line each: TOP FILELIST KEY
 option_key=$( (printf '%s\n' "${options[@]}" | grep -vxF "$testbench_vlt"; cat "$testbench_vlt") | sha1sum | cut -c1-16)
@@ -176,7 +178,7 @@ for build in full min; do
     awk -v f="$filelist" '$4 == f {print $3}' "$out/$build/tests" | sort -u | while read -r top; do
       opt=-O0
       [[ $top == tb_top* ]] && [ "$(awk -v t="$top" '$3 == t' "$out/$build/tests" | wc -l)" -ge "$optimized_tests" ] && opt=-O1
-      echo "$top $filelist $(echo "$top $filelist $option_key $source_key $opt $(compiler_of "$opt")" | sha1sum | cut -c1-16) $build $opt"
+      echo "$top $filelist $(echo "$top $filelist $option_key $source_key $opt $(compiler_of "$opt" "$top")" | sha1sum | cut -c1-16) $build $opt"
     done
   done >"$out/$build/models"
 done
@@ -191,15 +193,16 @@ self=$root/dv/coverage.sh
 {
   echo "all:"
   echo "runtime.gcc:"
-  echo "	@MODEL_OPT=-O1 $self --runtime"
+  echo "	@MODEL_COMPILER=gcc $self --runtime"
   echo "runtime.clang:"
-  echo "	@MODEL_OPT=-O0 $self --runtime"
+  echo "	@MODEL_COMPILER=clang $self --runtime"
   cat "$out"/full/models "$out"/min/models | awk '!seen[$3]++' | awk '{print ($1 ~ /^tb_top/ ? 0 : 1), $0}' \
     | sort -s -k1,1n | cut -d' ' -f2- | while read -r top filelist key build opt; do
     groups=1
     [[ $top == tb_top* ]] && groups=8
-    echo "model.$key: runtime.$(compiler_of "$opt")"
-    echo "	+@MODEL_OPT=$opt $self --model $key $top $filelist $groups $(defines_of "$build")"
+    compiler=$(compiler_of "$opt" "$top")
+    echo "model.$key: runtime.$compiler"
+    echo "	+@MODEL_OPT=$opt MODEL_COMPILER=$compiler $self --model $key $top $filelist $groups $(defines_of "$build")"
   done
   for build in full min; do
     awk '{print ($3 ~ /^tb_top/ ? 0 : 1), $0}' "$out/$build/tests" | sort -s -k1,1n | cut -d' ' -f2- \
