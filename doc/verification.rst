@@ -1055,11 +1055,30 @@ compiled without optimization, except the per-cycle code of a top-level
 model that runs at least eight tests, which is compiled with -O1. On the
 agent's model -O1 doubled the compile time and ran a test 3.5 times faster,
 and a top-level test takes about a minute. Verilator's own library is
-compiled once and copied into every model, because it took longer to
-compile than most unit models. The top-level models are split into eight
-C++ files, whose compilers take their jobs from the same makefile. At the
-end the script prints the wall and processor time of the models and tests
-and of the merge.
+compiled once for each compiler and copied into every model, because it
+took longer to compile than most unit models. The top-level models are
+split into eight C++ files, whose compilers take their jobs from the same
+makefile. At the end the script prints the wall and processor time of the
+models and tests and of the merge.
+
+Compiling the models is most of the processor time of ``make coverage``,
+so two settings were measured on the 2 by 2 top-level model of the full
+build before they were adopted:
+
+* The unoptimized top-level models are compiled by clang where it is
+  installed, and by g++ otherwise. clang took 238 s of processor time
+  where g++ took 412 s, and the model ran a test 15% slower. The other
+  models stay with g++, because clang is slow on the C++ coroutines that
+  Verilator makes of the testbenches' tasks. It needed 371 s at -O1 for
+  the top-level testbench's classes alone, and 276 s for the whole agent
+  model at -O0, where g++ took 47 s.
+* An optimized model splits Verilator's functions at 500 statements
+  (``--output-split-cfuncs``). Its g++ compile fell from 764 s to 460 s,
+  and the test ran as fast with the same counts.
+
+The two compilers' models do not give exactly the same counts. On that
+test 42 of 2,143 points had other counts, all in the AMO unit's datapath,
+and no point changed between hit and missed.
 
 A test passes as in the simulator flow, by exit status 0 and ``TEST
 PASSED``. Only the points of passed tests are merged. The failure of a test
@@ -1126,6 +1145,10 @@ minimal    96.8% (510/527)     93.9% (755/804)     home, 93.6% of lines and 86.1
                                                    branches: the AMO and DMA branches
                                                    cannot be reached in that build
 =========  ==================  ==================  ====================================
+
+A later ``make coverage`` with the models built as described above (three
+jobs on a shared machine) passed the same 311 tests and gave the same
+figures, to the line and branch.
 
 The per-file and per-unit figures are in ``build/coverage/full/summary.txt``
 and the same for ``min`` after a run. The figures below are from an
@@ -2346,6 +2369,17 @@ processor time (33 models 9,148 s, 311 tests 2,984 s, the merge 28 s),
 the eight top-level models 12 to 14 minutes each of it, and the
 simulator's tests about 80 processor-minutes, while 8 cores give 240
 processor-minutes in 30 minutes.
+
+Since that run the coverage models are built as described under Coverage,
+and the tests of one testbench share its compiled image in the simulator.
+``make coverage`` with three jobs on a shared machine then used 9,646 s of
+processor time: 6,481 s for the 33 models (six top-level models measured
+in an earlier run with the same settings), 3,132 s for the 311 tests and
+28 s for the merge. The eight top-level models took 3,893 s where they had
+taken 6,566 s, and the unit models 2,588 s as before. In the simulator ten
+top-level tests of one testbench took 291 s of processor time where they
+had taken 361 s. The whole CI has not been run again, and it is expected
+to take about 44 minutes on 8 idle cores, still more than 30.
 
 Lint
 ~~~~
