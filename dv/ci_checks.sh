@@ -79,16 +79,16 @@ check plan_tests dv/plan_tests.sh
 # Longest first: coverage, whose top-level models take longest to build,
 # the proofs, then the lints and structural checks, which take a minute or
 # two each. The proofs get 40 minutes, and a proof still running then
-# fails. The cover points are checked once the simulator's tests and
-# coverage are both done.
-check coverage nice -n 10 env JOBS=$coverage_jobs COVER_POINTS=0 make coverage &
+# fails. Coverage gets 90 minutes and each lint 20. The cover points are
+# checked once the simulator's tests and coverage are both done.
+check coverage timeout "${COVERAGE_LIMIT:-5400}" nice -n 10 env JOBS=$coverage_jobs COVER_POINTS=0 make coverage &
 coverage=$!
 check formal timeout "${FORMAL_LIMIT:-2400}" make formal &
 background+=($!)
 {
   for build in full min; do
-    check "lint_$build" make lint BUILD=$build
-    check "elab_$build" make elab BUILD=$build
+    check "lint_$build" timeout 1200 make lint BUILD=$build
+    check "elab_$build" timeout 1200 make elab BUILD=$build
   done
 } &
 background+=($!)
