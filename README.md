@@ -110,11 +110,11 @@ has the details.
 | reachability against the paper's path count | nonzero count exactly where reachable | equal for every live pair | `make test` (`top_paths_k7`, `ft_paper_k7`) |
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
 | flip-flops of a tile's two routers | at most 14,000 | 13,619, +56 ps by the synthesis estimate | `make syn-routers` (as run by `make pnr-routers`) |
-| 2.5 ns, plain / bridge / I/O tile | met | +107 / +80 / +71 ps, before the routers' phase counters | `make synth` |
-| whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,665,833 flip-flops, 14.6 million cells, 3.55 mm2 (1.53 mm2 of RAM macros), worst slack +71 ps (I/O tile), +300 ps between tiles; before the routers' phase counters | `make synth` |
+| 2.5 ns, plain / bridge / I/O tile | met | +48 / +16 / +86 ps | `make synth` |
+| whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,667,177 flip-flops, 14.5 million cells, 3.54 mm2 (1.53 mm2 of RAM macros), worst slack +16 ps (bridge tile), +416 ps at the fabric level (+669 ps tile to tile) | `make synth` |
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met: 19,989 um2 at 54% utilization; setup and hold +236.3 and +64.7 ps slow, +1,114.5 and +23.9 ps fast; routed netlist proved equal | `make pnr-routers` |
-| layout of the memory bridge tile with its 14 RAM macros | the same | routed, no DRC violation, 346 um square at 55%; setup and hold +124.3 and +56.6 ps slow, +919.2 and +9.3 ps fast; equivalence undecided (see known issues); before the routers' phase counters | `make pnr-tile` |
-| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | not run on this landing (see known issues); before the routers' phase counters its netlist (892,601 cells) passed 14,032 cycles with no X on 144 control signals after reset, with the testbench's ReadOnce count left out by hand | `make gls` |
+| layout of the memory bridge tile with its 14 RAM macros | the same | not met: routed with 317 DRC violations at the pins of one fakeregfile_128x64 macro, 347 um square at 55%; setup and hold +117.6 and +58.6 ps slow, +956.6 and +4.3 ps fast; equivalence not run (see known issues). Before the routers' phase counters the same flow routed it with no DRC violation | `make pnr-tile PNR_EQUIV=0` |
+| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | met: its netlist (893,798 cells) passed 14,081 cycles with no X on 144 control signals after reset, ending in the same cycle as the RTL run of the same sequence and seed | `make gls` |
 
 Planted faults (`make mutants`, run in CI): of 36 one-line RTL faults, 34
 are caught by their tests, one is proved equivalent and one is waived with
@@ -139,7 +139,8 @@ the request router waited 10 cycles, 12 steps after reset), and the
 routers gained phase counters that give every input VC a first turn once
 in 5 times the VC count cycles. The reachability wave's settled table
 equals path existence on a 3 by 3 mesh (k-induction). The home's single
-writer and acknowledgement counts hold to depth 10 with two tiles and two
+writer and acknowledgement counts hold to depth 10 (bounded check on the
+Bitwuzla solver) with two tiles and two
 lines from any directory entry that the entry rules allow, which holds a
 whole GetM or Upgrade with one Inv, and the cover task reaches an Inv and
 the invalidation of a coarse entry with a dead node. The protocol's Murphi
@@ -170,8 +171,16 @@ of its own. No RTL fault was found. The verification plan lists what was
 not swept.
 
 Every counterexample of the protocol models that is not a modelling slip
-has a directed test (3 in the agent's testbench, 12 in the home's), and
+has a directed test (4 in the agent's testbench, 12 in the home's), and
 every test is named in the verification plan, which CI checks.
+
+Directory errors at the top level (`make test`, `top_dir_dbe_k2` and
+`top_dir_dbe_bp_k2`, both builds, also in Verilator): a double-bit error
+planted in a line's directory way before its PutM, PutE or Upgrade is
+logged at home as DIR_DBE with that request's type and line. A Put is
+acknowledged with its data dropped and memory left unchanged, later
+misses in the set get error fills that log nothing, a hit in another way
+is served, and reset clears the way.
 
 ## Known issues
 
@@ -183,12 +192,10 @@ every test is named in the verification plan, which CI checks.
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| PutM to a retired directory way | specified (the data is dropped and logged) but not tested at the top level, whose testbench cannot plant directory errors |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
-| layout of the bridge tile | `make pnr-tile` fails on equivalence. The second attempt (reset and clock named, one thread, 8 GB cap) used its 60-minute budget at 6.7 GB without relating any registers; the first passed 9 GB on four threads. Layout and timing pass, on the RTL before the routers' phase counters |
-| layout of the 2 by 2 mesh | not laid out, so `make pnr` fails: the 892,601 cells of `make syn-mesh2` (+59 ps by the synthesis estimate) need about 16 GB by estimate, more than the build machine gives one job; no routed mesh was checked for equivalence |
-| hold buffers | the layout flow times both corners in one mode, so it adds hold buffers that the per-corner sign-off does not need (34,153 on the tile, 13,385 on the router pair) |
-| `make synth`, `make gls` | not rerun after the routers gained their phase counters (21 more flip-flops in a tile's routers, whose own slack rose from +25 to +56 ps). `make gls` on the RTL before failed to compile, because the testbench read the NI by name; the testbench now leaves that count out of the netlist build, and a copy with the same change passed on that netlist |
+| layout of the bridge tile | `make pnr-tile` fails. On release 1.0 detailed routing leaves 317 spacing violations on M4 and M5 where one fakeregfile_128x64 macro's pins meet the supply straps; a trial with a 4 um macro halo left 271, with shorts, at the other one. Timing at both corners is met on that layout. Equivalence was not run on it; on the RTL before the phase counters two attempts gave no answer (60 minutes and 6.7 GB on one thread; over 9 GB on four) |
+| layout of the 2 by 2 mesh | not laid out, so `make pnr` fails: the 893,798 cells of `make syn-mesh2` (+51 ps by the synthesis estimate) need about 16 GB by estimate, more than the build machine gives one job; no routed mesh was checked for equivalence |
+| hold buffers | the layout flow times both corners in one mode, so it adds hold buffers that the per-corner sign-off does not need (32,638 on the tile, 13,385 on the router pair) |
 | netlist test | only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: the top-level tests at K = 2 and K = 3 got 5 further seeds in the simulator instead of 20, the minimal build's unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
