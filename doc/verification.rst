@@ -297,7 +297,9 @@ top_dma_page_wrap_k2      2      INCR writes and reads that run past their 4 KB 
 top_victim_upgrade_k3     3      a directory victim whose sharer has an Upgrade in flight, once with a
                                  pointer entry and once with a coarse entry (see "Victims and recalls")
 top_put_cross_recall_k3   3      PutM crossing a forwarded GetM, PutE crossing a forwarded GetS and
-                                 GetM, each followed by a victim recall of the line
+                                 GetM, each followed by a victim recall of the line.
+                                 top_put_cross_recall_k3_seed13022 runs it with seed 13022 (full
+                                 build), which misses a cover point (see "Seed sweep")
 top_put_cross_victim_k2   2      tile 0's PutM against tile 3's miss in a set whose other 15 lines every
                                  tile shares, so that tile 0's line is the victim, swept over 27
                                  offsets. The line must be written to memory once, with tile 0's data,
@@ -1415,6 +1417,19 @@ other write can be pending, and the second is a read. The rest are still
 drawn. Seed 1030 then passes with three writes and four reads of 256
 beats, and it stays in the suite as ``top_dma_bursts_k2_seed1030``.
 
+Recall after a PutE crossing in top_put_cross_recall_k3
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With seed 13022 in the full build, ``top_put_cross_recall_k3`` missed the
+cover point ``pute_crossing_fwdgetm_with_recall`` and every other check
+passed. The test saw six crossings of each of its three kinds, and a
+recall followed two of the PutM against GetM rounds and two of the PutE
+against GetS rounds but none of the PutE against GetM rounds. The cause
+has not been traced yet, so it is not known whether the recall came too
+early or late for the testbench to count it, or did not come. The seed
+stays in the suite as ``top_put_cross_recall_k3_seed13022``, which fails
+in the same way when run on its own, and is listed as a known issue.
+
 Runs
 ~~~~
 
@@ -1613,6 +1628,35 @@ batches are ``dv/coverage.sh`` with ``SEEDS`` and ``COVERAGE_OUT``.
      - 10
      - all passed
      - 3 min
+   * - every top-level line at K = 2 and K = 3 without the lines that pin
+       a seed, 45 lines
+     - full
+     - the simulator
+     - 6
+     - 45
+     - all passed
+     - 22 min
+   * - the same
+     - full
+     - the simulator
+     - 7 to 10
+     - 180
+     - all passed
+     - 68 min
+   * - the same
+     - full
+     - the simulator
+     - 11 to 16
+     - 270
+     - 269 passed, ``top_put_cross_recall_k3`` with seed 13022 failed
+     - 46 min
+   * - the same, stopped part way
+     - full
+     - the simulator
+     - 17 and 18
+     - 48
+     - all passed
+     - 10 min
 
 The batches were run with these commands, each with ``nice -n 10`` in
 front and with ``OUT=`` or ``COVERAGE_OUT=`` set to a folder of its own so
@@ -1696,6 +1740,20 @@ runner, each with ``OUT=build/sweep/NAME`` of its own.
    COVERAGE_OUT=build/sweep/vl_fixed COVER_POINTS=0 SEEDS=3 JOBS=1 \
        dv/coverage.sh '^top_(txn_k2|random_bp_k2|dma_bursts_k2)[ _]'
 
+The later top-level batches of the full build ran one seed at a time, as
+below with S from 6 to 18, so that every seed covers all 45 lines. Seed 6
+ran with ``JOBS=2``. From seed 7 on two such batches ran side by side with
+``JOBS=1``, one on the odd and one on the even seeds, so that neither job
+waits for the longest test of a seed. The load average was between 16
+and 30 during these batches. The pattern leaves out the pinned
+lines, whose further seeds would repeat those of the line they pin, and
+these batches ran on the testbench with every change above.
+
+.. code-block:: sh
+
+   T='^top_[^ ]*_k[23] +[^ ]+ +tb_top(_k3|_k2_d64|_k3_d64)? '
+   make test BUILD=full OUT=build/sweep/top_full_sS TESTS="$T" SEEDS=S SEEDS_FROM=S JOBS=1
+
 The first pattern leaves out ``iop_many_ids_seed2003``, whose further seeds
 would repeat those of ``iop_many_ids``. The Verilator batch exits with a
 failure because its few tests reach less than 90% of the lines and
@@ -1711,8 +1769,9 @@ Verilator batch ran before the change to read interleaving.
 
 Not swept, for want of machine time:
 
-* in the simulator, seeds 6 to 20 of the top-level tests at K = 2 and
-  K = 3 in both builds, seeds 6 to 20 of the unit tests of the build
+* in the simulator, seeds 19 and 20 and most lines of seeds 17 and 18 of
+  the top-level tests at K = 2 and K = 3 in the full build and seeds 6 to 20 of them in the build without
+  options, seeds 6 to 20 of the unit tests of the build
   without options (they have seeds 1 to 5, and ``agent_err_same_cycle``
   has none), and every 7 by 7 and 8 by 8 test (``ft_*``, ``mesh8_*``,
   ``top_*_k7``, ``top_*_k8``), none of which ran with the last changes to
@@ -1722,6 +1781,9 @@ Not swept, for want of machine time:
   home_victim_b2b, home_random_full, home_random_coarse and
   home_random_amo_bp. The 7 by 7 and 8 by 8 tests do not run in Verilator
   at all (``dv/coverage_skip.list``).
+
+Note that ``dv/coverage.sh`` takes ``SEEDS`` but not ``SEEDS_FROM``, so a
+Verilator batch always runs the listed seed and seeds 1 to N again.
 
 Targets
 -------
