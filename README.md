@@ -163,12 +163,14 @@ Seed sweep (outside CI, `make test SEEDS=N SEEDS_FROM=M` and
 `dv/coverage.sh` with `SEEDS=N`): in the simulator every unit test of
 the full build and every home test of both builds with 20 further
 seeds, the other unit tests of the minimal build with 5, and the
-top-level tests at K = 2 and K = 3 of both builds with 5; in Verilator
+top-level tests at K = 2 and K = 3 of the full build with 16 (17 and 18
+in part) and of the minimal build with 5; in Verilator
 the home tests with 10 and three top-level tests with 3. Four seeds found
 gaps in the top-level testbench (a GetS that overtook a PutM, and three
 cover points that depended on the seed), each fixed and kept as a test
-of its own. No RTL fault was found. The verification plan lists what was
-not swept.
+of its own. Seed 13022 of `top_put_cross_recall_k3` misses a cover
+point with every data check passing and is kept as a known issue. No RTL
+fault was found. The verification plan lists what was not swept.
 
 Every counterexample of the protocol models that is not a modelling slip
 has a directed test (4 in the agent's testbench, 12 in the home's), and
@@ -198,4 +200,5 @@ is served, and reset clears the way.
 | hold buffers | the layout flow times both corners in one mode, so it adds hold buffers that the per-corner sign-off does not need (32,638 on the tile, 13,385 on the router pair) |
 | netlist test | only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
-| seed sweep | partial: the top-level tests at K = 2 and K = 3 got 5 further seeds in the simulator instead of 20, the minimal build's unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
+| seed sweep | partial: in the simulator the full build's top-level tests at K = 2 and K = 3 have 16 further seeds (17 and 18 in part) of the 20 asked for, the minimal build's top-level and unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
+| `top_put_cross_recall_k3_seed13022` | misses the cover point `pute_crossing_fwdgetm_with_recall` with every data check passing: no recall followed any of its six PutE crossings of a forwarded GetM. The cause, a gap in the stimulus or a fault, is not yet found; the test runs in CI as a known issue |
