@@ -1516,7 +1516,13 @@ passed. The test saw six crossings of each of its three kinds, and a
 recall followed two of the PutM against GetM rounds and two of the PutE
 against GetS rounds but none of the PutE against GetM rounds. The cause
 has not been traced yet, so it is not known whether the recall came too
-early or late for the testbench to count it, or did not come. The seed
+early or late for the testbench to count it, or did not come. Note that
+the home's victim choice ties on a rotating pointer among the ways with
+one recall target ("Directory and home microarchitecture", Victims), and
+the test does not steer the pointer to the crossed line, so the miss can
+recall another line of the set in every round of one kind. That points
+to a gap in the stimulus, but it comes from reading the design document
+and no run has confirmed it. The seed
 stays in the suite as ``top_put_cross_recall_k3_seed13022``, which fails
 in the same way when run on its own, and is listed as a known issue.
 

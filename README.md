@@ -201,4 +201,4 @@ is served, and reset clears the way.
 | netlist test | only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: in the simulator the full build's top-level tests at K = 2 and K = 3 have 16 further seeds (17 and 18 in part) of the 20 asked for, the minimal build's top-level and unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
-| `top_put_cross_recall_k3_seed13022` | misses the cover point `pute_crossing_fwdgetm_with_recall` with every data check passing: no recall followed any of its six PutE crossings of a forwarded GetM. The cause, a gap in the stimulus or a fault, is not yet found; the test runs in CI as a known issue |
+| `top_put_cross_recall_k3_seed13022` | misses the cover point `pute_crossing_fwdgetm_with_recall` with every data check passing: no recall followed any of its six PutE crossings of a forwarded GetM. The cause is not traced. The home's victim choice ties on a rotating pointer that the test does not steer, so the miss may recall another line of the set each time; that is read from the design document, not confirmed by a run. The test runs in CI as a known issue |
