@@ -305,7 +305,8 @@ top_victim_upgrade_k3     3      a directory victim whose sharer has an Upgrade 
 top_put_cross_recall_k3   3      PutM crossing a forwarded GetM, PutE crossing a forwarded GetS and
                                  GetM, each followed by a victim recall of the line.
                                  top_put_cross_recall_k3_seed13022 runs it with seed 13022 (full
-                                 build), which misses a cover point (see "Seed sweep")
+                                 build), which missed a cover point on an earlier testbench (see
+                                 "Seed sweep")
 top_put_cross_victim_k2   2      tile 0's PutM against tile 3's miss in a set whose other 15 lines every
                                  tile shares, so that tile 0's line is the victim, swept over 27
                                  offsets. The line must be written to memory once, with tile 0's data,
@@ -1201,7 +1202,7 @@ Figures
 ~~~~~~~
 
 The whole ``make coverage`` of the last CI run (see "Measured time") ran
-all 311 tests outside the skip list, and all passed. Its figures, with
+all 316 tests outside the skip list, and all passed. Its figures, with
 the exclusions above:
 
 =========  ==================  ==================  ====================================
@@ -1213,9 +1214,8 @@ minimal    96.8% (510/527)     93.9% (755/804)     home, 93.6% of lines and 86.1
                                                    cannot be reached in that build
 =========  ==================  ==================  ====================================
 
-A later ``make coverage`` with the models built as described above (three
-jobs on a shared machine) passed the same 311 tests and gave the same
-figures, to the line and branch.
+The run before, with every model compiled by g++, ran 311 tests and gave
+the same figures, to the line and branch.
 
 The per-file and per-unit figures are in ``build/coverage/full/summary.txt``
 and the same for ``min`` after a run. The figures below are from an
@@ -1523,8 +1523,13 @@ the test does not steer the pointer to the crossed line, so the miss can
 recall another line of the set in every round of one kind. That points
 to a gap in the stimulus, but it comes from reading the design document
 and no run has confirmed it. The seed
-stays in the suite as ``top_put_cross_recall_k3_seed13022``, which fails
-in the same way when run on its own, and is listed as a known issue.
+stays in the suite as ``top_put_cross_recall_k3_seed13022``. It failed
+in the same way when run on its own on that testbench. The top-level
+testbench then gained the planting of directory errors, which changed
+its random stream, and with it the seed passes (six, four and five
+crossings, three, two and two of them with a recall, in the last whole
+CI run). So it is no longer in the known issues list of the test
+runner, and the README lists the weakness of the stimulus instead.
 
 Runs
 ~~~~
@@ -2545,22 +2550,17 @@ their five jobs. The cover-point check runs last, because it reads the
 logs of both the simulator's tests and the coverage runs.
 
 The whole CI run with coverage is measured under "Measured time". It is
-limited by processor time. ``make coverage`` alone used 12,164 s of
-processor time (33 models 9,148 s, 311 tests 2,984 s, the merge 28 s),
-the eight top-level models 12 to 14 minutes each of it, and the
-simulator's tests about 80 processor-minutes, while 8 cores give 240
-processor-minutes in 30 minutes.
-
-Since that run the coverage models are built as described under Coverage,
-and the tests of one testbench share its compiled image in the simulator.
-``make coverage`` with three jobs on a shared machine then used 9,646 s of
-processor time: 6,481 s for the 33 models (six top-level models measured
-in an earlier run with the same settings), 3,132 s for the 311 tests and
-28 s for the merge. The eight top-level models took 3,893 s where they had
-taken 6,566 s, and the unit models 2,588 s as before. In the simulator ten
-top-level tests of one testbench took 291 s of processor time where they
-had taken 361 s. The whole CI has not been run again, and it is expected
-to take about 44 minutes on 8 idle cores, still more than 30.
+limited by processor time, and 8 cores give 14,400 processor-seconds in
+30 minutes. With every coverage model compiled by g++, ``make coverage``
+alone used 12,164 s of processor time (33 models 9,148 s, 311 tests
+2,984 s, the merge 28 s), the eight top-level models 12 to 14 minutes
+each of it. The coverage models are now built as described under
+Coverage, and the tests of one testbench share its compiled image in the
+simulator. In the last CI run ``make coverage`` used 9,037 s (33 models
+5,971 s, 316 tests 3,004 s, the merge 28 s). On a shared machine the
+eight top-level models took 3,893 s where they had taken 6,566 s, and in
+the simulator ten top-level tests of one testbench took 291 s of
+processor time where they had taken 361 s.
 
 Lint
 ~~~~
@@ -2599,14 +2599,18 @@ Measured time
 ~~~~~~~~~~~~~
 
 The last whole run of ``bash .ci/run`` on a clean clone (8 cores, nothing
-else running, an empty ``HOME``) took 51 minutes and 55 seconds and ended
-with 697 passed and 0 failed: 212 tests of the full build and 130 of the
-minimal build in the simulator, 311 coverage tests in Verilator, 36
+else running, an empty ``HOME``) took 48 minutes and 18 seconds and ended
+with 707 passed and 0 failed: 215 tests of the full build and 132 of the
+minimal build in the simulator, 316 coverage tests in Verilator, 36
 mutant rows, the lints and structural checks of both builds, the proofs,
 the coverage figures, the cover points and the plan's test list. The
-simulator's tests were done after 1,377 s, the mutants after 1,424 s, the
-proofs after 1,587 s and coverage after 3,104 s. The longest simulator
-tests were ``top_hot_k8`` (421 s) and ``top_die56_reset_k8`` (267 s).
+simulator's tests were done after 1,631 s, the mutants after 1,678 s, the
+proofs after 1,700 s (the home's bmc task took 1,698 s of it) and
+coverage after 2,894 s, in 9,037 s of processor time. The longest
+simulator tests were ``top_hot_k8`` (525 s) and ``top_die56_errors_k8``
+(325 s). The run before, with the coverage models all compiled by g++
+and the home's bmc task on abc bmc3, took 51 minutes and 55 seconds,
+with 12,164 s of processor time in coverage.
 This misses the 30 minutes that CI aims at. Before coverage joined it,
 the same CI took 15 minutes.
 

@@ -121,16 +121,17 @@ are caught by their tests, one is proved equivalent and one is waived with
 its reason.
 
 CI (`bash .ci/run` on a clean clone, 8 cores, nothing else running):
-697 passed, 0 failed in 51 minutes 55 seconds: 212 tests of the full
-build and 130 of the minimal build in the simulator, 311 tests in
+707 passed, 0 failed in 48 minutes 18 seconds: 215 tests of the full
+build and 132 of the minimal build in the simulator, 316 tests in
 Verilator with coverage, 36 mutant rows, the proofs, the lints and
 structural checks of both builds, the coverage figures, the cover points
-and the plan's test list. Coverage took 3,104 s of it (12,164 s of
-processor time, three quarters of it building 33 Verilator models), and
-the simulator's tests were done after 1,377 s. This misses the 30-minute
+and the plan's test list. Coverage took 2,894 s of it (9,037 s of
+processor time, 5,971 s of it building 33 Verilator models, where the
+run before the models' compiler change took 12,164 s), and the
+simulator's tests were done after 1,631 s. This misses the 30-minute
 aim (see known issues).
 
-Proofs (`make formal`, run in CI, 1,587 s in the last CI run): the
+Proofs (`make formal`, run in CI, 1,698 s in the last CI run): the
 router's eleven properties (no flit lost or duplicated, packet order per
 VC, productive hops, the Y-hop VC, credits and buffers, and the grant
 bound) are proved for all time by induction on the request and the
@@ -168,8 +169,9 @@ in part) and of the minimal build with 5; in Verilator
 the home tests with 10 and three top-level tests with 3. Four seeds found
 gaps in the top-level testbench (a GetS that overtook a PutM, and three
 cover points that depended on the seed), each fixed and kept as a test
-of its own. Seed 13022 of `top_put_cross_recall_k3` misses a cover
-point with every data check passing and is kept as a known issue. No RTL
+of its own. Seed 13022 of `top_put_cross_recall_k3` missed a cover
+point with every data check passing, on the testbench before its last
+change; it is kept as a test and listed in the known issues. No RTL
 fault was found. The verification plan lists what was not swept.
 
 Every counterexample of the protocol models that is not a modelling slip
@@ -188,7 +190,7 @@ is served, and reset clears the way.
 
 | item | reason |
 |---|---|
-| CI time | 51 minutes 55 seconds on 8 idle cores against the 30-minute aim (the 120-minute limit is met). The 8 top-level Verilator models take 12 to 14 processor-minutes each to build, coverage 203 processor-minutes in all, and the simulator's tests about 80; 8 cores give 240 processor-minutes in 30 minutes. The run is limited by processor time, not by its order |
+| CI time | 48 minutes 18 seconds on 8 idle cores against the 30-minute aim (the 120-minute limit is met). Coverage now takes 9,037 processor-seconds (5,971 to build 33 Verilator models, 3,004 to run 316 tests), the simulator's tests finish after 1,631 s beside it, and the home's bounded proof takes 1,698 s on one core. 8 cores give 14,400 processor-seconds in 30 minutes, so the run is limited by processor time, not by its order |
 | minimal build, home branches | 86.1% of the home unit's branches in the minimal build: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 93.9% |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
@@ -201,4 +203,4 @@ is served, and reset clears the way.
 | netlist test | only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: in the simulator the full build's top-level tests at K = 2 and K = 3 have 16 further seeds (17 and 18 in part) of the 20 asked for, the minimal build's top-level and unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
-| `top_put_cross_recall_k3_seed13022` | misses the cover point `pute_crossing_fwdgetm_with_recall` with every data check passing: no recall followed any of its six PutE crossings of a forwarded GetM. The cause is not traced. The home's victim choice ties on a rotating pointer that the test does not steer, so the miss may recall another line of the set each time; that is read from the design document, not confirmed by a run. The test runs in CI as a known issue |
+| `top_put_cross_recall_k3` stimulus | with seed 13022, on the testbench before the directory error planting was added, the test missed the cover point `pute_crossing_fwdgetm_with_recall` with every data check passing: no recall followed any of its six PutE crossings of a forwarded GetM. The testbench change altered the random stream, and the same seed now passes (`top_put_cross_recall_k3_seed13022`, kept as a test). The cause was not traced; the home's victim choice ties on a rotating pointer that the test does not steer, so the miss may recall another line of the set each time, which is read from the design document and not confirmed by a run |
