@@ -2523,8 +2523,8 @@ check                    counted as
 ``make mutants``         one per mutant row
 ``make lint``            one per build
 ``make elab``            one per build
-``make formal``          one, failed by any task that fails or ends undecided, or by
-                         proofs still running after 40 minutes
+``make formal``          one, failed by any task that fails, ends undecided or runs
+                         past 2,300 s, or by proofs still running after 40 minutes
 ``make coverage``        one per test run in Verilator, and one more for the figures,
                          failed when either build is under 90% of lines or branches, a
                          model is not built or a test fails
@@ -2544,8 +2544,9 @@ their processor time, with the 8 by 8 and 7 by 7 tests first and a
 wall-clock limit of 30 minutes per test (15 elsewhere), because beside
 coverage and the proofs they take up to twice their time on a quiet
 machine. The proofs run beside them (up to three solvers) with a limit of
-40 minutes, and the lints and structural checks of both builds run one
-after the other. The mutants run once the simulator's tests are done, with
+40 minutes, and each task has a folder of its own and a limit of 2,300 s.
+Coverage has a limit of 90 minutes. The lints and structural checks of
+both builds run one after the other, with 20 minutes each. The mutants run once the simulator's tests are done, with
 their five jobs. The cover-point check runs last, because it reads the
 logs of both the simulator's tests and the coverage runs.
 
