@@ -395,7 +395,7 @@ module cz_home
       .i_s5_r_taken  (s5_r_taken),
       .i_s5_buf      (p_idx),
       .i_victim_tail (!victim_seen),
-      .i_view_idx    (r_hdr.trk),
+      .i_view_idx    (trk_idx_t'(r_hdr.trk)),
       .o_view        (view),
       .i_resp        (resp),
       .o_pf_valid    (pf_valid),
@@ -540,7 +540,7 @@ module cz_home
     fast_f_hdr.msg = s5_act.f_msg;
     fast_f_hdr.dunit = s5_act.home_read ? UNIT_HOME : UNIT_AGENT;
     fast_f_hdr.txn = s5_req.txn;
-    fast_f_hdr.trk = s5_req.trk;
+    fast_f_hdr.trk = TRK_W'(s5_req.trk);
     fast_f_hdr.line = s5_req.line;
     fast_f_hdr.req = s5_act.home_read ? i_node : s5_req.req;
     // A read for home, and answers other than Grant or an agent's Data,
@@ -554,7 +554,7 @@ module cz_home
     fast_r_hdr.msg = s5_act.r_msg;
     fast_r_hdr.dunit = cz_iop_msg(s5_req.msg) ? UNIT_IOP : UNIT_AGENT;
     fast_r_hdr.txn = s5_req.txn;
-    fast_r_hdr.trk = s5_req.trk;
+    fast_r_hdr.trk = TRK_W'(s5_req.trk);
     fast_r_hdr.line = s5_req.line;
     fast_r_hdr.req = s5_req.req;
     if (s5_act.r_msg == MSG_GRANT || (s5_act.r_msg == MSG_DATA && !cz_iop_msg(s5_req.msg))) begin

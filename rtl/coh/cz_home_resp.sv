@@ -45,7 +45,7 @@ module cz_home_resp
     o_expected = 1'b0;
     o_data = 1'b0;
     o_upd = '0;
-    o_upd.trk = i_hdr.trk;
+    o_upd.trk = trk_idx_t'(i_hdr.trk);
     unique case (i_hdr.msg)
       MSG_UNBLOCK: begin
         o_expected = request && i_trk.wait_unblock && i_hdr.src == i_trk.req.req;

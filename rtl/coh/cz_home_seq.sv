@@ -95,7 +95,7 @@ module cz_home_seq
     o_hdr.dunit = UNIT_AGENT;
     // A Recall uses neither field
     o_hdr.txn = recall_r ? '0 : txn_r;
-    o_hdr.trk = trk_r;
+    o_hdr.trk = TRK_W'(trk_r);
     o_hdr.line = line_r;
     o_hdr.req = recall_r ? '0 : req_r;
     o_hdr.owner = owner_r;

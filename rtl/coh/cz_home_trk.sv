@@ -387,7 +387,7 @@ module cz_home_trk
     o_pf_hdr.msg = t.f_msg;
     o_pf_hdr.dunit = t.home_read ? UNIT_HOME : UNIT_AGENT;
     o_pf_hdr.txn = t.req.txn;
-    o_pf_hdr.trk = pf_idx;
+    o_pf_hdr.trk = TRK_W'(pf_idx);
     o_pf_hdr.line = t.req.line;
     o_pf_hdr.req = t.home_read ? i_node : t.req.req;
     if (!t.home_read) begin
@@ -407,7 +407,7 @@ module cz_home_trk
     o_pr_hdr.msg = t.r_msg;
     o_pr_hdr.dunit = cz_iop_msg(t.req.msg) ? UNIT_IOP : UNIT_AGENT;
     o_pr_hdr.txn = t.req.txn;
-    o_pr_hdr.trk = pr_idx;
+    o_pr_hdr.trk = TRK_W'(pr_idx);
     o_pr_hdr.line = t.req.line;
     o_pr_hdr.req = t.req.req;
     if (t.r_msg == MSG_GRANT || (t.r_msg == MSG_DATA && !cz_iop_msg(t.req.msg))) begin
@@ -429,7 +429,7 @@ module cz_home_trk
     o_mw_hdr.dst = cz_bridge_node(K, cz_fold2(t.req.line));
     o_mw_hdr.msg = MSG_MEMWRITE;
     o_mw_hdr.dunit = UNIT_MEM;
-    o_mw_hdr.trk = mw_idx;
+    o_mw_hdr.trk = TRK_W'(mw_idx);
     o_mw_hdr.line = t.req.line;
     o_mw_hdr.partial = t.req.msg == MSG_WRITEPARTIAL && !t.merged;
     o_mw_buf = t.req.buf_idx;

@@ -115,15 +115,20 @@ package cz_pkg;
     MSG_UNBLOCK      = 5'd23,
     MSG_MEMWRITEACK  = 5'd24,
     MSG_AMORESULT    = 5'd25,
-    MSG_WRITEDONE    = 5'd26
+    MSG_WRITEDONE    = 5'd26,
+    // two sockets: Downgrade is class Q, NoCopy class R
+    MSG_DOWNGRADE    = 5'd27,
+    MSG_NOCOPY       = 5'd28
   } cz_msg_e;
 
   // Unit a message is delivered to inside the destination tile
-  typedef enum logic [1:0] {
-    UNIT_AGENT = 2'd0,
-    UNIT_HOME  = 2'd1,
-    UNIT_MEM   = 2'd2,
-    UNIT_IOP   = 2'd3
+  typedef enum logic [2:0] {
+    UNIT_AGENT      = 3'd0,
+    UNIT_HOME       = 3'd1,
+    UNIT_MEM        = 3'd2,
+    UNIT_IOP        = 3'd3,
+    UNIT_SOCK_AGENT = 3'd4,
+    UNIT_SOCK_HOME  = 3'd5
   } cz_unit_e;
 
   typedef enum logic [1:0] {
@@ -148,14 +153,16 @@ package cz_pkg;
   // Cycles from an operation entering the AMO unit to its merged beat
   localparam int unsigned AMO_LATENCY = 3;
 
-  localparam int unsigned TXN_W = 5;
-  localparam int unsigned TRK_W = 5;
+  localparam int unsigned TXN_W = 6;
+  localparam int unsigned TRK_W = 6;
   localparam int unsigned ACK_W = 7;
   localparam int unsigned ROUTE_W = 6;
-  localparam int unsigned HDR_RSVD_W = 20;
+  localparam int unsigned HDR_RSVD_W = 14;
 
   // Header flit payload. The router owns the route field: it writes its route
   // result there as the head enters an input VC, and senders leave it zero.
+  // runit is the requester's unit: the sender of a class Q message, or the
+  // unit at req that takes the answers of a forward or an Inv.
   typedef struct packed {
     cz_node_t              dst;
     cz_node_t              src;
@@ -163,6 +170,7 @@ package cz_pkg;
     logic                  ybit;
     logic [ROUTE_W-1:0]    route;
     cz_unit_e              dunit;
+    cz_unit_e              runit;
     logic [TXN_W-1:0]      txn;
     logic [TRK_W-1:0]      trk;
     cz_line_t              line;
@@ -360,7 +368,10 @@ package cz_pkg;
     ERR_UNEXPECTED  = 4'd3,
     ERR_UNREACHABLE = 4'd4,
     ERR_AXI         = 4'd5,
-    ERR_DMA         = 4'd6
+    ERR_DMA         = 4'd6,
+    ERR_LINK        = 4'd7,
+    ERR_LINE_LOST   = 4'd8,
+    ERR_CONFIG      = 4'd9
   } cz_err_e;
 
   typedef struct packed {
@@ -371,7 +382,7 @@ package cz_pkg;
 
   // Message class of a type
   function automatic cz_class_e cz_msg_class(input cz_msg_e msg);
-    if (msg <= MSG_WRITEPARTIAL) begin
+    if (msg <= MSG_WRITEPARTIAL || msg == MSG_DOWNGRADE) begin
       return CLASS_Q;
     end
     if (msg <= MSG_MEMWRITE) begin
@@ -380,13 +391,15 @@ package cz_pkg;
     return CLASS_R;
   endfunction
 
-  // Flits after the header
+  // Flits after the header. A Downgrade carries the line when it sets
+  // partial, which stands for dirty there.
   function automatic logic [2:0] cz_msg_data_flits(input cz_msg_e msg, input logic partial);
     unique case (msg)
       MSG_AMO, MSG_AMORESULT: return 3'd1;
       MSG_PUTM, MSG_WRITELINE, MSG_DATA, MSG_RECALLDATA, MSG_COPYBACK: return 3'd4;
       MSG_WRITEPARTIAL: return 3'd5;
       MSG_MEMWRITE: return partial ? 3'd5 : 3'd4;
+      MSG_DOWNGRADE: return partial ? 3'd4 : 3'd0;
       default: return 3'd0;
     endcase
   endfunction
