@@ -39,7 +39,15 @@ The table lists the other fields each message uses. Fields a message does
 not use are sent as zero and ignored at the receiver. ``txn`` always names
 the requester's own entry (a miss tracker, a writeback buffer or an I/O-port
 entry) and ``trk`` always names the home tracker. ``req`` is the node that
-receives the data or the acknowledgements of a command.
+receives the data or the acknowledgements of a command. ``runit`` names the
+requester's unit. Every request carries its sender's unit there, and a home
+copies it into the forwards and Invs of that request, so that the Data or
+InvAck goes to ``req`` with ``dunit`` equal to ``runit``. In one socket it is
+``UNIT_IOP`` for a ReadOnce and ``UNIT_AGENT`` otherwise. Downgrade (class Q)
+and NoCopy (class R) exist only with two sockets and are described in
+`Two sockets`_. A Downgrade carries the line exactly when it sets ``dirty``,
+and it then sets ``partial`` too, so that the flit count follows from the
+message type and ``partial`` as for every other message.
 
 .. list-table::
    :header-rows: 1

@@ -715,17 +715,31 @@ figure, and these counts are the ones to revisit if it falls short.
 Header fields
 ~~~~~~~~~~~~~
 
-The network header grows in three fields, taken from its reserved bits
-(20 today, 17 after), so a header still fits one flit:
+The network header grew for the bridge, in four fields taken from its
+reserved bits (20 before, 14 now), so a header still fits one flit. The
+fields are in the shared package already, and with one socket the new
+unit codes and the upper ``txn`` and ``trk`` bits are never used.
 
-===========  =========  =========  ====================================================
-field        today      with the   why
-                        bridge
-===========  =========  =========  ====================================================
-``dunit``    2 bits     3 bits     ``UNIT_SOCK_AGENT`` (4) and ``UNIT_SOCK_HOME`` (5)
-``txn``      5 bits     6 bits     the proxy agent's 48 request trackers
-``trk``      5 bits     6 bits     the proxy home's 56 trackers
-===========  =========  =========  ====================================================
+===========  ==========  ==========  ====================================================
+field        release 1   now         why
+===========  ==========  ==========  ====================================================
+``dunit``    2 bits      3 bits      ``UNIT_SOCK_AGENT`` (4) and ``UNIT_SOCK_HOME`` (5)
+``runit``    none        3 bits      the requester's unit, see below
+``txn``      5 bits      6 bits      the proxy agent's 48 request trackers
+``trk``      5 bits      6 bits      the proxy home's 56 trackers
+===========  ==========  ==========  ====================================================
+
+The plan said only that a home tells the proxy agent from tile K-1's own
+agent "by the unit field", but ``dunit`` names the consumer, which for a
+request is always the home. So every class Q message now carries
+``runit``, the unit that sent it (``UNIT_AGENT``, ``UNIT_IOP`` or
+``UNIT_SOCK_AGENT``), and a home copies it into every forward and Inv it
+sends for that request. The owner or sharer then sends its Data or InvAck
+to ``req`` with ``dunit`` equal to ``runit``. In one socket this is the
+rule the agent already follows (``UNIT_IOP`` for FwdReadOnce and
+``UNIT_AGENT`` otherwise), and with two sockets it also lets a forward
+that the proxy home sends for itself (``UNIT_SOCK_HOME``) and one sent
+for the proxy agent reach the right unit at node K-1.
 
 RAMs
 ----
