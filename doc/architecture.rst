@@ -438,7 +438,9 @@ proxy home     a second ``cz_home`` and ``cz_dir`` pair that is home to every re
 With two sockets the slice of node K-1 is no home, and the proxy agent
 has its own VC at the local input of node K-1's request router, so the
 requests it makes for the other socket never wait behind requests for the
-proxy home. The header's unit field grows to
-3 bits and its ``txn`` and ``trk`` fields to 6 bits. The bridge adds 20
+proxy home. The header's unit field has grown to
+3 bits, its ``txn`` and ``trk`` fields to 6 bits, and it gained ``runit``,
+the requester's unit, so that a home can tell the proxy agent from tile
+K-1's own agent. The bridge adds 20
 RAM macros to node K-1. A planned define, ``CZ_NO_SOCK``, will leave the
 bridge out, and ``BUILD=min`` will include it with the other three.
