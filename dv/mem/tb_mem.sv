@@ -411,7 +411,7 @@ module tb_mem;
           rx_hdr = cz_hdr_t'(r_flit.payload);
           if (!r_flit.head) fail($sformatf("R stream: data flit where a header was due"));
           if (rx_hdr.msg == MSG_DATA) begin
-            rx_tag = int'({rx_hdr.dst, rx_hdr.txn, rx_hdr.trk});
+            rx_tag = int'({rx_hdr.dst, rx_hdr.txn[4:0], rx_hdr.trk[4:0]});
             if (r_flit.tail) fail($sformatf("R stream: Data header with tail set"));
             if (!expect_data.exists(rx_tag)) begin
               fail($sformatf("R stream: unexpected Data %p", rx_hdr));
@@ -421,7 +421,7 @@ module tb_mem;
             rx_in_data = 1'b1;
             rx_beat = 0;
           end else if (rx_hdr.msg == MSG_MEMWRITEACK) begin
-            rx_tag = int'({rx_hdr.dst, rx_hdr.trk});
+            rx_tag = int'({rx_hdr.dst, rx_hdr.trk[4:0]});
             if (!r_flit.tail) fail($sformatf("R stream: MemWriteAck without tail"));
             if (!expect_ack.exists(rx_tag)) begin
               fail($sformatf("R stream: unexpected MemWriteAck %p", rx_hdr));
