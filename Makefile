@@ -6,7 +6,7 @@ OUT := $(ROOT)/build/$(BUILD)
 
 ifeq ($(BUILD),min)
 RTL_F := rtl/cz_fabric_min.f
-SIM_DEFINES := +define+CZ_NO_AMO +define+CZ_NO_IOP +define+CZ_NO_FT
+SIM_DEFINES := +define+CZ_NO_AMO +define+CZ_NO_IOP +define+CZ_NO_FT +define+CZ_NO_SOCK
 else
 RTL_F := rtl/cz_fabric.f
 SIM_DEFINES :=

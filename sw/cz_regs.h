@@ -34,6 +34,10 @@
 #define CZ_UNREACH_PENDING_HI   0x06Cu
 #define CZ_ERR_LOST_LO          0x078u
 #define CZ_ERR_LOST_HI          0x07Cu
+#define CZ_SOCKET               0x080u
+#define CZ_LINK_CTRL            0x084u
+#define CZ_LINK_STATUS          0x088u
+#define CZ_LINK_ERR             0x08Cu
 #define CZ_REMAP_BASE           0x100u
 #define CZ_REMAP(i)             (CZ_REMAP_BASE + 4u * (uint32_t)(i))
 #define CZ_REMAP_ENTRIES        64u
@@ -57,7 +61,8 @@
 #define CZ_CONFIG_AMO           (1u << 17)
 #define CZ_CONFIG_IOP           (1u << 18)
 #define CZ_CONFIG_WAVE          (1u << 19)
-#define CZ_CONFIG_RESET_K8      0x000F4008u  /* default build */
+#define CZ_CONFIG_SOCK          (1u << 20)
+#define CZ_CONFIG_RESET_K8      0x001F4008u  /* default build */
 
 /* CONTROL, write-only */
 #define CZ_CONTROL_COMMIT       (1u << 0)
@@ -70,6 +75,7 @@
 #define CZ_STATUS_IRQ           (1u << 3)
 #define CZ_STATUS_UNREACH       (1u << 4)
 #define CZ_STATUS_ERR_LOST      (1u << 5)
+#define CZ_STATUS_SOCK_CFG_ERR  (1u << 6)
 #define CZ_STATUS_RESET         0x00000004u
 
 /* Error causes: IRQ_ENABLE, IRQ_STATUS and ERR_CAUSE */
@@ -79,7 +85,10 @@
 #define CZ_CAUSE_UNREACHABLE    (1u << 3)
 #define CZ_CAUSE_AXI            (1u << 4)
 #define CZ_CAUSE_DMA            (1u << 5)
-#define CZ_CAUSE_ALL            0x0000003Fu
+#define CZ_CAUSE_LINK           (1u << 6)
+#define CZ_CAUSE_LINE_LOST      (1u << 7)
+#define CZ_CAUSE_CONFIG         (1u << 8)
+#define CZ_CAUSE_ALL            0x000001FFu
 
 /* ERR_CLEAR, write-only */
 #define CZ_ERR_CLEAR_NODE_SHIFT 0u
@@ -107,10 +116,59 @@
 #define CZ_ERR_UNREACHABLE      4u
 #define CZ_ERR_AXI              5u
 #define CZ_ERR_DMA              6u
+#define CZ_ERR_LINK             7u
+#define CZ_ERR_LINE_LOST        8u
+#define CZ_ERR_CONFIG           9u
+
+/* ERR_INFO.MSG of ERR_LINK: the reason the link went down */
+#define CZ_LINK_ERR_TIMEOUT     0u
+#define CZ_LINK_ERR_RESTART     1u
+#define CZ_LINK_ERR_DOWN        2u
+#define CZ_LINK_ERR_RULE        3u
+#define CZ_LINK_ERR_MISMATCH    4u
 
 /* ERR_LINE_HI and SBE_COUNT */
 #define CZ_ERR_LINE_HI_MASK     0x000003FFu
 #define CZ_SBE_COUNT_MASK       0x0000FFFFu
+
+/* SOCKET */
+#define CZ_SOCKET_SOCKETS_SHIFT   0u
+#define CZ_SOCKET_SOCKETS_MASK    0x00000003u
+#define CZ_SOCKET_SOCK_BIT_SHIFT  8u
+#define CZ_SOCKET_SOCK_BIT_MASK   0x00003F00u
+#define CZ_SOCKET_ID              (1u << 16)
+#define CZ_SOCKET_SOCK_BIT_MIN    15u
+#define CZ_SOCKET_SOCK_BIT_MAX    47u
+#define CZ_SOCKET_RESET_0         0x00002F01u
+#define CZ_SOCKET_RESET_1         0x00012F01u
+
+/* LINK_CTRL */
+#define CZ_LINK_CTRL_ENABLE       (1u << 0)
+
+/* LINK_STATUS */
+#define CZ_LINK_STATUS_STATE_SHIFT       0u
+#define CZ_LINK_STATUS_STATE_MASK        0x00000003u
+#define CZ_LINK_STATUS_MISMATCH          (1u << 2)
+#define CZ_LINK_STATUS_REQ_CREDITS_SHIFT 8u
+#define CZ_LINK_STATUS_REQ_CREDITS_MASK  0x0000FF00u
+#define CZ_LINK_STATUS_SNP_CREDITS_SHIFT 16u
+#define CZ_LINK_STATUS_SNP_CREDITS_MASK  0x00FF0000u
+#define CZ_LINK_STATUS_RSP_CREDITS_SHIFT 24u
+#define CZ_LINK_STATUS_RSP_CREDITS_MASK  0xFF000000u
+#define CZ_LINK_STATE_DOWN               0u
+#define CZ_LINK_STATE_CLOSING            1u
+#define CZ_LINK_STATE_TRAINING           2u
+#define CZ_LINK_STATE_UP                 3u
+
+/* LINK_ERR, any write clears all four counters */
+#define CZ_LINK_ERR_DOWNS_SHIFT      0u
+#define CZ_LINK_ERR_DOWNS_MASK       0x000000FFu
+#define CZ_LINK_ERR_LINK_ERRS_SHIFT  8u
+#define CZ_LINK_ERR_LINK_ERRS_MASK   0x0000FF00u
+#define CZ_LINK_ERR_ERR_COMPL_SHIFT  16u
+#define CZ_LINK_ERR_ERR_COMPL_MASK   0x00FF0000u
+#define CZ_LINK_ERR_LOST_SHIFT       24u
+#define CZ_LINK_ERR_LOST_MASK        0xFF000000u
 
 /* REMAP[i] */
 #define CZ_REMAP_NODE_MASK      0x0000003Fu

@@ -1,4 +1,5 @@
 rtl/common/cz_pkg.sv
+rtl/sock/cz_sock_pkg.sv
 rtl/top/cz_csr_pkg.sv
 rtl/top/cz_csr.sv
 rtl/top/cz_cfg_rx.sv

@@ -33,6 +33,10 @@ module tb_csr #(
   localparam logic [11:0] R_ERR_PEND_LO = 12'h060;
   localparam logic [11:0] R_UNREACH_PEND_LO = 12'h068;
   localparam logic [11:0] R_ERR_LOST_LO = 12'h078;
+  localparam logic [11:0] R_SOCKET = 12'h080;
+  localparam logic [11:0] R_LINK_CTRL = 12'h084;
+  localparam logic [11:0] R_LINK_STATUS = 12'h088;
+  localparam logic [11:0] R_LINK_ERR = 12'h08C;
   localparam logic [11:0] R_REMAP = 12'h100;
 
   localparam int unsigned LOCAL_WAITS = 1;
@@ -41,9 +45,19 @@ module tb_csr #(
 
   // Error sources of a tile: home, agent, NI, bridge, I/O port
   localparam int unsigned SOURCES = 5;
+  localparam int unsigned CAUSES = 9;
+
+  // The bridge sits at node K-1 unless the build leaves it out
+`ifdef CZ_NO_SOCK
+  localparam bit HAS_SOCK = 1'b0;
+`else
+  localparam bit HAS_SOCK = 1'b1;
+`endif
+  localparam int unsigned SOCK_NODE = K - 1;
 
   logic clk;
   logic rst_n;
+  logic socket_strap;
 
   // APB
   logic psel;
@@ -80,6 +94,17 @@ module tb_csr #(
   logic [N_NODES-1:0] sbe;
   logic [N_NODES-1:0][N_NODES-1:0] unreach;
   logic [N_NODES-1:0] tile_wave_done;
+  logic [N_NODES-1:0] tile_two_sockets;
+  logic [N_NODES-1:0][5:0] tile_sock_bit;
+  cz_line_t [N_NODES-1:0] tile_sock_mask;
+  logic [N_NODES-1:0] tile_link_enable;
+  logic [N_NODES-1:0] tile_link_clear;
+  logic [N_NODES-1:0] tile_sock_cfg_err;
+  logic [N_NODES-1:0] cfg_err_valid;
+  cz_err_rec_t [N_NODES-1:0] cfg_err_rec;
+  logic [31:0] link_status;
+  logic [31:0] link_err;
+  int unsigned link_clears;
 
   // Dead tiles drive junk in place of their outputs
   logic [N_NODES-1:0] junk_en;
@@ -93,14 +118,18 @@ module tb_csr #(
   logic [N_NODES-1:0] m_fault_h;
   logic [N_NODES-1:0] m_fault_v;
   logic [N_NODES-1:0][5:0] m_remap;
-  logic [5:0] m_irq_en;
+  logic [CAUSES-1:0] m_irq_en;
+  logic [1:0] m_sockets;
+  logic [5:0] m_sock_bit;
+  logic m_link_en;
+  logic m_sock_cfg_err;
 
   // Testbench model of each tile's error log
   logic [N_NODES-1:0] m_rec_valid;
   cz_err_rec_t [N_NODES-1:0] m_rec;
   int unsigned m_err_count[N_NODES];
   int unsigned m_sbe_count[N_NODES];
-  logic [N_NODES-1:0][5:0] m_cause;
+  logic [N_NODES-1:0][CAUSES-1:0] m_cause;
 
   int unsigned errors;
   int unsigned cycle;
@@ -126,6 +155,7 @@ module tb_csr #(
   ) u_csr (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      .i_socket      (socket_strap),
       .i_apb_psel    (psel),
       .i_apb_penable (penable),
       .i_apb_pwrite  (pwrite),
@@ -148,20 +178,34 @@ module tb_csr #(
 
   for (genvar n = 0; n < N_NODES; n++) begin : g_node
     if ((n % 8) < K && (n / 8) < K) begin : g_tile
+      // The configuration check of node K-1 is one more error source,
+      // fed back as in the tile
       cz_cfg_rx #(
           .K          (K),
-          .ERR_SOURCES(SOURCES)
+          .ERR_SOURCES(SOURCES + 1),
+          .SOCK       (HAS_SOCK && n == SOCK_NODE)
       ) u_rx (
-          .i_clk      (clk),
-          .i_rst_n    (rst_n),
-          .i_node     (cz_node_t'(n)),
-          .i_cfg      (cfg),
-          .o_remap    (tile_remap[n]),
-          .o_live     (tile_live[n]),
-          .o_links    (tile_links[n]),
-          .o_inject_en(tile_inject[n]),
-          .i_err_valid(err_valid[n]),
-          .i_err      (err_rec[n]),
+          .i_clk           (clk),
+          .i_rst_n         (rst_n),
+          .i_node          (cz_node_t'(n)),
+          .i_cfg           (cfg),
+          .o_remap         (tile_remap[n]),
+          .o_live          (tile_live[n]),
+          .o_links         (tile_links[n]),
+          .o_inject_en     (tile_inject[n]),
+          .o_wave_start    (),
+          .o_two_sockets   (tile_two_sockets[n]),
+          .o_sock_bit      (tile_sock_bit[n]),
+          .o_sock_mask     (tile_sock_mask[n]),
+          .o_link_enable   (tile_link_enable[n]),
+          .o_link_err_clear(tile_link_clear[n]),
+          .o_sock_cfg_err  (tile_sock_cfg_err[n]),
+          .o_cfg_err_valid (cfg_err_valid[n]),
+          .o_cfg_err       (cfg_err_rec[n]),
+          .i_link_status   (n == SOCK_NODE ? link_status : '0),
+          .i_link_err      (n == SOCK_NODE ? link_err : '0),
+          .i_err_valid     ({cfg_err_valid[n], err_valid[n]}),
+          .i_err           ({cfg_err_rec[n], err_rec[n]}),
           .i_sbe      (sbe[n]),
           .i_unreach  (unreach[n]),
           .i_rb_valid (rb_valid),
@@ -189,7 +233,20 @@ module tb_csr #(
       assign tile_rb_data[n] = '0;
       assign tile_err_sum[n] = 1'b0;
       assign tile_err_lost[n] = 1'b0;
+      assign tile_two_sockets[n] = 1'b0;
+      assign tile_sock_bit[n] = '0;
+      assign tile_sock_mask[n] = '0;
+      assign tile_link_enable[n] = 1'b0;
+      assign tile_link_clear[n] = 1'b0;
+      assign tile_sock_cfg_err[n] = 1'b0;
+      assign cfg_err_valid[n] = 1'b0;
+      assign cfg_err_rec[n] = '0;
     end
+  end
+
+  // LINK_ERR clears seen at node K-1
+  always @(posedge clk) begin
+    if (rst_n && tile_link_clear[SOCK_NODE]) link_clears <= link_clears + 1;
   end
 
   always @(posedge clk) begin
@@ -356,8 +413,8 @@ module tb_csr #(
     int waits;
     int want_waits;
     apb(1'b0, addr, '0, rdata, slverr, waits);
-    want_waits = (addr >= R_ERR_INFO && addr <= R_UNREACH_HI) || addr == R_IRQ_STATUS ?
-        TILE_WAITS : LOCAL_WAITS;
+    want_waits = (addr >= R_ERR_INFO && addr <= R_UNREACH_HI) || addr == R_IRQ_STATUS ||
+        addr == R_LINK_STATUS || addr == R_LINK_ERR ? TILE_WAITS : LOCAL_WAITS;
     if (slverr || rdata !== expected || waits != want_waits) begin
       $error("read %s (%h): got %h slverr %b waits %0d, expected %h waits %0d", what, addr, rdata,
              slverr, waits, expected, want_waits);
@@ -388,6 +445,10 @@ module tb_csr #(
     m_fault_v = '0;
     for (int i = 0; i < N_NODES; i++) m_remap[i] = reset_remap(i);
     m_irq_en = '0;
+    m_sockets = 2'd1;
+    m_sock_bit = 6'd47;
+    m_link_en = 1'b0;
+    m_sock_cfg_err = 1'b0;
     m_rec_valid = '0;
     m_rec = '0;
     m_cause = '0;
@@ -412,11 +473,12 @@ module tb_csr #(
 `ifndef CZ_NO_IOP
     value[18] = 1'b1;
 `endif
+    value[20] = HAS_SOCK;
     return value;
   endfunction
 
-  function automatic logic [5:0] all_causes();
-    logic [5:0] causes = '0;
+  function automatic logic [CAUSES-1:0] all_causes();
+    logic [CAUSES-1:0] causes = '0;
     for (int n = 0; n < N_NODES; n++) begin
       if (m_alive[n]) causes |= m_cause[n];
     end
@@ -451,6 +513,7 @@ module tb_csr #(
       if (is_real(n) && m_alive[n] && unreach[n] != '0) status[4] = 1'b1;
     end
     status[5] = lost_tiles() != '0;
+    status[6] = m_sock_cfg_err;
     rd_check(R_STATUS, status, "STATUS");
   endtask
 
@@ -571,13 +634,15 @@ module tb_csr #(
         want.index = 6'd0;
         want.data[0] = step != 0;
         want.data[1] = step != 0 && wave;
-        want.data[13:8] = m_irq_en;
+        want.data[16:8] = m_irq_en;
       end else if (step <= K * K) begin
         int t = step - 1;
         int n = 8 * (t / K) + (t % K);
         want.kind = CFG_TILE;
         want.index = 6'(n);
         want.data[9:0] = expected_links(n);
+        want.data[32] = m_sockets == 2'd2;
+        want.data[38:33] = m_sock_bit;
       end else if (step <= K * K + 64) begin
         int i = step - 1 - K * K;
         want.kind = CFG_REMAP;
@@ -608,9 +673,36 @@ module tb_csr #(
         $error("node %0d tables differ after the commit", n);
         errors++;
       end
+      if (tile_two_sockets[n] !== (m_sockets == 2'd2) || tile_sock_bit[n] !== m_sock_bit ||
+          tile_sock_mask[n] !== expected_sock_mask()) begin
+        $error("node %0d socket settings: two %b bit %0d mask %h, expected %b %0d %h", n,
+               tile_two_sockets[n], tile_sock_bit[n], tile_sock_mask[n], m_sockets == 2'd2,
+               m_sock_bit, expected_sock_mask());
+        errors++;
+      end
+    end
+    m_sock_cfg_err = m_sockets == 2'd2 && remap_names_sock();
+    if (HAS_SOCK && tile_sock_cfg_err[SOCK_NODE] !== m_sock_cfg_err) begin
+      $error("node K-1 configuration error flag %b, expected %b", tile_sock_cfg_err[SOCK_NODE],
+             m_sock_cfg_err);
+      errors++;
     end
     check_status(1'b1);
   endtask
+
+  // Line mask of the home socket's bit: line bit SOCK_BIT - 6
+  function automatic cz_line_t expected_sock_mask();
+    cz_line_t mask = '0;
+    if (m_sockets == 2'd2) mask[m_sock_bit-6] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic bit remap_names_sock();
+    for (int i = 0; i < N_NODES; i++) begin
+      if (m_remap[i] == 6'(SOCK_NODE)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Error pulses into one tile in one cycle, one code per source (ERR_NONE
   // for a source that reports nothing), modelled as the specification
@@ -724,7 +816,7 @@ module tb_csr #(
       end
       value = $urandom;
       wr(R_IRQ_ENABLE, value);
-      m_irq_en = value[5:0];
+      m_irq_en = value[CAUSES-1:0];
       value = $urandom;
       wr(R_RB_NODE, value);
       rd_check(R_RB_NODE, 32'(value[5:0]), "RB_NODE");
@@ -745,7 +837,7 @@ module tb_csr #(
 
     // Every word address, and unaligned ones
     for (int word = 0; word < 1024; word++) begin
-      defined = word <= 14 || (word >= 16 && word <= 27) || word == 30 || word == 31 ||
+      defined = word <= 14 || (word >= 16 && word <= 27) || (word >= 30 && word <= 35) ||
           (word >= 64 && word <= 127);
       apb(1'b0, 12'(4 * word), '0, rdata, slverr, waits);
       if (slverr != !defined || (!defined && rdata != '0)) begin
@@ -984,7 +1076,7 @@ module tb_csr #(
     wr(R_IRQ_ENABLE, 32'(m_irq_en));
     check_summaries();
     wr(R_IRQ_STATUS, 32'h0000_0006);
-    for (int t = 0; t < N_NODES; t++) m_cause[t] &= ~6'h06;
+    for (int t = 0; t < N_NODES; t++) m_cause[t] &= ~9'h006;
     check_summaries();
     n = random_tile();
     wr(R_ERR_CLEAR, 32'(n));
@@ -1264,10 +1356,223 @@ module tb_csr #(
     commit_and_check(1'b0);
   endtask
 
+  // SOCKET as the register map gives it
+  function automatic logic [31:0] expected_socket();
+    return {15'd0, socket_strap, 2'd0, m_sock_bit, 6'd0, m_sockets};
+  endfunction
+
+  // A write that must complete with PSLVERR and change nothing
+  task automatic wr_refused(input logic [11:0] addr, input logic [31:0] data, input string what);
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    apb(1'b1, addr, data, rdata, slverr, waits);
+    if (!slverr || waits != LOCAL_WAITS) begin
+      $error("%s: PSLVERR %b waits %0d, expected PSLVERR", what, slverr, waits);
+      errors++;
+    end
+  endtask
+
+  task automatic check_link_words();
+    logic [31:0] status_word;
+    logic [31:0] err_word;
+    // The words come from node K-1 over the readback bus, and a build
+    // without the bridge returns zero for both
+    status_word = HAS_SOCK && m_alive[SOCK_NODE] ? link_status : '0;
+    err_word = HAS_SOCK && m_alive[SOCK_NODE] ? link_err : '0;
+    rd_check(R_LINK_STATUS, status_word, "LINK_STATUS");
+    rd_check(R_LINK_ERR, err_word, "LINK_ERR");
+  endtask
+
+  // Bridge registers: reset values by strap, write checks, delivery by a
+  // commit, LINK_CTRL at once, the status words and the remap check
+  task automatic test_sock();
+    logic [31:0] value;
+    int config_entries;
+    int first_index;
+    int clears_before;
+
+    // Reset values in socket 0 and socket 1; the strap changes only in reset
+    for (int strap = 0; strap < 2; strap++) begin
+      rst_n = 1'b0;
+      socket_strap = strap[0];
+      idle(3);
+      rst_n = 1'b1;
+      model_reset();
+      rd_check(R_SOCKET, strap == 0 ? 32'h0000_2F01 : 32'h0001_2F01, "SOCKET reset value");
+      rd_check(R_LINK_CTRL, '0, "LINK_CTRL reset value");
+      check_link_words();
+      check_status(1'b0);
+      if (tile_link_enable[SOCK_NODE] !== 1'b0) begin
+        $error("link enabled at node K-1 after reset");
+        errors++;
+      end
+    end
+
+    // The link down: state DOWN, no credits, as node K-1 returns it
+    link_status = '0;
+    link_err = '0;
+    check_link_words();
+
+    // Readback of other words from node K-1, and a dead node K-1 reads zero
+    link_status = 32'h1504_3002;
+    link_err = 32'h0102_0304;
+    check_link_words();
+    m_alive[SOCK_NODE] = 1'b0;
+    wr(R_ALIVE_LO, m_alive[31:0]);
+    check_link_words();
+    m_alive = real_nodes();
+    wr(R_ALIVE_LO, m_alive[31:0]);
+    check_link_words();
+
+    // Refused SOCKET writes
+    wr_refused(R_SOCKET, 32'h0000_2F00, "SOCKET with SOCKETS = 0");
+    wr_refused(R_SOCKET, 32'h0000_2F03, "SOCKET with SOCKETS = 3");
+    wr_refused(R_SOCKET, 32'h0000_0E01, "SOCKET with SOCK_BIT = 14");
+    wr_refused(R_SOCKET, 32'h0000_3001, "SOCKET with SOCK_BIT = 48");
+    wr_refused(R_SOCKET, 32'h0000_3F02, "SOCKET with SOCK_BIT = 63");
+    wr_refused(R_SOCKET, 32'h0000_0002, "SOCKET with SOCK_BIT = 0");
+    if (!HAS_SOCK) wr_refused(R_SOCKET, 32'h0000_2802, "SOCKET with SOCKETS = 2 and no bridge");
+    rd_check(R_SOCKET, expected_socket(), "SOCKET after refused writes");
+
+    // Accepted writes; ID and the other bits are read-only
+    wr(R_SOCKET, 32'hFFFE_CF01);
+    m_sock_bit = 6'd15;
+    rd_check(R_SOCKET, expected_socket(), "SOCKET with SOCK_BIT = 15");
+    wr(R_SOCKET, 32'h0000_2F01);
+    m_sock_bit = 6'd47;
+    rd_check(R_SOCKET, expected_socket(), "SOCKET with SOCK_BIT = 47");
+    if (HAS_SOCK) begin
+      wr(R_SOCKET, 32'h0001_2802);
+      m_sockets = 2'd2;
+      m_sock_bit = 6'd40;
+      rd_check(R_SOCKET, expected_socket(), "SOCKET with two sockets");
+    end
+
+    // Nothing reaches the tiles before a commit
+    for (int n = 0; n < N_NODES; n++) begin
+      if (is_real(n) && (tile_two_sockets[n] !== 1'b0 || tile_sock_bit[n] !== 6'd47)) begin
+        $error("node %0d took socket settings without a commit", n);
+        errors++;
+      end
+    end
+
+    // A commit with a remap table that leaves node K-1 out
+    for (int i = 0; i < N_NODES; i++) begin
+      if (m_remap[i] == 6'(SOCK_NODE)) begin
+        m_remap[i] = 6'(SOCK_NODE == 0 ? 1 : 0);
+        wr(R_REMAP + 12'(4 * i), 32'(m_remap[i]));
+      end
+    end
+    commit_and_check(1'b0);
+    check_tile(SOCK_NODE);
+
+    // LINK_CTRL acts at node K-1 at once, and SOCKET is then refused
+    wr(R_LINK_CTRL, 32'hFFFF_FFFF);
+    m_link_en = 1'b1;
+    rd_check(R_LINK_CTRL, 32'h1, "LINK_CTRL enabled");
+    idle(2);
+    if (tile_link_enable[SOCK_NODE] !== HAS_SOCK) begin
+      $error("LINK_CTRL.ENABLE did not reach node K-1");
+      errors++;
+    end
+    wr_refused(R_SOCKET, 32'h0000_2F01, "SOCKET while ENABLE is 1");
+    wr_refused(R_SOCKET, expected_socket(), "SOCKET rewritten while ENABLE is 1");
+    rd_check(R_SOCKET, expected_socket(), "SOCKET after writes while enabled");
+
+    // A write of LINK_ERR clears the counters at node K-1 and keeps ENABLE
+    clears_before = link_clears;
+    wr(R_LINK_ERR, 32'h0);
+    idle(3);
+    if (HAS_SOCK && link_clears != clears_before + 1) begin
+      $error("LINK_ERR write: %0d clears at node K-1, expected 1", link_clears - clears_before);
+      errors++;
+    end
+    if (tile_link_enable[SOCK_NODE] !== HAS_SOCK) begin
+      $error("LINK_ERR write changed LINK_CTRL.ENABLE at node K-1");
+      errors++;
+    end
+    wr(R_LINK_STATUS, '1);
+    rd_check(R_LINK_CTRL, 32'h1, "LINK_CTRL after a LINK_STATUS write");
+    wr(R_LINK_CTRL, 32'h0);
+    m_link_en = 1'b0;
+    idle(2);
+    if (tile_link_enable[SOCK_NODE] !== 1'b0) begin
+      $error("LINK_CTRL.ENABLE = 0 did not reach node K-1");
+      errors++;
+    end
+    if (!HAS_SOCK) return;
+
+    // A commit with SOCKETS = 2 and remap entries that name node K-1
+    config_entries = 0;
+    first_index = -1;
+    for (int i = 0; i < N_NODES; i++) begin
+      if (i % 5 == 2) begin
+        m_remap[i] = 6'(SOCK_NODE);
+        wr(R_REMAP + 12'(4 * i), 32'(SOCK_NODE));
+      end
+      if (m_remap[i] == 6'(SOCK_NODE)) begin
+        config_entries++;
+        if (first_index < 0) first_index = i;
+      end
+    end
+    wr(R_ERR_CLEAR, 32'h100);
+    for (int n = 0; n < N_NODES; n++) begin
+      m_rec_valid[n] = 1'b0;
+      m_rec[n] = '0;
+      m_err_count[n] = 0;
+      m_sbe_count[n] = 0;
+    end
+    m_irq_en = 9'h100;
+    wr(R_IRQ_ENABLE, 32'(m_irq_en));
+    m_rec_valid[SOCK_NODE] = 1'b1;
+    m_rec[SOCK_NODE].code = ERR_CONFIG;
+    m_rec[SOCK_NODE].msg = cz_msg_e'(0);
+    m_rec[SOCK_NODE].line = LINE_W'(first_index);
+    m_err_count[SOCK_NODE] = config_entries;
+    m_cause[SOCK_NODE][8] = 1'b1;
+    commit_and_check(1'b0);
+    check_tile(SOCK_NODE);
+    check_flags();
+    if (irq !== 1'b1) begin
+      $error("ERR_CONFIG with its enable set left o_irq low");
+      errors++;
+    end
+
+    // The flag stays while the table is unchanged, and SOCKETS = 1 clears it
+    m_err_count[SOCK_NODE] += config_entries;
+    commit_and_check(1'b0);
+    check_tile(SOCK_NODE);
+    wr(R_SOCKET, 32'h0000_2801);
+    m_sockets = 2'd1;
+    commit_and_check(1'b0);
+    check_tile(SOCK_NODE);
+
+    // A good table with two sockets clears it too
+    wr(R_SOCKET, 32'h0000_1002);
+    m_sockets = 2'd2;
+    m_sock_bit = 6'd16;
+    for (int i = 0; i < N_NODES; i++) begin
+      if (m_remap[i] == 6'(SOCK_NODE)) begin
+        m_remap[i] = 6'(SOCK_NODE == 0 ? 1 : 0);
+        wr(R_REMAP + 12'(4 * i), 32'(m_remap[i]));
+      end
+    end
+    commit_and_check(1'b0);
+    check_tile(SOCK_NODE);
+    wr(R_IRQ_STATUS, 32'h1FF);
+    for (int t = 0; t < N_NODES; t++) m_cause[t] = '0;
+    check_flags();
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
     reset_seen = 1'b0;
+    socket_strap = 1'b0;
+    link_status = '0;
+    link_err = '0;
+    link_clears = 0;
     junk_en = '0;
     err_valid = '0;
     err_rec = '0;
@@ -1294,6 +1599,10 @@ module tb_csr #(
     if (test_name == "reset" || test_name == "all") begin
       do_reset();
       test_reset();
+    end
+    if (test_name == "sock" || test_name == "all") begin
+      do_reset();
+      test_sock();
     end
 
     idle(4);

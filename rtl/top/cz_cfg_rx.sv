@@ -3,10 +3,13 @@
 // tile's errors for the readback bus. The units' error reports come in as a
 // vector. The lowest-numbered source that reports in a cycle is recorded
 // when no record is held, every report is counted and sets its cause, and
-// a report that does not become the record sets the lost flag.
+// a report that does not become the record sets the lost flag. At node K-1
+// of a build with the bridge it also keeps LINK_CTRL, checks the remap table
+// against two sockets and returns the link's status words.
 module cz_cfg_rx #(
     parameter int unsigned K = 8,
-    parameter int unsigned ERR_SOURCES = 4
+    parameter int unsigned ERR_SOURCES = 4,
+    parameter bit SOCK = 1'b0
 ) (
     input logic                i_clk,
     input logic                i_rst_n,
@@ -19,6 +22,20 @@ module cz_cfg_rx #(
     output cz_pkg::cz_tile_links_t                                             o_links,
     output logic                                                               o_inject_en,
     output logic                                                               o_wave_start,
+
+    // Committed socket settings, with the home socket's address bit decoded
+    output logic                                  o_two_sockets,
+    output logic             [cz_pkg::NODE_W-1:0] o_sock_bit,
+    output cz_pkg::cz_line_t                      o_sock_mask,
+
+    // Bridge controls and checks, used at node K-1 only
+    output logic                       o_link_enable,
+    output logic                       o_link_err_clear,
+    output logic                       o_sock_cfg_err,
+    output logic                       o_cfg_err_valid,
+    output cz_pkg::cz_err_rec_t        o_cfg_err,
+    input  logic                [31:0] i_link_status,
+    input  logic                [31:0] i_link_err,
 
     // Error reports of the tile's units, one-cycle pulses
     input logic                [ERR_SOURCES-1:0] i_err_valid,
@@ -45,6 +62,7 @@ module cz_cfg_rx #(
   localparam int unsigned LINK_REC_W = $bits(cz_tile_links_t);
   localparam logic [ERR_COUNT_W-1:0] COUNT_MAX = '1;
   localparam int unsigned NEW_W = $clog2(ERR_SOURCES + 1);
+  localparam int unsigned SOCK_BIT_LINE_MIN = cz_sock_pkg::SOCK_BIT_MIN - OFFSET_W;
 
   // Configuration copies
   logic [MAX_NODES-1:0][NODE_W-1:0] remap_r;
@@ -52,6 +70,10 @@ module cz_cfg_rx #(
   cz_tile_links_t links_r;
   logic inject_r;
   cz_cause_t irq_en_r;
+  logic two_sockets_r;
+  logic [NODE_W-1:0] sock_bit_r;
+  cz_line_t sock_mask_r;
+  cz_line_t sock_mask_nxt;
 
   // Error log
   logic rec_valid_r;
@@ -110,14 +132,27 @@ module cz_cfg_rx #(
   assign err_count_sum = (cmd_clear_err ? '0 : {1'b0, err_count_r}) + (ERR_COUNT_W + 1)'(err_new);
   assign err_count_nxt = err_count_sum[ERR_COUNT_W] ? COUNT_MAX : err_count_sum[ERR_COUNT_W-1:0];
 
+  // Home socket's address bit as a one-hot line mask, zero with one socket
+  always_comb begin
+    sock_mask_nxt = '0;
+    for (int unsigned b = SOCK_BIT_LINE_MIN; b < LINE_W; b++) begin
+      if (32'(i_cfg.data[CFG_SOCK_BIT_LSB+:NODE_W]) == b + OFFSET_W) begin
+        sock_mask_nxt[b] = i_cfg.data[CFG_TWO_SOCKETS_BIT];
+      end
+    end
+  end
+
   // Tables and controls
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      remap_r  <= REMAP_RESET;
-      live_r   <= REAL_MASK;
-      links_r  <= '{alive: 1'b1, default: '0};
+      remap_r <= REMAP_RESET;
+      live_r <= REAL_MASK;
+      links_r <= '{alive: 1'b1, default: '0};
       inject_r <= 1'b0;
       irq_en_r <= '0;
+      two_sockets_r <= 1'b0;
+      sock_bit_r <= NODE_W'(cz_sock_pkg::SOCK_BIT_RESET);
+      sock_mask_r <= '0;
     end else if (i_cfg.valid) begin
       unique case (i_cfg.kind)
         CFG_REMAP: remap_r[i_cfg.index] <= i_cfg.data[NODE_W-1:0];
@@ -125,6 +160,9 @@ module cz_cfg_rx #(
         CFG_TILE: begin
           if (i_cfg.index == i_node) begin
             links_r <= i_cfg.data[LINK_REC_W-1:0];
+            two_sockets_r <= i_cfg.data[CFG_TWO_SOCKETS_BIT];
+            sock_bit_r <= i_cfg.data[CFG_SOCK_BIT_LSB+:NODE_W];
+            sock_mask_r <= sock_mask_nxt;
           end
         end
         CFG_CTRL: begin
@@ -142,6 +180,73 @@ module cz_cfg_rx #(
   assign o_live = live_r;
   assign o_links = links_r;
   assign o_inject_en = inject_r;
+  assign o_two_sockets = two_sockets_r;
+  assign o_sock_bit = sock_bit_r;
+  assign o_sock_mask = sock_mask_r;
+
+  // Bridge controls and the remap check of node K-1
+  if (SOCK) begin : g_sock
+    logic cmd_link;
+    logic link_en_r;
+    logic link_clear_r;
+    logic remap_hit;
+    logic hits_r;
+    logic cfg_err_r;
+    logic cfg_err_valid_r;
+    cz_err_rec_t cfg_err_rec_r;
+
+    assign cmd_link  = cmd_ctrl && i_cfg.index == CTRL_LINK;
+    assign remap_hit = i_cfg.valid && i_cfg.kind == CFG_REMAP && i_cfg.data[NODE_W-1:0] == i_node;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        link_en_r <= 1'b0;
+        link_clear_r <= 1'b0;
+        hits_r <= 1'b0;
+        cfg_err_r <= 1'b0;
+        cfg_err_valid_r <= 1'b0;
+      end else begin
+        link_clear_r <= cmd_link && i_cfg.data[CTRL_LINK_CLEAR_BIT];
+        if (cmd_link) begin
+          link_en_r <= i_cfg.data[CTRL_LINK_ENABLE_BIT];
+        end
+
+        // The flag covers the whole table of a commit, so it is decided
+        // when the live mask that ends the table arrives
+        if (i_cfg.valid && i_cfg.kind == CFG_REMAP && i_cfg.index == '0) begin
+          hits_r <= remap_hit;
+        end else if (remap_hit) begin
+          hits_r <= 1'b1;
+        end
+        if (i_cfg.valid && i_cfg.kind == CFG_LIVE) begin
+          cfg_err_r <= hits_r && two_sockets_r;
+        end
+
+        cfg_err_valid_r <= remap_hit && two_sockets_r;
+      end
+    end
+
+    // One ERR_CONFIG per offending entry, with its index as the line
+    always_ff @(posedge i_clk) begin
+      if (remap_hit) begin
+        cfg_err_rec_r.code <= ERR_CONFIG;
+        cfg_err_rec_r.msg  <= cz_msg_e'('0);
+        cfg_err_rec_r.line <= LINE_W'(i_cfg.index);
+      end
+    end
+
+    assign o_link_enable = link_en_r;
+    assign o_link_err_clear = link_clear_r;
+    assign o_sock_cfg_err = cfg_err_r;
+    assign o_cfg_err_valid = cfg_err_valid_r;
+    assign o_cfg_err = cfg_err_rec_r;
+  end else begin : g_no_sock
+    assign o_link_enable = 1'b0;
+    assign o_link_err_clear = 1'b0;
+    assign o_sock_cfg_err = 1'b0;
+    assign o_cfg_err_valid = 1'b0;
+    assign o_cfg_err = '0;
+  end
 
   // Every tile decodes the same bus word, so all waves start in one cycle
   assign o_wave_start = cmd_set && i_cfg.data[CTRL_WAVE_BIT];
@@ -198,6 +303,8 @@ module cz_cfg_rx #(
       RB_SBE_COUNT: rb_word = 32'(sbe_count_r);
       RB_UNREACH_LO: rb_word = i_unreach[31:0];
       RB_UNREACH_HI: rb_word = i_unreach[63:32];
+      RB_LINK_STATUS: rb_word = SOCK ? i_link_status : '0;
+      RB_LINK_ERR: rb_word = SOCK ? i_link_err : '0;
       default: rb_word = '0;
     endcase
   end
@@ -217,11 +324,14 @@ module cz_cfg_rx #(
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_code
     a_err_code :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_err_valid[s] |-> i_err[s].code != ERR_NONE && i_err[s].code <= ERR_DMA);
+        i_err_valid[s] |-> i_err[s].code != ERR_NONE && i_err[s].code <= ERR_CONFIG);
   end
   a_ctrl_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_ctrl |-> i_cfg.index <= CTRL_CLEAR_ERR);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_ctrl |-> i_cfg.index <= CTRL_LINK);
+  a_sock_mask_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      sock_mask_r
+  ) && (sock_mask_r != '0) == two_sockets_r);
   a_live_real :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cfg.valid && i_cfg.kind == CFG_LIVE |-> (i_cfg.data & ~REAL_MASK) == '0);

@@ -9,6 +9,9 @@ module cz_csr #(
     input logic i_clk,
     input logic i_rst_n,
 
+    // Socket number strap
+    input logic i_socket,
+
     // APB3
     input  logic        i_apb_psel,
     input  logic        i_apb_penable,
@@ -72,6 +75,10 @@ module cz_csr #(
   localparam logic [WORD_ADDR_W-1:0] A_UNREACH_PEND_HI = 10'h01B;
   localparam logic [WORD_ADDR_W-1:0] A_ERR_LOST_LO = 10'h01E;
   localparam logic [WORD_ADDR_W-1:0] A_ERR_LOST_HI = 10'h01F;
+  localparam logic [WORD_ADDR_W-1:0] A_SOCKET = 10'h020;
+  localparam logic [WORD_ADDR_W-1:0] A_LINK_CTRL = 10'h021;
+  localparam logic [WORD_ADDR_W-1:0] A_LINK_STATUS = 10'h022;
+  localparam logic [WORD_ADDR_W-1:0] A_LINK_ERR = 10'h023;
   localparam logic [3:0] A_REMAP_PAGE = 4'h1;
 
   // Identification
@@ -93,12 +100,25 @@ module cz_csr #(
 `else
   localparam logic HAS_IOP = 1'b1;
 `endif
+`ifdef CZ_NO_SOCK
+  localparam logic HAS_SOCK = 1'b0;
+`else
+  localparam logic HAS_SOCK = 1'b1;
+`endif
   // The wave comes with fault-tolerant routing
   localparam logic HAS_WAVE = HAS_FT;
   localparam logic [31:0] ID_VALUE = {ID_PART, ID_MAJOR, ID_MINOR};
   localparam logic [31:0] CONFIG_VALUE = {
-    12'd0, HAS_WAVE, HAS_IOP, HAS_AMO, HAS_FT, 1'b0, 7'(K * K), 4'd0, 4'(K)
+    11'd0, HAS_SOCK, HAS_WAVE, HAS_IOP, HAS_AMO, HAS_FT, 1'b0, 7'(K * K), 4'd0, 4'(K)
   };
+
+  // SOCKET fields and the bridge's node
+  localparam int unsigned SOCKETS_W = 2;
+  localparam logic [SOCKETS_W-1:0] SOCKETS_RESET = 2'd1;
+  localparam logic [SOCKETS_W-1:0] SOCKETS_MAX = HAS_SOCK ? 2'd2 : 2'd1;
+  localparam int unsigned SOCK_BIT_LSB = 8;
+  localparam int unsigned SOCKET_ID_BIT = 16;
+  localparam logic [NODE_W-1:0] SOCK_NODE = NODE_W'(K - 1);
 
   // Commit sequence
   typedef enum logic [2:0] {
@@ -124,6 +144,11 @@ module cz_csr #(
   logic committed_r;
   logic inject_r;
   logic wave_req_r;
+  logic [SOCKETS_W-1:0] sockets_r;
+  logic [NODE_W-1:0] sock_bit_r;
+  logic link_en_r;
+  logic sock_cfg_err_r;
+  logic remap_hits_sock_r;
 
   // APB
   logic [WORD_ADDR_W-1:0] word_addr;
@@ -134,6 +159,11 @@ module cz_csr #(
   logic addr_defined;
   logic addr_tile;
   logic addr_remap;
+  logic addr_link_rb;
+  logic wr_reject;
+  logic socket_bad;
+  logic [SOCKETS_W-1:0] socket_wr_count;
+  logic [NODE_W-1:0] socket_wr_bit;
   logic [NODE_W-1:0] remap_index;
   logic [31:0] local_rdata;
   logic [31:0] prdata_r;
@@ -177,10 +207,11 @@ module cz_csr #(
   cz_tile_links_t [MAX_NODES-1:0] link_rec;
 
   // Address decode
-  assign word_addr   = i_apb_paddr[11:2];
-  assign addr_tile   = word_addr >= A_TILE_FIRST && word_addr <= A_TILE_LAST;
-  assign addr_remap  = word_addr[WORD_ADDR_W-1:NODE_W] == A_REMAP_PAGE;
+  assign word_addr = i_apb_paddr[11:2];
+  assign addr_tile = word_addr >= A_TILE_FIRST && word_addr <= A_TILE_LAST;
+  assign addr_remap = word_addr[WORD_ADDR_W-1:NODE_W] == A_REMAP_PAGE;
   assign remap_index = word_addr[NODE_W-1:0];
+  assign addr_link_rb = word_addr == A_LINK_STATUS || word_addr == A_LINK_ERR;
 
   always_comb begin
     addr_defined = 1'b0;
@@ -189,7 +220,7 @@ module cz_csr #(
         A_ID, A_CONFIG, A_CONTROL, A_STATUS, A_IRQ_ENABLE, A_IRQ_STATUS, A_ERR_CLEAR, A_RB_NODE,
             A_ALIVE_LO, A_ALIVE_HI, A_LIVE_LO, A_LIVE_HI, A_FAULT_H_LO, A_FAULT_H_HI, A_FAULT_V_LO,
             A_FAULT_V_HI, A_ERR_PEND_LO, A_ERR_PEND_HI, A_UNREACH_PEND_LO, A_UNREACH_PEND_HI,
-            A_ERR_LOST_LO, A_ERR_LOST_HI:
+            A_ERR_LOST_LO, A_ERR_LOST_HI, A_SOCKET, A_LINK_CTRL, A_LINK_STATUS, A_LINK_ERR:
         addr_defined = 1'b1;
         default: addr_defined = addr_tile || addr_remap;
       endcase
@@ -203,10 +234,27 @@ module cz_csr #(
   assign access = i_apb_psel && i_apb_penable;
   assign start = access && !pready_r && rb_pipe_r == '0 && !(i_apb_pwrite && seq_busy);
   assign rd_start = start && !i_apb_pwrite;
-  assign wr_start = start && i_apb_pwrite && addr_defined;
-  assign rb_start = rd_start && addr_defined && (addr_tile || word_addr == A_IRQ_STATUS);
-  assign rb_code = word_addr == A_IRQ_STATUS ? RB_CAUSE_ALL :
-      cz_rb_reg_e'(word_addr[3:0] - A_TILE_FIRST[3:0]);
+  assign wr_start = start && i_apb_pwrite && addr_defined && !wr_reject;
+  assign rb_start = rd_start && addr_defined &&
+      (addr_tile || word_addr == A_IRQ_STATUS || addr_link_rb);
+
+  always_comb begin
+    unique case (word_addr)
+      A_IRQ_STATUS: rb_code = RB_CAUSE_ALL;
+      A_LINK_STATUS: rb_code = RB_LINK_STATUS;
+      A_LINK_ERR: rb_code = RB_LINK_ERR;
+      default: rb_code = cz_rb_reg_e'(word_addr[3:0] - A_TILE_FIRST[3:0]);
+    endcase
+  end
+
+  // SOCKET write check
+  // A bad write completes with PSLVERR and changes nothing.
+  assign socket_wr_count = i_apb_pwdata[SOCKETS_W-1:0];
+  assign socket_wr_bit = i_apb_pwdata[SOCK_BIT_LSB+:NODE_W];
+  assign socket_bad = socket_wr_count == '0 || socket_wr_count > SOCKETS_MAX
+      || socket_wr_bit < NODE_W'(cz_sock_pkg::SOCK_BIT_MIN)
+      || socket_wr_bit > NODE_W'(cz_sock_pkg::SOCK_BIT_MAX) || link_en_r;
+  assign wr_reject = word_addr == A_SOCKET && socket_bad;
   assign seq_start = wr_start && word_addr == A_CONTROL && i_apb_pwdata[0];
 
   // Local read data
@@ -217,9 +265,23 @@ module cz_csr #(
       A_CONFIG: local_rdata = CONFIG_VALUE;
       A_STATUS: begin
         local_rdata = {
-          26'd0, err_lost_any_r, unreach_any_r, irq_r, wave_done_r, seq_busy, committed_r
+          25'd0,
+          sock_cfg_err_r,
+          err_lost_any_r,
+          unreach_any_r,
+          irq_r,
+          wave_done_r,
+          seq_busy,
+          committed_r
         };
       end
+      A_SOCKET: begin
+        local_rdata = '0;
+        local_rdata[SOCKETS_W-1:0] = sockets_r;
+        local_rdata[SOCK_BIT_LSB+:NODE_W] = sock_bit_r;
+        local_rdata[SOCKET_ID_BIT] = i_socket;
+      end
+      A_LINK_CTRL: local_rdata = 32'(link_en_r);
       A_IRQ_ENABLE: local_rdata = 32'(irq_en_r);
       A_RB_NODE: local_rdata = 32'(rb_sel_r);
       A_ALIVE_LO: local_rdata = alive_r[31:0];
@@ -255,7 +317,7 @@ module cz_csr #(
       pslverr_r <= 1'b0;
       if (start && !rb_start) begin
         pready_r  <= 1'b1;
-        pslverr_r <= !addr_defined;
+        pslverr_r <= !addr_defined || (i_apb_pwrite && wr_reject);
         prdata_r  <= (rd_start && addr_defined) ? local_rdata : '0;
       end else if (rb_pipe_r[RB_STAGES-1]) begin
         pready_r <= 1'b1;
@@ -279,8 +341,16 @@ module cz_csr #(
       remap_r <= REMAP_RESET;
       irq_en_r <= '0;
       rb_sel_r <= '0;
+      sockets_r <= SOCKETS_RESET;
+      sock_bit_r <= NODE_W'(cz_sock_pkg::SOCK_BIT_RESET);
+      link_en_r <= 1'b0;
     end else if (wr_start) begin
       unique case (word_addr)
+        A_SOCKET: begin
+          sockets_r  <= socket_wr_count;
+          sock_bit_r <= socket_wr_bit;
+        end
+        A_LINK_CTRL: link_en_r <= i_apb_pwdata[0];
         A_IRQ_ENABLE: irq_en_r <= i_apb_pwdata[NUM_CAUSES-1:0];
         A_RB_NODE: rb_sel_r <= i_apb_pwdata[NODE_W-1:0];
         A_ALIVE_LO: alive_r[31:0] <= i_apb_pwdata & REAL_MASK[31:0];
@@ -311,7 +381,7 @@ module cz_csr #(
       rb_valid_r <= rb_start;
       rb_pipe_r  <= {rb_pipe_r[RB_STAGES-2:0], rb_start};
       if (rb_start) begin
-        rb_node_r <= rb_sel_r;
+        rb_node_r <= addr_link_rb ? SOCK_NODE : rb_sel_r;
         rb_reg_r  <= rb_code;
       end
     end
@@ -458,6 +528,8 @@ module cz_csr #(
       wave_req_r <= 1'b0;
       committed_r <= 1'b0;
       inject_r <= 1'b0;
+      remap_hits_sock_r <= 1'b0;
+      sock_cfg_err_r <= 1'b0;
     end else begin
       seq_state_r <= seq_state_nxt;
       if (seq_start) begin
@@ -466,8 +538,9 @@ module cz_csr #(
 
       if (seq_state_r == SEQ_HOLD) begin
         inject_r <= 1'b0;
-        seq_x_r  <= '0;
-        seq_y_r  <= '0;
+        seq_x_r <= '0;
+        seq_y_r <= '0;
+        remap_hits_sock_r <= 1'b0;
       end
 
       if (seq_state_r == SEQ_TILE) begin
@@ -482,11 +555,16 @@ module cz_csr #(
 
       if (seq_state_r == SEQ_REMAP) begin
         seq_index_r <= seq_index_r + 1'b1;
+        if (remap_r[seq_index_r] == SOCK_NODE) begin
+          remap_hits_sock_r <= 1'b1;
+        end
       end
 
+      // Same check as the configuration receiver of node K-1 makes
       if (seq_state_r == SEQ_RELEASE) begin
         inject_r <= 1'b1;
         committed_r <= 1'b1;
+        sock_cfg_err_r <= remap_hits_sock_r && sockets_r == 2'd2;
       end
     end
   end
@@ -508,6 +586,8 @@ module cz_csr #(
         cfg_nxt.kind = CFG_TILE;
         cfg_nxt.index = {seq_y_r, seq_x_r};
         cfg_nxt.data[LINK_REC_W-1:0] = link_rec[{seq_y_r, seq_x_r}];
+        cfg_nxt.data[CFG_TWO_SOCKETS_BIT] = sockets_r == 2'd2;
+        cfg_nxt.data[CFG_SOCK_BIT_LSB+:NODE_W] = sock_bit_r;
       end
       SEQ_REMAP: begin
         cfg_nxt.valid = 1'b1;
@@ -543,6 +623,19 @@ module cz_csr #(
               cfg_nxt.index = CTRL_CLEAR_ERR;
               cfg_nxt.data[NODE_W-1:0] = i_apb_pwdata[NODE_W-1:0];
               cfg_nxt.data[CTRL_CLEAR_ALL_BIT] = i_apb_pwdata[8];
+            end
+            A_LINK_CTRL: begin
+              cfg_nxt.valid = 1'b1;
+              cfg_nxt.kind = CFG_CTRL;
+              cfg_nxt.index = CTRL_LINK;
+              cfg_nxt.data[CTRL_LINK_ENABLE_BIT] = i_apb_pwdata[0];
+            end
+            A_LINK_ERR: begin
+              cfg_nxt.valid = 1'b1;
+              cfg_nxt.kind = CFG_CTRL;
+              cfg_nxt.index = CTRL_LINK;
+              cfg_nxt.data[CTRL_LINK_ENABLE_BIT] = link_en_r;
+              cfg_nxt.data[CTRL_LINK_CLEAR_BIT] = 1'b1;
             end
             default: ;
           endcase
@@ -590,6 +683,15 @@ module cz_csr #(
   a_seq_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       seq_start |=> seq_busy [* (K * K + 67)] ##1 !seq_busy);
+  a_socket_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sockets_r != '0 && sockets_r <= SOCKETS_MAX
+      && sock_bit_r >= NODE_W'(cz_sock_pkg::SOCK_BIT_MIN)
+      && sock_bit_r <= NODE_W'(cz_sock_pkg::SOCK_BIT_MAX));
+  a_socket_held_while_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_en_r |=> $stable(
+      {sockets_r, sock_bit_r}
+  ));
   a_cfg_masks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((alive_r | live_r) & ~REAL_MASK) == '0 && (fault_h_r & ~EAST_MASK) == '0 &&

@@ -7,6 +7,7 @@ package cz_csr_pkg;
   localparam logic [5:0] CTRL_SET = 6'd0;
   localparam logic [5:0] CTRL_CLEAR_CAUSE = 6'd1;
   localparam logic [5:0] CTRL_CLEAR_ERR = 6'd2;
+  localparam logic [5:0] CTRL_LINK = 6'd3;
 
   // CTRL_SET data fields
   localparam int unsigned CTRL_INJECT_BIT = 0;
@@ -16,8 +17,17 @@ package cz_csr_pkg;
   // CTRL_CLEAR_ERR data fields, beside the node in data[5:0]
   localparam int unsigned CTRL_CLEAR_ALL_BIT = 6;
 
+  // CTRL_LINK data fields, taken by node K-1 only
+  localparam int unsigned CTRL_LINK_ENABLE_BIT = 0;
+  localparam int unsigned CTRL_LINK_CLEAR_BIT = 1;
+
+  // Socket settings ride on every CFG_TILE message, above the link record,
+  // so that they reach each tile ahead of the remap table
+  localparam int unsigned CFG_TWO_SOCKETS_BIT = 32;
+  localparam int unsigned CFG_SOCK_BIT_LSB = 33;
+
   // Error causes, bit c for error code c+1
-  localparam int unsigned NUM_CAUSES = 6;
+  localparam int unsigned NUM_CAUSES = 9;
 
   typedef logic [NUM_CAUSES-1:0] cz_cause_t;
 
@@ -32,7 +42,9 @@ package cz_csr_pkg;
     RB_SBE_COUNT   = 4'd4,
     RB_UNREACH_LO  = 4'd5,
     RB_UNREACH_HI  = 4'd6,
-    RB_CAUSE_ALL   = 4'd8
+    RB_CAUSE_ALL   = 4'd8,
+    RB_LINK_STATUS = 4'd9,
+    RB_LINK_ERR    = 4'd10
   } cz_rb_reg_e;
 
   localparam int unsigned ERR_COUNT_W = 16;
@@ -41,7 +53,7 @@ package cz_csr_pkg;
   function automatic cz_cause_t cz_cause_of(input cz_err_e code);
     cz_cause_t cause;
     cause = '0;
-    if (code != ERR_NONE && code <= ERR_DMA) begin
+    if (code != ERR_NONE && code <= ERR_CONFIG) begin
       cause[code-1] = 1'b1;
     end
     return cause;
