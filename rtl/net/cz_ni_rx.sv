@@ -9,7 +9,8 @@ module cz_ni_rx
 #(
     parameter int unsigned NUM_VC    = 2,
     parameter int unsigned CONSUMERS = 1,
-    parameter bit          RESPONSE  = 1'b0
+    parameter bit          RESPONSE  = 1'b0,
+    parameter bit          SOCK      = 1'b0
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -80,7 +81,15 @@ module cz_ni_rx
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign head_hdr = cz_hdr_t'(buf_flit[v].payload);
-      assign buf_consumer[v] = cz_ni_rsp_consumer(VC_W'(v), head_hdr.msg, head_hdr.dunit);
+      assign buf_consumer[v] = cz_ni_rsp_consumer(SOCK, VC_W'(v), head_hdr.msg, head_hdr.dunit);
+    end else if (SOCK) begin : g_req_decode
+      // Only the unit field steers the head.
+      /* verilator lint_off UNUSEDSIGNAL */
+      cz_hdr_t head_hdr;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign head_hdr = cz_hdr_t'(buf_flit[v].payload);
+      assign buf_consumer[v] = cz_ni_req_consumer(SOCK, head_hdr.dunit);
     end else begin : g_req_decode
       assign buf_consumer[v] = CONSUMER_W'(CONSUMER_HOME_Q);
     end
@@ -236,6 +245,9 @@ module cz_ni_rx
           link_hdr.msg
       ) == CLASS_Q);
     end
+    a_consumer_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        buf_valid[v] && buf_flit[v].head |-> 32'(buf_consumer[v]) < CONSUMERS);
   end
 
   a_link_vc_range :
