@@ -1,3 +1,4 @@
 rtl/common/cz_pkg.sv
+rtl/sock/cz_sock_pkg.sv
 rtl/top/cz_csr_pkg.sv
 rtl/top/cz_csr.sv

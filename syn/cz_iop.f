@@ -1,4 +1,5 @@
 rtl/common/cz_pkg.sv
+rtl/sock/cz_sock_pkg.sv
 rtl/common/cz_fifo.sv
 rtl/common/cz_rr_arb.sv
 rtl/io/cz_iop_pkg.sv

@@ -1,5 +1,6 @@
 +incdir+dv/agent
 rtl/common/cz_pkg.sv
+rtl/sock/cz_sock_pkg.sv
 rtl/coh/cz_agent_pkg.sv
 dv/agent/tb_agent_pkg.sv
 rtl/common/cz_rr_arb.sv

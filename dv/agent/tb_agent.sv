@@ -38,6 +38,13 @@ module tb_agent;
 
   // DUT ports
   logic [MAX_NODES-1:0][5:0] remap;
+
+  // Socket settings; the mask is what a tile's configuration receiver
+  // decodes from SOCK_BIT
+  bit two_sockets;
+  int unsigned sock_bit;
+  logic socket;
+  cz_line_t sock_mask;
   logic l2_req_valid;
   logic l2_req_ready;
   cz_l2_req_t l2_req;
@@ -70,6 +77,9 @@ module tb_agent;
       .i_rst_n         (rst_n),
       .i_node          (DUT_NODE),
       .i_remap         (remap),
+      .i_sock_mask     (sock_mask),
+      .i_socket        (socket),
+      .i_sock_node     (SOCK_HOME_NODE),
       .i_l2_req_valid  (l2_req_valid),
       .o_l2_req_ready  (l2_req_ready),
       .i_l2_req        (l2_req),
@@ -108,6 +118,11 @@ module tb_agent;
     for (int i = 0; i < MAX_NODES; i++) begin
       remap[i] = 6'((i * 37 + 11) % MAX_NODES);
     end
+    two_sockets = $value$plusargs("SOCK_BIT=%d", sock_bit);
+    if (!two_sockets) sock_bit = 47;
+    if (!$value$plusargs("SOCKET=%d", socket)) socket = 1'b0;
+    sock_mask = '0;
+    if (two_sockets) sock_mask[sock_bit-6] = 1'b1;
   end
 
   initial begin

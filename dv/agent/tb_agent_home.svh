@@ -75,8 +75,21 @@ logic [AGENT_ERR_SOURCES-1:0] err_meet;
 longint unsigned err_reports;
 longint unsigned err_reports_expected;
 
+// With two sockets a line whose address bit SOCK_BIT differs from our
+// socket is homed in the other socket, and the proxy home serves it here
+function automatic bit remote_of(input int unsigned idx);
+  logic [PADDR_W-1:0] addr;
+  addr = {line_of(idx), 6'd0};
+  return two_sockets && addr[sock_bit] != socket;
+endfunction
+
 function automatic cz_node_t home_of(input int unsigned idx);
+  if (remote_of(idx)) return SOCK_HOME_NODE;
   return cz_node_t'(remap[cz_fold6(line_of(idx))]);
+endfunction
+
+function automatic cz_unit_e home_unit_of(input int unsigned idx);
+  return remote_of(idx) ? UNIT_SOCK_HOME : UNIT_HOME;
 endfunction
 
 function automatic int unsigned net_delay();
@@ -205,7 +218,7 @@ task automatic start_other(input int unsigned idx, input tx_e kind);
         hdr.msg = MSG_FWDGETS;
         send_fwd(idx, hdr, PROBE_SHARE);
         expect_msg(idx, MSG_DATA, other, UNIT_AGENT, hdr, GRANT_S);
-        expect_msg(idx, MSG_COPYBACK, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+        expect_msg(idx, MSG_COPYBACK, home_of(idx), home_unit_of(idx), hdr, GRANT_S);
         h_dut_shr[idx] = 1'b1;
         h_coarse[idx] = 1'b0;
         h_others[idx] = 1;
@@ -247,10 +260,10 @@ task automatic start_other(input int unsigned idx, input tx_e kind);
       if (h_own[idx] == OWN_DUT) begin
         hdr.owner = 1'b1;
         send_fwd(idx, hdr, PROBE_INV);
-        expect_msg(idx, MSG_RECALLDATA, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+        expect_msg(idx, MSG_RECALLDATA, home_of(idx), home_unit_of(idx), hdr, GRANT_S);
       end else if (h_own[idx] == OWN_NONE && (h_dut_shr[idx] || h_coarse[idx] || chance(20))) begin
         send_fwd(idx, hdr, PROBE_INV);
-        expect_msg(idx, MSG_RECALLACK, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+        expect_msg(idx, MSG_RECALLACK, home_of(idx), home_unit_of(idx), hdr, GRANT_S);
       end
       h_own[idx] = OWN_NONE;
       h_dut_shr[idx] = 1'b0;
@@ -332,10 +345,10 @@ task automatic home_take_amo(input int unsigned idx, input pkt_t pkt);
   if (h_own[idx] == OWN_DUT) begin
     hdr.owner = 1'b1;
     send_fwd(idx, hdr, PROBE_INV);
-    expect_msg(idx, MSG_RECALLDATA, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+    expect_msg(idx, MSG_RECALLDATA, home_of(idx), home_unit_of(idx), hdr, GRANT_S);
   end else if (h_dut_shr[idx] || h_coarse[idx] || chance(20)) begin
     send_fwd(idx, hdr, PROBE_INV);
-    expect_msg(idx, MSG_RECALLACK, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+    expect_msg(idx, MSG_RECALLACK, home_of(idx), home_unit_of(idx), hdr, GRANT_S);
   end
   h_own[idx] = OWN_NONE;
   h_dut_shr[idx] = 1'b0;
@@ -524,8 +537,12 @@ task automatic net_on_q(input cz_hdr_t hdr, input line_bits_t data);
     fail($sformatf("class Q message %0d for unknown line %h", hdr.msg, hdr.line));
     return;
   end
-  if (hdr.dst != home_of(idx) || hdr.dunit != UNIT_HOME) begin
+  if (hdr.dst != home_of(idx) || hdr.dunit != home_unit_of(idx)) begin
     fail($sformatf("class Q message %0d for line %h not sent to its home", hdr.msg, hdr.line));
+  end
+  if (hdr.runit != UNIT_AGENT) begin
+    fail($sformatf("class Q message %0d for line %h with runit %0d", hdr.msg, hdr.line,
+                   hdr.runit));
   end
   unique case (hdr.msg)
     MSG_GETS, MSG_GETM, MSG_UPGRADE: begin
@@ -605,7 +622,7 @@ task automatic net_on_r(input cz_hdr_t hdr, input line_bits_t data);
     end else if (!l2_filled[idx]) begin
       fail($sformatf("Unblock for line %h before the L2 took the fill", hdr.line));
     end
-    if (hdr.dst != home_of(idx) || hdr.dunit != UNIT_HOME || hdr.trk != h_trk[idx]) begin
+    if (hdr.dst != home_of(idx) || hdr.dunit != home_unit_of(idx) || hdr.trk != h_trk[idx]) begin
       fail($sformatf("Unblock for line %h with dst %0d unit %0d trk %0d", hdr.line, hdr.dst,
                      hdr.dunit, hdr.trk));
     end

@@ -12,6 +12,7 @@ package tb_agent_pkg;
 
   // The tile under test and the tiles the network model plays
   localparam cz_node_t DUT_NODE = 6'd27;
+  localparam cz_node_t SOCK_HOME_NODE = 6'd7;
   localparam cz_node_t IOP_NODE = 6'd0;
   localparam int unsigned OTHER_TILES = 6;
 

@@ -98,6 +98,14 @@ module tb_iop;
   logic clk;
   logic rst_n;
   logic [MAX_NODES-1:0][5:0] remap;
+
+  // Socket settings; the mask is what a tile's configuration receiver
+  // decodes from SOCK_BIT
+  localparam cz_node_t SOCK_HOME_NODE = 6'd7;
+  bit two_sockets;
+  int unsigned sock_bit;
+  logic socket;
+  cz_line_t sock_mask;
   logic aw_valid;
   logic aw_ready;
   cz_axi_ax_t aw;
@@ -130,6 +138,9 @@ module tb_iop;
       .i_rst_n    (rst_n),
       .i_node     (NODE),
       .i_remap    (remap),
+      .i_sock_mask(sock_mask),
+      .i_socket   (socket),
+      .i_sock_node(SOCK_HOME_NODE),
       .i_aw_valid (aw_valid),
       .o_aw_ready (aw_ready),
       .i_aw       (aw),
@@ -277,6 +288,11 @@ module tb_iop;
     for (int i = 0; i < MAX_NODES; i++) begin
       remap[i] = 6'($urandom);
     end
+    two_sockets = $value$plusargs("SOCK_BIT=%d", sock_bit);
+    if (!two_sockets) sock_bit = 47;
+    if (!$value$plusargs("SOCKET=%d", socket)) socket = 1'b0;
+    sock_mask = '0;
+    if (two_sockets) sock_mask[sock_bit-6] = 1'b1;
     for (int i = 0; i < num_pages; i++) begin
       pages.push_back({$urandom, $urandom} & ~48'hfff);
     end

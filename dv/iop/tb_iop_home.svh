@@ -16,6 +16,7 @@ function automatic void check_zero_fields(input cz_hdr_t hdr, input string what)
   rest.dst = '0;
   rest.msg = cz_msg_e'('0);
   rest.dunit = cz_unit_e'('0);
+  rest.runit = cz_unit_e'('0);
   rest.txn = '0;
   rest.trk = '0;
   rest.line = '0;
@@ -24,8 +25,21 @@ function automatic void check_zero_fields(input cz_hdr_t hdr, input string what)
   if (rest != '0) error($sformatf("%s carries nonzero fields it does not use: %h", what, rest));
 endfunction
 
+// With two sockets a line whose address bit SOCK_BIT differs from our
+// socket is served by the proxy home
+function automatic bit remote_of(input cz_line_t line);
+  logic [PADDR_W-1:0] addr;
+  addr = {line, 6'd0};
+  return two_sockets && addr[sock_bit] != socket;
+endfunction
+
 function automatic cz_node_t home_of(input cz_line_t line);
+  if (remote_of(line)) return SOCK_HOME_NODE;
   return cz_node_t'(remap[ref_fold(line)]);
+endfunction
+
+function automatic cz_unit_e home_unit_of(input cz_line_t line);
+  return remote_of(line) ? UNIT_SOCK_HOME : UNIT_HOME;
 endfunction
 
 // The oldest unmatched write of an ID
@@ -170,7 +184,8 @@ function automatic void take_packet();
   cz_hdr_t hdr;
   hdr = cz_hdr_t'(tx_packet[0].payload);
   last_progress = cycle;
-  if (hdr.dunit != UNIT_HOME) error($sformatf("request with dunit %0d", hdr.dunit));
+  if (hdr.dunit != home_unit_of(hdr.line)) error($sformatf("request with dunit %0d", hdr.dunit));
+  if (hdr.runit != UNIT_IOP) error($sformatf("request with runit %0d", hdr.runit));
   if (hdr.req != NODE) error("request without the port's node in req");
   if (hdr.dst != home_of(hdr.line)) begin
     error($sformatf(
@@ -191,7 +206,7 @@ function automatic void check_unblock();
   hdr = cz_hdr_t'(txr_flit.payload);
   last_progress = cycle;
   if (!txr_flit.head || !txr_flit.tail) error("Unblock is not a single flit");
-  if (hdr.msg != MSG_UNBLOCK || hdr.dunit != UNIT_HOME) begin
+  if (hdr.msg != MSG_UNBLOCK || hdr.dunit != home_unit_of(hdr.line)) begin
     error($sformatf("response stream carries message %0d for unit %0d", hdr.msg, hdr.dunit));
     return;
   end

@@ -14,6 +14,11 @@ module cz_agent
     input  cz_node_t                                  i_node,
     // verilator lint_on UNUSEDSIGNAL
     input  logic         [        MAX_NODES-1:0][5:0] i_remap,
+    // Home socket's address bit as a line mask, our socket and the node of
+    // the proxy home, which serves every remote line
+    input  cz_line_t                                  i_sock_mask,
+    input  logic                                      i_socket,
+    input  cz_node_t                                  i_sock_node,
     // L2 port
     input  logic                                      i_l2_req_valid,
     output logic                                      o_l2_req_ready,
@@ -61,6 +66,8 @@ module cz_agent
   logic                                       req_pop;
   logic                                       req_is_put;
   cz_node_t                                   req_home;
+  logic                                       req_remote;
+  cz_unit_e                                   req_home_unit;
   logic        [$clog2(REQ_FIFO_DEPTH+1)-1:0] req_count;
   logic                                       alloc_valid;
   logic                                       alloc_ready;
@@ -155,7 +162,9 @@ module cz_agent
 
   assign o_l2_req_ready = req_fifo_ready && i_rst_n;
   assign req_is_put = req.op == L2_PUTE || req.op == L2_PUTM;
-  assign req_home = cz_node_t'(i_remap[cz_fold6(req.line)]);
+  assign req_remote = cz_sock_pkg::cz_sock_remote(req.line, i_sock_mask, i_socket);
+  assign req_home = req_remote ? i_sock_node : cz_node_t'(i_remap[cz_fold6(req.line)]);
+  assign req_home_unit = req_remote ? UNIT_SOCK_HOME : UNIT_HOME;
 
   // A miss for a line whose writeback is pending waits for the PutAck, any
   // request for a line whose tracker has not yet sent Unblock waits for it,
@@ -174,6 +183,7 @@ module cz_agent
       .o_amo_busy      (amo_busy),
       .i_alloc_req     (req),
       .i_alloc_home    (req_home),
+      .i_alloc_unit    (req_home_unit),
       .o_line_hit      (mshr_line_hit),
       .i_rsp_head_valid(rsp_head_valid && !rsp_head_is_ack),
       .i_rsp_head      (rsp_head),
@@ -211,6 +221,7 @@ module cz_agent
       .o_put_ready    (put_ready),
       .i_put          (req),
       .i_put_home     (req_home),
+      .i_put_unit     (req_home_unit),
       .i_req_line     (req.line),
       .o_req_hit      (wb_req_hit),
       .i_probe_line   (wb_probe_line),
@@ -314,7 +325,9 @@ module cz_agent
       .o_intake_err_valid(intake_err_valid),
       .o_intake_err      (intake_err),
       .o_reply_err_valid (reply_err_valid),
-      .o_reply_err       (reply_err)
+      .o_reply_err       (reply_err),
+      .i_sock_mask       (i_sock_mask),
+      .i_socket          (i_socket)
   );
 
   // Outgoing classes

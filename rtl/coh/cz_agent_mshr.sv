@@ -21,6 +21,7 @@ module cz_agent_mshr
     input  cz_l2_req_t                    i_alloc_req,
     // verilator lint_on UNUSEDSIGNAL
     input  cz_node_t                      i_alloc_home,
+    input  cz_unit_e                      i_alloc_unit,
     output logic                          o_line_hit,
     // Responses from the class R decoder, of which a tracker reads only the
     // fields home fills for it
@@ -99,6 +100,7 @@ module cz_agent_mshr
   mshr_op_e                      op_r          [AGENT_MSHRS];
   cz_line_t                      line_r        [AGENT_MSHRS];
   cz_node_t                      home_r        [AGENT_MSHRS];
+  cz_unit_e                      home_unit_r   [AGENT_MSHRS];
   cz_grant_e                     grant_r       [AGENT_MSHRS];
   logic        [AGENT_MSHRS-1:0] err_r;
   logic        [      TRK_W-1:0] trk_r         [AGENT_MSHRS];
@@ -326,10 +328,11 @@ module cz_agent_mshr
   // Tracker fields
   always_ff @(posedge i_clk) begin
     if (alloc) begin
-      op_r[free_id]   <= alloc_op;
+      op_r[free_id] <= alloc_op;
       line_r[free_id] <= i_alloc_req.line;
       home_r[free_id] <= i_alloc_home;
-      err_r[free_id]  <= AMO_LOCAL && alloc_op == OP_AMO;
+      home_unit_r[free_id] <= i_alloc_unit;
+      err_r[free_id] <= AMO_LOCAL && alloc_op == OP_AMO;
     end
     if (i_rsp_head_valid && (data_ok || grant_ok || amo_ok)) begin
       grant_r[rsp_id] <= i_rsp_head.grant;
@@ -397,7 +400,8 @@ module cz_agent_mshr
   always_comb begin
     q_hdr = '0;
     q_hdr.dst = home_r[q_head.id];
-    q_hdr.dunit = UNIT_HOME;
+    q_hdr.dunit = home_unit_r[q_head.id];
+    q_hdr.runit = UNIT_AGENT;
     q_hdr.txn = TXN_W'(q_head.id);
     q_hdr.line = line_r[q_head.id];
     unique case (op_r[q_head.id])
@@ -521,7 +525,7 @@ module cz_agent_mshr
     r_hdr = '0;
     r_hdr.dst = home_r[r_id];
     r_hdr.msg = MSG_UNBLOCK;
-    r_hdr.dunit = UNIT_HOME;
+    r_hdr.dunit = home_unit_r[r_id];
     r_hdr.txn = TXN_W'(r_id);
     r_hdr.trk = trk_r[r_id];
     r_hdr.line = line_r[r_id];

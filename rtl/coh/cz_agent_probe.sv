@@ -40,7 +40,11 @@ module cz_agent_probe
     output logic         o_intake_err_valid,
     output cz_err_rec_t  o_intake_err,
     output logic         o_reply_err_valid,
-    output cz_err_rec_t  o_reply_err
+    output cz_err_rec_t  o_reply_err,
+    // A forward for a remote line comes from the proxy home, which takes
+    // the answers meant for home
+    input  cz_line_t     i_sock_mask,
+    input  logic         i_socket
 );
 
   localparam int unsigned SLOTS = AGENT_PROBES;
@@ -91,6 +95,7 @@ module cz_agent_probe
   beat_t                        presp_beat_r;
   cz_payload_t                  copy_r             [BEATS_PER_LINE];
   fwd_t                         reply_fwd;
+  cz_unit_e                     home_unit;
   // Only the message, owner bit and line pick the data source
   // verilator lint_off UNUSEDSIGNAL
   fwd_t                         start_fwd;
@@ -285,6 +290,10 @@ module cz_agent_probe
   // FwdGetS is the only message with two replies: Data to the requester,
   // then CopyBack to home. A forward that finds no owned copy anywhere
   // still answers, with err set and zero data, so neither side hangs.
+  assign home_unit = cz_sock_pkg::cz_sock_remote(
+      reply_fwd.line, i_sock_mask, i_socket
+  ) ? UNIT_SOCK_HOME : UNIT_HOME;
+
   always_comb begin
     hdr      = '0;
     hdr.dst  = reply_fwd.home;
@@ -302,7 +311,7 @@ module cz_agent_probe
         if (second_r) begin
           hdr.dst   = reply_fwd.home;
           hdr.msg   = MSG_COPYBACK;
-          hdr.dunit = UNIT_HOME;
+          hdr.dunit = home_unit;
           hdr.grant = GRANT_S;
           hdr.err   = 1'b0;
           hdr.dirty = has_data && dirty_r;
@@ -314,7 +323,7 @@ module cz_agent_probe
         hdr.dunit = UNIT_AGENT;
       end
       default: begin
-        hdr.dunit = UNIT_HOME;
+        hdr.dunit = home_unit;
         hdr.msg   = reply_fwd.owner && has_data ? MSG_RECALLDATA : MSG_RECALLACK;
         hdr.dirty = reply_fwd.owner && has_data && dirty_r;
       end

@@ -17,6 +17,7 @@ module cz_agent_wb
     input  cz_l2_req_t                 i_put,
     // verilator lint_on UNUSEDSIGNAL
     input  cz_node_t                   i_put_home,
+    input  cz_unit_e                   i_put_unit,
     // Line lookup for the request channel
     input  cz_line_t                   i_req_line,
     output logic                       o_req_hit,
@@ -48,6 +49,7 @@ module cz_agent_wb
   logic       [ AGENT_WBS-1:0] dirty_r;
   cz_line_t                    line_r          [AGENT_WBS];
   cz_node_t                    home_r          [AGENT_WBS];
+  cz_unit_e                    home_unit_r     [AGENT_WBS];
   line_data_t                  data_r          [AGENT_WBS];
 
   // Eviction intake
@@ -118,8 +120,9 @@ module cz_agent_wb
     if (in_take) begin
       data_r[in_id][in_beat_r] <= i_put.data;
       if (in_first) begin
-        line_r[in_id]  <= i_put.line;
-        home_r[in_id]  <= i_put_home;
+        line_r[in_id] <= i_put.line;
+        home_r[in_id] <= i_put_home;
+        home_unit_r[in_id] <= i_put_unit;
         dirty_r[in_id] <= i_put.op == L2_PUTM;
       end
     end
@@ -218,7 +221,8 @@ module cz_agent_wb
     out_hdr       = '0;
     out_hdr.dst   = home_r[out_id_r];
     out_hdr.msg   = dirty_r[out_id_r] ? MSG_PUTM : MSG_PUTE;
-    out_hdr.dunit = UNIT_HOME;
+    out_hdr.dunit = home_unit_r[out_id_r];
+    out_hdr.runit = UNIT_AGENT;
     out_hdr.txn   = TXN_WB_BASE + TXN_W'(out_id_r);
     out_hdr.line  = line_r[out_id_r];
     out_hdr.dirty = dirty_r[out_id_r];

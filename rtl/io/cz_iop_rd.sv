@@ -13,6 +13,9 @@ module cz_iop_rd
     input logic                          i_rst_n,
     input cz_node_t                      i_node,
     input logic     [MAX_NODES-1:0][5:0] i_remap,
+    input cz_line_t                      i_sock_mask,
+    input logic                          i_socket,
+    input cz_node_t                      i_sock_node,
 
     // Line runs from the splitter
     input  logic      i_desc_valid,
@@ -61,6 +64,8 @@ module cz_iop_rd
   entry_mask_t             dep_r           [IOP_READS];
   iop_desc_t               desc_r          [IOP_READS];
   cz_node_t                home_r          [IOP_READS];
+  cz_unit_e                home_unit_r     [IOP_READS];
+  logic                    alloc_remote;
   iop_idx_t                source_r        [IOP_READS];
   logic        [TRK_W-1:0] trk_r           [IOP_READS];
   cz_payload_t             data_r          [IOP_READS] [BEATS_PER_LINE];
@@ -191,10 +196,14 @@ module cz_iop_rd
     end
   end
 
+  // A remote line's home is the proxy home
+  assign alloc_remote = cz_sock_pkg::cz_sock_remote(i_desc.line, i_sock_mask, i_socket);
+
   always_ff @(posedge i_clk) begin
     if (alloc) begin
-      desc_r[alloc_idx]   <= i_desc;
-      home_r[alloc_idx]   <= cz_node_t'(i_remap[cz_fold6(i_desc.line)]);
+      desc_r[alloc_idx] <= i_desc;
+      home_r[alloc_idx] <= alloc_remote ? i_sock_node : cz_node_t'(i_remap[cz_fold6(i_desc.line)]);
+      home_unit_r[alloc_idx] <= alloc_remote ? UNIT_SOCK_HOME : UNIT_HOME;
       source_r[alloc_idx] <= i_desc.cont ? split_idx_r : alloc_idx;
     end
     if (alloc && i_desc.split) begin
@@ -244,7 +253,8 @@ module cz_iop_rd
       q_hdr_r <= '0;
       q_hdr_r.dst <= home_r[q_idx];
       q_hdr_r.msg <= MSG_READONCE;
-      q_hdr_r.dunit <= UNIT_HOME;
+      q_hdr_r.dunit <= home_unit_r[q_idx];
+      q_hdr_r.runit <= UNIT_IOP;
       q_hdr_r.txn <= TXN_READ_BASE | TXN_W'(q_idx);
       q_hdr_r.line <= desc_r[q_idx].line;
       q_hdr_r.req <= i_node;
@@ -285,7 +295,7 @@ module cz_iop_rd
       unblock_hdr <= '0;
       unblock_hdr.dst <= home_r[unblock_idx];
       unblock_hdr.msg <= MSG_UNBLOCK;
-      unblock_hdr.dunit <= UNIT_HOME;
+      unblock_hdr.dunit <= home_unit_r[unblock_idx];
       unblock_hdr.trk <= trk_r[unblock_idx];
       unblock_hdr.line <= desc_r[unblock_idx].line;
     end

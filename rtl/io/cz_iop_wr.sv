@@ -11,6 +11,9 @@ module cz_iop_wr
     input logic                          i_rst_n,
     input cz_node_t                      i_node,
     input logic     [MAX_NODES-1:0][5:0] i_remap,
+    input cz_line_t                      i_sock_mask,
+    input logic                          i_socket,
+    input cz_node_t                      i_sock_node,
 
     // Line runs from the splitter
     input  logic      i_desc_valid,
@@ -59,6 +62,8 @@ module cz_iop_wr
   entry_mask_t           dep_r        [IOP_WRITES];
   iop_desc_t             desc_r       [IOP_WRITES];
   cz_node_t              home_r       [IOP_WRITES];
+  cz_unit_e              home_unit_r  [IOP_WRITES];
+  logic                  alloc_remote;
   byte_mask_t            mask_r       [IOP_WRITES];
   logic        [    7:0] data_r       [IOP_WRITES] [LINE_BYTES];
   logic        [IDS-1:0] burst_err_r;
@@ -318,10 +323,14 @@ module cz_iop_wr
     end
   end
 
+  // A remote line's home is the proxy home
+  assign alloc_remote = cz_sock_pkg::cz_sock_remote(i_desc.line, i_sock_mask, i_socket);
+
   always_ff @(posedge i_clk) begin
     if (alloc) begin
       desc_r[alloc_idx] <= i_desc;
-      home_r[alloc_idx] <= cz_node_t'(i_remap[cz_fold6(i_desc.line)]);
+      home_r[alloc_idx] <= alloc_remote ? i_sock_node : cz_node_t'(i_remap[cz_fold6(i_desc.line)]);
+      home_unit_r[alloc_idx] <= alloc_remote ? UNIT_SOCK_HOME : UNIT_HOME;
     end
   end
 
@@ -366,7 +375,8 @@ module cz_iop_wr
       q_hdr_r <= '0;
       q_hdr_r.dst <= home_r[q_idx];
       q_hdr_r.msg <= q_full ? MSG_WRITELINE : MSG_WRITEPARTIAL;
-      q_hdr_r.dunit <= UNIT_HOME;
+      q_hdr_r.dunit <= home_unit_r[q_idx];
+      q_hdr_r.runit <= UNIT_IOP;
       q_hdr_r.txn <= TXN_WRITE_BASE | TXN_W'(q_idx);
       q_hdr_r.line <= desc_r[q_idx].line;
       q_hdr_r.req <= i_node;

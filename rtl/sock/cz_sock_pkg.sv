@@ -130,10 +130,23 @@ package cz_sock_pkg;
     LINKERR_MISMATCH = 3'd4
   } cz_link_err_e;
 
+  // Error sources of the bridge, in the tile's order after its own eight
+  localparam int unsigned SOCK_ERR_SOURCES = 3;
+  localparam int unsigned SOCK_ERR_HOME = 0;
+  localparam int unsigned SOCK_ERR_AGENT = 1;
+  localparam int unsigned SOCK_ERR_LINK = 2;
+
   // SOCK_BIT range and reset value
   localparam int unsigned SOCK_BIT_MIN = 15;
   localparam int unsigned SOCK_BIT_MAX = 47;
   localparam int unsigned SOCK_BIT_RESET = 47;
+
+  // A line is remote when its home socket bit, picked by the one-hot mask of
+  // the committed SOCK_BIT (zero with one socket), differs from our socket
+  function automatic logic cz_sock_remote(input cz_line_t line, input cz_line_t mask,
+                                          input logic socket);
+    return |((line ^{LINE_W{socket}}) & mask);
+  endfunction
 
   // Data flits after a link header
   function automatic logic [2:0] cz_sock_data_flits(
