@@ -25,11 +25,12 @@ lint() {
 }
 
 # Each kind of tile is one netlist whose node number is an input, so these
-# three tops lint every module below the fabric with the shipped parameters
+# four tops lint every module below the fabric with the shipped parameters
 rm -f "$out"/*.result
 lint tile_plain --top-module cz_tile -GK="$k" -GIS_BRIDGE=0 -GIS_IO=0 -f "$filelist" &
 lint tile_bridge --top-module cz_tile -GK="$k" -GIS_BRIDGE=1 -GIS_IO=0 -f "$filelist" &
 lint tile_io --top-module cz_tile -GK="$k" -GIS_BRIDGE=0 -GIS_IO=1 -f "$filelist" &
+lint tile_sock --top-module cz_tile -GK="$k" -GIS_BRIDGE=0 -GIS_IO=0 -GIS_SOCK=1 -f "$filelist" &
 
 # The fabric around a tile with the same ports and no logic. Linting the
 # whole mesh again would only repeat the tiles above and takes 6 GB.
@@ -72,7 +73,7 @@ else
 fi
 
 wait
-for name in tile_plain tile_bridge tile_io fabric; do
+for name in tile_plain tile_bridge tile_io tile_sock fabric; do
   if [ ! -e "$out/$name.result" ]; then
     echo "FAIL verilator $name: no result"
     status=1

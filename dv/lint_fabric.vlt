@@ -7,3 +7,5 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/stub/cz_tile.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/stub/cz_tile.sv"
+// The stub ties every output to zero, the link class enum included
+lint_off -rule ENUMVALUE -file "*/stub/cz_tile.sv"

@@ -62,5 +62,6 @@ rtl/io/cz_iop.sv
 rtl/top/cz_axi_decerr.sv
 rtl/top/cz_csr.sv
 rtl/top/cz_cfg_rx.sv
+rtl/sock/cz_sock.sv
 rtl/top/cz_tile.sv
 rtl/top/cz_fabric.sv

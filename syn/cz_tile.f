@@ -1,4 +1,5 @@
 rtl/common/cz_pkg.sv
+rtl/sock/cz_sock_pkg.sv
 rtl/net/cz_rtr_pkg.sv
 rtl/net/cz_ni_pkg.sv
 rtl/coh/cz_home_pkg.sv
@@ -58,4 +59,5 @@ rtl/io/cz_iop_wr.sv
 rtl/io/cz_iop_tx.sv
 rtl/io/cz_iop.sv
 rtl/top/cz_cfg_rx.sv
+rtl/sock/cz_sock.sv
 rtl/top/cz_tile.sv

@@ -20,6 +20,7 @@ class cz_tb_tests;
       "first_cycle": t_first_cycle();
       "dma": t_dma();
       "regs": t_regs();
+      "sock_regs": t_sock_regs();
       "latency": t_latency();
       "coarse": t_coarse();
       "dr1": t_dr1();
@@ -607,11 +608,13 @@ class cz_tb_tests;
     bit ft;
     bit amo;
     bit iop;
+    bit sock;
     env.wait_reset_done();
     real_nodes = env.node_mask(1'b0);
     ft = 1'b1;
     amo = 1'b1;
     iop = 1'b1;
+    sock = 1'b1;
 `ifdef CZ_NO_FT
     ft = 1'b0;
 `endif
@@ -621,8 +624,11 @@ class cz_tb_tests;
 `ifdef CZ_NO_IOP
     iop = 1'b0;
 `endif
+`ifdef CZ_NO_SOCK
+    sock = 1'b0;
+`endif
     config_value = 32'(env.k) | (32'(env.tiles) << 8) | (32'(ft) << 16) | (32'(amo) << 17) |
-        (32'(iop) << 18) | (32'(ft) << 19);
+        (32'(iop) << 18) | (32'(ft) << 19) | (32'(sock) << 20);
     env.apb.read_check(env.apb.REG_ID, 32'h435a_0100, '1, 1);
     env.apb.read_check(env.apb.REG_CONFIG, config_value, '1, 1);
     env.apb.read_check(env.apb.REG_STATUS, 32'h4, '1, 1);
@@ -668,6 +674,104 @@ class cz_tb_tests;
             ));
       end
     end
+    env.finish();
+  endtask
+
+  // Bridge registers at the top, with the link port tied off: reset values,
+  // refused SOCKET writes, LINK_STATUS and LINK_ERR from node K-1 with the
+  // link down, training alone with two sockets, and the remap check
+  task t_sock_regs();
+    localparam logic [11:0] REG_SOCKET = 12'h080;
+    localparam logic [11:0] REG_LINK_CTRL = 12'h084;
+    localparam logic [11:0] REG_LINK_STATUS = 12'h088;
+    localparam logic [11:0] REG_LINK_ERR = 12'h08c;
+    localparam logic [31:0] STATE_DOWN = 32'd0;
+    localparam logic [31:0] STATE_TRAINING = 32'd2;
+    localparam int unsigned SWEEP_CYCLES = 600;
+    int unsigned sock_node;
+    int unsigned index;
+    logic [31:0] info;
+    bit sock;
+    sock = 1'b1;
+`ifdef CZ_NO_SOCK
+    sock = 1'b0;
+`endif
+    sock_node = env.k - 1;
+    env.wait_reset_done();
+
+    // Reset values; the strap is 0 here
+    env.apb.read_check(REG_SOCKET, 32'h0000_2f01, '1, 1);
+    env.apb.read_check(REG_LINK_CTRL, 32'h0, '1, 1);
+    env.apb.read_check(REG_LINK_STATUS, STATE_DOWN, '1, 4);
+    env.apb.read_check(REG_LINK_ERR, 32'h0, '1, 4);
+
+    // Refused writes change nothing
+    env.apb.write(REG_SOCKET, 32'h0000_2f03, 1'b1, 1);
+    env.apb.write(REG_SOCKET, 32'h0000_0e01, 1'b1, 1);
+    env.apb.write(REG_SOCKET, 32'h0000_3001, 1'b1, 1);
+    if (!sock) env.apb.write(REG_SOCKET, 32'h0000_2802, 1'b1, 1);
+    env.apb.read_check(REG_SOCKET, 32'h0000_2f01, '1, 1);
+
+    // Enabled with one socket, the link stays down
+    env.configure();
+    env.apb.write(REG_LINK_CTRL, 32'h1);
+    env.wait_cycles(SWEEP_CYCLES);
+    env.apb.read_check(REG_LINK_STATUS, STATE_DOWN, '1, 4);
+    env.apb.write(REG_SOCKET, 32'h0000_2801, 1'b1, 1);
+    env.apb.write(REG_LINK_CTRL, 32'h0);
+    if (!sock) begin
+      env.apb.read_check(REG_LINK_STATUS, 32'h0, '1, 4);
+      env.finish();
+      return;
+    end
+
+    // Two sockets with a remap table that leaves node K-1 out: the end
+    // trains alone, holding no credits and seeing no mismatch
+    env.apb.write(REG_SOCKET, 32'h0000_2802);
+    env.apb.read_check(REG_SOCKET, 32'h0000_2802, '1, 1);
+    for (int i = 0; i < 64; i++) begin
+      if (rm.remap_tile[i] == sock_node) begin
+        env.apb.write(12'(env.apb.REG_REMAP + 4 * i), 32'(tile_node(env.k, 0)));
+      end
+    end
+    env.apb.commit(env.tiles);
+    env.apb.read_check(env.apb.REG_STATUS, 32'h1, 32'h43);
+    env.apb.write(REG_LINK_CTRL, 32'h1);
+    env.wait_cycles(SWEEP_CYCLES);
+    env.apb.read_check(REG_LINK_STATUS, STATE_TRAINING, '1, 4);
+    env.apb.read_check(REG_LINK_ERR, 32'h0, '1, 4);
+    env.apb.write(REG_SOCKET, 32'h0000_2f01, 1'b1, 1);
+    env.apb.write(REG_LINK_CTRL, 32'h0);
+    env.wait_cycles(64);
+    env.apb.read_check(REG_LINK_STATUS, STATE_DOWN, '1, 4);
+
+    // A remap entry that names node K-1 is a configuration error, logged at
+    // node K-1 with its index, and the link does not train
+    index = 5;
+    env.apb.write(12'(env.apb.REG_REMAP + 4 * index), 32'(sock_node));
+    env.apb.write(env.apb.REG_ERR_CLEAR, 32'h100);
+    env.apb.commit(env.tiles);
+    env.apb.read_check(env.apb.REG_STATUS, 32'h41, 32'h43);
+    env.apb.write(env.apb.REG_RB_NODE, 32'(sock_node));
+    info = 32'h1 | (32'(ERR_CONFIG) << 4) | (32'h1 << 16);
+    env.apb.read_check(env.apb.REG_ERR_INFO, info, '1, 4);
+    env.apb.read_check(env.apb.REG_ERR_LINE_LO, 32'(index), '1, 4);
+    env.apb.read_check(env.apb.REG_ERR_CAUSE, 32'h100, '1, 4);
+    env.apb.write(REG_LINK_CTRL, 32'h1);
+    env.wait_cycles(SWEEP_CYCLES);
+    env.apb.read_check(REG_LINK_STATUS, STATE_DOWN, '1, 4);
+
+    // Back to one socket and the reset table
+    env.apb.write(REG_LINK_CTRL, 32'h0);
+    env.apb.write(REG_SOCKET, 32'h0000_2f01);
+    for (int i = 0; i < 64; i++) begin
+      env.apb.write(12'(env.apb.REG_REMAP + 4 * i), 32'(tile_node(env.k, rm.remap_tile[i])));
+    end
+    env.apb.commit(env.tiles);
+    env.apb.read_check(env.apb.REG_STATUS, 32'h1, 32'h43);
+    env.apb.write(env.apb.REG_ERR_CLEAR, 32'h100);
+    env.apb.write(env.apb.REG_IRQ_STATUS, 32'h1ff);
+    env.apb.read_check(REG_LINK_ERR, 32'h0, '1, 4);
     env.finish();
   endtask
 

@@ -1,4 +1,5 @@
 rtl/common/cz_pkg.sv
+rtl/sock/cz_sock_pkg.sv
 rtl/ram/fakeram7_256x256.sv
 rtl/ram/fakeram_256x64.sv
 rtl/ram/fakeregfile_64x64.sv

@@ -1,10 +1,12 @@
 // Carrizozo-DIR coherence fabric: a K by K mesh of tiles, the register
-// block beside it, four memory bridges on the west and east edges and the
-// DMA port at node 0. Links between neighbours are plain wires here; each
-// receiver masks what it takes with its own link-good bit.
+// block beside it, four memory bridges on the west and east edges, the
+// DMA port at node 0 and the link to another socket at node K-1. Links
+// between neighbours are plain wires here; each receiver masks what it
+// takes with its own link-good bit.
 module cz_fabric #(
     parameter int unsigned K = 8,
-    parameter int unsigned DIR_SETS = cz_pkg::DIR_SETS
+    parameter int unsigned DIR_SETS = cz_pkg::DIR_SETS,
+    parameter int unsigned LINK_DELAY = cz_sock_pkg::LINK_DELAY_DEFAULT
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -56,6 +58,17 @@ module cz_fabric #(
     output logic               o_dma_r_valid,
     input  logic               i_dma_r_ready,
     output cz_pkg::cz_axi_r_t  o_dma_r,
+
+    // Link to the other socket, and this socket's number
+    input  logic                              i_socket,
+    output logic                              o_sock_tx_valid,
+    output cz_sock_pkg::cz_sock_class_e       o_sock_tx_class,
+    output cz_pkg::cz_flit_t                  o_sock_tx_flit,
+    input  logic                        [2:0] i_sock_tx_credit,
+    input  logic                              i_sock_rx_valid,
+    input  cz_sock_pkg::cz_sock_class_e       i_sock_rx_class,
+    input  cz_pkg::cz_flit_t                  i_sock_rx_flit,
+    output logic                        [2:0] o_sock_rx_credit,
 
     // APB3
     input  logic        i_apb_psel,
@@ -120,6 +133,7 @@ module cz_fabric #(
   ) u_csr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_socket     (i_socket),
       .i_apb_psel   (i_apb_psel),
       .i_apb_penable(i_apb_penable),
       .i_apb_pwrite (i_apb_pwrite),
@@ -157,10 +171,19 @@ module cz_fabric #(
       localparam int unsigned N = 8 * y + x;
       localparam int unsigned BRIDGE = bridge_at(x, y);
       localparam bit IS_BRIDGE = BRIDGE < NUM_BRIDGES;
-      // Tiles that are not bridges, and all but tile 0 for the DMA port,
-      // get zeros on those ports, so that no port fans out to tiles that
-      // ignore it
+      // Tiles that are not bridges, and all but tile 0 for the DMA port
+      // and node K-1 for the link, get zeros on those ports, so that no
+      // port fans out to tiles that ignore it
       localparam int unsigned PORT = IS_BRIDGE ? BRIDGE : 0;
+      localparam bit IS_SOCK = N == K - 1;
+
+      // Link outputs of a tile; only node K-1 drives them
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic sock_tx_valid;
+      cz_sock_pkg::cz_sock_class_e sock_tx_class;
+      cz_flit_t sock_tx_flit;
+      logic [2:0] sock_rx_credit;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       cz_link_t in_req_link[4];
       cz_credit_t in_req_credit[4];
@@ -226,14 +249,17 @@ module cz_fabric #(
       end
 
       cz_tile #(
-          .K        (K),
-          .IS_BRIDGE(IS_BRIDGE),
-          .IS_IO    (T == 0),
-          .DIR_SETS (DIR_SETS)
+          .K         (K),
+          .IS_BRIDGE (IS_BRIDGE),
+          .IS_IO     (T == 0),
+          .IS_SOCK   (IS_SOCK),
+          .DIR_SETS  (DIR_SETS),
+          .LINK_DELAY(LINK_DELAY)
       ) u_tile (
           .i_clk           (i_clk),
           .i_rst_n         (i_rst_n),
           .i_node          (cz_node_t'(N)),
+          .i_socket        (i_socket),
           .i_cfg           (cfg),
           .i_rb_valid      (rb_valid),
           .i_rb_node       (rb_node),
@@ -294,8 +320,23 @@ module cz_fabric #(
           .i_dma_ar        (T == 0 ? i_dma_ar : '0),
           .o_dma_r_valid   (tile_dma_r_valid[T]),
           .i_dma_r_ready   (T == 0 ? i_dma_r_ready : '0),
-          .o_dma_r         (tile_dma_r[T])
+          .o_dma_r         (tile_dma_r[T]),
+          .o_sock_tx_valid (sock_tx_valid),
+          .o_sock_tx_class (sock_tx_class),
+          .o_sock_tx_flit  (sock_tx_flit),
+          .i_sock_tx_credit(IS_SOCK ? i_sock_tx_credit : '0),
+          .i_sock_rx_valid (IS_SOCK && i_sock_rx_valid),
+          .i_sock_rx_class (IS_SOCK ? i_sock_rx_class : cz_sock_pkg::SCLASS_REQ),
+          .i_sock_rx_flit  (IS_SOCK ? i_sock_rx_flit : '0),
+          .o_sock_rx_credit(sock_rx_credit)
       );
+
+      if (IS_SOCK) begin : g_sock_port
+        assign o_sock_tx_valid  = sock_tx_valid;
+        assign o_sock_tx_class  = sock_tx_class;
+        assign o_sock_tx_flit   = sock_tx_flit;
+        assign o_sock_rx_credit = sock_rx_credit;
+      end
     end
   end
 

@@ -1,6 +1,7 @@
 // One mesh tile: request and response routers, the network interface, the
-// coherence agent, the home slice, at bridge tiles the memory bridge and at
-// the I/O tile the DMA port. The tile keeps its own copy of the
+// coherence agent, the home slice, at bridge tiles the memory bridge, at
+// the I/O tile the DMA port and at node K-1 the multi-socket bridge. The
+// tile keeps its own copy of the
 // configuration, fed by the broadcast bus, and logs its units' errors for
 // the readback bus. The node number is a strap tied off in the fabric, so
 // one netlist serves every tile of a kind.
@@ -8,13 +9,18 @@ module cz_tile #(
     parameter int unsigned K = 8,
     parameter bit IS_BRIDGE = 1'b0,
     parameter bit IS_IO = 1'b0,
-    parameter int unsigned DIR_SETS = cz_pkg::DIR_SETS
+    parameter bit IS_SOCK = 1'b0,
+    parameter int unsigned DIR_SETS = cz_pkg::DIR_SETS,
+    parameter int unsigned LINK_DELAY = cz_sock_pkg::LINK_DELAY_DEFAULT
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Node number, tied to constants in the fabric
     input cz_pkg::cz_node_t i_node,
+
+    // Socket number strap
+    input logic i_socket,
 
     // Configuration and readback
     input  cz_pkg::cz_cfg_bus_t        i_cfg,
@@ -89,7 +95,17 @@ module cz_tile #(
     input  cz_pkg::cz_axi_ax_t i_dma_ar,
     output logic               o_dma_r_valid,
     input  logic               i_dma_r_ready,
-    output cz_pkg::cz_axi_r_t  o_dma_r
+    output cz_pkg::cz_axi_r_t  o_dma_r,
+
+    // Link port to the other socket, used at node K-1 only
+    output logic                              o_sock_tx_valid,
+    output cz_sock_pkg::cz_sock_class_e       o_sock_tx_class,
+    output cz_pkg::cz_flit_t                  o_sock_tx_flit,
+    input  logic                        [2:0] i_sock_tx_credit,
+    input  logic                              i_sock_rx_valid,
+    input  cz_sock_pkg::cz_sock_class_e       i_sock_rx_class,
+    input  cz_pkg::cz_flit_t                  i_sock_rx_flit,
+    output logic                        [2:0] o_sock_rx_credit
 );
 
   import cz_pkg::*;
@@ -101,7 +117,8 @@ module cz_tile #(
   localparam int unsigned ERR_SRC_NI = ERR_SRC_AGENT + cz_agent_pkg::AGENT_ERR_SOURCES;
   localparam int unsigned ERR_SRC_MEM = ERR_SRC_NI + 1;
   localparam int unsigned ERR_SRC_IOP = ERR_SRC_MEM + 1;
-  localparam int unsigned ERR_SOURCES = ERR_SRC_IOP + 1;
+  localparam int unsigned ERR_SRC_SOCK = ERR_SRC_IOP + 1;
+  localparam int unsigned ERR_SRC_CONFIG = ERR_SRC_SOCK + cz_sock_pkg::SOCK_ERR_SOURCES;
 
   // The DMA port is built at the I/O tile unless the build leaves it out
 `ifndef CZ_NO_IOP
@@ -110,6 +127,18 @@ module cz_tile #(
   // IS_IO is read here only so that this build does not leave it unused
   localparam bit HAS_IOP = IS_IO && 1'b0;
 `endif
+
+  // The bridge is built at node K-1 unless the build leaves it out, and it
+  // brings its error sources and the configuration check
+`ifndef CZ_NO_SOCK
+  localparam bit HAS_SOCK = IS_SOCK;
+`else
+  localparam bit HAS_SOCK = IS_SOCK && 1'b0;
+`endif
+  localparam int unsigned ERR_SOURCES = HAS_SOCK ? ERR_SRC_CONFIG + 1 : ERR_SRC_SOCK;
+
+  // Node of the bridge, the home of every remote line in this socket
+  localparam cz_node_t SOCK_NODE = cz_node_t'(K - 1);
 
   // Configuration copy
   logic [MAX_NODES-1:0][5:0] remap;
@@ -123,6 +152,16 @@ module cz_tile #(
   logic [MAX_NODES-1:0] reach;
   logic [MAX_NODES-1:0] unreach;
 
+  // Committed socket settings and the bridge's controls
+  logic two_sockets;
+  logic [NODE_W-1:0] sock_bit;
+  cz_line_t sock_mask;
+  logic link_enable;
+  logic link_err_clear;
+  logic sock_cfg_err;
+  logic [31:0] link_status;
+  logic [31:0] link_err;
+
   // Error sources
   logic ni_err_valid;
   cz_err_rec_t ni_err;
@@ -135,6 +174,9 @@ module cz_tile #(
   cz_err_rec_t mem_err;
   logic iop_err_valid;
   cz_err_rec_t iop_err;
+  logic cfg_err_valid;
+  cz_err_rec_t cfg_err;
+  logic tile_sbe;
   logic [ERR_SOURCES-1:0] err_valid;
   cz_err_rec_t [ERR_SOURCES-1:0] err;
 
@@ -188,30 +230,65 @@ module cz_tile #(
   logic iop_rxr_valid;
   logic iop_rxr_ready;
   cz_flit_t iop_rxr_flit;
+  logic sagent_txq_valid;
+  logic sagent_txq_ready;
+  cz_flit_t sagent_txq_flit;
+  logic sagent_txr_valid;
+  logic sagent_txr_ready;
+  cz_flit_t sagent_txr_flit;
+  logic sagent_rxf_valid;
+  logic sagent_rxf_ready;
+  cz_flit_t sagent_rxf_flit;
+  logic sagent_rxr_valid;
+  logic sagent_rxr_ready;
+  cz_flit_t sagent_rxr_flit;
+  logic shome_rxq_valid;
+  logic shome_rxq_ready;
+  cz_flit_t shome_rxq_flit;
+  logic shome_txf_valid;
+  logic shome_txf_ready;
+  cz_flit_t shome_txf_flit;
+  logic shome_txr_valid;
+  logic shome_txr_ready;
+  cz_flit_t shome_txr_flit;
+  logic shome_rxr_valid;
+  logic shome_rxr_ready;
+  cz_flit_t shome_rxr_flit;
 
   cz_cfg_rx #(
       .K          (K),
-      .ERR_SOURCES(ERR_SOURCES)
+      .ERR_SOURCES(ERR_SOURCES),
+      .SOCK       (HAS_SOCK)
   ) u_cfg_rx (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_node      (i_node),
-      .i_cfg       (i_cfg),
-      .o_remap     (remap),
-      .o_live      (live),
-      .o_links     (links),
-      .o_inject_en (inject_en),
-      .o_wave_start(wave_start),
-      .i_err_valid (err_valid),
-      .i_err       (err),
-      .i_sbe       (home_sbe),
-      .i_unreach   (unreach),
-      .i_rb_valid  (i_rb_valid),
-      .i_rb_node   (i_rb_node),
-      .i_rb_reg    (i_rb_reg),
-      .o_rb_data   (o_rb_data),
-      .o_err_sum   (o_err_sum),
-      .o_err_lost  (o_err_lost)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_node          (i_node),
+      .i_cfg           (i_cfg),
+      .o_remap         (remap),
+      .o_live          (live),
+      .o_links         (links),
+      .o_inject_en     (inject_en),
+      .o_wave_start    (wave_start),
+      .o_two_sockets   (two_sockets),
+      .o_sock_bit      (sock_bit),
+      .o_sock_mask     (sock_mask),
+      .o_link_enable   (link_enable),
+      .o_link_err_clear(link_err_clear),
+      .o_sock_cfg_err  (sock_cfg_err),
+      .o_cfg_err_valid (cfg_err_valid),
+      .o_cfg_err       (cfg_err),
+      .i_link_status   (link_status),
+      .i_link_err      (link_err),
+      .i_err_valid     (err_valid),
+      .i_err           (err),
+      .i_sbe           (tile_sbe),
+      .i_unreach       (unreach),
+      .i_rb_valid      (i_rb_valid),
+      .i_rb_node       (i_rb_node),
+      .i_rb_reg        (i_rb_reg),
+      .o_rb_data       (o_rb_data),
+      .o_err_sum       (o_err_sum),
+      .o_err_lost      (o_err_lost)
   );
 
   // Usable-port table and reach vector
@@ -261,6 +338,7 @@ module cz_tile #(
   assign err_valid[ERR_SRC_IOP] = iop_err_valid;
   assign err[ERR_SRC_IOP] = iop_err;
 
+
   // Router ports: local from the NI, directions from the links
   always_comb begin
     for (int unsigned d = 0; d < 4; d++) begin
@@ -307,62 +385,195 @@ module cz_tile #(
       .i_nbr_pf    (links.nbr_pf)
   );
 
-  cz_ni u_ni (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_node            (i_node),
-      .i_inject_en       (ni_inject_en),
-      .i_reach           (reach),
-      .o_err_valid       (ni_err_valid),
-      .o_err             (ni_err),
-      .o_req_link        (req_in_link[PORT_LOCAL]),
-      .i_req_credit      (req_in_credit[PORT_LOCAL]),
-      .i_req_eject_link  (req_out_link[PORT_LOCAL]),
-      .o_req_eject_credit(req_out_credit[PORT_LOCAL]),
-      .o_rsp_link        (rsp_in_link[PORT_LOCAL]),
-      .i_rsp_credit      (rsp_in_credit[PORT_LOCAL]),
-      .i_rsp_eject_link  (rsp_out_link[PORT_LOCAL]),
-      .o_rsp_eject_credit(rsp_out_credit[PORT_LOCAL]),
-      .i_agent_q_valid   (agent_txq_valid),
-      .o_agent_q_ready   (agent_txq_ready),
-      .i_agent_q_flit    (agent_txq_flit),
-      .i_agent_r_valid   (agent_txr_valid),
-      .o_agent_r_ready   (agent_txr_ready),
-      .i_agent_r_flit    (agent_txr_flit),
-      .i_home_f_valid    (home_txf_valid),
-      .o_home_f_ready    (home_txf_ready),
-      .i_home_f_flit     (home_txf_flit),
-      .i_home_r_valid    (home_txr_valid),
-      .o_home_r_ready    (home_txr_ready),
-      .i_home_r_flit     (home_txr_flit),
-      .i_mem_r_valid     (mem_txr_valid),
-      .o_mem_r_ready     (mem_txr_ready),
-      .i_mem_r_flit      (mem_txr_flit),
-      .i_iop_q_valid     (iop_txq_valid),
-      .o_iop_q_ready     (iop_txq_ready),
-      .i_iop_q_flit      (iop_txq_flit),
-      .i_iop_r_valid     (iop_txr_valid),
-      .o_iop_r_ready     (iop_txr_ready),
-      .i_iop_r_flit      (iop_txr_flit),
-      .o_home_q_valid    (home_rxq_valid),
-      .i_home_q_ready    (home_rxq_ready),
-      .o_home_q_flit     (home_rxq_flit),
-      .o_home_r_valid    (home_rxr_valid),
-      .i_home_r_ready    (home_rxr_ready),
-      .o_home_r_flit     (home_rxr_flit),
-      .o_agent_f_valid   (agent_rxf_valid),
-      .i_agent_f_ready   (agent_rxf_ready),
-      .o_agent_f_flit    (agent_rxf_flit),
-      .o_agent_r_valid   (agent_rxr_valid),
-      .i_agent_r_ready   (agent_rxr_ready),
-      .o_agent_r_flit    (agent_rxr_flit),
-      .o_mem_f_valid     (mem_rxf_valid),
-      .i_mem_f_ready     (mem_rxf_ready),
-      .o_mem_f_flit      (mem_rxf_flit),
-      .o_iop_r_valid     (iop_rxr_valid),
-      .i_iop_r_ready     (iop_rxr_ready),
-      .o_iop_r_flit      (iop_rxr_flit)
+  cz_ni #(
+      .SOCK(HAS_SOCK)
+  ) u_ni (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_node              (i_node),
+      .i_inject_en         (ni_inject_en),
+      .i_reach             (reach),
+      .o_err_valid         (ni_err_valid),
+      .o_err               (ni_err),
+      .o_req_link          (req_in_link[PORT_LOCAL]),
+      .i_req_credit        (req_in_credit[PORT_LOCAL]),
+      .i_req_eject_link    (req_out_link[PORT_LOCAL]),
+      .o_req_eject_credit  (req_out_credit[PORT_LOCAL]),
+      .o_rsp_link          (rsp_in_link[PORT_LOCAL]),
+      .i_rsp_credit        (rsp_in_credit[PORT_LOCAL]),
+      .i_rsp_eject_link    (rsp_out_link[PORT_LOCAL]),
+      .o_rsp_eject_credit  (rsp_out_credit[PORT_LOCAL]),
+      .i_agent_q_valid     (agent_txq_valid),
+      .o_agent_q_ready     (agent_txq_ready),
+      .i_agent_q_flit      (agent_txq_flit),
+      .i_agent_r_valid     (agent_txr_valid),
+      .o_agent_r_ready     (agent_txr_ready),
+      .i_agent_r_flit      (agent_txr_flit),
+      .i_home_f_valid      (home_txf_valid),
+      .o_home_f_ready      (home_txf_ready),
+      .i_home_f_flit       (home_txf_flit),
+      .i_home_r_valid      (home_txr_valid),
+      .o_home_r_ready      (home_txr_ready),
+      .i_home_r_flit       (home_txr_flit),
+      .i_mem_r_valid       (mem_txr_valid),
+      .o_mem_r_ready       (mem_txr_ready),
+      .i_mem_r_flit        (mem_txr_flit),
+      .i_iop_q_valid       (iop_txq_valid),
+      .o_iop_q_ready       (iop_txq_ready),
+      .i_iop_q_flit        (iop_txq_flit),
+      .i_iop_r_valid       (iop_txr_valid),
+      .o_iop_r_ready       (iop_txr_ready),
+      .i_iop_r_flit        (iop_txr_flit),
+      .o_home_q_valid      (home_rxq_valid),
+      .i_home_q_ready      (home_rxq_ready),
+      .o_home_q_flit       (home_rxq_flit),
+      .o_home_r_valid      (home_rxr_valid),
+      .i_home_r_ready      (home_rxr_ready),
+      .o_home_r_flit       (home_rxr_flit),
+      .o_agent_f_valid     (agent_rxf_valid),
+      .i_agent_f_ready     (agent_rxf_ready),
+      .o_agent_f_flit      (agent_rxf_flit),
+      .o_agent_r_valid     (agent_rxr_valid),
+      .i_agent_r_ready     (agent_rxr_ready),
+      .o_agent_r_flit      (agent_rxr_flit),
+      .o_mem_f_valid       (mem_rxf_valid),
+      .i_mem_f_ready       (mem_rxf_ready),
+      .o_mem_f_flit        (mem_rxf_flit),
+      .o_iop_r_valid       (iop_rxr_valid),
+      .i_iop_r_ready       (iop_rxr_ready),
+      .o_iop_r_flit        (iop_rxr_flit),
+      .i_sock_agent_q_valid(sagent_txq_valid),
+      .o_sock_agent_q_ready(sagent_txq_ready),
+      .i_sock_agent_q_flit (sagent_txq_flit),
+      .i_sock_home_f_valid (shome_txf_valid),
+      .o_sock_home_f_ready (shome_txf_ready),
+      .i_sock_home_f_flit  (shome_txf_flit),
+      .i_sock_agent_r_valid(sagent_txr_valid),
+      .o_sock_agent_r_ready(sagent_txr_ready),
+      .i_sock_agent_r_flit (sagent_txr_flit),
+      .i_sock_home_r_valid (shome_txr_valid),
+      .o_sock_home_r_ready (shome_txr_ready),
+      .i_sock_home_r_flit  (shome_txr_flit),
+      .o_sock_home_q_valid (shome_rxq_valid),
+      .i_sock_home_q_ready (shome_rxq_ready),
+      .o_sock_home_q_flit  (shome_rxq_flit),
+      .o_sock_agent_f_valid(sagent_rxf_valid),
+      .i_sock_agent_f_ready(sagent_rxf_ready),
+      .o_sock_agent_f_flit (sagent_rxf_flit),
+      .o_sock_agent_r_valid(sagent_rxr_valid),
+      .i_sock_agent_r_ready(sagent_rxr_ready),
+      .o_sock_agent_r_flit (sagent_rxr_flit),
+      .o_sock_home_r_valid (shome_rxr_valid),
+      .i_sock_home_r_ready (shome_rxr_ready),
+      .o_sock_home_r_flit  (shome_rxr_flit)
   );
+
+  // Multi-socket bridge
+  if (HAS_SOCK) begin : g_sock
+    logic [cz_sock_pkg::SOCK_ERR_SOURCES-1:0] sock_err_valid;
+    cz_err_rec_t [cz_sock_pkg::SOCK_ERR_SOURCES-1:0] sock_err;
+    logic sock_sbe;
+
+    cz_sock #(
+        .LINK_DELAY(LINK_DELAY),
+        .DIR_SETS_P(DIR_SETS)
+    ) u_sock (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_node           (i_node),
+        .i_socket         (i_socket),
+        .o_sock_tx_valid  (o_sock_tx_valid),
+        .o_sock_tx_class  (o_sock_tx_class),
+        .o_sock_tx_flit   (o_sock_tx_flit),
+        .i_sock_tx_credit (i_sock_tx_credit),
+        .i_sock_rx_valid  (i_sock_rx_valid),
+        .i_sock_rx_class  (i_sock_rx_class),
+        .i_sock_rx_flit   (i_sock_rx_flit),
+        .o_sock_rx_credit (o_sock_rx_credit),
+        .i_two_sockets    (two_sockets),
+        .i_sock_bit       (sock_bit),
+        .i_cfg_err        (sock_cfg_err),
+        .i_link_enable    (link_enable),
+        .i_link_err_clear (link_err_clear),
+        .i_live           (live),
+        .i_remap          (remap),
+        .o_agent_q_valid  (sagent_txq_valid),
+        .i_agent_q_ready  (sagent_txq_ready),
+        .o_agent_q_flit   (sagent_txq_flit),
+        .o_agent_r_valid  (sagent_txr_valid),
+        .i_agent_r_ready  (sagent_txr_ready),
+        .o_agent_r_flit   (sagent_txr_flit),
+        .i_agent_f_valid  (sagent_rxf_valid),
+        .o_agent_f_ready  (sagent_rxf_ready),
+        .i_agent_f_flit   (sagent_rxf_flit),
+        .i_agent_rin_valid(sagent_rxr_valid),
+        .o_agent_rin_ready(sagent_rxr_ready),
+        .i_agent_rin_flit (sagent_rxr_flit),
+        .i_home_q_valid   (shome_rxq_valid),
+        .o_home_q_ready   (shome_rxq_ready),
+        .i_home_q_flit    (shome_rxq_flit),
+        .o_home_f_valid   (shome_txf_valid),
+        .i_home_f_ready   (shome_txf_ready),
+        .o_home_f_flit    (shome_txf_flit),
+        .o_home_r_valid   (shome_txr_valid),
+        .i_home_r_ready   (shome_txr_ready),
+        .o_home_r_flit    (shome_txr_flit),
+        .i_home_rin_valid (shome_rxr_valid),
+        .o_home_rin_ready (shome_rxr_ready),
+        .i_home_rin_flit  (shome_rxr_flit),
+        .o_link_status    (link_status),
+        .o_link_err       (link_err),
+        .o_err_valid      (sock_err_valid),
+        .o_err            (sock_err),
+        .o_sbe            (sock_sbe)
+    );
+
+    // Sources 8 to 11, and the proxy home's corrected errors count in this
+    // tile's SBE_COUNT
+    assign err_valid[ERR_SRC_SOCK+:cz_sock_pkg::SOCK_ERR_SOURCES] = sock_err_valid;
+    assign err[ERR_SRC_SOCK+:cz_sock_pkg::SOCK_ERR_SOURCES] = sock_err;
+    assign err_valid[ERR_SRC_CONFIG] = cfg_err_valid;
+    assign err[ERR_SRC_CONFIG] = cfg_err;
+    assign tile_sbe = home_sbe || sock_sbe;
+
+    // With two sockets the slice of node K-1 takes no request, and with one
+    // the proxy home takes none, so their corrected errors never meet in the
+    // one-a-cycle SBE count
+    a_one_sbe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(home_sbe && sock_sbe));
+  end else begin : g_no_sock
+    // Every other tile leaves the link port open at the fabric, and a build
+    // without the bridge holds it quiet at node K-1
+    logic unused_sock;
+    assign unused_sock = ^{i_sock_tx_credit, i_sock_rx_valid, i_sock_rx_class, i_sock_rx_flit,
+                           sagent_txq_ready, sagent_txr_ready, sagent_rxf_valid, sagent_rxf_flit,
+                           sagent_rxr_valid, sagent_rxr_flit, shome_rxq_valid, shome_rxq_flit,
+                           shome_txf_ready, shome_txr_ready, shome_rxr_valid, shome_rxr_flit,
+                           two_sockets, sock_bit, sock_cfg_err, link_enable, link_err_clear,
+                           cfg_err_valid, cfg_err};
+    assign o_sock_tx_valid = 1'b0;
+    assign o_sock_tx_class = cz_sock_pkg::SCLASS_REQ;
+    assign o_sock_tx_flit = '0;
+    assign o_sock_rx_credit = '0;
+    assign sagent_txq_valid = 1'b0;
+    assign sagent_txq_flit = '0;
+    assign sagent_txr_valid = 1'b0;
+    assign sagent_txr_flit = '0;
+    assign sagent_rxf_ready = 1'b0;
+    assign sagent_rxr_ready = 1'b0;
+    assign shome_rxq_ready = 1'b0;
+    assign shome_txf_valid = 1'b0;
+    assign shome_txf_flit = '0;
+    assign shome_txr_valid = 1'b0;
+    assign shome_txr_flit = '0;
+    assign shome_rxr_ready = 1'b0;
+    assign link_status = '0;
+    assign link_err = '0;
+    assign tile_sbe = home_sbe;
+
+    a_quiet_link :
+    assert property (@(posedge i_clk) !o_sock_tx_valid && o_sock_rx_credit == '0);
+  end
 
   // DMA port
   if (HAS_IOP) begin : g_iop
@@ -371,6 +582,9 @@ module cz_tile #(
         .i_rst_n    (i_rst_n),
         .i_node     (i_node),
         .i_remap    (remap),
+        .i_sock_mask(sock_mask),
+        .i_socket   (i_socket),
+        .i_sock_node(SOCK_NODE),
         .i_aw_valid (i_dma_aw_valid),
         .o_aw_ready (o_dma_aw_ready),
         .i_aw       (i_dma_aw),
@@ -429,6 +643,9 @@ module cz_tile #(
       .i_rst_n         (i_rst_n),
       .i_node          (i_node),
       .i_remap         (remap),
+      .i_sock_mask     (sock_mask),
+      .i_socket        (i_socket),
+      .i_sock_node     (SOCK_NODE),
       .i_l2_req_valid  (i_l2_req_valid),
       .o_l2_req_ready  (o_l2_req_ready),
       .i_l2_req        (i_l2_req),
