@@ -32,7 +32,6 @@ module cz_ni_tx
   logic     [CLASS_VC_W-1:0] packet_vc_r  [CLASSES];
   logic     [CLASS_VC_W-1:0] class_vc     [CLASSES];
   logic     [   CLASSES-1:0] class_req;
-  logic     [   CLASSES-1:0] head_sent;
 
   // Link arbitration
   logic     [   CLASSES-1:0] class_grant;
@@ -53,29 +52,39 @@ module cz_ni_tx
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
     logic [ CLASS_VCS-1:0] vc_free;
     logic [CLASS_VC_W-1:0] vc_pick;
-    // The grant index is used, not the one-hot grant.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [ CLASS_VCS-1:0] vc_grant;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic                  vc_any;
 
     assign vc_free = credit_ok[c*CLASS_VCS+:CLASS_VCS];
-    assign head_sent[c] = class_grant[c] && send && !busy_r[c];
 
-    cz_rr_arb #(
-        .N(CLASS_VCS)
-    ) u_vc_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (vc_free),
-        .i_advance  (head_sent[c]),
-        .o_grant    (vc_grant),
-        .o_grant_idx(vc_pick),
-        .o_valid    (vc_any)
-    );
+    // A class with one VC, as at the bridge's node, has no choice to make
+    if (CLASS_VCS > 1) begin : g_vc_arb
+      // The grant index is used, not the one-hot grant.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [CLASS_VCS-1:0] vc_grant;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic                 vc_any;
+      logic                 head_sent;
 
-    assign class_vc[c]  = busy_r[c] ? packet_vc_r[c] : vc_pick;
-    assign class_req[c] = i_valid[c] && (busy_r[c] ? vc_free[packet_vc_r[c]] : vc_any);
+      assign head_sent = class_grant[c] && send && !busy_r[c];
+
+      cz_rr_arb #(
+          .N(CLASS_VCS)
+      ) u_vc_arb (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_req      (vc_free),
+          .i_advance  (head_sent),
+          .o_grant    (vc_grant),
+          .o_grant_idx(vc_pick),
+          .o_valid    (vc_any)
+      );
+
+      assign class_req[c] = i_valid[c] && (busy_r[c] ? vc_free[packet_vc_r[c]] : vc_any);
+    end else begin : g_one_vc
+      assign vc_pick = '0;
+      assign class_req[c] = i_valid[c] && vc_free[0];
+    end
+
+    assign class_vc[c] = busy_r[c] ? packet_vc_r[c] : vc_pick;
   end
 
   // Flit-level arbitration between classes
