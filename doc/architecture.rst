@@ -401,19 +401,23 @@ define      effect
 CZ_NO_AMO   removes cz_amo, the agent answers an AMO with an error fill
 CZ_NO_IOP   removes cz_iop, the DMA port answers DECERR
 CZ_NO_FT    removes cz_reach, routers use plain double-Y minimal adaptive
+CZ_NO_SOCK  removes cz_sock, the link port stays quiet and SOCKETS stays 1
 ==========  ==============================================================
 
-``make test BUILD=min`` builds with all three. The port list never
+``make test BUILD=min`` builds with all four. The port list never
 changes, and CONFIG in the register block tells software which features a
 build has.
 
 Multi-socket bridge
 -------------------
 
-The multi-socket bridge is specified and model-checked but not yet built,
-so there is no RTL and no build option for it yet. It will let two
-fabrics (sockets) share one address space over a chip-to-chip link, with
-each line homed in the socket that address bit ``A[SOCK_BIT]`` names.
+The multi-socket bridge lets two fabrics (sockets) share one address
+space over a chip-to-chip link, with each line homed in the socket that
+address bit ``A[SOCK_BIT]`` names. Its place in the fabric is built: the
+link port, its registers, the bridge's streams at the network interface
+of node K-1, the routing of remote lines by the agents and the I/O port,
+and ``cz_sock``, which wires the three parts below. The three parts
+themselves are not yet built, and no two-socket test has run.
 What the link port and the new registers do is in "Carrizozo-DIR
 interface specification" (section Two sockets), the two-level protocol
 in "Coherence protocol", and the unit itself in "Multi-socket bridge
@@ -442,5 +446,5 @@ proxy home. The header's unit field has grown to
 3 bits, its ``txn`` and ``trk`` fields to 6 bits, and it gained ``runit``,
 the requester's unit, so that a home can tell the proxy agent from tile
 K-1's own agent. The bridge adds 20
-RAM macros to node K-1. A planned define, ``CZ_NO_SOCK``, will leave the
-bridge out, and ``BUILD=min`` will include it with the other three.
+RAM macros to node K-1. The define ``CZ_NO_SOCK`` leaves the bridge out,
+and ``BUILD=min`` includes it with the other three.

@@ -558,6 +558,7 @@ access                                             wait states
 register held in the register block                1
 per-tile register (ERR_INFO to UNREACH_HI)         4
 read of IRQ_STATUS                                 4
+read of LINK_STATUS or LINK_ERR                    4
 write while STATUS.BUSY is set                     held until BUSY clears, then 1
 =================================================  ============
 
@@ -577,7 +578,7 @@ word holding nodes 32 to 63.
 offset  name                access  contents                                        reset
 ======  ==================  ======  ==============================================  ===========
 0x000   ID                  RO      part and version                                0x435A0100
-0x004   CONFIG              RO      mesh size and build                             0x000F4008
+0x004   CONFIG              RO      mesh size and build                             0x001F4008
 0x008   CONTROL             WO      COMMIT, WAVE_START                              0x00000000
 0x00C   STATUS              RO      commit and summary status                       0x00000004
 0x010   IRQ_ENABLE          RW      interrupt enable by cause                       0x00000000
@@ -613,9 +614,9 @@ offset  name                access  contents                                    
 ======  ==================  ======  ==============================================  ===========
 
 The four registers marked "bridge" belong to the multi-socket bridge (see
-`Two sockets`_). In a build without the bridge, which today is every build,
-their offsets hold no register and an access to them completes with
-PSLVERR like any other undefined address.
+`Two sockets`_). They exist in every build. In a build without the bridge
+SOCKETS stays 1, LINK_CTRL keeps its value and acts on nothing, and
+LINK_STATUS and LINK_ERR read 0.
 
 Reset values that depend on K: CONFIG holds K, and the node masks have a
 bit set for every real node only. At K = 7, ROUTER_ALIVE_LO and
@@ -643,6 +644,7 @@ bits     field     value
 17       AMO       1 unless the build has ``CZ_NO_AMO``
 18       IOP       1 unless the build has ``CZ_NO_IOP``
 19       WAVE      1 when the reachability wave is built (as FT)
+20       SOCK      1 unless the build has ``CZ_NO_SOCK``
 =======  ========  =====================================================
 
 CONTROL (0x008), write-only, reads as zero:
@@ -673,17 +675,19 @@ table that reset gives. Builds with ``CZ_NO_FT`` ignore the bit.
 
 STATUS (0x00C):
 
-=====  ==========  ===========================================================
-bit    field       meaning
-=====  ==========  ===========================================================
-0      COMMITTED   a commit has ended since reset
-1      BUSY        a commit is running
-2      WAVE_DONE   every alive tile reports its reachability wave done
-3      IRQ         value of ``o_irq``
-4      UNREACH     some alive tile reports unreachable live nodes
-5      ERR_LOST    some alive tile has counted an error that its record does
-                   not hold (ERR_LOST is not zero)
-=====  ==========  ===========================================================
+=====  ============  ===========================================================
+bit    field         meaning
+=====  ============  ===========================================================
+0      COMMITTED     a commit has ended since reset
+1      BUSY          a commit is running
+2      WAVE_DONE     every alive tile reports its reachability wave done
+3      IRQ           value of ``o_irq``
+4      UNREACH       some alive tile reports unreachable live nodes
+5      ERR_LOST      some alive tile has counted an error that its record does
+                     not hold (ERR_LOST is not zero)
+6      SOCK_CFG_ERR  the last commit had SOCKETS = 2 and a remap entry naming
+                     node K-1 (see `Bridge errors`_)
+=====  ============  ===========================================================
 
 WAVE_DONE resets to 1 and reads 0 while any alive tile runs a wave.
 
@@ -701,6 +705,9 @@ bit    cause            logged by
 3      UNREACHABLE      network interface, message dropped
 4      AXI              memory bridge, error response
 5      DMA              I/O port, burst it does not support
+6      LINK             multi-socket bridge, link down or mismatch
+7      LINE_LOST        home or proxy home, a line may have lost data
+8      CONFIG           node K-1, remap entry naming it with two sockets
 =====  ===============  ==========================================
 
 IRQ_STATUS bit ``c`` reads 1 when some alive tile has cause ``c`` set.
@@ -988,11 +995,13 @@ Firmware rules
 Two sockets
 -----------
 
-The multi-socket bridge is specified and model-checked but not yet built,
-so there is no RTL and no build option for it yet. This section says what
-two joined sockets will show at their ports and registers. The bridge's
-inside is described in "Multi-socket bridge microarchitecture" and its
-messages in "Coherence protocol".
+This section says what two joined sockets show at their ports and
+registers. The link port, the bridge registers, the routing of remote
+lines to node K-1 and the ``CZ_NO_SOCK`` build are built. The bridge's
+three parts (link layer, proxy agent and proxy home) are not yet, so no
+two-socket behaviour beyond the registers has been seen in simulation.
+The bridge's inside is described in "Multi-socket bridge
+microarchitecture" and its messages in "Coherence protocol".
 
 Two Carrizozo-DIR fabrics, each called a socket, can share one 48-bit
 physical address space over a chip-to-chip link. Each socket is a whole
@@ -1071,8 +1080,8 @@ Every output of the port comes from a register. While ``i_rst_n`` is low,
 ``o_sock_tx_valid`` and ``o_sock_rx_credit`` are low and the inputs are
 ignored. The two sockets may be reset at different times.
 
-The port list will be the same in every build. A build without the bridge
-(the planned define ``CZ_NO_SOCK``) holds ``o_sock_tx_valid`` and
+The port list is the same in every build. A build without the bridge
+(define ``CZ_NO_SOCK``) holds ``o_sock_tx_valid`` and
 ``o_sock_rx_credit`` low and ignores the link inputs. Its SOCKETS field
 stays 1, a write that sets it to 2 completes with PSLVERR, and
 LINK_STATUS reads 0.
@@ -1334,7 +1343,9 @@ The credit fields read zero outside UP. An idle link that is UP shows 48,
 4 and 21 at the defaults once every credit has come back.
 
 LINK_ERR (0x08C), read with 4 wait states. Each counter saturates at 255,
-and any write clears all four.
+and any write clears all four. The write reaches node K-1 two cycles
+after it completes, and an event counted in the cycle of the clear is
+kept, so the counter then reads 1.
 
 =======  ===========  ===========================================================================
 bits     field        counts
@@ -1345,9 +1356,14 @@ bits     field        counts
 31:24    LOST         lines whose dirty data the proxy home dropped because the link was down
 =======  ===========  ===========================================================================
 
-CONFIG bit 20 (SOCK) will read 1 in builds with the bridge, and STATUS
-bit 6 (SOCK_CFG_ERR) reads 1 while the last commit with SOCKETS = 2 left
-a remap entry that names node K-1. Both bits read 0 in every build today.
+CONFIG bit 20 (SOCK) reads 1 in builds with the bridge, and STATUS bit 6
+(SOCK_CFG_ERR) reads 1 while the last commit had SOCKETS = 2 and left a
+remap entry that names node K-1. A commit with SOCKETS = 1 clears it.
+
+A SOCKET write ignores ID and the bits outside the fields. The checks
+apply to the whole write, so a write that fails one of them changes
+neither field. A write of LINK_CTRL reaches node K-1 within two cycles,
+without a commit.
 
 Bridge errors
 ~~~~~~~~~~~~~
@@ -1372,7 +1388,9 @@ LinkInit with ``ack`` clear, 2 LinkDown, 3 rule violation, 4 mismatch) and the
 line words hold zero. ERR_LINE_LOST is logged at the tile that found the loss,
 with the line and MSG NoCopy or the request's message at a home, or MSG PutM
 or RecallData at the proxy home. ERR_CONFIG holds the remap index in the low
-line word.
+line word and MSG 0. The configuration check at node K-1 logs every offending
+entry of a commit, one a cycle as the table arrives, so ERR_INFO.COUNT gives
+their number and the record holds the lowest index.
 
 ======  ===============================  =============================================
 source  unit                             reports
@@ -1559,6 +1577,7 @@ define                  effect at the ports
 CZ_NO_AMO               every AMO completes with FILL_AMO and ``err`` set
 CZ_NO_IOP               the DMA slave answers every request with DECERR
 CZ_NO_FT                routers use plain minimal adaptive routing, CONFIG.FT reads 0
+CZ_NO_SOCK              the link port stays quiet, SOCKETS stays 1, CONFIG.SOCK reads 0
 ======================  ================================================================
 
 The port list is the same in every build.

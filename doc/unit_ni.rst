@@ -9,6 +9,9 @@ and classes F and R into the response router. On the way in it buffers
 every VC exactly as a router input would and hands whole packets to six
 consumer streams. The NI holds no packet storage beyond a one-flit input
 register per unit stream, these VC buffers and its two link registers.
+At node K-1 of a build with the multi-socket bridge (parameter ``SOCK``)
+it also carries the streams of the bridge's proxy agent and proxy home,
+which are described in `The bridge's node`_.
 
 ::
 
@@ -71,7 +74,19 @@ port                       dir  type                meaning
 ``o_rsp_eject_credit``     out  ``cz_credit_t``     credits for the response ejection buffers
 ``o_err_valid``            out  ``logic``           one-cycle pulse per dropped packet
 ``o_err``                  out  ``cz_err_rec_t``    ERR_UNREACHABLE with the message type and line
+``i_sock_agent_q_valid``   in   stream              proxy agent requests (class Q), VC 1 only
+``i_sock_home_f_valid``    in   stream              proxy home forwards (class F)
+``i_sock_agent_r_valid``   in   stream              proxy agent responses (class R)
+``i_sock_home_r_valid``    in   stream              proxy home responses (class R)
+``o_sock_home_q_valid``    out  stream              class Q with ``dunit`` UNIT_SOCK_HOME
+``o_sock_agent_f_valid``   out  stream              class F with ``dunit`` UNIT_SOCK_AGENT
+``o_sock_agent_r_valid``   out  stream              class R with ``dunit`` UNIT_SOCK_AGENT
+``o_sock_home_r_valid``    out  stream              class R with ``dunit`` UNIT_SOCK_HOME
 =========================  ===  ==================  ==================================================
+
+The eight ``sock`` streams exist on every NI, so that one port list serves
+every tile. Without ``SOCK`` their inputs are ignored, their readies and
+valids are held low, and the decode tables below are those of a plain tile.
 
 A unit writes ``dst``, ``msg``, ``dunit`` and the message fields of a
 header and leaves ``src``, ``ybit`` and ``route`` zero. A packet is the
@@ -180,6 +195,43 @@ flit was taken, as from a router input. The link brings at most one flit a
 cycle, so the owed counts stay small, and a buffer slot plus its owed
 credit never exceeds ``VC_DEPTH``.
 
+The bridge's node
+-----------------
+
+The bridge sits at node K-1, and with ``SOCK`` set the NI there takes its
+four transmit streams and feeds its four consumers. The proxy agent's
+requests have a class path of their own, with its own ``cz_ni_src``, and
+the request link carries two classes like the response link does. Class 0
+is the tile's own class Q (agent and I/O port) and takes only VC 0, and
+class 1 is the proxy agent's and takes only VC 1. The proxy agent's
+requests therefore never wait behind the tile's, nor behind requests for
+the proxy home that fill the ejection buffers. Every other node keeps one
+class Q path on both VCs as before. The bridge's F source joins the home's
+in the F selection, and its two R sources join the four of the tile in the
+R selection, so a drop report can come from four classes at this node.
+
+On ejection the request buffers are split by ``dunit`` between the home
+slice and the proxy home, and the response buffers gain three consumers:
+
+=============  ======================================  ==========================
+VCs            header                                  consumer stream
+=============  ======================================  ==========================
+request 0, 1   ``dunit`` UNIT_SOCK_HOME                ``o_sock_home_q``
+request 0, 1   any other                               ``o_home_q``
+response 0, 1  MemRead, MemWrite                       ``o_mem_f``
+response 0, 1  ``dunit`` UNIT_SOCK_AGENT               ``o_sock_agent_f``
+response 0, 1  any other                               ``o_agent_f``
+response 2, 3  ``dunit`` UNIT_SOCK_AGENT               ``o_sock_agent_r``
+response 2, 3  ``dunit`` UNIT_SOCK_HOME                ``o_sock_home_r``
+=============  ======================================  ==========================
+
+Class R with UNIT_HOME, UNIT_IOP and UNIT_AGENT goes where the first table
+sends it. With two sockets the remap table names no home at node K-1, so
+every class Q packet there is for the proxy home. A plain tile that
+receives a bridge unit sends it to its agent, as it does with any unit it
+does not have. An assertion checks at node K-1 that exactly the heads
+whose ``runit`` is UNIT_SOCK_AGENT take VC 1 of the request link.
+
 Reset
 -----
 
@@ -221,6 +273,10 @@ test            what it checks
 ``hold``        injection held from reset and in mid-traffic, nothing lost
 ``unreach``     a random fifth of the destinations unreachable per tile
 ==============  =================================================================
+
+Both testbenches build NIs without ``SOCK``. The bridge's streams at node
+K-1 are so far checked only by lint, by the assertions above and by the
+top-level tests with one socket, in which they carry nothing.
 
 The latency test asserts that a multi-flit head takes exactly 3 cycles per
 hop and a single-flit packet exactly 2, on both networks. It also reports

@@ -1,8 +1,7 @@
 Multi-socket bridge microarchitecture
 =====================================
 
-The multi-socket bridge is specified and model-checked but not yet built,
-so there is no RTL and no build option for it yet. ``cz_sock`` joins two
+``cz_sock`` joins two
 sockets, each a whole Carrizozo-DIR fabric, over the chip-to-chip link
 described under "Two sockets" in "Carrizozo-DIR interface specification".
 It sits in the tile at node K-1 and has three parts. The link layer
@@ -10,8 +9,9 @@ moves flits and credits. The proxy agent stands for the other socket at
 this socket's homes. The proxy home is the home of every remote line used
 in this socket. The messages and the two-level protocol are in "Coherence
 protocol". This document shows how the parts are built and how big they
-are, so that a new colleague can find the way around before the RTL
-exists.
+are. ``cz_sock`` itself, its place in the tile and the changes to other
+units are built. The three parts are not yet, so the figures below for
+them are planned ones.
 
 ::
 
@@ -818,6 +818,34 @@ protocol" gives the rules, and this is where they land.
   check), and the check logs ERR_CONFIG when a remap entry of a commit
   with SOCKETS = 2 names its own node.
 
+All of these are built except the three that change the home, which come
+with the global home. We settled the points below where the plan left
+them open.
+
+* SOCKETS and SOCK_BIT ride in the upper data bits of each node's link
+  record message (bit 32 for two sockets, bits 38:33 for SOCK_BIT), which
+  every tile takes before the remap table. This adds no cycle, so a commit
+  still takes ``K*K + 67`` cycles. LINK_CTRL and the clear of LINK_ERR
+  are a fourth command of the control message, which only node K-1 takes.
+* The configuration receiver of each tile decodes SOCK_BIT into a one-hot
+  mask over the line address, zero with one socket. An agent or the I/O
+  port then finds a remote line with an AND, an XOR with ``i_socket`` and
+  an OR, with no index mux on the request path. The test picks the home
+  node K-1 and unit ``UNIT_SOCK_HOME`` for the request and keeps the unit
+  with the tracker, so the Unblock or the Put follows the request.
+* A forward for a remote line can only come from the proxy home, so an
+  agent sends the answers that go back to the forward's home (CopyBack,
+  RecallAck, RecallData) with unit ``UNIT_SOCK_HOME`` for a remote line.
+  Data and InvAck still go to ``UNIT_AGENT`` or ``UNIT_IOP`` as in one
+  socket, until the homes copy ``runit`` into their forwards.
+* The configuration check runs in the configuration receiver of node
+  K-1, which logs one ERR_CONFIG per offending entry and keeps the flag
+  that holds the link out of training. The register block computes the
+  same flag for STATUS.SOCK_CFG_ERR from its own table.
+* The proxy home's corrected directory errors are ORed with the slice's
+  into the one-a-cycle SBE count of node K-1. Only one of the two takes
+  requests at a time, and an assertion checks that they never meet.
+
 Reset
 -----
 
@@ -831,8 +859,27 @@ and the directory is covered by the sweep.
 Verification
 ------------
 
-None of this is built, so no RTL test has been run. The protocol is
-checked first in ``make model`` by the two-socket message model
+The three parts are not built, so no two-socket RTL test has run. What is
+built is tested with one socket or against models of its neighbours:
+
+==========================================  =====================================================
+test                                        checks
+==========================================  =====================================================
+``csr_sock_k2``, ``csr_sock_k7``,           SOCKET reset values for both straps, refused writes,
+``csr_sock_k8``                             delivery by a commit, LINK_CTRL and the LINK_ERR clear
+                                            at node K-1, the readback of both link words, and
+                                            ERR_CONFIG with STATUS.SOCK_CFG_ERR
+``agent_sock_remote_0``,                    random agent traffic with SOCK_BIT set, remote lines
+``agent_sock_remote_1``                     sent to node K-1 as ``UNIT_SOCK_HOME``, ``runit``
+``iop_sock_remote_0``,                      the same for DMA reads and writes
+``iop_sock_remote_1``
+``top_sock_regs_k2``, ``top_sock_regs_k3``  the bridge registers of the whole fabric with the link
+                                            port tied off, training alone, and the remap check
+==========================================  =====================================================
+
+The top-level tests expect the link to reach TRAINING when it is enabled
+alone with two sockets, which needs the link layer, so they fail until it
+is in. The protocol is checked first in ``make model`` by the two-socket message model
 (``sock_line1``, ``sock_line1_home2``, ``sock_line1_reset``,
 ``sock_line2``, ``sock_amo`` and ``sock_amo_reset``) and the proxy home
 pipeline model (``sock_pipe_puts``, ``sock_pipe_upgrades`` and

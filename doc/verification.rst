@@ -188,6 +188,11 @@ top_dma_decerr_k2         2      DMA reads and writes of every burst type answer
                                  during L2 traffic
 top_regs_k2               2      reset values, PSLVERR on undefined and unaligned addresses, ignored
                                  writes to read-only registers, wait states
+top_sock_regs_k2          2      bridge registers with the link port tied off: reset values, refused
+                                 SOCKET writes, LINK_STATUS and LINK_ERR with the link down, the link
+                                 enabled alone with two sockets (TRAINING), and ERR_CONFIG at node
+                                 K-1. Fails until the link layer is in (it stays DOWN without it).
+top_sock_regs_k3          3      the same at K = 3
 top_latency_k2            2      zero-load GetS miss and GetS directory hit, see Targets
 top_coarse_k3             3      every tile in turn writes a line that all other live tiles share
                                  (coarse entry), with tile 4 not live, and an Upgrade from a coarse
@@ -665,6 +670,11 @@ agent_inv_keeps_upgrade_copy      an Inv reaching an S line whose Upgrade waits 
 agent_upgrade_after_silent_evict  an Upgrade from a tile named by a pointer, held at home
                                   for 200 cycles and answered with Grant, ends in M with the
                                   line the L2 kept in S
+agent_sock_remote_0               random traffic with two sockets, SOCK_BIT 18 and socket 0:
+                                  requests, Puts and Unblocks of remote lines go to node K-1
+                                  as ``UNIT_SOCK_HOME``, answers to its forwards too, and
+                                  every request carries ``runit`` ``UNIT_AGENT``
+agent_sock_remote_1               the same as socket 1, on 24 lines with AMOs
 ================================  ==========================================================
 
 The AMO datapath runs against the testbench's own AMO model (``tb_amo``,
@@ -680,8 +690,10 @@ amo_gaps                the same boundary runs, then 5,000 random operations wit
 ======================  ==================================================================
 
 The register block runs with the configuration receivers of every tile
-(``tb_csr_k2``, ``tb_csr_k7`` and ``tb_csr_k8``). Each of the five tests
-runs at K = 2, 7 and 8, and its name ends in the mesh size.
+(``tb_csr_k2``, ``tb_csr_k7`` and ``tb_csr_k8``). Each of the six tests
+runs at K = 2, 7 and 8, and its name ends in the mesh size. The
+configuration receiver of node K-1 is built with the bridge's controls,
+unless the build has ``CZ_NO_SOCK``.
 
 .. list-table::
    :header-rows: 1
@@ -710,6 +722,14 @@ runs at K = 2, 7 and 8, and its name ends in the mesh size.
    * - csr_reset_k2, csr_reset_k7, csr_reset_k8
      - reset during a readback, during a commit and during a write held by
        a commit, and an access in the first cycle after reset
+   * - csr_sock_k2, csr_sock_k7, csr_sock_k8
+     - SOCKET reset values with both straps, every refused write (SOCKETS
+       0 or 3, SOCK_BIT outside 15 to 47, ENABLE set, two sockets without
+       the bridge), delivery by a commit and the decoded line mask in every
+       tile, LINK_CTRL and the LINK_ERR clear at node K-1 at once,
+       LINK_STATUS and LINK_ERR read from node K-1 with 4 wait states (zero
+       from a dead node K-1), and ERR_CONFIG, its count, cause 8 and
+       STATUS.SOCK_CFG_ERR, set and cleared again
 
 The fault-routing tests build a K by K mesh of both routers and ``cz_reach``
 in every tile (``tb_ft_k7`` and ``tb_ft_k8``), and the last two run the
@@ -875,6 +895,11 @@ iop_wrap_read_8         the same with 8 beats, at least 700 of them coming back 
 iop_wrap_read_16        the same with 16 beats, over four lines each
 iop_wrap_read_mixed     mostly WRAP reads and writes of every size starting inside a line,
                         with the same churn, errors and R ready at 40%
+iop_sock_remote_0       two sockets, SOCK_BIT 20 and socket 0: ReadOnce, WriteLine,
+                        WritePartial and Unblock of remote lines go to node K-1 as
+                        ``UNIT_SOCK_HOME``, and every request carries ``runit``
+                        ``UNIT_IOP``
+iop_sock_remote_1       the same with SOCK_BIT 47 as socket 1, with errors
 ======================  ==================================================================
 
 The memory bridge runs against an AXI4 memory model (``tb_mem``).
