@@ -50,7 +50,8 @@ pnr-tile:
 # kind of tile as a block, then the mesh top with the tiles as macros.
 # MESH2_STEPS runs some steps of tools/pnr_mesh2.sh alone.
 MESH2_PARAMS := K=2 DIR_SETS=64
-MESH2_KINDS := bridge:IS_BRIDGE=1,IS_IO=0 bridge_io:IS_BRIDGE=1,IS_IO=1
+MESH2_KINDS := bridge:IS_BRIDGE=1,IS_IO=0,IS_SOCK=0 bridge_io:IS_BRIDGE=1,IS_IO=1,IS_SOCK=0 \
+	bridge_sock:IS_BRIDGE=1,IS_IO=0,IS_SOCK=1
 MESH2_STEPS ?=
 pnr-mesh2: PNR_EQ_RESET := i_rst_n
 

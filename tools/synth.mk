@@ -74,7 +74,8 @@ syn-mesh2:
 
 # The full 8 by 8 design by hierarchy: each kind of tile once, then the
 # fabric with the tiles as cells of their timing models
-SYN_TILE_KINDS := plain:IS_BRIDGE=0,IS_IO=0 bridge:IS_BRIDGE=1,IS_IO=0 io:IS_BRIDGE=0,IS_IO=1
+SYN_TILE_KINDS := plain:IS_BRIDGE=0,IS_IO=0,IS_SOCK=0 bridge:IS_BRIDGE=1,IS_IO=0,IS_SOCK=0 \
+	io:IS_BRIDGE=0,IS_IO=1,IS_SOCK=0 sock:IS_BRIDGE=0,IS_IO=0,IS_SOCK=1
 
 synth:
 	@$(SYN_ENV) SYN_LEFS='$(SYN_LEFS)' SYN_TILE_KINDS='$(SYN_TILE_KINDS)' \
