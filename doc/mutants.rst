@@ -239,7 +239,7 @@ or option of the product.
      - result
    * - M01
      - csr
-     - ``cz_csr.sv:326``
+     - ``cz_csr.sv:396``
      - control
      - ``if (!i_rst_n) begin``
      - ``if (i_rst_n) begin``
@@ -247,7 +247,7 @@ or option of the product.
      - killed
    * - M02
      - csr
-     - ``cz_csr.sv:279``
+     - ``cz_csr.sv:341``
      - data
      - ``remap_r <= REMAP_RESET;``
      - ``remap_r <= remap_r;``
@@ -263,7 +263,7 @@ or option of the product.
      - killed
    * - M04
      - csr
-     - ``cz_csr.sv:558``
+     - ``cz_csr.sv:651``
      - data
      - ``cfg_r <= cfg_nxt;``
      - ``cfg_r <= cfg_r;``
@@ -279,7 +279,7 @@ or option of the product.
      - killed
    * - M06
      - csr
-     - ``cz_csr.sv:460``
+     - ``cz_csr.sv:530``
      - control
      - ``inject_r <= 1'b0;``
      - ``inject_r <= 1'b1;``
@@ -311,15 +311,15 @@ or option of the product.
      - killed
    * - M10
      - ni
-     - ``cz_ni_tx.sv:63``
+     - ``cz_ni_tx.sv:67``
      - control
-     - ``assign head_sent[c] = class_grant[c] && send && !busy_r[c];``
-     - ``assign head_sent[c] = class_grant[c] || send && !busy_r[c];``
+     - ``assign head_sent = class_grant[c] && send && !busy_r[c];``
+     - ``assign head_sent = class_grant[c] || send && !busy_r[c];``
      - ``ni_unit_s1``
      - killed
    * - M11
      - ni
-     - ``cz_ni_rx.sv:172``
+     - ``cz_ni_rx.sv:181``
      - control
      - ``credit_vc_r <= '0;``
      - ``credit_vc_r <= credit_vc_r;``
@@ -471,7 +471,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M18
      - agent
-     - ``cz_agent.sv:250``
+     - ``cz_agent.sv:261``
      - data
      - ``assign rsp_keep = !rsp_head_is_ack && mshr_keep;``
      - ``assign rsp_keep = !rsp_head_is_ack || mshr_keep;``
@@ -479,7 +479,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M19
      - agent
-     - ``cz_agent_wb.sv:213``
+     - ``cz_agent_wb.sv:216``
      - control
      - ``out_beat_r   <= out_beat_r + 1'b1;``
      - ``out_beat_r   <= out_beat_r + 1'b0;``
@@ -503,7 +503,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M22
      - agent
-     - ``cz_agent_mshr.sv:191``
+     - ``cz_agent_mshr.sv:193``
      - control
      - ``assign alloc = i_alloc_valid && free_any;``
      - ``assign alloc = i_alloc_valid || free_any;``
@@ -519,7 +519,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M24
      - agent
-     - ``cz_agent_mshr.sv:183``
+     - ``cz_agent_mshr.sv:185``
      - control
      - ``if (!valid_r[i-1]) begin``
      - ``if (valid_r[i-1]) begin``
@@ -543,7 +543,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M27
      - agent
-     - ``cz_agent.sv:368``
+     - ``cz_agent.sv:381``
      - data
      - ``err_r <= '{code: ERR_UNEXPECTED, msg: rsp_head.msg, line: rsp_head.line};``
      - ``err_r <= err_r;``
@@ -671,7 +671,7 @@ strobed beats, memory errors, stray responses and resets.
      - killed
    * - M32
      - iop
-     - ``cz_iop_rd.sv:187``
+     - ``cz_iop_rd.sv:192``
      - control
      - ``if (!(alloc && alloc_idx == iop_idx_t'(i))) begin``
      - ``if (!(alloc && alloc_idx != iop_idx_t'(i))) begin``
@@ -679,7 +679,7 @@ strobed beats, memory errors, stray responses and resets.
      - killed
    * - M33
      - iop
-     - ``cz_iop_rd.sv:161``
+     - ``cz_iop_rd.sv:166``
      - data
      - ``played_r <= (played_r | finish_mask) & ~release_mask;``
      - ``played_r <= played_r;``
