@@ -1,0 +1,246 @@
+// Link state machine of one end. It trains with LinkInit, keeps an idle link
+// alive with LinkIdle, takes the link down on a time-out or a far-end event
+// and waits in CLOSING until both bridge parts have closed. The CTRL flit it
+// asks for always leaves in the same cycle, ahead of every other class.
+module cz_sock_link_ctrl
+  import cz_pkg::*;
+  import cz_sock_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_socket,
+    input  logic           [5:0] i_sock_bit,
+    input  logic                 i_enable,
+    input  logic                 i_train_ok,
+    input  logic                 i_agent_closed,
+    input  logic                 i_home_closed,
+    input  logic                 i_rx_valid,
+    input  logic                 i_rx_ctrl,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cz_sock_ctrl_t        i_rx_ctrl_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                 i_rx_rule_err,
+    input  logic                 i_tx_sent,
+    output logic                 o_ctrl_valid,
+    output cz_flit_t             o_ctrl_flit,
+    output cz_link_state_e       o_state,
+    output logic                 o_up,
+    output logic                 o_mismatch,
+    output logic                 o_downs_inc,
+    output logic                 o_link_err_inc,
+    output logic                 o_err_valid,
+    output cz_err_rec_t          o_err
+);
+
+  localparam int unsigned QUIET_W = 4;
+  localparam int unsigned SILENT_W = 6;
+
+  cz_link_state_e                state_r;
+  cz_link_state_e                state_nxt;
+  logic           [ QUIET_W-1:0] quiet_r;
+  logic           [ QUIET_W-1:0] quiet_nxt;
+  logic           [SILENT_W-1:0] silent_r;
+  logic           [SILENT_W-1:0] silent_nxt;
+  logic                          got_init_r;
+  logic                          mismatch_r;
+  logic                          close_seen_r;
+
+  // Received CTRL flits
+  logic                          rx_init;
+  logic                          rx_good;
+  logic                          rx_bad;
+  logic                          rx_down;
+  logic                          first_good;
+  logic                          timeout;
+
+  // Decisions of this cycle
+  logic                          training;
+  logic                          up;
+  logic                          go_up;
+  logic                          leave_training;
+  logic                          leave_up;
+  cz_link_err_e                  reason;
+  logic                          log_down;
+  logic                          log_mismatch;
+  logic                          send_init;
+  logic                          send_idle;
+  logic                          send_down;
+  cz_sock_ctrl_t                 ctrl_hdr;
+
+  logic                          err_valid_r;
+  cz_link_err_e                  err_reason_r;
+  logic                          downs_inc_r;
+  logic                          link_err_inc_r;
+
+  assign training = state_r == LINK_TRAINING;
+  assign up = state_r == LINK_UP;
+
+  assign rx_init = i_rx_ctrl && i_rx_ctrl_hdr.kind == CTRL_INIT;
+  assign rx_good = rx_init && i_rx_ctrl_hdr.socket != i_socket
+      && i_rx_ctrl_hdr.sock_bit == i_sock_bit;
+  assign rx_bad = rx_init && !rx_good;
+  assign rx_down = i_rx_ctrl && i_rx_ctrl_hdr.kind == CTRL_DOWN;
+  assign first_good = training && rx_good && !got_init_r;
+  assign timeout = !i_rx_valid && silent_r == '1;
+
+  // Training
+  // The first good LinkInit is answered with ack at once, so a good LinkInit
+  // with ack set always finds our own ack sent, now or earlier.
+  assign leave_training = training && !(i_enable && i_train_ok);
+  assign go_up = training && !leave_training && rx_good && i_rx_ctrl_hdr.ack;
+  assign log_mismatch = training && rx_bad && !mismatch_r;
+
+  // Leaving UP, local disable first
+  always_comb begin
+    leave_up = 1'b0;
+    reason   = LINKERR_TIMEOUT;
+    log_down = 1'b0;
+    if (up) begin
+      if (!i_enable) begin
+        leave_up = 1'b1;
+      end else if (i_rx_rule_err) begin
+        leave_up = 1'b1;
+        reason   = LINKERR_RULE;
+        log_down = 1'b1;
+      end else if (rx_init && !i_rx_ctrl_hdr.ack) begin
+        leave_up = 1'b1;
+        reason   = LINKERR_RESTART;
+        log_down = 1'b1;
+      end else if (rx_down) begin
+        leave_up = 1'b1;
+        reason   = LINKERR_DOWN;
+        log_down = 1'b1;
+      end else if (timeout) begin
+        leave_up = 1'b1;
+        reason   = LINKERR_TIMEOUT;
+        log_down = 1'b1;
+      end
+    end
+  end
+
+  // State
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      LINK_DOWN: begin
+        if (i_enable && i_train_ok) state_nxt = LINK_TRAINING;
+      end
+      LINK_TRAINING: begin
+        if (leave_training) begin
+          state_nxt = LINK_DOWN;
+        end else if (go_up) begin
+          state_nxt = LINK_UP;
+        end
+      end
+      LINK_UP: begin
+        if (leave_up) state_nxt = LINK_CLOSING;
+      end
+      LINK_CLOSING: begin
+        if (close_seen_r && i_agent_closed && i_home_closed) state_nxt = LINK_DOWN;
+      end
+      default: state_nxt = LINK_DOWN;
+    endcase
+  end
+
+  // CTRL flit of this cycle
+  // Leaving TRAINING also sends a LinkDown, because the far end may already
+  // be UP on our ack and would otherwise wait for its time-out.
+  assign send_down = leave_up || leave_training;
+  assign send_init = training && !leave_training && (quiet_r == '1 || first_good);
+  assign send_idle = up && !leave_up && quiet_r == '1;
+
+  always_comb begin
+    ctrl_hdr = '0;
+    if (send_down) begin
+      ctrl_hdr.kind = CTRL_DOWN;
+    end else if (send_init) begin
+      ctrl_hdr.kind     = CTRL_INIT;
+      ctrl_hdr.ack      = got_init_r || first_good;
+      ctrl_hdr.socket   = i_socket;
+      ctrl_hdr.sock_bit = i_sock_bit;
+    end else begin
+      ctrl_hdr.kind = CTRL_IDLE;
+    end
+  end
+
+  assign o_ctrl_valid = send_down || send_init || send_idle;
+  assign o_ctrl_flit  = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(ctrl_hdr)};
+
+  // Spacing and silence counters
+  // Outside TRAINING and UP the spacing count rests at its top, so the first
+  // LinkInit of a training goes out in its first cycle.
+  always_comb begin
+    quiet_nxt  = '1;
+    silent_nxt = '0;
+    if (state_nxt == LINK_TRAINING || state_nxt == LINK_UP) begin
+      if (i_tx_sent) begin
+        quiet_nxt = '0;
+      end else if (quiet_r != '1) begin
+        quiet_nxt = quiet_r + 1'b1;
+      end
+    end
+    if (up && state_nxt == LINK_UP && !i_rx_valid) begin
+      silent_nxt = silent_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= LINK_DOWN;
+      quiet_r        <= '1;
+      silent_r       <= '0;
+      got_init_r     <= 1'b0;
+      mismatch_r     <= 1'b0;
+      close_seen_r   <= 1'b0;
+      err_valid_r    <= 1'b0;
+      err_reason_r   <= LINKERR_TIMEOUT;
+      downs_inc_r    <= 1'b0;
+      link_err_inc_r <= 1'b0;
+    end else begin
+      state_r      <= state_nxt;
+      quiet_r      <= quiet_nxt;
+      silent_r     <= silent_nxt;
+      got_init_r   <= state_nxt == LINK_TRAINING && (got_init_r || first_good);
+      mismatch_r   <= state_nxt == LINK_TRAINING && (mismatch_r || training && rx_bad);
+      close_seen_r <= state_r == LINK_CLOSING && state_nxt == LINK_CLOSING;
+      err_valid_r  <= log_down || log_mismatch;
+      if (log_down) begin
+        err_reason_r <= reason;
+      end else if (log_mismatch) begin
+        err_reason_r <= LINKERR_MISMATCH;
+      end
+      downs_inc_r    <= log_down;
+      link_err_inc_r <= log_mismatch || (log_down && reason == LINKERR_RULE);
+    end
+  end
+
+  assign o_state = state_r;
+  assign o_up = up;
+  assign o_mismatch = mismatch_r;
+  assign o_downs_inc = downs_inc_r;
+  assign o_link_err_inc = link_err_inc_r;
+  assign o_err_valid = err_valid_r;
+  assign o_err = '{code: ERR_LINK, msg: cz_msg_e'(err_reason_r), line: '0};
+
+  // Assertions
+  a_state_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(state_r));
+  a_ctrl_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctrl_valid |-> i_tx_sent);
+  a_up_from_training :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_nxt == LINK_UP && !up |-> training && rx_good && i_rx_ctrl_hdr.ack);
+  a_down_leaves_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      up && state_nxt != LINK_UP |-> o_ctrl_valid && ctrl_hdr.kind == CTRL_DOWN);
+  a_init_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      training && !leave_training && quiet_r == '1 |-> send_init);
+  a_one_log :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(log_down && log_mismatch));
+  a_mismatch_in_training :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mismatch_r |-> training);
+  a_silent_in_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) silent_r != '0 |-> up);
+
+endmodule
