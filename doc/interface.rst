@@ -1077,8 +1077,10 @@ o_sock_rx_credit    out   logic [3]              one credit returned per class t
 ==================  ====  =====================  =============================================
 
 Every output of the port comes from a register. While ``i_rst_n`` is low,
-``o_sock_tx_valid`` and ``o_sock_rx_credit`` are low and the inputs are
-ignored. The two sockets may be reset at different times.
+``o_sock_tx_valid`` and ``o_sock_rx_credit`` are low from the first rising
+edge on, and the inputs are ignored. A flit or credit that leaves in the
+cycle in which reset is first asserted was computed before it and is
+valid. The two sockets may be reset at different times.
 
 The port list is the same in every build. A build without the bridge
 (define ``CZ_NO_SOCK``) holds ``o_sock_tx_valid`` and

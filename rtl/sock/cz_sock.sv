@@ -325,8 +325,10 @@ module cz_sock
         !i_link_err_clear && count_r[c] == COUNT_MAX |=> count_r[c] == COUNT_MAX);
   end
 
+  // The port's outputs come straight from registers, so they are low from
+  // the first edge in reset on
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_sock_tx_valid && o_sock_rx_credit == '0);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_sock_tx_valid && o_sock_rx_credit == '0);
   a_no_traffic_when_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       link_state == LINK_DOWN |-> !req_rx_valid && !snp_rx_valid);
