@@ -62,6 +62,13 @@ rtl/io/cz_iop.sv
 rtl/top/cz_axi_decerr.sv
 rtl/top/cz_csr.sv
 rtl/top/cz_cfg_rx.sv
+rtl/sock/cz_sock_link_credit.sv
+rtl/sock/cz_sock_link_ret.sv
+rtl/sock/cz_sock_link_rsp_buf.sv
+rtl/sock/cz_sock_link_ctrl.sv
+rtl/sock/cz_sock_link_tx.sv
+rtl/sock/cz_sock_link_rx.sv
+rtl/sock/cz_sock_link.sv
 rtl/sock/cz_sock.sv
 rtl/top/cz_tile.sv
 rtl/top/cz_fabric.sv

@@ -59,5 +59,12 @@ rtl/io/cz_iop_wr.sv
 rtl/io/cz_iop_tx.sv
 rtl/io/cz_iop.sv
 rtl/top/cz_cfg_rx.sv
+rtl/sock/cz_sock_link_credit.sv
+rtl/sock/cz_sock_link_ret.sv
+rtl/sock/cz_sock_link_rsp_buf.sv
+rtl/sock/cz_sock_link_ctrl.sv
+rtl/sock/cz_sock_link_tx.sv
+rtl/sock/cz_sock_link_rx.sv
+rtl/sock/cz_sock_link.sv
 rtl/sock/cz_sock.sv
 rtl/top/cz_tile.sv
