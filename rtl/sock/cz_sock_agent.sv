@@ -1,0 +1,487 @@
+// Proxy agent of the multi-socket bridge. It is the requester in this
+// socket for every REQ that the other socket's proxy home sends, and it
+// returns one combined answer per request over RSP. It also carries this
+// socket's snoops to the other socket through the snoop queue and passes
+// their answers on. When the link leaves UP it closes everything it holds
+// in this socket and raises o_closed once nothing is left.
+module cz_sock_agent
+  import cz_pkg::*;
+  import cz_sock_pkg::*;
+  import cz_sock_agent_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    // The NI fills src, so the node is not needed here
+    // verilator lint_off UNUSEDSIGNAL
+    input  cz_node_t                         i_node,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [MAX_NODES-1:0][5:0] i_remap,
+    input  logic                             i_link_up,
+    input  logic                             i_closing,
+    output logic                             o_closed,
+    // Link
+    input  logic                             i_req_rx_valid,
+    input  cz_flit_t                         i_req_rx_flit,
+    output logic                             o_req_credit_ret,
+    output logic                             o_rspa_valid,
+    input  logic                             i_rspa_ready,
+    output cz_flit_t                         o_rspa_flit,
+    output logic                             o_snp_valid,
+    input  logic                             i_snp_ready,
+    output cz_flit_t                         o_snp_flit,
+    input  logic                             i_rspa_rx_valid,
+    output logic                             o_rspa_rx_ready,
+    input  cz_flit_t                         i_rspa_rx_flit,
+    // Network interface of node K-1
+    output logic                             o_q_valid,
+    input  logic                             i_q_ready,
+    output cz_flit_t                         o_q_flit,
+    output logic                             o_r_valid,
+    input  logic                             i_r_ready,
+    output cz_flit_t                         o_r_flit,
+    input  logic                             i_f_valid,
+    output logic                             o_f_ready,
+    input  cz_flit_t                         i_f_flit,
+    input  logic                             i_r_valid_in,
+    output logic                             o_r_ready_in,
+    input  cz_flit_t                         i_r_flit_in,
+    output logic                             o_err_valid,
+    output cz_err_rec_t                      o_err
+);
+
+  localparam int unsigned N = SOCK_AGENT_TRACKERS;
+  localparam int unsigned BUFS = SOCK_AGENT_LINE_BUFS;
+  localparam int unsigned OWED_W = $clog2(N + 1);
+
+  // REQ intake
+  cz_sock_hdr_t                   new_hdr;
+  logic                           new_valid;
+  logic                           req_data;
+  logic          [           2:0] new_flits;
+  logic                           new_has_data;
+  cz_node_t                       new_home;
+  logic                           new_any;
+  sa_trk_t                        new_id;
+  logic                           new_bypass;
+  logic                           in_packet_r;
+  sa_trk_t                        cur_id_r;
+  sa_buf_t                        cur_buf_r;
+  logic          [   SKIND_W-1:0] cur_kind_r;
+  logic          [           2:0] cur_beat_r;
+  logic          [           2:0] cur_flits_r;
+  logic                           fill_done;
+
+  // Line buffers
+  logic          [      BUFS-1:0] buf_busy_r;
+  sa_line_data_t                  buf_data_r      [BUFS];
+  logic          [    SIDE_W-1:0] buf_side_r      [BUFS];
+  sa_amo_t                        buf_amo_r       [BUFS];
+  logic                           buf_any;
+  sa_buf_t                        buf_new;
+  logic                           buf_sent;
+  sa_buf_t                        buf_sent_id;
+  logic                           buf_dropped;
+  sa_buf_t                        buf_dropped_id;
+
+  // Class R intake
+  logic                           rin_valid_r;
+  cz_flit_t                       rin_flit_r;
+  cz_hdr_t                        rin_head;
+  // Only txn of the held header is read
+  // verilator lint_off UNUSEDSIGNAL
+  cz_hdr_t                        rin_hdr_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                           rin_keep_r;
+  logic          [           2:0] rin_beat_r;
+  logic                           rin_in_packet_r;
+  logic                           keep_data;
+  logic                           ram_we;
+  sa_ram_addr_t                   ram_waddr;
+  logic                           ram_re;
+  sa_ram_addr_t                   ram_raddr;
+  cz_payload_t                    ram_rdata;
+
+  // RSP from the link
+  cz_sock_hdr_t                   rx_hdr;
+  logic                           rx_unblock;
+  logic                           ans_valid;
+  logic                           ans_ready;
+
+  // Tracker interface
+  logic          [         N-1:0] send_want;
+  logic                           send_take;
+  sa_trk_t                        send_id;
+  logic          [         N-1:0] answer_want;
+  logic                           answer_done;
+  sa_trk_t                        answer_id;
+  logic          [         N-1:0] unblock_want;
+  logic                           unblock_done;
+  sa_trk_t                        unblock_id;
+  logic          [   SKIND_W-1:0] trk_kind        [   N];
+  cz_line_t                       trk_line        [   N];
+  cz_node_t                       trk_home        [   N];
+  logic          [SOCK_TRK_W-1:0] trk_home_trk    [   N];
+  logic          [     TRK_W-1:0] trk_trk         [   N];
+  cz_grant_e                      trk_grant       [   N];
+  logic          [         N-1:0] trk_err_bit;
+  logic          [         N-1:0] trk_granted;
+  sa_buf_t                        trk_buf         [   N];
+  logic          [         N-1:0] trk_has_buf;
+  logic          [           1:0] freed;
+  logic          [         N-1:0] busy;
+  logic                           trk_err_valid;
+  cz_err_rec_t                    trk_err;
+
+  // Class R sources: Unblock, then snoop answers
+  logic                           ub_valid;
+  logic                           ub_ready;
+  cz_flit_t                       ub_flit;
+  logic                           snr_valid;
+  logic                           snr_ready;
+  cz_flit_t                       snr_flit;
+  logic                           snoop_open;
+  logic                           snoop_err_valid;
+  cz_err_rec_t                    snoop_err;
+
+  // Credits and closing
+  logic          [    OWED_W-1:0] owed_r;
+  logic                           credit_pulse;
+  logic                           closed_r;
+
+  // REQ intake. A head takes its tracker and, with data, its line buffer in
+  // the cycle it arrives.
+  assign new_hdr = cz_sock_hdr_t'(i_req_rx_flit.payload);
+  assign new_valid = i_link_up && i_req_rx_valid && i_req_rx_flit.head;
+  assign req_data = i_link_up && i_req_rx_valid && !i_req_rx_flit.head && in_packet_r;
+  assign new_flits = cz_sock_data_flits(SCLASS_REQ, new_hdr.kind, new_hdr.dirty);
+  assign new_has_data = new_flits != 3'd0;
+  assign new_home = cz_node_t'(i_remap[cz_fold6(new_hdr.line)]);
+  assign fill_done = req_data && cur_beat_r + 3'd1 == cur_flits_r;
+
+  always_comb begin
+    buf_any = 1'b0;
+    buf_new = '0;
+    for (int unsigned b = BUFS; b > 0; b--) begin
+      if (!buf_busy_r[b-1]) begin
+        buf_any = 1'b1;
+        buf_new = sa_buf_t'(b - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_packet_r <= 1'b0;
+      cur_beat_r  <= '0;
+      buf_busy_r  <= '0;
+    end else begin
+      if (!i_link_up) begin
+        in_packet_r <= 1'b0;
+      end else if (new_valid) begin
+        in_packet_r <= new_has_data;
+        cur_beat_r  <= '0;
+      end else if (req_data) begin
+        in_packet_r <= !fill_done;
+        cur_beat_r  <= cur_beat_r + 3'd1;
+      end
+      if (buf_sent) begin
+        buf_busy_r[buf_sent_id] <= 1'b0;
+      end
+      if (buf_dropped) begin
+        buf_busy_r[buf_dropped_id] <= 1'b0;
+      end
+      if (new_valid && new_has_data) begin
+        buf_busy_r[buf_new] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (new_valid) begin
+      cur_id_r    <= new_id;
+      cur_buf_r   <= buf_new;
+      cur_kind_r  <= new_hdr.kind;
+      cur_flits_r <= new_flits;
+    end
+  end
+
+  // Line buffers: an AMO operand or a byte mask goes to the side field
+  always_ff @(posedge i_clk) begin
+    if (new_valid && new_hdr.kind == REQ_AMO) begin
+      buf_amo_r[buf_new] <= '{op: new_hdr.amo_op, dw: new_hdr.amo_dw, offset: new_hdr.offset};
+    end
+    if (req_data) begin
+      if (cur_kind_r == REQ_AMO || (cur_kind_r == REQ_WRITEPARTIAL && cur_beat_r == '0)) begin
+        buf_side_r[cur_buf_r] <= i_req_rx_flit.payload[SIDE_W-1:0];
+      end else if (cur_kind_r == REQ_WRITEPARTIAL) begin
+        buf_data_r[cur_buf_r][sa_beat_t'(cur_beat_r-3'd1)] <= i_req_rx_flit.payload;
+      end else begin
+        buf_data_r[cur_buf_r][sa_beat_t'(cur_beat_r)] <= i_req_rx_flit.payload;
+      end
+    end
+  end
+
+  // Class R intake: every flit is registered, the header is decoded in the
+  // next cycle and data flits go straight into the tracker's RAM line
+  assign o_r_ready_in = i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rin_valid_r <= 1'b0;
+    end else begin
+      rin_valid_r <= i_r_valid_in;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_r_valid_in) begin
+      rin_flit_r <= i_r_flit_in;
+    end
+  end
+
+  assign rin_head = cz_hdr_t'(rin_flit_r.payload);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rin_in_packet_r <= 1'b0;
+      rin_keep_r      <= 1'b0;
+      rin_beat_r      <= '0;
+    end else if (rin_valid_r) begin
+      rin_in_packet_r <= !rin_flit_r.tail;
+      if (rin_flit_r.head) begin
+        rin_keep_r <= keep_data;
+        rin_beat_r <= '0;
+      end else begin
+        rin_beat_r <= rin_beat_r + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rin_valid_r && rin_flit_r.head) begin
+      rin_hdr_r <= rin_head;
+    end
+  end
+
+  assign ram_we = rin_valid_r && !rin_flit_r.head && rin_keep_r;
+  assign ram_waddr = sa_ram_addr(sa_trk_t'(rin_hdr_r.txn), sa_beat_t'(rin_beat_r));
+
+  cz_ram_1r1w #(
+      .WIDTH(PAYLOAD_W),
+      .DEPTH(SA_RAM_DEPTH)
+  ) u_data (
+      .i_clk  (i_clk),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(rin_flit_r.payload)
+  );
+
+  // RSP from the link: RemoteUnblock to the trackers, the rest to the
+  // snoop queue. Nothing is delivered while the link is not UP.
+  assign rx_hdr = cz_sock_hdr_t'(i_rspa_rx_flit.payload);
+  assign rx_unblock = i_rspa_rx_flit.head && rx_hdr.kind == RSP_UNBLOCK;
+  assign ans_valid = i_rspa_rx_valid && !rx_unblock;
+  assign o_rspa_rx_ready = i_rst_n && (rx_unblock || ans_ready || !i_link_up);
+
+  // Trackers
+  cz_sock_agent_trk u_trk (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_link_up       (i_link_up),
+      .i_new_valid     (new_valid),
+      .i_new_hdr       (new_hdr),
+      .i_new_home      (new_home),
+      .i_new_has_data  (new_has_data),
+      .i_new_buf       (buf_new),
+      .i_new_bypass    (new_bypass),
+      .o_new_any       (new_any),
+      .o_new_id        (new_id),
+      .i_fill_done     (fill_done),
+      .i_fill_id       (cur_id_r),
+      .o_send_want     (send_want),
+      .i_send_take     (send_take),
+      .i_send_id       (send_id),
+      .i_rsp_head_valid(rin_valid_r && rin_flit_r.head),
+      .i_rsp_head      (rin_head),
+      .o_rsp_keep_data (keep_data),
+      .i_rsp_tail_valid(rin_valid_r && rin_flit_r.tail),
+      .i_runblock_valid(i_link_up && i_rspa_rx_valid && rx_unblock),
+      .i_runblock_hdr  (rx_hdr),
+      .o_answer_want   (answer_want),
+      .i_answer_done   (answer_done),
+      .i_answer_id     (answer_id),
+      .o_unblock_want  (unblock_want),
+      .i_unblock_done  (unblock_done),
+      .i_unblock_id    (unblock_id),
+      .o_kind          (trk_kind),
+      .o_line          (trk_line),
+      .o_home          (trk_home),
+      .o_home_trk      (trk_home_trk),
+      .o_trk           (trk_trk),
+      .o_grant         (trk_grant),
+      .o_err_bit       (trk_err_bit),
+      .o_granted       (trk_granted),
+      .o_buf           (trk_buf),
+      .o_has_buf       (trk_has_buf),
+      .o_buf_release   (buf_dropped),
+      .o_buf_release_id(buf_dropped_id),
+      .o_freed         (freed),
+      .o_busy          (busy),
+      .o_err_valid     (trk_err_valid),
+      .o_err           (trk_err)
+  );
+
+  // Senders
+  cz_sock_agent_tx u_tx (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_link_up     (i_link_up),
+      .i_new_valid   (new_valid),
+      .i_new_has_data(new_has_data),
+      .i_new_hdr     (new_hdr),
+      .i_new_home    (new_home),
+      .i_new_id      (new_id),
+      .o_new_bypass  (new_bypass),
+      .i_send_want   (send_want),
+      .o_send_take   (send_take),
+      .o_send_id     (send_id),
+      .i_answer_want (answer_want),
+      .o_answer_done (answer_done),
+      .o_answer_id   (answer_id),
+      .i_unblock_want(unblock_want),
+      .o_unblock_done(unblock_done),
+      .o_unblock_id  (unblock_id),
+      .i_kind        (trk_kind),
+      .i_line        (trk_line),
+      .i_home        (trk_home),
+      .i_home_trk    (trk_home_trk),
+      .i_trk         (trk_trk),
+      .i_grant       (trk_grant),
+      .i_err_bit     (trk_err_bit),
+      .i_granted     (trk_granted),
+      .i_buf         (trk_buf),
+      .i_has_buf     (trk_has_buf),
+      .i_buf_data    (buf_data_r),
+      .i_buf_side    (buf_side_r),
+      .i_buf_amo     (buf_amo_r),
+      .o_buf_free    (buf_sent),
+      .o_buf_free_id (buf_sent_id),
+      .o_ram_re      (ram_re),
+      .o_ram_raddr   (ram_raddr),
+      .i_ram_rdata   (ram_rdata),
+      .o_q_valid     (o_q_valid),
+      .i_q_ready     (i_q_ready),
+      .o_q_flit      (o_q_flit),
+      .o_rspa_valid  (o_rspa_valid),
+      .i_rspa_ready  (i_rspa_ready),
+      .o_rspa_flit   (o_rspa_flit),
+      .o_ub_valid    (ub_valid),
+      .i_ub_ready    (ub_ready),
+      .o_ub_flit     (ub_flit)
+  );
+
+  // Snoop queue
+  cz_sock_snoop u_snoop (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_link_up  (i_link_up),
+      .i_f_valid  (i_f_valid),
+      .o_f_ready  (o_f_ready),
+      .i_f_flit   (i_f_flit),
+      .i_ans_valid(ans_valid),
+      .o_ans_ready(ans_ready),
+      .i_ans_flit (i_rspa_rx_flit),
+      .o_snp_valid(o_snp_valid),
+      .i_snp_ready(i_snp_ready),
+      .o_snp_flit (o_snp_flit),
+      .o_r_valid  (snr_valid),
+      .i_r_ready  (snr_ready),
+      .o_r_flit   (snr_flit),
+      .o_open     (snoop_open),
+      .o_err_valid(snoop_err_valid),
+      .o_err      (snoop_err)
+  );
+
+  // Class R: Unblocks and snoop answers share the stream at packet bounds
+  cz_agent_tx #(
+      .SOURCES(2)
+  ) u_r_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid({snr_valid, ub_valid}),
+      .o_ready({snr_ready, ub_ready}),
+      .i_flit ({snr_flit, ub_flit}),
+      .o_valid(o_r_valid),
+      .i_ready(i_r_ready),
+      .o_flit (o_r_flit)
+  );
+
+  // REQ credits: one per freed tracker, one a cycle
+  assign credit_pulse = owed_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= owed_r + OWED_W'(freed) - OWED_W'(credit_pulse);
+    end
+  end
+
+  assign o_req_credit_ret = credit_pulse;
+
+  // Closed once no tracker, snoop entry or REQ packet is left
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closed_r <= 1'b1;
+    end else begin
+      closed_r <= busy == '0 && !snoop_open && !in_packet_r;
+    end
+  end
+
+  assign o_closed = closed_r;
+
+  // Errors: a tracker report goes ahead of a snoop queue report in the same
+  // cycle
+  assign o_err_valid = trk_err_valid || snoop_err_valid;
+  assign o_err = trk_err_valid ? trk_err : snoop_err;
+
+  // Checks
+  a_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_link_up && i_closing));
+  a_tracker_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_valid |-> new_any);
+  a_buffer_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_valid && new_has_data |-> buf_any);
+  a_head_between :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_link_up && i_req_rx_valid |-> i_req_rx_flit.head == !in_packet_r);
+  a_req_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_valid |-> cz_sock_kind_known(
+      SCLASS_REQ, new_hdr.kind
+  ));
+  a_req_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_link_up && i_req_rx_valid |-> i_req_rx_flit.tail == (i_req_rx_flit.head ? !new_has_data
+      : fill_done));
+  // Every tracker is busy or its credit is owed or back at the far side
+  a_credit_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(busy) + 32'(owed_r) <= N);
+  a_buffer_owners :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      buf_busy_r
+  ) <= $countones(
+      busy
+  ));
+  a_r_framing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rin_valid_r |-> rin_flit_r.head == !rin_in_packet_r);
+  a_r_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rin_valid_r && rin_flit_r.head |-> rin_flit_r.tail == (cz_msg_data_flits(
+      rin_head.msg, rin_head.partial
+  ) == 3'd0));
+
+endmodule
