@@ -1,0 +1,199 @@
+// Test sequences of the proxy agent testbench. Included in tb_sock_agent.
+
+task automatic wait_made(input longint unsigned ops);
+  while (reqs_made < ops && generating) @(posedge clk);
+endtask
+
+function automatic bit drained();
+  return far_open() == 0 && htx_open() == 0 && snoops_open() == 0 && req_q.size() == 0
+      && rin_q.size() == 0 && !rin_open && rsp_q.size() == 0 && rsp_due_q.size() == 0
+      && f_q.size() == 0 && !f_v && !q_open && !r_open && !a_open;
+endfunction
+
+task automatic drain();
+  generating = 0;
+  snooping   = 0;
+  while (!drained()) @(posedge clk);
+  repeat (20) @(posedge clk);
+endtask
+
+// Link down in traffic: snoops keep coming for a while, then the test waits
+// for the proxy agent to close and trains the link again
+task automatic do_link_down();
+  bit was_snooping;
+  @(posedge clk);
+  #1 link_down_req = 1;
+  repeat (rand_range(20, 150)) @(posedge clk);
+  was_snooping = snooping;
+  snooping = 0;
+  while (closed_since < 3) @(posedge clk);
+  repeat (rand_range(1, 30)) @(posedge clk);
+  #1 link_up_req = 1;
+  @(posedge clk);
+  snooping = was_snooping;
+endtask
+
+task automatic do_reset();
+  @(posedge clk);
+  #1 rst_n = 1'b0;
+  repeat (rand_range(1, 4)) @(posedge clk);
+  cv_reset_in_traffic++;
+  release_reset();
+endtask
+
+task automatic run_random();
+  int unsigned events;
+  int unsigned downs;
+  int unsigned resets;
+  events = num_link_downs + num_resets;
+  downs  = 0;
+  resets = 0;
+  for (int unsigned e = 0; e < events; e++) begin
+    wait_made(num_ops * (e + 1) / (events + 1));
+    repeat (rand_range(1, 40)) @(posedge clk);
+    if (downs < num_link_downs && (resets >= num_resets || e % 2 == 0)) begin
+      do_link_down();
+      downs++;
+    end else begin
+      do_reset();
+      resets++;
+    end
+  end
+  while (reqs_made < num_ops || snoops_made < num_snoops) @(posedge clk);
+  drain();
+endtask
+
+// Messages that nothing waits for are reported once each and dropped with
+// their flits, and traffic goes on
+task automatic run_unexpected();
+  pkt_t pkt;
+  cz_hdr_t hdr;
+  cz_sock_hdr_t sh;
+  cz_line_t line;
+  num_ops = 200;
+  num_snoops = 60;
+  run_random();
+
+  // Data and InvAck for free trackers, PutAck beyond the trackers
+  for (int unsigned m = 0; m < 3; m++) begin
+    line = rand_line();
+    hdr = '0;
+    hdr.dst = DUT_NODE;
+    hdr.src = rand_home();
+    hdr.dunit = UNIT_SOCK_AGENT;
+    hdr.line = line;
+    hdr.msg = m == 0 ? MSG_DATA : m == 1 ? MSG_INVACK : MSG_PUTACK;
+    hdr.txn = m == 2 ? TXN_W'(SOCK_AGENT_TRACKERS + 3) : TXN_W'(5 + m);
+    hdr.grant = GRANT_S;
+    pkt.hdr = cz_payload_t'(hdr);
+    pkt.data = rand_data();
+    pkt.flits = cz_msg_data_flits(hdr.msg, 1'b0);
+    pkt.due = cycle;
+    err_expected.push_back('{code: ERR_UNEXPECTED, msg: hdr.msg, line: line});
+    rin_q.push_back(pkt);
+    repeat (40) @(posedge clk);
+  end
+
+  // A class F type that the proxy agent never serves
+  hdr = '0;
+  hdr.dst = DUT_NODE;
+  hdr.src = 6'd3;
+  hdr.dunit = UNIT_SOCK_AGENT;
+  hdr.msg = MSG_MEMREAD;
+  hdr.line = rand_line();
+  pkt.hdr = cz_payload_t'(hdr);
+  pkt.flits = 0;
+  pkt.due = cycle;
+  err_expected.push_back('{code: ERR_UNEXPECTED, msg: MSG_MEMREAD, line: hdr.line});
+  f_q.push_back(pkt);
+  repeat (40) @(posedge clk);
+
+  // RemoteUnblock for a tracker that waits for none, and a snoop answer for
+  // a slot with no snoop
+  sh = '0;
+  sh.kind = RSP_UNBLOCK;
+  sh.line = rand_line();
+  sh.agent_trk = 6'd7;
+  pkt.hdr = cz_payload_t'(sh);
+  pkt.flits = 0;
+  err_expected.push_back('{code: ERR_UNEXPECTED, msg: MSG_UNBLOCK, line: sh.line});
+  rsp_q.push_back(pkt);
+  repeat (40) @(posedge clk);
+  sh = '0;
+  sh.kind = RSP_COPYBACK;
+  sh.line = rand_line();
+  sh.slot = 6'd12;
+  pkt.hdr = cz_payload_t'(sh);
+  pkt.data = rand_data();
+  pkt.flits = 4;
+  err_expected.push_back('{code: ERR_UNEXPECTED, msg: MSG_COPYBACK, line: sh.line});
+  rsp_q.push_back(pkt);
+  repeat (60) @(posedge clk);
+
+  // Traffic again
+  generating = 1;
+  snooping = 1;
+  num_ops = reqs_made + 300;
+  num_snoops = snoops_made + 80;
+  while (reqs_made < num_ops || snoops_made < num_snoops) @(posedge clk);
+  drain();
+endtask
+
+task automatic run_scenario(input string name);
+  case (name)
+    "random": run_random();
+    "unexpected": run_unexpected();
+    default: fail($sformatf("unknown scenario %s", name));
+  endcase
+endtask
+
+task automatic final_checks();
+  if (!closed) fail("proxy agent not closed at the end");
+  if (req_credits != REQ_CREDITS) begin
+    fail($sformatf("%0d of %0d REQ credits back at the end", req_credits, REQ_CREDITS));
+  end
+  if (line_credits != LINE_CREDITS) begin
+    fail($sformatf("%0d of %0d line credits back at the end", line_credits, LINE_CREDITS));
+  end
+  if (snp_credits != SNP_CREDITS) begin
+    fail($sformatf("%0d of %0d SNP credits back at the end", snp_credits, SNP_CREDITS));
+  end
+  foreach (err_expected[i]) begin
+    fail($sformatf(
+         "expected error report for message %0d line %h not seen",
+         err_expected[i].msg,
+         err_expected[i].line
+         ));
+  end
+endtask
+
+task automatic print_cover();
+  $display("COVER sock_agent_req_gets %0d sock_agent_req_getm %0d sock_agent_req_upgrade %0d",
+           cv_req_kind[REQ_GETS], cv_req_kind[REQ_GETM], cv_req_kind[REQ_UPGRADE]);
+  $display("COVER sock_agent_req_readonce %0d sock_agent_req_amo %0d sock_agent_req_writeline %0d",
+           cv_req_kind[REQ_READONCE], cv_req_kind[REQ_AMO], cv_req_kind[REQ_WRITELINE]);
+  $display("COVER sock_agent_req_writepartial %0d sock_agent_req_pute %0d sock_agent_req_putm %0d",
+           cv_req_kind[REQ_WRITEPARTIAL], cv_req_kind[REQ_PUTE], cv_req_kind[REQ_PUTM]);
+  $display("COVER sock_agent_req_downgrade %0d sock_agent_error_answer %0d",
+           cv_req_kind[REQ_DOWNGRADE], cv_error_answer);
+  $display(
+      "COVER sock_agent_snoop_invack %0d sock_agent_snoop_recallack %0d sock_agent_snoop_recalldata %0d",
+      cv_snoop_answer[RSP_INVACK], cv_snoop_answer[RSP_RECALLACK], cv_snoop_answer[RSP_RECALLDATA]);
+  $display(
+      "COVER sock_agent_snoop_copyback %0d sock_agent_snoop_data %0d sock_agent_snoop_nocopy %0d",
+      cv_snoop_answer[RSP_COPYBACK], cv_snoop_answer[RSP_FWDDATA], cv_snoop_answer[RSP_NOCOPY]);
+  $display("COVER sock_agent_copyback_dirty %0d sock_agent_snoop_answered_locally %0d",
+           cv_copyback_dirty, cv_snoop_local);
+  $display("COVER sock_agent_invack_before_data %0d sock_agent_invack_after_data %0d",
+           cv_invack_before_data, cv_invack_after_data);
+  $display("COVER sock_agent_link_down_in_traffic %0d sock_agent_link_up_after_closed %0d",
+           cv_link_down, cv_link_up_again);
+  $display("COVER sock_agent_unblock_in_closing %0d sock_agent_reset_in_traffic %0d",
+           cv_unblock_in_closing, cv_reset_in_traffic);
+  $display("COVER sock_agent_first_cycle_flits %0d sock_agent_trackers_all_busy %0d",
+           cv_first_cycle_flit, cv_trackers_all_busy);
+  $display("COVER sock_agent_line_buffers_all_busy %0d sock_agent_snoops_16_open %0d",
+           cv_line_buffers_all_busy, cv_snoops_16_open);
+  $display("COVER sock_agent_unexpected_logged %0d sock_agent_same_line_open %0d",
+           cv_unexpected_logged, cv_same_line_open);
+endtask
