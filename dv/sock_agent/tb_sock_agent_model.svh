@@ -125,6 +125,7 @@ int unsigned cv_unexpected_logged;
 int unsigned cv_error_answer;
 int unsigned cv_same_line_open;
 int unsigned cv_copyback_dirty;
+int unsigned cv_latency_measured;
 
 function automatic int unsigned far_open();
   int unsigned n = 0;
@@ -265,7 +266,7 @@ function automatic cz_line_t pick_line();
   return line;
 endfunction
 
-task automatic gen_request(input bit with_data_only);
+task automatic gen_request(input bit with_data_only, input int force_kind = -1);
   int idx;
   int unsigned pick;
   far_t r;
@@ -297,6 +298,10 @@ task automatic gen_request(input bit with_data_only);
         r.dirty = 1'b0;
       end
     endcase
+  end
+  if (force_kind >= 0) begin
+    r.kind  = SKIND_W'(force_kind);
+    r.dirty = 1'b0;
   end
   r.has_data = cz_sock_req_has_line(r.kind, r.dirty);
   if (r.has_data && line_credits == 0) return;

@@ -139,10 +139,63 @@ task automatic run_unexpected();
   drain();
 endtask
 
+// Zero-load pipelines: a REQ head in cycle 0 has its request in the Q
+// output register in cycle 1, and the last data flit of a Data offered in
+// cycle 0 has its RemoteData header offered to the link in cycle 2, with
+// the four data flits right behind it
+task automatic run_latency();
+  int unsigned edge_count;
+  int head_edge;
+  int q_edge;
+  int tail_edge;
+  int answer_edge;
+  int unsigned answer_flits;
+  drain();
+  q_ready_pct = 100;
+  r_ready_pct = 100;
+  rspa_ready_pct = 100;
+  gap_pct = 0;
+  net_lat_max = 1;
+  repeat (2) @(posedge clk);
+  #1 gen_request(1'b0, REQ_GETS);
+  edge_count = 0;
+  head_edge = -1;
+  q_edge = -1;
+  tail_edge = -1;
+  answer_edge = -1;
+  answer_flits = 0;
+  while (answer_flits < 5 && edge_count < 200) begin
+    @(posedge clk);
+    edge_count++;
+    if (head_edge < 0 && req_rx_valid && req_rx_flit.head) head_edge = edge_count;
+    if (head_edge >= 0 && q_edge < 0 && q_valid) q_edge = edge_count;
+    if (tail_edge < 0 && r_valid_in && r_flit_in.tail) tail_edge = edge_count;
+    if (tail_edge >= 0 && rspa_valid) begin
+      if (answer_edge < 0) answer_edge = edge_count;
+      if (edge_count != answer_edge + answer_flits) begin
+        fail("RemoteData flits of the zero-load answer are not back to back");
+      end
+      answer_flits++;
+    end
+  end
+  $display(
+      "latency: request in the Q output register in cycle %0d, RemoteData header offered in cycle %0d",
+      q_edge - head_edge, answer_edge - tail_edge);
+  if (head_edge < 0 || q_edge - head_edge != 1) begin
+    fail($sformatf("request path took %0d cycles, not 1", q_edge - head_edge));
+  end
+  if (tail_edge < 0 || answer_edge - tail_edge != 2) begin
+    fail($sformatf("response path took %0d cycles, not 2", answer_edge - tail_edge));
+  end
+  if (answer_flits == 5) cv_latency_measured++;
+  drain();
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "random": run_random();
     "unexpected": run_unexpected();
+    "latency": run_latency();
     default: fail($sformatf("unknown scenario %s", name));
   endcase
 endtask
@@ -196,4 +249,5 @@ task automatic print_cover();
            cv_line_buffers_all_busy, cv_snoops_16_open);
   $display("COVER sock_agent_unexpected_logged %0d sock_agent_same_line_open %0d",
            cv_unexpected_logged, cv_same_line_open);
+  $display("COVER sock_agent_latency_measured %0d", cv_latency_measured);
 endtask
