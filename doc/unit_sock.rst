@@ -1,8 +1,10 @@
 Multi-socket bridge microarchitecture
 =====================================
 
-The multi-socket bridge is specified and model-checked but not yet built,
-so there is no RTL and no build option for it yet. ``cz_sock`` joins two
+The multi-socket bridge is specified and model-checked. Of its RTL only
+the proxy agent is built so far, with a unit testbench of its own. The link
+layer, the proxy home and the ``cz_sock`` wiring are not yet built, and there
+is no build option for the bridge yet. ``cz_sock`` joins two
 sockets, each a whole Carrizozo-DIR fabric, over the chip-to-chip link
 described under "Two sockets" in "Carrizozo-DIR interface specification".
 It sits in the tile at node K-1 and has three parts. The link layer
@@ -10,8 +12,8 @@ moves flits and credits. The proxy agent stands for the other socket at
 this socket's homes. The proxy home is the home of every remote line used
 in this socket. The messages and the two-level protocol are in "Coherence
 protocol". This document shows how the parts are built and how big they
-are, so that a new colleague can find the way around before the RTL
-exists.
+are, so that a new colleague can find the way around before the rest of
+the RTL exists.
 
 ::
 
@@ -52,12 +54,17 @@ module                 job
 ``cz_sock``            wiring of the three parts, error ports, assertions
 ``cz_sock_link``       link states and CTRL flits, transmit choice, credit counters, receive
                        checks, class demultiplexer, RSP receive buffer
-``cz_sock_agent``      request trackers, line buffers, data RAM, mesh requests and Unblocks,
-                       combined responses
+``cz_sock_agent``      REQ intake, line buffers, data RAM, class R intake, class R
+                       multiplexer, REQ credit returns (built)
+``cz_sock_agent_trk``  the 48 request trackers, acknowledgement counts, closing (built)
+``cz_sock_agent_tx``   request register toward the network, RSP sender, Unblock register
+                       (built)
 ``cz_sock_snoop``      snoop queue, SNP sender, relay of snoop answers to the network
+                       (built)
 ``cz_sock_home``       ``cz_home`` and ``cz_dir`` in proxy mode, fill RAM, snoop intake, REQ
                        sender, RSP intake, directory flush
 ``cz_sock_pkg``        link header, classes, message kinds, counts
+``cz_sock_agent_pkg``  tracker states, snoop entry and helpers of the proxy agent
 =====================  =====================================================================
 
 Link layer
@@ -155,6 +162,41 @@ requester for every request that the other socket makes in this one, and
 the path of every snoop that this socket's homes send to the other
 socket.
 
+Ports
+~~~~~
+
+All streams carry ``cz_flit_t``. A push stream has no ready, and the proxy
+agent takes every flit of it. The class R and class F inputs from the
+network interface are always ready after reset.
+
+======================  ====  ====================  ===================================================
+port                    dir   type                  meaning
+======================  ====  ====================  ===================================================
+i_clk, i_rst_n          in    logic                 clock, synchronous active-low reset
+i_node                  in    ``cz_node_t``         node K-1 (the network interface fills ``src``)
+i_remap                 in    logic [64][6]         remap table, for the home of each request
+i_link_up               in    logic                 link state is UP
+i_closing               in    logic                 link state is CLOSING
+o_closed                out   logic                 no tracker, snoop entry or owed REQ credit is left
+i_req_rx_valid, _flit   in                          REQ from the link (push)
+o_req_credit_ret        out   logic                 one REQ credit owed, one pulse per freed tracker
+o_rspa_valid, _flit     out                         RemoteData, RemoteGrant, RemoteAck,
+i_rspa_ready            in                          RemoteAmoResult and RemoteWriteDone to the link
+o_snp_valid, _flit      out                         SNP to the link
+i_snp_ready             in
+i_rspa_rx_valid, _flit  in                          RSP kinds 5 to 11 from the link
+o_rspa_rx_ready         out
+o_q_valid, _flit        out                         class Q requests, the NI's own queue on VC 1
+i_q_ready               in
+o_r_valid, _flit        out                         class R: Unblock and the snoop answers passed on
+i_r_ready               in
+i_f_valid, _flit        in                          class F with ``dunit`` ``UNIT_SOCK_AGENT``
+o_f_ready               out
+i_r_valid_in, _flit_in  in                          class R with ``dunit`` ``UNIT_SOCK_AGENT``
+o_r_ready_in            out
+o_err_valid, o_err      out   ``cz_err_rec_t``      ERR_UNEXPECTED with the message type and line
+======================  ====  ====================  ===================================================
+
 Request trackers
 ~~~~~~~~~~~~~~~~
 
@@ -192,6 +234,29 @@ answers it with Unblock to the home and frees itself. The other requests
 end with their RSP answer (RemoteAck, RemoteAmoResult or
 RemoteWriteDone), and the tracker frees as that answer leaves. A line
 buffer frees when the last flit of its request has gone into the network.
+
+The home's answers are taken as the agent takes them, by ``txn``. A Data
+must carry grant S or E for a GetS and grant M for a GetM or an Upgrade,
+and a ReadOnce takes its Data with any grant and passes the grant on. A
+Grant is taken only by an Upgrade, and InvAcks only by a GetM or an
+Upgrade that is not yet complete. Any other message for the proxy agent,
+and a RemoteUnblock for a tracker that does not wait for one, is logged as
+ERR_UNEXPECTED with its type and line and dropped with its flits, as at
+the agent. RemoteGrant is sent with ``err`` clear, and the other answers
+copy ``err`` from the home's answer. The Unblock goes to the home that the
+remap table named when the REQ arrived, with ``trk`` from the Data or
+Grant.
+
+A request without data leaves in the cycle after its REQ head when the
+request register is free and no other tracker waits to send. Otherwise the
+waiting trackers are picked round robin. A request with data leaves only
+once all its data flits are in its line buffer, because the network must
+see its packet whole while the link may space the flits out. An AMO's
+operation fields are kept beside its line buffer, 11 bits per buffer.
+
+REQ credits go back one a cycle. Several trackers can free in one cycle,
+so the proxy agent counts the credits it owes and returns them with one
+pulse each, and it reports itself closed only once that count is zero.
 
 The request and response paths of the proxy agent are short pipelines.
 A REQ head is in the link receive register in cycle 0:
@@ -238,9 +303,10 @@ home's node, and a 64-deep queue of node numbers keeps their arrival
 order. The head of that queue goes out over SNP when an SNP credit is
 free, with the home's node in ``slot``.
 
-The answer comes back on RSP with the same ``slot``. The proxy agent reads
-the entry and sends the answer on the response network, then frees the
-entry:
+The answer comes back on RSP with the same ``slot``. The proxy agent takes
+the whole answer into a capture buffer (the header and up to four data
+flits, in flops), reads the entry and sends the answer on the response
+network, then frees the entry:
 
 =============  ===================================================================================
 RSP answer     messages sent on this socket's network
@@ -253,10 +319,24 @@ Data           Data to ``req`` (grant M for FwdGetM, grant S with unit ``UNIT_IO
 NoCopy         NoCopy to the home
 =============  ===================================================================================
 
-The answer's data flits stream from the RSP buffer into the network. A
-CopyBack is sent twice, so its four data flits stay in the RSP buffer
-until the second copy has left. The response network always sinks R, so
-the RSP buffer never waits on anything earlier in the class order.
+Nothing of an answer goes into the network before its last flit is in the
+capture buffer, so a link that goes down in the middle of an answer never
+leaves half a packet on class R. A CopyBack is sent twice from the capture
+buffer, first the Data to ``req`` and then the CopyBack to the home, and
+its flits leave the RSP buffer as they are captured. The response network
+always sinks R, so the capture buffer and the RSP buffer never wait on
+anything earlier in the class order. The answers carry ``txn`` and ``trk``
+from the entry, and the Data to ``req`` also carries ``req``, with
+``acks`` zero.
+
+One RAM read serves a snoop a cycle. The SNP sender reads the entry of the
+node at the head of the arrival queue and loads its SNP register in the
+next cycle, so it can send a snoop every other cycle, which is far above
+the 4 SNP credits' rate. The answer engine has the read port first. An F
+message that is not a snoop (MemRead or MemWrite), a second F message from
+a home whose entry is open, and an answer for a slot without a forwarded
+entry or of a kind its snoop cannot have are logged as ERR_UNEXPECTED and
+dropped. A dropped answer leaves its entry open until the link goes down.
 
 Link-down at the proxy agent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -272,6 +352,15 @@ Inv gets InvAck to ``req`` and a Recall without ``owner`` gets RecallAck,
 which ask for no data. A forward or an owner Recall gets NoCopy to its
 home. While the link is not UP, a new F message for the other socket is
 answered in the same way at once, so no home waits on the link.
+
+The trackers close one a cycle. A request counts as sent once its header
+is in the request register, because the network interface must see a
+whole packet once it has seen a header. RSP and SNP flits are offered only
+while the link is UP, and an offer is withdrawn when the link leaves UP,
+even in the middle of a packet, since the link drops what it has not sent
+by then. REQ flits that arrive while the link is not UP are ignored. An
+answer that is already whole in the capture buffer is still passed on,
+because it is the other socket's real answer.
 
 Proxy home
 ----------
@@ -624,7 +713,10 @@ Latency
 These figures hold at zero load, with the cycles counted as for a slice
 (cycle 0 is the cycle the head flit is in the ejection link register or
 the link receive register). They come from the pipeline as specified and
-are not measured, because there is no RTL yet.
+are not measured, because the proxy home is not built yet. The proxy
+agent's own two pipelines are measured by ``sock_agent_latency``, which
+finds the request in the request register in cycle 1 and the RemoteData
+header offered in cycle 2, with its four data flits right behind it.
 
 ===============================  =========================  ======================================
 event                            pipeline                   budget
@@ -754,11 +846,14 @@ Buffers and flops
 =================================  ===================  ==============  ==============================================
 buffer                             entries x bits       storage         what sets the size
 =================================  ===================  ==============  ==============================================
+proxy agent request register       1 x 130              flip-flops      one registered Q output
+proxy agent snoop answer capture   1 x 640              flip-flops      one answer whole before it is passed on
 link transmit register             1 x 133              flip-flops      one registered output
 link receive register              1 x 133              flip-flops      one registered input
 RSP receive buffer                 21 x 130             flip-flops      the RSP credit loop at ``LINK_DELAY`` = 8
 proxy agent request trackers       48                   flip-flops      Little's law (see `Sizing`_)
-proxy agent line buffers           4 x 576              flip-flops      4 data-carrying requests in flight
+proxy agent line buffers           4 x 587              flip-flops      4 data-carrying requests in flight, with the
+                                                                        AMO fields
 snoop arrival order                64 x 6               flip-flops      one entry per home node
 proxy home trackers                56                   flip-flops      Little's law, plus 4 snoop trackers
 proxy home line buffers            8 x 576              flip-flops      as in a slice, the last kept for snoops
@@ -817,7 +912,9 @@ and the directory is covered by the sweep.
 Verification
 ------------
 
-None of this is built, so no RTL test has been run. The protocol is
+The proxy agent has a unit testbench (``dv/sock_agent``), described in
+"Carrizozo-DIR verification plan", section Unit tests. The rest is not
+built, so no other RTL test has been run. The protocol is
 checked first in ``make model`` by the two-socket message model
 (``sock_line1``, ``sock_line1_home2``, ``sock_line1_reset``,
 ``sock_line2``, ``sock_amo`` and ``sock_amo_reset``) and the proxy home
