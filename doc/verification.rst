@@ -667,6 +667,40 @@ agent_upgrade_after_silent_evict  an Upgrade from a tile named by a pointer, hel
                                   line the L2 kept in S
 ================================  ==========================================================
 
+The proxy agent of the multi-socket bridge runs against a link model and
+a network model of its own (``tb_sock_agent``). The link model plays the
+far proxy home, which sends REQ packets under REQ and line credits and
+answers with RemoteUnblock, and the far socket, which answers each SNP.
+The network model plays this socket's homes, which answer each request
+with InvAcks from other tiles before and after their Data or Grant, and
+send snoops from many homes at once. Every request, combined answer,
+Unblock, SNP and passed-on snoop answer is checked against what the models
+expect, and every error report must be one that the test provoked. Every
+test has a REQ head and a snoop on the inputs in the first cycle after
+reset, random ready on every output stream and gaps on every input
+stream, and it ends with every credit back and ``o_closed`` set.
+
+=========================  ==================================================================
+test                       what it adds
+=========================  ==================================================================
+sock_agent_random_1        2,000 requests and 600 snoops
+sock_agent_random_2        4,000 requests and 1,500 snoops
+sock_agent_stalls          ready at 25% on every output, 40% gaps, homes up to 120 cycles
+sock_agent_full            slow homes, so all 48 trackers are busy for long stretches
+sock_agent_data            90% of the requests with data, so all 4 line buffers fill, and
+                           20% error answers
+sock_agent_acks            up to 12 InvAcks a request, long before and after the Data
+sock_agent_snoops          4,000 snoops from many homes at once and few requests
+sock_agent_link_down       four link-downs in traffic, each closed and trained again
+sock_agent_reset           four resets in traffic
+sock_agent_down_and_reset  three link-downs and three resets in traffic
+sock_agent_unexpected      stray Data, InvAck and PutAck, a MemRead, a RemoteUnblock for no
+                           tracker and a CopyBack for no snoop, each reported and dropped,
+                           then traffic again
+sock_agent_latency         the request path (1 cycle to the request register) and the
+                           response path (2 cycles to the RemoteData header) at zero load
+=========================  ==================================================================
+
 The AMO datapath runs against the testbench's own AMO model (``tb_amo``,
 full build).
 
@@ -1145,6 +1179,38 @@ chain_pairs_done                           traffic between pairs cut by the faul
 dead_router_junk_seen                      a dead router's links showed the forced junk     top_die56_k8,
                                                                                             top_die56_reset_k8,
                                                                                             top_chain_hops_k7
+sock_agent_req_gets,                       each REQ kind answered over RSP and checked      sock_agent_random_1
+sock_agent_req_getm,
+sock_agent_req_upgrade,
+sock_agent_req_readonce,
+sock_agent_req_amo,
+sock_agent_req_writeline,
+sock_agent_req_writepartial,
+sock_agent_req_pute,
+sock_agent_req_putm,
+sock_agent_req_downgrade
+sock_agent_error_answer                    an answer with ``err`` passed on                 sock_agent_data
+sock_agent_snoop_invack,                   each snoop answer passed on to the network       sock_agent_random_1
+sock_agent_snoop_recallack,
+sock_agent_snoop_recalldata,
+sock_agent_snoop_copyback,
+sock_agent_snoop_data,
+sock_agent_snoop_nocopy
+sock_agent_copyback_dirty                  a dirty CopyBack sent as Data and CopyBack       sock_agent_random_1
+sock_agent_snoop_answered_locally          a snoop answered while the link was not UP       sock_agent_link_down
+sock_agent_invack_before_data,             InvAcks before and after the Data or Grant       sock_agent_acks
+sock_agent_invack_after_data
+sock_agent_link_down_in_traffic,           link down in traffic, closed, trained again      sock_agent_link_down
+sock_agent_link_up_after_closed
+sock_agent_unblock_in_closing              Unblock without RemoteUnblock after link-down    sock_agent_link_down
+sock_agent_reset_in_traffic                reset in traffic and recovery                    sock_agent_reset
+sock_agent_first_cycle_flits               REQ and F flits in the first cycle after reset   every sock_agent test
+sock_agent_trackers_all_busy               all 48 request trackers busy                     sock_agent_full
+sock_agent_line_buffers_all_busy           all 4 line buffers busy                          sock_agent_data
+sock_agent_snoops_16_open                  16 snoop queue entries open at once              sock_agent_snoops
+sock_agent_unexpected_logged               unexpected messages logged and dropped           sock_agent_unexpected
+sock_agent_same_line_open                  two trackers of one line open                    sock_agent_random_1
+sock_agent_latency_measured                zero-load pipelines measured                     sock_agent_latency
 =========================================  ===============================================  ========================
 
 Entries marked "check" are also asserted directly by the test, which

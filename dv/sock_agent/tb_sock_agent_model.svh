@@ -13,7 +13,7 @@ typedef struct {
   logic dirty;
   logic has_data;
   pkt_data_t data;
-  cz_amo_e amo_op;
+  logic [3:0] amo_op;
   logic amo_dw;
   logic [OFFSET_W-1:0] offset;
   int unsigned txn;
@@ -27,7 +27,7 @@ typedef struct {
   cz_line_t line;
   cz_node_t home;
   logic [TRK_W-1:0] trk;
-  cz_grant_e grant;
+  logic [1:0] grant;
   logic err;
   bit granted;
   pkt_data_t data;
@@ -273,12 +273,14 @@ task automatic gen_request(input bit with_data_only, input int force_kind = -1);
   cz_sock_hdr_t hdr;
   pkt_t pkt;
   logic [2:0] flits;
+  int unsigned draw;
   idx = far_free();
   if (idx < 0 || req_credits == 0 || !link_up_m) return;
   r = '{default: '0};
   pick = $urandom % 100;
   if (with_data_only || pick < data_pct) begin
-    unique case ($urandom % 6)
+    draw = $urandom % 6;
+    case (draw)
       0: r.kind = REQ_AMO;
       1: r.kind = REQ_WRITELINE;
       2: r.kind = REQ_WRITEPARTIAL;
@@ -288,7 +290,8 @@ task automatic gen_request(input bit with_data_only, input int force_kind = -1);
     endcase
     r.dirty = r.kind == REQ_DOWNGRADE && chance(60);
   end else begin
-    unique case ($urandom % 7)
+    draw = $urandom % 7;
+    case (draw)
       0, 1: r.kind = REQ_GETS;
       2, 3: r.kind = REQ_GETM;
       4: r.kind = REQ_UPGRADE;
@@ -312,7 +315,7 @@ task automatic gen_request(input bit with_data_only, input int force_kind = -1);
   if (r.kind == REQ_AMO || r.kind == REQ_WRITEPARTIAL) begin
     r.data[PAYLOAD_W-1:64] = '0;
   end
-  r.amo_op = cz_amo_e'($urandom % 9);
+  r.amo_op = 4'($urandom % 9);
   r.amo_dw = $urandom % 2;
   r.offset = r.amo_dw ? {3'($urandom), 3'b000} : {4'($urandom), 2'b00};
   r.live = 1;
@@ -323,7 +326,7 @@ task automatic gen_request(input bit with_data_only, input int force_kind = -1);
   hdr.home_trk = SOCK_TRK_W'(idx);
   hdr.dirty = r.dirty;
   if (r.kind == REQ_AMO) begin
-    hdr.amo_op = r.amo_op;
+    hdr.amo_op = cz_amo_e'(r.amo_op);
     hdr.amo_dw = r.amo_dw;
     hdr.offset = r.offset;
   end
@@ -452,7 +455,7 @@ task automatic on_request(input cz_hdr_t hdr, input pkt_data_t data);
          ));
     return;
   end
-  if (r.kind == REQ_AMO && (hdr.amo_op != r.amo_op || hdr.amo_dw != r.amo_dw
+  if (r.kind == REQ_AMO && (hdr.amo_op != cz_amo_e'(r.amo_op) || hdr.amo_dw != r.amo_dw
       || hdr.offset != r.offset)) begin
     fail($sformatf("AMO for line %h with wrong operation fields", r.line));
   end
@@ -671,7 +674,7 @@ task automatic on_answer(input cz_sock_hdr_t hdr, input pkt_data_t data);
   if (kind != RSP_GRANT && hdr.err != t.err) begin
     fail($sformatf("%s for line %h answered with err %0d", req_name(r.kind), r.line, hdr.err));
   end
-  if (kind == RSP_DATA && hdr.grant != t.grant) begin
+  if (kind == RSP_DATA && hdr.grant != cz_grant_e'(t.grant)) begin
     fail($sformatf("%s for line %h answered with grant %0d", req_name(r.kind), r.line, hdr.grant));
   end
   if (is_read(r.kind) && hdr.agent_trk != SOCK_TRK_W'(r.txn)) begin
@@ -790,6 +793,7 @@ task automatic gen_snoop();
   cz_hdr_t hdr;
   pkt_t pkt;
   int unsigned tries;
+  int unsigned draw;
   tries = 0;
   do begin
     h = rand_home();
@@ -800,7 +804,8 @@ task automatic gen_snoop();
   hdr.dst = DUT_NODE;
   hdr.src = h;
   hdr.dunit = UNIT_SOCK_AGENT;
-  unique case ($urandom % 6)
+  draw = $urandom % 6;
+  case (draw)
     0: hdr.msg = MSG_FWDGETS;
     1: hdr.msg = MSG_FWDGETM;
     2: hdr.msg = MSG_FWDREADONCE;
