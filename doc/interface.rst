@@ -997,9 +997,9 @@ Two sockets
 
 This section says what two joined sockets show at their ports and
 registers. The link port, the bridge registers, the routing of remote
-lines to node K-1 and the ``CZ_NO_SOCK`` build are built. The bridge's
-three parts (link layer, proxy agent and proxy home) are not yet, so no
-two-socket behaviour beyond the registers has been seen in simulation.
+lines to node K-1, the ``CZ_NO_SOCK`` build, the link layer and the proxy
+agent are built. The proxy home is not yet, so no two-socket traffic has
+been seen in simulation.
 The bridge's inside is described in "Multi-socket bridge
 microarchitecture" and its messages in "Coherence protocol".
 

@@ -191,7 +191,7 @@ top_regs_k2               2      reset values, PSLVERR on undefined and unaligne
 top_sock_regs_k2          2      bridge registers with the link port tied off: reset values, refused
                                  SOCKET writes, LINK_STATUS and LINK_ERR with the link down, the link
                                  enabled alone with two sockets (TRAINING), and ERR_CONFIG at node
-                                 K-1. Fails until the link layer is in (it stays DOWN without it).
+                                 K-1, where the link must stay DOWN
 top_sock_regs_k3          3      the same at K = 3
 top_latency_k2            2      zero-load GetS miss and GetS directory hit, see Targets
 top_coarse_k3             3      every tile in turn writes a line that all other live tiles share

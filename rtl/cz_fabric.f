@@ -6,6 +6,7 @@ rtl/coh/cz_agent_pkg.sv
 rtl/coh/cz_mem_pkg.sv
 rtl/coh/cz_home_pkg.sv
 rtl/sock/cz_sock_pkg.sv
+rtl/sock/cz_sock_agent_pkg.sv
 rtl/top/cz_csr_pkg.sv
 rtl/common/cz_rr_arb.sv
 rtl/common/cz_fifo.sv
@@ -69,6 +70,10 @@ rtl/sock/cz_sock_link_ctrl.sv
 rtl/sock/cz_sock_link_tx.sv
 rtl/sock/cz_sock_link_rx.sv
 rtl/sock/cz_sock_link.sv
+rtl/sock/cz_sock_agent_trk.sv
+rtl/sock/cz_sock_agent_tx.sv
+rtl/sock/cz_sock_snoop.sv
+rtl/sock/cz_sock_agent.sv
 rtl/sock/cz_sock.sv
 rtl/top/cz_tile.sv
 rtl/top/cz_fabric.sv

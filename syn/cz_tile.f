@@ -1,5 +1,6 @@
 rtl/common/cz_pkg.sv
 rtl/sock/cz_sock_pkg.sv
+rtl/sock/cz_sock_agent_pkg.sv
 rtl/net/cz_rtr_pkg.sv
 rtl/net/cz_ni_pkg.sv
 rtl/coh/cz_home_pkg.sv
@@ -66,5 +67,9 @@ rtl/sock/cz_sock_link_ctrl.sv
 rtl/sock/cz_sock_link_tx.sv
 rtl/sock/cz_sock_link_rx.sv
 rtl/sock/cz_sock_link.sv
+rtl/sock/cz_sock_agent_trk.sv
+rtl/sock/cz_sock_agent_tx.sv
+rtl/sock/cz_sock_snoop.sv
+rtl/sock/cz_sock_agent.sv
 rtl/sock/cz_sock.sv
 rtl/top/cz_tile.sv
