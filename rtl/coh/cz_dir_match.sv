@@ -2,6 +2,8 @@
 // SECDED syndrome and error class, and the number of recall targets that
 // victim choice ranks by. Ways in the clean mask hold data that the
 // pipeline wrote moments ago without check bits yet, and report no error.
+// With two sockets the tag bit at SOCK_BIT records the other socket, so the
+// compare leaves it out and reports it per way.
 module cz_dir_match
   import cz_pkg::*;
   import cz_home_pkg::*;
@@ -11,12 +13,14 @@ module cz_dir_match
     input  logic      [DIR_WAYS-1:0][TAG_W+ENTRY_BODY_W+ECC_W-1:0] i_row,
     input  way_mask_t                                              i_clean,
     input  logic      [   TAG_W-1:0]                               i_tag,
+    input  logic      [   TAG_W-1:0]                               i_tag_mask,
     input  logic      [COARSE_W-1:0][                         2:0] i_group_live,
     output way_mask_t                                              o_hit,
     output way_mask_t                                              o_invalid,
     output way_mask_t                                              o_retired,
     output way_mask_t                                              o_single,
     output way_mask_t                                              o_double,
+    output way_mask_t                                              o_sock_tag,
     output logic      [DIR_WAYS-1:0][                   ECC_W-1:0] o_syndrome,
     output logic      [DIR_WAYS-1:0][                 COUNT_W-1:0] o_targets
 );
@@ -53,7 +57,8 @@ module cz_dir_match
     assign o_double[w] = double && !i_clean[w];
 
     // Raw compare, the syndrome decides later whether it counts
-    assign o_hit[w] = tag == i_tag && state != DIR_I && state != DIR_X;
+    assign o_hit[w] = ((tag ^ i_tag) & ~i_tag_mask) == '0 && state != DIR_I && state != DIR_X;
+    assign o_sock_tag[w] = |(tag & i_tag_mask);
     assign o_invalid[w] = state == DIR_I;
     assign o_retired[w] = state == DIR_X;
 

@@ -4,6 +4,8 @@
 // at least two trackers are free, and a data-carrying request has bound its
 // line buffer. Responses are always taken: each one lands in the tracker
 // and line buffer that were reserved before the message that caused it.
+// With two sockets the proxy agent's requests stand for the other socket,
+// which the directory records in the tag bit at SOCK_BIT.
 module cz_home
   import cz_pkg::*;
   import cz_home_pkg::*;
@@ -17,25 +19,28 @@ module cz_home
     // starting contents
     parameter bit INIT_SWEEP = 1'b1
 ) (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  cz_node_t    i_node,
-    input  node_mask_t  i_live,
-    input  logic        i_rxq_valid,
-    output logic        o_rxq_ready,
-    input  cz_flit_t    i_rxq_flit,
-    input  logic        i_rxr_valid,
-    output logic        o_rxr_ready,
-    input  cz_flit_t    i_rxr_flit,
-    output logic        o_txf_valid,
-    input  logic        i_txf_ready,
-    output cz_flit_t    o_txf_flit,
-    output logic        o_txr_valid,
-    input  logic        i_txr_ready,
-    output cz_flit_t    o_txr_flit,
-    output logic        o_err_valid,
-    output cz_err_rec_t o_err,
-    output logic        o_sbe
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  cz_node_t          i_node,
+    input  node_mask_t        i_live,
+    input  logic              i_two_sockets,
+    input  logic        [5:0] i_sock_bit,
+    input  logic              i_socket,
+    input  logic              i_rxq_valid,
+    output logic              o_rxq_ready,
+    input  cz_flit_t          i_rxq_flit,
+    input  logic              i_rxr_valid,
+    output logic              o_rxr_ready,
+    input  cz_flit_t          i_rxr_flit,
+    output logic              o_txf_valid,
+    input  logic              i_txf_ready,
+    output cz_flit_t          o_txf_flit,
+    output logic              o_txr_valid,
+    input  logic              i_txr_ready,
+    output cz_flit_t          o_txr_flit,
+    output logic              o_err_valid,
+    output cz_err_rec_t       o_err,
+    output logic              o_sbe
 );
 
   localparam int unsigned SET_W = $clog2(DIR_SETS);
@@ -66,6 +71,7 @@ module cz_home
   trk_idx_t                  victim_idx;
   logic                      s4_reserve;
   logic                      victim_seen;
+  logic                      remote_busy;
   logic                      s5_valid;
   pipe_req_t                 s5_req;
   act_t                      s5_act;
@@ -170,6 +176,8 @@ module cz_home
   logic                      r_err;
   logic                      pipe_err;
   logic                      pipe_unexpected;
+  logic                      pipe_lost;
+  logic                      r_lost;
 
   // Request intake
   // Only the source, type, transaction, line and AMO fields of a request are read.
@@ -184,16 +192,30 @@ module cz_home
   logic                      q_head;
   logic                      q_conflict;
   logic                      q_take;
+  logic                      q_remote;
   set_t                      q_set;
+  logic                      two_sockets_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      two_sockets_r <= 1'b0;
+    end else begin
+      two_sockets_r <= i_two_sockets;
+    end
+  end
 
   assign q_hdr = cz_hdr_t'(i_rxq_flit.payload);
   assign q_head = q_state_r == RX_HEAD;
   assign q_set = q_hdr.line[SET_W-1:0];
-  // AMO and DMA requests are strays in a build without their unit
+  assign q_remote = two_sockets_r && q_hdr.runit == UNIT_SOCK_AGENT;
+  // AMO and DMA requests are strays in a build without their unit, and a
+  // Downgrade from anyone but the proxy agent is a stray
   assign q_known = q_hdr.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE, MSG_PUTE, MSG_PUTM}
       || (HAS_AMO && q_hdr.msg == MSG_AMO)
-      || (HAS_IOP && q_hdr.msg inside {MSG_READONCE, MSG_WRITELINE, MSG_WRITEPARTIAL});
-  assign q_data = q_hdr.msg inside {MSG_PUTM, MSG_AMO, MSG_WRITELINE, MSG_WRITEPARTIAL};
+      || (HAS_IOP && q_hdr.msg inside {MSG_READONCE, MSG_WRITELINE, MSG_WRITEPARTIAL})
+      || (q_remote && q_hdr.msg == MSG_DOWNGRADE);
+  assign q_data = q_hdr.msg inside {MSG_PUTM, MSG_AMO, MSG_WRITELINE, MSG_WRITEPARTIAL}
+      || (q_hdr.msg == MSG_DOWNGRADE && q_hdr.partial);
 
   // Same rules as a replay: the row write of cycle 6, the request one cycle
   // ahead in the same set, and a set whose row is being corrected
@@ -203,7 +225,7 @@ module cz_home
   assign wake_take = wake_valid && !pipe_own;
   assign q_take = q_head && i_rxq_valid && q_known && pipe_ready && !pipe_own && !wake_valid
       && intake_ok && !q_conflict && (!q_data || q_avail);
-  assign q_err = q_head && i_rxq_valid && !q_known && pipe_ready && !pipe_err && !r_err;
+  assign q_err = q_head && i_rxq_valid && !q_known && pipe_ready && !pipe_err && !r_err && !r_lost;
 
   always_comb begin
     unique case (q_state_r)
@@ -249,6 +271,7 @@ module cz_home
     new_req.line = q_hdr.line;
     new_req.req = q_hdr.src;
     new_req.txn = q_hdr.txn;
+    new_req.remote = q_remote;
     if (HAS_AMO) begin
       new_req.amo_op = q_hdr.amo_op;
       new_req.amo_dw = q_hdr.amo_dw;
@@ -271,16 +294,19 @@ module cz_home
   logic      r_data_in;
   logic      r_expected;
   logic      r_take_data;
+  logic      r_hold;
   cz_hdr_t   r_hdr;
 
   assign r_hdr = cz_hdr_t'(i_rxr_flit.payload);
   assign r_head = r_state_r == RX_HEAD;
   assign r_data_in = cz_msg_data_flits(r_hdr.msg, r_hdr.partial) != '0;
+  // A NoCopy is logged, so it waits like a stray for an error of cycle 5
+  assign r_hold = r_hdr.msg == MSG_NOCOPY && pipe_err;
 
   cz_home_resp #(
       .K(K)
   ) u_resp (
-      .i_valid   (i_rxr_valid && r_head),
+      .i_valid   (i_rxr_valid && r_head && !r_hold),
       .i_hdr     (r_hdr),
       .i_trk     (view),
       .o_expected(r_expected),
@@ -289,7 +315,8 @@ module cz_home
   );
 
   assign r_err = r_head && i_rxr_valid && !r_expected && !pipe_err;
-  assign o_rxr_ready = i_rst_n && (!r_head || r_expected || r_err);
+  assign r_lost = r_head && i_rxr_valid && r_expected && r_hdr.msg == MSG_NOCOPY && !pipe_err;
+  assign o_rxr_ready = i_rst_n && (!r_head || (r_expected && !r_hold) || r_err);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,6 +355,9 @@ module cz_home
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_live            (i_live),
+      .i_two_sockets     (i_two_sockets),
+      .i_sock_bit        (i_sock_bit),
+      .i_socket          (i_socket),
       .o_ready           (pipe_ready),
       .i_issue_valid     (issue_valid),
       .i_issue_req       (issue_req),
@@ -343,6 +373,7 @@ module cz_home
       .i_victim_avail    (victim_avail),
       .i_buf_avail       (buf_avail),
       .i_victim_idx      (victim_idx),
+      .i_remote_busy     (remote_busy),
       .o_s4_reserve      (s4_reserve),
       .o_victim_seen     (victim_seen),
       .o_s5_valid        (s5_valid),
@@ -382,6 +413,7 @@ module cz_home
       .i_s3_set      (s3_set),
       .o_s3_busy     (s3_busy),
       .o_victim_avail(victim_avail),
+      .o_remote_busy (remote_busy),
       .i_s4_reserve  (s4_reserve),
       .o_victim_idx  (victim_idx),
       .i_s5_valid    (s5_valid),
@@ -513,23 +545,28 @@ module cz_home
 `endif
 
   // Invalidation and recall sequencer
-  cz_home_seq u_seq (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_live    (i_live),
-      .i_start   (seq_start),
-      .i_trk     (seq_trk),
-      .i_recall  (seq_view.victim || seq_view.recall),
-      .i_rec     (seq_view.seq_rec),
-      .i_line    (seq_view.req.line),
-      .i_req     (seq_view.req.req),
-      .i_txn     (seq_view.req.txn),
-      .o_idle    (seq_idle),
-      .o_done    (seq_done),
-      .o_done_trk(seq_done_trk),
-      .o_valid   (seq_valid),
-      .i_ready   (seq_taken),
-      .o_hdr     (seq_hdr)
+  cz_home_seq #(
+      .K(K)
+  ) u_seq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_live      (i_live),
+      .i_start     (seq_start),
+      .i_trk       (seq_trk),
+      .i_recall    (seq_view.victim || seq_view.recall),
+      .i_rec       (seq_view.seq_rec),
+      .i_remote    (seq_view.seq_remote),
+      .i_line      (seq_view.req.line),
+      .i_req       (seq_view.req.req),
+      .i_req_remote(seq_view.req.remote),
+      .i_req_unit  (cz_req_unit(seq_view.req.remote, seq_view.req.msg)),
+      .i_txn       (seq_view.req.txn),
+      .o_idle      (seq_idle),
+      .o_done      (seq_done),
+      .o_done_trk  (seq_done_trk),
+      .o_valid     (seq_valid),
+      .i_ready     (seq_taken),
+      .o_hdr       (seq_hdr)
   );
 
   // Cycle 5 headers
@@ -538,7 +575,19 @@ module cz_home
     fast_f_hdr = '0;
     fast_f_hdr.dst = s5_act.f_dst;
     fast_f_hdr.msg = s5_act.f_msg;
-    fast_f_hdr.dunit = s5_act.home_read ? UNIT_HOME : UNIT_AGENT;
+    if (s5_act.home_read) begin
+      fast_f_hdr.dunit = UNIT_HOME;
+    end else if (s5_act.f_remote) begin
+      fast_f_hdr.dunit = UNIT_SOCK_AGENT;
+    end else if (s5_act.f_msg == MSG_MEMREAD) begin
+      fast_f_hdr.dunit = cz_req_unit(s5_req.remote, s5_req.msg);
+    end else begin
+      fast_f_hdr.dunit = UNIT_AGENT;
+    end
+    // The owner answers a forward to the requester's own unit
+    if (s5_act.f_msg != MSG_MEMREAD) begin
+      fast_f_hdr.runit = cz_req_unit(s5_req.remote, s5_req.msg);
+    end
     fast_f_hdr.txn = s5_req.txn;
     fast_f_hdr.trk = TRK_W'(s5_req.trk);
     fast_f_hdr.line = s5_req.line;
@@ -552,7 +601,7 @@ module cz_home
     fast_r_hdr = '0;
     fast_r_hdr.dst = s5_req.req;
     fast_r_hdr.msg = s5_act.r_msg;
-    fast_r_hdr.dunit = cz_iop_msg(s5_req.msg) ? UNIT_IOP : UNIT_AGENT;
+    fast_r_hdr.dunit = cz_req_unit(s5_req.remote, s5_req.msg);
     fast_r_hdr.txn = s5_req.txn;
     fast_r_hdr.trk = TRK_W'(s5_req.trk);
     fast_r_hdr.line = s5_req.line;
@@ -610,14 +659,15 @@ module cz_home
   // An error found in cycle 5 cannot wait, so stray messages hold their
   // stream for that cycle, and a stray response goes before a stray request.
   assign pipe_unexpected = s5_valid && s5_act.kind == ACT_DO && s5_act.unexpected;
-  assign pipe_err = dbe || pipe_unexpected;
+  assign pipe_lost = s5_valid && s5_act.kind == ACT_DO && s5_act.lost;
+  assign pipe_err = dbe || pipe_unexpected || pipe_lost;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
       sbe_r <= 1'b0;
     end else begin
-      err_valid_r <= pipe_err || (r_err && i_rxr_valid) || (q_err && i_rxq_valid);
+      err_valid_r <= pipe_err || (r_err && i_rxr_valid) || r_lost || (q_err && i_rxq_valid);
       sbe_r <= sbe;
     end
   end
@@ -627,8 +677,12 @@ module cz_home
       err_r <= '{code: ERR_DIR_DBE, msg: s5_req.msg, line: dbe_line};
     end else if (pipe_unexpected) begin
       err_r <= '{code: ERR_UNEXPECTED, msg: s5_req.msg, line: s5_req.line};
+    end else if (pipe_lost) begin
+      err_r <= '{code: ERR_LINE_LOST, msg: s5_req.msg, line: s5_req.line};
     end else if (r_err) begin
       err_r <= '{code: ERR_UNEXPECTED, msg: r_hdr.msg, line: r_hdr.line};
+    end else if (r_lost) begin
+      err_r <= '{code: ERR_LINE_LOST, msg: MSG_NOCOPY, line: r_hdr.line};
     end else if (q_err) begin
       err_r <= '{code: ERR_UNEXPECTED, msg: q_hdr.msg, line: q_hdr.line};
     end
@@ -656,6 +710,10 @@ module cz_home
   a_q_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rxq_valid |-> i_rxq_flit.head == (q_state_r == RX_HEAD));
+  a_one_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {pipe_err, r_err && i_rxr_valid, r_lost, q_err && i_rxq_valid}
+  ));
   a_r_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rxr_valid |-> i_rxr_flit.head == (r_state_r == RX_HEAD));

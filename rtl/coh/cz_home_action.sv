@@ -2,7 +2,10 @@
 // the chosen victim, and the trackers and line buffers at hand, it decides
 // the next entry, the messages of cycle 5 and what the tracker waits for,
 // or sends the request to sleep. Requests that the entry cannot explain get
-// an error fill, so that no requester hangs.
+// an error fill, so that no requester hangs. With two sockets the entry's
+// remote-socket bit names the other socket, which only a request from the
+// proxy agent matches, and a step that needs the one open F message to the
+// other socket sleeps while another tracker holds it.
 module cz_home_action
   import cz_pkg::*;
   import cz_home_pkg::*;
@@ -19,11 +22,14 @@ module cz_home_action
     input  logic                  i_hit,
     input  way_t                  i_hit_way,
     input  dir_rec_t              i_hit_rec,
+    input  logic                  i_hit_remote,
     input  logic                  i_victim_valid,
     input  way_t                  i_victim_way,
     input  logic                  i_victim_invalid,
     input  logic      [TAG_W-1:0] i_victim_tag,
     input  dir_rec_t              i_victim_rec,
+    input  logic                  i_victim_remote,
+    input  logic                  i_remote_busy,
     input  logic                  i_retired_any,
     input  logic                  i_victim_avail,
     input  logic                  i_buf_avail,
@@ -36,9 +42,14 @@ module cz_home_action
 
   cz_node_t                  owner;
   cz_node_t                  bridge;
+  cz_node_t                  sock_node;
   logic                      put;
+  logic                      downgrade;
   logic                      shared;
   logic                      owned;
+  logic                      remote;
+  logic                      remote_owner;
+  logic                      remote_lost;
   logic                      req_owner;
   logic                      req_named;
   logic       [DIR_PTRS-1:0] ptr_is_req;
@@ -55,9 +66,11 @@ module cz_home_action
   logic                      partial;
   logic                      recaller;
 
-  assign owner = cz_ptr(i_hit_rec.sharers, 0);
+  assign owner = remote_owner ? sock_node : cz_ptr(i_hit_rec.sharers, 0);
   assign bridge = cz_bridge_node(K, cz_fold2(i_req.line));
+  assign sock_node = cz_sock_node(K);
   assign put = i_req.msg == MSG_PUTE || i_req.msg == MSG_PUTM;
+  assign downgrade = i_req.msg == MSG_DOWNGRADE;
 
   // AMO and DMA requests, constant zero in a build without their unit
   assign amo = HAS_AMO && i_req.msg == MSG_AMO;
@@ -71,7 +84,15 @@ module cz_home_action
       || (i_req.amo_dw && i_req.offset[2]));
   assign shared = i_hit_rec.state inside {DIR_S1, DIR_S2, DIR_S3, DIR_S4};
   assign owned = i_hit_rec.state == DIR_O;
-  assign req_owner = i_hit && owned && owner == i_req.req;
+  assign remote = i_hit && i_hit_remote;
+  assign remote_owner = remote && owned;
+  // The proxy agent matches only the remote-socket bit, an agent only a pointer
+  assign req_owner = i_hit && owned && (i_req.remote ? remote_owner
+      : !remote_owner && owner == i_req.req);
+  // The other socket asks for a line that the entry says it owns, so it
+  // lost the line in a reset
+  assign remote_lost = i_req.remote && req_owner
+      && i_req.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE, MSG_READONCE};
   assign grant_asked = i_req.msg == MSG_GETS ? GRANT_S : GRANT_M;
 
   // Pointers in use and the requester among them
@@ -84,11 +105,13 @@ module cz_home_action
       default: ptr_count = '0;
     endcase
     for (int unsigned p = 0; p < DIR_PTRS; p++) begin
-      ptr_is_req[p] = ptr_count_t'(p) < ptr_count && cz_ptr(i_hit_rec.sharers, p) == i_req.req;
+      ptr_is_req[p] = !i_req.remote && ptr_count_t'(p) < ptr_count &&
+          cz_ptr(i_hit_rec.sharers, p) == i_req.req;
     end
   end
 
-  assign req_named = |ptr_is_req;
+  // The remote-socket bit is exact, so it earns a Grant in a coarse entry too
+  assign req_named = i_req.remote ? remote && !owned : |ptr_is_req;
 
   // Next entries
   // A fifth sharer turns the pointers into a coarse vector.
@@ -108,12 +131,30 @@ module cz_home_action
     coarse_grown[cz_group(i_req.req)] = 1'b1;
   end
 
+  // Next entries with the other socket
+  // A remote owner becomes a remote sharer, and a request from the proxy
+  // adds only the bit. The other socket alone as sharer is a coarse entry
+  // with no group set, which the first agent turns into S1.
+  logic shared_remote;
+  logic shared_empty;
+
+  assign shared_remote = (remote || i_req.remote) && !remote_lost;
+  assign shared_empty  = i_hit_rec.state == DIR_C && i_hit_rec.sharers[COARSE_W-1:0] == '0;
+
   always_comb begin
     rec_none   = '{state: DIR_I, sharers: '0};
-    rec_owner  = '{state: DIR_O, sharers: SHARER_W'(i_req.req)};
+    rec_owner  = '{state: DIR_O, sharers: i_req.remote ? '0 : SHARER_W'(i_req.req)};
     rec_shared = i_hit_rec;
-    if (owned) begin
+    if (owned && i_req.remote) begin
+      rec_shared = '{state: DIR_S1, sharers: SHARER_W'(owner)};
+    end else if (remote_owner) begin
+      rec_shared = '{state: DIR_S1, sharers: SHARER_W'(i_req.req)};
+    end else if (owned) begin
       rec_shared = '{state: DIR_S2, sharers: SHARER_W'({i_req.req, owner})};
+    end else if (i_req.remote) begin
+      rec_shared = i_hit_rec;
+    end else if (shared_empty) begin
+      rec_shared = '{state: DIR_S1, sharers: SHARER_W'(i_req.req)};
     end else if (shared && !req_named) begin
       if (ptr_count < ptr_count_t'(DIR_PTRS)) begin
         rec_shared.state = cz_dir_state_e'(i_hit_rec.state + 1'b1);
@@ -144,17 +185,23 @@ module cz_home_action
       o_act.kind    = ACT_SLEEP;
       o_act.wait_on = WAIT_LINE;
 
-    end else if (put) begin
+    end else if (put || downgrade) begin
       // Only the owner's Put changes the entry, every other Put is stale.
       // A stale Put that hits still holds the way, so that the line cannot
-      // become a victim before the next request of its chain replays.
+      // become a victim before the next request of its chain replays. A
+      // Downgrade from the remote owner leaves it a sharer.
       o_act.send_r = 1'b1;
       o_act.r_msg = MSG_PUTACK;
-      o_act.hold_way = i_hit && !req_owner;
-      if (req_owner) begin
+      o_act.hold_way = i_hit && !(req_owner && put);
+      if (req_owner && put) begin
         o_act.write       = 1'b1;
         o_act.entry       = rec_none;
         o_act.wait_memack = i_req.msg == MSG_PUTM;
+      end else if (req_owner) begin
+        o_act.write        = 1'b1;
+        o_act.entry        = '{state: DIR_C, sharers: '0};
+        o_act.entry_remote = 1'b1;
+        o_act.wait_memack  = i_req.has_buf;
       end
 
     end else if (amo_bad) begin
@@ -168,12 +215,14 @@ module cz_home_action
     end else if (recaller && i_hit) begin
       // Every copy is recalled, the requester's own included, and the
       // entry is written invalid at once. The tracker keeps the line busy.
-      o_act.recall     = 1'b1;
-      o_act.inv_rec    = i_hit_rec;
-      o_act.wait_owner = owned;
-      o_act.write      = 1'b1;
-      o_act.entry      = rec_none;
-      o_act.home_read  = 1'b1;
+      o_act.recall       = 1'b1;
+      o_act.inv_rec      = i_hit_rec;
+      o_act.inv_remote   = remote;
+      o_act.remote_claim = remote;
+      o_act.wait_owner   = owned;
+      o_act.write        = 1'b1;
+      o_act.entry        = rec_none;
+      o_act.home_read    = 1'b1;
       if (amo) begin
         // The line comes from the owner's RecallData or from memory
         o_act.do_amo    = 1'b1;
@@ -209,16 +258,19 @@ module cz_home_action
       end
 
     end else if (read_once) begin
-      // An owner sends the line to the I/O port and keeps its state.
+      // An owner sends the line to the requester and keeps its state.
       // Otherwise memory answers to home, which passes the line on.
       o_act.hold_way     = i_hit;
       o_act.wait_unblock = 1'b1;
       o_act.send_f       = 1'b1;
       o_act.r_msg        = MSG_DATA;
-      if (i_hit && owned) begin
-        o_act.f_msg = MSG_FWDREADONCE;
-        o_act.f_dst = owner;
+      if (i_hit && owned && !remote_lost) begin
+        o_act.f_msg        = MSG_FWDREADONCE;
+        o_act.f_dst        = owner;
+        o_act.f_remote     = remote_owner;
+        o_act.remote_claim = remote_owner;
       end else begin
+        o_act.lost      = remote_lost;
         o_act.home_read = 1'b1;
         o_act.bind_buf  = 1'b1;
         o_act.wait_data = 1'b1;
@@ -230,6 +282,18 @@ module cz_home_action
           o_act.way      = i_hit_way;
         end
       end
+
+    end else if (remote_lost) begin
+      // Served from memory as a miss, and the entry names the other socket
+      // as the new owner
+      o_act.lost         = 1'b1;
+      o_act.hold_way     = 1'b1;
+      o_act.write        = 1'b1;
+      o_act.entry        = rec_owner;
+      o_act.entry_remote = 1'b1;
+      o_act.send_f       = 1'b1;
+      o_act.grant        = i_req.msg == MSG_GETS ? GRANT_E : GRANT_M;
+      o_act.wait_unblock = 1'b1;
 
     end else if (req_owner) begin
       // The owner cannot ask for its own line, so it gets an error fill
@@ -245,12 +309,15 @@ module cz_home_action
       o_act.hold_way     = 1'b1;
       o_act.write        = 1'b1;
       o_act.entry        = rec_shared;
+      o_act.entry_remote = shared_remote;
       o_act.wait_unblock = 1'b1;
       o_act.send_f       = 1'b1;
       if (owned) begin
         // The CopyBack needs a line buffer
         o_act.f_msg         = MSG_FWDGETS;
         o_act.f_dst         = owner;
+        o_act.f_remote      = remote_owner;
+        o_act.remote_claim  = remote_owner;
         o_act.bind_buf      = 1'b1;
         o_act.wait_copyback = 1'b1;
         if (!i_buf_avail) begin
@@ -263,24 +330,31 @@ module cz_home_action
       end
 
     end else if (i_hit) begin
-      // GetM, and an Upgrade that no pointer names
+      // GetM, and an Upgrade that the entry does not name
       o_act.hold_way     = 1'b1;
       o_act.write        = 1'b1;
       o_act.entry        = rec_owner;
+      o_act.entry_remote = i_req.remote;
       o_act.wait_unblock = 1'b1;
       if (owned) begin
-        o_act.send_f = 1'b1;
-        o_act.f_msg  = MSG_FWDGETM;
-        o_act.f_dst  = owner;
+        o_act.send_f       = 1'b1;
+        o_act.f_msg        = MSG_FWDGETM;
+        o_act.f_dst        = owner;
+        o_act.f_remote     = remote_owner;
+        o_act.remote_claim = remote_owner;
       end else if (i_req.msg == MSG_UPGRADE && req_named) begin
-        o_act.send_r   = 1'b1;
-        o_act.r_msg    = MSG_GRANT;
-        o_act.send_inv = 1'b1;
-        o_act.inv_rec  = i_hit_rec;
+        o_act.send_r       = 1'b1;
+        o_act.r_msg        = MSG_GRANT;
+        o_act.send_inv     = 1'b1;
+        o_act.inv_rec      = i_hit_rec;
+        o_act.inv_remote   = remote && !i_req.remote;
+        o_act.remote_claim = remote && !i_req.remote;
       end else begin
-        o_act.send_f   = 1'b1;
-        o_act.send_inv = 1'b1;
-        o_act.inv_rec  = i_hit_rec;
+        o_act.send_f       = 1'b1;
+        o_act.send_inv     = 1'b1;
+        o_act.inv_rec      = i_hit_rec;
+        o_act.inv_remote   = remote && !i_req.remote;
+        o_act.remote_claim = remote && !i_req.remote;
       end
 
     end else if (i_retired_any) begin
@@ -303,13 +377,26 @@ module cz_home_action
       o_act.wait_on = WAIT_BUF;
 
     end else begin
-      o_act.victim       = !i_victim_invalid;
-      o_act.hold_way     = 1'b1;
-      o_act.write        = 1'b1;
-      o_act.entry        = rec_owner;
-      o_act.send_f       = 1'b1;
-      o_act.grant        = i_req.msg == MSG_GETS ? GRANT_E : GRANT_M;
-      o_act.wait_unblock = 1'b1;
+      o_act.victim        = !i_victim_invalid;
+      o_act.victim_remote = !i_victim_invalid && i_victim_remote;
+      o_act.remote_claim  = !i_victim_invalid && i_victim_remote;
+      o_act.hold_way      = 1'b1;
+      o_act.write         = 1'b1;
+      o_act.entry         = rec_owner;
+      o_act.entry_remote  = i_req.remote;
+      o_act.send_f        = 1'b1;
+      o_act.grant         = i_req.msg == MSG_GETS ? GRANT_E : GRANT_M;
+      o_act.wait_unblock  = 1'b1;
+    end
+
+    // One F message to the other socket at a time. The request sleeps
+    // until the tracker that holds it retires.
+    if (o_act.kind == ACT_DO && o_act.remote_claim && i_remote_busy) begin
+      o_act          = '0;
+      o_act.kind     = ACT_SLEEP;
+      o_act.wait_on  = WAIT_REMOTE;
+      o_act.hold_way = i_hit;
+      o_act.way      = i_hit_way;
     end
   end
 

@@ -19,6 +19,10 @@ module cz_home_pipe
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  node_mask_t                        i_live,
+    // Committed socket count, SOCK_BIT and this socket's number
+    input  logic                              i_two_sockets,
+    input  logic       [                 5:0] i_sock_bit,
+    input  logic                              i_socket,
     output logic                              o_ready,
     // Issue (cycle 1)
     input  logic                              i_issue_valid,
@@ -36,6 +40,7 @@ module cz_home_pipe
     input  logic                              i_victim_avail,
     input  logic                              i_buf_avail,
     input  trk_idx_t                          i_victim_idx,
+    input  logic                              i_remote_busy,
     output logic                              o_s4_reserve,
     output logic                              o_victim_seen,
     // Result (cycle 5)
@@ -87,10 +92,12 @@ module cz_home_pipe
   way_mask_t                             s4_busy_r;
   logic      [DIR_WAYS-1:0][  ECC_W-1:0] s4_syndrome_r;
   logic      [DIR_WAYS-1:0][COUNT_W-1:0] s4_targets_r;
+  way_mask_t                             s4_remote_r;
   logic                                  s5_valid_r;
   pipe_req_t                             s5_req_r;
   act_t                                  s5_act_r;
   row_t                                  s5_row_r;
+  tag_t                                  s5_tag_r;
   way_mask_t                             s5_mask_r;
   logic                                  s5_behind_r;
   trk_idx_t                              s5_pred_r;
@@ -103,6 +110,11 @@ module cz_home_pipe
 
   // Group live counts for recall targets
   logic      [COARSE_W-1:0][        2:0] group_live_r;
+
+  // Socket configuration
+  logic                                  two_sockets_r;
+  logic                                  socket_r;
+  tag_t                                  sock_mask_r;
 
   way_t                                  victim_ptr_r;
 
@@ -230,6 +242,8 @@ module cz_home_pipe
   logic      [DIR_WAYS-1:0][  ECC_W-1:0] syndrome3;
   logic      [DIR_WAYS-1:0][COUNT_W-1:0] targets3;
   way_mask_t                             busy3;
+  way_mask_t                             sock_tag3;
+  way_mask_t                             remote3;
 
   cz_dir_match #(
       .TAG_W(TAG_W)
@@ -237,15 +251,20 @@ module cz_home_pipe
       .i_row       (s3_cmp),
       .i_clean     (patch3),
       .i_tag       (s3_req_r.line[LINE_W-1:SET_W]),
+      .i_tag_mask  (sock_mask_r),
       .i_group_live(group_live_r),
       .o_hit       (hit3),
       .o_invalid   (invalid3),
       .o_retired   (retired3),
       .o_single    (single3),
       .o_double    (double3),
+      .o_sock_tag  (sock_tag3),
       .o_syndrome  (syndrome3),
       .o_targets   (targets3)
   );
+
+  // Remote-socket bit of each way: its tag bit differs from this socket
+  assign remote3 = two_sockets_r ? sock_tag3 ^ {DIR_WAYS{socket_r}} : '0;
 
   // The way that cycle 5 claims in this set is busy from now on
   assign o_s3_set = s3_req_r.line[SET_W-1:0];
@@ -274,6 +293,7 @@ module cz_home_pipe
       s4_syndrome_r <= syndrome3;
       s4_targets_r <= targets3;
       s4_busy_r <= busy3;
+      s4_remote_r <= remote3;
     end
   end
 
@@ -289,6 +309,11 @@ module cz_home_pipe
   logic                  victim_invalid4;
   entry_t                victim_entry4;
   // verilator lint_on UNUSEDSIGNAL
+  logic                  hit_remote4;
+  logic                  victim_remote4;
+  tag_t                  victim_tag4;
+  tag_t                  new_tag4;
+  logic                  remote_busy4;
   act_t                  act4;
   row_t                  fix_row4;
   row_t                  s5_row_nxt;
@@ -322,6 +347,19 @@ module cz_home_pipe
 
   assign victim_entry4 = s4_row_r[victim_way4];
 
+  // Other socket
+  // The victim's line has this socket's number at SOCK_BIT, whatever its
+  // tag holds there. The one open F message to the other socket may be
+  // claimed by cycle 5 right now.
+  assign hit_remote4 = |(s4_hit_r & s4_remote_r);
+  assign victim_remote4 = s4_remote_r[victim_way4];
+  assign victim_tag4 = (victim_entry4[DATA_W-1:ENTRY_BODY_W] & ~sock_mask_r)
+      | (sock_mask_r & {TAG_W{socket_r}});
+  assign new_tag4 = (s4_req_r.line[LINE_W-1:SET_W] & ~sock_mask_r)
+      | (sock_mask_r & {TAG_W{socket_r ^ act4.entry_remote}});
+  assign remote_busy4 = i_remote_busy || (s5_valid_r && s5_act_r.kind == ACT_DO
+      && s5_act_r.remote_claim);
+
   cz_home_action #(
       .K    (K),
       .TAG_W(TAG_W)
@@ -332,11 +370,14 @@ module cz_home_pipe
       .i_hit           (hit4),
       .i_hit_way       (hit_way4),
       .i_hit_rec       (dir_rec_t'(hit_entry4[ENTRY_BODY_W-1:0])),
+      .i_hit_remote    (hit_remote4),
       .i_victim_valid  (victim_valid4),
       .i_victim_way    (victim_way4),
       .i_victim_invalid(victim_invalid4),
-      .i_victim_tag    (victim_entry4[DATA_W-1:ENTRY_BODY_W]),
+      .i_victim_tag    (victim_tag4),
       .i_victim_rec    (dir_rec_t'(victim_entry4[ENTRY_BODY_W-1:0])),
+      .i_victim_remote (victim_remote4),
+      .i_remote_busy   (remote_busy4),
       .i_retired_any   (|s4_retired_r),
       .i_victim_avail  (s4_req_r.resv || i_victim_avail),
       .i_buf_avail     (i_buf_avail),
@@ -380,7 +421,7 @@ module cz_home_pipe
       s5_row_nxt  = fix_row4;
       s5_mask_nxt = '1;
     end else if (act4.kind == ACT_DO && act4.write) begin
-      s5_row_nxt[act4.way][DATA_W-1:0] = {s4_req_r.line[LINE_W-1:SET_W], act4.entry};
+      s5_row_nxt[act4.way][DATA_W-1:0] = {new_tag4, act4.entry};
       s5_mask_nxt = way_mask_t'(1) << act4.way;
     end
   end
@@ -407,6 +448,7 @@ module cz_home_pipe
       s5_req_r <= s4_req_r;
       s5_act_r <= act4;
       s5_row_r <= s5_row_nxt;
+      s5_tag_r <= new_tag4;
       s5_mask_r <= s5_mask_nxt;
       s5_behind_r <= s4_behind_r;
       s5_pred_r <= s4_pred_r;
@@ -423,7 +465,7 @@ module cz_home_pipe
   cz_dir_ecc_enc #(
       .DATA_W(DATA_W)
   ) u_enc (
-      .i_data ({s5_req_r.line[LINE_W-1:SET_W], s5_act_r.entry}),
+      .i_data ({s5_tag_r, s5_act_r.entry}),
       .o_check(new_check)
   );
 
@@ -451,17 +493,19 @@ module cz_home_pipe
   end
 
   // Exact counts: every live node the entry names, less the requester for
-  // an invalidation. A request's own recall counts the requester too.
-  assign inv_targets = cz_entry_nodes(
-      s5_act_r.inv_rec.state, s5_act_r.inv_rec.sharers
-  ) & i_live & ~(s5_act_r.recall ? '0 : node_mask_t'(1) << s5_req_r.req);
-  assign recall_targets = cz_entry_nodes(
-      s5_act_r.victim_rec.state, s5_act_r.victim_rec.sharers
+  // an invalidation. A request's own recall counts the requester too. The
+  // other socket counts as one, and a request from it never excludes tile
+  // K-1's own agent.
+  assign inv_targets = cz_agent_nodes(
+      s5_act_r.inv_rec.state, s5_act_r.inv_rec.sharers, s5_act_r.inv_remote
+  ) & i_live & ~((s5_act_r.recall || s5_req_r.remote) ? '0 : node_mask_t'(1) << s5_req_r.req);
+  assign recall_targets = cz_agent_nodes(
+      s5_act_r.victim_rec.state, s5_act_r.victim_rec.sharers, s5_act_r.victim_remote
   ) & i_live;
 
   always_comb begin
-    o_s5_acks = '0;
-    o_s5_recalls = '0;
+    o_s5_acks = ACK_W'(s5_act_r.inv_remote);
+    o_s5_recalls = ACK_W'(s5_act_r.victim_remote);
     for (int unsigned n = 0; n < MAX_NODES; n++) begin
       o_s5_acks += ACK_W'(inv_targets[n]);
       o_s5_recalls += ACK_W'(recall_targets[n]);
@@ -491,6 +535,23 @@ module cz_home_pipe
     end
   end
 
+  // Socket configuration, with SOCK_BIT decoded into a tag mask so that the
+  // compare of cycle 3 only adds one gate. A bit below the tag cannot occur
+  // (SOCK_BIT is 15 or more) and leaves the mask empty.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      two_sockets_r <= 1'b0;
+      socket_r <= 1'b0;
+      sock_mask_r <= '0;
+    end else begin
+      two_sockets_r <= i_two_sockets;
+      socket_r <= i_socket;
+      for (int unsigned t = 0; t < TAG_W; t++) begin
+        sock_mask_r[t] <= i_two_sockets && 32'(i_sock_bit) == t + SET_W + OFFSET_W;
+      end
+    end
+  end
+
   // Pipeline rules
   a_replay_patched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -508,6 +569,15 @@ module cz_home_pipe
       s2_valid_r && s3_valid_r |-> s2_req_r.line[SET_W-1:0] != s3_req_r.line[SET_W-1:0]);
   a_issue_with_replay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) replay |-> !i_issue_valid);
+  a_one_sock_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sock_mask_r));
+  a_remote_claim_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r && !fix4 && act4.kind == ACT_DO && act4.remote_claim |-> !remote_busy4);
+  a_remote_owner_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r && !fix4 && act4.kind == ACT_DO && act4.write && act4.entry.state == DIR_O
+      && act4.entry_remote |-> act4.entry.sharers == '0);
   a_fix_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_valid_r && patch3 == '1 |-> !(|single3) && !(|double3));

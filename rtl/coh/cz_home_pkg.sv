@@ -51,6 +51,8 @@ package cz_home_pkg;
     logic                has_buf;
     buf_idx_t            buf_idx;
     logic                resv;
+    // From the proxy agent, which stands for the other socket
+    logic                remote;
   } pipe_req_t;
 
   // What the pipeline does with a request, decided in cycle 4
@@ -60,11 +62,12 @@ package cz_home_pkg;
     ACT_FIX   = 2'd2
   } act_kind_e;
 
-  typedef enum logic [1:0] {
-    WAIT_LINE   = 2'd0,
-    WAIT_VICTIM = 2'd1,
-    WAIT_BUF    = 2'd2,
-    WAIT_WAY    = 2'd3
+  typedef enum logic [2:0] {
+    WAIT_LINE   = 3'd0,
+    WAIT_VICTIM = 3'd1,
+    WAIT_BUF    = 3'd2,
+    WAIT_WAY    = 3'd3,
+    WAIT_REMOTE = 3'd4
   } wait_e;
 
   // Directory entry without tag and check bits
@@ -80,22 +83,29 @@ package cz_home_pkg;
     logic      write;
     way_t      way;
     dir_rec_t  entry;
+    logic      entry_remote;
     logic      hold_way;
     // Victim taken by this request
     logic      victim;
     cz_line_t  victim_line;
     dir_rec_t  victim_rec;
+    logic      victim_remote;
     // Messages
     logic      send_f;
     cz_msg_e   f_msg;
     cz_node_t  f_dst;
+    logic      f_remote;
     cz_grant_e grant;
     logic      send_r;
     cz_msg_e   r_msg;
     logic      r_err;
     logic      send_inv;
     dir_rec_t  inv_rec;
+    logic      inv_remote;
     logic      unexpected;
+    logic      lost;
+    // The one open F message to the other socket is taken
+    logic      remote_claim;
     // Recall of every copy by the request itself (AMO and DMA writes)
     logic      recall;
     logic      wait_owner;
@@ -150,6 +160,7 @@ package cz_home_pkg;
     logic             send_f;
     cz_msg_e          f_msg;
     cz_node_t         f_dst;
+    logic             f_remote;
     cz_grant_e        grant;
     logic [ACK_W-1:0] acks;
     logic             send_r;
@@ -157,7 +168,11 @@ package cz_home_pkg;
     logic             r_err;
     logic             send_seq;
     dir_rec_t         seq_rec;
+    logic             seq_remote;
     logic             send_mw;
+    // Other socket: the open F message, and a forward it may answer with NoCopy
+    logic             remote_open;
+    logic             fwd_open;
   } trk_t;
 
   // Update of one tracker by a response from the class R stream
@@ -175,6 +190,7 @@ package cz_home_pkg;
     logic     owner_data;
     logic     merge;
     logic     err;
+    logic     nocopy;
   } resp_upd_t;
 
   // Source of the data flits of an outgoing class R message
@@ -187,6 +203,14 @@ package cz_home_pkg;
   // Requests of the I/O port, answered with dunit UNIT_IOP
   function automatic logic cz_iop_msg(input cz_msg_e msg);
     return msg inside {MSG_READONCE, MSG_WRITELINE, MSG_WRITEPARTIAL};
+  endfunction
+
+  // Unit at the requester's node that takes home's answers
+  function automatic cz_unit_e cz_req_unit(input logic remote, input cz_msg_e msg);
+    if (remote) begin
+      return UNIT_SOCK_AGENT;
+    end
+    return cz_iop_msg(msg) ? UNIT_IOP : UNIT_AGENT;
   endfunction
 
   // Hamming check bits needed for a data width, the overall parity bit
@@ -235,6 +259,11 @@ package cz_home_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Node of the bridge's proxy agent
+  function automatic cz_node_t cz_sock_node(input int unsigned k);
+    return cz_node_t'(k - 1);
+  endfunction
+
   // Nodes named by an entry, as a mask by node number
   function automatic node_mask_t cz_entry_nodes(input cz_dir_state_e state,
                                                 input logic [SHARER_W-1:0] sharers);
@@ -260,6 +289,16 @@ package cz_home_pkg;
       end
     end
     return nodes;
+  endfunction
+
+  // Agents named by an entry. An O entry with the remote-socket bit names
+  // the other socket alone, and its pointer is unused.
+  function automatic node_mask_t cz_agent_nodes(
+      input cz_dir_state_e state, input logic [SHARER_W-1:0] sharers, input logic remote);
+    if (remote && state == DIR_O) begin
+      return '0;
+    end
+    return cz_entry_nodes(state, sharers);
   endfunction
 
 endpackage

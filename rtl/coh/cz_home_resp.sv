@@ -1,6 +1,8 @@
 // Protocol step of a class R message at home. The header names its tracker,
 // and the message counts only when that tracker waits for it, from the node
-// that was asked. Anything else is a stray.
+// that was asked. Anything else is a stray. The other socket answers from
+// the proxy agent at node K-1, and NoCopy is its answer to a forward or an
+// owner Recall when it lost the line.
 module cz_home_resp
   import cz_pkg::*;
   import cz_home_pkg::*;
@@ -28,6 +30,7 @@ module cz_home_resp
 
   logic       recalling;
   logic       from_bridge;
+  logic       from_sock;
 
   assign busy = i_trk.state == TRK_BUSY;
   assign same_line = i_trk.req.line == i_hdr.line;
@@ -35,11 +38,14 @@ module cz_home_resp
   assign victim = busy && i_trk.victim && same_line && i_trk.recalls != '0;
   assign recalling = victim || (request && i_trk.recall && i_trk.recalls != '0);
   assign from_bridge = i_hdr.src == cz_bridge_node(K, cz_fold2(i_hdr.line));
+  assign from_sock = i_hdr.src == cz_sock_node(K);
 
   // Recall answers come from the nodes that the victim's record names
-  assign targets = cz_entry_nodes(i_trk.seq_rec.state, i_trk.seq_rec.sharers);
-  assign from_target = targets[i_hdr.src];
-  assign from_owner = i_trk.seq_rec.state == DIR_O && cz_ptr(i_trk.seq_rec.sharers, 0) == i_hdr.src;
+  assign targets = cz_agent_nodes(i_trk.seq_rec.state, i_trk.seq_rec.sharers, i_trk.seq_remote);
+  assign from_target = targets[i_hdr.src] || (i_trk.seq_remote && from_sock);
+  assign from_owner = i_trk.seq_rec.state == DIR_O && (i_trk.seq_remote ? from_sock : cz_ptr(
+      i_trk.seq_rec.sharers, 0
+  ) == i_hdr.src);
 
   always_comb begin
     o_expected = 1'b0;
@@ -87,6 +93,21 @@ module cz_home_resp
         o_upd.clear_data = 1'b1;
         o_upd.fill = 1'b1;
         o_upd.err = i_hdr.err;
+      end
+      MSG_NOCOPY: begin
+        // An owner Recall counts as answered without data. A forward reads
+        // memory for the requester instead.
+        if (i_trk.victim) begin
+          o_expected = victim && from_owner && i_trk.seq_remote;
+          o_upd.recall_done = 1'b1;
+        end else if (i_trk.recall) begin
+          o_expected = recalling && from_owner && i_trk.seq_remote && i_trk.wait_owner;
+          o_upd.recall_done = 1'b1;
+          o_upd.owner_ack = 1'b1;
+        end else begin
+          o_expected = request && i_trk.fwd_open && from_sock;
+        end
+        o_upd.nocopy = 1'b1;
       end
       MSG_MEMWRITEACK: begin
         o_expected = busy && same_line && i_trk.wait_memack && !i_trk.send_mw && from_bridge;

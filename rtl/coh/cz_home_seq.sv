@@ -1,11 +1,14 @@
 // Invalidation and recall sequencer. It takes one tracker at a time, expands
 // the sharer record that the tracker holds into a mask of live target nodes,
 // and offers one Inv or Recall header per cycle to the class F output, lowest
-// node first, until the mask is empty.
+// node first, until the mask is empty. The other socket, when the record
+// names it, comes last, to the proxy agent at node K-1.
 module cz_home_seq
   import cz_pkg::*;
   import cz_home_pkg::*;
-(
+#(
+    parameter int unsigned K = 8
+) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  node_mask_t             i_live,
@@ -14,8 +17,11 @@ module cz_home_seq
     input  trk_idx_t               i_trk,
     input  logic                   i_recall,
     input  dir_rec_t               i_rec,
+    input  logic                   i_remote,
     input  cz_line_t               i_line,
     input  cz_node_t               i_req,
+    input  logic                   i_req_remote,
+    input  cz_unit_e               i_req_unit,
     input  logic       [TXN_W-1:0] i_txn,
     output logic                   o_idle,
     output logic                   o_done,
@@ -28,6 +34,8 @@ module cz_home_seq
 
   logic                   busy_r;
   node_mask_t             mask_r;
+  logic                   remote_r;
+  cz_unit_e               unit_r;
   trk_idx_t               trk_r;
   logic                   recall_r;
   logic                   owner_r;
@@ -38,12 +46,14 @@ module cz_home_seq
   node_mask_t             mask_start;
   node_mask_t             mask_next;
   logic                   last;
+  logic                   send_remote;
+  logic                   pending;
 
-  // Targets: every live node of the record, less the requester of an
-  // invalidation
-  assign mask_start = cz_entry_nodes(
-      i_rec.state, i_rec.sharers
-  ) & i_live & ~(i_recall ? '0 : node_mask_t'(1) << i_req);
+  // Targets: every live agent of the record, less the requester of an
+  // invalidation, and then the other socket
+  assign mask_start = cz_agent_nodes(
+      i_rec.state, i_rec.sharers, i_remote
+  ) & i_live & ~((i_recall || i_req_remote) ? '0 : node_mask_t'(1) << i_req);
 
   always_comb begin
     target = '0;
@@ -55,18 +65,23 @@ module cz_home_seq
   end
 
   assign mask_next = mask_r & ~(node_mask_t'(1) << target);
-  assign last = mask_next == '0;
+  assign send_remote = mask_r == '0 && remote_r;
+  assign pending = mask_r != '0 || remote_r;
+  assign last = send_remote || (mask_next == '0 && !remote_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= 1'b0;
-      mask_r <= '0;
+      busy_r   <= 1'b0;
+      mask_r   <= '0;
+      remote_r <= 1'b0;
     end else if (i_start) begin
-      busy_r <= 1'b1;
-      mask_r <= mask_start;
-    end else if (busy_r && (mask_r == '0 || (i_ready && last))) begin
-      busy_r <= 1'b0;
-      mask_r <= '0;
+      busy_r   <= 1'b1;
+      mask_r   <= mask_start;
+      remote_r <= i_remote;
+    end else if (busy_r && (!pending || (i_ready && last))) begin
+      busy_r   <= 1'b0;
+      mask_r   <= '0;
+      remote_r <= 1'b0;
     end else if (busy_r && i_ready) begin
       mask_r <= mask_next;
     end
@@ -79,21 +94,23 @@ module cz_home_seq
       owner_r <= i_recall && i_rec.state == DIR_O;
       line_r <= i_line;
       req_r <= i_req;
+      unit_r <= i_req_unit;
       txn_r <= i_txn;
     end
   end
 
   assign o_idle = !busy_r;
-  assign o_done = busy_r && (mask_r == '0 || (i_ready && last));
+  assign o_done = busy_r && (!pending || (i_ready && last));
   assign o_done_trk = trk_r;
-  assign o_valid = busy_r && mask_r != '0;
+  assign o_valid = busy_r && pending;
 
   always_comb begin
     o_hdr = '0;
-    o_hdr.dst = target;
+    o_hdr.dst = send_remote ? cz_sock_node(K) : target;
     o_hdr.msg = recall_r ? MSG_RECALL : MSG_INV;
-    o_hdr.dunit = UNIT_AGENT;
-    // A Recall uses neither field
+    o_hdr.dunit = send_remote ? UNIT_SOCK_AGENT : UNIT_AGENT;
+    // A Recall uses none of the requester's fields
+    o_hdr.runit = recall_r ? UNIT_AGENT : unit_r;
     o_hdr.txn = recall_r ? '0 : txn_r;
     o_hdr.trk = TRK_W'(trk_r);
     o_hdr.line = line_r;

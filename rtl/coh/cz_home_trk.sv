@@ -4,7 +4,9 @@
 // so a line has one transaction at a time. A tracker that retires wakes the
 // one behind it, which replays through the pipeline; trackers that wait for
 // a resource wake when one is released. Messages that could not leave in
-// cycle 5 stay pending here and go out through round-robin choosers.
+// cycle 5 stay pending here and go out through round-robin choosers. At
+// most one tracker holds an F message to the other socket, from cycle 5
+// until it retires.
 module cz_home_trk
   import cz_pkg::*;
   import cz_home_pkg::*;
@@ -38,6 +40,7 @@ module cz_home_trk
     input  logic      [$clog2(DIR_SETS)-1:0] i_s3_set,
     output way_mask_t                        o_s3_busy,
     output logic                             o_victim_avail,
+    output logic                             o_remote_busy,
     input  logic                             i_s4_reserve,
     output trk_idx_t                         o_victim_idx,
     // Result (cycle 5)
@@ -116,6 +119,8 @@ module cz_home_trk
   logic      any_victim_wait;
   logic      way_release;
   logic      buf_release_any;
+  trk_mask_t remote_open;
+  logic      remote_release;
 
   always_comb begin
     free_count = '0;
@@ -124,6 +129,7 @@ module cz_home_trk
       free_count += cnt_t'(free[i]);
       o_active[i] = !free[i];
       sleep_victim[i] = trk_r[i].state == TRK_SLEEP && trk_r[i].wait_on == WAIT_VICTIM;
+      remote_open[i] = trk_r[i].remote_open;
       cam_hit[i] = !free[i] && trk_r[i].tail && trk_r[i].req.line == i_new_req.line;
     end
   end
@@ -261,6 +267,8 @@ module cz_home_trk
   end
 
   assign buf_release_any = |o_buf_release;
+  assign remote_release  = |(retire & remote_open);
+  assign o_remote_busy   = |remote_open;
 
   // Pending message choosers
   trk_mask_t pf_req;
@@ -385,11 +393,22 @@ module cz_home_trk
     o_pf_hdr = '0;
     o_pf_hdr.dst = t.f_dst;
     o_pf_hdr.msg = t.f_msg;
-    o_pf_hdr.dunit = t.home_read ? UNIT_HOME : UNIT_AGENT;
-    o_pf_hdr.txn = t.req.txn;
-    o_pf_hdr.trk = TRK_W'(pf_idx);
+    if (t.home_read) begin
+      o_pf_hdr.dunit = UNIT_HOME;
+    end else if (t.f_remote) begin
+      o_pf_hdr.dunit = UNIT_SOCK_AGENT;
+    end else if (t.f_msg == MSG_MEMREAD) begin
+      o_pf_hdr.dunit = cz_req_unit(t.req.remote, t.req.msg);
+    end else begin
+      o_pf_hdr.dunit = UNIT_AGENT;
+    end
+    if (t.f_msg != MSG_MEMREAD) begin
+      o_pf_hdr.runit = cz_req_unit(t.req.remote, t.req.msg);
+    end
+    o_pf_hdr.txn  = t.req.txn;
+    o_pf_hdr.trk  = TRK_W'(pf_idx);
     o_pf_hdr.line = t.req.line;
-    o_pf_hdr.req = t.home_read ? i_node : t.req.req;
+    o_pf_hdr.req  = t.home_read ? i_node : t.req.req;
     if (!t.home_read) begin
       o_pf_hdr.grant = t.grant;
       o_pf_hdr.acks  = t.acks;
@@ -405,7 +424,7 @@ module cz_home_trk
     o_pr_hdr = '0;
     o_pr_hdr.dst = t.req.req;
     o_pr_hdr.msg = t.r_msg;
-    o_pr_hdr.dunit = cz_iop_msg(t.req.msg) ? UNIT_IOP : UNIT_AGENT;
+    o_pr_hdr.dunit = cz_req_unit(t.req.remote, t.req.msg);
     o_pr_hdr.txn = t.req.txn;
     o_pr_hdr.trk = TRK_W'(pr_idx);
     o_pr_hdr.line = t.req.line;
@@ -475,8 +494,8 @@ module cz_home_trk
           t.has_way = trk_r[t.pred].has_way && !trk_r[t.pred].victim;
           t.way = trk_r[t.pred].way;
         end
-        if ((t.wait_on == WAIT_WAY && way_release) || (t.wait_on == WAIT_BUF && buf_release_any))
-        begin
+        if ((t.wait_on == WAIT_WAY && way_release) || (t.wait_on == WAIT_BUF && buf_release_any)
+            || (t.wait_on == WAIT_REMOTE && remote_release)) begin
           t.state = TRK_READY;
         end
         if (t.wait_on == WAIT_VICTIM && wake_victim && trk_idx_t'(i) == victim_waiter) begin
@@ -494,6 +513,11 @@ module cz_home_trk
           t.state = TRK_SLEEP;
           t.wait_on = i_s5_behind ? WAIT_LINE : i_s5_act.wait_on;
           t.pred = i_s5_pred;
+          // The holder may have retired since cycle 4 looked
+          if (!i_s5_behind && i_s5_act.wait_on == WAIT_REMOTE
+              && (remote_open == '0 || remote_release)) begin
+            t.state = TRK_READY;
+          end
         end else begin
           t.state = TRK_BUSY;
           t.wait_unblock = i_s5_act.wait_unblock;
@@ -503,6 +527,9 @@ module cz_home_trk
           t.send_f = i_s5_act.send_f && !i_s5_f_taken;
           t.f_msg = i_s5_act.f_msg;
           t.f_dst = i_s5_act.f_dst;
+          t.f_remote = i_s5_act.f_remote;
+          t.fwd_open = i_s5_act.f_remote;
+          t.remote_open = i_s5_act.remote_claim && !i_s5_act.victim;
           t.grant = i_s5_act.grant;
           t.acks = i_s5_acks;
           t.send_r = (i_s5_act.send_r && !i_s5_r_taken) || i_s5_act.pend_r;
@@ -510,6 +537,7 @@ module cz_home_trk
           t.r_err = i_s5_act.r_err;
           t.send_seq = (i_s5_act.send_inv || i_s5_act.recall) && i_s5_acks != '0;
           t.seq_rec = i_s5_act.inv_rec;
+          t.seq_remote = i_s5_act.inv_remote;
           t.recall = i_s5_act.recall;
           t.recalls = i_s5_act.recall ? i_s5_acks : '0;
           t.wait_owner = i_s5_act.wait_owner;
@@ -549,6 +577,8 @@ module cz_home_trk
         t.recalls = i_s5_recalls;
         t.send_seq = i_s5_recalls != '0;
         t.seq_rec = i_s5_act.victim_rec;
+        t.seq_remote = i_s5_act.victim_remote;
+        t.remote_open = i_s5_act.victim_remote;
       end
 
       // Responses
@@ -558,6 +588,19 @@ module cz_home_trk
         end
         if (i_resp.clear_copyback) begin
           t.wait_copyback = 1'b0;
+          t.fwd_open = 1'b0;
+        end
+        // The other socket has no copy to forward: memory sends the line
+        // to the requester, with no CopyBack to wait for
+        if (i_resp.nocopy && !t.victim && !t.recall) begin
+          t.fwd_open = 1'b0;
+          t.wait_copyback = 1'b0;
+          t.send_f = 1'b1;
+          t.grant = t.f_msg == MSG_FWDGETM ? GRANT_M : GRANT_S;
+          t.f_msg = MSG_MEMREAD;
+          t.f_dst = cz_bridge_node(K, cz_fold2(t.req.line));
+          t.f_remote = 1'b0;
+          t.acks = '0;
         end
         if (i_resp.clear_memack) begin
           t.wait_memack = 1'b0;
@@ -701,6 +744,20 @@ module cz_home_trk
   a_recall_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_seq_start && o_seq_view.recall |-> o_seq_view.req.has_buf && o_seq_view.q_data);
+  a_one_remote_f :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(remote_open));
+  a_remote_claim_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s5_do && i_s5_act.remote_claim |-> remote_open == '0);
+  a_nocopy_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resp.valid && i_resp.nocopy && !trk_r[i_resp.trk].victim && !trk_r[i_resp.trk].recall
+      |-> trk_r[i_resp.trk].f_remote && trk_r[i_resp.trk].f_msg inside {
+      MSG_FWDGETS, MSG_FWDGETM, MSG_FWDREADONCE});
+  a_nocopy_owner_recall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resp.valid && i_resp.nocopy && (trk_r[i_resp.trk].victim || trk_r[i_resp.trk].recall)
+      |-> trk_r[i_resp.trk].seq_remote && trk_r[i_resp.trk].seq_rec.state == DIR_O);
   a_resp_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_resp.valid |-> trk_r[i_resp.trk].state == TRK_BUSY);
