@@ -238,6 +238,7 @@ task automatic start_other(input int unsigned idx, input tx_e kind);
       if (h_own[idx] == OWN_DUT) begin
         hdr.msg = MSG_FWDREADONCE;
         hdr.req = IOP_NODE;
+        hdr.runit = UNIT_IOP;
         send_fwd(idx, hdr, PROBE_READ);
         expect_msg(idx, MSG_DATA, IOP_NODE, UNIT_IOP, hdr, GRANT_S);
       end

@@ -51,6 +51,8 @@ module cz_agent_probe
     cz_node_t         home;
     cz_line_t         line;
     cz_node_t         req;
+    // Unit at req that takes the Data or InvAck
+    cz_unit_e         runit;
     logic [TXN_W-1:0] txn;
     logic [TRK_W-1:0] trk;
     logic             owner;
@@ -155,6 +157,7 @@ module cz_agent_probe
           home: in_hdr.src,
           line: in_hdr.line,
           req: in_hdr.req,
+          runit: in_hdr.runit,
           txn: in_hdr.txn,
           trk: in_hdr.trk,
           owner: in_hdr.owner
@@ -296,7 +299,7 @@ module cz_agent_probe
       MSG_FWDGETS, MSG_FWDGETM, MSG_FWDREADONCE: begin
         hdr.dst   = reply_fwd.req;
         hdr.msg   = MSG_DATA;
-        hdr.dunit = reply_fwd.msg == MSG_FWDREADONCE ? UNIT_IOP : UNIT_AGENT;
+        hdr.dunit = reply_fwd.runit;
         hdr.grant = reply_fwd.msg == MSG_FWDGETM ? GRANT_M : GRANT_S;
         hdr.err   = !has_data;
         if (second_r) begin
@@ -311,7 +314,7 @@ module cz_agent_probe
       MSG_INV: begin
         hdr.dst   = reply_fwd.req;
         hdr.msg   = MSG_INVACK;
-        hdr.dunit = UNIT_AGENT;
+        hdr.dunit = reply_fwd.runit;
       end
       default: begin
         hdr.dunit = UNIT_HOME;
