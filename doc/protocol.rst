@@ -1155,20 +1155,39 @@ the first answer arrives.
      - (O, written in the pass)
      - MemRead (grant M, acks 0) for the requester, line logged
      - Unblock
+   * - NoCopy for FwdReadOnce
+     - (unchanged)
+     - MemRead (grant S) for the requester, line logged
+     - Unblock
    * - NoCopy for an owner Recall
      - (invalid)
      - counted as RecallAck, memory kept, line logged
      - as for RecallAck
-   * - GetS, GetM from the remote socket
+   * - GetS, GetM, Upgrade from the remote socket
      - O naming the remote socket
      - line logged, the entry taken as a miss and the request served from
        memory
+     - Unblock
+   * - ReadOnce from the remote socket
+     - O naming the remote socket
+     - line logged, Data from memory as for an unowned line, entry unchanged
      - Unblock
 
 The last two kinds of row only occur after the remote socket was reset and
 lost the line. The line is logged as possibly lost, and the entry keeps any
 remote-socket bit as a stale sharer, which a later Inv or Recall clears at
-no cost.
+no cost. A NoCopy for a FwdReadOnce reads memory straight to the requester,
+with ``dunit`` the requester's unit, so no line buffer is needed at home.
+
+The remote-socket bit is exact, unlike a coarse group, because the proxy
+home holds its line while a RemoteUpgrade is in flight. An Upgrade from the
+remote socket is therefore granted without data whenever the bit is set,
+in a coarse entry too. After a Downgrade the remote socket can be the only
+sharer, and the entry then has no pointer and no group besides the bit. The
+open F message to the remote socket is given back when the transaction
+that sent it retires, which is never before its answer has arrived. With
+one socket Downgrade and NoCopy are strays, and so is a Downgrade from any
+unit other than the proxy agent.
 
 Proxy home
 ~~~~~~~~~~

@@ -408,6 +408,104 @@ WriteDone only after MemWriteAck, whose ``err`` it carries. Messages to
 the I/O port carry ``dunit`` UNIT_IOP, and a MemRead whose Data returns to
 home carries ``dunit`` UNIT_HOME and the home node in ``req``.
 
+Two sockets
+-----------
+
+With two sockets the slice is also the global home of its lines, and the
+other socket reaches it through the proxy agent at node K-1. The rules are
+those of "Coherence protocol", section Global home. This section shows
+where they sit in the slice. With ``i_two_sockets`` low none of it acts,
+and the slice behaves exactly as in one socket.
+
+The remote-socket bit
+~~~~~~~~~~~~~~~~~~~~~
+
+Every line of this directory has ``A[SOCK_BIT]`` equal to ``i_socket``, so
+the entry's tag bit at SOCK_BIT is free. The slice stores it as
+``i_socket`` XOR the remote-socket bit. The three configuration inputs are
+registered, and SOCK_BIT is decoded there into a one-hot tag mask, so the
+tag compare of cycle 3 only masks its XOR and the compare path gains one
+gate and no decoder. Cycle 3 also reports the masked tag bit of each way,
+cycle 4 receives the remote-socket bit of every way as a register, and a
+victim's line gets ``i_socket`` back at SOCK_BIT. The mask is empty with
+one socket, and for a SOCK_BIT below the tag, which the register block
+never commits.
+
+The bit gives the entry states a second reading:
+
+==============================  ==============================================================
+entry                           meaning
+==============================  ==============================================================
+O, bit set                      the other socket owns the line, pointer 0 is zero and unused
+S1 to S4, bit set               the pointers' agents and the other socket share the line
+C, bit set                      the groups' agents and the other socket share the line
+C with no group, bit set        the other socket alone shares the line
+==============================  ==============================================================
+
+The last row is what a Downgrade leaves behind. The first agent that asks
+for such a line gets S1 with the bit kept, so agent sharers are not made
+coarse early. A coarse entry with no group and no bit never occurs.
+
+Requests from the other socket
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request whose ``runit`` is ``UNIT_SOCK_AGENT`` is the other socket's, and
+the tracker keeps that as one bit beside the requester's node. It matches
+only the remote-socket bit, and a pointer matches only an agent's request,
+in the owner check of a Put or Downgrade, the Upgrade test, the Inv
+sequence and the acknowledgement count. Node K-1 is therefore never
+excluded from the Invs of a remote GetM, and the other socket adds one to
+the count. The remote-socket bit is exact, so a remote Upgrade is granted
+without data whenever the bit is set, in a coarse entry too.
+
+Every answer to the other socket goes to node K-1 with ``dunit``
+``UNIT_SOCK_AGENT``, and so does a MemRead for it. Forwards and Invs carry
+the requester's unit in ``runit`` (``UNIT_AGENT``, ``UNIT_IOP`` for a
+ReadOnce, or ``UNIT_SOCK_AGENT``), and an F message to the other socket
+goes to node K-1 with ``dunit`` ``UNIT_SOCK_AGENT``. The sequencer sends
+the other socket's Inv or Recall after those of the agents.
+
+A Downgrade is taken only from the proxy agent with two sockets, and is a
+stray otherwise. It binds a line buffer at intake when it carries data,
+like a PutM. From the remote owner it leaves the entry C with no group and
+the bit set, sends PutAck, and with data writes memory before the tracker
+retires. Any other Downgrade is stale and dropped like a stale Put.
+
+A remote GetS, GetM, Upgrade or ReadOnce that finds the entry naming the
+other socket as owner is logged as ERR_LINE_LOST with the request's type.
+A GetS, GetM or Upgrade is served as a miss in the same way (E for a GetS,
+M for the others) and the entry names the other socket as owner again. A
+ReadOnce is read from memory as for an unowned line and leaves the entry.
+
+The open F message
+~~~~~~~~~~~~~~~~~~
+
+At most one forward, Inv or Recall to the other socket is open per slice.
+Each tracker has a flag for it, set in cycle 5 by the request that sends
+the message or by the victim tracker it creates. Cycle 4 sees the flags and
+the claim of the request in cycle 5, and a request that needs the message
+while it is taken sleeps with ``WAIT_REMOTE``. The flag is cleared when its
+tracker retires, which is never before the other socket's answer has
+arrived, and the sleepers wake on that retirement. A request that goes to
+sleep in the same cycle as the retirement is made ready at once, so no
+wake is lost. Every sleeper replays on a wake and all but one sleep again.
+
+NoCopy
+~~~~~~
+
+NoCopy is expected from node K-1 by a tracker with a forward to the other
+socket still open, and by a victim or recalling tracker whose record names
+the other socket as owner. Anything else is a stray.
+
+* For a FwdGetS, FwdGetM or FwdReadOnce the tracker sends MemRead for the
+  requester (grant S, M and S, no acknowledgements) and stops waiting for a
+  CopyBack. Its line buffer stays bound until it retires, empty.
+* For an owner Recall it counts as RecallAck, so a victim leaves memory as
+  it is, an AMO reads memory and a WritePartial writes its bytes alone.
+
+Every accepted NoCopy is logged as ERR_LINE_LOST with type NoCopy. It
+waits one cycle at the input when cycle 5 reports an error, like a stray.
+
 Errors
 ------
 
@@ -421,6 +519,9 @@ ERR_UNEXPECTED      type of the stray message   line of the stray message
 ERR_UNEXPECTED      type of the request         line of a request from the owner
 ERR_UNEXPECTED      AMO                         line of a misaligned AMO or one with
                                                 an unknown operation
+ERR_LINE_LOST       NoCopy                      line of the forward or Recall
+ERR_LINE_LOST       type of the request         line of a remote request that found
+                                                the other socket named as owner
 ==================  ==========================  ==================================
 
 A stray request or response is dropped with all its flits. AMO counts as a
@@ -445,6 +546,9 @@ i_clk            in    logic                clock
 i_rst_n          in    logic                synchronous reset, active low
 i_node           in    ``cz_node_t``        own node, the ``req`` of a MemRead answered to home
 i_live           in    logic [64]           tile-live mask by node
+i_two_sockets    in    logic                committed SOCKETS is 2
+i_sock_bit       in    logic [6]            committed SOCK_BIT
+i_socket         in    logic                this socket's number
 i_rxq_valid      in    logic                class Q flit from the NI
 o_rxq_ready      out   logic                flit taken
 i_rxq_flit       in    ``cz_flit_t``        request packet flit
@@ -526,6 +630,40 @@ test                      case
 ``home_random*``          random traffic on fixed seeds: 64 sets, 4 sets, dead nodes in coarse
                           groups, heavy backpressure, 512 sets
 ========================  =====================================================================
+
+The two-socket tests run with ``+SOCKETS=2``. The testbench then adds the
+other socket as one more agent model, written from the Global home and
+Snoops sections of "Coherence protocol". It sits at node K-1 beside that
+tile's own agent, answers with the unit in ``runit``, can Downgrade, and
+serves forwards from a Downgrade's buffer as the proxy home does. A test
+can reset it, after which it drops its copies without a word to home,
+memory's value becomes the line's value, and it answers forwards and owner
+Recalls with NoCopy. The checker also fails a second F message to the other
+socket before the answer to the first has reached home (a CopyBack, a
+recall answer, a NoCopy, or the requester's Unblock).
+
+============================  =================================================================
+test                          case
+============================  =================================================================
+``home_sock_txn``             remote GetS, GetM, Upgrade (named and not), PutM, PutE, a DMA
+                              read and write and AMOs against agents
+``home_sock_tile_k1``         tile K-1's own agent beside the other socket (design review row
+                              13): Invs and acks, Upgrades, forwards between the two units, and
+                              remote PutM and PutE crossing a forward that makes tile K-1 owner
+``home_sock_f_limit``         forwards and Invs to the other socket for ten lines at once
+``home_sock_downgrade``       clean and dirty Downgrades, stale ones crossing a FwdGetM and a
+                              FwdGetS, a remote Upgrade after a Downgrade, a Downgrade that misses
+``home_sock_nocopy``          NoCopy for FwdGetS, FwdGetM, FwdReadOnce and owner Recalls of an
+                              AMO and a WritePartial, a stale remote bit, and remote requests
+                              that find the other socket named as owner
+``home_sock_nocopy_victim``   owned victims answered by NoCopy at 4 sets
+``home_sock_coarse``          coarse entries with the remote-socket bit: GetM from an agent and
+                              from the other socket, remote Upgrade, AMO, DMA write, and the
+                              other socket as the only sharer turning coarse
+``home_sock_random*``         random traffic with the other socket and tile K-1: 64 sets, 4 sets,
+                              socket 1 with SOCK_BIT 20 and backpressure, AMOs and DMA, dead nodes
+                              in coarse groups
+============================  =================================================================
 
 Measured by ``make test`` (``home_latency`` and ``home_rate``):
 
