@@ -3,7 +3,9 @@
 // bridge models follow the coherence protocol specification, and a checker
 // watches single ownership, data values, acknowledgement counts and the
 // completion of every request. Node 0 also hosts a modelled I/O port, and
-// the AMO results are checked against the testbench's own AMO model.
+// the AMO results are checked against the testbench's own AMO model. With
+// two sockets the other socket is one more agent, REMOTE, reached through
+// the proxy agent's unit at node K-1 beside that tile's own agent.
 module tb_home_env #(
     parameter int unsigned DIR_SETS = 64
 ) ();
@@ -15,6 +17,10 @@ module tb_home_env #(
   localparam int unsigned SET_W = $clog2(DIR_SETS);
   localparam int unsigned MAX_LINES = 256;
   localparam cz_node_t IOP = cz_node_t'(6'd0);
+  // Agent numbers are nodes, and REMOTE is the other socket
+  localparam int REMOTE = MAX_NODES;
+  localparam int AGENTS = MAX_NODES + 1;
+  localparam cz_node_t SOCK = cz_node_t'(K - 1);
 
   typedef enum int {
     COPY_I,
@@ -60,6 +66,8 @@ module tb_home_env #(
     longint      since;
     logic        amo_err;
     logic [63:0] amo_old;
+    // The give-up in the writeback buffer is the other socket's Downgrade
+    logic        down;
   } agent_line_t;
 
   // Settings
@@ -75,6 +83,7 @@ module tb_home_env #(
   int unsigned outstanding_max;
   int unsigned stall_pct;
   int unsigned amo_pct;
+  int unsigned remote_pct;
   logic        trace;
 
   logic        clk;
@@ -104,6 +113,9 @@ module tb_home_env #(
   int          sink_ready_pct;
   logic        in_order;
   logic [MAX_NODES-1:0] dead_mask;
+  logic        two_sockets;
+  logic [5:0]  sock_bit;
+  logic        socket;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
@@ -123,6 +135,10 @@ module tb_home_env #(
     in_order = 1'b0;
     live = '1;
     if ($value$plusargs("DEAD=%h", dead_mask)) live = ~dead_mask;
+    two_sockets = $test$plusargs("SOCKETS=2");
+    if (!$value$plusargs("SOCK_BIT=%d", sock_bit)) sock_bit = 6'd47;
+    if (!$value$plusargs("SOCKET=%d", socket)) socket = 1'b0;
+    if (!$value$plusargs("DOWNGRADE_PCT=%d", remote_pct)) remote_pct = 30;
   end
 
   initial begin
@@ -144,8 +160,11 @@ module tb_home_env #(
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_node     (HOME),
-      .i_live     (live),
-      .i_rxq_valid(rxq_valid),
+      .i_live       (live),
+      .i_two_sockets(two_sockets),
+      .i_sock_bit   (sock_bit),
+      .i_socket     (socket),
+      .i_rxq_valid  (rxq_valid),
       .o_rxq_ready(rxq_ready),
       .i_rxq_flit (rxq_flit),
       .i_rxr_valid(rxr_valid),
@@ -208,16 +227,16 @@ module tb_home_env #(
 
   // World state
   cz_line_t     lines[$];
-  cz_node_t     nodes[$];
-  agent_line_t  ag[MAX_NODES][MAX_LINES];
+  int           nodes[$];
+  agent_line_t  ag[AGENTS][MAX_LINES];
   int unsigned  gold[MAX_LINES];
   int unsigned  mem[MAX_LINES];
   int unsigned  mem_busy[MAX_LINES];
-  int unsigned  outstanding[MAX_NODES];
+  int unsigned  outstanding[AGENTS];
   msg_c         to_agent[$];
   msg_c         to_mem[$];
   int           line_index[cz_line_t];
-  longint       hold_until[MAX_NODES];
+  longint       hold_until[AGENTS];
   longint       copyback_hold;
   cz_err_rec_t  errors_seen[$];
   int unsigned  sbe_seen;
@@ -248,6 +267,16 @@ module tb_home_env #(
   // Memory may take values the model never named (AMOs racing on one line)
   logic         loose_mem = 1'b0;
   logic         amo_recalls[MAX_LINES];
+  // The other socket lost its copies in a reset, so it answers a forward
+  // or an owner Recall of the line with NoCopy
+  logic         remote_lost[MAX_LINES];
+  int unsigned  nocopies;
+  // The one F message to the other socket that home waits on
+  int           remote_f_line = -1;
+  cz_msg_e      remote_f_msg;
+  int unsigned  remote_f_sent;
+  int unsigned  remote_reqs;
+  int unsigned  downgrades;
 
   function automatic int unsigned rand_range(input int unsigned lo, input int unsigned hi);
     return lo + ($urandom % (hi - lo + 1));
@@ -255,6 +284,19 @@ module tb_home_env #(
 
   function automatic logic chance(input int unsigned pct);
     return ($urandom % 100) < pct;
+  endfunction
+
+  // Node and unit of an agent number
+  function automatic cz_node_t node_of(input int n);
+    return n == REMOTE ? SOCK : cz_node_t'(n);
+  endfunction
+
+  function automatic cz_unit_e unit_of(input int n);
+    return n == REMOTE ? UNIT_SOCK_AGENT : UNIT_AGENT;
+  endfunction
+
+  function automatic logic is_live(input int n);
+    return n == REMOTE || live[n];
   endfunction
 
   function automatic longint due_in();
@@ -267,6 +309,8 @@ module tb_home_env #(
     line = cz_line_t'({$urandom, $urandom});
     line[SET_W-1:0] = SET_W'(set);
     line[SET_W+:8] = 8'(n);
+    // Lines homed in this socket
+    if (two_sockets) line[sock_bit-OFFSET_W] = socket;
     return line;
   endfunction
 
@@ -308,7 +352,7 @@ module tb_home_env #(
 
   function automatic void reset_world();
     copyback_hold = 0;
-    for (int n = 0; n < int'(MAX_NODES); n++) begin
+    for (int n = 0; n < AGENTS; n++) begin
       outstanding[n] = 0;
       hold_until[n] = 0;
       for (int l = 0; l < int'(MAX_LINES); l++) begin
@@ -327,7 +371,8 @@ module tb_home_env #(
             wbval: 0,
             since: 0,
             amo_err: 1'b0,
-            amo_old: '0
+            amo_old: '0,
+            down: 1'b0
         };
       end
     end
@@ -339,7 +384,9 @@ module tb_home_env #(
       mem_wr_err[l] = 1'b0;
       line_locked[l] = 1'b0;
       lost_ok[l] = 1'b0;
+      remote_lost[l] = 1'b0;
     end
+    remote_f_line = -1;
     to_agent.delete();
     to_mem.delete();
     u_q.clear();
@@ -372,10 +419,12 @@ module tb_home_env #(
   // Requests and responses to home go through the two input streams, with
   // a node's requests held back while a test asks for it
   function automatic void send_home_q(input cz_hdr_t hdr, input line_data_t data);
+    int who;
     longint due;
     msg_c m;
     due = due_in();
-    if (hold_until[hdr.src] > due) due = hold_until[hdr.src];
+    who = hdr.runit == UNIT_SOCK_AGENT ? REMOTE : int'(hdr.src);
+    if (hold_until[who] > due) due = hold_until[who];
     m = new(hdr, data, due);
     u_q.post(m);
   endfunction
@@ -412,9 +461,10 @@ module tb_home_env #(
   endfunction
 
   // Agent requests
-  function automatic void issue(input cz_node_t n, input int l, input cz_msg_e msg);
+  function automatic void issue(input int n, input int l, input cz_msg_e msg);
     cz_hdr_t hdr;
-    hdr = hdr_of(msg, HOME, n, lines[l]);
+    hdr = hdr_of(msg, HOME, node_of(n), lines[l]);
+    hdr.runit = unit_of(n);
     unique case (msg)
       MSG_GETS: ag[n][l].pend = PEND_GETS;
       MSG_GETM: ag[n][l].pend = PEND_GETM;
@@ -428,6 +478,16 @@ module tb_home_env #(
         ag[n][l].wb = WB_M;
         ag[n][l].wbval = ag[n][l].val;
         ag[n][l].copy = COPY_I;
+      end
+      MSG_DOWNGRADE: begin
+        // The socket keeps an S copy, and the buffer holds the line until
+        // PutAck. Dirty data travels with it.
+        hdr.partial = ag[n][l].copy == COPY_M;
+        hdr.dirty = hdr.partial;
+        ag[n][l].wb = ag[n][l].copy == COPY_M ? WB_M : WB_E;
+        ag[n][l].down = 1'b1;
+        ag[n][l].wbval = ag[n][l].val;
+        ag[n][l].copy = COPY_S;
       end
       default: ;
     endcase
@@ -444,10 +504,10 @@ module tb_home_env #(
   endfunction
 
   // One random step of one agent
-  function automatic void agent_step(input cz_node_t n);
+  function automatic void agent_step(input int n);
     int l;
     agent_line_t a;
-    if (outstanding[n] >= outstanding_max || !live[n]) return;
+    if (outstanding[n] >= outstanding_max || !is_live(n)) return;
     l = $urandom % lines.size();
     a = ag[n][l];
     if (a.pend != PEND_NONE || a.wb != WB_NONE || line_locked[l]) return;
@@ -469,6 +529,8 @@ module tb_home_env #(
           ag[n][l].copy = COPY_M;
           gold[l]++;
           ag[n][l].val = gold[l];
+        end else if (n == REMOTE && chance(remote_pct)) begin
+          issue(n, l, MSG_DOWNGRADE);
         end else begin
           issue(n, l, a.copy == COPY_E ? MSG_PUTE : MSG_PUTM);
         end
@@ -477,7 +539,7 @@ module tb_home_env #(
   endfunction
 
   // An AMO from n, or a DMA request, on a line with nothing else in flight
-  function automatic void random_amo_dma(input cz_node_t n, input int l);
+  function automatic void random_amo_dma(input int n, input int l);
     logic dw;
     logic [5:0] offset;
     foreach (nodes[i]) begin
@@ -502,7 +564,7 @@ module tb_home_env #(
   endfunction
 
   // Fill: all data and acknowledgements are in
-  function automatic void try_fill(input cz_node_t n, input int l);
+  function automatic void try_fill(input int n, input int l);
     agent_line_t a;
     cz_hdr_t hdr;
     a = ag[n][l];
@@ -532,7 +594,7 @@ module tb_home_env #(
     outstanding[n]--;
     ops_done++;
     check_line(l);
-    hdr = hdr_of(MSG_UNBLOCK, HOME, n, lines[l]);
+    hdr = hdr_of(MSG_UNBLOCK, HOME, node_of(n), lines[l]);
     hdr.trk = a.trk;
     send_home_r(hdr, '0);
   endfunction
@@ -540,7 +602,8 @@ module tb_home_env #(
   // Messages delivered to an agent
   function automatic void agent_take(input msg_c m);
     cz_hdr_t h;
-    cz_node_t n;
+    int n;
+    cz_node_t self;
     int l;
     agent_line_t a;
     cz_hdr_t out;
@@ -550,6 +613,7 @@ module tb_home_env #(
     logic from_wb;
     h = m.hdr;
     n = h.dst;
+    self = h.dst;
     if (!line_index.exists(h.line)) begin
       fail($sformatf("message for unknown line %h", h.line));
       return;
@@ -559,9 +623,13 @@ module tb_home_env #(
       iop_take(m);
       return;
     end
-    if (h.dunit != UNIT_AGENT) fail($sformatf("%s for %h with dunit %0d", h.msg.name(), h.line, h.dunit));
+    if (h.dunit == UNIT_SOCK_AGENT && two_sockets && h.dst == SOCK) begin
+      n = REMOTE;
+    end else if (h.dunit != UNIT_AGENT) begin
+      fail($sformatf("%s for %h with dunit %0d to node %0d", h.msg.name(), h.line, h.dunit, h.dst));
+    end
     a = ag[n][l];
-    if (!live[n]) fail($sformatf("%s for %h sent to dead node %0d", h.msg.name(), h.line, n));
+    if (!is_live(n)) fail($sformatf("%s for %h sent to dead node %0d", h.msg.name(), h.line, n));
     owned = a.copy == COPY_E || a.copy == COPY_M;
     from_wb = !owned && (a.wb == WB_E || a.wb == WB_M);
     unique case (h.msg)
@@ -571,20 +639,27 @@ module tb_home_env #(
           dirty = a.copy == COPY_M;
           ag[n][l].copy = h.msg == MSG_FWDGETS ? COPY_S : COPY_I;
         end else if (from_wb) begin
+          // A Downgrade's buffer serves it, and a FwdGetM also takes the
+          // socket's S copy
           value = a.wbval;
           dirty = a.wb == WB_M;
           ag[n][l].wb = WB_SERVED;
+          if (h.msg == MSG_FWDGETM) ag[n][l].copy = COPY_I;
+        end else if (n == REMOTE && remote_lost[l]) begin
+          nocopy(h, l);
+          return;
         end else begin
           fail($sformatf("node %0d: %s for %h without an owned copy", n, h.msg.name(), h.line));
           return;
         end
-        out = hdr_of(MSG_DATA, h.req, n, h.line);
+        out = hdr_of(MSG_DATA, h.req, self, h.line);
+        out.dunit = h.runit;
         out.txn = h.txn;
         out.trk = h.trk;
         out.grant = h.msg == MSG_FWDGETS ? GRANT_S : GRANT_M;
         send_agent(out, line_value(l, value));
         if (h.msg == MSG_FWDGETS) begin
-          out = hdr_of(MSG_COPYBACK, HOME, n, h.line);
+          out = hdr_of(MSG_COPYBACK, HOME, self, h.line);
           out.trk = h.trk;
           out.dirty = dirty;
           send_home_r(out, line_value(l, value));
@@ -595,13 +670,18 @@ module tb_home_env #(
         // The owner sends the line to the I/O port and keeps its state
         if (owned) value = a.val;
         else if (from_wb) value = a.wbval;
-        else begin
+        else if (n == REMOTE && remote_lost[l]) begin
+          nocopy(h, l);
+          return;
+        end else begin
           fail($sformatf("node %0d: FwdReadOnce for %h without an owned copy", n, h.line));
           return;
         end
-        if (h.req != IOP) fail($sformatf("FwdReadOnce for %h names node %0d", h.line, h.req));
-        out = hdr_of(MSG_DATA, h.req, n, h.line);
-        out.dunit = UNIT_IOP;
+        if (h.req != IOP || h.runit != UNIT_IOP) begin
+          fail($sformatf("FwdReadOnce for %h names node %0d unit %0d", h.line, h.req, h.runit));
+        end
+        out = hdr_of(MSG_DATA, h.req, self, h.line);
+        out.dunit = h.runit;
         out.txn = h.txn;
         out.trk = h.trk;
         send_agent(out, line_value(l, value));
@@ -637,10 +717,15 @@ module tb_home_env #(
       end
       MSG_INV: begin
         if (owned) fail($sformatf("node %0d: Inv for %h while owner", n, h.line));
-        if (a.wb == WB_E || a.wb == WB_M) fail($sformatf("node %0d: Inv to a writeback owner", n));
-        if (h.req == n) fail($sformatf("node %0d: Inv to the requester of %h", n, h.line));
+        if ((a.wb == WB_E || a.wb == WB_M) && !a.down) begin
+          fail($sformatf("node %0d: Inv to a writeback owner", n));
+        end
+        if (h.req == self && h.runit == unit_of(n)) begin
+          fail($sformatf("node %0d: Inv to the requester of %h", n, h.line));
+        end
         ag[n][l].copy = COPY_I;
-        out = hdr_of(MSG_INVACK, h.req, n, h.line);
+        out = hdr_of(MSG_INVACK, h.req, self, h.line);
+        out.dunit = h.runit;
         out.txn = h.txn;
         send_agent(out, '0);
       end
@@ -654,9 +739,13 @@ module tb_home_env #(
             value = a.wbval;
             dirty = a.wb == WB_M;
             ag[n][l].wb = WB_SERVED;
+            ag[n][l].copy = COPY_I;
+          end else if (n == REMOTE && remote_lost[l]) begin
+            nocopy(h, l);
+            return;
           end else if (lost_ok[l]) begin
             // The excluded case of an owner with no data anywhere
-            out = hdr_of(MSG_RECALLACK, HOME, n, h.line);
+            out = hdr_of(MSG_RECALLACK, HOME, self, h.line);
             out.trk = h.trk;
             send_home_r(out, '0);
             return;
@@ -664,14 +753,14 @@ module tb_home_env #(
             fail($sformatf("node %0d: owner Recall for %h without an owned copy", n, h.line));
             return;
           end
-          out = hdr_of(MSG_RECALLDATA, HOME, n, h.line);
+          out = hdr_of(MSG_RECALLDATA, HOME, self, h.line);
           out.trk = h.trk;
           out.dirty = dirty;
           send_home_r(out, line_value(l, value));
         end else begin
           if (owned) fail($sformatf("node %0d: sharer Recall for %h while owner", n, h.line));
           ag[n][l].copy = COPY_I;
-          out = hdr_of(MSG_RECALLACK, HOME, n, h.line);
+          out = hdr_of(MSG_RECALLACK, HOME, self, h.line);
           out.trk = h.trk;
           send_home_r(out, '0);
         end
@@ -724,11 +813,35 @@ module tb_home_env #(
         check_txn(h, l);
         if (a.wb == WB_SERVED) stale_puts++;
         ag[n][l].wb = WB_NONE;
+        ag[n][l].down = 1'b0;
         outstanding[n]--;
         ops_done++;
       end
       default: fail($sformatf("node %0d: unexpected %s", n, h.msg.name()));
     endcase
+  endfunction
+
+  // The other socket has nothing for a forward or an owner Recall since
+  // its reset
+  function automatic void nocopy(input cz_hdr_t h, input int l);
+    cz_hdr_t out;
+    out = hdr_of(MSG_NOCOPY, HOME, SOCK, h.line);
+    out.trk = h.trk;
+    nocopies++;
+    send_home_r(out, '0);
+  endfunction
+
+  // The other socket resets: every copy and give-up of it is gone without
+  // a word to home, and a dirty line keeps memory's value from then on
+  function automatic void remote_reset();
+    foreach (lines[l]) begin
+      agent_line_t a;
+      a = ag[REMOTE][l];
+      if (a.pend != PEND_NONE || a.wb != WB_NONE) fail("the other socket reset with a request open");
+      if (a.copy == COPY_E || a.copy == COPY_M) gold[l] = mem[l];
+      ag[REMOTE][l].copy = COPY_I;
+      remote_lost[l] = 1'b1;
+    end
   endfunction
 
   // I/O port model: one ReadOnce, WriteLine or WritePartial per line
@@ -866,7 +979,7 @@ module tb_home_env #(
   // An AMO from an agent. A good one changes the line at once in the
   // model, since nothing else touches the line while it runs. A rejected
   // one recalls nothing.
-  function automatic void amo_issue(input cz_node_t n, input int l, input cz_amo_e op,
+  function automatic void amo_issue(input int n, input int l, input cz_amo_e op,
                                     input logic dw, input logic [5:0] offset,
                                     input logic [63:0] operand, input logic expect_err,
                                     input logic rejected);
@@ -874,7 +987,8 @@ module tb_home_env #(
     line_data_t flit;
     line_data_t line_new;
     logic [63:0] old;
-    hdr = hdr_of(MSG_AMO, HOME, n, lines[l]);
+    hdr = hdr_of(MSG_AMO, HOME, node_of(n), lines[l]);
+    hdr.runit = unit_of(n);
     hdr.amo_op = op;
     hdr.amo_dw = dw;
     hdr.offset = offset;
@@ -924,7 +1038,12 @@ module tb_home_env #(
         r = new(out, line_value(l, mem[l]), due_in());
         u_r.post(r);
       end else begin
-        if (h.dunit != UNIT_AGENT) fail($sformatf("MemRead of %h for dunit %0d", h.line, h.dunit));
+        // The I/O port takes memory's Data when the other socket had no copy
+        // for its forward
+        if (!(h.dunit == UNIT_AGENT
+              || (two_sockets && h.dunit inside {UNIT_SOCK_AGENT, UNIT_IOP}))) begin
+          fail($sformatf("MemRead of %h for dunit %0d", h.line, h.dunit));
+        end
         send_agent(out, line_value(l, mem[l]));
       end
     end else begin
@@ -949,6 +1068,35 @@ module tb_home_env #(
     mem_busy[l]--;
   endfunction
 
+  // One F message to the other socket at a time: a second leaves only once
+  // the answer to the first has reached home. A forward or an Inv whose
+  // answer goes to the requester closes on the requester's Unblock.
+  function automatic void remote_f_open(input cz_hdr_t h);
+    if (!two_sockets || h.dst != SOCK) begin
+      fail($sformatf("%s for %h to the proxy agent's unit at node %0d", h.msg.name(), h.line, h.dst));
+    end
+    if (remote_f_line >= 0) begin
+      fail($sformatf("%s for %h to the other socket while %s for %h is open", h.msg.name(), h.line,
+                     remote_f_msg.name(), lines[remote_f_line]));
+    end
+    remote_f_line = line_index[h.line];
+    remote_f_msg = h.msg;
+    remote_f_sent++;
+  endfunction
+
+  function automatic void remote_f_close(input cz_hdr_t h);
+    if (remote_f_line < 0 || h.line != lines[remote_f_line]) return;
+    unique case (remote_f_msg)
+      MSG_FWDGETS: if (h.msg inside {MSG_COPYBACK, MSG_NOCOPY} && h.src == SOCK) remote_f_line = -1;
+      MSG_RECALL: begin
+        if (h.msg inside {MSG_RECALLACK, MSG_RECALLDATA, MSG_NOCOPY} && h.src == SOCK) begin
+          remote_f_line = -1;
+        end
+      end
+      default: if (h.msg == MSG_UNBLOCK || (h.msg == MSG_NOCOPY && h.src == SOCK)) remote_f_line = -1;
+    endcase
+  endfunction
+
   // Network
   function automatic void collect(ref msg_c done[$], input cz_class_e cls);
     while (done.size() != 0) begin
@@ -968,6 +1116,10 @@ module tb_home_env #(
       end
       if ((m.hdr.dunit == UNIT_HOME || m.hdr.dunit == UNIT_IOP) && (m.hdr.grant != GRANT_S || m.hdr.acks != '0)) begin
         fail($sformatf("%s for %h to home or the I/O port with grant or acks set", m.hdr.msg.name(), m.hdr.line));
+      end
+      if (m.hdr.dunit == UNIT_SOCK_AGENT
+          && m.hdr.msg inside {MSG_FWDGETS, MSG_FWDGETM, MSG_FWDREADONCE, MSG_INV, MSG_RECALL}) begin
+        remote_f_open(m.hdr);
       end
       if (m.hdr.msg == MSG_MEMREAD || m.hdr.msg == MSG_MEMWRITE) begin
         int l;
@@ -1013,6 +1165,13 @@ module tb_home_env #(
 
   always @(posedge clk) begin
     if (rst_n && trace) trace_inputs();
+    if (rst_n && rxr_valid && rxr_ready && rxr_flit.head) remote_f_close(cz_hdr_t'(rxr_flit.payload));
+    if (rst_n && rxq_valid && rxq_ready && rxq_flit.head) begin
+      cz_hdr_t h;
+      h = cz_hdr_t'(rxq_flit.payload);
+      if (h.runit == UNIT_SOCK_AGENT) remote_reqs++;
+      if (h.msg == MSG_DOWNGRADE) downgrades++;
+    end
     if (rst_n) begin
       collect(u_f.done, CLASS_F);
       collect(u_rs.done, CLASS_R);
@@ -1061,7 +1220,12 @@ module tb_home_env #(
   function automatic void setup_random();
     nodes.delete();
     for (int n = 0; nodes.size() < num_nodes; n++) begin
-      if (live[n*5%MAX_NODES]) nodes.push_back(cz_node_t'(n * 5 % MAX_NODES));
+      if (live[n*5%MAX_NODES]) nodes.push_back(n * 5 % MAX_NODES);
+    end
+    // The other socket beside tile K-1's own agent
+    if (two_sockets) begin
+      if (live[SOCK] && !(int'(SOCK) inside {nodes})) nodes.push_back(int'(SOCK));
+      nodes.push_back(REMOTE);
     end
     lines.delete();
     line_index.delete();
@@ -1084,7 +1248,7 @@ module tb_home_env #(
   endfunction
 
   // Pipeline events, printed at the end as a coverage summary
-  int unsigned ev_sleep[4];
+  int unsigned ev_sleep[8];
   int unsigned ev_behind;
   int unsigned ev_victim;
   int unsigned ev_fix;
@@ -1103,6 +1267,10 @@ module tb_home_env #(
   function automatic void finish();
     $display("COVER victims %0d behind_victim %0d wait_victim %0d wait_buf %0d wait_way %0d fix %0d",
              ev_victim, ev_behind, ev_sleep[1], ev_sleep[2], ev_sleep[3], ev_fix);
+    if (two_sockets) begin
+      $display("COVER remote F %0d wait_remote %0d nocopy %0d remote requests %0d downgrades %0d",
+               remote_f_sent, ev_sleep[4], nocopies, remote_reqs, downgrades);
+    end
     final_checks();
     $display("ops %0d done %0d, stale puts %0d, error fills %0d, errors logged %0d, sbe %0d",
              ops_issued, ops_done, stale_puts, err_fills, errors_seen.size(), sbe_seen);

@@ -1,7 +1,7 @@
 // Tests of the home slice testbench, chosen with +TEST=name.
 
 // Directed helpers
-task automatic wait_done(input cz_node_t n, input int l, input longint limit);
+task automatic wait_done(input int n, input int l, input longint limit);
   longint start;
   start = cycle;
   while (ag[n][l].pend != PEND_NONE || ag[n][l].wb != WB_NONE) begin
@@ -12,12 +12,12 @@ task automatic wait_done(input cz_node_t n, input int l, input longint limit);
   end
 endtask
 
-task automatic op(input cz_node_t n, input int l, input cz_msg_e msg);
+task automatic op(input int n, input int l, input cz_msg_e msg);
   issue(n, l, msg);
   wait_done(n, l, 5000);
 endtask
 
-task automatic store(input cz_node_t n, input int l);
+task automatic store(input int n, input int l);
   if (ag[n][l].copy != COPY_E && ag[n][l].copy != COPY_M) begin
     fail($sformatf("node %0d stores to %h without ownership", n, lines[l]));
   end
@@ -26,7 +26,7 @@ task automatic store(input cz_node_t n, input int l);
   ag[n][l].val = gold[l];
 endtask
 
-function automatic void expect_copy(input cz_node_t n, input int l, input copy_e want);
+function automatic void expect_copy(input int n, input int l, input copy_e want);
   if (ag[n][l].copy != want) begin
     fail($sformatf("node %0d line %h: copy %s, expected %s", n, lines[l], ag[n][l].copy.name(),
                    want.name()));
@@ -606,6 +606,7 @@ endtask
 
 `include "tb_home_amo.svh"
 `include "tb_home_cex.svh"
+`include "tb_home_sock.svh"
 
 task automatic tb_home_tests();
   wait_init();
@@ -640,6 +641,13 @@ task automatic tb_home_tests();
     "held_row_replay": test_held_row_replay();
     "amo_dirty_owner": test_amo_dirty_owner();
     "partial_dirty_owner": test_partial_dirty_owner();
+    "sock_txn": test_sock_txn();
+    "sock_tile_k1": test_sock_tile_k1();
+    "sock_f_limit": test_sock_f_limit();
+    "sock_downgrade": test_sock_downgrade();
+    "sock_nocopy": test_sock_nocopy();
+    "sock_nocopy_victim": test_sock_nocopy_victim();
+    "sock_coarse": test_sock_coarse();
     "match_retiring_tracker", "match_self_reuse", "victim_same_cycle", "intake_one_free":
       test_pipe_race(test_name);
     default: test_random();

@@ -1,6 +1,7 @@
 // Home checker, bound into every cz_home. It follows the headers at the
 // slice's ports: one writer per line, acknowledgement counts equal to the
-// Invs sent, and commands only to live tiles.
+// Invs sent, and commands only to live tiles. A copy holder is a unit at a
+// node, since tile K-1's agent and the other socket's proxy share a node.
 module cz_home_sva (
     input logic                       i_clk,
     input logic                       i_rst_n,
@@ -39,8 +40,10 @@ module cz_home_sva (
   assign f_take = o_txf_valid && i_txf_ready && o_txf_flit.head;
   assign t_take = o_txr_valid && i_txr_ready && o_txr_flit.head;
 
+  typedef logic [$bits(cz_unit_e)+$bits(cz_node_t)-1:0] holder_t;
+
   // Writer of each line, as granted by this home
-  cz_node_t writer[cz_line_t];
+  holder_t  writer[cz_line_t];
   int unsigned invs[cz_line_t];
   int unsigned acks[cz_line_t];
 
@@ -51,25 +54,35 @@ module cz_home_sva (
   logic     writer_ok;
   logic     acks_ok;
   logic     unblock_ok;
+  holder_t  f_to;
+  holder_t  f_for;
+  holder_t  t_to;
+  holder_t  q_from;
+  cz_unit_e q_unit;
 
   assign f_clears = f_take && f_hdr.msg inside {MSG_FWDGETS, MSG_FWDGETM, MSG_INV, MSG_RECALL};
-  assign f_grants = f_take && (f_hdr.msg == MSG_FWDGETM
-      || f_hdr.msg == MSG_MEMREAD && f_hdr.dunit == UNIT_AGENT && f_hdr.grant != GRANT_S);
+  assign f_grants = f_take && (f_hdr.msg == MSG_FWDGETM || f_hdr.msg == MSG_MEMREAD
+      && f_hdr.dunit inside {UNIT_AGENT, UNIT_SOCK_AGENT} && f_hdr.grant != GRANT_S);
   assign t_grants = t_take && (t_hdr.msg == MSG_GRANT
       || t_hdr.msg == MSG_DATA && !t_hdr.err && t_hdr.grant != GRANT_S);
-  assign q_put = q_take && q_hdr.msg inside {MSG_PUTE, MSG_PUTM};
+  assign q_put = q_take && q_hdr.msg inside {MSG_PUTE, MSG_PUTM, MSG_DOWNGRADE};
+  assign q_unit = q_hdr.runit == UNIT_SOCK_AGENT ? UNIT_SOCK_AGENT : UNIT_AGENT;
+  assign f_to = {f_hdr.dunit, f_hdr.dst};
+  assign f_for = f_hdr.msg == MSG_MEMREAD ? {f_hdr.dunit, f_hdr.req} : {f_hdr.runit, f_hdr.req};
+  assign t_to = {t_hdr.dunit, t_hdr.dst};
+  assign q_from = {q_unit, q_hdr.src};
 
   // A new writer only where no other tile keeps write permission after the
   // commands of this same cycle
   always_comb begin
     writer_ok = 1'b1;
-    if (f_grants && writer.exists(f_hdr.line) && writer[f_hdr.line] != f_hdr.req
-        && !(f_clears && f_hdr.dst == writer[f_hdr.line])) begin
+    if (f_grants && writer.exists(f_hdr.line) && writer[f_hdr.line] != f_for
+        && !(f_clears && f_to == writer[f_hdr.line])) begin
       writer_ok = 1'b0;
     end
-    if (t_grants && writer.exists(t_hdr.line) && writer[t_hdr.line] != t_hdr.dst
-        && !(f_clears && f_hdr.line == t_hdr.line && f_hdr.dst == writer[t_hdr.line])
-        && !(q_put && q_hdr.line == t_hdr.line && q_hdr.src == writer[t_hdr.line])) begin
+    if (t_grants && writer.exists(t_hdr.line) && writer[t_hdr.line] != t_to
+        && !(f_clears && f_hdr.line == t_hdr.line && f_to == writer[t_hdr.line])
+        && !(q_put && q_hdr.line == t_hdr.line && q_from == writer[t_hdr.line])) begin
       writer_ok = 1'b0;
     end
   end
@@ -100,19 +113,19 @@ module cz_home_sva (
       invs.delete();
       acks.delete();
     end else begin
-      if (q_put && writer.exists(q_hdr.line) && writer[q_hdr.line] == q_hdr.src) begin
+      if (q_put && writer.exists(q_hdr.line) && writer[q_hdr.line] == q_from) begin
         writer.delete(q_hdr.line);
       end
-      if (f_clears && writer.exists(f_hdr.line) && writer[f_hdr.line] == f_hdr.dst) begin
+      if (f_clears && writer.exists(f_hdr.line) && writer[f_hdr.line] == f_to) begin
         writer.delete(f_hdr.line);
       end
-      if (f_grants) writer[f_hdr.line] = f_hdr.req;
-      if (t_grants) writer[t_hdr.line] = t_hdr.dst;
+      if (f_grants) writer[f_hdr.line] = f_for;
+      if (t_grants) writer[t_hdr.line] = t_to;
 
       if (f_take && f_hdr.msg == MSG_INV) begin
         invs[f_hdr.line] = invs.exists(f_hdr.line) ? invs[f_hdr.line] + 1 : 1;
       end
-      if (f_take && f_hdr.msg == MSG_MEMREAD && f_hdr.dunit == UNIT_AGENT
+      if (f_take && f_hdr.msg == MSG_MEMREAD && f_hdr.dunit inside {UNIT_AGENT, UNIT_SOCK_AGENT}
           && f_hdr.grant == GRANT_M) begin
         acks[f_hdr.line] = 32'(f_hdr.acks);
       end
@@ -136,7 +149,7 @@ module cz_home_sva (
   a_not_to_requester :
   assert property (@(posedge i_clk)
       i_rst_n && f_take && f_hdr.msg inside {MSG_FWDGETS, MSG_FWDGETM, MSG_INV}
-      |-> f_hdr.dst != f_hdr.req);
+      |-> f_to != f_for);
 
 endmodule
 
