@@ -191,9 +191,14 @@ endtask
 task automatic start_other(input int unsigned idx, input tx_e kind);
   cz_hdr_t hdr;
   cz_node_t other;
+  cz_unit_e unit;
   other = other_node($urandom % OTHER_TILES);
+  // The requester may be the other socket's proxy agent, which takes the
+  // Data and InvAck in its own unit
+  unit = sock_pct != 0 && chance(sock_pct) ? UNIT_SOCK_AGENT : UNIT_AGENT;
   hdr = new_hdr(idx, MSG_INV);
   hdr.req = other;
+  hdr.runit = unit;
   hdr.txn = TXN_W'($urandom);
   hdr.trk = TRK_W'($urandom);
   h_trk[idx] = hdr.trk;
@@ -204,7 +209,7 @@ task automatic start_other(input int unsigned idx, input tx_e kind);
       if (h_own[idx] == OWN_DUT) begin
         hdr.msg = MSG_FWDGETS;
         send_fwd(idx, hdr, PROBE_SHARE);
-        expect_msg(idx, MSG_DATA, other, UNIT_AGENT, hdr, GRANT_S);
+        expect_msg(idx, MSG_DATA, other, unit, hdr, GRANT_S);
         expect_msg(idx, MSG_COPYBACK, home_of(idx), UNIT_HOME, hdr, GRANT_S);
         h_dut_shr[idx] = 1'b1;
         h_coarse[idx] = 1'b0;
@@ -222,11 +227,11 @@ task automatic start_other(input int unsigned idx, input tx_e kind);
       if (h_own[idx] == OWN_DUT) begin
         hdr.msg = MSG_FWDGETM;
         send_fwd(idx, hdr, PROBE_INV);
-        expect_msg(idx, MSG_DATA, other, UNIT_AGENT, hdr, GRANT_M);
+        expect_msg(idx, MSG_DATA, other, unit, hdr, GRANT_M);
       end else if (h_own[idx] == OWN_NONE && (h_dut_shr[idx] || h_coarse[idx] || chance(20))) begin
         // A coarse group can name the tile without the line
         send_fwd(idx, hdr, PROBE_INV);
-        expect_msg(idx, MSG_INVACK, other, UNIT_AGENT, hdr, GRANT_S);
+        expect_msg(idx, MSG_INVACK, other, unit, hdr, GRANT_S);
       end
       h_own[idx] = OWN_OTHER;
       h_owner_node[idx] = other;
@@ -245,6 +250,7 @@ task automatic start_other(input int unsigned idx, input tx_e kind);
     end
     TX_RECALL: begin
       hdr.msg = MSG_RECALL;
+      hdr.runit = UNIT_AGENT;
       if (h_own[idx] == OWN_DUT) begin
         hdr.owner = 1'b1;
         send_fwd(idx, hdr, PROBE_INV);
