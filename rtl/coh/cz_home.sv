@@ -178,6 +178,7 @@ module cz_home
   logic                      pipe_unexpected;
   logic                      pipe_lost;
   logic                      r_lost;
+  logic                      r_log;
 
   // Request intake
   // Only the source, type, transaction, line and AMO fields of a request are read.
@@ -225,7 +226,7 @@ module cz_home
   assign wake_take = wake_valid && !pipe_own;
   assign q_take = q_head && i_rxq_valid && q_known && pipe_ready && !pipe_own && !wake_valid
       && intake_ok && !q_conflict && (!q_data || q_avail);
-  assign q_err = q_head && i_rxq_valid && !q_known && pipe_ready && !pipe_err && !r_err && !r_lost;
+  assign q_err = q_head && i_rxq_valid && !q_known && pipe_ready && !pipe_err && !r_log;
 
   always_comb begin
     unique case (q_state_r)
@@ -316,6 +317,8 @@ module cz_home
 
   assign r_err = r_head && i_rxr_valid && !r_expected && !pipe_err;
   assign r_lost = r_head && i_rxr_valid && r_expected && r_hdr.msg == MSG_NOCOPY && !pipe_err;
+  // Either one logs, and a NoCopy always logs something
+  assign r_log = r_head && i_rxr_valid && !pipe_err && (!r_expected || r_hdr.msg == MSG_NOCOPY);
   assign o_rxr_ready = i_rst_n && (!r_head || (r_expected && !r_hold) || r_err);
 
   always_ff @(posedge i_clk) begin
