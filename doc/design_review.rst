@@ -250,7 +250,10 @@ planned two-socket tests (``dv/sock``), marked as not yet written.
        cache. The planned tests ``sock_tile_k1_k2`` and
        ``sock_tile_k1_k3`` (not yet written) have tile K-1's L2 share, own
        and upgrade a line that the other socket requests, including a PutM
-       crossing with tile K-1 as the new owner.
+       crossing with tile K-1 as the new owner. The home's side is covered
+       by the unit test ``home_sock_tile_k1``, which runs those cases
+       against modelled agents, with the other socket beside tile K-1's
+       own agent at node K-1.
    * - 14
      - The proxy home of A evicts X (in M) with RemotePutM, and at once a
        tile of A sends GetM for X, which goes remote. The one-flit GetM

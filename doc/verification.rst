@@ -665,6 +665,9 @@ agent_inv_keeps_upgrade_copy      an Inv reaching an S line whose Upgrade waits 
 agent_upgrade_after_silent_evict  an Upgrade from a tile named by a pointer, held at home
                                   for 200 cycles and answered with Grant, ends in M with the
                                   line the L2 kept in S
+agent_sock_units                  random traffic with 30% of the other tiles' forwards and
+                                  Invs sent for the other socket's proxy agent, whose Data
+                                  and InvAck must carry ``dunit`` ``UNIT_SOCK_AGENT``
 ================================  ==========================================================
 
 The AMO datapath runs against the testbench's own AMO model (``tb_amo``,
@@ -832,6 +835,30 @@ home_victim_same_cycle       the same, and it fails unless a request met a victi
                              3
 home_intake_one_free         the same at 1 set and 32 nodes, and it fails unless a request
                              waited with one tracker free and a victim took the last one
+home_sock_txn                two sockets: remote GetS, GetM, Upgrade named by the bit and
+                             not, PutM and PutE, a DMA read forwarded to the other socket,
+                             a DMA write and AMOs that recall it (full build)
+home_sock_tile_k1            design review row 13: tile K-1's own agent sharing, owning and
+                             upgrading beside the other socket, and remote Puts crossing a
+                             forward that makes tile K-1 the owner
+home_sock_f_limit            forwards and Invs to the other socket for ten lines at once.
+                             It fails when a second one leaves before the first is answered,
+                             or unless a request waited for the open one.
+home_sock_downgrade          clean and dirty Downgrades, stale ones crossing a FwdGetM and a
+                             FwdGetS, a remote Upgrade after one, and one that misses
+home_sock_nocopy             the other socket reset: NoCopy for FwdGetS, FwdGetM, FwdReadOnce
+                             and the owner Recalls of an AMO and a WritePartial, each logged,
+                             a stale remote bit, and remote GetS and GetM that find the other
+                             socket named as owner (full build)
+home_sock_nocopy_victim      owned victims of the reset socket answered by NoCopy at 4 sets
+home_sock_coarse             coarse entries with the remote-socket bit under GetM, remote
+                             GetM and Upgrade, AMO and DMA write (full build)
+home_sock_random             random traffic with the other socket beside tile K-1's agent
+home_sock_random_small       the same at 4 sets, with victims the other socket holds
+home_sock_random_bit20       socket 1 and SOCK_BIT 20, with backpressure and input gaps
+home_sock_random_amo         the same as home_sock_random with 15% AMOs and DMA requests
+                             (full build)
+home_sock_random_coarse      24 nodes on 6 lines with dead tiles in their groups
 ===========================  ===============================================================
 
 home_held_row_replay checks the fix replay at the directory's read port,
