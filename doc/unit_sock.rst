@@ -911,9 +911,9 @@ protocol" gives the rules, and this is where they land.
   check), and the check logs ERR_CONFIG when a remap entry of a commit
   with SOCKETS = 2 names its own node.
 
-All of these are built except the three that change the home, which come
-with the global home. We settled the points below where the plan left
-them open.
+All of these are built, and the tile drives the home's socket inputs from
+the committed SOCKETS and SOCK_BIT and the strap. We settled the points
+below where the plan left them open.
 
 * SOCKETS and SOCK_BIT ride in the upper data bits of each node's link
   record message (bit 32 for two sockets, bits 38:33 for SOCK_BIT), which
@@ -929,8 +929,7 @@ them open.
 * A forward for a remote line can only come from the proxy home, so an
   agent sends the answers that go back to the forward's home (CopyBack,
   RecallAck, RecallData) with unit ``UNIT_SOCK_HOME`` for a remote line.
-  Data and InvAck still go to ``UNIT_AGENT`` or ``UNIT_IOP`` as in one
-  socket, until the homes copy ``runit`` into their forwards.
+  Data and InvAck go to the forward's ``runit``, as the homes copy it.
 * The configuration check runs in the configuration receiver of node
   K-1, which logs one ERR_CONFIG per offending entry and keeps the flag
   that holds the link out of training. The register block computes the

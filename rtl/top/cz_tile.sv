@@ -549,7 +549,7 @@ module cz_tile #(
                            sagent_txq_ready, sagent_txr_ready, sagent_rxf_valid, sagent_rxf_flit,
                            sagent_rxr_valid, sagent_rxr_flit, shome_rxq_valid, shome_rxq_flit,
                            shome_txf_ready, shome_txr_ready, shome_rxr_valid, shome_rxr_flit,
-                           two_sockets, sock_bit, sock_cfg_err, link_enable, link_err_clear,
+                           sock_cfg_err, link_enable, link_err_clear,
                            cfg_err_valid, cfg_err};
     assign o_sock_tx_valid = 1'b0;
     assign o_sock_tx_class = cz_sock_pkg::SCLASS_REQ;
@@ -682,9 +682,9 @@ module cz_tile #(
       .i_rst_n      (i_rst_n),
       .i_node       (i_node),
       .i_live       (live),
-      .i_two_sockets(1'b0),
-      .i_sock_bit   (6'd47),
-      .i_socket     (1'b0),
+      .i_two_sockets(two_sockets),
+      .i_sock_bit   (sock_bit),
+      .i_socket     (i_socket),
       .i_rxq_valid  (home_rxq_valid),
       .o_rxq_ready  (home_rxq_ready),
       .i_rxq_flit   (home_rxq_flit),
