@@ -332,9 +332,12 @@ module cz_sock
   a_no_traffic_when_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       link_state == LINK_DOWN |-> !req_rx_valid && !snp_rx_valid);
-  a_trains_with_two_sockets :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      link_state == LINK_TRAINING |-> i_two_sockets);
+  a_trains_when_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_state == LINK_TRAINING && $past(
+      link_state
+  ) != LINK_TRAINING |-> $past(
+      train_ok
+  ));
   a_link_err_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_err_valid[SOCK_ERR_LINK] |-> o_err[SOCK_ERR_LINK].code == ERR_LINK);
