@@ -274,9 +274,14 @@ test            what it checks
 ``unreach``     a random fifth of the destinations unreachable per tile
 ==============  =================================================================
 
-Both testbenches build NIs without ``SOCK``. The bridge's streams at node
-K-1 are so far checked only by lint, by the assertions above and by the
-top-level tests with one socket, in which they carry nothing.
+Both testbenches build NIs without ``SOCK``. ``tb_ni_sock`` builds the NI
+of node K-1 with ``SOCK`` against the same router models. All eleven
+transmit streams send random packets of their classes with every unit
+the bridge uses, and the testbench checks each packet at the consumer
+that the tables of `The bridge's node`_ name, with its header and data,
+and every head on the request link against its VC (VC 1 exactly when
+``runit`` is UNIT_SOCK_AGENT). ``ni_sock_s1`` runs with the consumers
+ready 70% of the time and ``ni_sock_s2`` with 30%.
 
 The latency test asserts that a multi-flit head takes exactly 3 cycles per
 hop and a single-flit packet exactly 2, on both networks. It also reports

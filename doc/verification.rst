@@ -983,7 +983,7 @@ mem_mixed               resets, errors and strays together on eight lines
 ======================  ==================================================================
 
 The network interface runs alone against modelled router ports
-(``tb_ni``), and the meshes of 2 by 2 and 8 by 8 tiles with both routers and
+(``tb_ni``, and ``tb_ni_sock`` for the bridge's node), and the meshes of 2 by 2 and 8 by 8 tiles with both routers and
 an NI per tile (``tb_mesh_k2`` and ``tb_mesh_k8``).
 
 ======================  ==================================================================
@@ -994,6 +994,11 @@ ni_unit_s1              credits, VC classes and header fields at the link, unrea
                         reset in traffic, long packets back to back (seed 1)
 ni_unit_s2              the same with seed 2
 ni_unit_s3              the same with seed 3
+ni_sock_s1              the NI of node K-1 with the bridge's streams: random packets from
+                        all eleven sources with every unit, each checked at the consumer
+                        the decode table names, and VC 1 of the request link taken by
+                        exactly the proxy agent's requests (consumers ready 70%)
+ni_sock_s2              the same with consumers ready 30% and 300 packets a source
 mesh2_random_s1         random traffic in every class with backpressure, until drained
 mesh2_random_s2         the same with sinks stalled half of the cycles
 mesh2_transpose         node (y, x) sends to (x, y)
