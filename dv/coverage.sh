@@ -67,7 +67,7 @@ testbench_vlt=$out/testbench.vlt
 options+=("$testbench_vlt")
 
 defines_of() {
-  [ "$1" = min ] && echo +define+CZ_NO_AMO +define+CZ_NO_IOP +define+CZ_NO_FT
+  [ "$1" = min ] && echo +define+CZ_NO_AMO +define+CZ_NO_IOP +define+CZ_NO_FT +define+CZ_NO_SOCK
 }
 
 # Verilator's own library is compiled once and copied into each model,
