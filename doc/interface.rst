@@ -988,8 +988,9 @@ Firmware rules
 Two sockets
 -----------
 
-The multi-socket bridge is specified and model-checked but not yet built,
-so there is no RTL and no build option for it yet. This section says what
+The multi-socket bridge is specified and model-checked but not yet built.
+Of its RTL only the link layer exists, and there is no build option for it
+yet. This section says what
 two joined sockets will show at their ports and registers. The bridge's
 inside is described in "Multi-socket bridge microarchitecture" and its
 messages in "Coherence protocol".
@@ -1067,8 +1068,9 @@ i_sock_rx_flit      in    ``cz_flit_t``          head, tail and 128-bit payload
 o_sock_rx_credit    out   logic [3]              one credit returned per class to the sender
 ==================  ====  =====================  =============================================
 
-Every output of the port comes from a register. While ``i_rst_n`` is low,
-``o_sock_tx_valid`` and ``o_sock_rx_credit`` are low and the inputs are
+Every output of the port comes from a register, and every input goes into
+one. While ``i_rst_n`` is low, ``o_sock_tx_valid`` and ``o_sock_rx_credit``
+are low from the first clock edge of the reset, and the inputs are
 ignored. The two sockets may be reset at different times.
 
 The port list will be the same in every build. A build without the bridge
@@ -1247,7 +1249,10 @@ once the end has received a LinkInit whose socket differs from its own
 and whose SOCK_BIT equals its own. A LinkInit that fails either check is
 ignored, and it sets LINK_STATUS.MISMATCH and logs ERR_LINK once per
 training. When an end first receives a good LinkInit it sends a LinkInit
-with ``ack`` set in the next cycle, without waiting for the 16 cycles.
+with ``ack`` set in the same cycle, without waiting for the 16 cycles. An
+end that leaves TRAINING because ENABLE or one of the other conditions
+has dropped sends one LinkDown, because the other end may already be UP
+on its ``ack``, and moves to DOWN.
 
 An end goes UP in the cycle in which it sends a LinkInit with ``ack`` set
 after it has received one with ``ack`` set, or in the cycle in which it
@@ -1257,15 +1262,23 @@ one per cycle per class, until it has returned the full count of the
 class table. Each end is UP before the other's first credit or packet
 reaches it.
 
+In these rules an end sends a flit in the cycle in which the flit enters
+its transmit register, one cycle before it is on ``o_sock_tx_flit``, and
+receives a flit in the cycle in which the flit is in its receive register,
+one cycle after it was on ``i_sock_rx_flit``. A flit sent in cycle t is
+therefore received in cycle t + LINK_DELAY + 2 at the earliest, and the
+new state shows in LINK_STATUS from the cycle after the one named.
+
 For example, with LINK_DELAY = 8, end A sends LinkInit (ack 0) in cycle
 0, while end B, enabled later, sends LinkInit (ack 0) in cycle 3. B
-receives A's LinkInit in cycle 8 and sends one with ``ack`` set in cycle
-9. A receives B's first LinkInit in cycle 11 and sends one with ``ack``
-set in cycle 12. A goes UP in cycle 17, when B's LinkInit with ``ack``
-set reaches it, and B goes UP in cycle 20, when A's reaches B. The first
-credits leave A in cycle 18 and reach B in cycle 26. An end that is UP
-ignores a LinkInit with ``ack`` set, which the other end may still have
-sent before it went UP.
+receives A's LinkInit in cycle 10 and sends one with ``ack`` set in the
+same cycle. A receives B's first LinkInit in cycle 13 and sends one with
+``ack`` set. A goes UP in cycle 20, when B's LinkInit with ``ack`` set
+reaches it, and B goes UP in cycle 23, when A's reaches B. The first
+credits leave A on ``o_sock_rx_credit`` in cycle 22 and are on B's
+``i_sock_tx_credit`` in cycle 30, so B can spend one in cycle 31. An end
+that is UP ignores a LinkInit with ``ack`` set, which the other end may
+still have sent before it went UP.
 
 While UP, an end sends a LinkIdle in every cycle that follows 15 cycles
 in which it sent nothing, so some flit leaves at least every 16 cycles.
@@ -1285,7 +1298,13 @@ other end learns of it at once, and in every case but the last it logs
 ERR_LINK and counts the event in LINK_ERR. It then moves to CLOSING,
 closes every transaction that waited on the link (see `Reset of one
 socket`_ for what the ports show), and moves to DOWN, from which it
-trains again while ENABLE is 1. An end that
+trains again while ENABLE is 1. It leaves CLOSING only once it has also
+received a LinkDown or a LinkInit with ``ack`` clear from the other end
+since it left UP, the flit that took it down included. The other end has
+then left the old session too, and every LinkInit that it sent in the
+training before that session has arrived, so a late LinkInit with ``ack``
+set cannot bring the next training UP against an end that is still in
+the old session. An end that
 is not UP drops every REQ, SNP and RSP flit it receives, returns no
 credit for them, and logs nothing, because such flits belong to an
 earlier session of the link. It ignores LinkIdle and LinkDown.

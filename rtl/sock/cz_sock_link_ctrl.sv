@@ -44,6 +44,8 @@ module cz_sock_link_ctrl
   logic                          got_init_r;
   logic                          mismatch_r;
   logic                          close_seen_r;
+  logic                          far_down_r;
+  logic                          far_down;
 
   // Received CTRL flits
   logic                          rx_init;
@@ -118,6 +120,14 @@ module cz_sock_link_ctrl
     end
   end
 
+  // The far end has left the session
+  // CLOSING also waits for a LinkDown or a LinkInit with ack clear from the
+  // far end, the flit that took us down included. Everything the far end
+  // sent in its earlier training is then behind us, so a late LinkInit with
+  // ack set cannot bring a new training up against an end that never left
+  // the old session.
+  assign far_down = far_down_r || rx_down || rx_init && !i_rx_ctrl_hdr.ack;
+
   // State
   always_comb begin
     state_nxt = state_r;
@@ -136,7 +146,7 @@ module cz_sock_link_ctrl
         if (leave_up) state_nxt = LINK_CLOSING;
       end
       LINK_CLOSING: begin
-        if (close_seen_r && i_agent_closed && i_home_closed) state_nxt = LINK_DOWN;
+        if (close_seen_r && far_down && i_agent_closed && i_home_closed) state_nxt = LINK_DOWN;
       end
       default: state_nxt = LINK_DOWN;
     endcase
@@ -192,6 +202,7 @@ module cz_sock_link_ctrl
       got_init_r     <= 1'b0;
       mismatch_r     <= 1'b0;
       close_seen_r   <= 1'b0;
+      far_down_r     <= 1'b0;
       err_valid_r    <= 1'b0;
       err_reason_r   <= LINKERR_TIMEOUT;
       downs_inc_r    <= 1'b0;
@@ -203,6 +214,7 @@ module cz_sock_link_ctrl
       got_init_r   <= state_nxt == LINK_TRAINING && (got_init_r || first_good);
       mismatch_r   <= state_nxt == LINK_TRAINING && (mismatch_r || training && rx_bad);
       close_seen_r <= state_r == LINK_CLOSING && state_nxt == LINK_CLOSING;
+      far_down_r   <= (up || state_r == LINK_CLOSING) && state_nxt == LINK_CLOSING && far_down;
       err_valid_r  <= log_down || log_mismatch;
       if (log_down) begin
         err_reason_r <= reason;
