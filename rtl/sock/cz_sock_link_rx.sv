@@ -154,7 +154,9 @@ module cz_sock_link_rx
 
   // RSP buffer, with each packet's part fixed by its head
   always_ff @(posedge i_clk) begin
-    if (take[RSP] && rx_flit_r.head) begin
+    if (!i_rst_n) begin
+      rsp_home_r <= 1'b0;
+    end else if (take[RSP] && rx_flit_r.head) begin
       rsp_home_r <= hdr.kind <= RSP_LAST_HOME_KIND;
     end
   end
