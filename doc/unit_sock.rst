@@ -1,8 +1,9 @@
 Multi-socket bridge microarchitecture
 =====================================
 
-The multi-socket bridge is specified and model-checked but not yet built,
-so there is no RTL and no build option for it yet. ``cz_sock`` joins two
+The multi-socket bridge is specified and model-checked but not yet built.
+Only the link layer has RTL so far, and there is no build option for the
+bridge yet. ``cz_sock`` joins two
 sockets, each a whole Carrizozo-DIR fabric, over the chip-to-chip link
 described under "Two sockets" in "Carrizozo-DIR interface specification".
 It sits in the tile at node K-1 and has three parts. The link layer
@@ -10,8 +11,8 @@ moves flits and credits. The proxy agent stands for the other socket at
 this socket's homes. The proxy home is the home of every remote line used
 in this socket. The messages and the two-level protocol are in "Coherence
 protocol". This document shows how the parts are built and how big they
-are, so that a new colleague can find the way around before the RTL
-exists.
+are, so that a new colleague can find the way around before the rest of
+the RTL exists.
 
 ::
 
@@ -65,7 +66,58 @@ Link layer
 
 ``cz_sock_link`` owns the port pair. Its outputs come from one transmit
 register and one credit register, and its inputs go into one receive
-register, so the PHY sees only registered signals.
+register, so the PHY sees only registered signals. The link layer is
+built, and its files are these:
+
+=============================  ==============================================================
+file                           contents
+=============================  ==============================================================
+``cz_sock_link.sv``            wiring of the parts below
+``cz_sock_link_ctrl.sv``       link states, CTRL flits, spacing and silence counters, error
+                               reports
+``cz_sock_link_tx.sv``         transmit choice, RSP source grant, line credits, transmit
+                               register
+``cz_sock_link_credit.sv``     send credits of one class, with the registered credit input
+``cz_sock_link_rx.sv``         receive register, rule checks, class demultiplexer
+``cz_sock_link_rsp_buf.sv``    RSP receive buffer
+``cz_sock_link_ret.sv``        owed and given-out credits of one class, credit register
+=============================  ==============================================================
+
+Its ports are the following. Streams are valid/ready/flit triples of
+``cz_flit_t`` (the flit port is named like its valid), and the push
+streams have no ready, so the part must take the flit.
+
+===================================================  ===  ===================  ==========================================
+port                                                 dir  type                 meaning
+===================================================  ===  ===================  ==========================================
+``LINK_DELAY``                                       par  int                  the PHY's smallest one-way delay, 8
+``i_clk``, ``i_rst_n``                               in   logic                clock and synchronous reset
+``i_socket``                                         in   logic                socket number strap
+``i_sock_bit``                                       in   logic [6]            committed SOCK_BIT
+``i_enable``                                         in   logic                LINK_CTRL.ENABLE
+``i_train_ok``                                       in   logic                SOCKETS is 2, no SOCK_CFG_ERR, sweep ended
+``o_sock_tx_valid``, ``_class``, ``_flit``           out  as the port table    transmit register
+``i_sock_tx_credit``                                 in   logic [3]            credits from the far end
+``i_sock_rx_valid``, ``_class``, ``_flit``           in   as the port table    into the receive register
+``o_sock_rx_credit``                                 out  logic [3]            credit register
+``i_req_valid``, ``o_req_ready``, ``_flit``          i/o  stream               REQ from the proxy home
+``i_snp_valid``, ``o_snp_ready``, ``_flit``          i/o  stream               SNP from the proxy agent
+``i_rsph_valid``, ``o_rsph_ready``, ``_flit``        i/o  stream               RSP from the proxy home
+``i_rspa_valid``, ``o_rspa_ready``, ``_flit``        i/o  stream               RSP from the proxy agent
+``i_line_credit``                                    in   logic                pulse, the answer of a REQ with data came
+``o_req_rx_valid``, ``o_req_rx_flit``                out  push                 REQ to the proxy agent
+``o_snp_rx_valid``, ``o_snp_rx_flit``                out  push                 SNP to the proxy home
+``o_rsph_rx_valid``, ``i_rsph_rx_ready``, ``_flit``  i/o  stream               RSP kinds 0 to 4 to the proxy home
+``o_rspa_rx_valid``, ``i_rspa_rx_ready``, ``_flit``  i/o  stream               RSP kinds 5 to 11 to the proxy agent
+``i_req_credit_ret``                                 in   logic                pulse, a request tracker freed
+``i_snp_credit_ret``                                 in   logic                pulse, a snoop tracker retired
+``o_state``                                          out  ``cz_link_state_e``  DOWN, CLOSING, TRAINING or UP
+``i_agent_closed``, ``i_home_closed``                in   logic                that part has nothing open on the link
+``o_mismatch``                                       out  logic                LINK_STATUS.MISMATCH
+``o_req_credits``, ``_snp_``, ``_rsp_``              out  logic [8]            send credits held, zero outside UP
+``o_downs_inc``, ``o_link_err_inc``                  out  logic                pulses for LINK_ERR.DOWNS and LINK_ERRS
+``o_err_valid``, ``o_err``                           out  ``cz_err_rec_t``     ERR_LINK, reason in MSG, line 0
+===================================================  ===  ===================  ==========================================
 
 Each cycle the transmit side picks one flit. A CTRL flit (LinkInit,
 LinkIdle or LinkDown) goes first. Otherwise the three classes take turns
@@ -111,7 +163,29 @@ training and the LinkIdle flits of an idle link, both every 16 cycles,
 and a 6-bit counter of silent cycles takes the link down after 64. The
 state machine waits in CLOSING until the proxy agent and the proxy home
 both report that they have closed every transaction that waited on the
-link, and the proxy home has flushed its directory (see `Link down`_).
+link, and the proxy home has flushed its directory (see `Link down`_). It
+reads their closed signals from the second cycle of CLOSING on, so that
+each part has seen the state before its answer counts, and it also waits
+for the far end's LinkDown or LinkInit with ``ack`` clear, as the
+interface specification requires.
+
+A few rules at the parts' ports are ours, because the interface
+specification does not reach inside the bridge:
+
+* Outside UP the transmit streams are always ready, and what they offer
+  is dropped. A part that was in the middle of a packet when the link went
+  down can so finish it without waiting.
+* A flit that breaks a rule of the link is dropped, and the link goes
+  down in the next cycle.
+* When the link leaves UP, the REQ and SNP pushes stop at once and the
+  RSP buffer is emptied. A packet cut off this way reaches its part without
+  its tail, and the part drops what it has of it when it sees the state
+  leave UP.
+* Credit returns and line credits that come outside UP are ignored. The
+  line credits are set back to 4 when the link comes up, because the far
+  proxy agent has emptied its line buffers before it trains.
+* Each RSP buffer slot holds one bit more than the flit, the part that its
+  packet goes to, so the buffer's head needs no header decode.
 
 Credit loop and buffer depths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -756,7 +830,7 @@ buffer                             entries x bits       storage         what set
 =================================  ===================  ==============  ==============================================
 link transmit register             1 x 133              flip-flops      one registered output
 link receive register              1 x 133              flip-flops      one registered input
-RSP receive buffer                 21 x 130             flip-flops      the RSP credit loop at ``LINK_DELAY`` = 8
+RSP receive buffer                 21 x 131             flip-flops      the RSP credit loop at ``LINK_DELAY`` = 8
 proxy agent request trackers       48                   flip-flops      Little's law (see `Sizing`_)
 proxy agent line buffers           4 x 576              flip-flops      4 data-carrying requests in flight
 snoop arrival order                64 x 6               flip-flops      one entry per home node
