@@ -174,7 +174,9 @@ specification does not reach inside the bridge:
 
 * Outside UP the transmit streams are always ready, and what they offer
   is dropped. A part that was in the middle of a packet when the link went
-  down can so finish it without waiting.
+  down can so finish it without waiting. A part starts a packet only while
+  the link is UP, and it reports closed only between packets, so every
+  stream is at a packet boundary when the link comes up again.
 * A flit that breaks a rule of the link is dropped, and the link goes
   down in the next cycle.
 * When the link leaves UP, the REQ and SNP pushes stop at once and the
