@@ -1234,7 +1234,8 @@ LINK_STATUS.STATE shows.
 ========  ====  ===========================================================================
 state     code  meaning
 ========  ====  ===========================================================================
-DOWN      0     after reset, and while LINK_CTRL.ENABLE is 0 or the committed SOCKETS is 1
+DOWN      0     after reset, while LINK_CTRL.ENABLE is 0 or the committed SOCKETS is 1, and
+                after UP until the other end has shown that it left UP too
 CLOSING   1     the link has gone down, and the bridge is closing the transactions that
                 waited on it
 TRAINING  2     enabled and exchanging LinkInit
@@ -1243,7 +1244,8 @@ UP        3     traffic flows
 
 An end moves from DOWN to TRAINING when ENABLE is 1, the committed
 SOCKETS is 2, no configuration error is pending (STATUS.SOCK_CFG_ERR is
-0), and the directory sweep of its proxy home has ended. In TRAINING it
+0), the directory sweep of its proxy home has ended, and, after UP, the
+other end has left UP too (see below). In TRAINING it
 sends a LinkInit at once and then every 16 cycles. Its ``ack`` bit is set
 once the end has received a LinkInit whose socket differs from its own
 and whose SOCK_BIT equals its own. A LinkInit that fails either check is
@@ -1298,7 +1300,7 @@ other end learns of it at once, and in every case but the last it logs
 ERR_LINK and counts the event in LINK_ERR. It then moves to CLOSING,
 closes every transaction that waited on the link (see `Reset of one
 socket`_ for what the ports show), and moves to DOWN, from which it
-trains again while ENABLE is 1. It leaves CLOSING only once it has also
+trains again while ENABLE is 1. It trains again only once it has also
 received a LinkDown or a LinkInit with ``ack`` clear from the other end
 since it left UP, the flit that took it down included. The other end has
 then left the old session too, and every LinkInit that it sent in the

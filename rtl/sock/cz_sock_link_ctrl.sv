@@ -121,11 +121,11 @@ module cz_sock_link_ctrl
   end
 
   // The far end has left the session
-  // CLOSING also waits for a LinkDown or a LinkInit with ack clear from the
-  // far end, the flit that took us down included. Everything the far end
-  // sent in its earlier training is then behind us, so a late LinkInit with
-  // ack set cannot bring a new training up against an end that never left
-  // the old session.
+  // After UP we train again only once a LinkDown or a LinkInit with ack
+  // clear has come from the far end, the flit that took us down included.
+  // Everything the far end sent in its earlier training is then behind us,
+  // so a late LinkInit with ack set cannot bring a new training up against
+  // an end that never left the old session.
   assign far_down = far_down_r || rx_down || rx_init && !i_rx_ctrl_hdr.ack;
 
   // State
@@ -133,7 +133,7 @@ module cz_sock_link_ctrl
     state_nxt = state_r;
     unique case (state_r)
       LINK_DOWN: begin
-        if (i_enable && i_train_ok) state_nxt = LINK_TRAINING;
+        if (i_enable && i_train_ok && far_down) state_nxt = LINK_TRAINING;
       end
       LINK_TRAINING: begin
         if (leave_training) begin
@@ -146,7 +146,7 @@ module cz_sock_link_ctrl
         if (leave_up) state_nxt = LINK_CLOSING;
       end
       LINK_CLOSING: begin
-        if (close_seen_r && far_down && i_agent_closed && i_home_closed) state_nxt = LINK_DOWN;
+        if (close_seen_r && i_agent_closed && i_home_closed) state_nxt = LINK_DOWN;
       end
       default: state_nxt = LINK_DOWN;
     endcase
@@ -202,7 +202,7 @@ module cz_sock_link_ctrl
       got_init_r     <= 1'b0;
       mismatch_r     <= 1'b0;
       close_seen_r   <= 1'b0;
-      far_down_r     <= 1'b0;
+      far_down_r     <= 1'b1;
       err_valid_r    <= 1'b0;
       err_reason_r   <= LINKERR_TIMEOUT;
       downs_inc_r    <= 1'b0;
@@ -214,7 +214,7 @@ module cz_sock_link_ctrl
       got_init_r   <= state_nxt == LINK_TRAINING && (got_init_r || first_good);
       mismatch_r   <= state_nxt == LINK_TRAINING && (mismatch_r || training && rx_bad);
       close_seen_r <= state_r == LINK_CLOSING && state_nxt == LINK_CLOSING;
-      far_down_r   <= (up || state_r == LINK_CLOSING) && state_nxt == LINK_CLOSING && far_down;
+      far_down_r   <= state_nxt != LINK_UP && far_down;
       err_valid_r  <= log_down || log_mismatch;
       if (log_down) begin
         err_reason_r <= reason;
@@ -252,6 +252,8 @@ module cz_sock_link_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(log_down && log_mismatch));
   a_mismatch_in_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mismatch_r |-> training);
+  a_train_after_far_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) training |-> far_down_r);
   a_silent_in_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) silent_r != '0 |-> up);
 
