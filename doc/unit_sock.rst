@@ -165,9 +165,9 @@ state machine waits in CLOSING until the proxy agent and the proxy home
 both report that they have closed every transaction that waited on the
 link, and the proxy home has flushed its directory (see `Link down`_). It
 reads their closed signals from the second cycle of CLOSING on, so that
-each part has seen the state before its answer counts, and it also waits
-for the far end's LinkDown or LinkInit with ``ack`` clear, as the
-interface specification requires.
+each part has seen the state before its answer counts. In DOWN it trains
+again only after the far end's LinkDown or LinkInit with ``ack`` clear, as
+the interface specification requires, and one flag remembers that.
 
 A few rules at the parts' ports are ours, because the interface
 specification does not reach inside the bridge:
