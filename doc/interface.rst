@@ -1076,11 +1076,12 @@ i_sock_rx_flit      in    ``cz_flit_t``          head, tail and 128-bit payload
 o_sock_rx_credit    out   logic [3]              one credit returned per class to the sender
 ==================  ====  =====================  =============================================
 
-Every output of the port comes from a register. While ``i_rst_n`` is low,
-``o_sock_tx_valid`` and ``o_sock_rx_credit`` are low from the first rising
-edge on, and the inputs are ignored. A flit or credit that leaves in the
-cycle in which reset is first asserted was computed before it and is
-valid. The two sockets may be reset at different times.
+Every output of the port comes from a register, and every input goes into
+one. While ``i_rst_n`` is low, ``o_sock_tx_valid`` and ``o_sock_rx_credit``
+are low from the first clock edge of the reset, and the inputs are
+ignored. A flit or credit that leaves in the cycle in which reset is first
+asserted was computed before it and is valid. The two sockets may be reset
+at different times.
 
 The port list is the same in every build. A build without the bridge
 (define ``CZ_NO_SOCK``) holds ``o_sock_tx_valid`` and
@@ -1243,7 +1244,8 @@ LINK_STATUS.STATE shows.
 ========  ====  ===========================================================================
 state     code  meaning
 ========  ====  ===========================================================================
-DOWN      0     after reset, and while LINK_CTRL.ENABLE is 0 or the committed SOCKETS is 1
+DOWN      0     after reset, while LINK_CTRL.ENABLE is 0 or the committed SOCKETS is 1, and
+                after UP until the other end has shown that it left UP too
 CLOSING   1     the link has gone down, and the bridge is closing the transactions that
                 waited on it
 TRAINING  2     enabled and exchanging LinkInit
@@ -1252,13 +1254,17 @@ UP        3     traffic flows
 
 An end moves from DOWN to TRAINING when ENABLE is 1, the committed
 SOCKETS is 2, no configuration error is pending (STATUS.SOCK_CFG_ERR is
-0), and the directory sweep of its proxy home has ended. In TRAINING it
+0), the directory sweep of its proxy home has ended, and, after UP, the
+other end has left UP too (see below). In TRAINING it
 sends a LinkInit at once and then every 16 cycles. Its ``ack`` bit is set
 once the end has received a LinkInit whose socket differs from its own
 and whose SOCK_BIT equals its own. A LinkInit that fails either check is
 ignored, and it sets LINK_STATUS.MISMATCH and logs ERR_LINK once per
 training. When an end first receives a good LinkInit it sends a LinkInit
-with ``ack`` set in the next cycle, without waiting for the 16 cycles.
+with ``ack`` set in the same cycle, without waiting for the 16 cycles. An
+end that leaves TRAINING because ENABLE or one of the other conditions
+has dropped sends one LinkDown, because the other end may already be UP
+on its ``ack``, and moves to DOWN.
 
 An end goes UP in the cycle in which it sends a LinkInit with ``ack`` set
 after it has received one with ``ack`` set, or in the cycle in which it
@@ -1268,15 +1274,23 @@ one per cycle per class, until it has returned the full count of the
 class table. Each end is UP before the other's first credit or packet
 reaches it.
 
+In these rules an end sends a flit in the cycle in which the flit enters
+its transmit register, one cycle before it is on ``o_sock_tx_flit``, and
+receives a flit in the cycle in which the flit is in its receive register,
+one cycle after it was on ``i_sock_rx_flit``. A flit sent in cycle t is
+therefore received in cycle t + LINK_DELAY + 2 at the earliest, and the
+new state shows in LINK_STATUS from the cycle after the one named.
+
 For example, with LINK_DELAY = 8, end A sends LinkInit (ack 0) in cycle
 0, while end B, enabled later, sends LinkInit (ack 0) in cycle 3. B
-receives A's LinkInit in cycle 8 and sends one with ``ack`` set in cycle
-9. A receives B's first LinkInit in cycle 11 and sends one with ``ack``
-set in cycle 12. A goes UP in cycle 17, when B's LinkInit with ``ack``
-set reaches it, and B goes UP in cycle 20, when A's reaches B. The first
-credits leave A in cycle 18 and reach B in cycle 26. An end that is UP
-ignores a LinkInit with ``ack`` set, which the other end may still have
-sent before it went UP.
+receives A's LinkInit in cycle 10 and sends one with ``ack`` set in the
+same cycle. A receives B's first LinkInit in cycle 13 and sends one with
+``ack`` set. A goes UP in cycle 20, when B's LinkInit with ``ack`` set
+reaches it, and B goes UP in cycle 23, when A's reaches B. The first
+credits leave A on ``o_sock_rx_credit`` in cycle 22 and are on B's
+``i_sock_tx_credit`` in cycle 30, so B can spend one in cycle 31. An end
+that is UP ignores a LinkInit with ``ack`` set, which the other end may
+still have sent before it went UP.
 
 While UP, an end sends a LinkIdle in every cycle that follows 15 cycles
 in which it sent nothing, so some flit leaves at least every 16 cycles.
@@ -1296,7 +1310,13 @@ other end learns of it at once, and in every case but the last it logs
 ERR_LINK and counts the event in LINK_ERR. It then moves to CLOSING,
 closes every transaction that waited on the link (see `Reset of one
 socket`_ for what the ports show), and moves to DOWN, from which it
-trains again while ENABLE is 1. An end that
+trains again while ENABLE is 1. It trains again only once it has also
+received a LinkDown or a LinkInit with ``ack`` clear from the other end
+since it left UP, the flit that took it down included. The other end has
+then left the old session too, and every LinkInit that it sent in the
+training before that session has arrived, so a late LinkInit with ``ack``
+set cannot bring the next training UP against an end that is still in
+the old session. An end that
 is not UP drops every REQ, SNP and RSP flit it receives, returns no
 credit for them, and logs nothing, because such flits belong to an
 earlier session of the link. It ignores LinkIdle and LinkDown.
