@@ -5,6 +5,7 @@ rtl/net/cz_ni_pkg.sv
 rtl/coh/cz_agent_pkg.sv
 rtl/coh/cz_mem_pkg.sv
 rtl/coh/cz_home_pkg.sv
+rtl/sock/cz_sock_pkg.sv
 rtl/top/cz_csr_pkg.sv
 rtl/common/cz_rr_arb.sv
 rtl/common/cz_fifo.sv
@@ -45,6 +46,9 @@ rtl/coh/cz_home_trk.sv
 rtl/coh/cz_home_seq.sv
 rtl/coh/cz_home_tx.sv
 rtl/coh/cz_home_action.sv
+rtl/coh/cz_home_proxy_action.sv
+rtl/coh/cz_home_proxy_link.sv
+rtl/coh/cz_home_proxy_giveup.sv
 rtl/coh/cz_home_resp.sv
 rtl/coh/cz_home_pipe.sv
 rtl/coh/cz_home_amo.sv

@@ -4,3 +4,4 @@
 // leaves units out leaves some of them unused.
 lint_off -rule UNUSEDPARAM -file "*/cz_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cz_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/cz_sock_pkg.sv"

@@ -2,6 +2,7 @@ rtl/common/cz_pkg.sv
 rtl/net/cz_rtr_pkg.sv
 rtl/net/cz_ni_pkg.sv
 rtl/coh/cz_home_pkg.sv
+rtl/sock/cz_sock_pkg.sv
 rtl/coh/cz_agent_pkg.sv
 rtl/coh/cz_mem_pkg.sv
 rtl/top/cz_csr_pkg.sv
@@ -32,6 +33,9 @@ rtl/coh/cz_dir_match.sv
 rtl/coh/cz_dir_victim.sv
 rtl/coh/cz_dir.sv
 rtl/coh/cz_home_action.sv
+rtl/coh/cz_home_proxy_action.sv
+rtl/coh/cz_home_proxy_link.sv
+rtl/coh/cz_home_proxy_giveup.sv
 rtl/coh/cz_home_pipe.sv
 rtl/coh/cz_home_trk.sv
 rtl/coh/cz_home_seq.sv

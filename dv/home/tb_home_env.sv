@@ -159,7 +159,13 @@ module tb_home_env #(
       .o_txr_flit (txr_flit),
       .o_err_valid(err_valid),
       .o_err      (err),
-      .o_sbe      (sbe)
+      .o_sbe      (sbe),
+
+      // A slice has no link.
+      // verilator lint_off PINCONNECTEMPTY
+      .i_link('0),
+      .o_link()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   tb_home_src u_q (

@@ -128,7 +128,13 @@ module cz_home_prop_fv #(
       .o_txr_flit (txr_flit),
       .o_err_valid(err_valid),
       .o_err      (err),
-      .o_sbe      (sbe)
+      .o_sbe      (sbe),
+
+      // A slice has no link.
+      // verilator lint_off PINCONNECTEMPTY
+      .i_link('0),
+      .o_link()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // Tile state per line as the agents see it. An AMO leaves the L2's copy

@@ -15,7 +15,9 @@ module cz_home
     // verilator lint_on VARHIDDEN
     // Directory cleared after reset, off only in proofs that choose its
     // starting contents
-    parameter bit INIT_SWEEP = 1'b1
+    parameter bit INIT_SWEEP = 1'b1,
+    // Proxy home of the multi-socket bridge, with the link streams below
+    parameter bit PROXY = 1'b0
 ) (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -35,7 +37,10 @@ module cz_home
     output cz_flit_t    o_txr_flit,
     output logic        o_err_valid,
     output cz_err_rec_t o_err,
-    output logic        o_sbe
+    output logic        o_sbe,
+    // Link of a proxy home, tied off at a slice
+    input  link_in_t    i_link,
+    output link_out_t   o_link
 );
 
   localparam int unsigned SET_W = $clog2(DIR_SETS);
@@ -162,6 +167,49 @@ module cz_home
   logic                      fast_r_valid;
   cz_hdr_t                   fast_r_hdr;
 
+  // Proxy home
+  logic                      s5_req_taken;
+  logic                      fast_req_valid;
+  logic                      rresp_valid;
+  trk_idx_t                  rresp_trk;
+  remote_t                   rresp;
+  trk_mask_t                 wait_remote;
+  logic                      lreq_valid;
+  trk_idx_t                  lreq_idx;
+  logic                      lreq_taken;
+  logic                      lunb_valid;
+  // A RemoteUnblock names the far tracker, not this one.
+  // verilator lint_off UNUSEDSIGNAL
+  trk_idx_t                  lunb_idx;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      lunb_taken;
+  // Only the link fields of these views are read.
+  // verilator lint_off UNUSEDSIGNAL
+  trk_t                      lreq_view;
+  trk_t                      lunb_view;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      fill_re;
+  trk_idx_t                  fill_trk;
+  logic        [ BEAT_W-1:0] fill_beat;
+  cz_payload_t               fill_data;
+  logic                      proxy_err;
+  cz_line_t                  proxy_err_line;
+  buf_mask_t                 giveup_start;
+  // Read only in proxy mode
+  // verilator lint_off UNUSEDSIGNAL
+  giveup_t                   giveup_info     [HOME_LINE_BUFS];
+  // verilator lint_on UNUSEDSIGNAL
+  buf_mask_t                 giveup_pending;
+  buf_mask_t                 giveup_release;
+  cz_line_t                  buf_line        [HOME_LINE_BUFS];
+  buf_idx_t                  lrd_buf;
+  logic        [ BEAT_W-1:0] lrd_beat;
+  cz_payload_t               lrd_data;
+  buf_idx_t                  srd_buf;
+  logic        [ BEAT_W-1:0] srd_beat;
+  cz_payload_t               srd_data;
+  logic                      q_bind_only;
+
   // Error port
   logic                      err_valid_r;
   cz_err_rec_t               err_r;
@@ -202,7 +250,7 @@ module cz_home
 
   assign wake_take = wake_valid && !pipe_own;
   assign q_take = q_head && i_rxq_valid && q_known && pipe_ready && !pipe_own && !wake_valid
-      && intake_ok && !q_conflict && (!q_data || q_avail);
+      && intake_ok && !q_conflict && (!(q_data || q_bind_only) || q_avail);
   assign q_err = q_head && i_rxq_valid && !q_known && pipe_ready && !pipe_err && !r_err;
 
   always_comb begin
@@ -239,7 +287,9 @@ module cz_home
   end
 
   assign new_valid = q_take;
-  assign q_bind = q_take && q_data;
+  // A proxy home's PutE binds a buffer for the owner's recalled line
+  assign q_bind_only = PROXY && q_hdr.msg == MSG_PUTE;
+  assign q_bind = q_take && (q_data || q_bind_only);
   assign qwr_valid = i_rxq_valid && q_state_r == RX_DATA;
 
   always_comb begin
@@ -254,7 +304,7 @@ module cz_home
       new_req.amo_dw = q_hdr.amo_dw;
       new_req.offset = q_hdr.offset;
     end
-    new_req.has_buf = q_data;
+    new_req.has_buf = q_data || q_bind_only;
     new_req.buf_idx = q_idx;
   end
 
@@ -278,7 +328,8 @@ module cz_home
   assign r_data_in = cz_msg_data_flits(r_hdr.msg, r_hdr.partial) != '0;
 
   cz_home_resp #(
-      .K(K)
+      .K    (K),
+      .PROXY(PROXY)
   ) u_resp (
       .i_valid   (i_rxr_valid && r_head),
       .i_hdr     (r_hdr),
@@ -323,11 +374,15 @@ module cz_home
   cz_home_pipe #(
       .K         (K),
       .DIR_SETS  (DIR_SETS),
-      .INIT_SWEEP(INIT_SWEEP)
+      .INIT_SWEEP(INIT_SWEEP),
+      .PROXY     (PROXY)
   ) u_pipe (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_live            (i_live),
+      .i_link_up         (i_link.up),
+      .i_buf_line        (buf_line),
+      .i_giveup          (giveup_pending),
       .o_ready           (pipe_ready),
       .i_issue_valid     (issue_valid),
       .i_issue_req       (issue_req),
@@ -360,7 +415,8 @@ module cz_home
   // Trackers
   cz_home_trk #(
       .K       (K),
-      .DIR_SETS(DIR_SETS)
+      .DIR_SETS(DIR_SETS),
+      .PROXY   (PROXY)
   ) u_trk (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -425,8 +481,26 @@ module cz_home
       .i_buf_loaded  (buf_loaded),
       .i_buf_busy    (buf_busy),
       .o_buf_release (buf_release),
-      .o_free_count  (trk_free_count),
-      .o_active      (trk_active)
+
+      .i_s5_req_taken  (s5_req_taken),
+      .i_rresp_valid   (rresp_valid),
+      .i_rresp_trk     (rresp_trk),
+      .i_rresp         (rresp),
+      .o_wait_remote   (wait_remote),
+      .o_giveup_start  (giveup_start),
+      .o_giveup        (giveup_info),
+      .i_giveup_release(giveup_release),
+      .o_lreq_valid    (lreq_valid),
+      .o_lreq_idx      (lreq_idx),
+      .o_lreq_view     (lreq_view),
+      .i_lreq_taken    (lreq_taken),
+      .o_lunb_valid    (lunb_valid),
+      .o_lunb_idx      (lunb_idx),
+      .o_lunb_view     (lunb_view),
+      .i_lunb_taken    (lunb_taken),
+
+      .o_free_count(trk_free_count),
+      .o_active    (trk_active)
   );
 
   // Line buffers
@@ -434,9 +508,13 @@ module cz_home
   // this cycle
   assign p_bind = s5_valid && s5_act.kind == ACT_DO && (s5_act.bind_buf || (s5_act.victim
       && s5_act.victim_rec.state == DIR_O));
-  assign buf_avail = buf_free_count > (BUF_IDX_W + 1)'(p_bind) + (BUF_IDX_W + 1)'(q_bind);
+  // A proxy home leaves one more for snoops
+  assign buf_avail = buf_free_count > (BUF_IDX_W + 1)'(p_bind) + (BUF_IDX_W + 1)'(q_bind)
+      + (BUF_IDX_W + 1)'(PROXY);
 
-  cz_home_lbuf u_lbuf (
+  cz_home_lbuf #(
+      .PROXY(PROXY)
+  ) u_lbuf (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .o_q_avail     (q_avail),
@@ -445,7 +523,7 @@ module cz_home
       .o_p_avail     (p_avail),
       .o_p_idx       (p_idx),
       .i_p_bind      (p_bind),
-      .i_release     (buf_release),
+      .i_release     (buf_release | giveup_release),
       .o_free_count  (buf_free_count),
       .i_qwr_valid   (qwr_valid),
       .i_qwr_side    (q_side_r),
@@ -474,6 +552,12 @@ module cz_home
       .i_rrd_beat    (rrd_beat),
       .o_rrd_data    (rrd_data),
       .o_rrd_side    (rrd_side),
+      .i_lrd_buf     (lrd_buf),
+      .i_lrd_beat    (lrd_beat),
+      .o_lrd_data    (lrd_data),
+      .i_srd_buf     (srd_buf),
+      .i_srd_beat    (srd_beat),
+      .o_srd_data    (srd_data),
       .o_full        (buf_full),
       .o_loaded      (buf_loaded)
   );
@@ -548,7 +632,9 @@ module cz_home
     fast_f_hdr.grant = s5_act.home_read ? GRANT_S : s5_act.grant;
     fast_f_hdr.acks = s5_act.home_read ? '0 : s5_acks;
 
-    fast_r_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_r;
+    // Data from a fill line leaves through the pending path, which reads
+    // the fill RAM
+    fast_r_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_r && !s5_act.r_fill;
     fast_r_hdr = '0;
     fast_r_hdr.dst = s5_req.req;
     fast_r_hdr.msg = s5_act.r_msg;
@@ -565,7 +651,9 @@ module cz_home
   end
 
   // Outgoing streams
-  cz_home_tx u_tx (
+  cz_home_tx #(
+      .PROXY(PROXY)
+  ) u_tx (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_fast_f_valid(fast_f_valid),
@@ -603,8 +691,153 @@ module cz_home
       .o_txr_valid   (o_txr_valid),
       .i_txr_ready   (i_txr_ready),
       .o_txr_flit    (o_txr_flit),
+      .o_fill_re     (fill_re),
+      .o_fill_trk    (fill_trk),
+      .o_fill_beat   (fill_beat),
+      .i_fill_data   (fill_data),
       .o_buf_busy    (buf_busy)
   );
+
+  // Link side of the proxy home
+  if (PROXY) begin : g_proxy
+    logic     ack_valid;
+    buf_idx_t ack_buf;
+    cz_line_t ack_line;
+    logic     ack_expected;
+    logic     gu_valid;
+    buf_idx_t gu_buf;
+    giveup_t  gu_info;
+    logic     gu_taken;
+    logic     gu_line;
+
+    cz_home_proxy_link u_link (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_rsp_rx_valid  (i_link.rsp_rx_valid),
+        .o_rsp_rx_ready  (o_link.rsp_rx_ready),
+        .i_rsp_rx_flit   (i_link.rsp_rx_flit),
+        .i_wait_remote   (wait_remote),
+        .o_rresp_valid   (rresp_valid),
+        .o_rresp_trk     (rresp_trk),
+        .o_rresp         (rresp),
+        .o_ack_valid     (ack_valid),
+        .o_ack_buf       (ack_buf),
+        .o_ack_line      (ack_line),
+        .i_ack_expected  (ack_expected),
+        .o_err_valid     (proxy_err),
+        .o_err_line      (proxy_err_line),
+        .i_fill_re       (fill_re),
+        .i_fill_trk      (fill_trk),
+        .i_fill_beat     (fill_beat),
+        .o_fill_data     (fill_data),
+        .i_fast_req_valid(fast_req_valid),
+        .i_fast_req_trk  (s5_req.trk),
+        .i_fast_req_kind (s5_act.req_kind),
+        .i_fast_req_line (s5_req.line),
+        .o_fast_req_taken(s5_req_taken),
+        .i_lreq_valid    (lreq_valid),
+        .i_lreq_idx      (lreq_idx),
+        .i_lreq_kind     (lreq_view.req_kind),
+        .i_lreq_line     (lreq_view.req.line),
+        .o_lreq_taken    (lreq_taken),
+        .i_lunb_valid    (lunb_valid),
+        .i_lunb_agent_trk(lunb_view.req.remote.agent_trk),
+        .i_lunb_line     (lunb_view.req.line),
+        .o_lunb_taken    (lunb_taken),
+        .i_gu_valid      (gu_valid),
+        .i_gu_buf        (gu_buf),
+        .i_gu_info       (gu_info),
+        .o_gu_taken      (gu_taken),
+        .o_lrd_buf       (lrd_buf),
+        .o_lrd_beat      (lrd_beat),
+        .i_lrd_data      (lrd_data),
+        .o_req_valid     (o_link.req_valid),
+        .i_req_ready     (i_link.req_ready),
+        .o_req_flit      (o_link.req_flit),
+        .o_rsp_valid     (o_link.rsp_valid),
+        .i_rsp_ready     (i_link.rsp_ready),
+        .o_rsp_flit      (o_link.rsp_flit)
+    );
+
+    cz_home_proxy_giveup u_giveup (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_q_bind      (q_bind),
+        .i_q_idx       (q_idx),
+        .i_q_line      (q_hdr.line),
+        .i_p_bind      (p_bind),
+        .i_p_idx       (p_idx),
+        .i_p_line      (s5_act.victim ? s5_act.victim_line : s5_req.line),
+        .o_buf_line    (buf_line),
+        .i_start       (giveup_start),
+        .i_start_info  (giveup_info),
+        .o_pending     (giveup_pending),
+        .o_send_valid  (gu_valid),
+        .o_send_buf    (gu_buf),
+        .o_send_info   (gu_info),
+        .i_send_taken  (gu_taken),
+        .i_ack_valid   (ack_valid),
+        .i_ack_buf     (ack_buf),
+        .i_ack_line    (ack_line),
+        .o_ack_expected(ack_expected),
+        .i_drop        (i_link.closing),
+        .o_release     (giveup_release),
+        .o_release_line(gu_line)
+    );
+
+    // A line credit comes back with the RemoteAck of a give-up with data,
+    // and a give-up dropped by a close loses its data
+    assign o_link.line_credit = gu_line && !i_link.closing;
+    assign o_link.lost_inc = gu_line && i_link.closing;
+    // Snoops are not served yet. A snoop is dropped and its credit
+    // returned, so that the far end never waits on a credit.
+    logic snp_ret_r;
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_snoop;
+    // verilator lint_on UNUSEDSIGNAL
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        snp_ret_r <= 1'b0;
+      end else begin
+        snp_ret_r <= i_link.snp_valid && i_link.snp_flit.tail;
+      end
+    end
+
+    assign unused_snoop = (|i_link.snp_flit) || (|srd_data);
+    assign o_link.snp_credit_ret = snp_ret_r;
+    assign o_link.closed = i_link.closing && giveup_pending == '0 && wait_remote == '0;
+    assign o_link.err_compl_inc = 1'b0;
+  end else begin : g_slice
+    // A slice has no link.
+    logic unused_link;
+
+    assign unused_link = (|i_link) || fill_re || (|fill_trk) || (|fill_beat) || (|wait_remote)
+        || lreq_valid || (|lreq_idx) || (|lreq_view) || lunb_valid || (|lunb_idx)
+        || (|lunb_view) || fast_req_valid || (|lrd_buf) || (|lrd_beat) || (|lrd_data)
+        || (|srd_data) || (|giveup_start);
+    assign o_link = '0;
+    assign rresp_valid = 1'b0;
+    assign rresp_trk = '0;
+    assign rresp = '0;
+    assign fill_data = '0;
+    assign s5_req_taken = 1'b0;
+    assign lreq_taken = 1'b0;
+    assign lunb_taken = 1'b0;
+    assign proxy_err = 1'b0;
+    assign proxy_err_line = '0;
+    assign giveup_pending = '0;
+    assign giveup_release = '0;
+    assign lrd_buf = '0;
+    assign lrd_beat = '0;
+    for (genvar b = 0; b < HOME_LINE_BUFS; b++) begin : g_no_line
+      assign buf_line[b] = '0;
+    end
+  end
+
+  assign srd_buf = '0;
+  assign srd_beat = '0;
+  assign fast_req_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_req;
 
   // Error reports
   // An error found in cycle 5 cannot wait, so stray messages hold their
@@ -617,7 +850,7 @@ module cz_home
       err_valid_r <= 1'b0;
       sbe_r <= 1'b0;
     end else begin
-      err_valid_r <= pipe_err || (r_err && i_rxr_valid) || (q_err && i_rxq_valid);
+      err_valid_r <= pipe_err || (r_err && i_rxr_valid) || (q_err && i_rxq_valid) || proxy_err;
       sbe_r <= sbe;
     end
   end
@@ -631,6 +864,8 @@ module cz_home
       err_r <= '{code: ERR_UNEXPECTED, msg: r_hdr.msg, line: r_hdr.line};
     end else if (q_err) begin
       err_r <= '{code: ERR_UNEXPECTED, msg: q_hdr.msg, line: q_hdr.line};
+    end else if (proxy_err) begin
+      err_r <= '{code: ERR_UNEXPECTED, msg: MSG_DATA, line: proxy_err_line};
     end
   end
 

@@ -9,7 +9,11 @@
 module cz_home_lbuf
   import cz_pkg::*;
   import cz_home_pkg::*;
-(
+#(
+    // Proxy home: intake leaves two free, and the link reads give-ups and
+    // snoop answers
+    parameter bit PROXY = 1'b0
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     // Binding
@@ -52,6 +56,12 @@ module cz_home_lbuf
     input  logic        [ BEAT_W-1:0] i_rrd_beat,
     output cz_payload_t               o_rrd_data,
     output logic        [ SIDE_W-1:0] o_rrd_side,
+    input  buf_idx_t                  i_lrd_buf,
+    input  logic        [ BEAT_W-1:0] i_lrd_beat,
+    output cz_payload_t               o_lrd_data,
+    input  buf_idx_t                  i_srd_buf,
+    input  logic        [ BEAT_W-1:0] i_srd_beat,
+    output cz_payload_t               o_srd_data,
     output buf_mask_t                 o_full,
     output buf_mask_t                 o_loaded
 );
@@ -97,7 +107,9 @@ module cz_home_lbuf
   assign free_two = free_count >= (BUF_IDX_W + 1)'(2);
 
   // Intake keeps one buffer back for CopyBack and recall data
-  assign o_q_avail = free_two;
+  // A proxy home keeps one more, because give-ups hold buffers on the far
+  // end's time
+  assign o_q_avail = PROXY ? free_count >= (BUF_IDX_W + 1)'(3) : free_two;
   assign o_q_idx = low_idx;
   assign o_p_avail = free_any;
   assign o_p_idx = high_idx;
@@ -180,6 +192,8 @@ module cz_home_lbuf
   assign o_rrd_side = side_r[i_rrd_buf];
   assign o_amo_rd_data = data_r[i_amo_rd_buf][i_amo_rd_beat];
   assign o_amo_rd_side = side_r[i_amo_rd_buf];
+  assign o_lrd_data = PROXY ? data_r[i_lrd_buf][i_lrd_beat] : '0;
+  assign o_srd_data = PROXY ? data_r[i_srd_buf][i_srd_beat] : '0;
   assign o_full = full_r;
   assign o_loaded = loaded_r;
 

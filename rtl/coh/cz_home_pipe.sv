@@ -14,11 +14,16 @@ module cz_home_pipe
     // verilator lint_off VARHIDDEN
     parameter int unsigned DIR_SETS = 512,
     // verilator lint_on VARHIDDEN
-    parameter bit INIT_SWEEP = 1'b1
+    parameter bit INIT_SWEEP = 1'b1,
+    // Proxy home of the multi-socket bridge
+    parameter bit PROXY = 1'b0
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  node_mask_t                        i_live,
+    input  logic                              i_link_up,
+    input  cz_line_t                          i_buf_line        [HOME_LINE_BUFS],
+    input  buf_mask_t                         i_giveup,
     output logic                              o_ready,
     // Issue (cycle 1)
     input  logic                              i_issue_valid,
@@ -252,6 +257,23 @@ module cz_home_pipe
   assign busy3 = i_s3_busy | ((s5_valid_r && s5_act_r.kind != ACT_FIX && s5_act_r.hold_way
       && s5_set == s3_req_r.line[SET_W-1:0]) ? way_mask_t'(1) << s5_act_r.way : '0);
 
+  // Proxy home: the line against every bound buffer, so that cycle 4 sees
+  // a give-up started as late as the cycle before
+  buf_mask_t bound3;
+  buf_mask_t s4_bound_r;
+
+  always_comb begin
+    for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
+      bound3[b] = PROXY && i_buf_line[b] == s3_req_r.line;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r) begin
+      s4_bound_r <= bound3;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s4_valid_r <= 1'b0;
@@ -322,26 +344,55 @@ module cz_home_pipe
 
   assign victim_entry4 = s4_row_r[victim_way4];
 
-  cz_home_action #(
-      .K    (K),
-      .TAG_W(TAG_W)
-  ) u_action (
-      .i_req           (s4_req_r),
-      .i_fix           (fix4),
-      .i_behind_victim (s4_behind_r),
-      .i_hit           (hit4),
-      .i_hit_way       (hit_way4),
-      .i_hit_rec       (dir_rec_t'(hit_entry4[ENTRY_BODY_W-1:0])),
-      .i_victim_valid  (victim_valid4),
-      .i_victim_way    (victim_way4),
-      .i_victim_invalid(victim_invalid4),
-      .i_victim_tag    (victim_entry4[DATA_W-1:ENTRY_BODY_W]),
-      .i_victim_rec    (dir_rec_t'(victim_entry4[ENTRY_BODY_W-1:0])),
-      .i_retired_any   (|s4_retired_r),
-      .i_victim_avail  (s4_req_r.resv || i_victim_avail),
-      .i_buf_avail     (i_buf_avail),
-      .o_act           (act4)
-  );
+  if (PROXY) begin : g_proxy
+    cz_home_proxy_action #(
+        .TAG_W(TAG_W)
+    ) u_action (
+        .i_req           (s4_req_r),
+        .i_fix           (fix4),
+        .i_behind_victim (s4_behind_r),
+        .i_hit           (hit4),
+        .i_hit_way       (hit_way4),
+        .i_hit_rec       (dir_rec_t'(hit_entry4[ENTRY_BODY_W-1:0])),
+        .i_victim_valid  (victim_valid4),
+        .i_victim_way    (victim_way4),
+        .i_victim_invalid(victim_invalid4),
+        .i_victim_tag    (victim_entry4[DATA_W-1:ENTRY_BODY_W]),
+        .i_victim_rec    (dir_rec_t'(victim_entry4[ENTRY_BODY_W-1:0])),
+        .i_retired_any   (|s4_retired_r),
+        .i_victim_avail  (s4_req_r.resv || i_victim_avail),
+        .i_buf_avail     (i_buf_avail),
+        .i_link_up       (i_link_up),
+        .i_giveup_hit    (|(s4_bound_r & i_giveup)),
+        .o_act           (act4)
+    );
+  end else begin : g_slice
+    // The link exists only in proxy mode.
+    logic unused_link;
+
+    assign unused_link = i_link_up || (|s4_bound_r) || (|i_giveup);
+
+    cz_home_action #(
+        .K    (K),
+        .TAG_W(TAG_W)
+    ) u_action (
+        .i_req           (s4_req_r),
+        .i_fix           (fix4),
+        .i_behind_victim (s4_behind_r),
+        .i_hit           (hit4),
+        .i_hit_way       (hit_way4),
+        .i_hit_rec       (dir_rec_t'(hit_entry4[ENTRY_BODY_W-1:0])),
+        .i_victim_valid  (victim_valid4),
+        .i_victim_way    (victim_way4),
+        .i_victim_invalid(victim_invalid4),
+        .i_victim_tag    (victim_entry4[DATA_W-1:ENTRY_BODY_W]),
+        .i_victim_rec    (dir_rec_t'(victim_entry4[ENTRY_BODY_W-1:0])),
+        .i_retired_any   (|s4_retired_r),
+        .i_victim_avail  (s4_req_r.resv || i_victim_avail),
+        .i_buf_avail     (i_buf_avail),
+        .o_act           (act4)
+    );
+  end
 
   assign o_s4_reserve = s4_valid_r && !fix4 && act4.kind == ACT_DO && act4.victim && !s4_req_r.resv;
 

@@ -37,6 +37,55 @@ package cz_home_pkg;
   typedef logic [MAX_NODES-1:0] node_mask_t;
   typedef logic [COUNT_W-1:0] count_t;
 
+  // Proxy home: link kinds of a remote request, and the answer that a
+  // tracker carries into its second pass
+  localparam int unsigned PROXY_KIND_W = 4;
+  localparam int unsigned PROXY_AGENT_TRK_W = 6;
+
+  typedef logic [PROXY_KIND_W-1:0] link_kind_t;
+  typedef logic [PROXY_AGENT_TRK_W-1:0] agent_trk_t;
+
+  // Link streams and state of a proxy home, zero at a slice
+  typedef struct packed {
+    logic     up;
+    logic     closing;
+    logic     req_ready;
+    logic     rsp_ready;
+    logic     rsp_rx_valid;
+    cz_flit_t rsp_rx_flit;
+    logic     snp_valid;
+    cz_flit_t snp_flit;
+  } link_in_t;
+
+  typedef struct packed {
+    logic     req_valid;
+    cz_flit_t req_flit;
+    logic     rsp_valid;
+    cz_flit_t rsp_flit;
+    logic     rsp_rx_ready;
+    logic     line_credit;
+    logic     snp_credit_ret;
+    logic     closed;
+    logic     lost_inc;
+    logic     err_compl_inc;
+  } link_out_t;
+
+  // A give-up as its tracker hands the buffer over at retirement
+  typedef struct packed {
+    link_kind_t kind;
+    logic       dirty;
+    cz_line_t   line;
+  } giveup_t;
+
+  typedef struct packed {
+    logic       pass2;
+    logic       data;
+    cz_grant_e  grant;
+    logic       err;
+    way_t       way;
+    agent_trk_t agent_trk;
+  } remote_t;
+
   // A request as it moves down the pipeline. Replays come from the
   // tracker file with the same fields.
   typedef struct packed {
@@ -51,6 +100,9 @@ package cz_home_pkg;
     logic                has_buf;
     buf_idx_t            buf_idx;
     logic                resv;
+
+    // Proxy home
+    remote_t remote;
   } pipe_req_t;
 
   // What the pipeline does with a request, decided in cycle 4
@@ -111,6 +163,15 @@ package cz_home_pkg;
     logic      wait_memack;
     logic      drop_buf;
     logic      retire;
+
+    // Proxy home: remote request of a first pass, Data from the fill line,
+    // the give-up that the buffer turns into, and a request held for one
+    logic       send_req;
+    link_kind_t req_kind;
+    logic       r_fill;
+    logic       giveup;
+    link_kind_t giveup_kind;
+    logic       held;
   } act_t;
 
   // Tracker
@@ -158,6 +219,17 @@ package cz_home_pkg;
     logic             send_seq;
     dir_rec_t         seq_rec;
     logic             send_mw;
+
+    // Proxy home
+    logic       wait_remote;
+    logic       send_req;
+    link_kind_t req_kind;
+    logic       r_fill;
+    logic       send_unblock;
+    logic       giveup;
+    link_kind_t giveup_kind;
+    logic       giveup_dirty;
+    logic       held;
   } trk_t;
 
   // Update of one tracker by a response from the class R stream
@@ -181,7 +253,8 @@ package cz_home_pkg;
   typedef enum logic [1:0] {
     RDATA_ZERO = 2'd0,
     RDATA_LINE = 2'd1,
-    RDATA_SIDE = 2'd2
+    RDATA_SIDE = 2'd2,
+    RDATA_FILL = 2'd3
   } rdata_e;
 
   // Requests of the I/O port, answered with dunit UNIT_IOP

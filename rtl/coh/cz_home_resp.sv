@@ -5,7 +5,9 @@ module cz_home_resp
   import cz_pkg::*;
   import cz_home_pkg::*;
 #(
-    parameter int unsigned K = 8
+    parameter int unsigned K = 8,
+    // Proxy home: an owner's PutE recalls its line into the bound buffer
+    parameter bit PROXY = 1'b0
 ) (
     input  logic      i_valid,
     // Only the fields that identify a response are checked.
@@ -74,7 +76,8 @@ module cz_home_resp
           o_upd.write_back = i_hdr.dirty;
         end else begin
           o_expected = recalling && from_owner && i_trk.wait_owner;
-          o_data = i_trk.req.msg == MSG_AMO || (i_trk.req.msg == MSG_WRITEPARTIAL && i_hdr.dirty);
+          o_data = i_trk.req.msg == MSG_AMO || (i_trk.req.msg == MSG_WRITEPARTIAL && i_hdr.dirty)
+              || (PROXY && i_trk.req.msg == MSG_PUTE);
           o_upd.owner_data = 1'b1;
           o_upd.merge = i_trk.req.msg == MSG_WRITEPARTIAL && i_hdr.dirty;
         end

@@ -12,8 +12,9 @@ module cz_home_trk
     parameter int unsigned K = 8,
     // The slice's own size hides the package's default on purpose.
     // verilator lint_off VARHIDDEN
-    parameter int unsigned DIR_SETS = 512
+    parameter int unsigned DIR_SETS = 512,
     // verilator lint_on VARHIDDEN
+    parameter bit PROXY = 1'b0
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -89,6 +90,23 @@ module cz_home_trk
     input  buf_mask_t                        i_buf_loaded,
     input  buf_mask_t                        i_buf_busy,
     output buf_mask_t                        o_buf_release,
+    // Proxy home: answers of remote requests, link REQ and RemoteUnblock
+    input  logic                             i_s5_req_taken,
+    input  logic                             i_rresp_valid,
+    input  trk_idx_t                         i_rresp_trk,
+    input  remote_t                          i_rresp,
+    output trk_mask_t                        o_wait_remote,
+    output buf_mask_t                        o_giveup_start,
+    output giveup_t                          o_giveup        [HOME_LINE_BUFS],
+    input  buf_mask_t                        i_giveup_release,
+    output logic                             o_lreq_valid,
+    output trk_idx_t                         o_lreq_idx,
+    output trk_t                             o_lreq_view,
+    input  logic                             i_lreq_taken,
+    output logic                             o_lunb_valid,
+    output trk_idx_t                         o_lunb_idx,
+    output trk_t                             o_lunb_view,
+    input  logic                             i_lunb_taken,
     // Status
     output logic      [         TRK_IDX_W:0] o_free_count,
     output trk_mask_t                        o_active
@@ -96,12 +114,14 @@ module cz_home_trk
 
   localparam int unsigned SET_W = $clog2(DIR_SETS);
   localparam int unsigned CNT_W = TRK_IDX_W + 1;
+  localparam link_kind_t KIND_PUTE = 4'd7;
+  localparam link_kind_t KIND_PUTM = 4'd8;
 
   typedef logic [SET_W-1:0] set_t;
   typedef logic [CNT_W-1:0] cnt_t;
 
-  trk_t      trk_r           [HOME_TRACKERS];
-  trk_t      trk_nxt         [HOME_TRACKERS];
+  trk_t      trk_r            [HOME_TRACKERS];
+  trk_t      trk_nxt          [HOME_TRACKERS];
   cnt_t      resv_r;
   cnt_t      resv_nxt;
 
@@ -116,6 +136,7 @@ module cz_home_trk
   logic      any_victim_wait;
   logic      way_release;
   logic      buf_release_any;
+  logic      giveup_release_r;
 
   always_comb begin
     free_count = '0;
@@ -239,15 +260,29 @@ module cz_home_trk
           && t.recalls == '0 && !t.send_f && !t.send_r && !t.send_seq && !t.send_mw
           && (!t.req.has_buf || !t.filling || i_buf_full[t.req.buf_idx]) && !t.wait_data
           && !t.do_amo && !t.amo_busy && (!t.q_data || i_buf_loaded[t.req.buf_idx])
-          && !(t.req.has_buf && i_buf_busy[t.req.buf_idx]);
+          && !(t.req.has_buf && i_buf_busy[t.req.buf_idx]) && !t.wait_remote && !t.send_req
+          && !t.send_unblock;
     end
   end
 
   always_comb begin
     o_buf_release = '0;
-    way_release   = 1'b0;
+    way_release = 1'b0;
+    o_giveup_start = '0;
+    for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
+      o_giveup[b] = '0;
+    end
     for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
-      if (retire[i] && trk_r[i].req.has_buf) begin
+      // A proxy home's give-up keeps the buffer after its tracker retires
+      if (retire[i] && trk_r[i].req.has_buf && PROXY && trk_r[i].giveup) begin
+        o_giveup_start[trk_r[i].req.buf_idx] = 1'b1;
+        o_giveup[trk_r[i].req.buf_idx].kind  = trk_r[i].giveup_kind;
+        o_giveup[trk_r[i].req.buf_idx].dirty = trk_r[i].giveup_dirty;
+        o_giveup[trk_r[i].req.buf_idx].line  = trk_r[i].req.line;
+        if (trk_r[i].victim && !trk_r[i].giveup_dirty) begin
+          o_giveup[trk_r[i].req.buf_idx].kind = KIND_PUTE;
+        end
+      end else if (retire[i] && trk_r[i].req.has_buf) begin
         o_buf_release[trk_r[i].req.buf_idx] = 1'b1;
       end
       if (retire[i] && trk_r[i].has_way) begin
@@ -260,7 +295,7 @@ module cz_home_trk
     end
   end
 
-  assign buf_release_any = |o_buf_release;
+  assign buf_release_any = |o_buf_release || (PROXY && |i_giveup_release);
 
   // Pending message choosers
   trk_mask_t pf_req;
@@ -280,7 +315,9 @@ module cz_home_trk
     for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
       pf_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_f;
       // Data flits of the answer: the line, the AMO's old value, or zeros
-      if (trk_r[i].r_msg == MSG_DATA && trk_r[i].req.has_buf) begin
+      if (PROXY && trk_r[i].r_msg == MSG_DATA && trk_r[i].r_fill) begin
+        r_src[i] = RDATA_FILL;
+      end else if (trk_r[i].r_msg == MSG_DATA && trk_r[i].req.has_buf) begin
         r_src[i] = RDATA_LINE;
       end else if (trk_r[i].r_msg == MSG_AMORESULT && !trk_r[i].r_err) begin
         r_src[i] = RDATA_SIDE;
@@ -296,7 +333,8 @@ module cz_home_trk
           && i_buf_full[trk_r[i].req.buf_idx];
       // A recall waits until the request's own flits are in its buffer
       seq_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_seq
-          && (!trk_r[i].recall || i_buf_loaded[trk_r[i].req.buf_idx]);
+          && (!trk_r[i].recall || i_buf_loaded[trk_r[i].req.buf_idx]
+          || (PROXY && !trk_r[i].q_data));
       amo_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].do_amo && !trk_r[i].amo_busy
           && !trk_r[i].wait_data && !trk_r[i].wait_owner && i_buf_full[trk_r[i].req.buf_idx]
           && i_buf_loaded[trk_r[i].req.buf_idx];
@@ -365,6 +403,61 @@ module cz_home_trk
       .o_valid    (o_amo_valid)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // Proxy home: pending link REQ headers and RemoteUnblocks
+  if (PROXY) begin : g_proxy
+    trk_mask_t lreq_req;
+    trk_mask_t lunb_req;
+
+    always_comb begin
+      for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+        lreq_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_req;
+        lunb_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_unblock;
+        o_wait_remote[i] = trk_r[i].state == TRK_BUSY && trk_r[i].wait_remote && !trk_r[i].send_req;
+      end
+    end
+
+    // verilator lint_off PINCONNECTEMPTY
+    cz_rr_arb #(
+        .N(HOME_TRACKERS)
+    ) u_lreq_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (lreq_req),
+        .i_advance  (i_lreq_taken),
+        .o_grant    (),
+        .o_grant_idx(o_lreq_idx),
+        .o_valid    (o_lreq_valid)
+    );
+
+    cz_rr_arb #(
+        .N(HOME_TRACKERS)
+    ) u_lunb_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (lunb_req),
+        .i_advance  (i_lunb_taken),
+        .o_grant    (),
+        .o_grant_idx(o_lunb_idx),
+        .o_valid    (o_lunb_valid)
+    );
+    // verilator lint_on PINCONNECTEMPTY
+
+    assign o_lreq_view = trk_r[o_lreq_idx];
+    assign o_lunb_view = trk_r[o_lunb_idx];
+  end else begin : g_slice
+    // Nothing is remote at a slice.
+    logic unused_proxy;
+
+    assign unused_proxy = i_s5_req_taken || i_rresp_valid || (|i_rresp_trk) || (|i_rresp) || i_lreq_taken || i_lunb_taken;
+    assign o_wait_remote = '0;
+    assign o_lreq_valid = 1'b0;
+    assign o_lreq_idx = '0;
+    assign o_lreq_view = '0;
+    assign o_lunb_valid = 1'b0;
+    assign o_lunb_idx = '0;
+    assign o_lunb_view = '0;
+  end
 
   always_comb begin
     o_amo_req = trk_r[amo_idx].req;
@@ -456,8 +549,8 @@ module cz_home_trk
         t.tail = 1'b1;
         t.req = i_new_req;
         t.req.trk = trk_idx_t'(i);
-        t.q_data = i_new_req.has_buf;
-        t.filling = i_new_req.has_buf && i_new_req.msg != MSG_AMO;
+        t.q_data = i_new_req.has_buf && !(PROXY && i_new_req.msg == MSG_PUTE);
+        t.filling = i_new_req.has_buf && i_new_req.msg != MSG_AMO && !(PROXY && i_new_req.msg == MSG_PUTE);
       end
       if (i_new_valid && cam_hit[i]) begin
         t.tail = 1'b0;
@@ -490,10 +583,16 @@ module cz_home_trk
         t.req.resv = 1'b0;
         t.has_way = i_s5_act.hold_way;
         t.way = i_s5_act.way;
+        t.held = PROXY && i_s5_act.held;
         if (s5_sleep) begin
           t.state = TRK_SLEEP;
           t.wait_on = i_s5_behind ? WAIT_LINE : i_s5_act.wait_on;
           t.pred = i_s5_pred;
+          // A RemoteAck in cycle 4 or 5 came after the hold check, and no
+          // other release may follow, so the tracker replays at once
+          if (PROXY && t.wait_on == WAIT_BUF && (|i_giveup_release || giveup_release_r)) begin
+            t.state = TRK_READY;
+          end
         end else begin
           t.state = TRK_BUSY;
           t.wait_unblock = i_s5_act.wait_unblock;
@@ -513,6 +612,12 @@ module cz_home_trk
           t.recall = i_s5_act.recall;
           t.recalls = i_s5_act.recall ? i_s5_acks : '0;
           t.wait_owner = i_s5_act.wait_owner;
+          t.wait_remote = PROXY && i_s5_act.send_req;
+          t.send_req = PROXY && i_s5_act.send_req && !i_s5_req_taken;
+          t.req_kind = i_s5_act.req_kind;
+          t.r_fill = PROXY && i_s5_act.r_fill;
+          t.giveup = PROXY && i_s5_act.giveup;
+          t.giveup_kind = i_s5_act.giveup_kind;
           t.home_read = i_s5_act.home_read;
           t.wait_data = i_s5_act.wait_data;
           t.do_amo = i_s5_act.do_amo;
@@ -549,12 +654,16 @@ module cz_home_trk
         t.recalls = i_s5_recalls;
         t.send_seq = i_s5_recalls != '0;
         t.seq_rec = i_s5_act.victim_rec;
+        t.giveup = PROXY && i_s5_act.victim_rec.state == DIR_O;
+        t.giveup_kind = KIND_PUTM;
       end
 
       // Responses
       if (i_resp.valid && i_resp.trk == trk_idx_t'(i)) begin
         if (i_resp.clear_unblock) begin
           t.wait_unblock = 1'b0;
+          // The far proxy agent holds its tracker until RemoteUnblock
+          t.send_unblock = PROXY && t.req.remote.pass2;
         end
         if (i_resp.clear_copyback) begin
           t.wait_copyback = 1'b0;
@@ -568,7 +677,12 @@ module cz_home_trk
         if (i_resp.fill) begin
           t.filling = 1'b1;
         end
-        if (i_resp.write_back) begin
+        // A proxy home has no memory behind it. Dirty data goes back to
+        // the global home with the give-up.
+        if (i_resp.write_back && PROXY) begin
+          t.giveup_dirty = 1'b1;
+        end
+        if (i_resp.write_back && !PROXY) begin
           t.send_mw = 1'b1;
           t.wait_memack = 1'b1;
         end
@@ -602,6 +716,21 @@ module cz_home_trk
         end
       end
 
+      // Answer of a remote request: the second pass replays
+      if (PROXY && i_rresp_valid && i_rresp_trk == trk_idx_t'(i)) begin
+        t.wait_remote = 1'b0;
+        t.state = TRK_READY;
+        t.req.remote = i_rresp;
+        t.req.remote.pass2 = 1'b1;
+        t.req.remote.way = t.way;
+      end
+      if (PROXY && o_lreq_valid && i_lreq_taken && o_lreq_idx == trk_idx_t'(i)) begin
+        t.send_req = 1'b0;
+      end
+      if (PROXY && o_lunb_valid && i_lunb_taken && o_lunb_idx == trk_idx_t'(i)) begin
+        t.send_unblock = 1'b0;
+      end
+
       // AMO issued and written back
       if (i_amo_take && amo_idx == trk_idx_t'(i)) begin
         t.amo_busy = 1'b1;
@@ -633,6 +762,15 @@ module cz_home_trk
       end
 
       trk_nxt[i] = t;
+    end
+  end
+
+  // Give-up releases of the cycle before
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      giveup_release_r <= 1'b0;
+    end else begin
+      giveup_release_r <= PROXY && |i_giveup_release;
     end
   end
 
@@ -700,7 +838,12 @@ module cz_home_trk
       i_amo_done |-> trk_r[i_amo_done_trk].state == TRK_BUSY && trk_r[i_amo_done_trk].amo_busy);
   a_recall_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_seq_start && o_seq_view.recall |-> o_seq_view.req.has_buf && o_seq_view.q_data);
+      o_seq_start && o_seq_view.recall |-> o_seq_view.req.has_buf
+          && (o_seq_view.q_data || PROXY));
+  a_rresp_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rresp_valid |-> PROXY && trk_r[i_rresp_trk].state == TRK_BUSY
+          && trk_r[i_rresp_trk].wait_remote && !trk_r[i_rresp_trk].send_req);
   a_resp_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_resp.valid |-> trk_r[i_resp.trk].state == TRK_BUSY);

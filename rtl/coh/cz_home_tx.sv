@@ -9,7 +9,10 @@
 module cz_home_tx
   import cz_pkg::*;
   import cz_home_pkg::*;
-(
+#(
+    // Proxy home: Data from the fill RAM
+    parameter bit PROXY = 1'b0
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     // Class F sources
@@ -51,6 +54,11 @@ module cz_home_tx
     output logic                     o_txr_valid,
     input  logic                     i_txr_ready,
     output cz_flit_t                 o_txr_flit,
+    // Proxy home fill RAM, read a cycle ahead of its flit
+    output logic                     o_fill_re,
+    output trk_idx_t                 o_fill_trk,
+    output logic        [BEAT_W-1:0] o_fill_beat,
+    input  cz_payload_t              i_fill_data,
     // Buffers whose data flits are still to be read
     output buf_mask_t                o_buf_busy
 );
@@ -211,6 +219,7 @@ module cz_home_tx
     unique case (r_src_r)
       RDATA_LINE: r_data = i_rrd_data;
       RDATA_SIDE: r_data = cz_payload_t'(i_rrd_side);
+      RDATA_FILL: r_data = PROXY ? i_fill_data : '0;
       default: r_data = '0;
     endcase
   end
@@ -225,6 +234,30 @@ module cz_home_tx
     end
   end
 
+  // Fill reads: beat 0 with the header, each later beat as the one before
+  // it moves into the register
+  if (PROXY) begin : g_fill
+    trk_idx_t r_trk_r;
+
+    always_ff @(posedge i_clk) begin
+      if (o_pr_taken) begin
+        r_trk_r <= trk_idx_t'(i_pr_hdr.trk);
+      end
+    end
+
+    assign o_fill_re = (o_pr_taken && i_pr_src == RDATA_FILL)
+        || (r_free && r_mid && r_src_r == RDATA_FILL && r_left_r > flits_t'(1));
+    assign o_fill_trk = o_pr_taken ? trk_idx_t'(i_pr_hdr.trk) : r_trk_r;
+    assign o_fill_beat = o_pr_taken ? '0 : r_beat_r + 1'b1;
+  end else begin : g_no_fill
+    logic unused_fill;
+
+    assign unused_fill = |i_fill_data;
+    assign o_fill_re   = 1'b0;
+    assign o_fill_trk  = '0;
+    assign o_fill_beat = '0;
+  end
+
   assign o_txr_valid = i_rst_n && r_valid_r;
   assign o_txr_flit  = r_flit_r;
 
@@ -235,7 +268,7 @@ module cz_home_tx
     if (f_mid) begin
       o_buf_busy[f_buf_r] = 1'b1;
     end
-    if (r_mid && r_src_r != RDATA_ZERO) begin
+    if (r_mid && r_src_r inside {RDATA_LINE, RDATA_SIDE}) begin
       o_buf_busy[r_buf_r] = 1'b1;
     end
   end

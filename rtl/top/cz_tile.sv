@@ -479,7 +479,13 @@ module cz_tile #(
       .o_txr_flit (home_txr_flit),
       .o_err_valid(home_err_valid),
       .o_err      (home_err),
-      .o_sbe      (home_sbe)
+      .o_sbe      (home_sbe),
+
+      // A slice has no link.
+      // verilator lint_off PINCONNECTEMPTY
+      .i_link('0),
+      .o_link()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // Memory bridge
