@@ -1,0 +1,862 @@
+// Proxy home testbench: local agents and the far global home around one cz_sock_home.
+module tb_sock_home_env #(
+    parameter int unsigned DIR_SETS = 64
+);
+  import cz_pkg::*;
+  import cz_home_pkg::*;
+  import cz_sock_pkg::*;
+
+  localparam int unsigned AGENTS = 3;
+  localparam int unsigned MAX_LINES = 64;
+  localparam int unsigned FAR_IDS = SOCK_AGENT_TRACKERS;
+
+  typedef logic [LINE_BITS-1:0] line_data_t;
+
+  typedef enum logic [2:0] {
+    L2_I  = 3'd0,
+    L2_S  = 3'd1,
+    L2_E  = 3'd2,
+    L2_M  = 3'd3,
+    L2_WB = 3'd4
+  } l2_state_e;
+
+  typedef enum logic [1:0] {
+    PERM_NONE = 2'd0,
+    PERM_S    = 2'd1,
+    PERM_EM   = 2'd2
+  } perm_e;
+
+  // A request of one agent, from intake to Unblock
+  typedef struct {
+    logic       valid;
+    int         line;
+    cz_msg_e    msg;
+    logic [5:0] txn;
+    logic       got_resp;
+    logic       got_data;
+    logic       err;
+    cz_grant_e  grant;
+    int         acks_need;
+    int         acks_got;
+    line_data_t data;
+    logic [5:0] trk;
+    longint     since;
+  } pending_t;
+
+  // An answer of the far global home, due on the link's RSP class
+  typedef struct packed {
+    logic [63:0]    due;
+    logic [31:0]    ack_line;
+    logic [2:0]     flits;
+    cz_flit_t [4:0] flit;
+  } far_rsp_t;
+
+  // A REQ that waits at the far home for the line's RemoteUnblock
+  typedef struct packed {
+    cz_sock_hdr_t hdr;
+    logic [2:0]   flits;
+    line_data_t   data;
+  } deferred_t;
+
+  // Settings
+  string       test_name;
+  int unsigned num_ops;
+  int unsigned num_lines;
+  int unsigned num_sets;
+  int unsigned ready_pct;
+  int unsigned link_ready_pct;
+  int unsigned issue_pct;
+  int unsigned delay_min;
+  int unsigned delay_max;
+  int unsigned data_grant_pct;
+  int unsigned put_pct;
+  longint      max_cycles;
+  logic        link_up;
+  logic        expect_err;
+  logic        trace;
+
+  logic        clk;
+  logic        rst_n;
+  longint      cycle;
+  int unsigned error_count;
+
+  // DUT ports
+  cz_node_t    home_node;
+  logic [MAX_NODES-1:0] live;
+  logic        closing;
+  logic        closed;
+  logic        sweep_done;
+  logic        req_valid;
+  logic        req_ready;
+  cz_flit_t    req_flit;
+  logic        rsph_valid;
+  logic        rsph_ready;
+  cz_flit_t    rsph_flit;
+  logic        line_credit;
+  logic        snp_valid;
+  cz_flit_t    snp_flit;
+  logic        snp_credit_ret;
+  logic        rsp_rx_valid;
+  logic        rsp_rx_ready;
+  cz_flit_t    rsp_rx_flit;
+  logic        q_valid;
+  logic        q_ready;
+  cz_flit_t    q_flit;
+  logic        f_valid;
+  logic        f_ready;
+  cz_flit_t    f_flit;
+  logic        r_valid;
+  logic        r_ready;
+  cz_flit_t    r_flit;
+  logic        rin_valid;
+  logic        rin_ready;
+  cz_flit_t    rin_flit;
+  logic        err_valid;
+  cz_err_rec_t err;
+  logic        sbe;
+  logic        err_compl_inc;
+  logic        lost_inc;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "remote";
+    if (!$value$plusargs("OPS=%d", num_ops)) num_ops = 400;
+    if (!$value$plusargs("LINES=%d", num_lines)) num_lines = 6;
+    if (!$value$plusargs("SETS=%d", num_sets)) num_sets = 2;
+    if (!$value$plusargs("READY_PCT=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("LINK_READY_PCT=%d", link_ready_pct)) link_ready_pct = 100;
+    if (!$value$plusargs("ISSUE_PCT=%d", issue_pct)) issue_pct = 20;
+    if (!$value$plusargs("DELAY_MIN=%d", delay_min)) delay_min = 4;
+    if (!$value$plusargs("DELAY_MAX=%d", delay_max)) delay_max = 40;
+    if (!$value$plusargs("DATA_GRANT_PCT=%d", data_grant_pct)) data_grant_pct = 25;
+    if (!$value$plusargs("PUT_PCT=%d", put_pct)) put_pct = 0;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
+    trace = $test$plusargs("TRACE");
+    link_up = test_name != "link_not_up";
+    expect_err = !link_up;
+    if (num_lines > MAX_LINES) num_lines = MAX_LINES;
+  end
+
+  assign home_node = cz_node_t'(6'd9);
+  assign closing = 1'b0;
+  assign snp_valid = 1'b0;
+  assign snp_flit = '0;
+
+  always_comb begin
+    live = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      live[agent_node(a)] = 1'b1;
+    end
+    live[home_node] = 1'b1;
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (cycle > max_cycles) begin
+        $fatal(1, "watchdog: test still running after %0d cycles", cycle);
+      end
+    end
+  end
+
+  cz_sock_home #(
+      .K         (2),
+      .DIR_SETS_P(DIR_SETS)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_node          (home_node),
+      .i_live          (live),
+      .i_link_up       (link_up),
+      .i_closing       (closing),
+      .o_closed        (closed),
+      .o_sweep_done    (sweep_done),
+      .o_req_valid     (req_valid),
+      .i_req_ready     (req_ready),
+      .o_req_flit      (req_flit),
+      .o_rsph_valid    (rsph_valid),
+      .i_rsph_ready    (rsph_ready),
+      .o_rsph_flit     (rsph_flit),
+      .o_line_credit   (line_credit),
+      .i_snp_rx_valid  (snp_valid),
+      .i_snp_rx_flit   (snp_flit),
+      .o_snp_credit_ret(snp_credit_ret),
+      .i_rsph_rx_valid (rsp_rx_valid),
+      .o_rsph_rx_ready (rsp_rx_ready),
+      .i_rsph_rx_flit  (rsp_rx_flit),
+      .i_q_valid       (q_valid),
+      .o_q_ready       (q_ready),
+      .i_q_flit        (q_flit),
+      .o_f_valid       (f_valid),
+      .i_f_ready       (f_ready),
+      .o_f_flit        (f_flit),
+      .o_r_valid       (r_valid),
+      .i_r_ready       (r_ready),
+      .o_r_flit        (r_flit),
+      .i_rin_valid     (rin_valid),
+      .o_rin_ready     (rin_ready),
+      .i_rin_flit      (rin_flit),
+      .o_err_valid     (err_valid),
+      .o_err           (err),
+      .o_sbe           (sbe),
+      .o_err_compl_inc (err_compl_inc),
+      .o_lost_inc      (lost_inc)
+  );
+
+  // Helpers
+  function automatic cz_node_t agent_node(input int a);
+    return cz_node_t'(a == 2 ? 6'd8 : 6'(a));
+  endfunction
+
+  function automatic int agent_of(input cz_node_t node);
+    for (int a = 0; a < AGENTS; a++) begin
+      if (agent_node(a) == node) return a;
+    end
+    return -1;
+  endfunction
+
+  function automatic cz_line_t line_addr(input int l);
+    return cz_line_t'(42'h1000 * DIR_SETS) + cz_line_t'(l % num_sets)
+        + cz_line_t'((l / num_sets) * DIR_SETS);
+  endfunction
+
+  function automatic int line_index(input cz_line_t line);
+    for (int l = 0; l < num_lines; l++) begin
+      if (line_addr(l) == line) return l;
+    end
+    return -1;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t d;
+    for (int w = 0; w < LINE_BITS / 32; w++) begin
+      d[w*32+:32] = $urandom();
+    end
+    return d;
+  endfunction
+
+  function automatic void fail(input string text);
+    error_count++;
+    $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Model state
+  l2_state_e    l2_state    [AGENTS][MAX_LINES];
+  line_data_t   l2_data     [AGENTS][MAX_LINES];
+  line_data_t   golden      [MAX_LINES];
+  perm_e        perm        [MAX_LINES];
+  logic         far_busy    [MAX_LINES];
+  logic         far_id_used [FAR_IDS];
+  int           far_id_line [FAR_IDS];
+  pending_t     pend        [AGENTS];
+  logic [5:0]   txn_next    [AGENTS];
+  int unsigned  ops_issued;
+  int unsigned  ops_done;
+  int unsigned  err_fills;
+  int unsigned  remote_reqs;
+  int unsigned  remote_unblocks;
+  int unsigned  local_fwds;
+  int unsigned  errors_logged;
+  int unsigned  giveups;
+  int unsigned  giveup_lines;
+  int unsigned  line_credits;
+  int unsigned  puts;
+  logic         far_giveup  [MAX_LINES];
+  logic         far_written [MAX_LINES];
+  cz_flit_t     req_packet  [$];
+  deferred_t    deferred    [$];
+
+  cz_flit_t     q_queue     [$];
+  cz_flit_t     rin_queue   [$];
+  cz_flit_t     rsp_queue   [$];
+  far_rsp_t     far_list    [$];
+
+  initial begin
+    error_count = 0;
+    ops_issued = 0;
+    ops_done = 0;
+    err_fills = 0;
+    remote_reqs = 0;
+    remote_unblocks = 0;
+    local_fwds = 0;
+    errors_logged = 0;
+    giveups = 0;
+    giveup_lines = 0;
+    line_credits = 0;
+    puts = 0;
+    for (int l = 0; l < MAX_LINES; l++) begin
+      golden[l] = random_line();
+      perm[l] = PERM_NONE;
+      far_busy[l] = 1'b0;
+      far_giveup[l] = 1'b0;
+      far_written[l] = 1'b0;
+      for (int a = 0; a < AGENTS; a++) begin
+        l2_state[a][l] = L2_I;
+        l2_data[a][l] = '0;
+      end
+    end
+    for (int i = 0; i < FAR_IDS; i++) begin
+      far_id_used[i] = 1'b0;
+      far_id_line[i] = -1;
+    end
+    for (int a = 0; a < AGENTS; a++) begin
+      clear_pending(a);
+      txn_next[a] = '0;
+    end
+  end
+
+  function automatic void clear_pending(input int a);
+    pend[a].valid = 1'b0;
+    pend[a].line = 0;
+    pend[a].msg = MSG_GETS;
+    pend[a].txn = '0;
+    pend[a].got_resp = 1'b0;
+    pend[a].got_data = 1'b0;
+    pend[a].err = 1'b0;
+    pend[a].grant = GRANT_S;
+    pend[a].acks_need = 0;
+    pend[a].acks_got = 0;
+    pend[a].data = '0;
+    pend[a].trk = '0;
+    pend[a].since = 0;
+  endfunction
+
+  // Packets into the streams
+  function automatic void push_packet(inout cz_flit_t queue[$], input cz_hdr_t hdr,
+                                      input logic with_data, input line_data_t data);
+    queue.push_back('{head: 1'b1, tail: !with_data, payload: cz_payload_t'(hdr)});
+    if (with_data) begin
+      for (int b = 0; b < BEATS_PER_LINE; b++) begin
+        queue.push_back('{head: 1'b0, tail: b == BEATS_PER_LINE - 1,
+                          payload: data[b*PAYLOAD_W+:PAYLOAD_W]});
+      end
+    end
+  endfunction
+
+  function automatic cz_hdr_t agent_hdr(input int a, input cz_msg_e msg, input int l,
+                                        input logic [5:0] trk);
+    cz_hdr_t h;
+    h = '0;
+    h.src = agent_node(a);
+    h.dst = home_node;
+    h.msg = msg;
+    h.dunit = UNIT_SOCK_HOME;
+    h.runit = UNIT_AGENT;
+    h.line = line_addr(l);
+    h.trk = trk;
+    return h;
+  endfunction
+
+  // Agents: a new request
+  function automatic void issue(input int a);
+    int        l;
+    cz_msg_e   msg;
+    cz_hdr_t   h;
+    l = $urandom_range(num_lines - 1);
+    if (l2_state[a][l] == L2_WB) return;
+    if (l2_state[a][l] inside {L2_E, L2_M}) begin
+      if ($urandom_range(99) >= put_pct) return;
+      msg = l2_state[a][l] == L2_M ? MSG_PUTM : MSG_PUTE;
+      l2_state[a][l] = L2_WB;
+      puts++;
+    end else if (l2_state[a][l] == L2_S) begin
+      msg = $urandom_range(99) < 70 ? MSG_UPGRADE : MSG_GETM;
+    end else begin
+      msg = $urandom_range(1) == 0 ? MSG_GETS : MSG_GETM;
+    end
+    h = agent_hdr(a, msg, l, '0);
+    h.txn = txn_next[a];
+    push_packet(q_queue, h, msg == MSG_PUTM, l2_data[a][l]);
+    clear_pending(a);
+    pend[a].valid = 1'b1;
+    pend[a].line = l;
+    pend[a].msg = msg;
+    pend[a].txn = txn_next[a];
+    pend[a].since = cycle;
+    txn_next[a] = txn_next[a] + 1'b1;
+    ops_issued++;
+    if (trace) $display("%0d: agent %0d %s line %0d", cycle, a, msg.name(), l);
+  endfunction
+
+  // Agents: an answer with or without data for the pending request
+  function automatic void take_answer(input int a, input int l, input logic with_data,
+                                      input line_data_t data, input cz_grant_e grant,
+                                      input int acks, input logic [5:0] trk, input logic is_err);
+    if (!pend[a].valid || pend[a].line != l || pend[a].got_resp) begin
+      fail($sformatf("agent %0d: unexpected answer for line %0d", a, l));
+      return;
+    end
+    pend[a].got_resp = 1'b1;
+    pend[a].got_data = with_data;
+    pend[a].data = data;
+    pend[a].grant = grant;
+    pend[a].acks_need = acks;
+    pend[a].trk = trk;
+    pend[a].err = is_err;
+  endfunction
+
+  // Agents: a request is complete once its answer and every InvAck are in
+  function automatic void complete(input int a);
+    int         l;
+    logic       put;
+    line_data_t value;
+    l = pend[a].line;
+    put = pend[a].msg inside {MSG_PUTE, MSG_PUTM};
+    if (put) begin
+      // The writeback buffer empties with PutAck
+      if (pend[a].err) fail($sformatf("agent %0d: PutAck with an error", a));
+      l2_state[a][l] = L2_I;
+    end else if (pend[a].err) begin
+      err_fills++;
+      if (!expect_err) fail($sformatf("agent %0d: error fill for line %0d", a, l));
+    end else begin
+      if (expect_err) fail($sformatf("agent %0d: fill for line %0d with the link down", a, l));
+      if (pend[a].got_data) begin
+        value = pend[a].data;
+      end else begin
+        if (l2_state[a][l] != L2_S) begin
+          fail($sformatf("agent %0d: Grant for line %0d without an S copy", a, l));
+        end
+        value = l2_data[a][l];
+      end
+      if (value !== golden[l]) begin
+        fail($sformatf("agent %0d: line %0d data differs from the reference", a, l));
+      end
+      if (pend[a].msg == MSG_GETS && pend[a].grant == GRANT_M) begin
+        fail($sformatf("agent %0d: GetS granted M", a));
+      end
+      if (pend[a].msg != MSG_GETS && pend[a].grant != GRANT_M) begin
+        fail($sformatf("agent %0d: %s granted %s", a, pend[a].msg.name(), pend[a].grant.name()));
+      end
+      l2_data[a][l] = value;
+      unique case (pend[a].grant)
+        GRANT_S: l2_state[a][l] = L2_S;
+        GRANT_E: l2_state[a][l] = $urandom_range(1) ? L2_M : L2_E;
+        default: l2_state[a][l] = L2_M;
+      endcase
+      if (l2_state[a][l] == L2_M) begin
+        golden[l] = random_line();
+        l2_data[a][l] = golden[l];
+        far_written[l] = 1'b1;
+      end
+      check_line(l);
+    end
+    if (!put) begin
+      push_packet(rin_queue, agent_hdr(a, MSG_UNBLOCK, l, pend[a].trk), 1'b0, '0);
+    end
+    if (trace) $display("%0d: agent %0d done line %0d grant %0d err %0d", cycle, a, l,
+                        pend[a].grant, pend[a].err);
+    pend[a].valid = 1'b0;
+    ops_done++;
+  endfunction
+
+  // Single writer across the socket's agents
+  function automatic void check_line(input int l);
+    int owners;
+    int sharers;
+    owners  = 0;
+    sharers = 0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (l2_state[a][l] inside {L2_E, L2_M}) owners++;
+      if (l2_state[a][l] == L2_S) sharers++;
+    end
+    if (owners > 1 || (owners == 1 && sharers > 0)) begin
+      fail($sformatf("line %0d: %0d owners and %0d sharers", l, owners, sharers));
+    end
+  endfunction
+
+  // Agents: a forward or an Inv from the proxy home
+  function automatic void take_forward(input cz_hdr_t h);
+    int a;
+    int r;
+    int l;
+    a = agent_of(h.dst);
+    r = agent_of(h.req);
+    l = line_index(h.line);
+    if (a < 0 || l < 0 || h.dunit != UNIT_AGENT) begin
+      fail($sformatf("F message %s to node %0d for an unknown line or unit", h.msg.name(), h.dst));
+      return;
+    end
+    if (trace) $display("%0d: %s to agent %0d line %0d req %0d acks %0d", cycle, h.msg.name(), a,
+                        l, r, h.acks);
+    unique case (h.msg)
+      MSG_FWDGETS, MSG_FWDGETM: begin
+        local_fwds++;
+        if (!(l2_state[a][l] inside {L2_E, L2_M, L2_WB}) || r < 0) begin
+          fail($sformatf("%s to agent %0d, which does not own line %0d", h.msg.name(), a, l));
+          return;
+        end
+        if (h.msg == MSG_FWDGETS) begin
+          cz_hdr_t cb;
+          cb = agent_hdr(a, MSG_COPYBACK, l, h.trk);
+          cb.dirty = l2_state[a][l] inside {L2_M, L2_WB};
+          push_packet(rin_queue, cb, 1'b1, l2_data[a][l]);
+          take_answer(r, l, 1'b1, l2_data[a][l], GRANT_S, 0, h.trk, 1'b0);
+          if (l2_state[a][l] != L2_WB) l2_state[a][l] = L2_S;
+        end else begin
+          take_answer(r, l, 1'b1, l2_data[a][l], GRANT_M, int'(h.acks), h.trk, 1'b0);
+          if (l2_state[a][l] != L2_WB) l2_state[a][l] = L2_I;
+        end
+      end
+      MSG_INV: begin
+        if (l2_state[a][l] inside {L2_E, L2_M}) fail($sformatf("Inv to owner %0d", a));
+        l2_state[a][l] = L2_I;
+        if (r < 0 || !pend[r].valid || pend[r].line != l) begin
+          fail($sformatf("Inv for line %0d names no waiting requester", l));
+        end else begin
+          pend[r].acks_got++;
+        end
+      end
+      MSG_RECALL: begin
+        cz_hdr_t ra;
+        // A line in the writeback buffer is recalled from there
+        if (l2_state[a][l] inside {L2_E, L2_M, L2_WB}) begin
+          ra = agent_hdr(a, MSG_RECALLDATA, l, h.trk);
+          ra.dirty = l2_state[a][l] == L2_M || (l2_state[a][l] == L2_WB && pend[a].msg == MSG_PUTM);
+          push_packet(rin_queue, ra, 1'b1, l2_data[a][l]);
+        end else begin
+          push_packet(rin_queue, agent_hdr(a, MSG_RECALLACK, l, h.trk), 1'b0, '0);
+        end
+        if (l2_state[a][l] != L2_WB) l2_state[a][l] = L2_I;
+      end
+      default: fail($sformatf("unexpected F message %s", h.msg.name()));
+    endcase
+  endfunction
+
+  // Agents: Data or Grant from the proxy home
+  function automatic void take_response(input cz_hdr_t h, input line_data_t data);
+    int a;
+    int l;
+    a = agent_of(h.dst);
+    l = line_index(h.line);
+    if (a < 0 || l < 0 || h.dunit != UNIT_AGENT) begin
+      fail($sformatf("R message %s to node %0d for an unknown line or unit", h.msg.name(), h.dst));
+      return;
+    end
+    if (pend[a].valid && h.txn != pend[a].txn) begin
+      fail($sformatf("agent %0d: answer for txn %0d, waiting on %0d", a, h.txn, pend[a].txn));
+    end
+    if (trace) $display("%0d: %s to agent %0d line %0d grant %0d acks %0d err %0d", cycle,
+                        h.msg.name(), a, l, h.grant, h.acks, h.err);
+    unique case (h.msg)
+      MSG_DATA: take_answer(a, l, 1'b1, data, h.grant, int'(h.acks), h.trk, h.err);
+      MSG_GRANT: take_answer(a, l, 1'b0, '0, h.grant, int'(h.acks), h.trk, h.err);
+      MSG_PUTACK: take_answer(a, l, 1'b0, '0, GRANT_S, 0, h.trk, h.err);
+      default: fail($sformatf("unexpected R message %s", h.msg.name()));
+    endcase
+  endfunction
+
+  // Far global home: a REQ from the proxy home
+  function automatic void take_req(input cz_sock_hdr_t h, input int data_flits,
+                                   input line_data_t req_data);
+    int           l;
+    int           id;
+    far_rsp_t     rsp;
+    cz_sock_hdr_t a;
+    logic         data;
+    l = line_index(h.line);
+    if (!link_up) fail("REQ sent while the link is not up");
+    if (l < 0) begin
+      fail("REQ for an unknown line");
+      return;
+    end
+    // The global home keeps the line busy until RemoteUnblock, and RSP and
+    // REQ are not ordered on the link
+    if (far_busy[l]) begin
+      deferred.push_back('{hdr: h, flits: 3'(data_flits), data: req_data});
+      return;
+    end
+    if (data_flits != int'(cz_sock_data_flits(SCLASS_REQ, h.kind, h.dirty))) begin
+      fail($sformatf("REQ kind %0d with %0d data flits", h.kind, data_flits));
+    end
+    if (far_giveup[l]) fail($sformatf("REQ for line %0d ahead of its give-up's RemoteAck", l));
+    if (h.kind inside {REQ_PUTE, REQ_PUTM, REQ_DOWNGRADE}) begin
+      take_giveup(h, l, data_flits, req_data);
+      return;
+    end
+    remote_reqs++;
+    id = -1;
+    for (int i = 0; i < FAR_IDS; i++) begin
+      if (id < 0 && !far_id_used[i]) id = i;
+    end
+    if (id < 0) begin
+      fail("far home out of trackers");
+      return;
+    end
+    far_id_used[id] = 1'b1;
+    far_id_line[id] = l;
+    far_busy[l] = 1'b1;
+    a = '0;
+    a.line = h.line;
+    a.home_trk = h.home_trk;
+    a.agent_trk = SOCK_TRK_W'(id);
+    data = 1'b1;
+    unique case (h.kind)
+      REQ_GETS: begin
+        if (perm[l] == PERM_EM) fail($sformatf("RemoteGetS for line %0d held in E or M", l));
+        a.grant = perm[l] == PERM_NONE && $urandom_range(1) ? GRANT_E : GRANT_S;
+        perm[l] = a.grant == GRANT_E ? PERM_EM : PERM_S;
+      end
+      REQ_GETM: begin
+        if (perm[l] == PERM_EM) fail($sformatf("RemoteGetM for line %0d held in E or M", l));
+        a.grant = GRANT_M;
+        perm[l] = PERM_EM;
+      end
+      REQ_UPGRADE: begin
+        if (perm[l] == PERM_EM) fail($sformatf("RemoteUpgrade for line %0d held in E or M", l));
+        a.grant = GRANT_M;
+        data = perm[l] != PERM_S || $urandom_range(99) < data_grant_pct;
+        perm[l] = PERM_EM;
+      end
+      default: fail($sformatf("unexpected REQ kind %0d", h.kind));
+    endcase
+    a.kind = data ? RSP_DATA : RSP_GRANT;
+    rsp = '0;
+    rsp.due = 64'(cycle) + 64'($urandom_range(delay_max, delay_min));
+    rsp.flits = data ? 3'd5 : 3'd1;
+    rsp.flit[0] = '{head: 1'b1, tail: !data, payload: cz_payload_t'(a)};
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      rsp.flit[b+1] = '{head: 1'b0, tail: b == BEATS_PER_LINE - 1,
+                        payload: golden[l][b*PAYLOAD_W+:PAYLOAD_W]};
+    end
+    far_list.push_back(rsp);
+    if (trace) $display("%0d: far home kind %0d line %0d trk %0d grant %0d data %0d", cycle,
+                        h.kind, l, h.home_trk, a.grant, data);
+  endfunction
+
+  // Far global home: a give-up, acknowledged after a delay
+  function automatic void take_giveup(input cz_sock_hdr_t h, input int l, input int data_flits,
+                                      input line_data_t req_data);
+    far_rsp_t     rsp;
+    cz_sock_hdr_t a;
+    giveups++;
+    if (data_flits != 0) giveup_lines++;
+    if (perm[l] != PERM_EM) fail($sformatf("give-up kind %0d of line %0d not held in E or M",
+                                           h.kind, l));
+    if (data_flits != 0 && req_data !== golden[l]) begin
+      fail($sformatf("give-up kind %0d of line %0d with stale data", h.kind, l));
+    end
+    if (data_flits == 0 && far_written[l]) begin
+      fail($sformatf("give-up kind %0d of line %0d drops written data", h.kind, l));
+    end
+    perm[l] = h.kind == REQ_DOWNGRADE ? PERM_S : PERM_NONE;
+    if (data_flits != 0) far_written[l] = 1'b0;
+    far_giveup[l] = 1'b1;
+    a = '0;
+    a.kind = RSP_ACK;
+    a.line = h.line;
+    a.home_trk = h.home_trk;
+    rsp = '0;
+    rsp.due = 64'(cycle) + 64'($urandom_range(delay_max, delay_min));
+    rsp.flits = 3'd1;
+    rsp.flit[0] = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(a)};
+    rsp.ack_line = 32'(l + 1);
+    far_list.push_back(rsp);
+    if (trace) $display("%0d: far home give-up kind %0d line %0d trk %0d", cycle, h.kind, l,
+                        h.home_trk);
+  endfunction
+
+  // Far global home: RemoteUnblock
+  function automatic void take_unblock(input cz_sock_hdr_t h);
+    int id;
+    id = int'(h.agent_trk);
+    remote_unblocks++;
+    if (h.kind != RSP_UNBLOCK) begin
+      fail($sformatf("unexpected RSP kind %0d from the proxy home", h.kind));
+      return;
+    end
+    if (id >= FAR_IDS || !far_id_used[id] || line_addr(far_id_line[id]) != h.line) begin
+      fail($sformatf("RemoteUnblock for far tracker %0d, which waits for none", id));
+      return;
+    end
+    far_busy[far_id_line[id]] = 1'b0;
+    far_id_used[id] = 1'b0;
+  endfunction
+
+  // Stream state
+  cz_hdr_t    f_hdr;
+  cz_hdr_t    r_hdr;
+  line_data_t r_data;
+  int         r_beat;
+  logic       r_in_packet;
+  logic       f_in_packet;
+
+  function automatic logic model_idle();
+    logic idle;
+    idle = q_queue.size() == 0 && rin_queue.size() == 0 && rsp_queue.size() == 0
+        && far_list.size() == 0 && deferred.size() == 0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (pend[a].valid) idle = 1'b0;
+    end
+    for (int l = 0; l < MAX_LINES; l++) begin
+      if (far_busy[l] || far_giveup[l]) idle = 1'b0;
+    end
+    return idle;
+  endfunction
+
+  // One cycle of the model, on the values before the edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q_valid <= 1'b0;
+      rin_valid <= 1'b0;
+      rsp_rx_valid <= 1'b0;
+      f_ready <= 1'b0;
+      r_ready <= 1'b0;
+      req_ready <= 1'b0;
+      rsph_ready <= 1'b0;
+      r_in_packet = 1'b0;
+      f_in_packet = 1'b0;
+      r_beat = 0;
+    end else begin
+      // Flits that moved at this edge
+      if (q_valid && q_ready) void'(q_queue.pop_front());
+      if (rin_valid && rin_ready) void'(rin_queue.pop_front());
+      if (rsp_rx_valid && rsp_rx_ready) void'(rsp_queue.pop_front());
+
+      if (f_valid && f_ready) begin
+        if (f_flit.head) begin
+          f_hdr = cz_hdr_t'(f_flit.payload);
+          if (!f_flit.tail) fail("F message with data flits");
+          take_forward(f_hdr);
+        end
+      end
+
+      if (r_valid && r_ready) begin
+        if (r_flit.head) begin
+          r_hdr = cz_hdr_t'(r_flit.payload);
+          r_beat = 0;
+          r_in_packet = !r_flit.tail;
+          if (r_flit.tail) take_response(r_hdr, '0);
+        end else begin
+          r_data[r_beat*PAYLOAD_W+:PAYLOAD_W] = r_flit.payload;
+          r_beat++;
+          if (r_flit.tail) begin
+            r_in_packet = 1'b0;
+            if (r_beat != BEATS_PER_LINE) fail("R message with a short line");
+            take_response(r_hdr, r_data);
+          end
+        end
+      end
+
+      if (req_valid && req_ready) begin
+        if (req_flit.head != (req_packet.size() == 0)) fail("REQ flit out of its packet");
+        req_packet.push_back(req_flit);
+        if (req_flit.tail) begin
+          line_data_t d;
+          d = '0;
+          for (int b = 1; b < req_packet.size() && b <= BEATS_PER_LINE; b++) begin
+            d[(b-1)*PAYLOAD_W+:PAYLOAD_W] = req_packet[b].payload;
+          end
+          take_req(cz_sock_hdr_t'(req_packet[0].payload), req_packet.size() - 1, d);
+          req_packet.delete();
+        end
+      end
+
+      if (line_credit) line_credits++;
+
+      if (rsph_valid && rsph_ready) begin
+        if (!rsph_flit.head || !rsph_flit.tail) fail("RSP packet of more than one flit");
+        take_unblock(cz_sock_hdr_t'(rsph_flit.payload));
+      end
+
+      for (int i = 0; i < deferred.size(); i++) begin
+        if (!far_busy[line_index(deferred[i].hdr.line)]) begin
+          deferred_t d;
+          d = deferred[i];
+          deferred.delete(i);
+          take_req(d.hdr, int'(d.flits), d.data);
+          break;
+        end
+      end
+
+      if (err_valid) begin
+        errors_logged++;
+        if (!expect_err) fail($sformatf("error logged: code %0d line %h", err.code, err.line));
+      end
+
+      // Completions
+      for (int a = 0; a < AGENTS; a++) begin
+        if (pend[a].valid && pend[a].got_resp && pend[a].acks_got == pend[a].acks_need) begin
+          complete(a);
+        end
+      end
+
+      // New requests, once the sweep is over
+      if (sweep_done) begin
+        for (int a = 0; a < AGENTS; a++) begin
+          if (!pend[a].valid && ops_issued < num_ops && $urandom_range(99) < issue_pct) begin
+            issue(a);
+          end
+        end
+      end
+
+      // Far answers that are due go to the RSP buffer whole
+      for (int i = 0; i < far_list.size(); i++) begin
+        if (far_list[i].due <= 64'(cycle)) begin
+          for (int f = 0; f < int'(far_list[i].flits); f++) begin
+            rsp_queue.push_back(far_list[i].flit[f]);
+          end
+          if (far_list[i].ack_line != 0) far_giveup[far_list[i].ack_line-1] = 1'b0;
+          far_list.delete(i);
+          break;
+        end
+      end
+
+      // Drive the next flits. A flit that is offered stays until it moves.
+      q_valid <= q_queue.size() > 0;
+      if (q_queue.size() > 0) q_flit <= q_queue[0];
+      rin_valid <= rin_queue.size() > 0;
+      if (rin_queue.size() > 0) rin_flit <= rin_queue[0];
+      rsp_rx_valid <= rsp_queue.size() > 0;
+      if (rsp_queue.size() > 0) rsp_rx_flit <= rsp_queue[0];
+      f_ready <= $urandom_range(99) < ready_pct;
+      r_ready <= $urandom_range(99) < ready_pct;
+      req_ready <= $urandom_range(99) < link_ready_pct;
+      rsph_ready <= $urandom_range(99) < link_ready_pct;
+    end
+  end
+
+  // End of test
+  initial begin
+    while (rst_n !== 1'b1) @(posedge clk);
+    while (sweep_done !== 1'b1) @(posedge clk);
+    if (cycle > longint'(DIR_SETS / 2 + 4)) fail($sformatf("sweep took %0d cycles", cycle));
+    while (!(ops_done == num_ops && model_idle())) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (!model_idle()) fail("traffic after the last request");
+    if (f_valid || r_valid || req_valid || rsph_valid) fail("output still valid at the end");
+    for (int l = 0; l < int'(num_lines); l++) check_line(l);
+    if (expect_err && err_fills != num_ops) begin
+      fail($sformatf("%0d of %0d requests got an error fill", err_fills, num_ops));
+    end
+    if (!expect_err && remote_reqs == 0) fail("no remote request was made");
+    if (line_credits != giveup_lines) begin
+      fail($sformatf("%0d line credits for %0d give-ups with data", line_credits, giveup_lines));
+    end
+    if (remote_unblocks != remote_reqs) begin
+      fail($sformatf("%0d RemoteUnblocks for %0d REQs", remote_unblocks, remote_reqs));
+    end
+    $display("ops %0d done %0d, puts %0d, remote %0d, give-ups %0d (%0d with data), local forwards %0d",
+             ops_issued, ops_done, puts, remote_reqs, giveups, giveup_lines, local_fwds);
+    $display("error fills %0d, errors logged %0d, cycles %0d", err_fills, errors_logged, cycle);
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", error_count);
+    end
+    $finish;
+  end
+
+endmodule
