@@ -1,11 +1,11 @@
 // Carrizozo-DIR, default build: every feature
 rtl/common/cz_pkg.sv
+rtl/sock/cz_sock_pkg.sv
 rtl/net/cz_rtr_pkg.sv
 rtl/net/cz_ni_pkg.sv
 rtl/coh/cz_agent_pkg.sv
 rtl/coh/cz_mem_pkg.sv
 rtl/coh/cz_home_pkg.sv
-rtl/sock/cz_sock_pkg.sv
 rtl/sock/cz_sock_agent_pkg.sv
 rtl/top/cz_csr_pkg.sv
 rtl/common/cz_rr_arb.sv
@@ -47,6 +47,9 @@ rtl/coh/cz_home_trk.sv
 rtl/coh/cz_home_seq.sv
 rtl/coh/cz_home_tx.sv
 rtl/coh/cz_home_action.sv
+rtl/coh/cz_home_proxy_action.sv
+rtl/coh/cz_home_proxy_link.sv
+rtl/coh/cz_home_proxy_giveup.sv
 rtl/coh/cz_home_resp.sv
 rtl/coh/cz_home_pipe.sv
 rtl/coh/cz_home_amo.sv
@@ -74,6 +77,7 @@ rtl/sock/cz_sock_agent_trk.sv
 rtl/sock/cz_sock_agent_tx.sv
 rtl/sock/cz_sock_snoop.sv
 rtl/sock/cz_sock_agent.sv
+rtl/sock/cz_sock_home.sv
 rtl/sock/cz_sock.sv
 rtl/top/cz_tile.sv
 rtl/top/cz_fabric.sv

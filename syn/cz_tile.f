@@ -34,6 +34,9 @@ rtl/coh/cz_dir_match.sv
 rtl/coh/cz_dir_victim.sv
 rtl/coh/cz_dir.sv
 rtl/coh/cz_home_action.sv
+rtl/coh/cz_home_proxy_action.sv
+rtl/coh/cz_home_proxy_link.sv
+rtl/coh/cz_home_proxy_giveup.sv
 rtl/coh/cz_home_pipe.sv
 rtl/coh/cz_home_trk.sv
 rtl/coh/cz_home_seq.sv
@@ -71,5 +74,6 @@ rtl/sock/cz_sock_agent_trk.sv
 rtl/sock/cz_sock_agent_tx.sv
 rtl/sock/cz_sock_snoop.sv
 rtl/sock/cz_sock_agent.sv
+rtl/sock/cz_sock_home.sv
 rtl/sock/cz_sock.sv
 rtl/top/cz_tile.sv

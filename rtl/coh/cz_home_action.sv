@@ -87,11 +87,11 @@ module cz_home_action
   assign remote = i_hit && i_hit_remote;
   assign remote_owner = remote && owned;
   // The proxy agent matches only the remote-socket bit, an agent only a pointer
-  assign req_owner = i_hit && owned && (i_req.remote ? remote_owner
+  assign req_owner = i_hit && owned && (i_req.from_sock ? remote_owner
       : !remote_owner && owner == i_req.req);
   // The other socket asks for a line that the entry says it owns, so it
   // lost the line in a reset
-  assign remote_lost = i_req.remote && req_owner
+  assign remote_lost = i_req.from_sock && req_owner
       && i_req.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE, MSG_READONCE};
   assign grant_asked = i_req.msg == MSG_GETS ? GRANT_S : GRANT_M;
 
@@ -105,13 +105,13 @@ module cz_home_action
       default: ptr_count = '0;
     endcase
     for (int unsigned p = 0; p < DIR_PTRS; p++) begin
-      ptr_is_req[p] = !i_req.remote && ptr_count_t'(p) < ptr_count &&
+      ptr_is_req[p] = !i_req.from_sock && ptr_count_t'(p) < ptr_count &&
           cz_ptr(i_hit_rec.sharers, p) == i_req.req;
     end
   end
 
   // The remote-socket bit is exact, so it earns a Grant in a coarse entry too
-  assign req_named = i_req.remote ? remote && !owned : |ptr_is_req;
+  assign req_named = i_req.from_sock ? remote && !owned : |ptr_is_req;
 
   // Next entries
   // A fifth sharer turns the pointers into a coarse vector.
@@ -138,20 +138,20 @@ module cz_home_action
   logic shared_remote;
   logic shared_empty;
 
-  assign shared_remote = (remote || i_req.remote) && !remote_lost;
+  assign shared_remote = (remote || i_req.from_sock) && !remote_lost;
   assign shared_empty  = i_hit_rec.state == DIR_C && i_hit_rec.sharers[COARSE_W-1:0] == '0;
 
   always_comb begin
     rec_none   = '{state: DIR_I, sharers: '0};
-    rec_owner  = '{state: DIR_O, sharers: i_req.remote ? '0 : SHARER_W'(i_req.req)};
+    rec_owner  = '{state: DIR_O, sharers: i_req.from_sock ? '0 : SHARER_W'(i_req.req)};
     rec_shared = i_hit_rec;
-    if (owned && i_req.remote) begin
+    if (owned && i_req.from_sock) begin
       rec_shared = '{state: DIR_S1, sharers: SHARER_W'(owner)};
     end else if (remote_owner) begin
       rec_shared = '{state: DIR_S1, sharers: SHARER_W'(i_req.req)};
     end else if (owned) begin
       rec_shared = '{state: DIR_S2, sharers: SHARER_W'({i_req.req, owner})};
-    end else if (i_req.remote) begin
+    end else if (i_req.from_sock) begin
       rec_shared = i_hit_rec;
     end else if (shared_empty) begin
       rec_shared = '{state: DIR_S1, sharers: SHARER_W'(i_req.req)};
@@ -334,7 +334,7 @@ module cz_home_action
       o_act.hold_way     = 1'b1;
       o_act.write        = 1'b1;
       o_act.entry        = rec_owner;
-      o_act.entry_remote = i_req.remote;
+      o_act.entry_remote = i_req.from_sock;
       o_act.wait_unblock = 1'b1;
       if (owned) begin
         o_act.send_f       = 1'b1;
@@ -347,14 +347,14 @@ module cz_home_action
         o_act.r_msg        = MSG_GRANT;
         o_act.send_inv     = 1'b1;
         o_act.inv_rec      = i_hit_rec;
-        o_act.inv_remote   = remote && !i_req.remote;
-        o_act.remote_claim = remote && !i_req.remote;
+        o_act.inv_remote   = remote && !i_req.from_sock;
+        o_act.remote_claim = remote && !i_req.from_sock;
       end else begin
         o_act.send_f       = 1'b1;
         o_act.send_inv     = 1'b1;
         o_act.inv_rec      = i_hit_rec;
-        o_act.inv_remote   = remote && !i_req.remote;
-        o_act.remote_claim = remote && !i_req.remote;
+        o_act.inv_remote   = remote && !i_req.from_sock;
+        o_act.remote_claim = remote && !i_req.from_sock;
       end
 
     end else if (i_retired_any) begin
@@ -383,7 +383,7 @@ module cz_home_action
       o_act.hold_way      = 1'b1;
       o_act.write         = 1'b1;
       o_act.entry         = rec_owner;
-      o_act.entry_remote  = i_req.remote;
+      o_act.entry_remote  = i_req.from_sock;
       o_act.send_f        = 1'b1;
       o_act.grant         = i_req.msg == MSG_GETS ? GRANT_E : GRANT_M;
       o_act.wait_unblock  = 1'b1;
