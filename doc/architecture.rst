@@ -416,9 +416,8 @@ space over a chip-to-chip link, with each line homed in the socket that
 address bit ``A[SOCK_BIT]`` names. Its place in the fabric is built: the
 link port, its registers, the bridge's streams at the network interface
 of node K-1, the routing of remote lines by the agents and the I/O port,
-and ``cz_sock``, which wires the three parts below. The link layer and
-the proxy agent are built, the proxy home is not yet, and no two-socket
-test has run.
+and ``cz_sock``, which wires the three parts below. All three parts are
+built, and no test joins two sockets yet.
 What the link port and the new registers do is in "Carrizozo-DIR
 interface specification" (section Two sockets), the two-level protocol
 in "Coherence protocol", and the unit itself in "Multi-socket bridge

@@ -996,10 +996,10 @@ Two sockets
 -----------
 
 This section says what two joined sockets show at their ports and
-registers. The link port, the bridge registers, the routing of remote
-lines to node K-1, the ``CZ_NO_SOCK`` build, the link layer and the proxy
-agent are built. The proxy home is not yet, so no two-socket traffic has
-been seen in simulation.
+registers. The bridge is built, with the ``CZ_NO_SOCK`` build that
+leaves it out, but two joined sockets have not yet run in simulation, so
+the two-socket behaviour below is checked only by the protocol models and
+the unit tests of the bridge's parts.
 The bridge's inside is described in "Multi-socket bridge
 microarchitecture" and its messages in "Coherence protocol".
 

@@ -9,9 +9,9 @@ moves flits and credits. The proxy agent stands for the other socket at
 this socket's homes. The proxy home is the home of every remote line used
 in this socket. The messages and the two-level protocol are in "Coherence
 protocol". This document shows how the parts are built and how big they
-are. ``cz_sock`` itself, its place in the tile, the changes to other
-units, the link layer and the proxy agent are built. The proxy home is not
-yet, so the figures below for it are planned ones.
+are. ``cz_sock``, its place in the tile, the changes to other units and
+all three parts are built, but two sockets have not yet run together, so
+the figures below that span both sockets are planned ones.
 
 ::
 
@@ -786,7 +786,7 @@ Latency
 These figures hold at zero load, with the cycles counted as for a slice
 (cycle 0 is the cycle the head flit is in the ejection link register or
 the link receive register). They come from the pipeline as specified and
-are not measured, because the proxy home is not built yet. The proxy
+are not measured yet. The proxy
 agent's own two pipelines are measured by ``sock_agent_latency``, which
 finds the request in the request register in cycle 1 and the RemoteData
 header offered in cycle 2, with its four data flits right behind it.
@@ -1026,10 +1026,10 @@ and the directory is covered by the sweep.
 Verification
 ------------
 
-The proxy home is not built, so no two-socket RTL test has run. The proxy
-agent has a unit testbench (``dv/sock_agent``), described in
-"Carrizozo-DIR verification plan", section Unit tests. The rest of what is
-built is tested with one socket or against models of its neighbours:
+No test joins two sockets yet. The proxy agent and the proxy home have
+unit testbenches of their own (``dv/sock_agent`` and ``dv/sock_home``), and
+the global home's side is tested in the home testbench. The rest of what
+is built is tested with one socket or against models of its neighbours:
 
 ==========================================  =====================================================
 test                                        checks
