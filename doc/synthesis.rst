@@ -108,7 +108,8 @@ The full design
 ---------------
 
 ``make synth`` synthesizes each kind of tile once (plain, memory bridge,
-and the I/O tile at node 0), with its node number as an input, then synthesizes the fabric (the register block, the DMA
+the I/O tile at node 0 and the bridge tile at node K-1), with its node
+number as an input, then synthesizes the fabric (the register block, the DMA
 responder and the wiring) with every tile as a black box named by its
 parameters, writes a Liberty timing model of each kind of tile from its
 netlist, and times the fabric netlist with the tiles as cells of those
@@ -273,8 +274,10 @@ one, and the mesh does not yet.
 A run passes when every item below holds. ``syn/pnr_check.py`` reads the
 figures from the flow's metrics, the net count and the timing logs,
 writes them to ``build/pnr/<name>/figures.txt`` (``mesh2_bridge``,
-``mesh2_bridge_io`` and ``mesh2`` for the mesh), and fails when one of them
-is missing or does not parse.
+``mesh2_bridge_io``, ``mesh2_bridge_sock`` and ``mesh2`` for the mesh), and
+fails when one of them is missing or does not parse. The multi-socket
+bridge makes node 1 of the 2 by 2 mesh a kind of its own, with 20 more RAM
+macros, and no synthesis or layout has run with it yet.
 
 * Every signal net is routed. OpenROAD counts the nets without wires in
   the final DEF (``syn/pnr_nets.tcl``).
