@@ -26,7 +26,8 @@ module cz_sock_link_prop_fv #(
     output logic                                          o_env_ok,
     output logic [8:0]                                    o_ok,
     output logic [1:0]                                    o_cover,
-    output logic                                          o_inv_ok
+    output logic                                          o_inv_ok,
+    output logic                                          o_mark_inv_ok
 );
 
   import cz_pkg::*;
@@ -406,27 +407,22 @@ module cz_sock_link_prop_fv #(
   end
 
   // Copies of A and B held in the path: end 0's transmit register, the PHY,
-  // end 1's receive register and its RSP buffer
+  // end 1's receive register and its RSP buffer. The count and the invariants
+  // below know no delay line, so the proof runs at LINK_DELAY = 1.
+  if (LINK_DELAY != 1) begin : g_delay_check
+    $error("cz_sock_link_prop_fv: the invariants need LINK_DELAY = 1");
+  end
   logic [3:0] a_copies;
   logic [3:0] b_copies;
 
   always_comb begin
-    cz_flit_t flit;
+    automatic cz_flit_t flit;
     a_copies = '0;
     b_copies = '0;
     if (g_end[0].u_link.u_tx.tx_valid_r) begin
       flit = g_end[0].u_link.u_tx.tx_flit_r;
       a_copies += 4'(mark_of(flit) == MARK_A);
       b_copies += 4'(mark_of(flit) == MARK_B);
-    end
-    if (LINK_DELAY > 1) begin
-      for (int unsigned k = 0; k < LINK_DELAY - 1; k++) begin
-        if (g_phy[0].g_delay.stage_r[k].valid) begin
-          flit = g_phy[0].g_delay.stage_r[k].flit;
-          a_copies += 4'(mark_of(flit) == MARK_A);
-          b_copies += 4'(mark_of(flit) == MARK_B);
-        end
-      end
     end
     for (int unsigned k = 0; k < PHY_DEPTH; k++) begin
       if (32'(k) < 32'(fifo_n_r[0])) begin
@@ -611,6 +607,8 @@ module cz_sock_link_prop_fv #(
       logic ack_seen;
       logic early_credit;
       bad = '0;
+      ack_seen = 1'b0;
+      early_credit = 1'b0;
 
       // Positions hold only what an end of this session sends
       for (int unsigned k = 0; k < POSITIONS; k++) begin
@@ -755,6 +753,68 @@ module cz_sock_link_prop_fv #(
   end
 
   assign o_inv_ok = dir_ok == '1;
+
+  // Invariants of the marked flits in one session
+  // A position counts from the oldest: the slots of end 1's RSP buffer, its
+  // receive register, the PHY FIFO and end 0's transmit register.
+  localparam int unsigned NO_POS = 255;
+
+  logic [6:0] mark_bad;
+  int unsigned a_pos;
+  int unsigned b_pos;
+
+  always_comb begin
+    automatic logic open = g_end[1].u_link.u_rx.open_r[2];
+    automatic logic home = g_end[1].u_link.u_rx.rsp_home_r;
+    automatic int unsigned pos;
+    mark_bad[2:0] = '0;
+    a_pos = NO_POS;
+    b_pos = NO_POS;
+
+    // RSP buffer, oldest slot first
+    for (int unsigned k = 0; k < RSP_SLOTS; k++) begin
+      if (32'(k) < 32'(g_end[1].u_link.u_rx.u_rsp_buf.count_r)) begin
+        automatic
+        int unsigned
+        slot = (32'(g_end[1].u_link.u_rx.u_rsp_buf.rd_ptr_r) + k) % RSP_SLOTS;
+        automatic cz_flit_t f = g_end[1].u_link.u_rx.u_rsp_buf.flit_r[slot];
+        if (mark_of(f) != MARK_NONE) begin
+          if (WATCH < S_RSPH || g_end[1].u_link.u_rx.u_rsp_buf.home_r[slot] != (WATCH == S_RSPH)) begin
+            mark_bad[0] = 1'b1;
+          end
+          if (mark_of(f) == MARK_A) a_pos = k;
+          if (mark_of(f) == MARK_B) b_pos = k;
+        end
+      end
+    end
+
+    // The path, oldest first, with the part of each RSP packet
+    for (int unsigned k = 0; k < POSITIONS; k++) begin
+      pos = RSP_SLOTS + k;
+      if (path_valid[0][k] && path_class[0][k] == SCLASS_RSP) begin
+        if (path_flit[0][k].head) home = kind_of(path_flit[0][k]) <= RSP_LAST_HOME_KIND;
+      end
+      if (path_valid[0][k] && mark_of(path_flit[0][k]) != MARK_NONE) begin
+        if (path_class[0][k] != stream_class(WATCH)) mark_bad[1] = 1'b1;
+        if (WATCH >= S_RSPH && home != (WATCH == S_RSPH)) mark_bad[1] = 1'b1;
+        if (mark_of(path_flit[0][k]) == MARK_A) a_pos = pos;
+        if (mark_of(path_flit[0][k]) == MARK_B) b_pos = pos;
+      end
+    end
+    if (g_end[0].u_link.u_tx.busy_r[2] && home != (g_end[0].u_link.u_tx.rsp_src_r == 1'b0))
+      mark_bad[2] = 1'b1;
+
+  end
+
+  // Entered marks stay in the path until they leave, in their order
+  assign mark_bad[3] = !a_in_r && (a_copies != '0 || a_out_r)
+      || !b_in_r && (b_copies != '0 || b_out_r);
+  assign mark_bad[4] = b_in_r && !a_in_r || a_in_r && !(live_r && both_up);
+  assign mark_bad[5] = a_in_r && 32'(a_copies) + 32'(a_out_r) != 1
+      || b_in_r && 32'(b_copies) + 32'(b_out_r) != 1;
+  assign mark_bad[6] = b_out_r && !a_out_r || a_copies != '0 && b_copies != '0 && a_pos >= b_pos;
+
+  assign o_mark_inv_ok = mark_bad == '0;
 
   // Properties
   // 0 send credits within the full count, never spent without one

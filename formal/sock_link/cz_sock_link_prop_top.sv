@@ -26,6 +26,7 @@ module cz_sock_link_prop_top #(
   logic [8:0] ok;
   logic [1:0] covered;
   logic       inv_ok;
+  logic       mark_inv_ok;
   // The proof needs one known register to mark its first cycle
   logic       first_r = 1'b1;
 
@@ -47,7 +48,8 @@ module cz_sock_link_prop_top #(
       .o_env_ok      (env_ok),
       .o_ok          (ok),
       .o_cover       (covered),
-      .o_inv_ok      (inv_ok)
+      .o_inv_ok      (inv_ok),
+      .o_mark_inv_ok (mark_inv_ok)
   );
 
   always_ff @(posedge i_clk) first_r <= 1'b0;
@@ -70,6 +72,7 @@ module cz_sock_link_prop_top #(
         a_rules : assert (ok[8]);
       end
       if (INVARIANTS) a_invariant : assert (inv_ok);
+      if (INVARIANTS && FLITS) a_mark_invariant : assert (mark_inv_ok);
       if (FLITS) begin
         a_once : assert (ok[4]);
         a_order : assert (ok[5]);
