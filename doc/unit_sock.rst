@@ -893,14 +893,20 @@ and the directory is covered by the sweep.
 Verification
 ------------
 
-None of this is built, so no RTL test has been run. The protocol is
-checked first in ``make model`` by the two-socket message model
-(``sock_line1``, ``sock_line1_home2``, ``sock_line1_reset``,
-``sock_line2``, ``sock_amo`` and ``sock_amo_reset``) and the proxy home
-pipeline model (``sock_pipe_puts``, ``sock_pipe_upgrades`` and
-``sock_pipe_snoops``), described in "Coherence protocol", Models. The planned
-testbench (``dv/sock``) joins two fabrics, at K = 2 and K = 3 and for the
-throughput test at K = 8, through a link model with ``LINK_DELAY`` and
+Of the bridge only the link layer is built. Its proof
+(``formal/sock_link``) joins two link ends through a PHY model with stalls
+and proves the credit counts and the passage of every flit for all time
+over one session of the link, and its checker ``cz_sock_link_sva`` is
+bound into every ``cz_sock_link`` (see "Carrizozo-DIR verification plan",
+Formal proofs). Its testbench (``dv/sock_link``) is still to be written,
+so no RTL test of the bridge has been run. The protocol is checked first
+in ``make model`` by the two-socket message model (``sock_line1``,
+``sock_line1_home2``, ``sock_line1_reset``, ``sock_line2``, ``sock_amo``
+and ``sock_amo_reset``) and the proxy home pipeline model
+(``sock_pipe_puts``, ``sock_pipe_upgrades`` and ``sock_pipe_snoops``),
+described in "Coherence protocol", Models. The planned testbench
+(``dv/sock``) joins two fabrics, at K = 2 and K = 3 and for the throughput
+test at K = 8, through a link model with ``LINK_DELAY`` and
 random stalls of a whole direction of up to 32 cycles. One reference model
 spans both sockets with one golden memory. The planned tests are listed
 below, and none of them is written yet.

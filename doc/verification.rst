@@ -2284,6 +2284,83 @@ Reachability wave
 ``formal/reach/reach.sby`` is described in "Reachability wave", section
 Proof. Both of its tasks are in the default set.
 
+Link layer
+~~~~~~~~~~
+
+``formal/sock_link/sock_link.sby`` joins two ``cz_sock_link`` ends
+(sockets 0 and 1) at ``LINK_DELAY`` = 1, where the RSP buffer has 7 slots,
+through a model of the PHY. Each direction of the model is a FIFO of two
+beats, a beat being one cycle's flit and credits, and a free stall input
+holds a whole direction back for as long as the FIFO has room, so the
+model never drops, duplicates or reorders a beat. The credit counts are
+the package's (48, 4 and 7, and 4 line credits).
+
+Every stream source, RSP consumer and credit return is a free input. A
+source sends packets of its own kinds with the right flit count, starts a
+packet only while its end is UP, and may change the flit it offers before
+the link takes it. REQ and SNP credits come back only for trackers that
+the far part holds, and line credits only for REQ packets with data in
+flight. A part reports closed only between packets. Only the payload bits
+that the link reads cross the harness, and two marker bits in
+payload[127:126]. Each stream task watches one stream of end 0. Its source
+may mark one flit A while both ends are UP, and one later flit B while
+both have stayed UP since A. The properties are:
+
+======================  ==========================================================================
+property                holds
+======================  ==========================================================================
+``a_credit``            every send count stays within its figure and is never spent at zero
+``a_arrive``            no credit arrives at a full send count
+``a_owed``              owed and given-out credits stay within the figure, and the RSP buffer is
+                        never written when full
+``a_line``              line credits stay within 4 and are never spent at zero
+``a_phy``               the PHY model never overflows
+``a_rules``             no flit breaks a rule of the link at either end
+``a_once``              A and B each leave end 1 at most once, and only after they entered
+``a_order``             B never leaves before A while both ends stay UP
+``a_kept``              while both ends stay UP, A and B are each held exactly once on the way
+                        (end 0's transmit register, the PHY, end 1's receive register or RSP
+                        buffer) until they leave
+======================  ==========================================================================
+
+The default tasks prove these for all time by k-induction of depth 2 over
+one session of the link. Both ends leave reset together, ENABLE and the
+training condition stay set, and the PHY never holds a direction back long
+enough to time the link out, so the link trains once and stays up. The
+``credits`` task holds the first six properties, and ``req``, ``snp``,
+``rsph`` and ``rspa`` the last three for their stream. The induction needs
+these invariants, which the tasks assert as well:
+
+* Each direction is a path from the far end's receive register through the
+  PHY to the sending end's transmit register. Nothing credited is on a path
+  from an end that is not UP, and nothing credited goes to an end that is
+  not UP.
+* While an end is UP, or has sent its ``ack``, and the other end is not UP,
+  a LinkInit with ``ack`` set from it is on the path ahead of every credit,
+  and a LinkInit with ``ack`` clear never follows one with ``ack`` set.
+* For each class and direction, the credits the receiver has given out
+  equal those on the way back, plus the sender's count, plus the flits on
+  the way that spend one. Owed, given-out and held (trackers or buffer
+  slots) add up to the class figure, and line credits and REQ packets with
+  data in flight add up to 4.
+* The flits of each class on a path follow the packet rules from the
+  receiver's open packet on, and end in the sender's and the source's
+  packet state.
+* A and B are each on the path or in the RSP buffer until they leave, A
+  ahead of B, and an RSP flit's part agrees with its packet's head.
+
+The ``cover`` task must reach A and B through end 1 on the same
+environment. The ``_pdr`` tasks drop the invariants and let ENABLE, the
+training condition and the closed signals change freely, so the link goes
+down and trains again, and ``cover_long`` reaches A after a link-down. They
+run ``abc pdr`` and are outside the default set, see Results.
+
+``cz_sock_link_sva`` holds the same properties at one end (credit counts
+kept from the ports, every flit taken while UP on the link in the next
+cycle, every credited flit that arrives passed on unless the link goes
+down on it, and the RSP buffer's order) and runs in every simulation that
+contains the link.
+
 Results
 ~~~~~~~
 
