@@ -1028,33 +1028,15 @@ Verification
 
 No test joins two sockets yet. The proxy agent and the proxy home have
 unit testbenches of their own (``dv/sock_agent`` and ``dv/sock_home``), and
-the global home's side is tested in the home testbench. The rest of what
-is built is tested with one socket or against models of its neighbours:
+the global home's side is tested in the home testbench. The link layer has
+a proof (``formal/sock_link``) that joins two link ends through a PHY model
+with stalls and proves the credit counts and the passage of every flit for
+all time over one session, and its checker ``cz_sock_link_sva`` is bound
+into every ``cz_sock_link`` (see "Carrizozo-DIR verification plan", Formal
+proofs). The rest of what is built is tested with one socket or against
+models of its neighbours:
 
-==========================================  =====================================================
-test                                        checks
-==========================================  =====================================================
-``csr_sock_k2``, ``csr_sock_k7``,           SOCKET reset values for both straps, refused writes,
-``csr_sock_k8``                             delivery by a commit, LINK_CTRL and the LINK_ERR clear
-                                            at node K-1, the readback of both link words, and
-                                            ERR_CONFIG with STATUS.SOCK_CFG_ERR
-``agent_sock_remote_0``,                    random agent traffic with SOCK_BIT set, remote lines
-``agent_sock_remote_1``                     sent to node K-1 as ``UNIT_SOCK_HOME``, ``runit``
-``iop_sock_remote_0``,                      the same for DMA reads and writes
-``iop_sock_remote_1``
-``top_sock_regs_k2``, ``top_sock_regs_k3``  the bridge registers of the whole fabric with the link
-                                            port tied off, the link training alone with two
-                                            sockets, and the remap check that keeps it down
-==========================================  =====================================================
-
-The protocol is checked first in ``make model`` by the two-socket message model
-(``sock_line1``, ``sock_line1_home2``, ``sock_line1_reset``,
-``sock_line2``, ``sock_amo`` and ``sock_amo_reset``) and the proxy home
-pipeline model (``sock_pipe_puts``, ``sock_pipe_upgrades`` and
-``sock_pipe_snoops``), described in "Coherence protocol", Models. The planned
-testbench (``dv/sock``) joins two fabrics, at K = 2 and K = 3 and for the
-throughput test at K = 8, through a link model with ``LINK_DELAY`` and
-random stalls of a whole direction of up to 32 cycles. One reference model
+==========================================  ==============================================random stalls of a whole direction of up to 32 cycles. One reference model
 spans both sockets with one golden memory. The planned tests are listed
 below, and none of them is written yet.
 
