@@ -1019,13 +1019,26 @@ task automatic rsp_taken();
         far[i].live = 0;
       end
     end
-  end else if (snp[hdr.slot].live && snp[hdr.slot].forwarded) begin
+  end else if (snp[hdr.slot].live && snp[hdr.slot].forwarded && answer_fits(
+          snp[hdr.slot].f, hdr.kind
+      )) begin
     snp[hdr.slot].delivered = 1;
     cv_snoop_answer[hdr.kind]++;
     if (hdr.kind == RSP_COPYBACK && hdr.dirty) cv_copyback_dirty++;
     expect_relay(hdr.slot);
   end
 endtask
+
+// Answers a snoop can have, from the snoop table of the protocol
+function automatic bit answer_fits(input cz_hdr_t f, input logic [SKIND_W-1:0] kind);
+  case (f.msg)
+    MSG_INV: return kind == RSP_INVACK;
+    MSG_RECALL:
+    return f.owner ? kind == RSP_RECALLDATA || kind == RSP_NOCOPY : kind == RSP_RECALLACK;
+    MSG_FWDGETS: return kind == RSP_COPYBACK || kind == RSP_NOCOPY;
+    default: return kind == RSP_FWDDATA || kind == RSP_NOCOPY;
+  endcase
+endfunction
 
 // One of a snoop's expected messages on class R
 task automatic on_snoop_message(input cz_hdr_t hdr, input pkt_data_t data);

@@ -70,6 +70,7 @@ task automatic run_unexpected();
   cz_hdr_t hdr;
   cz_sock_hdr_t sh;
   cz_line_t line;
+  int h;
   num_ops = 200;
   num_snoops = 60;
   run_random();
@@ -129,6 +130,34 @@ task automatic run_unexpected();
   err_expected.push_back('{code: ERR_UNEXPECTED, msg: MSG_COPYBACK, line: sh.line});
   rsp_q.push_back(pkt);
   repeat (60) @(posedge clk);
+
+  // An answer of a kind that its snoop cannot have, while the real answer
+  // is still on its way
+  link_lat_max = 400;
+  snooping = 0;
+  gen_snoop();
+  h = -1;
+  for (int i = 0; i < MAX_NODES; i++) begin
+    if (snp[i].live && !snp[i].forwarded) h = i;
+  end
+  if (h < 0) begin
+    fail("no snoop for the answer of a wrong kind");
+  end else begin
+    while (!snp[h].forwarded) @(posedge clk);
+    sh = '0;
+    sh.kind = snp[h].f.msg == MSG_INV ? RSP_COPYBACK : RSP_INVACK;
+    sh.line = snp[h].f.line;
+    sh.slot = cz_node_t'(h);
+    pkt.hdr = cz_payload_t'(sh);
+    pkt.data = rand_data();
+    pkt.flits = cz_sock_data_flits(SCLASS_RSP, sh.kind, 1'b0);
+    err_expected.push_back('{code: ERR_UNEXPECTED,
+                           msg: sh.kind == RSP_COPYBACK ? MSG_COPYBACK : MSG_INVACK, line: sh.line
+                           });
+    rsp_q.push_back(pkt);
+    repeat (100) @(posedge clk);
+  end
+  link_lat_max = 30;
 
   // Traffic again
   generating = 1;

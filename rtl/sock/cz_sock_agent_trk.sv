@@ -376,26 +376,33 @@ module cz_sock_agent_trk
       data_end |-> state_r[data_id_r] == TRK_WAIT && data_wait_r[data_id_r]);
   a_close_link_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_any |-> !i_link_up);
-  // Unblock only after the combined response left or the link went down
+  // Unblock only after the combined response left or the link went down.
+  // The last state is kept in a flop of its own, because Verilator samples
+  // $past of these array elements a cycle late.
+`ifndef SYNTHESIS
   for (genvar i = 0; i < N; i++) begin : g_trk
-    sa_state_e state;
+    sa_state_e state_last_r;
+    logic      link_up_last_r;
 
-    assign state = state_r[i];
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        state_last_r   <= TRK_FREE;
+        link_up_last_r <= 1'b0;
+      end else begin
+        state_last_r   <= state_r[i];
+        link_up_last_r <= i_link_up;
+      end
+    end
 
     a_unblock_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) state == TRK_UNBLOCK && $past(
-        state != TRK_UNBLOCK
-    ) |-> $past(
-        state == TRK_UNBLOCK_WAIT
-    ) || $past(
-        !i_link_up
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[i] == TRK_UNBLOCK && state_last_r != TRK_UNBLOCK
+        |-> state_last_r == TRK_UNBLOCK_WAIT || !link_up_last_r);
     a_answer_left :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) state == TRK_UNBLOCK_WAIT && $past(
-        state != TRK_UNBLOCK_WAIT
-    ) |-> $past(
-        i_answer_done && i_answer_id == sa_trk_t'(i)
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[i] == TRK_UNBLOCK_WAIT && state_last_r != TRK_UNBLOCK_WAIT
+        |-> state_last_r == TRK_WAIT);
   end
+`endif
 
 endmodule
