@@ -55,7 +55,8 @@ module                 job
 ``cz_sock_link``       link states and CTRL flits, transmit choice, credit counters, receive
                        checks, class demultiplexer, RSP receive buffer
 ``cz_sock_agent``      REQ intake, line buffers, data RAM, class R intake, class R
-                       multiplexer, REQ credit returns (built)
+                       multiplexer (the agent's ``cz_agent_tx``), REQ credit returns
+                       (built)
 ``cz_sock_agent_trk``  the 48 request trackers, acknowledgement counts, closing (built)
 ``cz_sock_agent_tx``   request register toward the network, RSP sender, Unblock register
                        (built)
