@@ -227,7 +227,8 @@ module cz_sock_agent_tx
   assign o_buf_free_id = q_buf_r;
 
   // RSP sender. A packet is withdrawn when the link leaves UP, because the
-  // link drops everything it has not sent by then.
+  // link drops everything it has not sent by then. The link state gates
+  // only the offer, which keeps it off the path through the pick.
   cz_rr_arb #(
       .N(N)
   ) u_answer_arb (
