@@ -52,7 +52,7 @@ typedef struct {
   pkt_data_t ans_data;
   int unsigned expect_n;
   int unsigned seen;
-  cz_msg_e exp_msg[2];
+  logic [MSG_W-1:0] exp_msg[2];
   bit exp_to_req[2];
   bit relay;
 } snp_t;
@@ -127,6 +127,27 @@ int unsigned cv_same_line_open;
 int unsigned cv_copyback_dirty;
 int unsigned cv_latency_measured;
 
+function automatic snp_t snp_empty();
+  snp_t e;
+  e.live = 0;
+  e.taken = 0;
+  e.forwarded = 0;
+  e.delivered = 0;
+  e.expect_set = 0;
+  e.f = '0;
+  e.ans_kind = '0;
+  e.ans_dirty = 0;
+  e.ans_data = '0;
+  e.expect_n = 0;
+  e.seen = 0;
+  e.exp_msg[0] = '0;
+  e.exp_msg[1] = '0;
+  e.exp_to_req[0] = 0;
+  e.exp_to_req[1] = 0;
+  e.relay = 0;
+  return e;
+endfunction
+
 function automatic int unsigned far_open();
   int unsigned n = 0;
   for (int i = 0; i < FAR_TRACKERS; i++) n += far[i].live;
@@ -165,7 +186,7 @@ task automatic model_init();
   for (int i = 0; i < FAR_TRACKERS; i++) far[i] = '{default: '0};
   for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) htx[i] = '{default: '0};
   for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) ubw[i] = '{default: '0};
-  for (int i = 0; i < MAX_NODES; i++) snp[i] = '{default: '0};
+  for (int i = 0; i < MAX_NODES; i++) snp[i] = snp_empty();
   req_q.delete();
   rin_q.delete();
   f_q.delete();
@@ -820,7 +841,7 @@ task automatic gen_snoop();
   end
   hdr.trk = TRK_W'($urandom);
   hdr.owner = hdr.msg == MSG_RECALL && chance(50);
-  snp[h] = '{default: '0};
+  snp[h] = snp_empty();
   snp[h].live = 1;
   snp[h].f = hdr;
   pkt.hdr = cz_payload_t'(hdr);
