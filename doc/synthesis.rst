@@ -21,7 +21,8 @@ top                 what it holds                                  make target
                     (4 VCs) of one tile, K = 8
 a unit              one of ``cz_ni``, ``cz_reach``, ``cz_mem``,     ``make syn-unit UNIT=cz_mem``
                     ``cz_csr``, ``cz_home``, ``cz_agent``,
-                    ``cz_amo`` and ``cz_iop``, K = 8
+                    ``cz_amo``, ``cz_iop`` and ``cz_sock_agent``,
+                    K = 8
 ``cz_tile``         a memory bridge tile, the largest kind         ``make syn-unit UNIT=cz_tile``
 ``cz_fabric``       the whole 8 by 8 design, by tile kind          ``make synth``
 ==================  =============================================  ================================
@@ -147,6 +148,7 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_agent``             6,616       29,840      4,754       459         9
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
+``syn-unit UNIT=cz_sock_agent``        8,420       39,591      7,108       1,559       75
 ``syn-unit UNIT=cz_tile`` (bridge)     45,619      245,830     58,369      24,400      16
 ``synth``, plain tile (59)             41,194      224,272     55,056      23,850      48
 ``synth``, bridge tile (4)             45,619      245,830     58,369      24,400      16
@@ -154,6 +156,12 @@ make target                            flip-flops  cells       area (um2)  of it
 ``synth``, fabric without tiles        1,290       6,185       890         0           301
 ``synth``, whole 8 by 8 design         2,667,177   14,494,270  3,544,844   1,528,582   16
 =====================================  ==========  ==========  ==========  ==========  ============
+
+The ``cz_sock_agent`` row was taken later, on the proxy agent's first
+RTL. Its worst path runs from an acknowledgement count through the
+answer pick to the RSP header at the link port, which the link layer
+registers. Its macros are the data RAM's four register files and the
+snoop queue's two.
 
 The two routers of a tile use 13,619 flip-flops against the budget of
 14,000, and the estimate of the microarchitecture document was 13,635.
