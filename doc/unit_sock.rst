@@ -83,7 +83,10 @@ interleave flit by flit, as F and R do at the network interface. RSP has
 two sources, the proxy agent (combined responses) and the proxy home
 (snoop answers and RemoteUnblock), which share the class at packet
 boundaries under a round-robin grant. A class whose next head has no
-credit never holds up another class.
+credit never holds up another class. When the link leaves UP the proxy
+agent withdraws its RSP and SNP offers at once, even in the middle of a
+packet, so the transmit side must drop a packet of those streams that it
+has started and not finished.
 
 The sender keeps four counters: REQ credits (up to 48), SNP credits (up
 to 4), RSP credits (up to 21 at the default delay) and line credits (up
