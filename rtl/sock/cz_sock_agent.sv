@@ -64,18 +64,18 @@ module cz_sock_agent
   sa_trk_t                        new_id;
   logic                           new_bypass;
   logic                           in_packet_r;
-  sa_trk_t                        cur_id_r;
-  sa_buf_t                        cur_buf_r;
-  logic          [   SKIND_W-1:0] cur_kind_r;
-  logic          [           2:0] cur_beat_r;
-  logic          [           2:0] cur_flits_r;
+  sa_trk_t                        req_id_r;
+  sa_buf_t                        req_buf_r;
+  logic          [   SKIND_W-1:0] req_kind_r;
+  logic          [           2:0] req_beat_r;
+  logic          [           2:0] req_flits_r;
   logic                           fill_done;
 
   // Line buffers
   logic          [      BUFS-1:0] buf_busy_r;
-  sa_line_data_t                  buf_data_r      [BUFS];
-  logic          [    SIDE_W-1:0] buf_side_r      [BUFS];
-  sa_amo_t                        buf_amo_r       [BUFS];
+  sa_line_data_t                  buf_data_r       [BUFS];
+  logic          [    SIDE_W-1:0] buf_side_r       [BUFS];
+  sa_amo_t                        buf_amo_r        [BUFS];
   logic                           buf_any;
   sa_buf_t                        buf_new;
   logic                           buf_sent;
@@ -84,16 +84,16 @@ module cz_sock_agent
   sa_buf_t                        buf_dropped_id;
 
   // Class R intake
-  logic                           rin_valid_r;
-  cz_flit_t                       rin_flit_r;
-  cz_hdr_t                        rin_head;
+  logic                           resp_valid_r;
+  cz_flit_t                       resp_flit_r;
+  cz_hdr_t                        resp_head;
   // Only txn of the held header is read
   // verilator lint_off UNUSEDSIGNAL
-  cz_hdr_t                        rin_hdr_r;
+  cz_hdr_t                        resp_hdr_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic                           rin_keep_r;
-  logic          [           2:0] rin_beat_r;
-  logic                           rin_in_packet_r;
+  logic                           resp_keep_r;
+  logic          [           2:0] resp_beat_r;
+  logic                           resp_in_packet_r;
   logic                           keep_data;
   logic                           ram_we;
   sa_ram_addr_t                   ram_waddr;
@@ -102,10 +102,10 @@ module cz_sock_agent
   cz_payload_t                    ram_rdata;
 
   // RSP from the link
-  cz_sock_hdr_t                   rx_hdr;
-  logic                           rx_unblock;
-  logic                           ans_valid;
-  logic                           ans_ready;
+  cz_sock_hdr_t                   link_rsp_hdr;
+  logic                           link_unblock;
+  logic                           answer_valid;
+  logic                           answer_ready;
 
   // Tracker interface
   logic          [         N-1:0] send_want;
@@ -117,15 +117,15 @@ module cz_sock_agent
   logic          [         N-1:0] unblock_want;
   logic                           unblock_done;
   sa_trk_t                        unblock_id;
-  logic          [   SKIND_W-1:0] trk_kind        [   N];
-  cz_line_t                       trk_line        [   N];
-  cz_node_t                       trk_home        [   N];
-  logic          [SOCK_TRK_W-1:0] trk_home_trk    [   N];
-  logic          [     TRK_W-1:0] trk_trk         [   N];
-  cz_grant_e                      trk_grant       [   N];
+  logic          [   SKIND_W-1:0] trk_kind         [   N];
+  cz_line_t                       trk_line         [   N];
+  cz_node_t                       trk_home         [   N];
+  logic          [SOCK_TRK_W-1:0] trk_home_trk     [   N];
+  logic          [     TRK_W-1:0] trk_trk          [   N];
+  cz_grant_e                      trk_grant        [   N];
   logic          [         N-1:0] trk_err_bit;
   logic          [         N-1:0] trk_granted;
-  sa_buf_t                        trk_buf         [   N];
+  sa_buf_t                        trk_buf          [   N];
   logic          [         N-1:0] trk_has_buf;
   logic          [           1:0] freed;
   logic          [         N-1:0] busy;
@@ -133,12 +133,12 @@ module cz_sock_agent
   cz_err_rec_t                    trk_err;
 
   // Class R sources: Unblock, then snoop answers
-  logic                           ub_valid;
-  logic                           ub_ready;
-  cz_flit_t                       ub_flit;
-  logic                           snr_valid;
-  logic                           snr_ready;
-  cz_flit_t                       snr_flit;
+  logic                           unblock_valid;
+  logic                           unblock_ready;
+  cz_flit_t                       unblock_flit;
+  logic                           snoop_r_valid;
+  logic                           snoop_r_ready;
+  cz_flit_t                       snoop_r_flit;
   logic                           snoop_open;
   logic                           snoop_err_valid;
   cz_err_rec_t                    snoop_err;
@@ -156,7 +156,7 @@ module cz_sock_agent
   assign new_flits = cz_sock_data_flits(SCLASS_REQ, new_hdr.kind, new_hdr.dirty);
   assign new_has_data = new_flits != 3'd0;
   assign new_home = cz_node_t'(i_remap[cz_fold6(new_hdr.line)]);
-  assign fill_done = req_data && cur_beat_r + 3'd1 == cur_flits_r;
+  assign fill_done = req_data && req_beat_r + 3'd1 == req_flits_r;
 
   always_comb begin
     buf_any = 1'b0;
@@ -172,17 +172,17 @@ module cz_sock_agent
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_packet_r <= 1'b0;
-      cur_beat_r  <= '0;
+      req_beat_r  <= '0;
       buf_busy_r  <= '0;
     end else begin
       if (!i_link_up) begin
         in_packet_r <= 1'b0;
       end else if (new_valid) begin
         in_packet_r <= new_has_data;
-        cur_beat_r  <= '0;
+        req_beat_r  <= '0;
       end else if (req_data) begin
         in_packet_r <= !fill_done;
-        cur_beat_r  <= cur_beat_r + 3'd1;
+        req_beat_r  <= req_beat_r + 3'd1;
       end
       if (buf_sent) begin
         buf_busy_r[buf_sent_id] <= 1'b0;
@@ -198,10 +198,10 @@ module cz_sock_agent
 
   always_ff @(posedge i_clk) begin
     if (new_valid) begin
-      cur_id_r    <= new_id;
-      cur_buf_r   <= buf_new;
-      cur_kind_r  <= new_hdr.kind;
-      cur_flits_r <= new_flits;
+      req_id_r    <= new_id;
+      req_buf_r   <= buf_new;
+      req_kind_r  <= new_hdr.kind;
+      req_flits_r <= new_flits;
     end
   end
 
@@ -211,12 +211,12 @@ module cz_sock_agent
       buf_amo_r[buf_new] <= '{op: new_hdr.amo_op, dw: new_hdr.amo_dw, offset: new_hdr.offset};
     end
     if (req_data) begin
-      if (cur_kind_r == REQ_AMO || (cur_kind_r == REQ_WRITEPARTIAL && cur_beat_r == '0)) begin
-        buf_side_r[cur_buf_r] <= i_req_rx_flit.payload[SIDE_W-1:0];
-      end else if (cur_kind_r == REQ_WRITEPARTIAL) begin
-        buf_data_r[cur_buf_r][sa_beat_t'(cur_beat_r-3'd1)] <= i_req_rx_flit.payload;
+      if (req_kind_r == REQ_AMO || (req_kind_r == REQ_WRITEPARTIAL && req_beat_r == '0)) begin
+        buf_side_r[req_buf_r] <= i_req_rx_flit.payload[SIDE_W-1:0];
+      end else if (req_kind_r == REQ_WRITEPARTIAL) begin
+        buf_data_r[req_buf_r][sa_beat_t'(req_beat_r-3'd1)] <= i_req_rx_flit.payload;
       end else begin
-        buf_data_r[cur_buf_r][sa_beat_t'(cur_beat_r)] <= i_req_rx_flit.payload;
+        buf_data_r[req_buf_r][sa_beat_t'(req_beat_r)] <= i_req_rx_flit.payload;
       end
     end
   end
@@ -227,44 +227,44 @@ module cz_sock_agent
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rin_valid_r <= 1'b0;
+      resp_valid_r <= 1'b0;
     end else begin
-      rin_valid_r <= i_r_valid_in;
+      resp_valid_r <= i_r_valid_in;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_r_valid_in) begin
-      rin_flit_r <= i_r_flit_in;
+      resp_flit_r <= i_r_flit_in;
     end
   end
 
-  assign rin_head = cz_hdr_t'(rin_flit_r.payload);
+  assign resp_head = cz_hdr_t'(resp_flit_r.payload);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rin_in_packet_r <= 1'b0;
-      rin_keep_r      <= 1'b0;
-      rin_beat_r      <= '0;
-    end else if (rin_valid_r) begin
-      rin_in_packet_r <= !rin_flit_r.tail;
-      if (rin_flit_r.head) begin
-        rin_keep_r <= keep_data;
-        rin_beat_r <= '0;
+      resp_in_packet_r <= 1'b0;
+      resp_keep_r      <= 1'b0;
+      resp_beat_r      <= '0;
+    end else if (resp_valid_r) begin
+      resp_in_packet_r <= !resp_flit_r.tail;
+      if (resp_flit_r.head) begin
+        resp_keep_r <= keep_data;
+        resp_beat_r <= '0;
       end else begin
-        rin_beat_r <= rin_beat_r + 3'd1;
+        resp_beat_r <= resp_beat_r + 3'd1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rin_valid_r && rin_flit_r.head) begin
-      rin_hdr_r <= rin_head;
+    if (resp_valid_r && resp_flit_r.head) begin
+      resp_hdr_r <= resp_head;
     end
   end
 
-  assign ram_we = rin_valid_r && !rin_flit_r.head && rin_keep_r;
-  assign ram_waddr = sa_ram_addr(sa_trk_t'(rin_hdr_r.txn), sa_beat_t'(rin_beat_r));
+  assign ram_we = resp_valid_r && !resp_flit_r.head && resp_keep_r;
+  assign ram_waddr = sa_ram_addr(sa_trk_t'(resp_hdr_r.txn), sa_beat_t'(resp_beat_r));
 
   cz_ram_1r1w #(
       .WIDTH(PAYLOAD_W),
@@ -276,133 +276,133 @@ module cz_sock_agent
       .o_rdata(ram_rdata),
       .i_we   (ram_we),
       .i_waddr(ram_waddr),
-      .i_wdata(rin_flit_r.payload)
+      .i_wdata(resp_flit_r.payload)
   );
 
   // RSP from the link: RemoteUnblock to the trackers, the rest to the
   // snoop queue. Nothing is delivered while the link is not UP.
-  assign rx_hdr = cz_sock_hdr_t'(i_rspa_rx_flit.payload);
-  assign rx_unblock = i_rspa_rx_flit.head && rx_hdr.kind == RSP_UNBLOCK;
-  assign ans_valid = i_rspa_rx_valid && !rx_unblock;
-  assign o_rspa_rx_ready = i_rst_n && (rx_unblock || ans_ready || !i_link_up);
+  assign link_rsp_hdr = cz_sock_hdr_t'(i_rspa_rx_flit.payload);
+  assign link_unblock = i_rspa_rx_flit.head && link_rsp_hdr.kind == RSP_UNBLOCK;
+  assign answer_valid = i_rspa_rx_valid && !link_unblock;
+  assign o_rspa_rx_ready = i_rst_n && (link_unblock || answer_ready || !i_link_up);
 
   // Trackers
   cz_sock_agent_trk u_trk (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_link_up       (i_link_up),
-      .i_new_valid     (new_valid),
-      .i_new_hdr       (new_hdr),
-      .i_new_home      (new_home),
-      .i_new_has_data  (new_has_data),
-      .i_new_buf       (buf_new),
-      .i_new_bypass    (new_bypass),
-      .o_new_any       (new_any),
-      .o_new_id        (new_id),
-      .i_fill_done     (fill_done),
-      .i_fill_id       (cur_id_r),
-      .o_send_want     (send_want),
-      .i_send_take     (send_take),
-      .i_send_id       (send_id),
-      .i_rsp_head_valid(rin_valid_r && rin_flit_r.head),
-      .i_rsp_head      (rin_head),
-      .o_rsp_keep_data (keep_data),
-      .i_rsp_tail_valid(rin_valid_r && rin_flit_r.tail),
-      .i_runblock_valid(i_link_up && i_rspa_rx_valid && rx_unblock),
-      .i_runblock_hdr  (rx_hdr),
-      .o_answer_want   (answer_want),
-      .i_answer_done   (answer_done),
-      .i_answer_id     (answer_id),
-      .o_unblock_want  (unblock_want),
-      .i_unblock_done  (unblock_done),
-      .i_unblock_id    (unblock_id),
-      .o_kind          (trk_kind),
-      .o_line          (trk_line),
-      .o_home          (trk_home),
-      .o_home_trk      (trk_home_trk),
-      .o_trk           (trk_trk),
-      .o_grant         (trk_grant),
-      .o_err_bit       (trk_err_bit),
-      .o_granted       (trk_granted),
-      .o_buf           (trk_buf),
-      .o_has_buf       (trk_has_buf),
-      .o_buf_release   (buf_dropped),
-      .o_buf_release_id(buf_dropped_id),
-      .o_freed         (freed),
-      .o_busy          (busy),
-      .o_err_valid     (trk_err_valid),
-      .o_err           (trk_err)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_link_up             (i_link_up),
+      .i_new_valid           (new_valid),
+      .i_new_hdr             (new_hdr),
+      .i_new_home            (new_home),
+      .i_new_has_data        (new_has_data),
+      .i_new_buf             (buf_new),
+      .i_new_bypass          (new_bypass),
+      .o_new_any             (new_any),
+      .o_new_id              (new_id),
+      .i_fill_done           (fill_done),
+      .i_fill_id             (req_id_r),
+      .o_send_want           (send_want),
+      .i_send_take           (send_take),
+      .i_send_id             (send_id),
+      .i_rsp_head_valid      (resp_valid_r && resp_flit_r.head),
+      .i_rsp_head            (resp_head),
+      .o_rsp_keep_data       (keep_data),
+      .i_rsp_tail_valid      (resp_valid_r && resp_flit_r.tail),
+      .i_remote_unblock_valid(i_link_up && i_rspa_rx_valid && link_unblock),
+      .i_remote_unblock_hdr  (link_rsp_hdr),
+      .o_answer_want         (answer_want),
+      .i_answer_done         (answer_done),
+      .i_answer_id           (answer_id),
+      .o_unblock_want        (unblock_want),
+      .i_unblock_done        (unblock_done),
+      .i_unblock_id          (unblock_id),
+      .o_kind                (trk_kind),
+      .o_line                (trk_line),
+      .o_home                (trk_home),
+      .o_home_trk            (trk_home_trk),
+      .o_trk                 (trk_trk),
+      .o_grant               (trk_grant),
+      .o_err_bit             (trk_err_bit),
+      .o_granted             (trk_granted),
+      .o_buf                 (trk_buf),
+      .o_has_buf             (trk_has_buf),
+      .o_buf_release         (buf_dropped),
+      .o_buf_release_id      (buf_dropped_id),
+      .o_freed               (freed),
+      .o_busy                (busy),
+      .o_err_valid           (trk_err_valid),
+      .o_err                 (trk_err)
   );
 
   // Senders
   cz_sock_agent_tx u_tx (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_link_up     (i_link_up),
-      .i_new_valid   (new_valid),
-      .i_new_has_data(new_has_data),
-      .i_new_hdr     (new_hdr),
-      .i_new_home    (new_home),
-      .i_new_id      (new_id),
-      .o_new_bypass  (new_bypass),
-      .i_send_want   (send_want),
-      .o_send_take   (send_take),
-      .o_send_id     (send_id),
-      .i_answer_want (answer_want),
-      .o_answer_done (answer_done),
-      .o_answer_id   (answer_id),
-      .i_unblock_want(unblock_want),
-      .o_unblock_done(unblock_done),
-      .o_unblock_id  (unblock_id),
-      .i_kind        (trk_kind),
-      .i_line        (trk_line),
-      .i_home        (trk_home),
-      .i_home_trk    (trk_home_trk),
-      .i_trk         (trk_trk),
-      .i_grant       (trk_grant),
-      .i_err_bit     (trk_err_bit),
-      .i_granted     (trk_granted),
-      .i_buf         (trk_buf),
-      .i_has_buf     (trk_has_buf),
-      .i_buf_data    (buf_data_r),
-      .i_buf_side    (buf_side_r),
-      .i_buf_amo     (buf_amo_r),
-      .o_buf_free    (buf_sent),
-      .o_buf_free_id (buf_sent_id),
-      .o_ram_re      (ram_re),
-      .o_ram_raddr   (ram_raddr),
-      .i_ram_rdata   (ram_rdata),
-      .o_q_valid     (o_q_valid),
-      .i_q_ready     (i_q_ready),
-      .o_q_flit      (o_q_flit),
-      .o_rspa_valid  (o_rspa_valid),
-      .i_rspa_ready  (i_rspa_ready),
-      .o_rspa_flit   (o_rspa_flit),
-      .o_ub_valid    (ub_valid),
-      .i_ub_ready    (ub_ready),
-      .o_ub_flit     (ub_flit)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_link_up      (i_link_up),
+      .i_new_valid    (new_valid),
+      .i_new_has_data (new_has_data),
+      .i_new_hdr      (new_hdr),
+      .i_new_home     (new_home),
+      .i_new_id       (new_id),
+      .o_new_bypass   (new_bypass),
+      .i_send_want    (send_want),
+      .o_send_take    (send_take),
+      .o_send_id      (send_id),
+      .i_answer_want  (answer_want),
+      .o_answer_done  (answer_done),
+      .o_answer_id    (answer_id),
+      .i_unblock_want (unblock_want),
+      .o_unblock_done (unblock_done),
+      .o_unblock_id   (unblock_id),
+      .i_kind         (trk_kind),
+      .i_line         (trk_line),
+      .i_home         (trk_home),
+      .i_home_trk     (trk_home_trk),
+      .i_trk          (trk_trk),
+      .i_grant        (trk_grant),
+      .i_err_bit      (trk_err_bit),
+      .i_granted      (trk_granted),
+      .i_buf          (trk_buf),
+      .i_has_buf      (trk_has_buf),
+      .i_buf_data     (buf_data_r),
+      .i_buf_side     (buf_side_r),
+      .i_buf_amo      (buf_amo_r),
+      .o_buf_free     (buf_sent),
+      .o_buf_free_id  (buf_sent_id),
+      .o_ram_re       (ram_re),
+      .o_ram_raddr    (ram_raddr),
+      .i_ram_rdata    (ram_rdata),
+      .o_q_valid      (o_q_valid),
+      .i_q_ready      (i_q_ready),
+      .o_q_flit       (o_q_flit),
+      .o_rspa_valid   (o_rspa_valid),
+      .i_rspa_ready   (i_rspa_ready),
+      .o_rspa_flit    (o_rspa_flit),
+      .o_unblock_valid(unblock_valid),
+      .i_unblock_ready(unblock_ready),
+      .o_unblock_flit (unblock_flit)
   );
 
   // Snoop queue
   cz_sock_snoop u_snoop (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_link_up  (i_link_up),
-      .i_f_valid  (i_f_valid),
-      .o_f_ready  (o_f_ready),
-      .i_f_flit   (i_f_flit),
-      .i_ans_valid(ans_valid),
-      .o_ans_ready(ans_ready),
-      .i_ans_flit (i_rspa_rx_flit),
-      .o_snp_valid(o_snp_valid),
-      .i_snp_ready(i_snp_ready),
-      .o_snp_flit (o_snp_flit),
-      .o_r_valid  (snr_valid),
-      .i_r_ready  (snr_ready),
-      .o_r_flit   (snr_flit),
-      .o_open     (snoop_open),
-      .o_err_valid(snoop_err_valid),
-      .o_err      (snoop_err)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_link_up     (i_link_up),
+      .i_f_valid     (i_f_valid),
+      .o_f_ready     (o_f_ready),
+      .i_f_flit      (i_f_flit),
+      .i_answer_valid(answer_valid),
+      .o_answer_ready(answer_ready),
+      .i_answer_flit (i_rspa_rx_flit),
+      .o_snp_valid   (o_snp_valid),
+      .i_snp_ready   (i_snp_ready),
+      .o_snp_flit    (o_snp_flit),
+      .o_r_valid     (snoop_r_valid),
+      .i_r_ready     (snoop_r_ready),
+      .o_r_flit      (snoop_r_flit),
+      .o_open        (snoop_open),
+      .o_err_valid   (snoop_err_valid),
+      .o_err         (snoop_err)
   );
 
   // Class R: Unblocks and snoop answers share the stream at packet bounds
@@ -411,9 +411,9 @@ module cz_sock_agent
   ) u_r_mux (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid({snr_valid, ub_valid}),
-      .o_ready({snr_ready, ub_ready}),
-      .i_flit ({snr_flit, ub_flit}),
+      .i_valid({snoop_r_valid, unblock_valid}),
+      .o_ready({snoop_r_ready, unblock_ready}),
+      .i_flit ({snoop_r_flit, unblock_flit}),
       .o_valid(o_r_valid),
       .i_ready(i_r_ready),
       .o_flit (o_r_flit)
@@ -477,11 +477,11 @@ module cz_sock_agent
   ));
   a_r_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rin_valid_r |-> rin_flit_r.head == !rin_in_packet_r);
+      resp_valid_r |-> resp_flit_r.head == !resp_in_packet_r);
   a_r_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rin_valid_r && rin_flit_r.head |-> rin_flit_r.tail == (cz_msg_data_flits(
-      rin_head.msg, rin_head.partial
+      resp_valid_r && resp_flit_r.head |-> resp_flit_r.tail == (cz_msg_data_flits(
+      resp_head.msg, resp_head.partial
   ) == 3'd0));
 
 endmodule

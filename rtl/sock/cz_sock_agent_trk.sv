@@ -40,10 +40,10 @@ module cz_sock_agent_trk
     output logic                                   o_rsp_keep_data,
     input  logic                                   i_rsp_tail_valid,
     // RemoteUnblock from the link
-    input  logic                                   i_runblock_valid,
+    input  logic                                   i_remote_unblock_valid,
     // Only agent_trk and line are read
     // verilator lint_off UNUSEDSIGNAL
-    input  cz_sock_hdr_t                           i_runblock_hdr,
+    input  cz_sock_hdr_t                           i_remote_unblock_hdr,
     // verilator lint_on UNUSEDSIGNAL
     // RSP sender
     output logic         [SOCK_AGENT_TRACKERS-1:0] o_answer_want,
@@ -54,15 +54,15 @@ module cz_sock_agent_trk
     input  logic                                   i_unblock_done,
     input  sa_trk_t                                i_unblock_id,
     // Tracker fields
-    output logic         [            SKIND_W-1:0] o_kind          [SOCK_AGENT_TRACKERS],
-    output cz_line_t                               o_line          [SOCK_AGENT_TRACKERS],
-    output cz_node_t                               o_home          [SOCK_AGENT_TRACKERS],
-    output logic         [         SOCK_TRK_W-1:0] o_home_trk      [SOCK_AGENT_TRACKERS],
-    output logic         [              TRK_W-1:0] o_trk           [SOCK_AGENT_TRACKERS],
-    output cz_grant_e                              o_grant         [SOCK_AGENT_TRACKERS],
+    output logic         [            SKIND_W-1:0] o_kind                [SOCK_AGENT_TRACKERS],
+    output cz_line_t                               o_line                [SOCK_AGENT_TRACKERS],
+    output cz_node_t                               o_home                [SOCK_AGENT_TRACKERS],
+    output logic         [         SOCK_TRK_W-1:0] o_home_trk            [SOCK_AGENT_TRACKERS],
+    output logic         [              TRK_W-1:0] o_trk                 [SOCK_AGENT_TRACKERS],
+    output cz_grant_e                              o_grant               [SOCK_AGENT_TRACKERS],
     output logic         [SOCK_AGENT_TRACKERS-1:0] o_err_bit,
     output logic         [SOCK_AGENT_TRACKERS-1:0] o_granted,
-    output sa_buf_t                                o_buf           [SOCK_AGENT_TRACKERS],
+    output sa_buf_t                                o_buf                 [SOCK_AGENT_TRACKERS],
     output logic         [SOCK_AGENT_TRACKERS-1:0] o_has_buf,
     // Line buffer of a request dropped while the link was down
     output logic                                   o_buf_release,
@@ -77,22 +77,22 @@ module cz_sock_agent_trk
   localparam int unsigned N = SOCK_AGENT_TRACKERS;
 
   // Tracker control
-  sa_state_e                    state_r      [N];
+  sa_state_e                    state_r           [N];
   logic        [         N-1:0] have_r;
   logic        [         N-1:0] data_wait_r;
-  sa_bal_t                      bal_r        [N];
+  sa_bal_t                      bal_r             [N];
   logic        [         N-1:0] complete;
 
   // Tracker fields
-  logic        [   SKIND_W-1:0] kind_r       [N];
-  cz_line_t                     line_r       [N];
-  cz_node_t                     home_r       [N];
-  logic        [SOCK_TRK_W-1:0] home_trk_r   [N];
-  logic        [     TRK_W-1:0] trk_r        [N];
-  cz_grant_e                    grant_r      [N];
+  logic        [   SKIND_W-1:0] kind_r            [N];
+  cz_line_t                     line_r            [N];
+  cz_node_t                     home_r            [N];
+  logic        [SOCK_TRK_W-1:0] home_trk_r        [N];
+  logic        [     TRK_W-1:0] trk_r             [N];
+  cz_grant_e                    grant_r           [N];
   logic        [         N-1:0] err_r;
   logic        [         N-1:0] granted_r;
-  sa_buf_t                      buf_r        [N];
+  sa_buf_t                      buf_r             [N];
   logic        [         N-1:0] has_buf_r;
 
   // Allocation
@@ -117,8 +117,8 @@ module cz_sock_agent_trk
   logic                         data_end;
 
   // RemoteUnblock
-  sa_trk_t                      runblock_id;
-  logic                         runblock_ok;
+  sa_trk_t                      remote_unblock_id;
+  logic                         remote_unblock_ok;
 
   // Closing while the link is not UP
   logic        [         N-1:0] close_want;
@@ -195,9 +195,9 @@ module cz_sock_agent_trk
   end
 
   // RemoteUnblock
-  assign runblock_id = sa_trk_t'(i_runblock_hdr.agent_trk);
-  assign runblock_ok = i_runblock_hdr.agent_trk < SOCK_TRK_W'(N)
-      && state_r[runblock_id] == TRK_UNBLOCK_WAIT;
+  assign remote_unblock_id = sa_trk_t'(i_remote_unblock_hdr.agent_trk);
+  assign remote_unblock_ok = i_remote_unblock_hdr.agent_trk < SOCK_TRK_W'(N)
+      && state_r[remote_unblock_id] == TRK_UNBLOCK_WAIT;
 
   // Closing, one tracker a cycle. A request that has not left is dropped, a
   // tracker with its responses in drops its answer and unblocks where the
@@ -271,8 +271,8 @@ module cz_sock_agent_trk
       if (i_answer_done) begin
         state_r[i_answer_id] <= sa_needs_unblock(kind_r[i_answer_id]) ? TRK_UNBLOCK_WAIT : TRK_FREE;
       end
-      if (i_runblock_valid && runblock_ok) begin
-        state_r[runblock_id] <= TRK_UNBLOCK;
+      if (i_remote_unblock_valid && remote_unblock_ok) begin
+        state_r[remote_unblock_id] <= TRK_UNBLOCK;
       end
       if (i_unblock_done) begin
         state_r[i_unblock_id] <= TRK_FREE;
@@ -334,15 +334,15 @@ module cz_sock_agent_trk
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
     end else begin
-      err_valid_r <= (i_rsp_head_valid && !rsp_ok) || (i_runblock_valid && !runblock_ok);
+      err_valid_r <= (i_rsp_head_valid && !rsp_ok) || (i_remote_unblock_valid && !remote_unblock_ok);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rsp_head_valid && !rsp_ok) begin
       err_rec_r <= '{code: ERR_UNEXPECTED, msg: i_rsp_head.msg, line: i_rsp_head.line};
-    end else if (i_runblock_valid && !runblock_ok) begin
-      err_rec_r <= '{code: ERR_UNEXPECTED, msg: MSG_UNBLOCK, line: i_runblock_hdr.line};
+    end else if (i_remote_unblock_valid && !remote_unblock_ok) begin
+      err_rec_r <= '{code: ERR_UNEXPECTED, msg: MSG_UNBLOCK, line: i_remote_unblock_hdr.line};
     end
   end
 

@@ -33,20 +33,20 @@ module cz_sock_agent_tx
     output logic                                    o_unblock_done,
     output sa_trk_t                                 o_unblock_id,
     // Tracker fields
-    input  logic          [            SKIND_W-1:0] i_kind        [ SOCK_AGENT_TRACKERS],
-    input  cz_line_t                                i_line        [ SOCK_AGENT_TRACKERS],
-    input  cz_node_t                                i_home        [ SOCK_AGENT_TRACKERS],
-    input  logic          [         SOCK_TRK_W-1:0] i_home_trk    [ SOCK_AGENT_TRACKERS],
-    input  logic          [              TRK_W-1:0] i_trk         [ SOCK_AGENT_TRACKERS],
-    input  cz_grant_e                               i_grant       [ SOCK_AGENT_TRACKERS],
+    input  logic          [            SKIND_W-1:0] i_kind         [ SOCK_AGENT_TRACKERS],
+    input  cz_line_t                                i_line         [ SOCK_AGENT_TRACKERS],
+    input  cz_node_t                                i_home         [ SOCK_AGENT_TRACKERS],
+    input  logic          [         SOCK_TRK_W-1:0] i_home_trk     [ SOCK_AGENT_TRACKERS],
+    input  logic          [              TRK_W-1:0] i_trk          [ SOCK_AGENT_TRACKERS],
+    input  cz_grant_e                               i_grant        [ SOCK_AGENT_TRACKERS],
     input  logic          [SOCK_AGENT_TRACKERS-1:0] i_err_bit,
     input  logic          [SOCK_AGENT_TRACKERS-1:0] i_granted,
-    input  sa_buf_t                                 i_buf         [ SOCK_AGENT_TRACKERS],
+    input  sa_buf_t                                 i_buf          [ SOCK_AGENT_TRACKERS],
     input  logic          [SOCK_AGENT_TRACKERS-1:0] i_has_buf,
     // Line buffers
-    input  sa_line_data_t                           i_buf_data    [SOCK_AGENT_LINE_BUFS],
-    input  logic          [             SIDE_W-1:0] i_buf_side    [SOCK_AGENT_LINE_BUFS],
-    input  sa_amo_t                                 i_buf_amo     [SOCK_AGENT_LINE_BUFS],
+    input  sa_line_data_t                           i_buf_data     [SOCK_AGENT_LINE_BUFS],
+    input  logic          [             SIDE_W-1:0] i_buf_side     [SOCK_AGENT_LINE_BUFS],
+    input  sa_amo_t                                 i_buf_amo      [SOCK_AGENT_LINE_BUFS],
     output logic                                    o_buf_free,
     output sa_buf_t                                 o_buf_free_id,
     // Data RAM read port
@@ -60,9 +60,9 @@ module cz_sock_agent_tx
     output logic                                    o_rspa_valid,
     input  logic                                    i_rspa_ready,
     output cz_flit_t                                o_rspa_flit,
-    output logic                                    o_ub_valid,
-    input  logic                                    i_ub_ready,
-    output cz_flit_t                                o_ub_flit
+    output logic                                    o_unblock_valid,
+    input  logic                                    i_unblock_ready,
+    output cz_flit_t                                o_unblock_flit
 );
 
   localparam int unsigned N = SOCK_AGENT_TRACKERS;
@@ -87,46 +87,46 @@ module cz_sock_agent_tx
   logic                       send_valid;
 
   // Request header source
-  logic         [SKIND_W-1:0] h_kind;
-  cz_line_t                   h_line;
-  cz_node_t                   h_home;
-  sa_trk_t                    h_id;
-  sa_amo_t                    h_amo;
-  logic                       h_has_data;
-  sa_buf_t                    h_buf;
+  logic         [SKIND_W-1:0] head_kind;
+  cz_line_t                   head_line;
+  cz_node_t                   head_home;
+  sa_trk_t                    head_id;
+  sa_amo_t                    head_amo;
+  logic                       head_has_data;
+  sa_buf_t                    head_buf;
   cz_hdr_t                    q_hdr;
   logic         [        2:0] q_hdr_flits;
   cz_payload_t                q_data;
 
   // RSP sender
-  logic                       a_lock_r;
-  sa_trk_t                    a_id_r;
-  logic         [        2:0] a_beat_r;
+  logic                       answer_lock_r;
+  sa_trk_t                    answer_id_r;
+  logic         [        2:0] answer_beat_r;
   // Only the index is used
   // verilator lint_off UNUSEDSIGNAL
-  logic         [      N-1:0] answer_grant;
+  logic         [      N-1:0] answer_pick_grant;
   // verilator lint_on UNUSEDSIGNAL
-  sa_trk_t                    answer_id;
-  logic                       answer_valid;
-  sa_trk_t                    a_sel;
-  logic                       a_offer;
-  logic                       a_take;
-  logic                       a_last;
-  cz_sock_hdr_t               a_hdr;
-  logic         [        2:0] a_flits;
+  sa_trk_t                    answer_pick;
+  logic                       answer_pick_valid;
+  sa_trk_t                    answer_sel;
+  logic                       answer_offer;
+  logic                       answer_take;
+  logic                       answer_last;
+  cz_sock_hdr_t               answer_hdr;
+  logic         [        2:0] answer_flits;
 
   // Unblock register
-  logic                       ub_valid_r;
-  sa_trk_t                    ub_id_r;
-  logic         [      N-1:0] ub_want;
+  logic                       unblock_valid_r;
+  sa_trk_t                    unblock_id_r;
+  logic         [      N-1:0] unblock_pending;
   // Only the index is used
   // verilator lint_off UNUSEDSIGNAL
-  logic         [      N-1:0] ub_grant;
+  logic         [      N-1:0] unblock_grant;
   // verilator lint_on UNUSEDSIGNAL
-  sa_trk_t                    ub_pick;
-  logic                       ub_pick_valid;
-  logic                       ub_load;
-  cz_hdr_t                    ub_hdr;
+  sa_trk_t                    unblock_pick;
+  logic                       unblock_pick_valid;
+  logic                       unblock_load;
+  cz_hdr_t                    unblock_hdr;
 
   // Request register
   cz_rr_arb #(
@@ -154,41 +154,41 @@ module cz_sock_agent_tx
   // Header of the picked tracker, or of the REQ head on the direct path
   always_comb begin
     if (send_valid) begin
-      h_kind     = i_kind[send_id];
-      h_line     = i_line[send_id];
-      h_home     = i_home[send_id];
-      h_id       = send_id;
-      h_has_data = i_has_buf[send_id];
-      h_buf      = i_buf[send_id];
+      head_kind     = i_kind[send_id];
+      head_line     = i_line[send_id];
+      head_home     = i_home[send_id];
+      head_id       = send_id;
+      head_has_data = i_has_buf[send_id];
+      head_buf      = i_buf[send_id];
     end else begin
-      h_kind     = i_new_hdr.kind;
-      h_line     = i_new_hdr.line;
-      h_home     = i_new_home;
-      h_id       = i_new_id;
-      h_has_data = 1'b0;
-      h_buf      = '0;
+      head_kind     = i_new_hdr.kind;
+      head_line     = i_new_hdr.line;
+      head_home     = i_new_home;
+      head_id       = i_new_id;
+      head_has_data = 1'b0;
+      head_buf      = '0;
     end
-    h_amo = i_buf_amo[h_buf];
+    head_amo = i_buf_amo[head_buf];
   end
 
   always_comb begin
     q_hdr = '0;
-    q_hdr.dst = h_home;
-    q_hdr.msg = sa_req_msg(h_kind);
+    q_hdr.dst = head_home;
+    q_hdr.msg = sa_req_msg(head_kind);
     q_hdr.dunit = UNIT_HOME;
     q_hdr.runit = UNIT_SOCK_AGENT;
-    q_hdr.txn = TXN_W'(h_id);
-    q_hdr.line = h_line;
-    if (h_kind == REQ_AMO) begin
-      q_hdr.amo_op = h_amo.op;
-      q_hdr.amo_dw = h_amo.dw;
-      q_hdr.offset = h_amo.offset;
+    q_hdr.txn = TXN_W'(head_id);
+    q_hdr.line = head_line;
+    if (head_kind == REQ_AMO) begin
+      q_hdr.amo_op = head_amo.op;
+      q_hdr.amo_dw = head_amo.dw;
+      q_hdr.offset = head_amo.offset;
     end
-    if (h_kind == REQ_WRITEPARTIAL) begin
+    if (head_kind == REQ_WRITEPARTIAL) begin
       q_hdr.partial = 1'b1;
     end
     // A Downgrade with the line sets partial, which stands for dirty there
-    if (h_kind == REQ_DOWNGRADE && h_has_data) begin
+    if (head_kind == REQ_DOWNGRADE && head_has_data) begin
       q_hdr.partial = 1'b1;
       q_hdr.dirty   = 1'b1;
     end
@@ -211,9 +211,9 @@ module cz_sock_agent_tx
       q_beat_r <= q_beat_r + 3'd1;
     end else if (q_load_pick || o_new_bypass) begin
       q_flit_r    <= '{head: 1'b1, tail: q_hdr_flits == 3'd0, payload: cz_payload_t'(q_hdr)};
-      q_kind_r    <= h_kind;
-      q_buf_r     <= h_buf;
-      q_has_buf_r <= h_has_data;
+      q_kind_r    <= head_kind;
+      q_buf_r     <= head_buf;
+      q_has_buf_r <= head_has_data;
       q_beat_r    <= '0;
       q_flits_r   <= q_hdr_flits;
     end
@@ -234,82 +234,82 @@ module cz_sock_agent_tx
   ) u_answer_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (a_lock_r ? '0 : i_answer_want),
-      .i_advance  (a_take && a_beat_r == '0),
-      .o_grant    (answer_grant),
-      .o_grant_idx(answer_id),
-      .o_valid    (answer_valid)
+      .i_req      (answer_lock_r ? '0 : i_answer_want),
+      .i_advance  (answer_take && answer_beat_r == '0),
+      .o_grant    (answer_pick_grant),
+      .o_grant_idx(answer_pick),
+      .o_valid    (answer_pick_valid)
   );
 
-  assign a_sel   = a_lock_r ? a_id_r : answer_id;
-  assign a_offer = i_link_up && (a_lock_r || answer_valid);
-  assign a_take  = a_offer && i_rspa_ready;
+  assign answer_sel   = answer_lock_r ? answer_id_r : answer_pick;
+  assign answer_offer = i_link_up && (answer_lock_r || answer_pick_valid);
+  assign answer_take  = answer_offer && i_rspa_ready;
 
   always_comb begin
-    a_hdr = '0;
-    a_hdr.line = i_line[a_sel];
-    a_hdr.home_trk = i_home_trk[a_sel];
-    a_hdr.err = i_err_bit[a_sel];
-    unique case (i_kind[a_sel])
+    answer_hdr = '0;
+    answer_hdr.line = i_line[answer_sel];
+    answer_hdr.home_trk = i_home_trk[answer_sel];
+    answer_hdr.err = i_err_bit[answer_sel];
+    unique case (i_kind[answer_sel])
       REQ_GETS, REQ_GETM, REQ_UPGRADE, REQ_READONCE: begin
-        a_hdr.agent_trk = SOCK_TRK_W'(a_sel);
-        if (i_granted[a_sel]) begin
-          a_hdr.kind = RSP_GRANT;
-          a_hdr.err  = 1'b0;
+        answer_hdr.agent_trk = SOCK_TRK_W'(answer_sel);
+        if (i_granted[answer_sel]) begin
+          answer_hdr.kind = RSP_GRANT;
+          answer_hdr.err  = 1'b0;
         end else begin
-          a_hdr.kind  = RSP_DATA;
-          a_hdr.grant = i_grant[a_sel];
+          answer_hdr.kind  = RSP_DATA;
+          answer_hdr.grant = i_grant[answer_sel];
         end
       end
-      REQ_AMO: a_hdr.kind = RSP_AMORESULT;
-      REQ_WRITELINE, REQ_WRITEPARTIAL: a_hdr.kind = RSP_WRITEDONE;
-      default: a_hdr.kind = RSP_ACK;
+      REQ_AMO: answer_hdr.kind = RSP_AMORESULT;
+      REQ_WRITELINE, REQ_WRITEPARTIAL: answer_hdr.kind = RSP_WRITEDONE;
+      default: answer_hdr.kind = RSP_ACK;
     endcase
   end
 
-  assign a_flits = cz_sock_data_flits(SCLASS_RSP, a_hdr.kind, 1'b0);
-  assign a_last  = a_beat_r == a_flits;
+  assign answer_flits = cz_sock_data_flits(SCLASS_RSP, answer_hdr.kind, 1'b0);
+  assign answer_last  = answer_beat_r == answer_flits;
 
   always_comb begin
-    if (a_beat_r == '0) begin
-      o_rspa_flit = '{head: 1'b1, tail: a_last, payload: cz_payload_t'(a_hdr)};
+    if (answer_beat_r == '0) begin
+      o_rspa_flit = '{head: 1'b1, tail: answer_last, payload: cz_payload_t'(answer_hdr)};
     end else begin
-      o_rspa_flit = '{head: 1'b0, tail: a_last, payload: i_ram_rdata};
+      o_rspa_flit = '{head: 1'b0, tail: answer_last, payload: i_ram_rdata};
     end
   end
 
-  assign o_rspa_valid = a_offer;
+  assign o_rspa_valid = answer_offer;
 
   // The header cycle reads beat 0, and each beat taken reads the next, so
   // the RAM output holds the offered beat until it moves
-  assign o_ram_re = a_offer && (a_beat_r == '0 || (a_take && !a_last));
-  assign o_ram_raddr = sa_ram_addr(a_sel, sa_beat_t'(a_beat_r));
+  assign o_ram_re = answer_offer && (answer_beat_r == '0 || (answer_take && !answer_last));
+  assign o_ram_raddr = sa_ram_addr(answer_sel, sa_beat_t'(answer_beat_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      a_lock_r <= 1'b0;
-      a_id_r   <= '0;
-      a_beat_r <= '0;
+      answer_lock_r <= 1'b0;
+      answer_id_r   <= '0;
+      answer_beat_r <= '0;
     end else if (!i_link_up) begin
-      a_lock_r <= 1'b0;
-      a_beat_r <= '0;
-    end else if (a_offer) begin
-      a_lock_r <= !(a_take && a_last);
-      a_id_r   <= a_sel;
-      if (a_take) begin
-        a_beat_r <= a_last ? '0 : a_beat_r + 3'd1;
+      answer_lock_r <= 1'b0;
+      answer_beat_r <= '0;
+    end else if (answer_offer) begin
+      answer_lock_r <= !(answer_take && answer_last);
+      answer_id_r   <= answer_sel;
+      if (answer_take) begin
+        answer_beat_r <= answer_last ? '0 : answer_beat_r + 3'd1;
       end
     end
   end
 
-  assign o_answer_done = a_take && a_last;
-  assign o_answer_id   = a_sel;
+  assign o_answer_done = answer_take && answer_last;
+  assign o_answer_id   = answer_sel;
 
   // Unblock register
   always_comb begin
-    ub_want = i_unblock_want;
-    if (ub_valid_r) begin
-      ub_want[ub_id_r] = 1'b0;
+    unblock_pending = i_unblock_want;
+    if (unblock_valid_r) begin
+      unblock_pending[unblock_id_r] = 1'b0;
     end
   end
 
@@ -318,40 +318,40 @@ module cz_sock_agent_tx
   ) u_unblock_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (ub_want),
-      .i_advance  (ub_load),
-      .o_grant    (ub_grant),
-      .o_grant_idx(ub_pick),
-      .o_valid    (ub_pick_valid)
+      .i_req      (unblock_pending),
+      .i_advance  (unblock_load),
+      .o_grant    (unblock_grant),
+      .o_grant_idx(unblock_pick),
+      .o_valid    (unblock_pick_valid)
   );
 
-  assign ub_load = (!ub_valid_r || i_ub_ready) && ub_pick_valid;
+  assign unblock_load = (!unblock_valid_r || i_unblock_ready) && unblock_pick_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ub_valid_r <= 1'b0;
-      ub_id_r    <= '0;
-    end else if (!ub_valid_r || i_ub_ready) begin
-      ub_valid_r <= ub_pick_valid;
-      ub_id_r    <= ub_pick;
+      unblock_valid_r <= 1'b0;
+      unblock_id_r    <= '0;
+    end else if (!unblock_valid_r || i_unblock_ready) begin
+      unblock_valid_r <= unblock_pick_valid;
+      unblock_id_r    <= unblock_pick;
     end
   end
 
   always_comb begin
-    ub_hdr = '0;
-    ub_hdr.dst = i_home[ub_id_r];
-    ub_hdr.msg = MSG_UNBLOCK;
-    ub_hdr.dunit = UNIT_HOME;
-    ub_hdr.runit = UNIT_SOCK_AGENT;
-    ub_hdr.txn = TXN_W'(ub_id_r);
-    ub_hdr.trk = i_trk[ub_id_r];
-    ub_hdr.line = i_line[ub_id_r];
+    unblock_hdr = '0;
+    unblock_hdr.dst = i_home[unblock_id_r];
+    unblock_hdr.msg = MSG_UNBLOCK;
+    unblock_hdr.dunit = UNIT_HOME;
+    unblock_hdr.runit = UNIT_SOCK_AGENT;
+    unblock_hdr.txn = TXN_W'(unblock_id_r);
+    unblock_hdr.trk = i_trk[unblock_id_r];
+    unblock_hdr.line = i_line[unblock_id_r];
   end
 
-  assign o_ub_valid = ub_valid_r;
-  assign o_ub_flit = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(ub_hdr)};
-  assign o_unblock_done = ub_valid_r && i_ub_ready;
-  assign o_unblock_id = ub_id_r;
+  assign o_unblock_valid = unblock_valid_r;
+  assign o_unblock_flit = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(unblock_hdr)};
+  assign o_unblock_done = unblock_valid_r && i_unblock_ready;
+  assign o_unblock_id = unblock_id_r;
 
   // Checks
   a_q_hold :
@@ -365,10 +365,10 @@ module cz_sock_agent_tx
       && $stable(
       o_rspa_flit
   ));
-  a_ub_hold :
+  a_unblock_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_ub_valid && !i_ub_ready |=> o_ub_valid && $stable(
-      o_ub_flit
+      i_rst_n && o_unblock_valid && !i_unblock_ready |=> o_unblock_valid && $stable(
+      o_unblock_flit
   ));
   a_q_data_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_load_data |-> q_has_buf_r);

@@ -18,9 +18,9 @@ module cz_sock_snoop
     output logic        o_f_ready,
     input  cz_flit_t    i_f_flit,
     // Snoop answers from the link, RSP kinds 5 to 10
-    input  logic        i_ans_valid,
-    output logic        o_ans_ready,
-    input  cz_flit_t    i_ans_flit,
+    input  logic        i_answer_valid,
+    output logic        o_answer_ready,
+    input  cz_flit_t    i_answer_flit,
     // SNP to the link
     output logic        o_snp_valid,
     input  logic        i_snp_ready,
@@ -38,10 +38,10 @@ module cz_sock_snoop
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
 
   typedef enum logic [1:0] {
-    ENG_IDLE  = 2'd0,
-    ENG_ENTRY = 2'd1,
-    ENG_SEND  = 2'd2
-  } eng_state_e;
+    ENGINE_IDLE  = 2'd0,
+    ENGINE_ENTRY = 2'd1,
+    ENGINE_SEND  = 2'd2
+  } engine_state_e;
 
   // Entry state: open from the F message to its answer, left once the node
   // has left the arrival queue
@@ -71,58 +71,58 @@ module cz_sock_snoop
   logic          [  COUNT_W-1:0] order_count;
 
   // SNP sender
-  logic                          snd_read;
-  logic                          snd_read_r;
-  cz_node_t                      snd_node_r;
+  logic                          sender_read;
+  logic                          sender_read_r;
+  cz_node_t                      sender_node_r;
   logic                          snp_valid_r;
   cz_flit_t                      snp_flit_r;
   cz_sock_hdr_t                  snp_hdr;
 
   // Answer capture
-  logic                          cap_open_r;
-  logic                          cap_full_r;
+  logic                          capture_open_r;
+  logic                          capture_full_r;
   // Only the fields of a snoop answer are read
   // verilator lint_off UNUSEDSIGNAL
-  cz_sock_hdr_t                  cap_hdr_r;
+  cz_sock_hdr_t                  capture_hdr_r;
   // verilator lint_on UNUSEDSIGNAL
-  sa_line_data_t                 cap_data_r;
-  logic          [SA_BEAT_W-1:0] cap_beat_r;
-  logic                          cap_take;
-  cz_sock_hdr_t                  ans_hdr;
+  sa_line_data_t                 capture_data_r;
+  logic          [SA_BEAT_W-1:0] capture_beat_r;
+  logic                          capture_take;
+  cz_sock_hdr_t                  answer_hdr;
 
   // Answer engine
-  eng_state_e                    eng_state_r;
-  logic                          eng_relay_r;
-  cz_node_t                      eng_node_r;
+  engine_state_e                 engine_state_r;
+  logic                          engine_relay_r;
+  cz_node_t                      engine_node_r;
   // Kind and owner are only needed for the plan
   // verilator lint_off UNUSEDSIGNAL
-  sa_snoop_t                     eng_entry_r;
+  sa_snoop_t                     engine_entry_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic                          eng_two_r;
-  logic                          eng_second_r;
-  logic          [          2:0] eng_beat_r;
-  cz_msg_e                       eng_msg_r;
-  logic                          eng_to_req_r;
-  cz_grant_e                     eng_grant_r;
-  logic                          eng_dirty_r;
+  logic                          engine_two_r;
+  logic                          engine_second_r;
+  logic          [          2:0] engine_beat_r;
+  cz_msg_e                       engine_msg_r;
+  logic                          engine_to_req_r;
+  cz_grant_e                     engine_grant_r;
+  logic                          engine_dirty_r;
   logic                          relay_go;
   logic                          relay_bad;
   logic                          local_go;
   logic                          sweep_go;
   logic          [  ENTRIES-1:0] sweep_want;
   cz_node_t                      sweep_node;
-  logic                          eng_read;
-  cz_node_t                      eng_read_node;
+  logic                          engine_read;
+  cz_node_t                      engine_read_node;
   logic                          plan_ok;
   cz_msg_e                       plan_msg;
   logic                          plan_to_req;
   logic                          plan_two;
   cz_grant_e                     plan_grant;
-  cz_hdr_t                       eng_hdr;
-  logic          [          2:0] eng_flits;
-  logic                          eng_take;
-  logic                          eng_last;
-  logic                          eng_done;
+  cz_hdr_t                       engine_hdr;
+  logic          [          2:0] engine_flits;
+  logic                          engine_take;
+  logic                          engine_last;
+  logic                          engine_done;
 
   // Error report
   logic                          err_valid_r;
@@ -194,22 +194,22 @@ module cz_sock_snoop
 
   // One RAM read a cycle, and its reader takes the data in the next cycle.
   // The engine reads first.
-  assign ram_re = eng_read || snd_read;
-  assign ram_raddr = eng_read ? eng_read_node : order_head;
-  assign order_pop = snd_read || (eng_read && local_go);
+  assign ram_re = engine_read || sender_read;
+  assign ram_raddr = engine_read ? engine_read_node : order_head;
+  assign order_pop = sender_read || (engine_read && local_go);
 
   // SNP sender
-  assign snd_read = i_link_up && order_valid && !snp_valid_r && !snd_read_r && !eng_read;
+  assign sender_read = i_link_up && order_valid && !snp_valid_r && !sender_read_r && !engine_read;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      snd_read_r  <= 1'b0;
-      snp_valid_r <= 1'b0;
+      sender_read_r <= 1'b0;
+      snp_valid_r   <= 1'b0;
     end else begin
-      snd_read_r <= snd_read;
+      sender_read_r <= sender_read;
       if (!i_link_up) begin
         snp_valid_r <= 1'b0;
-      end else if (snd_read_r) begin
+      end else if (sender_read_r) begin
         snp_valid_r <= 1'b1;
       end else if (i_snp_ready) begin
         snp_valid_r <= 1'b0;
@@ -218,8 +218,8 @@ module cz_sock_snoop
   end
 
   always_ff @(posedge i_clk) begin
-    if (snd_read) begin
-      snd_node_r <= order_head;
+    if (sender_read) begin
+      sender_node_r <= order_head;
     end
   end
 
@@ -227,12 +227,12 @@ module cz_sock_snoop
     snp_hdr = '0;
     snp_hdr.kind = SKIND_W'(ram_rdata.kind);
     snp_hdr.line = ram_rdata.line;
-    snp_hdr.slot = snd_node_r;
+    snp_hdr.slot = sender_node_r;
     snp_hdr.owner = ram_rdata.kind == SNP_KIND_W'(SNP_RECALL) && ram_rdata.owner;
   end
 
   always_ff @(posedge i_clk) begin
-    if (snd_read_r) begin
+    if (sender_read_r) begin
       snp_flit_r <= '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(snp_hdr)};
     end
   end
@@ -242,45 +242,45 @@ module cz_sock_snoop
 
   // Answer capture. While the link is not UP anything it still delivers is
   // dropped, and a part-taken answer with it.
-  assign ans_hdr = cz_sock_hdr_t'(i_ans_flit.payload);
-  assign o_ans_ready = i_rst_n && (!cap_full_r || !i_link_up);
-  assign cap_take = i_ans_valid && o_ans_ready && i_link_up;
+  assign answer_hdr = cz_sock_hdr_t'(i_answer_flit.payload);
+  assign o_answer_ready = i_rst_n && (!capture_full_r || !i_link_up);
+  assign capture_take = i_answer_valid && o_answer_ready && i_link_up;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cap_open_r <= 1'b0;
-      cap_full_r <= 1'b0;
-      cap_beat_r <= '0;
+      capture_open_r <= 1'b0;
+      capture_full_r <= 1'b0;
+      capture_beat_r <= '0;
     end else begin
       if (!i_link_up) begin
-        cap_open_r <= 1'b0;
-      end else if (cap_take) begin
-        cap_open_r <= !i_ans_flit.tail;
-        cap_full_r <= i_ans_flit.tail;
-        cap_beat_r <= i_ans_flit.head ? '0 : cap_beat_r + 1'b1;
+        capture_open_r <= 1'b0;
+      end else if (capture_take) begin
+        capture_open_r <= !i_answer_flit.tail;
+        capture_full_r <= i_answer_flit.tail;
+        capture_beat_r <= i_answer_flit.head ? '0 : capture_beat_r + 1'b1;
       end
-      if ((eng_done && eng_relay_r) || relay_bad) begin
-        cap_full_r <= 1'b0;
+      if ((engine_done && engine_relay_r) || relay_bad) begin
+        capture_full_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (cap_take) begin
-      if (i_ans_flit.head) begin
-        cap_hdr_r <= ans_hdr;
+    if (capture_take) begin
+      if (i_answer_flit.head) begin
+        capture_hdr_r <= answer_hdr;
       end else begin
-        cap_data_r[cap_beat_r] <= i_ans_flit.payload;
+        capture_data_r[capture_beat_r] <= i_answer_flit.payload;
       end
     end
   end
 
   // Answer engine jobs: a captured answer first, then while the link is
   // not UP the arrival queue and the entries that had left it
-  assign relay_go = eng_state_r == ENG_IDLE && cap_full_r && cap_hdr_r.kind >= RSP_INVACK
-      && cap_hdr_r.kind <= RSP_NOCOPY && open_r[cap_hdr_r.slot] && left_r[cap_hdr_r.slot];
-  assign local_go = eng_state_r == ENG_IDLE && !cap_full_r && !i_link_up && order_valid
-      && !snd_read_r;
+  assign relay_go = engine_state_r == ENGINE_IDLE && capture_full_r && capture_hdr_r.kind >= RSP_INVACK
+      && capture_hdr_r.kind <= RSP_NOCOPY && open_r[capture_hdr_r.slot] && left_r[capture_hdr_r.slot];
+  assign local_go = engine_state_r == ENGINE_IDLE && !capture_full_r && !i_link_up && order_valid
+      && !sender_read_r;
   assign sweep_want = open_r & left_r;
 
   always_comb begin
@@ -292,17 +292,17 @@ module cz_sock_snoop
     end
   end
 
-  assign sweep_go = eng_state_r == ENG_IDLE && !cap_full_r && !i_link_up && !local_go
+  assign sweep_go = engine_state_r == ENGINE_IDLE && !capture_full_r && !i_link_up && !local_go
       && |sweep_want;
-  assign eng_read = relay_go || local_go || sweep_go;
+  assign engine_read = relay_go || local_go || sweep_go;
 
   always_comb begin
     if (relay_go) begin
-      eng_read_node = cap_hdr_r.slot;
+      engine_read_node = capture_hdr_r.slot;
     end else if (local_go) begin
-      eng_read_node = order_head;
+      engine_read_node = order_head;
     end else begin
-      eng_read_node = sweep_node;
+      engine_read_node = sweep_node;
     end
   end
 
@@ -314,7 +314,7 @@ module cz_sock_snoop
     plan_to_req = 1'b0;
     plan_two = 1'b0;
     plan_grant = GRANT_S;
-    if (!eng_relay_r) begin
+    if (!engine_relay_r) begin
       if (ram_rdata.kind == SNP_KIND_W'(SNP_INV)) begin
         plan_msg = MSG_INVACK;
         plan_to_req = 1'b1;
@@ -322,7 +322,7 @@ module cz_sock_snoop
         plan_msg = MSG_RECALLACK;
       end
     end else begin
-      unique case (cap_hdr_r.kind)
+      unique case (capture_hdr_r.kind)
         RSP_INVACK: begin
           plan_ok = ram_rdata.kind == SNP_KIND_W'(SNP_INV);
           plan_msg = MSG_INVACK;
@@ -358,25 +358,25 @@ module cz_sock_snoop
     end
   end
 
-  assign relay_bad = (eng_state_r == ENG_IDLE && cap_full_r && !relay_go)
-      || (eng_state_r == ENG_ENTRY && !plan_ok);
+  assign relay_bad = (engine_state_r == ENGINE_IDLE && capture_full_r && !relay_go)
+      || (engine_state_r == ENGINE_ENTRY && !plan_ok);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      eng_state_r <= ENG_IDLE;
+      engine_state_r <= ENGINE_IDLE;
     end else begin
-      unique case (eng_state_r)
-        ENG_IDLE: begin
-          if (eng_read) begin
-            eng_state_r <= ENG_ENTRY;
+      unique case (engine_state_r)
+        ENGINE_IDLE: begin
+          if (engine_read) begin
+            engine_state_r <= ENGINE_ENTRY;
           end
         end
-        ENG_ENTRY: begin
-          eng_state_r <= plan_ok ? ENG_SEND : ENG_IDLE;
+        ENGINE_ENTRY: begin
+          engine_state_r <= plan_ok ? ENGINE_SEND : ENGINE_IDLE;
         end
         default: begin
-          if (eng_done) begin
-            eng_state_r <= ENG_IDLE;
+          if (engine_done) begin
+            engine_state_r <= ENGINE_IDLE;
           end
         end
       endcase
@@ -384,63 +384,67 @@ module cz_sock_snoop
   end
 
   always_ff @(posedge i_clk) begin
-    if (eng_state_r == ENG_IDLE && eng_read) begin
-      eng_relay_r <= relay_go;
-      eng_node_r  <= eng_read_node;
+    if (engine_state_r == ENGINE_IDLE && engine_read) begin
+      engine_relay_r <= relay_go;
+      engine_node_r  <= engine_read_node;
     end
-    if (eng_state_r == ENG_ENTRY) begin
-      eng_entry_r  <= ram_rdata;
-      eng_msg_r    <= plan_msg;
-      eng_to_req_r <= plan_to_req;
-      eng_two_r    <= plan_two;
-      eng_grant_r  <= plan_grant;
-      eng_dirty_r  <= eng_relay_r && cap_hdr_r.dirty;
-      eng_second_r <= 1'b0;
-      eng_beat_r   <= '0;
-    end else if (eng_take) begin
+    if (engine_state_r == ENGINE_ENTRY) begin
+      engine_entry_r  <= ram_rdata;
+      engine_msg_r    <= plan_msg;
+      engine_to_req_r <= plan_to_req;
+      engine_two_r    <= plan_two;
+      engine_grant_r  <= plan_grant;
+      engine_dirty_r  <= engine_relay_r && capture_hdr_r.dirty;
+      engine_second_r <= 1'b0;
+      engine_beat_r   <= '0;
+    end else if (engine_take) begin
       // CopyBack goes to the home after the Data to the requester, from the
       // same captured line
-      if (eng_last) begin
-        eng_second_r <= 1'b1;
-        eng_msg_r    <= MSG_COPYBACK;
-        eng_to_req_r <= 1'b0;
-        eng_beat_r   <= '0;
+      if (engine_last) begin
+        engine_second_r <= 1'b1;
+        engine_msg_r    <= MSG_COPYBACK;
+        engine_to_req_r <= 1'b0;
+        engine_beat_r   <= '0;
       end else begin
-        eng_beat_r <= eng_beat_r + 3'd1;
+        engine_beat_r <= engine_beat_r + 3'd1;
       end
     end
   end
 
   always_comb begin
-    eng_hdr = '0;
-    eng_hdr.msg = eng_msg_r;
-    eng_hdr.line = eng_entry_r.line;
-    eng_hdr.txn = eng_entry_r.txn;
-    eng_hdr.trk = eng_entry_r.trk;
-    if (eng_to_req_r) begin
-      eng_hdr.dst   = eng_entry_r.req;
-      eng_hdr.dunit = eng_entry_r.runit;
-      eng_hdr.req   = eng_entry_r.req;
-      eng_hdr.grant = eng_grant_r;
+    engine_hdr = '0;
+    engine_hdr.msg = engine_msg_r;
+    engine_hdr.line = engine_entry_r.line;
+    engine_hdr.txn = engine_entry_r.txn;
+    engine_hdr.trk = engine_entry_r.trk;
+    if (engine_to_req_r) begin
+      engine_hdr.dst   = engine_entry_r.req;
+      engine_hdr.dunit = engine_entry_r.runit;
+      engine_hdr.req   = engine_entry_r.req;
+      engine_hdr.grant = engine_grant_r;
     end else begin
-      eng_hdr.dst   = eng_node_r;
-      eng_hdr.dunit = UNIT_HOME;
-      eng_hdr.dirty = eng_dirty_r && (eng_msg_r == MSG_RECALLDATA || eng_msg_r == MSG_COPYBACK);
+      engine_hdr.dst = engine_node_r;
+      engine_hdr.dunit = UNIT_HOME;
+      engine_hdr.dirty = engine_dirty_r && (engine_msg_r == MSG_RECALLDATA || engine_msg_r == MSG_COPYBACK);
     end
   end
 
-  assign eng_flits = cz_msg_data_flits(eng_msg_r, 1'b0);
-  assign eng_last  = eng_beat_r == eng_flits;
-  assign eng_take  = eng_state_r == ENG_SEND && i_r_ready;
-  assign eng_done  = eng_take && eng_last && (!eng_two_r || eng_second_r);
+  assign engine_flits = cz_msg_data_flits(engine_msg_r, 1'b0);
+  assign engine_last = engine_beat_r == engine_flits;
+  assign engine_take = engine_state_r == ENGINE_SEND && i_r_ready;
+  assign engine_done = engine_take && engine_last && (!engine_two_r || engine_second_r);
 
-  assign o_r_valid = eng_state_r == ENG_SEND;
+  assign o_r_valid = engine_state_r == ENGINE_SEND;
 
   always_comb begin
-    if (eng_beat_r == '0) begin
-      o_r_flit = '{head: 1'b1, tail: eng_last, payload: cz_payload_t'(eng_hdr)};
+    if (engine_beat_r == '0) begin
+      o_r_flit = '{head: 1'b1, tail: engine_last, payload: cz_payload_t'(engine_hdr)};
     end else begin
-      o_r_flit = '{head: 1'b0, tail: eng_last, payload: cap_data_r[sa_beat_t'(eng_beat_r-3'd1)]};
+      o_r_flit = '{
+          head: 1'b0,
+          tail: engine_last,
+          payload: capture_data_r[sa_beat_t'(engine_beat_r-3'd1)]
+      };
     end
   end
 
@@ -451,9 +455,9 @@ module cz_sock_snoop
       open_r <= '0;
       left_r <= '0;
     end else begin
-      if (eng_done) begin
-        open_r[eng_node_r] <= 1'b0;
-        left_r[eng_node_r] <= 1'b0;
+      if (engine_done) begin
+        open_r[engine_node_r] <= 1'b0;
+        left_r[engine_node_r] <= 1'b0;
       end
       if (order_pop) begin
         left_r[order_head] <= 1'b1;
@@ -465,7 +469,7 @@ module cz_sock_snoop
     end
   end
 
-  assign o_open = |open_r || cap_open_r || cap_full_r;
+  assign o_open = |open_r || capture_open_r || capture_full_r;
 
   // Error report
   always_ff @(posedge i_clk) begin
@@ -482,8 +486,8 @@ module cz_sock_snoop
     end else if (relay_bad) begin
       err_rec_r <= '{
           code: ERR_UNEXPECTED,
-          msg: sa_answer_msg(cap_hdr_r.kind),
-          line: cap_hdr_r.line
+          msg: sa_answer_msg(capture_hdr_r.kind),
+          line: capture_hdr_r.line
       };
     end
   end
@@ -505,10 +509,10 @@ module cz_sock_snoop
       open_r & ~left_r
   ));
   a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(eng_read && snd_read));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(engine_read && sender_read));
   a_answer_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      eng_state_r != ENG_IDLE |-> open_r[eng_node_r] && left_r[eng_node_r]);
+      engine_state_r != ENGINE_IDLE |-> open_r[engine_node_r] && left_r[engine_node_r]);
   a_snp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_snp_valid && !i_snp_ready ##1 i_link_up |-> o_snp_valid && $stable(
@@ -521,6 +525,6 @@ module cz_sock_snoop
   ));
   a_capture_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cap_take |-> i_ans_flit.head == !cap_open_r);
+      capture_take |-> i_answer_flit.head == !capture_open_r);
 
 endmodule
