@@ -37,7 +37,7 @@ typedef struct {
   bit resp_done;
   bit unblock_due;
   bit closing;
-} htx_t;
+} home_txn_t;
 
 // Snoops, by the home node that sent them
 typedef struct {
@@ -55,14 +55,14 @@ typedef struct {
   logic [MSG_W-1:0] exp_msg[2];
   bit exp_to_req[2];
   bit relay;
-} snp_t;
+} snoop_t;
 
 far_t far[FAR_TRACKERS];
-htx_t htx[SOCK_AGENT_TRACKERS];
+home_txn_t home_txn[SOCK_AGENT_TRACKERS];
 // Transactions whose Unblock is owed while their tracker already serves a
 // new request
-htx_t ubw[SOCK_AGENT_TRACKERS];
-snp_t snp[MAX_NODES];
+home_txn_t owed_unblock[SOCK_AGENT_TRACKERS];
+snoop_t snoop[MAX_NODES];
 
 // Link state and the credits of the far side
 bit link_up_m;
@@ -82,10 +82,10 @@ longint unsigned closed_since;
 // Streams into the DUT
 pkt_t req_q[$];
 int unsigned req_flit;
-pkt_t rin_q[$];
-bit rin_open;
-pkt_t rin_cur;
-int unsigned rin_flit;
+pkt_t resp_in_q[$];
+bit resp_in_open;
+pkt_t resp_in_cur;
+int unsigned resp_in_flit;
 pkt_t f_q[$];
 bit f_v;
 pkt_t f_cur;
@@ -100,35 +100,35 @@ int unsigned q_count;
 bit r_open;
 pkt_t r_cur;
 int unsigned r_count;
-bit a_open;
-pkt_t a_cur;
-int unsigned a_count;
+bit answer_open;
+pkt_t answer_cur;
+int unsigned answer_count;
 
 // Expected error reports
 cz_err_rec_t err_expected[$];
 
 // Cover counts
-int unsigned cv_req_kind[10];
-int unsigned cv_snoop_answer[12];
-int unsigned cv_invack_before_data;
-int unsigned cv_invack_after_data;
-int unsigned cv_snoop_local;
-int unsigned cv_link_down;
-int unsigned cv_link_up_again;
-int unsigned cv_unblock_in_closing;
-int unsigned cv_reset_in_traffic;
-int unsigned cv_first_cycle_flit;
-int unsigned cv_trackers_all_busy;
-int unsigned cv_line_buffers_all_busy;
-int unsigned cv_snoops_16_open;
-int unsigned cv_unexpected_logged;
-int unsigned cv_error_answer;
-int unsigned cv_same_line_open;
-int unsigned cv_copyback_dirty;
-int unsigned cv_latency_measured;
+int unsigned cover_req_kind[10];
+int unsigned cover_snoop_answer[12];
+int unsigned cover_invack_before_data;
+int unsigned cover_invack_after_data;
+int unsigned cover_snoop_local;
+int unsigned cover_link_down;
+int unsigned cover_link_up_again;
+int unsigned cover_unblock_in_closing;
+int unsigned cover_reset_in_traffic;
+int unsigned cover_first_cycle_flit;
+int unsigned cover_trackers_all_busy;
+int unsigned cover_line_buffers_all_busy;
+int unsigned cover_snoops_16_open;
+int unsigned cover_unexpected_logged;
+int unsigned cover_error_answer;
+int unsigned cover_same_line_open;
+int unsigned cover_copyback_dirty;
+int unsigned cover_latency_measured;
 
-function automatic snp_t snp_empty();
-  snp_t e;
+function automatic snoop_t snoop_empty();
+  snoop_t e;
   e.live = 0;
   e.taken = 0;
   e.forwarded = 0;
@@ -156,13 +156,13 @@ endfunction
 
 function automatic int unsigned snoops_open();
   int unsigned n = 0;
-  for (int i = 0; i < MAX_NODES; i++) n += snp[i].live;
+  for (int i = 0; i < MAX_NODES; i++) n += snoop[i].live;
   return n;
 endfunction
 
-function automatic int unsigned htx_open();
+function automatic int unsigned home_txn_open();
   int unsigned n = 0;
-  for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) n += htx[i].live + ubw[i].live;
+  for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) n += home_txn[i].live + owed_unblock[i].live;
   return n;
 endfunction
 
@@ -184,23 +184,23 @@ endfunction
 
 task automatic model_init();
   for (int i = 0; i < FAR_TRACKERS; i++) far[i] = '{default: '0};
-  for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) htx[i] = '{default: '0};
-  for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) ubw[i] = '{default: '0};
-  for (int i = 0; i < MAX_NODES; i++) snp[i] = snp_empty();
+  for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) home_txn[i] = '{default: '0};
+  for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) owed_unblock[i] = '{default: '0};
+  for (int i = 0; i < MAX_NODES; i++) snoop[i] = snoop_empty();
   req_q.delete();
-  rin_q.delete();
+  resp_in_q.delete();
   f_q.delete();
   rsp_due_q.delete();
   rsp_q.delete();
   err_expected.delete();
   req_flit = 0;
-  rin_open = 0;
-  rin_flit = 0;
+  resp_in_open = 0;
+  resp_in_flit = 0;
   f_v = 0;
   rsp_flit = 0;
   q_open = 0;
   r_open = 0;
-  a_open = 0;
+  answer_open = 0;
   link_up_m = 1;
   req_credits = REQ_CREDITS;
   line_credits = LINE_CREDITS;
@@ -245,7 +245,7 @@ task automatic release_reset();
       f_v   = 1;
       f_valid <= 1'b1;
       f_flit  <= pkt_flit(f_cur, 0);
-      cv_first_cycle_flit++;
+      cover_first_cycle_flit++;
     end
   end
 endtask
@@ -360,8 +360,8 @@ task automatic gen_request(input bit with_data_only, input int force_kind = -1);
   if (r.has_data) begin
     line_credits--;
   end
-  if (req_credits == 0) cv_trackers_all_busy++;
-  if (r.has_data && line_credits == 0) cv_line_buffers_all_busy++;
+  if (req_credits == 0) cover_trackers_all_busy++;
+  if (r.has_data && line_credits == 0) cover_line_buffers_all_busy++;
   reqs_made++;
 endtask
 
@@ -425,8 +425,8 @@ endtask
 task automatic on_request(input cz_hdr_t hdr, input pkt_data_t data);
   int idx;
   far_t r;
-  htx_t t;
-  cz_hdr_t rh;
+  home_txn_t t;
+  cz_hdr_t resp_hdr;
   pkt_t pkt;
   int unsigned flits;
   idx = -1;
@@ -458,14 +458,14 @@ task automatic on_request(input cz_hdr_t hdr, input pkt_data_t data);
          hdr.runit
          ));
   end
-  if (hdr.txn < SOCK_AGENT_TRACKERS && htx[hdr.txn].live && is_read(
-          htx[hdr.txn].kind
-      ) && htx[hdr.txn].resp_done && (htx[hdr.txn].unblock_due || htx[hdr.txn].closing) &&
-          !ubw[hdr.txn].live) begin
-    ubw[hdr.txn] = htx[hdr.txn];
-    htx[hdr.txn].live = 0;
+  if (hdr.txn < SOCK_AGENT_TRACKERS && home_txn[hdr.txn].live && is_read(
+          home_txn[hdr.txn].kind
+      ) && home_txn[hdr.txn].resp_done && (home_txn[hdr.txn].unblock_due || home_txn[
+                                           hdr.txn].closing) && !owed_unblock[hdr.txn].live) begin
+    owed_unblock[hdr.txn]  = home_txn[hdr.txn];
+    home_txn[hdr.txn].live = 0;
   end
-  if (hdr.txn >= SOCK_AGENT_TRACKERS || htx[hdr.txn].live) begin
+  if (hdr.txn >= SOCK_AGENT_TRACKERS || home_txn[hdr.txn].live) begin
     fail($sformatf(
          "%s for line %h names tracker %0d, which is busy or out of range",
          req_name(
@@ -496,7 +496,7 @@ task automatic on_request(input cz_hdr_t hdr, input pkt_data_t data);
     end
   end
   for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) begin
-    if (htx[i].live && htx[i].line == r.line) cv_same_line_open++;
+    if (home_txn[i].live && home_txn[i].line == r.line) cover_same_line_open++;
   end
   far[idx].issued = 1;
   far[idx].txn = hdr.txn;
@@ -513,89 +513,89 @@ task automatic on_request(input cz_hdr_t hdr, input pkt_data_t data);
   t.data = rand_data();
   t.closing = !link_up_m;
   t.main_left = 1;
-  rh = '0;
-  rh.dst = DUT_NODE;
-  rh.src = t.home;
-  rh.dunit = UNIT_SOCK_AGENT;
-  rh.txn = hdr.txn;
-  rh.trk = t.trk;
-  rh.line = r.line;
-  rh.err = t.err;
+  resp_hdr = '0;
+  resp_hdr.dst = DUT_NODE;
+  resp_hdr.src = t.home;
+  resp_hdr.dunit = UNIT_SOCK_AGENT;
+  resp_hdr.txn = hdr.txn;
+  resp_hdr.trk = t.trk;
+  resp_hdr.line = r.line;
+  resp_hdr.err = t.err;
   case (r.kind)
     REQ_GETS: begin
-      rh.msg   = MSG_DATA;
-      rh.grant = chance(50) ? GRANT_E : GRANT_S;
+      resp_hdr.msg   = MSG_DATA;
+      resp_hdr.grant = chance(50) ? GRANT_E : GRANT_S;
     end
     REQ_GETM: begin
-      rh.msg = MSG_DATA;
-      rh.grant = GRANT_M;
+      resp_hdr.msg = MSG_DATA;
+      resp_hdr.grant = GRANT_M;
       t.acks_left = rand_range(0, ack_max);
     end
     REQ_UPGRADE: begin
       t.granted = chance(50);
-      rh.msg = t.granted ? MSG_GRANT : MSG_DATA;
-      rh.grant = GRANT_M;
+      resp_hdr.msg = t.granted ? MSG_GRANT : MSG_DATA;
+      resp_hdr.grant = GRANT_M;
       t.acks_left = rand_range(0, ack_max);
     end
     REQ_READONCE: begin
-      rh.msg   = MSG_DATA;
-      rh.grant = GRANT_S;
+      resp_hdr.msg   = MSG_DATA;
+      resp_hdr.grant = GRANT_S;
     end
-    REQ_AMO: rh.msg = MSG_AMORESULT;
-    REQ_WRITELINE, REQ_WRITEPARTIAL: rh.msg = MSG_WRITEDONE;
-    default: rh.msg = MSG_PUTACK;
+    REQ_AMO: resp_hdr.msg = MSG_AMORESULT;
+    REQ_WRITELINE, REQ_WRITEPARTIAL: resp_hdr.msg = MSG_WRITEDONE;
+    default: resp_hdr.msg = MSG_PUTACK;
   endcase
-  rh.acks = ACK_W'(t.acks_left);
-  t.grant = rh.grant;
-  htx[hdr.txn] = t;
-  pkt.hdr = cz_payload_t'(rh);
+  resp_hdr.acks = ACK_W'(t.acks_left);
+  t.grant = resp_hdr.grant;
+  home_txn[hdr.txn] = t;
+  pkt.hdr = cz_payload_t'(resp_hdr);
   pkt.data = t.data;
-  pkt.flits = cz_msg_data_flits(rh.msg, 1'b0);
+  pkt.flits = cz_msg_data_flits(resp_hdr.msg, 1'b0);
   pkt.due = cycle + rand_range(1, net_lat_max);
-  rin_q.push_back(pkt);
+  resp_in_q.push_back(pkt);
   // InvAcks from other tiles, before and after the Data or Grant
   for (int unsigned a = 0; a < t.acks_left; a++) begin
-    rh = '0;
-    rh.dst = DUT_NODE;
-    rh.src = rand_home();
-    rh.msg = MSG_INVACK;
-    rh.dunit = UNIT_SOCK_AGENT;
-    rh.txn = hdr.txn;
-    rh.line = r.line;
-    pkt.hdr = cz_payload_t'(rh);
+    resp_hdr = '0;
+    resp_hdr.dst = DUT_NODE;
+    resp_hdr.src = rand_home();
+    resp_hdr.msg = MSG_INVACK;
+    resp_hdr.dunit = UNIT_SOCK_AGENT;
+    resp_hdr.txn = hdr.txn;
+    resp_hdr.line = r.line;
+    pkt.hdr = cz_payload_t'(resp_hdr);
     pkt.flits = 0;
     pkt.due = cycle + rand_range(1, 2 * net_lat_max);
-    rin_q.push_back(pkt);
+    resp_in_q.push_back(pkt);
   end
 endtask
 
 // Class R into the DUT: any due packet, contiguous, with gaps
-task automatic drive_rin();
+task automatic drive_resp_in();
   int pick;
   cz_hdr_t hdr;
   if (r_valid_in && !r_ready_in) fail("proxy agent holds class R");
-  if (!rin_open) begin
+  if (!resp_in_open) begin
     pick = -1;
-    for (int i = 0; i < rin_q.size(); i++) begin
-      if (rin_q[i].due <= cycle && (pick < 0 || chance(30))) pick = i;
+    for (int i = 0; i < resp_in_q.size(); i++) begin
+      if (resp_in_q[i].due <= cycle && (pick < 0 || chance(30))) pick = i;
     end
     if (pick >= 0) begin
-      rin_cur = rin_q[pick];
-      rin_q.delete(pick);
-      rin_open = 1;
-      rin_flit = 0;
+      resp_in_cur = resp_in_q[pick];
+      resp_in_q.delete(pick);
+      resp_in_open = 1;
+      resp_in_flit = 0;
     end
   end
-  if (rin_open && !chance(gap_pct)) begin
+  if (resp_in_open && !chance(gap_pct)) begin
     r_valid_in <= 1'b1;
-    r_flit_in  <= pkt_flit(rin_cur, rin_flit);
-    if (rin_flit == rin_cur.flits) begin
-      rin_open = 0;
+    r_flit_in  <= pkt_flit(resp_in_cur, resp_in_flit);
+    if (resp_in_flit == resp_in_cur.flits) begin
+      resp_in_open = 0;
       last_progress = cycle;
-      hdr = cz_hdr_t'(rin_cur.hdr);
+      hdr = cz_hdr_t'(resp_in_cur.hdr);
       delivered_r(hdr);
     end
-    rin_flit++;
+    resp_in_flit++;
   end else begin
     r_valid_in <= 1'b0;
   end
@@ -604,20 +604,20 @@ endtask
 // The last flit of a response is driven this cycle, so the DUT has it all
 // from the next
 task automatic delivered_r(input cz_hdr_t hdr);
-  if (hdr.txn >= SOCK_AGENT_TRACKERS || !htx[hdr.txn].live) return;
+  if (hdr.txn >= SOCK_AGENT_TRACKERS || !home_txn[hdr.txn].live) return;
   if (hdr.msg == MSG_INVACK) begin
-    htx[hdr.txn].acks_left--;
-    if (htx[hdr.txn].main_in) cv_invack_after_data++;
-    else cv_invack_before_data++;
+    home_txn[hdr.txn].acks_left--;
+    if (home_txn[hdr.txn].main_in) cover_invack_after_data++;
+    else cover_invack_before_data++;
   end else begin
-    htx[hdr.txn].main_left = 0;
-    htx[hdr.txn].main_in   = 1;
+    home_txn[hdr.txn].main_left = 0;
+    home_txn[hdr.txn].main_in   = 1;
   end
-  if (!htx[hdr.txn].main_left && htx[hdr.txn].acks_left == 0) begin
-    htx[hdr.txn].resp_done = 1;
+  if (!home_txn[hdr.txn].main_left && home_txn[hdr.txn].acks_left == 0) begin
+    home_txn[hdr.txn].resp_done = 1;
     // While the link is down a request that ends without Unblock closes here
-    if (htx[hdr.txn].closing && !is_read(htx[hdr.txn].kind)) begin
-      htx[hdr.txn].live = 0;
+    if (home_txn[hdr.txn].closing && !is_read(home_txn[hdr.txn].kind)) begin
+      home_txn[hdr.txn].live = 0;
       reqs_done++;
     end
   end
@@ -630,24 +630,26 @@ task automatic rspa_step();
   cz_sock_hdr_t hdr;
   if (rspa_valid && !link_up_m) fail("RSP offered while the link is not UP");
   if (rspa_valid && rspa_ready) begin
-    if (rspa_flit.head != !a_open) fail("RSP flit with a wrong head bit");
+    if (rspa_flit.head != !answer_open) fail("RSP flit with a wrong head bit");
     if (rspa_flit.head) begin
-      a_cur = '0;
-      a_cur.hdr = rspa_flit.payload;
-      a_count = 0;
-      a_open = 1;
+      answer_cur = '0;
+      answer_cur.hdr = rspa_flit.payload;
+      answer_count = 0;
+      answer_open = 1;
     end else begin
-      a_cur.data[a_count*PAYLOAD_W+:PAYLOAD_W] = rspa_flit.payload;
-      a_count++;
+      answer_cur.data[answer_count*PAYLOAD_W+:PAYLOAD_W] = rspa_flit.payload;
+      answer_count++;
     end
-    hdr = cz_sock_hdr_t'(a_cur.hdr);
-    if (rspa_flit.tail != (a_count == cz_sock_data_flits(SCLASS_RSP, hdr.kind, hdr.dirty))) begin
+    hdr = cz_sock_hdr_t'(answer_cur.hdr);
+    if (rspa_flit.tail != (answer_count == cz_sock_data_flits(
+            SCLASS_RSP, hdr.kind, hdr.dirty
+        ))) begin
       fail($sformatf("RSP kind %0d with a wrong tail bit", hdr.kind));
     end
     if (rspa_flit.tail) begin
-      a_open = 0;
+      answer_open   = 0;
       last_progress = cycle;
-      on_answer(hdr, a_cur.data);
+      on_answer(hdr, answer_cur.data);
     end
   end
   rspa_ready <= link_up_m && chance(rspa_ready_pct);
@@ -655,17 +657,17 @@ endtask
 
 task automatic on_answer(input cz_sock_hdr_t hdr, input pkt_data_t data);
   far_t r;
-  htx_t t;
+  home_txn_t t;
   logic [SKIND_W-1:0] kind;
   pkt_t pkt;
-  cz_sock_hdr_t uh;
+  cz_sock_hdr_t unblock_hdr;
   r = far[hdr.home_trk];
   if (hdr.home_trk >= FAR_TRACKERS || !r.live || !r.issued || r.answered) begin
     fail($sformatf(
          "RSP kind %0d names far tracker %0d, which waits for no answer", hdr.kind, hdr.home_trk));
     return;
   end
-  t = htx[r.txn];
+  t = home_txn[r.txn];
   if (!t.live || !t.resp_done) begin
     fail($sformatf(
          "%s for line %h answered before the home's responses were in", req_name(r.kind), r.line));
@@ -714,15 +716,15 @@ task automatic on_answer(input cz_sock_hdr_t hdr, input pkt_data_t data);
       fail($sformatf("%s for line %h: answer data flit %0d differs", req_name(r.kind), r.line, f));
     end
   end
-  cv_req_kind[r.kind]++;
-  if (hdr.err) cv_error_answer++;
+  cover_req_kind[r.kind]++;
+  if (hdr.err) cover_error_answer++;
   if (is_read(r.kind)) begin
     far[hdr.home_trk].answered = 1;
-    uh = '0;
-    uh.kind = RSP_UNBLOCK;
-    uh.line = r.line;
-    uh.agent_trk = SOCK_TRK_W'(r.txn);
-    pkt.hdr = cz_payload_t'(uh);
+    unblock_hdr = '0;
+    unblock_hdr.kind = RSP_UNBLOCK;
+    unblock_hdr.line = r.line;
+    unblock_hdr.agent_trk = SOCK_TRK_W'(r.txn);
+    pkt.hdr = cz_payload_t'(unblock_hdr);
     pkt.data = '0;
     pkt.flits = 0;
     pkt.due = cycle + rand_range(1, 3 * link_lat_max);
@@ -730,7 +732,7 @@ task automatic on_answer(input cz_sock_hdr_t hdr, input pkt_data_t data);
   end else begin
     if (r.has_data) line_credits++;
     far[hdr.home_trk].live = 0;
-    htx[r.txn].live = 0;
+    home_txn[r.txn].live   = 0;
     reqs_done++;
   end
 endtask
@@ -770,17 +772,17 @@ task automatic r_step();
 endtask
 
 task automatic on_unblock(input cz_hdr_t hdr);
-  htx_t t;
-  if (hdr.txn >= SOCK_AGENT_TRACKERS || !(htx[hdr.txn].live || ubw[hdr.txn].live)) begin
+  home_txn_t t;
+  if (hdr.txn >= SOCK_AGENT_TRACKERS || !(home_txn[hdr.txn].live || owed_unblock[hdr.txn].live)) begin
     fail($sformatf("Unblock for line %h names txn %0d, which is not open", hdr.line, hdr.txn));
     return;
   end
-  if (hdr.txn < SOCK_AGENT_TRACKERS && ubw[hdr.txn].live) begin
-    t = ubw[hdr.txn];
-    ubw[hdr.txn].live = 0;
+  if (hdr.txn < SOCK_AGENT_TRACKERS && owed_unblock[hdr.txn].live) begin
+    t = owed_unblock[hdr.txn];
+    owed_unblock[hdr.txn].live = 0;
   end else begin
-    t = htx[hdr.txn];
-    htx[hdr.txn].live = 0;
+    t = home_txn[hdr.txn];
+    home_txn[hdr.txn].live = 0;
   end
   if (!is_read(t.kind) || !t.resp_done || !(t.unblock_due || t.closing)) begin
     fail($sformatf(
@@ -802,7 +804,7 @@ task automatic on_unblock(input cz_hdr_t hdr);
          t.trk
          ));
   end
-  if (t.closing && !t.unblock_due) cv_unblock_in_closing++;
+  if (t.closing && !t.unblock_due) cover_unblock_in_closing++;
   reqs_done++;
 endtask
 
@@ -819,8 +821,8 @@ task automatic gen_snoop();
   do begin
     h = rand_home();
     tries++;
-  end while (snp[h].live && tries < 8);
-  if (snp[h].live) return;
+  end while (snoop[h].live && tries < 8);
+  if (snoop[h].live) return;
   hdr = '0;
   hdr.dst = DUT_NODE;
   hdr.src = h;
@@ -841,9 +843,9 @@ task automatic gen_snoop();
   end
   hdr.trk = TRK_W'($urandom);
   hdr.owner = hdr.msg == MSG_RECALL && chance(50);
-  snp[h] = snp_empty();
-  snp[h].live = 1;
-  snp[h].f = hdr;
+  snoop[h] = snoop_empty();
+  snoop[h].live = 1;
+  snoop[h].f = hdr;
   pkt.hdr = cz_payload_t'(hdr);
   pkt.data = '0;
   pkt.flits = 0;
@@ -875,58 +877,58 @@ task automatic f_taken();
   hdr = cz_hdr_t'(f_cur.hdr);
   f_v = 0;
   last_progress = cycle;
-  if (snp[hdr.src].live && hdr.line == snp[hdr.src].f.line) begin
-    snp[hdr.src].taken = 1;
+  if (snoop[hdr.src].live && hdr.line == snoop[hdr.src].f.line) begin
+    snoop[hdr.src].taken = 1;
     if (!link_up_m) begin
       expect_local(hdr.src);
     end
   end
   n = 0;
-  for (int i = 0; i < MAX_NODES; i++) n += snp[i].live && snp[i].taken;
-  if (n >= 16) cv_snoops_16_open++;
+  for (int i = 0; i < MAX_NODES; i++) n += snoop[i].live && snoop[i].taken;
+  if (n >= 16) cover_snoops_16_open++;
 endtask
 
 task automatic expect_local(input cz_node_t h);
-  snp[h].expect_set = 1;
-  snp[h].relay = 0;
-  snp[h].expect_n = 1;
-  snp[h].seen = 0;
-  snp[h].exp_to_req[0] = 0;
-  if (snp[h].f.msg == MSG_INV) begin
-    snp[h].exp_msg[0] = MSG_INVACK;
-    snp[h].exp_to_req[0] = 1;
-  end else if (snp[h].f.msg == MSG_RECALL && !snp[h].f.owner) begin
-    snp[h].exp_msg[0] = MSG_RECALLACK;
+  snoop[h].expect_set = 1;
+  snoop[h].relay = 0;
+  snoop[h].expect_n = 1;
+  snoop[h].seen = 0;
+  snoop[h].exp_to_req[0] = 0;
+  if (snoop[h].f.msg == MSG_INV) begin
+    snoop[h].exp_msg[0] = MSG_INVACK;
+    snoop[h].exp_to_req[0] = 1;
+  end else if (snoop[h].f.msg == MSG_RECALL && !snoop[h].f.owner) begin
+    snoop[h].exp_msg[0] = MSG_RECALLACK;
   end else begin
-    snp[h].exp_msg[0] = MSG_NOCOPY;
+    snoop[h].exp_msg[0] = MSG_NOCOPY;
   end
 endtask
 
 task automatic expect_relay(input cz_node_t h);
-  snp[h].expect_set = 1;
-  snp[h].relay = 1;
-  snp[h].expect_n = 1;
-  snp[h].seen = 0;
-  snp[h].exp_to_req[0] = 0;
-  unique case (snp[h].ans_kind)
+  snoop[h].expect_set = 1;
+  snoop[h].relay = 1;
+  snoop[h].expect_n = 1;
+  snoop[h].seen = 0;
+  snoop[h].exp_to_req[0] = 0;
+  unique case (snoop[h].ans_kind)
     RSP_INVACK: begin
-      snp[h].exp_msg[0] = MSG_INVACK;
-      snp[h].exp_to_req[0] = 1;
+      snoop[h].exp_msg[0] = MSG_INVACK;
+      snoop[h].exp_to_req[0] = 1;
     end
-    RSP_RECALLACK: snp[h].exp_msg[0] = MSG_RECALLACK;
-    RSP_RECALLDATA: snp[h].exp_msg[0] = MSG_RECALLDATA;
+    RSP_RECALLACK: snoop[h].exp_msg[0] = MSG_RECALLACK;
+    RSP_RECALLDATA: snoop[h].exp_msg[0] = MSG_RECALLDATA;
     RSP_COPYBACK: begin
-      snp[h].expect_n = 2;
-      snp[h].exp_msg[0] = MSG_DATA;
-      snp[h].exp_to_req[0] = 1;
-      snp[h].exp_msg[1] = MSG_COPYBACK;
-      snp[h].exp_to_req[1] = 0;
+      snoop[h].expect_n = 2;
+      snoop[h].exp_msg[0] = MSG_DATA;
+      snoop[h].exp_to_req[0] = 1;
+      snoop[h].exp_msg[1] = MSG_COPYBACK;
+      snoop[h].exp_to_req[1] = 0;
     end
     RSP_FWDDATA: begin
-      snp[h].exp_msg[0] = MSG_DATA;
-      snp[h].exp_to_req[0] = 1;
+      snoop[h].exp_msg[0] = MSG_DATA;
+      snoop[h].exp_to_req[0] = 1;
     end
-    default: snp[h].exp_msg[0] = MSG_NOCOPY;
+    default: snoop[h].exp_msg[0] = MSG_NOCOPY;
   endcase
 endtask
 
@@ -936,19 +938,19 @@ task automatic snp_step();
   cz_sock_hdr_t hdr;
   cz_node_t h;
   pkt_t pkt;
-  cz_sock_hdr_t ah;
+  cz_sock_hdr_t answer_hdr;
   if (snp_valid && !link_up_m) fail("SNP offered while the link is not UP");
   if (snp_valid && snp_ready) begin
     last_progress = cycle;
     hdr = cz_sock_hdr_t'(snp_flit.payload);
     h = hdr.slot;
     if (!snp_flit.head || !snp_flit.tail) fail("SNP flit is not a whole packet");
-    if (!snp[h].live || !snp[h].taken || snp[h].forwarded || snp[h].expect_set) begin
+    if (!snoop[h].live || !snoop[h].taken || snoop[h].forwarded || snoop[h].expect_set) begin
       fail($sformatf("SNP for slot %0d line %h that the proxy agent does not hold", h, hdr.line));
     end else begin
-      if (hdr.line != snp[h].f.line || hdr.kind != SKIND_W'(snoop_kind(
-              snp[h].f.msg
-          )) || hdr.owner != snp[h].f.owner || hdr.home_trk != '0 || hdr.agent_trk != '0 ||
+      if (hdr.line != snoop[h].f.line || hdr.kind != SKIND_W'(snoop_kind(
+              snoop[h].f.msg
+          )) || hdr.owner != snoop[h].f.owner || hdr.home_trk != '0 || hdr.agent_trk != '0 ||
               hdr.rsvd != '0) begin
         fail($sformatf(
              "SNP for slot %0d line %h kind %0d owner %0d differs from its F message",
@@ -958,29 +960,29 @@ task automatic snp_step();
              hdr.owner
              ));
       end
-      snp[h].forwarded = 1;
+      snoop[h].forwarded = 1;
       snp_credits--;
       // The far socket's answer
-      ah = '0;
-      ah.line = snp[h].f.line;
-      ah.slot = h;
-      unique case (snp[h].f.msg)
-        MSG_INV: ah.kind = RSP_INVACK;
+      answer_hdr = '0;
+      answer_hdr.line = snoop[h].f.line;
+      answer_hdr.slot = h;
+      unique case (snoop[h].f.msg)
+        MSG_INV: answer_hdr.kind = RSP_INVACK;
         MSG_RECALL:
-        ah.kind = !snp[h].f.owner ? RSP_RECALLACK :
+        answer_hdr.kind = !snoop[h].f.owner ? RSP_RECALLACK :
             chance(nocopy_pct) ? RSP_NOCOPY : RSP_RECALLDATA;
-        MSG_FWDGETS: ah.kind = chance(nocopy_pct) ? RSP_NOCOPY : RSP_COPYBACK;
-        default: ah.kind = chance(nocopy_pct) ? RSP_NOCOPY : RSP_FWDDATA;
+        MSG_FWDGETS: answer_hdr.kind = chance(nocopy_pct) ? RSP_NOCOPY : RSP_COPYBACK;
+        default: answer_hdr.kind = chance(nocopy_pct) ? RSP_NOCOPY : RSP_FWDDATA;
       endcase
-      if (ah.kind == RSP_RECALLDATA || ah.kind == RSP_COPYBACK) begin
-        ah.dirty = chance(50);
+      if (answer_hdr.kind == RSP_RECALLDATA || answer_hdr.kind == RSP_COPYBACK) begin
+        answer_hdr.dirty = chance(50);
       end
-      snp[h].ans_kind = ah.kind;
-      snp[h].ans_dirty = ah.dirty;
-      snp[h].ans_data = rand_data();
-      pkt.hdr = cz_payload_t'(ah);
-      pkt.data = snp[h].ans_data;
-      pkt.flits = cz_sock_data_flits(SCLASS_RSP, ah.kind, ah.dirty);
+      snoop[h].ans_kind = answer_hdr.kind;
+      snoop[h].ans_dirty = answer_hdr.dirty;
+      snoop[h].ans_data = rand_data();
+      pkt.hdr = cz_payload_t'(answer_hdr);
+      pkt.data = snoop[h].ans_data;
+      pkt.flits = cz_sock_data_flits(SCLASS_RSP, answer_hdr.kind, answer_hdr.dirty);
       pkt.due = cycle + rand_range(1, 2 * link_lat_max);
       rsp_due_q.push_back(pkt);
     end
@@ -1036,16 +1038,16 @@ task automatic rsp_taken();
   if (hdr.kind == RSP_UNBLOCK) begin
     for (int i = 0; i < FAR_TRACKERS; i++) begin
       if (far[i].live && far[i].answered && far[i].txn == hdr.agent_trk) begin
-        htx[far[i].txn].unblock_due = 1;
+        home_txn[far[i].txn].unblock_due = 1;
         far[i].live = 0;
       end
     end
-  end else if (snp[hdr.slot].live && snp[hdr.slot].forwarded && answer_fits(
-          snp[hdr.slot].f, hdr.kind
+  end else if (snoop[hdr.slot].live && snoop[hdr.slot].forwarded && answer_fits(
+          snoop[hdr.slot].f, hdr.kind
       )) begin
-    snp[hdr.slot].delivered = 1;
-    cv_snoop_answer[hdr.kind]++;
-    if (hdr.kind == RSP_COPYBACK && hdr.dirty) cv_copyback_dirty++;
+    snoop[hdr.slot].delivered = 1;
+    cover_snoop_answer[hdr.kind]++;
+    if (hdr.kind == RSP_COPYBACK && hdr.dirty) cover_copyback_dirty++;
     expect_relay(hdr.slot);
   end
 endtask
@@ -1068,8 +1070,8 @@ task automatic on_snoop_message(input cz_hdr_t hdr, input pkt_data_t data);
   bit to_req;
   h = -1;
   for (int i = 0; i < MAX_NODES; i++) begin
-    if (snp[i].live && snp[i].expect_set && snp[i].seen < snp[i].expect_n
-        && snp[i].exp_msg[snp[i].seen] == hdr.msg && snp[i].f.line == hdr.line) begin
+    if (snoop[i].live && snoop[i].expect_set && snoop[i].seen < snoop[i].expect_n
+        && snoop[i].exp_msg[snoop[i].seen] == hdr.msg && snoop[i].f.line == hdr.line) begin
       h = i;
     end
   end
@@ -1077,8 +1079,8 @@ task automatic on_snoop_message(input cz_hdr_t hdr, input pkt_data_t data);
     fail($sformatf("class R message %0d for line %h answers no snoop", hdr.msg, hdr.line));
     return;
   end
-  f = snp[h].f;
-  to_req = snp[h].exp_to_req[snp[h].seen];
+  f = snoop[h].f;
+  to_req = snoop[h].exp_to_req[snoop[h].seen];
   if (to_req) begin
     if (hdr.dst != f.req || hdr.dunit != f.runit || hdr.txn != f.txn) begin
       fail($sformatf(
@@ -1118,18 +1120,18 @@ task automatic on_snoop_message(input cz_hdr_t hdr, input pkt_data_t data);
            ));
     end
   end
-  if ((hdr.msg == MSG_RECALLDATA || hdr.msg == MSG_COPYBACK) && hdr.dirty != snp[h].ans_dirty) begin
+  if ((hdr.msg == MSG_RECALLDATA || hdr.msg == MSG_COPYBACK) && hdr.dirty != snoop[h].ans_dirty) begin
     fail($sformatf("message %0d for line %h with dirty %0d", hdr.msg, hdr.line, hdr.dirty));
   end
   for (int fl = 0; fl < cz_msg_data_flits(hdr.msg, 1'b0); fl++) begin
-    if (data_flit(data, fl) != data_flit(snp[h].ans_data, fl)) begin
+    if (data_flit(data, fl) != data_flit(snoop[h].ans_data, fl)) begin
       fail($sformatf("message %0d for line %h: data flit %0d differs", hdr.msg, hdr.line, fl));
     end
   end
-  snp[h].seen++;
-  if (snp[h].seen == snp[h].expect_n) begin
-    if (!snp[h].relay) cv_snoop_local++;
-    snp[h].live = 0;
+  snoop[h].seen++;
+  if (snoop[h].seen == snoop[h].expect_n) begin
+    if (!snoop[h].relay) cover_snoop_local++;
+    snoop[h].live = 0;
     snoops_done++;
   end
 endtask
@@ -1155,7 +1157,7 @@ task automatic err_step();
     if (!found && err_expected[i] == err) begin
       err_expected.delete(i);
       found = 1;
-      cv_unexpected_logged++;
+      cover_unexpected_logged++;
     end
   end
   if (!found) begin
@@ -1173,11 +1175,11 @@ task automatic link_down();
   link_up_m = 0;
   link_up <= 1'b0;
   closing <= 1'b1;
-  cv_link_down++;
+  cover_link_down++;
   req_q.delete();
   req_flit = 0;
   // The link drops the rest of an RSP packet that it had started to take
-  a_open   = 0;
+  answer_open = 0;
   rsp_q.delete();
   rsp_due_q.delete();
   rsp_flit = 0;
@@ -1186,29 +1188,29 @@ task automatic link_down();
     if (far[i].live && !far[i].issued) far[i].maybe = 1;
   end
   for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) begin
-    if (htx[i].live) begin
-      htx[i].closing = 1;
-      if (htx[i].resp_done && !is_read(htx[i].kind)) begin
-        htx[i].live = 0;
+    if (home_txn[i].live) begin
+      home_txn[i].closing = 1;
+      if (home_txn[i].resp_done && !is_read(home_txn[i].kind)) begin
+        home_txn[i].live = 0;
         reqs_done++;
       end
     end
   end
   for (int h = 0; h < MAX_NODES; h++) begin
-    if (snp[h].live && snp[h].taken && !snp[h].delivered) expect_local(cz_node_t'(h));
+    if (snoop[h].live && snoop[h].taken && !snoop[h].delivered) expect_local(cz_node_t'(h));
   end
 endtask
 
 // The link trains again once the proxy agent reports closed
 task automatic link_up_again();
   for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) begin
-    if (htx[i].live && !htx[i].resp_done) begin
+    if (home_txn[i].live && !home_txn[i].resp_done) begin
       fail($sformatf(
            "closed reported while %s of line %h still waits for the home",
            req_name(
-               htx[i].kind
+               home_txn[i].kind
            ),
-           htx[i].line
+           home_txn[i].line
            ));
     end
   end
@@ -1219,7 +1221,7 @@ task automatic link_up_again();
   req_credits  = REQ_CREDITS;
   line_credits = LINE_CREDITS;
   snp_credits  = SNP_CREDITS;
-  cv_link_up_again++;
+  cover_link_up_again++;
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1253,6 +1255,6 @@ task automatic model_step();
   rsp_due_step();
   drive_req();
   drive_f();
-  drive_rin();
+  drive_resp_in();
   drive_rsp();
 endtask

@@ -5,9 +5,9 @@ task automatic wait_made(input longint unsigned ops);
 endtask
 
 function automatic bit drained();
-  return far_open() == 0 && htx_open() == 0 && snoops_open() == 0 && req_q.size() == 0
-      && rin_q.size() == 0 && !rin_open && rsp_q.size() == 0 && rsp_due_q.size() == 0
-      && f_q.size() == 0 && !f_v && !q_open && !r_open && !a_open;
+  return far_open() == 0 && home_txn_open() == 0 && snoops_open() == 0 && req_q.size() == 0
+      && resp_in_q.size() == 0 && !resp_in_open && rsp_q.size() == 0 && rsp_due_q.size() == 0
+      && f_q.size() == 0 && !f_v && !q_open && !r_open && !answer_open;
 endfunction
 
 task automatic drain();
@@ -37,7 +37,7 @@ task automatic do_reset();
   @(posedge clk);
   #1 rst_n = 1'b0;
   repeat (rand_range(1, 4)) @(posedge clk);
-  cv_reset_in_traffic++;
+  cover_reset_in_traffic++;
   release_reset();
 endtask
 
@@ -68,7 +68,7 @@ endtask
 task automatic run_unexpected();
   pkt_t pkt;
   cz_hdr_t hdr;
-  cz_sock_hdr_t sh;
+  cz_sock_hdr_t link_hdr;
   cz_line_t line;
   int h;
   num_ops = 200;
@@ -91,7 +91,7 @@ task automatic run_unexpected();
     pkt.flits = cz_msg_data_flits(hdr.msg, 1'b0);
     pkt.due = cycle;
     err_expected.push_back('{code: ERR_UNEXPECTED, msg: hdr.msg, line: line});
-    rin_q.push_back(pkt);
+    resp_in_q.push_back(pkt);
     repeat (40) @(posedge clk);
   end
 
@@ -111,23 +111,23 @@ task automatic run_unexpected();
 
   // RemoteUnblock for a tracker that waits for none, and a snoop answer for
   // a slot with no snoop
-  sh = '0;
-  sh.kind = RSP_UNBLOCK;
-  sh.line = rand_line();
-  sh.agent_trk = 6'd7;
-  pkt.hdr = cz_payload_t'(sh);
+  link_hdr = '0;
+  link_hdr.kind = RSP_UNBLOCK;
+  link_hdr.line = rand_line();
+  link_hdr.agent_trk = 6'd7;
+  pkt.hdr = cz_payload_t'(link_hdr);
   pkt.flits = 0;
-  err_expected.push_back('{code: ERR_UNEXPECTED, msg: MSG_UNBLOCK, line: sh.line});
+  err_expected.push_back('{code: ERR_UNEXPECTED, msg: MSG_UNBLOCK, line: link_hdr.line});
   rsp_q.push_back(pkt);
   repeat (40) @(posedge clk);
-  sh = '0;
-  sh.kind = RSP_COPYBACK;
-  sh.line = rand_line();
-  sh.slot = 6'd12;
-  pkt.hdr = cz_payload_t'(sh);
+  link_hdr = '0;
+  link_hdr.kind = RSP_COPYBACK;
+  link_hdr.line = rand_line();
+  link_hdr.slot = 6'd12;
+  pkt.hdr = cz_payload_t'(link_hdr);
   pkt.data = rand_data();
   pkt.flits = 4;
-  err_expected.push_back('{code: ERR_UNEXPECTED, msg: MSG_COPYBACK, line: sh.line});
+  err_expected.push_back('{code: ERR_UNEXPECTED, msg: MSG_COPYBACK, line: link_hdr.line});
   rsp_q.push_back(pkt);
   repeat (60) @(posedge clk);
 
@@ -138,22 +138,22 @@ task automatic run_unexpected();
   gen_snoop();
   h = -1;
   for (int i = 0; i < MAX_NODES; i++) begin
-    if (snp[i].live && !snp[i].forwarded) h = i;
+    if (snoop[i].live && !snoop[i].forwarded) h = i;
   end
   if (h < 0) begin
     fail("no snoop for the answer of a wrong kind");
   end else begin
-    while (!snp[h].forwarded) @(posedge clk);
-    sh = '0;
-    sh.kind = snp[h].f.msg == MSG_INV ? RSP_COPYBACK : RSP_INVACK;
-    sh.line = snp[h].f.line;
-    sh.slot = cz_node_t'(h);
-    pkt.hdr = cz_payload_t'(sh);
+    while (!snoop[h].forwarded) @(posedge clk);
+    link_hdr = '0;
+    link_hdr.kind = snoop[h].f.msg == MSG_INV ? RSP_COPYBACK : RSP_INVACK;
+    link_hdr.line = snoop[h].f.line;
+    link_hdr.slot = cz_node_t'(h);
+    pkt.hdr = cz_payload_t'(link_hdr);
     pkt.data = rand_data();
-    pkt.flits = cz_sock_data_flits(SCLASS_RSP, sh.kind, 1'b0);
+    pkt.flits = cz_sock_data_flits(SCLASS_RSP, link_hdr.kind, 1'b0);
     err_expected.push_back('{code: ERR_UNEXPECTED,
-                           msg: sh.kind == RSP_COPYBACK ? MSG_COPYBACK : MSG_INVACK, line: sh.line
-                           });
+                           msg: link_hdr.kind == RSP_COPYBACK ? MSG_COPYBACK : MSG_INVACK,
+                           line: link_hdr.line});
     rsp_q.push_back(pkt);
     repeat (100) @(posedge clk);
   end
@@ -216,7 +216,7 @@ task automatic run_latency();
   if (tail_edge < 0 || answer_edge - tail_edge != 2) begin
     fail($sformatf("response path took %0d cycles, not 2", answer_edge - tail_edge));
   end
-  if (answer_flits == 5) cv_latency_measured++;
+  if (answer_flits == 5) cover_latency_measured++;
   drain();
 endtask
 
@@ -251,32 +251,34 @@ endtask
 
 task automatic print_cover();
   $display("COVER sock_agent_req_gets %0d sock_agent_req_getm %0d sock_agent_req_upgrade %0d",
-           cv_req_kind[REQ_GETS], cv_req_kind[REQ_GETM], cv_req_kind[REQ_UPGRADE]);
+           cover_req_kind[REQ_GETS], cover_req_kind[REQ_GETM], cover_req_kind[REQ_UPGRADE]);
   $display("COVER sock_agent_req_readonce %0d sock_agent_req_amo %0d sock_agent_req_writeline %0d",
-           cv_req_kind[REQ_READONCE], cv_req_kind[REQ_AMO], cv_req_kind[REQ_WRITELINE]);
+           cover_req_kind[REQ_READONCE], cover_req_kind[REQ_AMO], cover_req_kind[REQ_WRITELINE]);
   $display("COVER sock_agent_req_writepartial %0d sock_agent_req_pute %0d sock_agent_req_putm %0d",
-           cv_req_kind[REQ_WRITEPARTIAL], cv_req_kind[REQ_PUTE], cv_req_kind[REQ_PUTM]);
+           cover_req_kind[REQ_WRITEPARTIAL], cover_req_kind[REQ_PUTE], cover_req_kind[REQ_PUTM]);
   $display("COVER sock_agent_req_downgrade %0d sock_agent_error_answer %0d",
-           cv_req_kind[REQ_DOWNGRADE], cv_error_answer);
+           cover_req_kind[REQ_DOWNGRADE], cover_error_answer);
   $display(
       "COVER sock_agent_snoop_invack %0d sock_agent_snoop_recallack %0d sock_agent_snoop_recalldata %0d",
-      cv_snoop_answer[RSP_INVACK], cv_snoop_answer[RSP_RECALLACK], cv_snoop_answer[RSP_RECALLDATA]);
+      cover_snoop_answer[RSP_INVACK], cover_snoop_answer[RSP_RECALLACK],
+      cover_snoop_answer[RSP_RECALLDATA]);
   $display(
       "COVER sock_agent_snoop_copyback %0d sock_agent_snoop_data %0d sock_agent_snoop_nocopy %0d",
-      cv_snoop_answer[RSP_COPYBACK], cv_snoop_answer[RSP_FWDDATA], cv_snoop_answer[RSP_NOCOPY]);
+      cover_snoop_answer[RSP_COPYBACK], cover_snoop_answer[RSP_FWDDATA],
+      cover_snoop_answer[RSP_NOCOPY]);
   $display("COVER sock_agent_copyback_dirty %0d sock_agent_snoop_answered_locally %0d",
-           cv_copyback_dirty, cv_snoop_local);
+           cover_copyback_dirty, cover_snoop_local);
   $display("COVER sock_agent_invack_before_data %0d sock_agent_invack_after_data %0d",
-           cv_invack_before_data, cv_invack_after_data);
+           cover_invack_before_data, cover_invack_after_data);
   $display("COVER sock_agent_link_down_in_traffic %0d sock_agent_link_up_after_closed %0d",
-           cv_link_down, cv_link_up_again);
+           cover_link_down, cover_link_up_again);
   $display("COVER sock_agent_unblock_in_closing %0d sock_agent_reset_in_traffic %0d",
-           cv_unblock_in_closing, cv_reset_in_traffic);
+           cover_unblock_in_closing, cover_reset_in_traffic);
   $display("COVER sock_agent_first_cycle_flits %0d sock_agent_trackers_all_busy %0d",
-           cv_first_cycle_flit, cv_trackers_all_busy);
+           cover_first_cycle_flit, cover_trackers_all_busy);
   $display("COVER sock_agent_line_buffers_all_busy %0d sock_agent_snoops_16_open %0d",
-           cv_line_buffers_all_busy, cv_snoops_16_open);
+           cover_line_buffers_all_busy, cover_snoops_16_open);
   $display("COVER sock_agent_unexpected_logged %0d sock_agent_same_line_open %0d",
-           cv_unexpected_logged, cv_same_line_open);
-  $display("COVER sock_agent_latency_measured %0d", cv_latency_measured);
+           cover_unexpected_logged, cover_same_line_open);
+  $display("COVER sock_agent_latency_measured %0d", cover_latency_measured);
 endtask
