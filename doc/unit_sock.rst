@@ -251,6 +251,12 @@ copy ``err`` from the home's answer. The Unblock goes to the home that the
 remap table named when the REQ arrived, with ``trk`` from the Data or
 Grant.
 
+ERR_UNEXPECTED has four sources in the proxy agent: the class R intake,
+RemoteUnblock, the class F intake and the snoop answers. Each keeps one
+pending record, and ``o_err`` takes the lowest pending source each cycle,
+so reports of different sources in one cycle are all kept. A second report
+from a source whose record still waits is dropped.
+
 A request without data leaves in the cycle after its REQ head when the
 request register is free and no other tracker waits to send. Otherwise the
 waiting trackers are picked round robin. A request with data leaves only

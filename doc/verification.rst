@@ -696,7 +696,8 @@ sock_agent_reset           four resets in traffic
 sock_agent_down_and_reset  three link-downs and three resets in traffic
 sock_agent_unexpected      stray Data, InvAck and PutAck, a MemRead, a RemoteUnblock for no
                            tracker, a CopyBack for no snoop and an answer of a kind that its
-                           snoop cannot have, each reported and dropped, then traffic again
+                           snoop cannot have, each reported and dropped, then three reports
+                           of different sources in one cycle, then traffic again
 sock_agent_latency         the request path (1 cycle to the request register) and the
                            response path (2 cycles to the RemoteData header) at zero load
 =========================  ==================================================================

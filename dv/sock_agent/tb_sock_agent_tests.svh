@@ -71,6 +71,7 @@ task automatic run_unexpected();
   cz_sock_hdr_t link_hdr;
   cz_line_t line;
   int h;
+  int unsigned saved_gap;
   num_ops = 200;
   num_snoops = 60;
   run_random();
@@ -158,6 +159,42 @@ task automatic run_unexpected();
     repeat (100) @(posedge clk);
   end
   link_lat_max = 30;
+
+  // An unexpected response, F message and RemoteUnblock reach their checks
+  // in one cycle, and all three are reported
+  saved_gap = gap_pct;
+  gap_pct = 0;
+  @(posedge clk);
+  #1;
+  hdr = '0;
+  hdr.dst = DUT_NODE;
+  hdr.src = rand_home();
+  hdr.dunit = UNIT_SOCK_AGENT;
+  hdr.msg = MSG_INVACK;
+  hdr.txn = TXN_W'(9);
+  hdr.line = rand_line();
+  pkt.hdr = cz_payload_t'(hdr);
+  pkt.flits = 0;
+  pkt.due = cycle;
+  err_expected.push_back('{code: ERR_UNEXPECTED, msg: MSG_INVACK, line: hdr.line});
+  resp_in_q.push_back(pkt);
+  hdr.src  = 6'd5;
+  hdr.msg  = MSG_MEMWRITE;
+  hdr.line = rand_line();
+  pkt.hdr  = cz_payload_t'(hdr);
+  err_expected.push_back('{code: ERR_UNEXPECTED, msg: MSG_MEMWRITE, line: hdr.line});
+  f_q.push_back(pkt);
+  @(posedge clk);
+  #1;
+  link_hdr = '0;
+  link_hdr.kind = RSP_UNBLOCK;
+  link_hdr.line = rand_line();
+  link_hdr.agent_trk = 6'd11;
+  pkt.hdr = cz_payload_t'(link_hdr);
+  err_expected.push_back('{code: ERR_UNEXPECTED, msg: MSG_UNBLOCK, line: link_hdr.line});
+  rsp_q.push_back(pkt);
+  repeat (60) @(posedge clk);
+  gap_pct = saved_gap;
 
   // Traffic again
   generating = 1;

@@ -52,101 +52,113 @@ module cz_sock_agent
   localparam int unsigned N = SOCK_AGENT_TRACKERS;
   localparam int unsigned BUFS = SOCK_AGENT_LINE_BUFS;
   localparam int unsigned OWED_W = $clog2(N + 1);
+  localparam int unsigned ERR_SOURCES = 4;
+  localparam int unsigned ERR_SOURCE_W = $clog2(ERR_SOURCES);
 
   // REQ intake
-  cz_sock_hdr_t                   new_hdr;
-  logic                           new_valid;
-  logic                           req_data;
-  logic          [           2:0] new_flits;
-  logic                           new_has_data;
-  cz_node_t                       new_home;
-  logic                           new_any;
-  sa_trk_t                        new_id;
-  logic                           new_bypass;
-  logic                           in_packet_r;
-  sa_trk_t                        req_id_r;
-  sa_buf_t                        req_buf_r;
-  logic          [   SKIND_W-1:0] req_kind_r;
-  logic          [           2:0] req_beat_r;
-  logic          [           2:0] req_flits_r;
-  logic                           fill_done;
+  cz_sock_hdr_t                     new_hdr;
+  logic                             new_valid;
+  logic                             req_data;
+  logic          [             2:0] new_flits;
+  logic                             new_has_data;
+  cz_node_t                         new_home;
+  logic                             new_any;
+  sa_trk_t                          new_id;
+  logic                             new_bypass;
+  logic                             in_packet_r;
+  sa_trk_t                          req_id_r;
+  sa_buf_t                          req_buf_r;
+  logic          [     SKIND_W-1:0] req_kind_r;
+  logic          [             2:0] req_beat_r;
+  logic          [             2:0] req_flits_r;
+  logic                             fill_done;
 
   // Line buffers
-  logic          [      BUFS-1:0] buf_busy_r;
-  sa_line_data_t                  buf_data_r       [BUFS];
-  logic          [    SIDE_W-1:0] buf_side_r       [BUFS];
-  sa_amo_t                        buf_amo_r        [BUFS];
-  logic                           buf_any;
-  sa_buf_t                        buf_new;
-  logic                           buf_sent;
-  sa_buf_t                        buf_sent_id;
-  logic                           buf_dropped;
-  sa_buf_t                        buf_dropped_id;
+  logic          [        BUFS-1:0] buf_busy_r;
+  sa_line_data_t                    buf_data_r       [       BUFS];
+  logic          [      SIDE_W-1:0] buf_side_r       [       BUFS];
+  sa_amo_t                          buf_amo_r        [       BUFS];
+  logic                             buf_any;
+  sa_buf_t                          buf_new;
+  logic                             buf_sent;
+  sa_buf_t                          buf_sent_id;
+  logic                             buf_dropped;
+  sa_buf_t                          buf_dropped_id;
 
   // Class R intake
-  logic                           resp_valid_r;
-  cz_flit_t                       resp_flit_r;
-  cz_hdr_t                        resp_head;
+  logic                             resp_valid_r;
+  cz_flit_t                         resp_flit_r;
+  cz_hdr_t                          resp_head;
   // Only txn of the held header is read
   // verilator lint_off UNUSEDSIGNAL
-  cz_hdr_t                        resp_hdr_r;
+  cz_hdr_t                          resp_hdr_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic                           resp_keep_r;
-  logic          [           2:0] resp_beat_r;
-  logic                           resp_in_packet_r;
-  logic                           keep_data;
-  logic                           ram_we;
-  sa_ram_addr_t                   ram_waddr;
-  logic                           ram_re;
-  sa_ram_addr_t                   ram_raddr;
-  cz_payload_t                    ram_rdata;
+  logic                             resp_keep_r;
+  logic          [             2:0] resp_beat_r;
+  logic                             resp_in_packet_r;
+  logic                             keep_data;
+  logic                             ram_we;
+  sa_ram_addr_t                     ram_waddr;
+  logic                             ram_re;
+  sa_ram_addr_t                     ram_raddr;
+  cz_payload_t                      ram_rdata;
 
   // RSP from the link
-  cz_sock_hdr_t                   link_rsp_hdr;
-  logic                           link_unblock;
-  logic                           answer_valid;
-  logic                           answer_ready;
+  cz_sock_hdr_t                     link_rsp_hdr;
+  logic                             link_unblock;
+  logic                             answer_valid;
+  logic                             answer_ready;
 
   // Tracker interface
-  logic          [         N-1:0] send_want;
-  logic                           send_take;
-  sa_trk_t                        send_id;
-  logic          [         N-1:0] answer_want;
-  logic                           answer_done;
-  sa_trk_t                        answer_id;
-  logic          [         N-1:0] unblock_want;
-  logic                           unblock_done;
-  sa_trk_t                        unblock_id;
-  logic          [   SKIND_W-1:0] trk_kind         [   N];
-  cz_line_t                       trk_line         [   N];
-  cz_node_t                       trk_home         [   N];
-  logic          [SOCK_TRK_W-1:0] trk_home_trk     [   N];
-  logic          [     TRK_W-1:0] trk_trk          [   N];
-  cz_grant_e                      trk_grant        [   N];
-  logic          [         N-1:0] trk_err_bit;
-  logic          [         N-1:0] trk_granted;
-  sa_buf_t                        trk_buf          [   N];
-  logic          [         N-1:0] trk_has_buf;
-  logic          [           1:0] freed;
-  logic          [         N-1:0] busy;
-  logic                           trk_err_valid;
-  cz_err_rec_t                    trk_err;
+  logic          [           N-1:0] send_want;
+  logic                             send_take;
+  sa_trk_t                          send_id;
+  logic          [           N-1:0] answer_want;
+  logic                             answer_done;
+  sa_trk_t                          answer_id;
+  logic          [           N-1:0] unblock_want;
+  logic                             unblock_done;
+  sa_trk_t                          unblock_id;
+  logic          [     SKIND_W-1:0] trk_kind         [          N];
+  cz_line_t                         trk_line         [          N];
+  cz_node_t                         trk_home         [          N];
+  logic          [  SOCK_TRK_W-1:0] trk_home_trk     [          N];
+  logic          [       TRK_W-1:0] trk_trk          [          N];
+  cz_grant_e                        trk_grant        [          N];
+  logic          [           N-1:0] trk_err_bit;
+  logic          [           N-1:0] trk_granted;
+  sa_buf_t                          trk_buf          [          N];
+  logic          [           N-1:0] trk_has_buf;
+  logic          [             1:0] freed;
+  logic          [           N-1:0] busy;
+  logic          [             1:0] trk_err_valid;
+  cz_err_rec_t                      trk_err          [          2];
 
   // Class R sources: Unblock, then snoop answers
-  logic                           unblock_valid;
-  logic                           unblock_ready;
-  cz_flit_t                       unblock_flit;
-  logic                           snoop_r_valid;
-  logic                           snoop_r_ready;
-  cz_flit_t                       snoop_r_flit;
-  logic                           snoop_open;
-  logic                           snoop_err_valid;
-  cz_err_rec_t                    snoop_err;
+  logic                             unblock_valid;
+  logic                             unblock_ready;
+  cz_flit_t                         unblock_flit;
+  logic                             snoop_r_valid;
+  logic                             snoop_r_ready;
+  cz_flit_t                         snoop_r_flit;
+  logic                             snoop_open;
+  logic          [             1:0] snoop_err_valid;
+  cz_err_rec_t                      snoop_err        [          2];
+
+  // Error reports, one pending record per source
+  logic          [ ERR_SOURCES-1:0] err_event;
+  cz_err_rec_t                      err_event_rec    [ERR_SOURCES];
+  logic          [ ERR_SOURCES-1:0] err_pending_r;
+  cz_err_rec_t                      err_pending_rec_r[ERR_SOURCES];
+  logic                             err_any;
+  logic          [ERR_SOURCE_W-1:0] err_pick;
+  logic                             err_valid_r;
+  cz_err_rec_t                      err_rec_r;
 
   // Credits and closing
-  logic          [    OWED_W-1:0] owed_r;
-  logic                           credit_pulse;
-  logic                           closed_r;
+  logic          [      OWED_W-1:0] owed_r;
+  logic                             credit_pulse;
+  logic                             closed_r;
 
   // REQ intake. A head takes its tracker and, with data, its line buffer in
   // the cycle it arrives.
@@ -443,10 +455,56 @@ module cz_sock_agent
 
   assign o_closed = closed_r;
 
-  // Errors: a tracker report goes ahead of a snoop queue report in the same
-  // cycle
-  assign o_err_valid = trk_err_valid || snoop_err_valid;
-  assign o_err = trk_err_valid ? trk_err : snoop_err;
+  // Errors. Each source keeps one pending record, and the lowest pending
+  // source goes out each cycle, so reports of different sources in one
+  // cycle are all kept. A second report of a source whose record still
+  // waits is dropped.
+  assign err_event = {snoop_err_valid, trk_err_valid};
+  assign err_event_rec[0] = trk_err[0];
+  assign err_event_rec[1] = trk_err[1];
+  assign err_event_rec[2] = snoop_err[0];
+  assign err_event_rec[3] = snoop_err[1];
+
+  always_comb begin
+    err_any  = 1'b0;
+    err_pick = '0;
+    for (int unsigned e = ERR_SOURCES; e > 0; e--) begin
+      if (err_pending_r[e-1]) begin
+        err_any  = 1'b1;
+        err_pick = ERR_SOURCE_W'(e - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_pending_r <= '0;
+      err_valid_r   <= 1'b0;
+    end else begin
+      err_valid_r <= err_any;
+      for (int unsigned e = 0; e < ERR_SOURCES; e++) begin
+        if (err_event[e]) begin
+          err_pending_r[e] <= 1'b1;
+        end else if (err_any && err_pick == ERR_SOURCE_W'(e)) begin
+          err_pending_r[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned e = 0; e < ERR_SOURCES; e++) begin
+      if (err_event[e] && (!err_pending_r[e] || (err_any && err_pick == ERR_SOURCE_W'(e)))) begin
+        err_pending_rec_r[e] <= err_event_rec[e];
+      end
+    end
+    if (err_any) begin
+      err_rec_r <= err_pending_rec_r[err_pick];
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_rec_r;
 
   // Checks
   a_states :

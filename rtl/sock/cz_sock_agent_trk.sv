@@ -70,65 +70,64 @@ module cz_sock_agent_trk
     // Trackers freed this cycle, and occupancy
     output logic         [                    1:0] o_freed,
     output logic         [SOCK_AGENT_TRACKERS-1:0] o_busy,
-    output logic                                   o_err_valid,
-    output cz_err_rec_t                            o_err
+    // Unexpected response and unexpected RemoteUnblock
+    output logic         [                    1:0] o_err_valid,
+    output cz_err_rec_t                            o_err                 [                  2]
 );
 
   localparam int unsigned N = SOCK_AGENT_TRACKERS;
 
   // Tracker control
-  sa_state_e                    state_r           [N];
-  logic        [         N-1:0] have_r;
-  logic        [         N-1:0] data_wait_r;
-  sa_bal_t                      bal_r             [N];
-  logic        [         N-1:0] complete;
+  sa_state_e                  state_r           [N];
+  logic      [         N-1:0] have_r;
+  logic      [         N-1:0] data_wait_r;
+  sa_bal_t                    bal_r             [N];
+  logic      [         N-1:0] complete;
 
   // Tracker fields
-  logic        [   SKIND_W-1:0] kind_r            [N];
-  cz_line_t                     line_r            [N];
-  cz_node_t                     home_r            [N];
-  logic        [SOCK_TRK_W-1:0] home_trk_r        [N];
-  logic        [     TRK_W-1:0] trk_r             [N];
-  cz_grant_e                    grant_r           [N];
-  logic        [         N-1:0] err_r;
-  logic        [         N-1:0] granted_r;
-  sa_buf_t                      buf_r             [N];
-  logic        [         N-1:0] has_buf_r;
+  logic      [   SKIND_W-1:0] kind_r            [N];
+  cz_line_t                   line_r            [N];
+  cz_node_t                   home_r            [N];
+  logic      [SOCK_TRK_W-1:0] home_trk_r        [N];
+  logic      [     TRK_W-1:0] trk_r             [N];
+  cz_grant_e                  grant_r           [N];
+  logic      [         N-1:0] err_r;
+  logic      [         N-1:0] granted_r;
+  sa_buf_t                    buf_r             [N];
+  logic      [         N-1:0] has_buf_r;
 
   // Allocation
-  logic        [         N-1:0] busy;
-  logic                         alloc;
+  logic      [         N-1:0] busy;
+  logic                       alloc;
 
   // Response decode
-  sa_trk_t                      rsp_id;
-  logic                         rsp_in_range;
-  logic                         rsp_waiting;
-  logic        [   SKIND_W-1:0] rsp_kind;
-  logic                         data_ok;
-  logic                         grant_ok;
-  logic                         invack_ok;
-  logic                         amo_ok;
-  logic                         done_ok;
-  logic                         putack_ok;
-  logic                         final_ok;
-  logic                         rsp_ok;
-  logic                         data_open_r;
-  sa_trk_t                      data_id_r;
-  logic                         data_end;
+  sa_trk_t                    rsp_id;
+  logic                       rsp_in_range;
+  logic                       rsp_waiting;
+  logic      [   SKIND_W-1:0] rsp_kind;
+  logic                       data_ok;
+  logic                       grant_ok;
+  logic                       invack_ok;
+  logic                       amo_ok;
+  logic                       done_ok;
+  logic                       putack_ok;
+  logic                       final_ok;
+  logic                       rsp_ok;
+  logic                       data_open_r;
+  sa_trk_t                    data_id_r;
+  logic                       data_end;
 
   // RemoteUnblock
-  sa_trk_t                      remote_unblock_id;
-  logic                         remote_unblock_ok;
+  sa_trk_t                    remote_unblock_id;
+  logic                       remote_unblock_ok;
 
   // Closing while the link is not UP
-  logic        [         N-1:0] close_want;
-  logic                         close_any;
-  sa_trk_t                      close_id;
-  logic                         close_free;
+  logic      [         N-1:0] close_want;
+  logic                       close_any;
+  sa_trk_t                    close_id;
+  logic                       close_free;
 
   // Error report
-  logic                         err_valid_r;
-  cz_err_rec_t                  err_rec_r;
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
@@ -330,24 +329,10 @@ module cz_sock_agent_trk
   )) + 2'(i_unblock_done) + 2'(close_any && close_free);
 
   // Error report: an unexpected response or RemoteUnblock is dropped
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
-    end else begin
-      err_valid_r <= (i_rsp_head_valid && !rsp_ok) || (i_remote_unblock_valid && !remote_unblock_ok);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rsp_head_valid && !rsp_ok) begin
-      err_rec_r <= '{code: ERR_UNEXPECTED, msg: i_rsp_head.msg, line: i_rsp_head.line};
-    end else if (i_remote_unblock_valid && !remote_unblock_ok) begin
-      err_rec_r <= '{code: ERR_UNEXPECTED, msg: MSG_UNBLOCK, line: i_remote_unblock_hdr.line};
-    end
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err = err_rec_r;
+  assign o_err_valid[0] = i_rsp_head_valid && !rsp_ok;
+  assign o_err[0] = '{code: ERR_UNEXPECTED, msg: i_rsp_head.msg, line: i_rsp_head.line};
+  assign o_err_valid[1] = i_remote_unblock_valid && !remote_unblock_ok;
+  assign o_err[1] = '{code: ERR_UNEXPECTED, msg: MSG_UNBLOCK, line: i_remote_unblock_hdr.line};
 
   // Checks
   a_alloc_free :

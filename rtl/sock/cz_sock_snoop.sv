@@ -10,28 +10,29 @@ module cz_sock_snoop
   import cz_sock_pkg::*;
   import cz_sock_agent_pkg::*;
 (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  logic        i_link_up,
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_link_up,
     // Class F from the homes
-    input  logic        i_f_valid,
-    output logic        o_f_ready,
-    input  cz_flit_t    i_f_flit,
+    input  logic              i_f_valid,
+    output logic              o_f_ready,
+    input  cz_flit_t          i_f_flit,
     // Snoop answers from the link, RSP kinds 5 to 10
-    input  logic        i_answer_valid,
-    output logic        o_answer_ready,
-    input  cz_flit_t    i_answer_flit,
+    input  logic              i_answer_valid,
+    output logic              o_answer_ready,
+    input  cz_flit_t          i_answer_flit,
     // SNP to the link
-    output logic        o_snp_valid,
-    input  logic        i_snp_ready,
-    output cz_flit_t    o_snp_flit,
+    output logic              o_snp_valid,
+    input  logic              i_snp_ready,
+    output cz_flit_t          o_snp_flit,
     // Answers on class R
-    output logic        o_r_valid,
-    input  logic        i_r_ready,
-    output cz_flit_t    o_r_flit,
-    output logic        o_open,
-    output logic        o_err_valid,
-    output cz_err_rec_t o_err
+    output logic              o_r_valid,
+    input  logic              i_r_ready,
+    output cz_flit_t          o_r_flit,
+    output logic              o_open,
+    // Unexpected F message and unexpected answer
+    output logic        [1:0] o_err_valid,
+    output cz_err_rec_t       o_err         [2]
 );
 
   localparam int unsigned ENTRIES = SOCK_SNOOP_ENTRIES;
@@ -125,8 +126,6 @@ module cz_sock_snoop
   logic                          engine_done;
 
   // Error report
-  logic                          err_valid_r;
-  cz_err_rec_t                   err_rec_r;
 
   // F intake. Only single-flit snoops are taken, so a data flit is never
   // read as a header.
@@ -472,28 +471,14 @@ module cz_sock_snoop
   assign o_open = |open_r || capture_open_r || capture_full_r;
 
   // Error report
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
-    end else begin
-      err_valid_r <= f_bad || relay_bad;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (f_bad) begin
-      err_rec_r <= '{code: ERR_UNEXPECTED, msg: f_hdr.msg, line: f_hdr.line};
-    end else if (relay_bad) begin
-      err_rec_r <= '{
+  assign o_err_valid[0] = f_bad;
+  assign o_err[0] = '{code: ERR_UNEXPECTED, msg: f_hdr.msg, line: f_hdr.line};
+  assign o_err_valid[1] = relay_bad;
+  assign o_err[1] = '{
           code: ERR_UNEXPECTED,
           msg: sa_answer_msg(capture_hdr_r.kind),
           line: capture_hdr_r.line
       };
-    end
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err = err_rec_r;
 
   // Checks
   // Never full: one entry per home, and the queue holds exactly the open
