@@ -148,7 +148,7 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_agent``             6,616       29,840      4,754       459         9
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
-``syn-unit UNIT=cz_sock_agent``        8,420       39,591      7,108       1,559       75
+``syn-unit UNIT=cz_sock_agent``        8,558       40,112      7,173       1,559       69
 ``syn-unit UNIT=cz_tile`` (bridge)     45,619      245,830     58,369      24,400      16
 ``synth``, plain tile (59)             41,194      224,272     55,056      23,850      48
 ``synth``, bridge tile (4)             45,619      245,830     58,369      24,400      16
