@@ -228,7 +228,8 @@ Downgrade           Downgrade, with data from the line buffer when dirty     Put
 ==================  =======================================================  ==========================
 
 The header names node K-1 as source, ``UNIT_SOCK_AGENT`` as the unit, and
-the tracker number in ``txn``. Data flits for a tracker go into the data
+the tracker number in ``txn``. As at every unit, the proxy agent leaves
+``src`` zero and the network interface fills it. Data flits for a tracker go into the data
 RAM at that tracker's line, and the acknowledgement count works as in the
 agent (a signed count that may go negative). Once the tracker has its
 data and every acknowledgement, it sends the combined response over RSP
