@@ -699,7 +699,8 @@ sock_agent_unexpected      stray Data, InvAck and PutAck, a MemRead, a RemoteUnb
                            snoop cannot have, each reported and dropped, then three reports
                            of different sources in one cycle, then traffic again
 sock_agent_latency         the request path (1 cycle to the request register) and the
-                           response path (2 cycles to the RemoteData header) at zero load
+                           response path (2 cycles to the RemoteData header) at zero load,
+                           then eight waiting answers sent in 40 back-to-back RSP flits
 =========================  ==================================================================
 
 The AMO datapath runs against the testbench's own AMO model (``tb_amo``,
@@ -1212,6 +1213,7 @@ sock_agent_snoops_16_open                  16 snoop queue entries open at once  
 sock_agent_unexpected_logged               unexpected messages logged and dropped           sock_agent_unexpected
 sock_agent_same_line_open                  two trackers of one line open                    sock_agent_random_1
 sock_agent_latency_measured                zero-load pipelines measured                     sock_agent_latency
+sock_agent_rsp_back_to_back                waiting answers sent with no gap on RSP          sock_agent_latency
 =========================================  ===============================================  ========================
 
 Entries marked "check" are also asserted directly by the test, which

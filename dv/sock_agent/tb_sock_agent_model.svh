@@ -126,6 +126,7 @@ int unsigned cover_error_answer;
 int unsigned cover_same_line_open;
 int unsigned cover_copyback_dirty;
 int unsigned cover_latency_measured;
+int unsigned cover_rsp_back_to_back;
 
 function automatic snoop_t snoop_empty();
   snoop_t e;

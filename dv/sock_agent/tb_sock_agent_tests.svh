@@ -255,7 +255,39 @@ task automatic run_latency();
   end
   if (answer_flits == 5) cover_latency_measured++;
   drain();
+
+  // Eight answers that wait for the link leave back to back once it takes
+  // them, 40 flits in 40 cycles
+  rspa_ready_pct = 0;
+  for (int unsigned r = 0; r < 8; r++) begin
+    @(posedge clk);
+    #1 gen_request(1'b0, REQ_GETS);
+  end
+  while (!all_answers_ready()) @(posedge clk);
+  repeat (5) @(posedge clk);
+  rspa_ready_pct = 100;
+  while (!rspa_valid) @(posedge clk);
+  answer_flits = 0;
+  while (rspa_valid && answer_flits < 40) begin
+    answer_flits++;
+    @(posedge clk);
+  end
+  $display("throughput: %0d RSP flits back to back", answer_flits);
+  if (answer_flits != 40) begin
+    fail($sformatf("eight waiting answers left in %0d back-to-back flits, not 40", answer_flits));
+  end else begin
+    cover_rsp_back_to_back++;
+  end
+  drain();
 endtask
+
+// Every request of the far side has its home responses in
+function automatic bit all_answers_ready();
+  for (int i = 0; i < FAR_TRACKERS; i++) begin
+    if (far[i].live && !(far[i].issued && home_txn[far[i].txn].resp_done)) return 0;
+  end
+  return 1;
+endfunction
 
 task automatic run_scenario(input string name);
   case (name)
@@ -317,5 +349,6 @@ task automatic print_cover();
            cover_line_buffers_all_busy, cover_snoops_16_open);
   $display("COVER sock_agent_unexpected_logged %0d sock_agent_same_line_open %0d",
            cover_unexpected_logged, cover_same_line_open);
-  $display("COVER sock_agent_latency_measured %0d", cover_latency_measured);
+  $display("COVER sock_agent_latency_measured %0d sock_agent_rsp_back_to_back %0d",
+           cover_latency_measured, cover_rsp_back_to_back);
 endtask
