@@ -53,7 +53,8 @@ module                 job
 ``cz_sock_link``       link states and CTRL flits, transmit choice, credit counters, receive
                        checks, class demultiplexer, RSP receive buffer
 ``cz_sock_agent``      REQ intake, line buffers, data RAM, class R intake, class R
-                       multiplexer, REQ credit returns (built)
+                       multiplexer (the agent's ``cz_agent_tx``), REQ credit returns
+                       (built)
 ``cz_sock_agent_trk``  the 48 request trackers, acknowledgement counts, closing (built)
 ``cz_sock_agent_tx``   request register toward the network, RSP sender, Unblock register
                        (built)
@@ -131,7 +132,10 @@ interleave flit by flit, as F and R do at the network interface. RSP has
 two sources, the proxy agent (combined responses) and the proxy home
 (snoop answers and RemoteUnblock), which share the class at packet
 boundaries under a round-robin grant. A class whose next head has no
-credit never holds up another class.
+credit never holds up another class. When the link leaves UP the proxy
+agent withdraws its RSP and SNP offers at once, even in the middle of a
+packet, so the transmit side must drop a packet of those streams that it
+has started and not finished.
 
 The sender keeps four counters: REQ credits (up to 48), SNP credits (up
 to 4), RSP credits (up to 21 at the default delay) and line credits (up
@@ -297,7 +301,8 @@ Downgrade           Downgrade, with data from the line buffer when dirty     Put
 ==================  =======================================================  ==========================
 
 The header names node K-1 as source, ``UNIT_SOCK_AGENT`` as the unit, and
-the tracker number in ``txn``. Data flits for a tracker go into the data
+the tracker number in ``txn``. As at every unit, the proxy agent leaves
+``src`` zero and the network interface fills it. Data flits for a tracker go into the data
 RAM at that tracker's line, and the acknowledgement count works as in the
 agent (a signed count that may go negative). Once the tracker has its
 data and every acknowledgement, it sends the combined response over RSP
@@ -319,6 +324,12 @@ the agent. RemoteGrant is sent with ``err`` clear, and the other answers
 copy ``err`` from the home's answer. The Unblock goes to the home that the
 remap table named when the REQ arrived, with ``trk`` from the Data or
 Grant.
+
+ERR_UNEXPECTED has four sources in the proxy agent: the class R intake,
+RemoteUnblock, the class F intake and the snoop answers. Each keeps one
+pending record, and ``o_err`` takes the lowest pending source each cycle,
+so reports of different sources in one cycle are all kept. A second report
+from a source whose record still waits is dropped.
 
 A request without data leaves in the cycle after its REQ head when the
 request register is free and no other tracker waits to send. Otherwise the

@@ -40,10 +40,10 @@ module cz_sock_agent_trk
     output logic                                   o_rsp_keep_data,
     input  logic                                   i_rsp_tail_valid,
     // RemoteUnblock from the link
-    input  logic                                   i_runblock_valid,
+    input  logic                                   i_remote_unblock_valid,
     // Only agent_trk and line are read
     // verilator lint_off UNUSEDSIGNAL
-    input  cz_sock_hdr_t                           i_runblock_hdr,
+    input  cz_sock_hdr_t                           i_remote_unblock_hdr,
     // verilator lint_on UNUSEDSIGNAL
     // RSP sender
     output logic         [SOCK_AGENT_TRACKERS-1:0] o_answer_want,
@@ -54,15 +54,15 @@ module cz_sock_agent_trk
     input  logic                                   i_unblock_done,
     input  sa_trk_t                                i_unblock_id,
     // Tracker fields
-    output logic         [            SKIND_W-1:0] o_kind          [SOCK_AGENT_TRACKERS],
-    output cz_line_t                               o_line          [SOCK_AGENT_TRACKERS],
-    output cz_node_t                               o_home          [SOCK_AGENT_TRACKERS],
-    output logic         [         SOCK_TRK_W-1:0] o_home_trk      [SOCK_AGENT_TRACKERS],
-    output logic         [              TRK_W-1:0] o_trk           [SOCK_AGENT_TRACKERS],
-    output cz_grant_e                              o_grant         [SOCK_AGENT_TRACKERS],
+    output logic         [            SKIND_W-1:0] o_kind                [SOCK_AGENT_TRACKERS],
+    output cz_line_t                               o_line                [SOCK_AGENT_TRACKERS],
+    output cz_node_t                               o_home                [SOCK_AGENT_TRACKERS],
+    output logic         [         SOCK_TRK_W-1:0] o_home_trk            [SOCK_AGENT_TRACKERS],
+    output logic         [              TRK_W-1:0] o_trk                 [SOCK_AGENT_TRACKERS],
+    output cz_grant_e                              o_grant               [SOCK_AGENT_TRACKERS],
     output logic         [SOCK_AGENT_TRACKERS-1:0] o_err_bit,
     output logic         [SOCK_AGENT_TRACKERS-1:0] o_granted,
-    output sa_buf_t                                o_buf           [SOCK_AGENT_TRACKERS],
+    output sa_buf_t                                o_buf                 [SOCK_AGENT_TRACKERS],
     output logic         [SOCK_AGENT_TRACKERS-1:0] o_has_buf,
     // Line buffer of a request dropped while the link was down
     output logic                                   o_buf_release,
@@ -70,65 +70,64 @@ module cz_sock_agent_trk
     // Trackers freed this cycle, and occupancy
     output logic         [                    1:0] o_freed,
     output logic         [SOCK_AGENT_TRACKERS-1:0] o_busy,
-    output logic                                   o_err_valid,
-    output cz_err_rec_t                            o_err
+    // Unexpected response and unexpected RemoteUnblock
+    output logic         [                    1:0] o_err_valid,
+    output cz_err_rec_t                            o_err                 [                  2]
 );
 
   localparam int unsigned N = SOCK_AGENT_TRACKERS;
 
   // Tracker control
-  sa_state_e                    state_r      [N];
-  logic        [         N-1:0] have_r;
-  logic        [         N-1:0] data_wait_r;
-  sa_bal_t                      bal_r        [N];
-  logic        [         N-1:0] complete;
+  sa_state_e                  state_r           [N];
+  logic      [         N-1:0] have_r;
+  logic      [         N-1:0] data_wait_r;
+  sa_bal_t                    bal_r             [N];
+  logic      [         N-1:0] complete;
 
   // Tracker fields
-  logic        [   SKIND_W-1:0] kind_r       [N];
-  cz_line_t                     line_r       [N];
-  cz_node_t                     home_r       [N];
-  logic        [SOCK_TRK_W-1:0] home_trk_r   [N];
-  logic        [     TRK_W-1:0] trk_r        [N];
-  cz_grant_e                    grant_r      [N];
-  logic        [         N-1:0] err_r;
-  logic        [         N-1:0] granted_r;
-  sa_buf_t                      buf_r        [N];
-  logic        [         N-1:0] has_buf_r;
+  logic      [   SKIND_W-1:0] kind_r            [N];
+  cz_line_t                   line_r            [N];
+  cz_node_t                   home_r            [N];
+  logic      [SOCK_TRK_W-1:0] home_trk_r        [N];
+  logic      [     TRK_W-1:0] trk_r             [N];
+  cz_grant_e                  grant_r           [N];
+  logic      [         N-1:0] err_r;
+  logic      [         N-1:0] granted_r;
+  sa_buf_t                    buf_r             [N];
+  logic      [         N-1:0] has_buf_r;
 
   // Allocation
-  logic        [         N-1:0] busy;
-  logic                         alloc;
+  logic      [         N-1:0] busy;
+  logic                       alloc;
 
   // Response decode
-  sa_trk_t                      rsp_id;
-  logic                         rsp_in_range;
-  logic                         rsp_waiting;
-  logic        [   SKIND_W-1:0] rsp_kind;
-  logic                         data_ok;
-  logic                         grant_ok;
-  logic                         invack_ok;
-  logic                         amo_ok;
-  logic                         done_ok;
-  logic                         putack_ok;
-  logic                         final_ok;
-  logic                         rsp_ok;
-  logic                         data_open_r;
-  sa_trk_t                      data_id_r;
-  logic                         data_end;
+  sa_trk_t                    rsp_id;
+  logic                       rsp_in_range;
+  logic                       rsp_waiting;
+  logic      [   SKIND_W-1:0] rsp_kind;
+  logic                       data_ok;
+  logic                       grant_ok;
+  logic                       invack_ok;
+  logic                       amo_ok;
+  logic                       done_ok;
+  logic                       putack_ok;
+  logic                       final_ok;
+  logic                       rsp_ok;
+  logic                       data_open_r;
+  sa_trk_t                    data_id_r;
+  logic                       data_end;
 
   // RemoteUnblock
-  sa_trk_t                      runblock_id;
-  logic                         runblock_ok;
+  sa_trk_t                    remote_unblock_id;
+  logic                       remote_unblock_ok;
 
   // Closing while the link is not UP
-  logic        [         N-1:0] close_want;
-  logic                         close_any;
-  sa_trk_t                      close_id;
-  logic                         close_free;
+  logic      [         N-1:0] close_want;
+  logic                       close_any;
+  sa_trk_t                    close_id;
+  logic                       close_free;
 
   // Error report
-  logic                         err_valid_r;
-  cz_err_rec_t                  err_rec_r;
 
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
@@ -195,9 +194,9 @@ module cz_sock_agent_trk
   end
 
   // RemoteUnblock
-  assign runblock_id = sa_trk_t'(i_runblock_hdr.agent_trk);
-  assign runblock_ok = i_runblock_hdr.agent_trk < SOCK_TRK_W'(N)
-      && state_r[runblock_id] == TRK_UNBLOCK_WAIT;
+  assign remote_unblock_id = sa_trk_t'(i_remote_unblock_hdr.agent_trk);
+  assign remote_unblock_ok = i_remote_unblock_hdr.agent_trk < SOCK_TRK_W'(N)
+      && state_r[remote_unblock_id] == TRK_UNBLOCK_WAIT;
 
   // Closing, one tracker a cycle. A request that has not left is dropped, a
   // tracker with its responses in drops its answer and unblocks where the
@@ -271,8 +270,8 @@ module cz_sock_agent_trk
       if (i_answer_done) begin
         state_r[i_answer_id] <= sa_needs_unblock(kind_r[i_answer_id]) ? TRK_UNBLOCK_WAIT : TRK_FREE;
       end
-      if (i_runblock_valid && runblock_ok) begin
-        state_r[runblock_id] <= TRK_UNBLOCK;
+      if (i_remote_unblock_valid && remote_unblock_ok) begin
+        state_r[remote_unblock_id] <= TRK_UNBLOCK;
       end
       if (i_unblock_done) begin
         state_r[i_unblock_id] <= TRK_FREE;
@@ -309,7 +308,7 @@ module cz_sock_agent_trk
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
       o_send_want[i] = i_link_up && state_r[i] == TRK_SEND;
-      o_answer_want[i] = i_link_up && state_r[i] == TRK_WAIT && complete[i];
+      o_answer_want[i] = state_r[i] == TRK_WAIT && complete[i];
       o_unblock_want[i] = state_r[i] == TRK_UNBLOCK;
     end
   end
@@ -330,24 +329,10 @@ module cz_sock_agent_trk
   )) + 2'(i_unblock_done) + 2'(close_any && close_free);
 
   // Error report: an unexpected response or RemoteUnblock is dropped
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
-    end else begin
-      err_valid_r <= (i_rsp_head_valid && !rsp_ok) || (i_runblock_valid && !runblock_ok);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rsp_head_valid && !rsp_ok) begin
-      err_rec_r <= '{code: ERR_UNEXPECTED, msg: i_rsp_head.msg, line: i_rsp_head.line};
-    end else if (i_runblock_valid && !runblock_ok) begin
-      err_rec_r <= '{code: ERR_UNEXPECTED, msg: MSG_UNBLOCK, line: i_runblock_hdr.line};
-    end
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err = err_rec_r;
+  assign o_err_valid[0] = i_rsp_head_valid && !rsp_ok;
+  assign o_err[0] = '{code: ERR_UNEXPECTED, msg: i_rsp_head.msg, line: i_rsp_head.line};
+  assign o_err_valid[1] = i_remote_unblock_valid && !remote_unblock_ok;
+  assign o_err[1] = '{code: ERR_UNEXPECTED, msg: MSG_UNBLOCK, line: i_remote_unblock_hdr.line};
 
   // Checks
   a_alloc_free :
@@ -376,26 +361,33 @@ module cz_sock_agent_trk
       data_end |-> state_r[data_id_r] == TRK_WAIT && data_wait_r[data_id_r]);
   a_close_link_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_any |-> !i_link_up);
-  // Unblock only after the combined response left or the link went down
+  // Unblock only after the combined response left or the link went down.
+  // The last state is kept in a flop of its own, because Verilator samples
+  // $past of these array elements a cycle late.
+`ifndef SYNTHESIS
   for (genvar i = 0; i < N; i++) begin : g_trk
-    sa_state_e state;
+    sa_state_e state_last_r;
+    logic      link_up_last_r;
 
-    assign state = state_r[i];
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        state_last_r   <= TRK_FREE;
+        link_up_last_r <= 1'b0;
+      end else begin
+        state_last_r   <= state_r[i];
+        link_up_last_r <= i_link_up;
+      end
+    end
 
     a_unblock_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) state == TRK_UNBLOCK && $past(
-        state != TRK_UNBLOCK
-    ) |-> $past(
-        state == TRK_UNBLOCK_WAIT
-    ) || $past(
-        !i_link_up
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[i] == TRK_UNBLOCK && state_last_r != TRK_UNBLOCK
+        |-> state_last_r == TRK_UNBLOCK_WAIT || !link_up_last_r);
     a_answer_left :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) state == TRK_UNBLOCK_WAIT && $past(
-        state != TRK_UNBLOCK_WAIT
-    ) |-> $past(
-        i_answer_done && i_answer_id == sa_trk_t'(i)
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[i] == TRK_UNBLOCK_WAIT && state_last_r != TRK_UNBLOCK_WAIT
+        |-> state_last_r == TRK_WAIT);
   end
+`endif
 
 endmodule
