@@ -1179,8 +1179,9 @@ remote-socket bit as a stale sharer, which a later Inv or Recall clears at
 no cost. A NoCopy for a FwdReadOnce reads memory straight to the requester,
 with ``dunit`` the requester's unit, so no line buffer is needed at home.
 
-The remote-socket bit is exact, unlike a coarse group, because the proxy
-home holds its line while a RemoteUpgrade is in flight. An Upgrade from the
+The remote-socket bit is exact for an Upgrade, unlike a coarse group,
+because only the remote socket's own requests set it, and its proxy home
+holds the line while a RemoteUpgrade is in flight. An Upgrade from the
 remote socket is therefore granted without data whenever the bit is set,
 in a coarse entry too. After a Downgrade the remote socket can be the only
 sharer, and the entry then has no pointer and no group besides the bit. The

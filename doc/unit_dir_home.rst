@@ -488,7 +488,8 @@ while it is taken sleeps with ``WAIT_REMOTE``. The flag is cleared when its
 tracker retires, which is never before the other socket's answer has
 arrived, and the sleepers wake on that retirement. A request that goes to
 sleep in the same cycle as the retirement is made ready at once, so no
-wake is lost. Every sleeper replays on a wake and all but one sleep again.
+wake is lost. Every sleeper replays on a wake, and those that find the
+message taken again go back to sleep.
 
 NoCopy
 ~~~~~~
