@@ -228,6 +228,27 @@ arbiter through the unreachable-report arbiter into the ready of the
 class Q streams, inside the NI, and leaves through the port's 500 ps
 budget. The agent's runs from its request FIFO into the tracker balance.
 
+The rows above predate the global home's two-socket rules in the home
+slice. ``make syn-unit UNIT=cz_home SYN_THREADS=2`` was run on both, one
+after the other on the same shared machine, and the tiles were not
+synthesized again:
+
+==================================  ==========  ==========  ==========  ============
+home slice                          flip-flops  cells       area (um2)  worst setup
+                                                                        slack (ps)
+==================================  ==========  ==========  ==========  ============
+release 1.0 RTL                     16,921      115,519     39,138      57
+with the two-socket rules           17,216      126,256     40,140      50
+==================================  ==========  ==========  ==========  ============
+
+The worst path moved from the pipeline's cycle 2 into a directory macro's
+address to the tracker file into the class F output register, through the
+header choice that now also picks the unit fields. No path through the
+tag compare of cycle 3 is among the reported ones, whose slack reaches up
+to 110 ps. The request ready from the offered response flit went from 59
+to 85 ps, and the response ready from 88 to 69 ps, because an expected
+NoCopy waits behind an error of cycle 5.
+
 The plain tile first missed by 165 ps in the AMO unit, where synthesis
 built the 64-bit add of stage 2 as a ripple of full adders (it had met by
 1 ps alone). The unit now adds and compares in 32-bit halves in stage 2,
