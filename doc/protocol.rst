@@ -1184,9 +1184,12 @@ because only the remote socket's own requests set it, and its proxy home
 holds the line while a RemoteUpgrade is in flight. An Upgrade from the
 remote socket is therefore granted without data whenever the bit is set,
 in a coarse entry too. After a Downgrade the remote socket can be the only
-sharer, and the entry then has no pointer and no group besides the bit. The
-open F message to the remote socket is given back when the transaction
-that sent it retires, which is never before its answer has arrived. With
+sharer, and the entry then has no pointer and no group besides the bit.
+Home counts the F message to the remote socket as answered when the
+CopyBack or NoCopy of a FwdGetS arrives, when the requester's Unblock
+arrives after a FwdGetM, FwdReadOnce or Inv, and with the last recall
+answer of a Recall, because the proxy agent passes the answer on only
+after it has it. With
 one socket Downgrade and NoCopy are strays, and so is a Downgrade from any
 unit other than the proxy agent.
 

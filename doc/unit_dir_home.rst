@@ -484,11 +484,14 @@ At most one forward, Inv or Recall to the other socket is open per slice.
 Each tracker has a flag for it, set in cycle 5 by the request that sends
 the message or by the victim tracker it creates. Cycle 4 sees the flags and
 the claim of the request in cycle 5, and a request that needs the message
-while it is taken sleeps with ``WAIT_REMOTE``. The flag is cleared when its
-tracker retires, which is never before the other socket's answer has
-arrived, and the sleepers wake on that retirement. A request that goes to
-sleep in the same cycle as the retirement is made ready at once, so no
-wake is lost. Every sleeper replays on a wake, and those that find the
+while it is taken sleeps with ``WAIT_REMOTE``. The flag is cleared when
+the answer reaches home, and the sleepers wake then. The answer is the
+CopyBack or NoCopy of a FwdGetS, the requester's Unblock after a FwdGetM,
+FwdReadOnce or Inv (whose answers go to the requester), and the last
+recall answer of a Recall, since a RecallAck from the other socket cannot
+be told from one of tile K-1's own agent. A tracker that retires clears
+its flag in any case. A request that goes to sleep in the same cycle as
+the flag is cleared is made ready at once, so no wake is lost. Every sleeper replays on a wake, and those that find the
 message taken again go back to sleep.
 
 NoCopy

@@ -6,7 +6,7 @@
 // a resource wake when one is released. Messages that could not leave in
 // cycle 5 stay pending here and go out through round-robin choosers. At
 // most one tracker holds an F message to the other socket, from cycle 5
-// until it retires.
+// until the answer reaches home.
 module cz_home_trk
   import cz_pkg::*;
   import cz_home_pkg::*;
@@ -120,6 +120,7 @@ module cz_home_trk
   logic      way_release;
   logic      buf_release_any;
   trk_mask_t remote_open;
+  trk_mask_t remote_drop;
   logic      remote_release;
 
   always_comb begin
@@ -267,8 +268,23 @@ module cz_home_trk
   end
 
   assign buf_release_any = |o_buf_release;
-  assign remote_release  = |(retire & remote_open);
   assign o_remote_busy   = |remote_open;
+
+  // The open F message to the other socket is answered by the CopyBack or
+  // NoCopy of a FwdGetS, by the requester's Unblock after a FwdGetM,
+  // FwdReadOnce or Inv, and by the last recall answer, and at the latest
+  // when its tracker retires
+  always_comb begin
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      logic answer;
+      answer = i_resp.valid && i_resp.trk == trk_idx_t'(i) && (i_resp.clear_copyback
+          || i_resp.nocopy || (i_resp.clear_unblock && !trk_r[i].wait_copyback)
+          || (i_resp.recall_done && trk_r[i].recalls == ACK_W'(1)));
+      remote_drop[i] = remote_open[i] && (retire[i] || answer);
+    end
+  end
+
+  assign remote_release = |remote_drop;
 
   // Pending message choosers
   trk_mask_t pf_req;
@@ -669,6 +685,10 @@ module cz_home_trk
       end
       if (i_seq_done && i_seq_done_trk == trk_idx_t'(i)) begin
         t.send_seq = 1'b0;
+      end
+
+      if (remote_drop[i]) begin
+        t.remote_open = 1'b0;
       end
 
       if (retire[i]) begin
