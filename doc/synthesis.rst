@@ -238,16 +238,17 @@ home slice                          flip-flops  cells       area (um2)  worst se
                                                                         slack (ps)
 ==================================  ==========  ==========  ==========  ============
 release 1.0 RTL                     16,921      115,519     39,138      57
-with the two-socket rules           17,216      126,256     40,140      50
+with the two-socket rules           17,216      126,511     40,159      49
 ==================================  ==========  ==========  ==========  ============
 
 The worst path moved from the pipeline's cycle 2 into a directory macro's
 address to the tracker file into the class F output register, through the
 header choice that now also picks the unit fields. No path through the
 tag compare of cycle 3 is among the reported ones, whose slack reaches up
-to 110 ps. The request ready from the offered response flit went from 59
-to 85 ps, and the response ready from 88 to 69 ps, because an expected
-NoCopy waits behind an error of cycle 5.
+to 107 ps. The request and response readies from the offered response flit
+went from 59 and 88 ps to 107 and 104 ps. An earlier run of nearly the same
+RTL gave 85 and 69 ps, so these port paths move by tens of picoseconds
+from run to run.
 
 The plain tile first missed by 165 ps in the AMO unit, where synthesis
 built the 64-bit add of stage 2 as a ripple of full adders (it had met by
