@@ -70,9 +70,19 @@ module tb_sock_home_env #(
   int unsigned delay_max;
   int unsigned data_grant_pct;
   int unsigned put_pct;
+  int unsigned snoop_pct;
   longint      max_cycles;
   logic        link_up;
   logic        expect_err;
+  logic        expect_victims;
+  longint      down_at;
+  longint      down_cycles;
+  longint      down_start;
+  longint      up_time;
+  logic        down_seen;
+  int unsigned closes;
+  int unsigned lost_lines;
+  int unsigned err_compls;
   logic        trace;
 
   logic        clk;
@@ -129,17 +139,26 @@ module tb_sock_home_env #(
     if (!$value$plusargs("DELAY_MAX=%d", delay_max)) delay_max = 40;
     if (!$value$plusargs("DATA_GRANT_PCT=%d", data_grant_pct)) data_grant_pct = 25;
     if (!$value$plusargs("PUT_PCT=%d", put_pct)) put_pct = 0;
+    if (!$value$plusargs("SNOOP_PCT=%d", snoop_pct)) snoop_pct = 0;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
     trace = $test$plusargs("TRACE");
     link_up = test_name != "link_not_up";
     expect_err = !link_up;
+    expect_victims = $test$plusargs("VICTIMS");
+    if (!$value$plusargs("DOWN_AT=%d", down_at)) down_at = -1;
+    if (!$value$plusargs("DOWN_CYCLES=%d", down_cycles)) down_cycles = 100;
+    down_seen = 1'b0;
+    up_time = 0;
+    closes = 0;
+    lost_lines = 0;
+    err_compls = 0;
+    closing = 1'b0;
     if (num_lines > MAX_LINES) num_lines = MAX_LINES;
   end
 
   assign home_node = cz_node_t'(6'd9);
-  assign closing = 1'b0;
-  assign snp_valid = 1'b0;
-  assign snp_flit = '0;
+  
+  
 
   always_comb begin
     live = '0;
@@ -273,8 +292,21 @@ module tb_sock_home_env #(
   int unsigned  giveup_lines;
   int unsigned  line_credits;
   int unsigned  puts;
+  int unsigned  recalls;
+  int unsigned  victim_recalls;
   logic         far_giveup  [MAX_LINES];
   logic         far_written [MAX_LINES];
+  logic         far_snooped [MAX_LINES];
+  logic         snp_out     [MAX_LINES];
+  cz_msg_e      snp_msg     [MAX_LINES];
+  logic         snp_owner   [MAX_LINES];
+  int unsigned  snp_credits;
+  int unsigned  snp_ignore;
+  int unsigned  snoops;
+  int unsigned  snoop_answers;
+  logic         snp_send;
+  cz_flit_t     snp_send_flit;
+  cz_flit_t     rsp_packet  [$];
   cz_flit_t     req_packet  [$];
   deferred_t    deferred    [$];
 
@@ -293,15 +325,23 @@ module tb_sock_home_env #(
     local_fwds = 0;
     errors_logged = 0;
     giveups = 0;
+    snp_credits = SNP_CREDITS;
+    snp_ignore = 0;
+    snoops = 0;
+    snoop_answers = 0;
     giveup_lines = 0;
     line_credits = 0;
     puts = 0;
+    recalls = 0;
+    victim_recalls = 0;
     for (int l = 0; l < MAX_LINES; l++) begin
       golden[l] = random_line();
       perm[l] = PERM_NONE;
       far_busy[l] = 1'b0;
       far_giveup[l] = 1'b0;
       far_written[l] = 1'b0;
+      far_snooped[l] = 1'b0;
+      snp_out[l] = 1'b0;
       for (int a = 0; a < AGENTS; a++) begin
         l2_state[a][l] = L2_I;
         l2_data[a][l] = '0;
@@ -420,7 +460,9 @@ module tb_sock_home_env #(
       l2_state[a][l] = L2_I;
     end else if (pend[a].err) begin
       err_fills++;
-      if (!expect_err) fail($sformatf("agent %0d: error fill for line %0d", a, l));
+      if (!expect_err && !(down_seen && (!link_up || pend[a].since < up_time))) begin
+        fail($sformatf("agent %0d: error fill for line %0d", a, l));
+      end
     end else begin
       if (expect_err) fail($sformatf("agent %0d: fill for line %0d with the link down", a, l));
       if (pend[a].got_data) begin
@@ -494,7 +536,7 @@ module tb_sock_home_env #(
     unique case (h.msg)
       MSG_FWDGETS, MSG_FWDGETM: begin
         local_fwds++;
-        if (!(l2_state[a][l] inside {L2_E, L2_M, L2_WB}) || r < 0) begin
+        if (!(l2_state[a][l] inside {L2_E, L2_M, L2_WB}) || (r < 0 && h.req != home_node)) begin
           fail($sformatf("%s to agent %0d, which does not own line %0d", h.msg.name(), a, l));
           return;
         end
@@ -503,12 +545,24 @@ module tb_sock_home_env #(
           cb = agent_hdr(a, MSG_COPYBACK, l, h.trk);
           cb.dirty = l2_state[a][l] inside {L2_M, L2_WB};
           push_packet(rin_queue, cb, 1'b1, l2_data[a][l]);
-          take_answer(r, l, 1'b1, l2_data[a][l], GRANT_S, 0, h.trk, 1'b0);
+          if (r < 0) begin
+            push_packet(rin_queue, owner_data(a, l, h.trk), 1'b1, l2_data[a][l]);
+          end else begin
+            take_answer(r, l, 1'b1, l2_data[a][l], GRANT_S, 0, h.trk, 1'b0);
+          end
           if (l2_state[a][l] != L2_WB) l2_state[a][l] = L2_S;
         end else begin
           take_answer(r, l, 1'b1, l2_data[a][l], GRANT_M, int'(h.acks), h.trk, 1'b0);
           if (l2_state[a][l] != L2_WB) l2_state[a][l] = L2_I;
         end
+      end
+      MSG_FWDREADONCE: begin
+        // The owner keeps its state and sends the line to the proxy home
+        if (!(l2_state[a][l] inside {L2_E, L2_M, L2_WB}) || h.req != home_node) begin
+          fail($sformatf("FwdReadOnce to agent %0d, which does not own line %0d", a, l));
+          return;
+        end
+        push_packet(rin_queue, owner_data(a, l, h.trk), 1'b1, l2_data[a][l]);
       end
       MSG_INV: begin
         if (l2_state[a][l] inside {L2_E, L2_M}) fail($sformatf("Inv to owner %0d", a));
@@ -521,8 +575,14 @@ module tb_sock_home_env #(
       end
       MSG_RECALL: begin
         cz_hdr_t ra;
-        // A line in the writeback buffer is recalled from there
-        if (l2_state[a][l] inside {L2_E, L2_M, L2_WB}) begin
+        recalls++;
+        // No snoop and no PutE of this agent explains it, so a directory
+        // victim does
+        if (!snp_out[l] && !(pend[a].valid && pend[a].line == l && pend[a].msg == MSG_PUTE)) begin
+          victim_recalls++;
+        end
+        // An owner Recall takes the line, from the writeback buffer too
+        if (h.owner && l2_state[a][l] inside {L2_E, L2_M, L2_WB}) begin
           ra = agent_hdr(a, MSG_RECALLDATA, l, h.trk);
           ra.dirty = l2_state[a][l] == L2_M || (l2_state[a][l] == L2_WB && pend[a].msg == MSG_PUTM);
           push_packet(rin_queue, ra, 1'b1, l2_data[a][l]);
@@ -533,6 +593,14 @@ module tb_sock_home_env #(
       end
       default: fail($sformatf("unexpected F message %s", h.msg.name()));
     endcase
+  endfunction
+
+  // Agents: the owner's Data for a snoop of the proxy home
+  function automatic cz_hdr_t owner_data(input int a, input int l, input logic [5:0] trk);
+    cz_hdr_t d;
+    d = agent_hdr(a, MSG_DATA, l, trk);
+    d.grant = GRANT_S;
+    return d;
   endfunction
 
   // Agents: Data or Grant from the proxy home
@@ -574,7 +642,7 @@ module tb_sock_home_env #(
     end
     // The global home keeps the line busy until RemoteUnblock, and RSP and
     // REQ are not ordered on the link
-    if (far_busy[l]) begin
+    if (far_busy[l] || snp_out[l]) begin
       deferred.push_back('{hdr: h, flits: 3'(data_flits), data: req_data});
       return;
     end
@@ -623,6 +691,7 @@ module tb_sock_home_env #(
       default: fail($sformatf("unexpected REQ kind %0d", h.kind));
     endcase
     a.kind = data ? RSP_DATA : RSP_GRANT;
+    far_snooped[l] = 1'b0;
     rsp = '0;
     rsp.due = 64'(cycle) + 64'($urandom_range(delay_max, delay_min));
     rsp.flits = data ? 3'd5 : 3'd1;
@@ -643,16 +712,21 @@ module tb_sock_home_env #(
     cz_sock_hdr_t a;
     giveups++;
     if (data_flits != 0) giveup_lines++;
-    if (perm[l] != PERM_EM) fail($sformatf("give-up kind %0d of line %0d not held in E or M",
-                                           h.kind, l));
-    if (data_flits != 0 && req_data !== golden[l]) begin
-      fail($sformatf("give-up kind %0d of line %0d with stale data", h.kind, l));
+    // A snoop may have taken the permission since the grant, and the
+    // give-up that crossed it is then stale
+    if (perm[l] != PERM_EM && !far_snooped[l]) begin
+      fail($sformatf("give-up kind %0d of line %0d not held in E or M", h.kind, l));
     end
-    if (data_flits == 0 && far_written[l]) begin
-      fail($sformatf("give-up kind %0d of line %0d drops written data", h.kind, l));
+    if (perm[l] == PERM_EM) begin
+      if (data_flits != 0 && req_data !== golden[l]) begin
+        fail($sformatf("give-up kind %0d of line %0d with stale data", h.kind, l));
+      end
+      if (data_flits == 0 && far_written[l]) begin
+        fail($sformatf("give-up kind %0d of line %0d drops written data", h.kind, l));
+      end
+      perm[l] = h.kind == REQ_DOWNGRADE ? PERM_S : PERM_NONE;
+      if (data_flits != 0) far_written[l] = 1'b0;
     end
-    perm[l] = h.kind == REQ_DOWNGRADE ? PERM_S : PERM_NONE;
-    if (data_flits != 0) far_written[l] = 1'b0;
     far_giveup[l] = 1'b1;
     a = '0;
     a.kind = RSP_ACK;
@@ -666,6 +740,135 @@ module tb_sock_home_env #(
     far_list.push_back(rsp);
     if (trace) $display("%0d: far home give-up kind %0d line %0d trk %0d", cycle, h.kind, l,
                         h.home_trk);
+  endfunction
+
+  // Far global home: a snoop
+  function automatic void send_snoop(input int l);
+    cz_sock_hdr_t s;
+    logic         pending;
+    pending = far_busy[l] || snp_out[l] || far_giveup[l];
+    for (int i = 0; i < deferred.size(); i++) begin
+      if (line_index(deferred[i].hdr.line) == l) pending = 1'b1;
+    end
+    if (pending || perm[l] == PERM_NONE) return;
+    s = '0;
+    s.line = line_addr(l);
+    s.slot = SLOT_W'(l);
+    if (perm[l] == PERM_EM) begin
+      unique case ($urandom_range(3))
+        0: begin
+          s.kind = SNP_FWDGETS;
+          snp_msg[l] = MSG_FWDGETS;
+        end
+        1: begin
+          s.kind = SNP_FWDGETM;
+          snp_msg[l] = MSG_FWDGETM;
+        end
+        2: begin
+          s.kind = SNP_FWDREADONCE;
+          snp_msg[l] = MSG_FWDREADONCE;
+        end
+        default: begin
+          s.kind = SNP_RECALL;
+          s.owner = 1'b1;
+          snp_msg[l] = MSG_RECALL;
+        end
+      endcase
+    end else if ($urandom_range(1) == 0) begin
+      s.kind = SNP_INV;
+      snp_msg[l] = MSG_INV;
+    end else begin
+      s.kind = SNP_RECALL;
+      snp_msg[l] = MSG_RECALL;
+    end
+    snp_owner[l] = s.owner;
+    snp_out[l] = 1'b1;
+    snp_credits--;
+    snoops++;
+    snp_send = 1'b1;
+    snp_send_flit = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(s)};
+    if (trace) $display("%0d: far snoop %s line %0d", cycle, snp_msg[l].name(), l);
+  endfunction
+
+  // Far global home: the answer of a snoop
+  function automatic void take_answer_snoop(input cz_sock_hdr_t h, input int data_flits,
+                                            input line_data_t d);
+    int           l;
+    cz_sock_rsp_e want;
+    l = int'(h.slot);
+    snoop_answers++;
+    if (l >= int'(num_lines) || !snp_out[l] || line_addr(l) != h.line) begin
+      fail($sformatf("snoop answer kind %0d for slot %0d, which waits for none", h.kind, h.slot));
+      return;
+    end
+    unique case (snp_msg[l])
+      MSG_FWDGETS: want = RSP_COPYBACK;
+      MSG_FWDGETM, MSG_FWDREADONCE: want = RSP_FWDDATA;
+      MSG_INV: want = RSP_INVACK;
+      default: want = snp_owner[l] ? RSP_RECALLDATA : RSP_RECALLACK;
+    endcase
+    if (h.kind != want) begin
+      fail($sformatf("%s of line %0d answered with kind %0d", snp_msg[l].name(), l, h.kind));
+    end
+    if (data_flits != int'(cz_sock_data_flits(SCLASS_RSP, h.kind, h.dirty))) begin
+      fail($sformatf("snoop answer kind %0d with %0d data flits", h.kind, data_flits));
+    end
+    if (data_flits != 0 && d !== golden[l]) begin
+      fail($sformatf("%s of line %0d answered with stale data", snp_msg[l].name(), l));
+    end
+    unique case (snp_msg[l])
+      MSG_FWDGETS: begin
+        perm[l] = PERM_S;
+        far_written[l] = 1'b0;
+      end
+      MSG_FWDREADONCE: ;
+      default: begin
+        perm[l] = PERM_NONE;
+        far_written[l] = 1'b0;
+      end
+    endcase
+    far_snooped[l] = 1'b1;
+    snp_out[l] = 1'b0;
+    if (trace) $display("%0d: far snoop answer kind %0d line %0d", cycle, h.kind, l);
+  endfunction
+
+  // Far global home: a link down forgets the socket
+  function automatic void link_down();
+    down_seen = 1'b1;
+    down_start = cycle;
+    up_time = 64'h7fff_ffff_ffff_ffff;
+    closes++;
+    far_list.delete();
+    deferred.delete();
+    rsp_queue.delete();
+    for (int l = 0; l < MAX_LINES; l++) begin
+      perm[l] = PERM_NONE;
+      far_busy[l] = 1'b0;
+      far_giveup[l] = 1'b0;
+      far_written[l] = 1'b0;
+      far_snooped[l] = 1'b0;
+      snp_out[l] = 1'b0;
+    end
+    for (int i = 0; i < FAR_IDS; i++) begin
+      far_id_used[i] = 1'b0;
+    end
+    // Snoops in flight are forgotten, and their credits come back with the
+    // link's reset of its counters
+    snp_ignore = SNP_CREDITS - snp_credits;
+    snp_credits = SNP_CREDITS;
+    if (trace) $display("%0d: link down", cycle);
+  endfunction
+
+  // Every local copy is gone once the proxy home has closed
+  function automatic void check_flushed();
+    for (int a = 0; a < AGENTS; a++) begin
+      for (int l = 0; l < int'(num_lines); l++) begin
+        if (l2_state[a][l] inside {L2_S, L2_E, L2_M}) begin
+          fail($sformatf("agent %0d still holds line %0d after the close", a, l));
+        end
+      end
+    end
+    if (trace) $display("%0d: closed", cycle);
   endfunction
 
   // Far global home: RemoteUnblock
@@ -701,7 +904,7 @@ module tb_sock_home_env #(
       if (pend[a].valid) idle = 1'b0;
     end
     for (int l = 0; l < MAX_LINES; l++) begin
-      if (far_busy[l] || far_giveup[l]) idle = 1'b0;
+      if (far_busy[l] || far_giveup[l] || snp_out[l]) idle = 1'b0;
     end
     return idle;
   endfunction
@@ -712,6 +915,7 @@ module tb_sock_home_env #(
       q_valid <= 1'b0;
       rin_valid <= 1'b0;
       rsp_rx_valid <= 1'b0;
+      snp_valid <= 1'b0;
       f_ready <= 1'b0;
       r_ready <= 1'b0;
       req_ready <= 1'b0;
@@ -750,7 +954,8 @@ module tb_sock_home_env #(
         end
       end
 
-      if (req_valid && req_ready) begin
+      // The link drops what was in flight when it went down
+      if (req_valid && req_ready && link_up) begin
         if (req_flit.head != (req_packet.size() == 0)) fail("REQ flit out of its packet");
         req_packet.push_back(req_flit);
         if (req_flit.tail) begin
@@ -765,14 +970,68 @@ module tb_sock_home_env #(
       end
 
       if (line_credit) line_credits++;
+      if (lost_inc) lost_lines++;
+      if (err_compl_inc) err_compls++;
 
-      if (rsph_valid && rsph_ready) begin
-        if (!rsph_flit.head || !rsph_flit.tail) fail("RSP packet of more than one flit");
-        take_unblock(cz_sock_hdr_t'(rsph_flit.payload));
+      // The link goes down, closes, stays down a while and comes back
+      if (down_at >= 0 && cycle == down_at) begin
+        link_up <= 1'b0;
+        closing <= 1'b1;
+        link_down();
+      end
+      if (closing && closed) begin
+        closing <= 1'b0;
+        check_flushed();
+      end
+      if (!link_up && !closing && down_seen && cycle >= down_start + down_cycles) begin
+        link_up <= 1'b1;
+        up_time = cycle;
+        // Packets cut off by the link down are dropped
+        req_packet.delete();
+        rsp_packet.delete();
       end
 
+      if (rsph_valid && rsph_ready && link_up) begin
+        if (rsph_flit.head != (rsp_packet.size() == 0)) fail("RSP flit out of its packet");
+        rsp_packet.push_back(rsph_flit);
+        if (rsph_flit.tail) begin
+          line_data_t   d;
+          cz_sock_hdr_t h;
+          h = cz_sock_hdr_t'(rsp_packet[0].payload);
+          d = '0;
+          for (int b = 1; b < rsp_packet.size() && b <= BEATS_PER_LINE; b++) begin
+            d[(b-1)*PAYLOAD_W+:PAYLOAD_W] = rsp_packet[b].payload;
+          end
+          if (h.kind == RSP_UNBLOCK) begin
+            if (rsp_packet.size() != 1) fail("RemoteUnblock with data flits");
+            take_unblock(h);
+          end else begin
+            take_answer_snoop(h, rsp_packet.size() - 1, d);
+          end
+          rsp_packet.delete();
+        end
+      end
+
+      if (snp_credit_ret && snp_ignore != 0) begin
+        snp_ignore--;
+      end else if (snp_credit_ret) begin
+        snp_credits++;
+        if (snp_credits > SNP_CREDITS) fail("more SNP credits returned than sent");
+      end
+
+      // Far snoops, against SNP credits, on lines that the socket holds and
+      // the global home is not busy with
+      snp_send = 1'b0;
+      if (link_up && snoop_pct != 0 && snp_credits != 0 && ops_issued < num_ops
+          && $urandom_range(99) < snoop_pct) begin
+        send_snoop($urandom_range(num_lines - 1));
+      end
+      snp_valid <= snp_send;
+      snp_flit <= snp_send_flit;
+
       for (int i = 0; i < deferred.size(); i++) begin
-        if (!far_busy[line_index(deferred[i].hdr.line)]) begin
+        if (!far_busy[line_index(deferred[i].hdr.line)]
+            && !snp_out[line_index(deferred[i].hdr.line)]) begin
           deferred_t d;
           d = deferred[i];
           deferred.delete(i);
@@ -783,7 +1042,9 @@ module tb_sock_home_env #(
 
       if (err_valid) begin
         errors_logged++;
-        if (!expect_err) fail($sformatf("error logged: code %0d line %h", err.code, err.line));
+        if (!expect_err && !(err.code == ERR_LINE_LOST && !link_up)) begin
+          fail($sformatf("error logged: code %0d line %h", err.code, err.line));
+        end
       end
 
       // Completions
@@ -819,12 +1080,12 @@ module tb_sock_home_env #(
       if (q_queue.size() > 0) q_flit <= q_queue[0];
       rin_valid <= rin_queue.size() > 0;
       if (rin_queue.size() > 0) rin_flit <= rin_queue[0];
-      rsp_rx_valid <= rsp_queue.size() > 0;
+      rsp_rx_valid <= rsp_queue.size() > 0 && link_up;
       if (rsp_queue.size() > 0) rsp_rx_flit <= rsp_queue[0];
       f_ready <= $urandom_range(99) < ready_pct;
       r_ready <= $urandom_range(99) < ready_pct;
-      req_ready <= $urandom_range(99) < link_ready_pct;
-      rsph_ready <= $urandom_range(99) < link_ready_pct;
+      req_ready <= $urandom_range(99) < link_ready_pct && link_up;
+      rsph_ready <= $urandom_range(99) < link_ready_pct && link_up;
     end
   end
 
@@ -842,15 +1103,25 @@ module tb_sock_home_env #(
       fail($sformatf("%0d of %0d requests got an error fill", err_fills, num_ops));
     end
     if (!expect_err && remote_reqs == 0) fail("no remote request was made");
-    if (line_credits != giveup_lines) begin
+    if (snp_credits != SNP_CREDITS) begin
+      fail($sformatf("%0d of %0d SNP credits back at the end", snp_credits, SNP_CREDITS));
+    end
+    if (down_at >= 0) begin
+      if (closes != 1 || !link_up) fail("the link did not close and come back up");
+      $display("lost lines %0d, error completions %0d", lost_lines, err_compls);
+    end
+    if (down_at < 0 && line_credits != giveup_lines) begin
       fail($sformatf("%0d line credits for %0d give-ups with data", line_credits, giveup_lines));
     end
-    if (remote_unblocks != remote_reqs) begin
+    if (down_at < 0 && remote_unblocks != remote_reqs) begin
       fail($sformatf("%0d RemoteUnblocks for %0d REQs", remote_unblocks, remote_reqs));
     end
     $display("ops %0d done %0d, puts %0d, remote %0d, give-ups %0d (%0d with data), local forwards %0d",
              ops_issued, ops_done, puts, remote_reqs, giveups, giveup_lines, local_fwds);
-    $display("error fills %0d, errors logged %0d, cycles %0d", err_fills, errors_logged, cycle);
+    $display("recalls %0d, of them for victims %0d", recalls, victim_recalls);
+    if (expect_victims && victim_recalls == 0) fail("no directory victim was recalled");
+    $display("snoops %0d answered %0d, error fills %0d, errors logged %0d, cycles %0d", snoops,
+             snoop_answers, err_fills, errors_logged, cycle);
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -7,6 +7,7 @@
 module cz_home
   import cz_pkg::*;
   import cz_home_pkg::*;
+  import cz_sock_pkg::*;
 #(
     parameter int unsigned K = 8,
     // The slice's own size hides the package's default on purpose.
@@ -197,11 +198,11 @@ module cz_home
   buf_mask_t                 giveup_start;
   // Read only in proxy mode
   // verilator lint_off UNUSEDSIGNAL
-  giveup_t                   giveup_info     [HOME_LINE_BUFS];
+  giveup_t                   giveup_info      [HOME_LINE_BUFS];
   // verilator lint_on UNUSEDSIGNAL
   buf_mask_t                 giveup_pending;
   buf_mask_t                 giveup_release;
-  cz_line_t                  buf_line        [HOME_LINE_BUFS];
+  cz_line_t                  buf_line         [HOME_LINE_BUFS];
   buf_idx_t                  lrd_buf;
   logic        [ BEAT_W-1:0] lrd_beat;
   cz_payload_t               lrd_data;
@@ -209,6 +210,31 @@ module cz_home
   logic        [ BEAT_W-1:0] srd_beat;
   cz_payload_t               srd_data;
   logic                      q_bind_only;
+  logic                      snoop_buf_avail;
+  logic                      snp_take;
+  pipe_req_t                 snp_req;
+  trk_idx_t                  snp_idx;
+  logic                      snp_avail;
+  logic                      s4_running;
+  logic                      s4_snoop_running;
+  logic                      close_wake;
+  logic                      snoop_busy;
+  logic                      flush_take;
+  pipe_req_t                 flush_req;
+  logic                      lost_err;
+  cz_line_t                  lost_line;
+  cz_line_t                  s4_line;
+  trk_idx_t                  s4_trk;
+  logic                      lans_valid;
+  trk_idx_t                  lans_idx;
+  // Only the answer fields of this view are read.
+  // verilator lint_off UNUSEDSIGNAL
+  trk_t                      lans_view;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      lans_taken;
+  logic        [        2:0] snp_retired;
+  buf_mask_t                 giveup_data;
+  buf_mask_t                 link_busy;
 
   // Error port
   logic                      err_valid_r;
@@ -250,7 +276,8 @@ module cz_home
 
   assign wake_take = wake_valid && !pipe_own;
   assign q_take = q_head && i_rxq_valid && q_known && pipe_ready && !pipe_own && !wake_valid
-      && intake_ok && !q_conflict && (!(q_data || q_bind_only) || q_avail);
+      && intake_ok && !q_conflict && (!(q_data || q_bind_only) || q_avail) && !snp_take
+      && !flush_take;
   assign q_err = q_head && i_rxq_valid && !q_known && pipe_ready && !pipe_err && !r_err;
 
   always_comb begin
@@ -308,9 +335,10 @@ module cz_home
     new_req.buf_idx = q_idx;
   end
 
-  // Issue: a fix replay, else a woken tracker, else the new request
-  assign issue_valid = wake_take || (q_take && !new_sleep);
-  assign issue_req   = wake_take ? wake_req : new_req;
+  // Issue: a fix replay, else a woken tracker, else a snoop, else the new
+  // request
+  assign issue_valid = wake_take || flush_take || snp_take || (q_take && !new_sleep);
+  assign issue_req   = wake_take ? wake_req : flush_take ? flush_req : snp_take ? snp_req : new_req;
 
   // Response intake
   rx_state_e r_state_r;
@@ -383,6 +411,12 @@ module cz_home
       .i_link_up         (i_link.up),
       .i_buf_line        (buf_line),
       .i_giveup          (giveup_pending),
+      .i_giveup_data     (giveup_data),
+      .i_snoop_buf_avail (snoop_buf_avail),
+      .o_s4_line         (s4_line),
+      .o_s4_trk          (s4_trk),
+      .i_s4_running      (s4_running),
+      .i_s4_snoop_running(s4_snoop_running),
       .o_ready           (pipe_ready),
       .i_issue_valid     (issue_valid),
       .i_issue_req       (issue_req),
@@ -479,25 +513,41 @@ module cz_home
       .i_amo_done_trk(amo_done_trk),
       .i_buf_full    (buf_full),
       .i_buf_loaded  (buf_loaded),
-      .i_buf_busy    (buf_busy),
+      .i_buf_busy    (buf_busy | link_busy),
       .o_buf_release (buf_release),
 
-      .i_s5_req_taken  (s5_req_taken),
-      .i_rresp_valid   (rresp_valid),
-      .i_rresp_trk     (rresp_trk),
-      .i_rresp         (rresp),
-      .o_wait_remote   (wait_remote),
-      .o_giveup_start  (giveup_start),
-      .o_giveup        (giveup_info),
-      .i_giveup_release(giveup_release),
-      .o_lreq_valid    (lreq_valid),
-      .o_lreq_idx      (lreq_idx),
-      .o_lreq_view     (lreq_view),
-      .i_lreq_taken    (lreq_taken),
-      .o_lunb_valid    (lunb_valid),
-      .o_lunb_idx      (lunb_idx),
-      .o_lunb_view     (lunb_view),
-      .i_lunb_taken    (lunb_taken),
+      .i_s5_req_taken    (s5_req_taken),
+      .i_rresp_valid     (rresp_valid),
+      .i_rresp_trk       (rresp_trk),
+      .i_rresp           (rresp),
+      .o_wait_remote     (wait_remote),
+      .i_snp_new_valid   (snp_take),
+      .i_snp_new_req     (snp_req),
+      .o_snp_idx         (snp_idx),
+      .o_snp_avail       (snp_avail),
+      .i_s4_line         (s4_line),
+      .i_s4_trk          (s4_trk),
+      .o_s4_running      (s4_running),
+      .o_s4_snoop_running(s4_snoop_running),
+      .o_lans_valid      (lans_valid),
+      .o_lans_idx        (lans_idx),
+      .o_lans_view       (lans_view),
+      .i_lans_taken      (lans_taken),
+      .o_snp_retired     (snp_retired),
+      .i_closing         (PROXY && i_link.closing),
+      .o_close_wake      (close_wake),
+      .o_snoop_busy      (snoop_busy),
+      .o_giveup_start    (giveup_start),
+      .o_giveup          (giveup_info),
+      .i_giveup_release  (giveup_release),
+      .o_lreq_valid      (lreq_valid),
+      .o_lreq_idx        (lreq_idx),
+      .o_lreq_view       (lreq_view),
+      .i_lreq_taken      (lreq_taken),
+      .o_lunb_valid      (lunb_valid),
+      .o_lunb_idx        (lunb_idx),
+      .o_lunb_view       (lunb_view),
+      .i_lunb_taken      (lunb_taken),
 
       .o_free_count(trk_free_count),
       .o_active    (trk_active)
@@ -508,6 +558,9 @@ module cz_home
   // this cycle
   assign p_bind = s5_valid && s5_act.kind == ACT_DO && (s5_act.bind_buf || (s5_act.victim
       && s5_act.victim_rec.state == DIR_O));
+  // A proxy home leaves one more for snoops, which may take the last
+  assign snoop_buf_avail = buf_free_count > (BUF_IDX_W + 1)'(p_bind) + (BUF_IDX_W + 1)'(q_bind);
+
   // A proxy home leaves one more for snoops
   assign buf_avail = buf_free_count > (BUF_IDX_W + 1)'(p_bind) + (BUF_IDX_W + 1)'(q_bind)
       + (BUF_IDX_W + 1)'(PROXY);
@@ -713,6 +766,8 @@ module cz_home
     cz_home_proxy_link u_link (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
+        .i_up            (i_link.up),
+        .i_closing       (i_link.closing),
         .i_rsp_rx_valid  (i_link.rsp_rx_valid),
         .o_rsp_rx_ready  (o_link.rsp_rx_ready),
         .i_rsp_rx_flit   (i_link.rsp_rx_flit),
@@ -748,6 +803,18 @@ module cz_home
         .i_gu_buf        (gu_buf),
         .i_gu_info       (gu_info),
         .o_gu_taken      (gu_taken),
+        .i_ans_valid     (lans_valid),
+        .i_ans_kind      (lans_view.ans_kind),
+        .i_ans_line      (lans_view.req.line),
+        .i_ans_slot      (NODE_W'(lans_view.req.txn)),
+        .i_ans_dirty     (lans_view.ans_giveup ? lans_view.ans_dirty : lans_view.giveup_dirty),
+        .i_ans_data      (lans_view.ans_data),
+        .i_ans_buf       (lans_view.ans_buf),
+        .o_ans_taken     (lans_taken),
+        .o_srd_buf       (srd_buf),
+        .o_srd_beat      (srd_beat),
+        .i_srd_data      (srd_data),
+        .o_link_busy     (link_busy),
         .o_lrd_buf       (lrd_buf),
         .o_lrd_beat      (lrd_beat),
         .i_lrd_data      (lrd_data),
@@ -772,6 +839,7 @@ module cz_home
         .i_start       (giveup_start),
         .i_start_info  (giveup_info),
         .o_pending     (giveup_pending),
+        .o_data        (giveup_data),
         .o_send_valid  (gu_valid),
         .o_send_buf    (gu_buf),
         .o_send_info   (gu_info),
@@ -780,34 +848,182 @@ module cz_home
         .i_ack_buf     (ack_buf),
         .i_ack_line    (ack_line),
         .o_ack_expected(ack_expected),
-        .i_drop        (i_link.closing),
+        .i_drop        (!i_link.up),
         .o_release     (giveup_release),
-        .o_release_line(gu_line)
+        .o_release_line(gu_line),
+        .o_drop_line   (lost_line)
     );
 
     // A line credit comes back with the RemoteAck of a give-up with data,
-    // and a give-up dropped by a close loses its data
-    assign o_link.line_credit = gu_line && !i_link.closing;
-    assign o_link.lost_inc = gu_line && i_link.closing;
-    // Snoops are not served yet. A snoop is dropped and its credit
-    // returned, so that the far end never waits on a credit.
-    logic snp_ret_r;
+    // and a give-up dropped while the link is not up loses its data
+    assign o_link.line_credit = gu_line && i_link.up;
+    assign o_link.lost_inc = gu_line && !i_link.up;
+    assign lost_err = gu_line && !i_link.up;
+    // Snoop queue: one entry per SNP credit, so it always has room
+    localparam int unsigned SNP_DEPTH = 4;
+
+    // The snoop fields of an SNP header are read, the rest is zero.
     // verilator lint_off UNUSEDSIGNAL
-    logic unused_snoop;
+    cz_sock_hdr_t             snp_hdr;
     // verilator lint_on UNUSEDSIGNAL
+    pipe_req_t                snp_q_r      [SNP_DEPTH];
+    logic         [      1:0] snp_wr_r;
+    logic         [      1:0] snp_rd_r;
+    logic         [      2:0] snp_count_r;
+    logic         [      2:0] ret_owed_r;
+    logic                     ret_r;
+    pipe_req_t                snp_in;
+    logic                     snp_conflict;
+    logic         [SET_W-1:0] snp_set;
+    // The choosers' indices are read inside the tracker file.
+    // verilator lint_off UNUSEDSIGNAL
+    logic                     unused_proxy;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign snp_hdr = cz_sock_hdr_t'(i_link.snp_flit.payload);
+
+    always_comb begin
+      snp_in = '0;
+      unique case (snp_hdr.kind)
+        SNP_FWDGETS:     snp_in.msg = MSG_FWDGETS;
+        SNP_FWDGETM:     snp_in.msg = MSG_FWDGETM;
+        SNP_FWDREADONCE: snp_in.msg = MSG_FWDREADONCE;
+        SNP_INV:         snp_in.msg = MSG_INV;
+        default:         snp_in.msg = MSG_RECALL;
+      endcase
+      snp_in.line = snp_hdr.line;
+      snp_in.req = i_node;
+      snp_in.txn = TXN_W'(snp_hdr.slot);
+      snp_in.remote.snoop = 1'b1;
+      snp_in.remote.owner = snp_hdr.owner;
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        snp_ret_r <= 1'b0;
+        snp_wr_r    <= '0;
+        snp_rd_r    <= '0;
+        snp_count_r <= '0;
       end else begin
-        snp_ret_r <= i_link.snp_valid && i_link.snp_flit.tail;
+        if (i_link.snp_valid) begin
+          snp_wr_r <= snp_wr_r + 1'b1;
+        end
+        if (snp_take) begin
+          snp_rd_r <= snp_rd_r + 1'b1;
+        end
+        snp_count_r <= snp_count_r + 3'(i_link.snp_valid) - 3'(snp_take);
       end
     end
 
-    assign unused_snoop = (|i_link.snp_flit) || (|srd_data);
-    assign o_link.snp_credit_ret = snp_ret_r;
-    assign o_link.closed = i_link.closing && giveup_pending == '0 && wait_remote == '0;
-    assign o_link.err_compl_inc = 1'b0;
+    always_ff @(posedge i_clk) begin
+      if (i_link.snp_valid) begin
+        snp_q_r[snp_wr_r] <= snp_in;
+      end
+    end
+
+    // Issued under the rules of a replay, after a woken tracker
+    always_comb begin
+      snp_req = snp_q_r[snp_rd_r];
+      snp_req.trk = snp_idx;
+    end
+    assign snp_set = snp_req.line[SET_W-1:0];
+    assign snp_conflict = (wr_valid && snp_set[0] == wr_bank) || (s2_valid && snp_set == s2_set)
+        || (fix_block && snp_set == fix_set);
+    assign unused_proxy = |lans_idx;
+    assign snp_take = snp_count_r != '0 && pipe_ready && !pipe_own && !wake_valid && !snp_conflict
+        && snp_avail && !flush_take;
+
+    // Directory flush of a close: one set at a time, each set again until
+    // no valid way is left in it
+    logic             flush_on_r;
+    logic             flush_wait_r;
+    logic             flush_done_r;
+    logic [SET_W-1:0] flush_set_r;
+    logic             flush_conflict;
+    logic             flush_result;
+
+    assign flush_conflict = (wr_valid && flush_set_r[0] == wr_bank)
+        || (s2_valid && flush_set_r == s2_set) || (fix_block && flush_set_r == fix_set);
+    assign flush_take = flush_on_r && !flush_wait_r && pipe_ready && !pipe_own && !wake_valid
+        && !flush_conflict;
+    assign flush_result = s5_valid && s5_req.remote.flush && s5_act.kind != ACT_FIX;
+
+    always_comb begin
+      flush_req = '0;
+      flush_req.msg = MSG_RECALL;
+      flush_req.line = cz_line_t'(flush_set_r);
+      flush_req.remote.flush = 1'b1;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        flush_on_r   <= 1'b0;
+        flush_wait_r <= 1'b0;
+        flush_done_r <= 1'b0;
+        flush_set_r  <= '0;
+      end else begin
+        if (i_link.up) begin
+          flush_done_r <= 1'b0;
+        end
+        if (i_link.closing && !flush_on_r && !flush_done_r) begin
+          flush_on_r  <= 1'b1;
+          flush_set_r <= '0;
+        end
+        if (flush_take) begin
+          flush_wait_r <= 1'b1;
+        end
+        if (flush_result) begin
+          flush_wait_r <= 1'b0;
+          if (!s5_act.flush_again) begin
+            flush_set_r <= flush_set_r + 1'b1;
+            if (flush_set_r == SET_W'(DIR_SETS - 1)) begin
+              flush_on_r   <= 1'b0;
+              flush_done_r <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // SNP credits, one a cycle for each retired snoop tracker
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ret_owed_r <= '0;
+        ret_r <= 1'b0;
+      end else begin
+        ret_owed_r <= ret_owed_r + snp_retired - 3'(ret_owed_r != '0);
+        ret_r <= ret_owed_r != '0;
+      end
+    end
+
+    assign o_link.snp_credit_ret = ret_r;
+
+    a_snoop_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_link.snp_valid |-> i_link.snp_flit.head && i_link.snp_flit.tail
+            && 32'(snp_count_r) < SNP_DEPTH);
+    a_snoop_tracker :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_count_r != '0 |-> snp_avail);
+    // Snoops of the closed link finish here, so no answer of theirs can
+    // reach the link once it is up again
+    assign o_link.closed = i_link.closing && flush_done_r && giveup_pending == '0 && !close_wake
+        && !snoop_busy && snp_count_r == '0;
+    // Error completions: a close wakes one remote request a cycle, and a
+    // first pass while the link is down answers at once
+    logic [1:0] compl_owed_r;
+    logic       compl_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        compl_owed_r <= '0;
+        compl_r <= 1'b0;
+      end else begin
+        compl_owed_r <= compl_owed_r + 2'(close_wake) + 2'(s5_valid && s5_act.kind == ACT_DO
+            && s5_act.link_err) - 2'(compl_owed_r != '0);
+        compl_r <= compl_owed_r != '0;
+      end
+    end
+
+    assign o_link.err_compl_inc = compl_r;
   end else begin : g_slice
     // A slice has no link.
     logic unused_link;
@@ -815,8 +1031,20 @@ module cz_home
     assign unused_link = (|i_link) || fill_re || (|fill_trk) || (|fill_beat) || (|wait_remote)
         || lreq_valid || (|lreq_idx) || (|lreq_view) || lunb_valid || (|lunb_idx)
         || (|lunb_view) || fast_req_valid || (|lrd_buf) || (|lrd_beat) || (|lrd_data)
-        || (|srd_data) || (|giveup_start);
+        || (|srd_data) || (|giveup_start) || (|snp_idx) || snp_avail || lans_valid
+        || (|lans_idx) || (|lans_view) || (|snp_retired) || close_wake || snoop_busy;
     assign o_link = '0;
+    assign snp_take = 1'b0;
+    assign snp_req = '0;
+    assign flush_take = 1'b0;
+    assign flush_req = '0;
+    assign lans_taken = 1'b0;
+    assign srd_buf = '0;
+    assign srd_beat = '0;
+    assign link_busy = '0;
+    assign giveup_data = '0;
+    assign lost_err = 1'b0;
+    assign lost_line = '0;
     assign rresp_valid = 1'b0;
     assign rresp_trk = '0;
     assign rresp = '0;
@@ -835,8 +1063,6 @@ module cz_home
     end
   end
 
-  assign srd_buf = '0;
-  assign srd_beat = '0;
   assign fast_req_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_req;
 
   // Error reports
@@ -850,7 +1076,8 @@ module cz_home
       err_valid_r <= 1'b0;
       sbe_r <= 1'b0;
     end else begin
-      err_valid_r <= pipe_err || (r_err && i_rxr_valid) || (q_err && i_rxq_valid) || proxy_err;
+      err_valid_r <= pipe_err || (r_err && i_rxr_valid) || (q_err && i_rxq_valid) || proxy_err
+          || lost_err;
       sbe_r <= sbe;
     end
   end
@@ -866,6 +1093,8 @@ module cz_home
       err_r <= '{code: ERR_UNEXPECTED, msg: q_hdr.msg, line: q_hdr.line};
     end else if (proxy_err) begin
       err_r <= '{code: ERR_UNEXPECTED, msg: MSG_DATA, line: proxy_err_line};
+    end else if (lost_err) begin
+      err_r <= '{code: ERR_LINE_LOST, msg: MSG_PUTM, line: lost_line};
     end
   end
 

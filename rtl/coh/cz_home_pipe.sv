@@ -24,6 +24,12 @@ module cz_home_pipe
     input  logic                              i_link_up,
     input  cz_line_t                          i_buf_line        [HOME_LINE_BUFS],
     input  buf_mask_t                         i_giveup,
+    input  buf_mask_t                         i_giveup_data,
+    input  logic                              i_snoop_buf_avail,
+    output cz_line_t                          o_s4_line,
+    output trk_idx_t                          o_s4_trk,
+    input  logic                              i_s4_running,
+    input  logic                              i_s4_snoop_running,
     output logic                              o_ready,
     // Issue (cycle 1)
     input  logic                              i_issue_valid,
@@ -274,6 +280,21 @@ module cz_home_pipe
     end
   end
 
+  // The give-up of the line, whose buffer a snoop answers from
+  buf_idx_t giveup_buf4;
+
+  always_comb begin
+    giveup_buf4 = '0;
+    for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
+      if (s4_bound_r[b] && i_giveup[b]) begin
+        giveup_buf4 = buf_idx_t'(b);
+      end
+    end
+  end
+
+  assign o_s4_line = s4_req_r.line;
+  assign o_s4_trk  = s4_req_r.trk;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s4_valid_r <= 1'b0;
@@ -345,32 +366,66 @@ module cz_home_pipe
   assign victim_entry4 = s4_row_r[victim_way4];
 
   if (PROXY) begin : g_proxy
+    // A flush takes the lowest valid way that no tracker holds
+    logic      flush4;
+    way_mask_t flush_ways;
+    way_t      flush_way4;
+    logic      flush_any4;
+    logic      flush_more4;
+    // The check bits of the chosen entry are not needed here.
+    // verilator lint_off UNUSEDSIGNAL
+    entry_t    flush_entry4;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign flush4 = s4_req_r.remote.flush;
+    assign flush_ways = ~s4_invalid_r & ~s4_busy_r & ~s4_retired_r;
+
+    always_comb begin
+      flush_way4 = '0;
+      for (int w = DIR_WAYS - 1; w >= 0; w--) begin
+        if (flush_ways[w]) begin
+          flush_way4 = way_t'(w);
+        end
+      end
+    end
+
+    assign flush_any4   = flush_ways != '0;
+    assign flush_more4  = $countones(flush_ways) > 1 || (~s4_invalid_r & s4_busy_r) != '0;
+    assign flush_entry4 = s4_row_r[flush_way4];
+
     cz_home_proxy_action #(
         .TAG_W(TAG_W)
     ) u_action (
-        .i_req           (s4_req_r),
-        .i_fix           (fix4),
-        .i_behind_victim (s4_behind_r),
-        .i_hit           (hit4),
-        .i_hit_way       (hit_way4),
-        .i_hit_rec       (dir_rec_t'(hit_entry4[ENTRY_BODY_W-1:0])),
-        .i_victim_valid  (victim_valid4),
-        .i_victim_way    (victim_way4),
-        .i_victim_invalid(victim_invalid4),
-        .i_victim_tag    (victim_entry4[DATA_W-1:ENTRY_BODY_W]),
-        .i_victim_rec    (dir_rec_t'(victim_entry4[ENTRY_BODY_W-1:0])),
-        .i_retired_any   (|s4_retired_r),
-        .i_victim_avail  (s4_req_r.resv || i_victim_avail),
-        .i_buf_avail     (i_buf_avail),
-        .i_link_up       (i_link_up),
-        .i_giveup_hit    (|(s4_bound_r & i_giveup)),
-        .o_act           (act4)
+        .i_req(s4_req_r),
+        .i_fix(fix4),
+        .i_behind_victim(s4_behind_r),
+        .i_hit(hit4 && !flush4),
+        .i_hit_way(hit_way4),
+        .i_hit_rec(dir_rec_t'(hit_entry4[ENTRY_BODY_W-1:0])),
+        .i_victim_valid(flush4 ? flush_any4 : victim_valid4),
+        .i_victim_way(flush4 ? flush_way4 : victim_way4),
+        .i_victim_invalid(flush4 ? 1'b0 : victim_invalid4),
+        .i_victim_tag     (flush4 ? flush_entry4[DATA_W-1:ENTRY_BODY_W] : victim_entry4[DATA_W-1:ENTRY_BODY_W]),
+        .i_victim_rec     (dir_rec_t'(flush4 ? flush_entry4[ENTRY_BODY_W-1:0] : victim_entry4[ENTRY_BODY_W-1:0])),
+        .i_retired_any(|s4_retired_r),
+        .i_victim_avail(s4_req_r.resv || i_victim_avail),
+        .i_buf_avail(i_buf_avail),
+        .i_link_up(i_link_up),
+        .i_giveup_hit(|(s4_bound_r & i_giveup)),
+        .i_giveup_buf(giveup_buf4),
+        .i_giveup_data(|(s4_bound_r & i_giveup & i_giveup_data)),
+        .i_snoop_buf_avail(i_snoop_buf_avail),
+        .i_snoop_running(i_s4_running),
+        .i_snoop_on_line(i_s4_snoop_running),
+        .i_flush_more(flush_more4),
+        .o_act(act4)
     );
   end else begin : g_slice
     // The link exists only in proxy mode.
     logic unused_link;
 
-    assign unused_link = i_link_up || (|s4_bound_r) || (|i_giveup);
+    assign unused_link = i_link_up || (|s4_bound_r) || (|i_giveup) || (|i_giveup_data)
+        || i_snoop_buf_avail || i_s4_running || i_s4_snoop_running || (|giveup_buf4);
 
     cz_home_action #(
         .K    (K),

@@ -84,6 +84,10 @@ package cz_home_pkg;
     logic       err;
     way_t       way;
     agent_trk_t agent_trk;
+    logic       snoop;
+    logic       owner;
+    logic       nolink;
+    logic       flush;
   } remote_t;
 
   // A request as it moves down the pipeline. Replays come from the
@@ -172,6 +176,15 @@ package cz_home_pkg;
     logic       giveup;
     link_kind_t giveup_kind;
     logic       held;
+    logic       link_err;
+    logic       flush_again;
+    // Snoop: sleep behind the running transaction, and the answer on RSP
+    logic       send_ans;
+    link_kind_t ans_kind;
+    logic       ans_data;
+    logic       ans_dirty;
+    logic       ans_giveup;
+    buf_idx_t   ans_buf;
   } act_t;
 
   // Tracker
@@ -230,6 +243,13 @@ package cz_home_pkg;
     link_kind_t giveup_kind;
     logic       giveup_dirty;
     logic       held;
+    logic       snoop;
+    logic       send_ans;
+    link_kind_t ans_kind;
+    logic       ans_data;
+    logic       ans_dirty;
+    logic       ans_giveup;
+    buf_idx_t   ans_buf;
   } trk_t;
 
   // Update of one tracker by a response from the class R stream

@@ -28,6 +28,12 @@ module cz_home_proxy_action
     input  logic                  i_buf_avail,
     input  logic                  i_link_up,
     input  logic                  i_giveup_hit,
+    input  buf_idx_t              i_giveup_buf,
+    input  logic                  i_giveup_data,
+    input  logic                  i_snoop_buf_avail,
+    input  logic                  i_snoop_running,
+    input  logic                  i_snoop_on_line,
+    input  logic                  i_flush_more,
     output act_t                  o_act
 );
 
@@ -41,6 +47,14 @@ module cz_home_proxy_action
   localparam logic [PROXY_KIND_W-1:0] KIND_PUTM = 4'd8;
   localparam logic [PROXY_KIND_W-1:0] KIND_DOWNGRADE = 4'd9;
 
+  // Link RSP kinds of snoop answers
+  localparam logic [PROXY_KIND_W-1:0] ANS_INVACK = 4'd5;
+  localparam logic [PROXY_KIND_W-1:0] ANS_RECALLACK = 4'd6;
+  localparam logic [PROXY_KIND_W-1:0] ANS_RECALLDATA = 4'd7;
+  localparam logic [PROXY_KIND_W-1:0] ANS_COPYBACK = 4'd8;
+  localparam logic [PROXY_KIND_W-1:0] ANS_DATA = 4'd9;
+  localparam logic [PROXY_KIND_W-1:0] ANS_NOCOPY = 4'd10;
+
   typedef logic [$clog2(DIR_PTRS+1)-1:0] ptr_count_t;
 
   dir_rec_t                  cur;
@@ -52,6 +66,10 @@ module cz_home_proxy_action
   logic                      req_named;
   logic                      pass2;
   logic                      other_req;
+  logic                      snoop;
+  logic                      wants_data;
+  link_kind_t                ans_data_kind;
+  link_kind_t                ans_none_kind;
   ptr_count_t                ptr_count;
   dir_rec_t                  rec_owner;
   dir_rec_t                  rec_shared;
@@ -67,6 +85,24 @@ module cz_home_proxy_action
   assign req_owner = owned && owner == i_req.req;
   assign pass2 = i_req.remote.pass2;
   assign other_req = !(i_req.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE, MSG_PUTE, MSG_PUTM});
+  assign snoop = i_req.remote.snoop;
+
+  // Answers of a snoop with the line, and of a socket that holds nothing
+  assign wants_data = i_req.msg inside {MSG_FWDGETS, MSG_FWDGETM, MSG_FWDREADONCE}
+      || (i_req.msg == MSG_RECALL && i_req.remote.owner);
+
+  always_comb begin
+    unique case (i_req.msg)
+      MSG_FWDGETS: ans_data_kind = ANS_COPYBACK;
+      MSG_RECALL:  ans_data_kind = ANS_RECALLDATA;
+      default:     ans_data_kind = ANS_DATA;
+    endcase
+    unique case (i_req.msg)
+      MSG_INV:    ans_none_kind = ANS_INVACK;
+      MSG_RECALL: ans_none_kind = i_req.remote.owner ? ANS_NOCOPY : ANS_RECALLACK;
+      default:    ans_none_kind = ANS_NOCOPY;
+    endcase
+  end
 
   // Pointers in use and the requester among them
   always_comb begin
@@ -132,6 +168,82 @@ module cz_home_proxy_action
     end else if (i_behind_victim) begin
       o_act.kind    = ACT_SLEEP;
       o_act.wait_on = WAIT_LINE;
+
+    end else if (i_req.remote.flush) begin
+      // Directory flush of a link close: one valid way of the set goes
+      // through the victim path, and the set comes again while more remain
+      o_act.flush_again = i_flush_more;
+      if (i_victim_valid && (!i_victim_avail || (i_victim_rec.state == DIR_O && !i_buf_avail))) begin
+        o_act.flush_again = 1'b1;
+      end else if (i_victim_valid) begin
+        o_act.victim = 1'b1;
+        o_act.write  = 1'b1;
+        o_act.entry  = rec_none;
+        o_act.way    = i_victim_way;
+      end
+
+    end else if (i_snoop_on_line && !snoop) begin
+      // A snoop runs on the line, so the request waits for it
+      o_act.kind    = ACT_SLEEP;
+      o_act.wait_on = WAIT_LINE;
+
+    end else if (snoop) begin
+      // Served at once unless a local transaction runs on the line. A
+      // pending give-up holds the line's data for the answer.
+      o_act.send_ans   = 1'b1;
+      o_act.ans_kind   = i_giveup_hit && wants_data ? ans_data_kind : ans_none_kind;
+      o_act.ans_data   = i_giveup_hit && wants_data;
+      o_act.ans_dirty  = i_giveup_data;
+      o_act.ans_giveup = i_giveup_hit && wants_data;
+      o_act.ans_buf    = i_giveup_buf;
+      if (i_snoop_running) begin
+        o_act         = '0;
+        o_act.kind    = ACT_SLEEP;
+        o_act.wait_on = WAIT_LINE;
+      end else if (owned && !i_snoop_buf_avail && i_req.msg != MSG_INV) begin
+        o_act          = '0;
+        o_act.kind     = ACT_SLEEP;
+        o_act.wait_on  = WAIT_BUF;
+        o_act.hold_way = 1'b1;
+        o_act.way      = i_hit_way;
+      end else if (owned && i_req.msg inside {MSG_FWDGETS, MSG_FWDREADONCE}) begin
+        // The owner sends its Data, and for FwdGetS its CopyBack, to this
+        // home, which answers from the buffer
+        o_act.send_f     = 1'b1;
+        o_act.f_msg      = i_req.msg;
+        o_act.f_dst      = owner;
+        o_act.grant      = GRANT_S;
+        o_act.bind_buf   = 1'b1;
+        o_act.wait_data  = 1'b1;
+        o_act.ans_kind   = ans_data_kind;
+        o_act.ans_data   = 1'b1;
+        o_act.ans_dirty  = 1'b0;
+        o_act.ans_giveup = 1'b0;
+        o_act.hold_way   = 1'b1;
+        if (i_req.msg == MSG_FWDGETS) begin
+          o_act.wait_copyback = 1'b1;
+          o_act.write         = 1'b1;
+          o_act.entry         = '{state: DIR_S1, sharers: SHARER_W'(owner)};
+        end
+      end else if (owned) begin
+        // Owner Recall into a buffer
+        o_act.recall     = 1'b1;
+        o_act.inv_rec    = cur;
+        o_act.wait_owner = 1'b1;
+        o_act.bind_buf   = i_req.msg != MSG_INV;
+        o_act.write      = 1'b1;
+        o_act.entry      = rec_none;
+        o_act.ans_kind   = i_req.msg == MSG_INV ? ANS_INVACK : ans_data_kind;
+        o_act.ans_data   = i_req.msg != MSG_INV;
+        o_act.ans_dirty  = 1'b0;
+        o_act.ans_giveup = 1'b0;
+      end else if (i_hit && !(i_req.msg inside {MSG_FWDGETS, MSG_FWDREADONCE})) begin
+        // Every local sharer is recalled, then the answer goes
+        o_act.recall  = 1'b1;
+        o_act.inv_rec = cur;
+        o_act.write   = 1'b1;
+        o_act.entry   = rec_none;
+      end
 
     end else if (pass2) begin
       // Second pass on the way held since the first. An error completion
@@ -248,6 +360,10 @@ module cz_home_proxy_action
       o_act.way      = i_hit_way;
 
     end else if (!i_link_up || (!i_hit && i_retired_any)) begin
+      // A hit keeps its way until the requester's Unblock, so that the
+      // line cannot become a victim meanwhile
+      o_act.link_err     = !i_link_up;
+      o_act.hold_way     = i_hit;
       // No remote request while the link is not up, and none for a line
       // that a retired way may have held
       o_act.send_r       = 1'b1;

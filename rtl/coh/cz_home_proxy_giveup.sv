@@ -21,6 +21,7 @@ module cz_home_proxy_giveup
     input  buf_mask_t i_start,
     input  giveup_t   i_start_info  [HOME_LINE_BUFS],
     output buf_mask_t o_pending,
+    output buf_mask_t o_data,
     // REQ to send
     output logic      o_send_valid,
     output buf_idx_t  o_send_buf,
@@ -33,7 +34,8 @@ module cz_home_proxy_giveup
     output logic      o_ack_expected,
     input  logic      i_drop,
     output buf_mask_t o_release,
-    output logic      o_release_line
+    output logic      o_release_line,
+    output cz_line_t  o_drop_line
 );
 
   buf_mask_t pending_r;
@@ -101,6 +103,7 @@ module cz_home_proxy_giveup
     end
   end
 
+  assign o_drop_line = info_r[drop_idx].line;
   assign o_release_line = ack_take ? cz_sock_req_has_line(
       info_r[i_ack_buf].kind, info_r[i_ack_buf].dirty
   ) : i_drop && pending_r != '0 && cz_sock_req_has_line(
@@ -127,6 +130,12 @@ module cz_home_proxy_giveup
   end
 
   assign o_pending = pending_r;
+
+  always_comb begin
+    for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
+      o_data[b] = cz_sock_req_has_line(info_r[b].kind, info_r[b].dirty);
+    end
+  end
 
   // One give-up per line, started only on a buffer that is not one yet
   logic line_twice;

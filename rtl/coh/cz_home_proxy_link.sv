@@ -10,6 +10,8 @@ module cz_home_proxy_link
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     // RSP kinds 0 to 4 from the link
+    input  logic                     i_up,
+    input  logic                     i_closing,
     input  logic                     i_rsp_rx_valid,
     output logic                     o_rsp_rx_ready,
     input  cz_flit_t                 i_rsp_rx_flit,
@@ -44,6 +46,19 @@ module cz_home_proxy_link
     input  agent_trk_t               i_lunb_agent_trk,
     input  cz_line_t                 i_lunb_line,
     output logic                     o_lunb_taken,
+    // Snoop answers, with their data from a line buffer
+    input  logic                     i_ans_valid,
+    input  link_kind_t               i_ans_kind,
+    input  cz_line_t                 i_ans_line,
+    input  logic        [NODE_W-1:0] i_ans_slot,
+    input  logic                     i_ans_dirty,
+    input  logic                     i_ans_data,
+    input  buf_idx_t                 i_ans_buf,
+    output logic                     o_ans_taken,
+    output buf_idx_t                 o_srd_buf,
+    output logic        [BEAT_W-1:0] o_srd_beat,
+    input  cz_payload_t              i_srd_data,
+    output buf_mask_t                o_link_busy,
     // Give-ups, with their data from the line buffer
     input  logic                     i_gu_valid,
     input  buf_idx_t                 i_gu_buf,
@@ -89,7 +104,9 @@ module cz_home_proxy_link
   logic         [FILL_ADDR_W-1:0] fill_waddr;
 
   assign rx_hdr = cz_sock_hdr_t'(i_rsp_rx_flit.payload);
-  assign rx_take = i_rsp_rx_valid && o_rsp_rx_ready;
+  // Answers still arriving while the link closes are dropped, since every
+  // request that waited on them is completed with an error
+  assign rx_take = i_rsp_rx_valid && o_rsp_rx_ready && !i_closing;
   assign rx_trk = trk_idx_t'(rx_hdr.home_trk);
   assign rx_flits = cz_sock_data_flits(SCLASS_RSP, rx_hdr.kind, rx_hdr.dirty);
   assign rx_ack = rx_hdr.kind == RSP_ACK && 32'(rx_hdr.home_trk) >= SOCK_HOME_TRACKERS;
@@ -111,6 +128,9 @@ module cz_home_proxy_link
       rx_left_r <= '0;
       rx_keep_r <= 1'b0;
       rx_beat_r <= '0;
+    end else if (i_closing) begin
+      rx_head_r <= 1'b1;
+      rx_left_r <= '0;
     end else if (rx_take) begin
       if (rx_head_r) begin
         rx_head_r <= i_rsp_rx_flit.tail;
@@ -183,7 +203,8 @@ module cz_home_proxy_link
   flits_t                    req_flits;
   cz_sock_hdr_t              req_hdr;
 
-  assign req_free = !req_valid_r || i_req_ready;
+  // While the link is not up the registers drain without sending
+  assign req_free = !req_valid_r || i_req_ready || !i_up;
   assign req_mid = req_left_r != '0;
   assign o_fast_req_taken = i_fast_req_valid && req_free && !req_mid;
   assign o_gu_taken = i_gu_valid && req_free && !req_mid && !i_fast_req_valid;
@@ -220,11 +241,11 @@ module cz_home_proxy_link
       req_beat_r  <= '0;
     end else if (req_free) begin
       if (req_mid) begin
-        req_valid_r <= 1'b1;
-        req_left_r  <= req_left_r - 1'b1;
+        req_valid_r <= i_up;
+        req_left_r  <= i_up ? req_left_r - 1'b1 : '0;
         req_beat_r  <= req_beat_r + 1'b1;
       end else begin
-        req_valid_r <= req_start;
+        req_valid_r <= req_start && i_up;
         req_left_r  <= req_start ? req_flits : '0;
         req_buf_r   <= i_gu_buf;
         req_beat_r  <= '0;
@@ -246,43 +267,90 @@ module cz_home_proxy_link
   assign o_req_flit  = req_flit_r;
 
   // Link RSP output register
-  logic         rsp_valid_r;
-  cz_flit_t     rsp_flit_r;
-  logic         rsp_free;
-  cz_sock_hdr_t rsp_hdr;
+  // A snoop answer goes ahead of a RemoteUnblock, since the global home
+  // waits on it. Its data flits come from a line buffer.
+  logic                      rsp_valid_r;
+  cz_flit_t                  rsp_flit_r;
+  flits_t                    rsp_left_r;
+  buf_idx_t                  rsp_buf_r;
+  logic         [BEAT_W-1:0] rsp_beat_r;
+  logic                      rsp_free;
+  logic                      rsp_mid;
+  flits_t                    rsp_flits;
+  cz_sock_hdr_t              rsp_hdr;
 
-  assign rsp_free = !rsp_valid_r || i_rsp_ready;
-  assign o_lunb_taken = i_lunb_valid && rsp_free;
+  assign rsp_free = !rsp_valid_r || i_rsp_ready || !i_up;
+  assign rsp_mid = rsp_left_r != '0;
+  assign o_ans_taken = i_ans_valid && rsp_free && !rsp_mid;
+  assign o_lunb_taken = i_lunb_valid && rsp_free && !rsp_mid && !i_ans_valid;
 
   always_comb begin
     rsp_hdr = '0;
-    rsp_hdr.kind = RSP_UNBLOCK;
-    rsp_hdr.line = i_lunb_line;
-    rsp_hdr.agent_trk = i_lunb_agent_trk;
+    if (i_ans_valid) begin
+      rsp_hdr.kind  = i_ans_kind;
+      rsp_hdr.line  = i_ans_line;
+      rsp_hdr.slot  = i_ans_slot;
+      rsp_hdr.dirty = i_ans_dirty;
+    end else begin
+      rsp_hdr.kind = RSP_UNBLOCK;
+      rsp_hdr.line = i_lunb_line;
+      rsp_hdr.agent_trk = i_lunb_agent_trk;
+    end
   end
+
+  assign rsp_flits  = i_ans_valid && i_ans_data ? flits_t'(BEATS_PER_LINE) : '0;
+  assign o_srd_buf  = rsp_buf_r;
+  assign o_srd_beat = rsp_beat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_valid_r <= 1'b0;
+      rsp_left_r  <= '0;
+      rsp_buf_r   <= '0;
+      rsp_beat_r  <= '0;
     end else if (rsp_free) begin
-      rsp_valid_r <= o_lunb_taken;
+      if (rsp_mid) begin
+        rsp_valid_r <= i_up;
+        rsp_left_r  <= i_up ? rsp_left_r - 1'b1 : '0;
+        rsp_beat_r  <= rsp_beat_r + 1'b1;
+      end else begin
+        rsp_valid_r <= (o_ans_taken || o_lunb_taken) && i_up;
+        rsp_left_r  <= o_ans_taken ? rsp_flits : '0;
+        rsp_buf_r   <= i_ans_buf;
+        rsp_beat_r  <= '0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rsp_free) begin
-      rsp_flit_r <= '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(rsp_hdr)};
+      if (rsp_mid) begin
+        rsp_flit_r <= '{head: 1'b0, tail: rsp_left_r == flits_t'(1), payload: i_srd_data};
+      end else begin
+        rsp_flit_r <= '{head: 1'b1, tail: rsp_flits == '0, payload: cz_payload_t'(rsp_hdr)};
+      end
     end
   end
 
   assign o_rsp_valid = i_rst_n && rsp_valid_r;
   assign o_rsp_flit  = rsp_flit_r;
 
+  // Buffers still being read onto the link
+  always_comb begin
+    o_link_busy = '0;
+    if (rsp_mid) begin
+      o_link_busy[rsp_buf_r] = 1'b1;
+    end
+    if (req_mid) begin
+      o_link_busy[req_buf_r] = 1'b1;
+    end
+  end
+
   // Link rules
   // verilog_format: off
   property p_hold(valid, ready, flit);
     @(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && valid && !ready |=> valid && $stable(flit);
+        i_up && valid && !ready |=> !i_up || (valid && $stable(flit));
   endproperty
   // verilog_format: on
 
@@ -292,13 +360,18 @@ module cz_home_proxy_link
   assert property (p_hold(o_rsp_valid, i_rsp_ready, o_rsp_flit));
   a_rx_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rsp_rx_valid |-> i_rsp_rx_flit.head == rx_head_r);
+      i_rsp_rx_valid && !i_closing |-> i_rsp_rx_flit.head == rx_head_r);
   a_rx_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rx_take && !rx_head_r |-> rx_left_r != '0 && i_rsp_rx_flit.tail == (rx_left_r == flits_t'(1)));
+  a_rsp_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_up && o_rsp_valid && i_rsp_ready && !o_rsp_flit.tail |=> !i_up
+          || (o_rsp_valid && !o_rsp_flit.head));
   a_req_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req_valid && i_req_ready && !o_req_flit.tail |=> o_req_valid && !o_req_flit.head);
+      i_up && o_req_valid && i_req_ready && !o_req_flit.tail |=> !i_up
+          || (o_req_valid && !o_req_flit.head));
   a_req_data_from_giveup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_start && req_flits != '0 |-> o_gu_taken);

@@ -77,7 +77,9 @@ module cz_home_resp
         end else begin
           o_expected = recalling && from_owner && i_trk.wait_owner;
           o_data = i_trk.req.msg == MSG_AMO || (i_trk.req.msg == MSG_WRITEPARTIAL && i_hdr.dirty)
-              || (PROXY && i_trk.req.msg == MSG_PUTE);
+              || (PROXY && (i_trk.req.msg == MSG_PUTE || (i_trk.snoop && i_trk.req.has_buf)));
+          // A proxy home keeps the dirty bit for its give-up or snoop answer
+          o_upd.write_back = PROXY && i_hdr.dirty;
           o_upd.owner_data = 1'b1;
           o_upd.merge = i_trk.req.msg == MSG_WRITEPARTIAL && i_hdr.dirty;
         end
@@ -85,8 +87,11 @@ module cz_home_resp
         o_upd.fill = o_data;
       end
       MSG_DATA: begin
-        o_expected = request && i_trk.wait_data && i_trk.req.has_buf && from_bridge;
-        o_data = 1'b1;
+        // A proxy home's snoop gets the owner's Data, and takes the line
+        // from the CopyBack when one comes too
+        o_expected = request && i_trk.wait_data && i_trk.req.has_buf
+            && (PROXY && i_trk.snoop ? i_hdr.src == i_trk.f_dst : from_bridge);
+        o_data = !(PROXY && i_trk.snoop && i_trk.f_msg == MSG_FWDGETS);
         o_upd.clear_data = 1'b1;
         o_upd.fill = 1'b1;
         o_upd.err = i_hdr.err;

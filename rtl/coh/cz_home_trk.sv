@@ -96,8 +96,25 @@ module cz_home_trk
     input  trk_idx_t                         i_rresp_trk,
     input  remote_t                          i_rresp,
     output trk_mask_t                        o_wait_remote,
+    // Proxy home: snoops, their trackers and answers
+    input  logic                             i_snp_new_valid,
+    input  pipe_req_t                        i_snp_new_req,
+    output trk_idx_t                         o_snp_idx,
+    output logic                             o_snp_avail,
+    input  cz_line_t                         i_s4_line,
+    input  trk_idx_t                         i_s4_trk,
+    output logic                             o_s4_running,
+    output logic                             o_s4_snoop_running,
+    output logic                             o_lans_valid,
+    output trk_idx_t                         o_lans_idx,
+    output trk_t                             o_lans_view,
+    input  logic                             i_lans_taken,
+    output logic      [                 2:0] o_snp_retired,
+    input  logic                             i_closing,
+    output logic                             o_close_wake,
+    output logic                             o_snoop_busy,
     output buf_mask_t                        o_giveup_start,
-    output giveup_t                          o_giveup        [HOME_LINE_BUFS],
+    output giveup_t                          o_giveup          [HOME_LINE_BUFS],
     input  buf_mask_t                        i_giveup_release,
     output logic                             o_lreq_valid,
     output trk_idx_t                         o_lreq_idx,
@@ -116,6 +133,11 @@ module cz_home_trk
   localparam int unsigned CNT_W = TRK_IDX_W + 1;
   localparam link_kind_t KIND_PUTE = 4'd7;
   localparam link_kind_t KIND_PUTM = 4'd8;
+  localparam link_kind_t ANS_INVACK = 4'd5;
+  localparam link_kind_t ANS_NOCOPY = 4'd10;
+  // A proxy home keeps its last trackers for snoops, one per SNP credit
+
+  localparam trk_mask_t SNOOP_MASK = PROXY ? {4'hf, (HOME_TRACKERS - 4)'(0)} : '0;
 
   typedef logic [SET_W-1:0] set_t;
   typedef logic [CNT_W-1:0] cnt_t;
@@ -137,12 +159,15 @@ module cz_home_trk
   logic      way_release;
   logic      buf_release_any;
   logic      giveup_release_r;
+  cnt_t      req_free_count;
 
   always_comb begin
     free_count = '0;
+    req_free_count = '0;
     for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
       free[i] = trk_r[i].state == TRK_FREE;
       free_count += cnt_t'(free[i]);
+      req_free_count += cnt_t'(free[i] && !SNOOP_MASK[i]);
       o_active[i] = !free[i];
       sleep_victim[i] = trk_r[i].state == TRK_SLEEP && trk_r[i].wait_on == WAIT_VICTIM;
       cam_hit[i] = !free[i] && trk_r[i].tail && trk_r[i].req.line == i_new_req.line;
@@ -150,7 +175,7 @@ module cz_home_trk
   end
 
   assign o_free_count = free_count;
-  assign avail = free_count - resv_r;
+  assign avail = req_free_count - resv_r;
   assign any_victim_wait = |sleep_victim;
 
   // Free tracker choice: intake takes the lowest, a victim the highest
@@ -165,7 +190,7 @@ module cz_home_trk
     cam_idx = '0;
     victim_waiter = '0;
     for (int i = HOME_TRACKERS - 1; i >= 0; i--) begin
-      if (free[i]) begin
+      if (free[i] && !SNOOP_MASK[i]) begin
         low_free = trk_idx_t'(i);
       end
       if (cam_hit[i]) begin
@@ -176,7 +201,7 @@ module cz_home_trk
       end
     end
     for (int i = 0; i < HOME_TRACKERS; i++) begin
-      if (free[i]) begin
+      if (free[i] && !SNOOP_MASK[i]) begin
         high_free = trk_idx_t'(i);
       end
     end
@@ -261,7 +286,7 @@ module cz_home_trk
           && (!t.req.has_buf || !t.filling || i_buf_full[t.req.buf_idx]) && !t.wait_data
           && !t.do_amo && !t.amo_busy && (!t.q_data || i_buf_loaded[t.req.buf_idx])
           && !(t.req.has_buf && i_buf_busy[t.req.buf_idx]) && !t.wait_remote && !t.send_req
-          && !t.send_unblock;
+          && !t.send_unblock && !t.send_ans;
     end
   end
 
@@ -289,7 +314,7 @@ module cz_home_trk
         way_release = 1'b1;
       end
     end
-    if (i_s5_valid && i_s5_act.kind != ACT_FIX && trk_r[i_s5_req.trk].has_way
+    if (i_s5_valid && i_s5_act.kind != ACT_FIX && !i_s5_req.remote.flush && trk_r[i_s5_req.trk].has_way
         && !i_s5_act.hold_way) begin
       way_release = 1'b1;
     end
@@ -403,6 +428,99 @@ module cz_home_trk
       .o_valid    (o_amo_valid)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // Proxy home: snoop trackers, the transaction a snoop in cycle 4 must
+  // wait for, and the snoops' answers
+  trk_mask_t snp_cam;
+  trk_mask_t running;
+  trk_mask_t ans_req;
+  trk_idx_t  run_idx;
+  logic      run_valid_r;
+  trk_idx_t  run_idx_r;
+
+  always_comb begin
+    o_snp_retired = '0;
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      snp_cam[i] = PROXY && !free[i] && trk_r[i].tail && trk_r[i].req.line == i_snp_new_req.line;
+      running[i] = PROXY && trk_idx_t'(i) != i_s4_trk && !free[i]
+          && trk_r[i].req.line == i_s4_line && ((trk_r[i].state == TRK_BUSY
+          && !trk_r[i].wait_remote) || (trk_r[i].state inside {TRK_READY, TRK_PIPE}
+          && trk_r[i].req.remote.pass2));
+      ans_req[i] = PROXY && trk_r[i].state == TRK_BUSY && trk_r[i].snoop && trk_r[i].send_ans
+          && trk_r[i].recalls == '0 && !trk_r[i].send_seq && !trk_r[i].wait_owner
+          && !trk_r[i].wait_copyback && !trk_r[i].wait_data && !trk_r[i].send_f
+          && (!trk_r[i].ans_data || trk_r[i].ans_giveup || i_buf_full[trk_r[i].req.buf_idx]);
+      o_snp_retired += 3'(retire[i] && trk_r[i].snoop);
+    end
+  end
+
+  always_comb begin
+    o_snp_idx = '0;
+    run_idx   = '0;
+    for (int i = HOME_TRACKERS - 1; i >= 0; i--) begin
+      if (free[i] && SNOOP_MASK[i]) begin
+        o_snp_idx = trk_idx_t'(i);
+      end
+      if (running[i]) begin
+        run_idx = trk_idx_t'(i);
+      end
+    end
+  end
+
+  assign o_snp_avail  = |(free & SNOOP_MASK);
+  assign o_snoop_busy = |(~free & SNOOP_MASK);
+
+  // Remote requests that a close of the link completes
+  trk_mask_t close_req;
+  trk_idx_t  close_idx;
+
+  always_comb begin
+    close_idx = '0;
+    for (int i = HOME_TRACKERS - 1; i >= 0; i--) begin
+      close_req[i] = PROXY && i_closing && trk_r[i].state == TRK_BUSY && trk_r[i].wait_remote;
+      if (close_req[i]) begin
+        close_idx = trk_idx_t'(i);
+      end
+    end
+  end
+
+  assign o_close_wake = |close_req;
+  assign o_s4_running = |running;
+
+  always_comb begin
+    o_s4_snoop_running = 1'b0;
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      if (running[i] && trk_r[i].snoop) begin
+        o_s4_snoop_running = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_valid_r <= 1'b0;
+      run_idx_r   <= '0;
+    end else begin
+      run_valid_r <= o_s4_running;
+      run_idx_r   <= run_idx;
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  cz_rr_arb #(
+      .N(HOME_TRACKERS)
+  ) u_ans_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ans_req),
+      .i_advance  (i_lans_taken),
+      .o_grant    (),
+      .o_grant_idx(o_lans_idx),
+      .o_valid    (o_lans_valid)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign o_lans_view = trk_r[o_lans_idx];
 
   // Proxy home: pending link REQ headers and RemoteUnblocks
   if (PROXY) begin : g_proxy
@@ -530,9 +648,14 @@ module cz_home_trk
 
   // Tracker updates
   logic s5_do;
+  logic s5_snoop_behind;
   logic s5_sleep;
 
   assign s5_do = i_s5_valid && i_s5_act.kind == ACT_DO;
+  assign s5_snoop_behind = PROXY && i_s5_valid && i_s5_act.kind == ACT_SLEEP
+      && i_s5_req.remote.snoop && !i_s5_behind && i_s5_act.wait_on == WAIT_LINE && run_valid_r
+      && !retire[run_idx_r]
+      && !free[run_idx_r];
   assign s5_sleep = i_s5_valid && i_s5_act.kind == ACT_SLEEP;
 
   always_comb begin
@@ -554,6 +677,16 @@ module cz_home_trk
       end
       if (i_new_valid && cam_hit[i]) begin
         t.tail = 1'b0;
+      end
+
+      // Snoop intake: the snoop joins the line's chain only as its first
+      // tracker, and otherwise finds its place in cycle 4
+      if (PROXY && i_snp_new_valid && trk_idx_t'(i) == o_snp_idx) begin
+        t = '0;
+        t.state = TRK_PIPE;
+        t.tail = !(|snp_cam);
+        t.req = i_snp_new_req;
+        t.req.trk = trk_idx_t'(i);
       end
 
       // Replay issued
@@ -578,8 +711,20 @@ module cz_home_trk
         end
       end
 
+      // Trackers asleep behind the transaction that a snoop now waits for
+      // go behind the snoop
+      if (PROXY && s5_snoop_behind && t.state == TRK_SLEEP && t.wait_on == WAIT_LINE
+          && t.pred == run_idx_r && trk_idx_t'(i) != i_s5_req.trk) begin
+        t.pred = i_s5_req.trk;
+      end
+      if (PROXY && s5_snoop_behind && trk_idx_t'(i) == run_idx_r
+          && !(i_new_valid && cam_hit[run_idx_r])) begin
+        t.tail = 1'b0;
+      end
+
       // Result of cycle 5
-      if (i_s5_valid && i_s5_req.trk == trk_idx_t'(i) && i_s5_act.kind != ACT_FIX) begin
+      if (i_s5_valid && i_s5_req.trk == trk_idx_t'(i) && i_s5_act.kind != ACT_FIX
+          && !i_s5_req.remote.flush) begin
         t.req.resv = 1'b0;
         t.has_way = i_s5_act.hold_way;
         t.way = i_s5_act.way;
@@ -588,6 +733,20 @@ module cz_home_trk
           t.state = TRK_SLEEP;
           t.wait_on = i_s5_behind ? WAIT_LINE : i_s5_act.wait_on;
           t.pred = i_s5_pred;
+          // A snoop sleeps right behind the transaction that runs on its
+          // line, or replays when that one has just retired
+          if (PROXY && !i_s5_behind && i_s5_act.wait_on == WAIT_LINE) begin
+            t.pred = run_idx_r;
+            if (!run_valid_r || retire[run_idx_r] || free[run_idx_r]) begin
+              t.state = TRK_READY;
+            end
+            // The snoop takes over as the line's tail from the transaction
+            // it waits for, unless a request joined that one this cycle
+            if (i_s5_req.remote.snoop && s5_snoop_behind && trk_r[run_idx_r].tail
+                && !(i_new_valid && cam_hit[run_idx_r])) begin
+              t.tail = 1'b1;
+            end
+          end
           // A RemoteAck in cycle 4 or 5 came after the hold check, and no
           // other release may follow, so the tracker replays at once
           if (PROXY && t.wait_on == WAIT_BUF && (|i_giveup_release || giveup_release_r)) begin
@@ -618,6 +777,13 @@ module cz_home_trk
           t.r_fill = PROXY && i_s5_act.r_fill;
           t.giveup = PROXY && i_s5_act.giveup;
           t.giveup_kind = i_s5_act.giveup_kind;
+          t.snoop = PROXY && i_s5_req.remote.snoop;
+          t.send_ans = PROXY && i_s5_act.send_ans;
+          t.ans_kind = i_s5_act.ans_kind;
+          t.ans_data = i_s5_act.ans_data;
+          t.ans_dirty = i_s5_act.ans_dirty;
+          t.ans_giveup = i_s5_act.ans_giveup;
+          t.ans_buf = i_s5_act.ans_giveup ? i_s5_act.ans_buf : i_s5_buf;
           t.home_read = i_s5_act.home_read;
           t.wait_data = i_s5_act.wait_data;
           t.do_amo = i_s5_act.do_amo;
@@ -628,9 +794,13 @@ module cz_home_trk
             if (t.do_amo) begin
               t.send_f    = 1'b1;
               t.wait_data = 1'b1;
-            end else begin
+            end else if (!PROXY) begin
               t.send_mw     = 1'b1;
               t.wait_memack = 1'b1;
+            end
+            if (PROXY && t.snoop) begin
+              t.ans_data = 1'b0;
+              t.ans_kind = t.req.msg == MSG_INV ? ANS_INVACK : ANS_NOCOPY;
             end
           end
           if (i_s5_act.bind_buf) begin
@@ -663,7 +833,7 @@ module cz_home_trk
         if (i_resp.clear_unblock) begin
           t.wait_unblock = 1'b0;
           // The far proxy agent holds its tracker until RemoteUnblock
-          t.send_unblock = PROXY && t.req.remote.pass2;
+          t.send_unblock = PROXY && t.req.remote.pass2 && !t.req.remote.nolink;
         end
         if (i_resp.clear_copyback) begin
           t.wait_copyback = 1'b0;
@@ -692,7 +862,7 @@ module cz_home_trk
           if (i_resp.err) begin
             t.do_amo = 1'b0;
           end
-          if (!t.do_amo) begin
+          if (!t.do_amo && !t.snoop) begin
             t.send_r = 1'b1;
           end
         end
@@ -701,6 +871,11 @@ module cz_home_trk
         // dirty data was merged.
         if (i_resp.owner_ack || i_resp.owner_data) begin
           t.wait_owner = 1'b0;
+          // An owner without data leaves the snoop nothing to send
+          if (PROXY && t.snoop && i_resp.owner_ack) begin
+            t.ans_data = 1'b0;
+            t.ans_kind = t.req.msg == MSG_INV ? ANS_INVACK : ANS_NOCOPY;
+          end
           if (t.do_amo && i_resp.owner_ack) begin
             t.send_f    = 1'b1;
             t.wait_data = 1'b1;
@@ -716,6 +891,18 @@ module cz_home_trk
         end
       end
 
+      // A close of the link completes each remote request with an error,
+      // one a cycle
+      if (PROXY && o_close_wake && close_idx == trk_idx_t'(i)) begin
+        t.wait_remote = 1'b0;
+        t.send_req = 1'b0;
+        t.state = TRK_READY;
+        t.req.remote.pass2 = 1'b1;
+        t.req.remote.err = 1'b1;
+        t.req.remote.nolink = 1'b1;
+        t.req.remote.way = t.way;
+      end
+
       // Answer of a remote request: the second pass replays
       if (PROXY && i_rresp_valid && i_rresp_trk == trk_idx_t'(i)) begin
         t.wait_remote = 1'b0;
@@ -723,6 +910,9 @@ module cz_home_trk
         t.req.remote = i_rresp;
         t.req.remote.pass2 = 1'b1;
         t.req.remote.way = t.way;
+      end
+      if (PROXY && o_lans_valid && i_lans_taken && o_lans_idx == trk_idx_t'(i)) begin
+        t.send_ans = 1'b0;
       end
       if (PROXY && o_lreq_valid && i_lreq_taken && o_lreq_idx == trk_idx_t'(i)) begin
         t.send_req = 1'b0;
@@ -806,6 +996,7 @@ module cz_home_trk
     for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
       for (int unsigned j = i + 1; j < HOME_TRACKERS; j++) begin
         if (trk_r[i].state == TRK_BUSY && trk_r[j].state == TRK_BUSY
+            && !(PROXY && (trk_r[i].wait_remote || trk_r[j].wait_remote))
             && trk_r[i].req.line == trk_r[j].req.line) begin
           line_clash = 1'b1;
         end
@@ -829,7 +1020,7 @@ module cz_home_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resv_r <= free_count);
   a_s5_in_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_s5_valid |-> trk_r[i_s5_req.trk].state == TRK_PIPE);
+      i_s5_valid && !i_s5_req.remote.flush |-> trk_r[i_s5_req.trk].state == TRK_PIPE);
   a_wake_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wake_take |-> wake_any && ready[wake_idx]);
@@ -838,8 +1029,7 @@ module cz_home_trk
       i_amo_done |-> trk_r[i_amo_done_trk].state == TRK_BUSY && trk_r[i_amo_done_trk].amo_busy);
   a_recall_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_seq_start && o_seq_view.recall |-> o_seq_view.req.has_buf
-          && (o_seq_view.q_data || PROXY));
+      o_seq_start && o_seq_view.recall |-> (o_seq_view.req.has_buf && o_seq_view.q_data) || PROXY);
   a_rresp_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rresp_valid |-> PROXY && trk_r[i_rresp_trk].state == TRK_BUSY
