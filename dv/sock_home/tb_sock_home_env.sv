@@ -305,6 +305,8 @@ module tb_sock_home_env #(
   int unsigned  snoops;
   int unsigned  snoop_answers;
   logic         snp_send;
+  logic         forced_snoop;
+  cz_flit_t     forced_flit;
   cz_flit_t     snp_send_flit;
   cz_flit_t     rsp_packet  [$];
   cz_flit_t     req_packet  [$];
@@ -327,6 +329,7 @@ module tb_sock_home_env #(
     giveups = 0;
     snp_credits = SNP_CREDITS;
     snp_ignore = 0;
+    forced_snoop = 1'b0;
     snoops = 0;
     snoop_answers = 0;
     giveup_lines = 0;
@@ -403,7 +406,6 @@ module tb_sock_home_env #(
   function automatic void issue(input int a);
     int        l;
     cz_msg_e   msg;
-    cz_hdr_t   h;
     l = $urandom_range(num_lines - 1);
     if (l2_state[a][l] == L2_WB) return;
     if (l2_state[a][l] inside {L2_E, L2_M}) begin
@@ -416,6 +418,11 @@ module tb_sock_home_env #(
     end else begin
       msg = $urandom_range(1) == 0 ? MSG_GETS : MSG_GETM;
     end
+    issue_op(a, l, msg);
+  endfunction
+
+  function automatic void issue_op(input int a, input int l, input cz_msg_e msg);
+    cz_hdr_t h;
     h = agent_hdr(a, msg, l, '0);
     h.txn = txn_next[a];
     push_packet(q_queue, h, msg == MSG_PUTM, l2_data[a][l]);
@@ -1026,6 +1033,11 @@ module tb_sock_home_env #(
           && $urandom_range(99) < snoop_pct) begin
         send_snoop($urandom_range(num_lines - 1));
       end
+      if (forced_snoop) begin
+        snp_send = 1'b1;
+        snp_send_flit = forced_flit;
+        forced_snoop = 1'b0;
+      end
       snp_valid <= snp_send;
       snp_flit <= snp_send_flit;
 
@@ -1089,11 +1101,106 @@ module tb_sock_home_env #(
     end
   end
 
+  // Latency at zero load, from the head at the input to the first flit of
+  // the first message out, with every output ready
+  longint lat_start;
+  longint lat_cycles;
+  logic   lat_armed;
+  int     lat_from;
+
+  localparam int LAT_Q = 0;
+  localparam int LAT_RSP = 1;
+  localparam int LAT_SNP = 2;
+
+  always @(posedge clk) begin
+    if (rst_n && lat_armed && lat_start < 0) begin
+      if ((lat_from == LAT_Q && q_valid && q_flit.head)
+          || (lat_from == LAT_RSP && rsp_rx_valid && rsp_rx_flit.head)
+          || (lat_from == LAT_SNP && snp_valid)) begin
+        lat_start = cycle;
+      end
+    end
+    if (rst_n && lat_armed && lat_start >= 0 && (f_valid || r_valid || req_valid || rsph_valid))
+    begin
+      lat_cycles = cycle - lat_start;
+      lat_armed  = 1'b0;
+    end
+  end
+
+  // A give-up may start some cycles after the model has gone quiet, so
+  // quiet is checked twice
+  task automatic wait_quiet();
+    while (!model_idle()) @(posedge clk);
+    repeat (80) @(posedge clk);
+    while (!model_idle()) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic measure(input int a, input int l, input cz_msg_e msg, input int from,
+                         input string what, input int budget);
+    wait_quiet();
+    lat_start = -1;
+    lat_from  = from;
+    lat_armed = 1'b1;
+    num_ops++;
+    issue_op(a, l, msg);
+    if (from == LAT_RSP) begin
+      // The remote request goes out first, the second pass is timed
+      while (!req_valid) @(posedge clk);
+      lat_start = -1;
+    end
+    while (lat_armed) @(posedge clk);
+    $display("latency %s: %0d cycles", what, lat_cycles);
+    if (lat_cycles > budget) fail($sformatf("%s took %0d cycles, more than %0d", what, lat_cycles,
+                                            budget));
+  endtask
+
+  task automatic measure_snoop(input int l, input string what, input int budget);
+    cz_sock_hdr_t s;
+    wait_quiet();
+    lat_start = -1;
+    lat_from  = LAT_SNP;
+    lat_armed = 1'b1;
+    s = '0;
+    s.kind = SNP_RECALL;
+    s.line = line_addr(l);
+    s.slot = SLOT_W'(l);
+    snp_msg[l] = MSG_RECALL;
+    snp_owner[l] = 1'b0;
+    snp_out[l] = 1'b1;
+    snp_credits--;
+    snoops++;
+    forced_snoop = 1'b1;
+    forced_flit = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(s)};
+    while (lat_armed) @(posedge clk);
+    $display("latency %s: %0d cycles", what, lat_cycles);
+    if (lat_cycles > budget) fail($sformatf("%s took %0d cycles, more than %0d", what, lat_cycles,
+                                            budget));
+  endtask
+
+  // The pipeline budgets: the first message in its output register in
+  // cycle 6, which is 5 cycles after the head at the input, and the second
+  // pass 6 cycles later than a request
+  task automatic run_latency();
+    ready_pct = 100;
+    link_ready_pct = 100;
+    delay_min = 30;
+    delay_max = 30;
+    measure(0, 0, MSG_GETM, LAT_Q, "first pass on a miss, REQ", 5);
+    measure(1, 0, MSG_GETS, LAT_Q, "hit GetS on a local owner, FwdGetS", 5);
+    measure(2, 0, MSG_GETM, LAT_Q, "first pass on a shared entry, REQ", 5);
+    measure(0, 1, MSG_GETS, LAT_RSP, "second pass of RemoteData, Data", 11);
+    measure_snoop(5, "snoop that finds no local copy, answer", 6);
+  endtask
+
   // End of test
   initial begin
     while (rst_n !== 1'b1) @(posedge clk);
     while (sweep_done !== 1'b1) @(posedge clk);
     if (cycle > longint'(DIR_SETS / 2 + 4)) fail($sformatf("sweep took %0d cycles", cycle));
+    if (test_name == "latency") begin
+      run_latency();
+    end
     while (!(ops_done == num_ops && model_idle())) @(posedge clk);
     repeat (50) @(posedge clk);
     if (!model_idle()) fail("traffic after the last request");

@@ -219,6 +219,8 @@ module cz_home
   logic                      s4_snoop_running;
   logic                      close_wake;
   logic                      snoop_busy;
+  logic                      s5_ans_taken;
+  logic                      fast_ans_valid;
   logic                      flush_take;
   pipe_req_t                 flush_req;
   logic                      lost_err;
@@ -537,6 +539,7 @@ module cz_home
       .i_closing         (PROXY && i_link.closing),
       .o_close_wake      (close_wake),
       .o_snoop_busy      (snoop_busy),
+      .i_s5_ans_taken    (s5_ans_taken),
       .o_giveup_start    (giveup_start),
       .o_giveup          (giveup_info),
       .i_giveup_release  (giveup_release),
@@ -803,6 +806,14 @@ module cz_home
         .i_gu_buf        (gu_buf),
         .i_gu_info       (gu_info),
         .o_gu_taken      (gu_taken),
+        .i_fast_ans_valid(fast_ans_valid),
+        .i_fast_ans_kind (s5_act.ans_kind),
+        .i_fast_ans_line (s5_req.line),
+        .i_fast_ans_slot (NODE_W'(s5_req.txn)),
+        .i_fast_ans_dirty(s5_act.ans_dirty),
+        .i_fast_ans_data (s5_act.ans_data),
+        .i_fast_ans_buf  (s5_act.ans_buf),
+        .o_fast_ans_taken(s5_ans_taken),
         .i_ans_valid     (lans_valid),
         .i_ans_kind      (lans_view.ans_kind),
         .i_ans_line      (lans_view.req.line),
@@ -1032,13 +1043,15 @@ module cz_home
         || lreq_valid || (|lreq_idx) || (|lreq_view) || lunb_valid || (|lunb_idx)
         || (|lunb_view) || fast_req_valid || (|lrd_buf) || (|lrd_beat) || (|lrd_data)
         || (|srd_data) || (|giveup_start) || (|snp_idx) || snp_avail || lans_valid
-        || (|lans_idx) || (|lans_view) || (|snp_retired) || close_wake || snoop_busy;
+        || (|lans_idx) || (|lans_view) || (|snp_retired) || close_wake || snoop_busy
+        || fast_ans_valid;
     assign o_link = '0;
     assign snp_take = 1'b0;
     assign snp_req = '0;
     assign flush_take = 1'b0;
     assign flush_req = '0;
     assign lans_taken = 1'b0;
+    assign s5_ans_taken = 1'b0;
     assign srd_buf = '0;
     assign srd_beat = '0;
     assign link_busy = '0;
@@ -1064,6 +1077,10 @@ module cz_home
   end
 
   assign fast_req_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_req;
+
+  // A snoop answered from the entry or a give-up leaves from cycle 5
+  assign fast_ans_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_ans && !s5_act.recall
+      && !s5_act.send_f && !s5_act.bind_buf;
 
   // Error reports
   // An error found in cycle 5 cannot wait, so stray messages hold their

@@ -47,6 +47,14 @@ module cz_home_proxy_link
     input  cz_line_t                 i_lunb_line,
     output logic                     o_lunb_taken,
     // Snoop answers, with their data from a line buffer
+    input  logic                     i_fast_ans_valid,
+    input  link_kind_t               i_fast_ans_kind,
+    input  cz_line_t                 i_fast_ans_line,
+    input  logic        [NODE_W-1:0] i_fast_ans_slot,
+    input  logic                     i_fast_ans_dirty,
+    input  logic                     i_fast_ans_data,
+    input  buf_idx_t                 i_fast_ans_buf,
+    output logic                     o_fast_ans_taken,
     input  logic                     i_ans_valid,
     input  link_kind_t               i_ans_kind,
     input  cz_line_t                 i_ans_line,
@@ -276,17 +284,25 @@ module cz_home_proxy_link
   logic         [BEAT_W-1:0] rsp_beat_r;
   logic                      rsp_free;
   logic                      rsp_mid;
+  logic                      rsp_start;
   flits_t                    rsp_flits;
   cz_sock_hdr_t              rsp_hdr;
 
   assign rsp_free = !rsp_valid_r || i_rsp_ready || !i_up;
   assign rsp_mid = rsp_left_r != '0;
-  assign o_ans_taken = i_ans_valid && rsp_free && !rsp_mid;
-  assign o_lunb_taken = i_lunb_valid && rsp_free && !rsp_mid && !i_ans_valid;
+  assign o_fast_ans_taken = i_fast_ans_valid && rsp_free && !rsp_mid;
+  assign o_ans_taken = i_ans_valid && rsp_free && !rsp_mid && !i_fast_ans_valid;
+  assign o_lunb_taken = i_lunb_valid && rsp_free && !rsp_mid && !i_ans_valid && !i_fast_ans_valid;
+  assign rsp_start = o_fast_ans_taken || o_ans_taken || o_lunb_taken;
 
   always_comb begin
     rsp_hdr = '0;
-    if (i_ans_valid) begin
+    if (i_fast_ans_valid) begin
+      rsp_hdr.kind  = i_fast_ans_kind;
+      rsp_hdr.line  = i_fast_ans_line;
+      rsp_hdr.slot  = i_fast_ans_slot;
+      rsp_hdr.dirty = i_fast_ans_dirty;
+    end else if (i_ans_valid) begin
       rsp_hdr.kind  = i_ans_kind;
       rsp_hdr.line  = i_ans_line;
       rsp_hdr.slot  = i_ans_slot;
@@ -298,8 +314,9 @@ module cz_home_proxy_link
     end
   end
 
-  assign rsp_flits  = i_ans_valid && i_ans_data ? flits_t'(BEATS_PER_LINE) : '0;
-  assign o_srd_buf  = rsp_buf_r;
+  assign rsp_flits = (i_fast_ans_valid ? i_fast_ans_data : i_ans_valid && i_ans_data)
+      ? flits_t'(BEATS_PER_LINE) : '0;
+  assign o_srd_buf = rsp_buf_r;
   assign o_srd_beat = rsp_beat_r;
 
   always_ff @(posedge i_clk) begin
@@ -314,9 +331,9 @@ module cz_home_proxy_link
         rsp_left_r  <= i_up ? rsp_left_r - 1'b1 : '0;
         rsp_beat_r  <= rsp_beat_r + 1'b1;
       end else begin
-        rsp_valid_r <= (o_ans_taken || o_lunb_taken) && i_up;
-        rsp_left_r  <= o_ans_taken ? rsp_flits : '0;
-        rsp_buf_r   <= i_ans_buf;
+        rsp_valid_r <= rsp_start && i_up;
+        rsp_left_r  <= rsp_start ? rsp_flits : '0;
+        rsp_buf_r   <= i_fast_ans_valid ? i_fast_ans_buf : i_ans_buf;
         rsp_beat_r  <= '0;
       end
     end

@@ -113,6 +113,7 @@ module cz_home_trk
     input  logic                             i_closing,
     output logic                             o_close_wake,
     output logic                             o_snoop_busy,
+    input  logic                             i_s5_ans_taken,
     output buf_mask_t                        o_giveup_start,
     output giveup_t                          o_giveup          [HOME_LINE_BUFS],
     input  buf_mask_t                        i_giveup_release,
@@ -778,7 +779,7 @@ module cz_home_trk
           t.giveup = PROXY && i_s5_act.giveup;
           t.giveup_kind = i_s5_act.giveup_kind;
           t.snoop = PROXY && i_s5_req.remote.snoop;
-          t.send_ans = PROXY && i_s5_act.send_ans;
+          t.send_ans = PROXY && i_s5_act.send_ans && !i_s5_ans_taken;
           t.ans_kind = i_s5_act.ans_kind;
           t.ans_data = i_s5_act.ans_data;
           t.ans_dirty = i_s5_act.ans_dirty;
