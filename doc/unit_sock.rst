@@ -315,17 +315,27 @@ a slice.
 The proxy mode touches these modules of the slice, and the others are
 reused as they are:
 
-=====================  ==================================================================
-module                 change in proxy mode
-=====================  ==================================================================
-``cz_home``            SNP intake and the link REQ and RSP streams
-``cz_home_pipe``       hold check from the line buffer compare in cycles 3 and 4
-``cz_home_action``     the proxy step in cycle 4 (local, first pass, second pass, snoop)
-``cz_home_resp``       combined responses and RemoteAck from RSP, fill RAM writes
-``cz_home_trk``        the remote, held and snoop states, snoop cut-in, snoop trackers
-``cz_home_lbuf``       give-up bit and line per buffer, the snoop reserve
-``cz_home_tx``         link REQ and RSP output registers
-=====================  ==================================================================
+==========================  ==================================================================
+module                      change in proxy mode (``PROXY`` = 1)
+==========================  ==================================================================
+``cz_home``                 snoop queue and issue, directory flush walk, link streams, error
+                            completion and LOST counts
+``cz_home_pipe``            hold check from the line buffer compare in cycles 3 and 4, the
+                            flush way
+``cz_home_proxy_action``    the proxy step in cycle 4 (local, first pass, second pass, snoop,
+                            flush), in place of ``cz_home_action``
+``cz_home_resp``            the owner's RecallData of a PutE or a snoop, the owner's Data of a
+                            snoop
+``cz_home_trk``             the remote, held and snoop states, snoop cut-in, snoop trackers,
+                            the close's error completions
+``cz_home_lbuf``            the intake tier of 3 free buffers, two link read ports
+``cz_home_tx``              Data from the fill RAM
+``cz_home_proxy_link``      RSP intake, fill RAM, link REQ and RSP output registers
+``cz_home_proxy_giveup``    give-up bit, line and kind per buffer, RemoteAck and drops
+==========================  ==================================================================
+
+With ``PROXY`` = 0 every hook folds to the slice's own logic, and the link
+ports of ``cz_home`` are tied off (``i_link`` zero, ``o_link`` open).
 
 Cycles
 ^^^^^^
@@ -623,8 +633,11 @@ Latency
 
 These figures hold at zero load, with the cycles counted as for a slice
 (cycle 0 is the cycle the head flit is in the ejection link register or
-the link receive register). They come from the pipeline as specified and
-are not measured, because there is no RTL yet.
+the link receive register). The unit testbench measures them at the ports
+of ``cz_sock_home`` (``sock_home_latency``), and every one is met: 5 cycles
+from the head at the input to a hit's FwdGetS or to a first pass's REQ, 6
+from the SNP flit to the answer of a snoop that finds no copy, and 11 from
+the RemoteData head to the second pass's Data.
 
 ===============================  =========================  ======================================
 event                            pipeline                   budget
@@ -649,6 +662,85 @@ sends FwdGetM in cycle 6 and reaches the router's injection input in cycle
 8. The second pass starts 6 cycles later than a request would, because the
 four data flits must be in the fill RAM before it can send them, and the
 budget keeps 2 cycles for the pass to win the issue choice.
+
+Proxy home ports
+~~~~~~~~~~~~~~~~
+
+``cz_sock_home`` has two parameters, ``K`` and ``DIR_SETS_P`` (512, and 4 in
+the small testbench). Every stream is a valid, ready and flit triple of
+``cz_flit_t``, except the SNP push, which has no ready.
+
+=================================  =========  ==============================================
+port                               direction  meaning
+=================================  =========  ==============================================
+``i_clk``, ``i_rst_n``             in         clock, synchronous active-low reset
+``i_node``, ``i_live``             in         node K-1, live nodes as ``cz_home`` takes them
+``i_link_up``                      in         link state UP
+``i_closing``                      in         link state CLOSING
+``o_closed``                       out        closing and nothing open on the link
+``o_sweep_done``                   out        the init sweep has ended
+``o_req_*``                        out        REQ to the link
+``o_rsph_*``                       out        RSP to the link (snoop answers, RemoteUnblock)
+``o_line_credit``                  out        pulse with the RemoteAck of a give-up with data
+``i_snp_rx_*``                     in         SNP push from the link
+``o_snp_credit_ret``               out        pulse per retired snoop tracker
+``i_rsph_rx_*``                    in         RSP kinds 0 to 4 from the link
+``i_q_*``                          in         class Q with dunit ``UNIT_SOCK_HOME``
+``o_f_*``, ``o_r_*``               out        class F and class R
+``i_rin_*``                        in         class R with dunit ``UNIT_SOCK_HOME``
+``o_err_valid``, ``o_err``         out        UNEXPECTED, LINE_LOST, DIR_DBE
+``o_sbe``                          out        corrected directory error pulse
+``o_err_compl_inc``                out        pulse per error completion of a closed link
+``o_lost_inc``                     out        pulse per line dropped with its data
+=================================  =========  ==============================================
+
+Decisions
+~~~~~~~~~
+
+These points are not fixed above, and this is how the proxy home settles
+them.
+
+* A RemoteAck names its give-up by ``home_trk`` = 56 plus the buffer
+  number, and the line must match. The 56 tracker numbers come first.
+* The second pass is woken by the tail of the RSP packet, not its head, so
+  the fill line is whole when the pass reads it. This costs no budget, as
+  the latency figures show.
+* A RemoteData or RemoteGrant with ``err`` set is still followed by
+  RemoteUnblock, because the far tracker waits for one. Only the error
+  completions that a close makes send none.
+* A held request sleeps like a request that waits for a buffer, and wakes
+  on any release. A RemoteAck that lands in cycle 4 or 5 of a hold check
+  makes the request replay at once, because no later release may come.
+* A snoop joins its line's chain as the tail only when the line has no
+  tracker at intake. When it sleeps behind a running transaction that is
+  the tail, it takes the tail over. A request that finds a snoop running
+  on its line in cycle 4 sleeps behind it.
+* A snoop that needs no local message answers from cycle 5, so its answer
+  is in the RSP output register in cycle 6. Others answer through a
+  round-robin choice among the snoop trackers, ahead of RemoteUnblocks.
+* An error completion on a hit keeps the way until the Unblock, so that
+  the flush cannot take the line as a victim meanwhile.
+* The flush walk issues one set at a time and issues it again until no
+  valid way is left, so it takes about 6 cycles per set plus the recalls,
+  not one cycle per set. Ways held by trackers are taken on a later pass.
+* While the link is not UP, the link output registers drain without
+  sending, RSP flits are dropped, and every give-up is freed one a cycle.
+  The home reports itself closed only when its snoop trackers and snoop
+  queue are empty as well, so that no answer of the old link reaches the
+  new one.
+
+Status
+~~~~~~
+
+The proxy home is built and passes its unit testbench with both
+simulators. It differs from this specification in one point: it has the
+slice's 32 trackers, of which the last 4 are the snoop trackers, and not 52
+request trackers and 4 snoop trackers. The 56 need a 6-bit tracker index in
+the home package, which every home module shares with the slice. With it
+the fill RAM keeps its 208 words, of which 112 are used.
+
+ReadOnce, AMO, WriteLine and WritePartial are not sent remote yet. They get
+an error answer and are logged as unexpected.
 
 Sizing
 ------
@@ -817,8 +909,8 @@ and the directory is covered by the sweep.
 Verification
 ------------
 
-None of this is built, so no RTL test has been run. The protocol is
-checked first in ``make model`` by the two-socket message model
+Of the bridge only the proxy home is built, and its unit testbench is
+described below. The protocol is checked first in ``make model`` by the two-socket message model
 (``sock_line1``, ``sock_line1_home2``, ``sock_line1_reset``,
 ``sock_line2``, ``sock_amo`` and ``sock_amo_reset``) and the proxy home
 pipeline model (``sock_pipe_puts``, ``sock_pipe_upgrades`` and
@@ -849,3 +941,38 @@ sock_small_dir_k2             proxy home victims with a 4-set proxy directory
 sock_link_k2                  training, mismatched straps, LinkDown, a time-out, rule violations, a flit
                               in the first cycle after each reset, and SOCKET writes while enabled
 ============================  ==========================================================================
+
+Proxy home testbench
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/sock_home`` tests ``cz_sock_home`` alone, at 64 sets
+(``tb_sock_home``) and at 4 (``tb_sock_home_small``). A transaction-level
+model written from this document plays both sides. On the network side
+three agents keep an L2 state and the data of each line, issue GetS, GetM,
+Upgrade, PutE and PutM, and answer forwards, Invs and Recalls as the agent
+does, from the writeback buffer too. On the link side the far global home
+answers each REQ after a random delay with RemoteData, RemoteGrant or
+RemoteAck, keeps the socket's permission per line, holds a line busy until
+its RemoteUnblock, and sends snoops against the 4 SNP credits. One golden
+copy per line checks every fill, give-up and snoop answer. Ready signals
+stall at random, a watchdog stops a hung run, and the checks at the end
+cover the single-writer rule, credits, RemoteUnblocks and line credits.
+
+=============================  ===============================================================
+test                           case
+=============================  ===============================================================
+``sock_home_remote``           two passes of GetS, GetM and Upgrade, local forwards, Downgrades
+``sock_home_remote_bp``        the same with outputs and link ready 40 to 50% of cycles
+``sock_home_remote_lines``     24 lines over 4 sets
+``sock_home_link_not_up``      error completions while the link is not up, no REQ sent
+``sock_home_puts``,            owner PutE and PutM turned into RemotePutE and RemotePutM, stale
+``sock_home_puts_bp``          Puts, held requests, with and without stalls
+``sock_home_snoops``,          all five snoops against owned, shared, missing and given-up lines
+``sock_home_snoops_bp``
+``sock_home_mix_bp``           Puts and snoops on 5 lines with stalls
+``sock_home_victims``,         directory victims with 64 lines in 2 of 4 sets, with snoops
+``sock_home_victims_snoops``
+``sock_home_link_down``,       a link down in mid-traffic, the close, the check that no copy is
+``sock_home_link_down_dir4``   left, and traffic again after the link is back up
+``sock_home_latency``          the zero-load latencies of `Latency`_
+=============================  ===============================================================

@@ -896,6 +896,30 @@ mem_backpressure        AXI ready at 30% and a mostly blocked class R stream
 mem_mixed               resets, errors and strays together on eight lines
 ======================  ==================================================================
 
+The bridge's proxy home runs alone against agents and a far global home
+(``tb_sock_home`` at 64 sets, ``tb_sock_home_small`` at 4), as
+"Multi-socket bridge microarchitecture", Proxy home testbench, describes.
+All of them run in both builds.
+
+========================  ==================================================================
+test                      what it adds
+========================  ==================================================================
+sock_home_remote          two passes of GetS, GetM and Upgrade, local forwards, Downgrades
+sock_home_remote_bp       the same with outputs and the link ready 40 to 50% of cycles
+sock_home_remote_lines    24 lines over 4 sets
+sock_home_link_not_up     error completions while the link is not up
+sock_home_puts            owner Puts turned into RemotePutE and RemotePutM, held requests
+sock_home_puts_bp         the same with stalls
+sock_home_snoops          all five snoops on owned, shared, missing and given-up lines
+sock_home_snoops_bp       the same with stalls
+sock_home_mix_bp          Puts and snoops on 5 lines with stalls
+sock_home_victims         directory victims at 4 sets
+sock_home_victims_snoops  the same with snoops and stalls
+sock_home_link_down       a link down, the close and traffic after it comes back
+sock_home_link_down_dir4  the same at 4 sets with victims
+sock_home_latency         the zero-load latencies of the proxy home
+========================  ==================================================================
+
 The network interface runs alone against modelled router ports
 (``tb_ni``), and the meshes of 2 by 2 and 8 by 8 tiles with both routers and
 an NI per tile (``tb_mesh_k2`` and ``tb_mesh_k8``).
