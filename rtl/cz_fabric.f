@@ -49,6 +49,7 @@ rtl/coh/cz_home_action.sv
 rtl/coh/cz_home_proxy_action.sv
 rtl/coh/cz_home_proxy_link.sv
 rtl/coh/cz_home_proxy_giveup.sv
+rtl/coh/cz_home_proxy_ctl.sv
 rtl/coh/cz_home_resp.sv
 rtl/coh/cz_home_pipe.sv
 rtl/coh/cz_home_amo.sv

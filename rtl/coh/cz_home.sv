@@ -870,171 +870,46 @@ module cz_home
     assign o_link.line_credit = gu_line && i_link.up;
     assign o_link.lost_inc = gu_line && !i_link.up;
     assign lost_err = gu_line && !i_link.up;
-    // Snoop queue: one entry per SNP credit, so it always has room
-    localparam int unsigned SNP_DEPTH = 4;
+    cz_home_proxy_ctl #(
+        .DIR_SETS(DIR_SETS)
+    ) u_ctl (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_node          (i_node),
+        .i_link          (i_link),
+        .i_pipe_ready    (pipe_ready),
+        .i_pipe_own      (pipe_own),
+        .i_wake_valid    (wake_valid),
+        .i_wr_valid      (wr_valid),
+        .i_wr_bank       (wr_bank),
+        .i_s2_valid      (s2_valid),
+        .i_s2_set        (s2_set),
+        .i_fix_block     (fix_block),
+        .i_fix_set       (fix_set),
+        .i_snp_idx       (snp_idx),
+        .i_snp_avail     (snp_avail),
+        .o_snp_take      (snp_take),
+        .o_snp_req       (snp_req),
+        .o_flush_take    (flush_take),
+        .o_flush_req     (flush_req),
+        .i_s5_valid      (s5_valid),
+        .i_s5_req        (s5_req),
+        .i_s5_act        (s5_act),
+        .i_snp_retired   (snp_retired),
+        .i_close_wake    (close_wake),
+        .i_snoop_busy    (snoop_busy),
+        .i_giveup_pending(giveup_pending),
+        .o_snp_credit_ret(o_link.snp_credit_ret),
+        .o_err_compl_inc (o_link.err_compl_inc),
+        .o_closed        (o_link.closed)
+    );
 
-    // The snoop fields of an SNP header are read, the rest is zero.
-    // verilator lint_off UNUSEDSIGNAL
-    cz_sock_hdr_t             snp_hdr;
-    // verilator lint_on UNUSEDSIGNAL
-    pipe_req_t                snp_q_r      [SNP_DEPTH];
-    logic         [      1:0] snp_wr_r;
-    logic         [      1:0] snp_rd_r;
-    logic         [      2:0] snp_count_r;
-    logic         [      2:0] ret_owed_r;
-    logic                     ret_r;
-    pipe_req_t                snp_in;
-    logic                     snp_conflict;
-    logic         [SET_W-1:0] snp_set;
     // The choosers' indices are read inside the tracker file.
     // verilator lint_off UNUSEDSIGNAL
-    logic                     unused_proxy;
+    logic unused_proxy;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign snp_hdr = cz_sock_hdr_t'(i_link.snp_flit.payload);
-
-    always_comb begin
-      snp_in = '0;
-      unique case (snp_hdr.kind)
-        SNP_FWDGETS:     snp_in.msg = MSG_FWDGETS;
-        SNP_FWDGETM:     snp_in.msg = MSG_FWDGETM;
-        SNP_FWDREADONCE: snp_in.msg = MSG_FWDREADONCE;
-        SNP_INV:         snp_in.msg = MSG_INV;
-        default:         snp_in.msg = MSG_RECALL;
-      endcase
-      snp_in.line = snp_hdr.line;
-      snp_in.req = i_node;
-      snp_in.txn = TXN_W'(snp_hdr.slot);
-      snp_in.remote.snoop = 1'b1;
-      snp_in.remote.owner = snp_hdr.owner;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        snp_wr_r    <= '0;
-        snp_rd_r    <= '0;
-        snp_count_r <= '0;
-      end else begin
-        if (i_link.snp_valid) begin
-          snp_wr_r <= snp_wr_r + 1'b1;
-        end
-        if (snp_take) begin
-          snp_rd_r <= snp_rd_r + 1'b1;
-        end
-        snp_count_r <= snp_count_r + 3'(i_link.snp_valid) - 3'(snp_take);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_link.snp_valid) begin
-        snp_q_r[snp_wr_r] <= snp_in;
-      end
-    end
-
-    // Issued under the rules of a replay, after a woken tracker
-    always_comb begin
-      snp_req = snp_q_r[snp_rd_r];
-      snp_req.trk = snp_idx;
-    end
-    assign snp_set = snp_req.line[SET_W-1:0];
-    assign snp_conflict = (wr_valid && snp_set[0] == wr_bank) || (s2_valid && snp_set == s2_set)
-        || (fix_block && snp_set == fix_set);
     assign unused_proxy = |lans_idx;
-    assign snp_take = snp_count_r != '0 && pipe_ready && !pipe_own && !wake_valid && !snp_conflict
-        && snp_avail && !flush_take;
-
-    // Directory flush of a close: one set at a time, each set again until
-    // no valid way is left in it
-    logic             flush_on_r;
-    logic             flush_wait_r;
-    logic             flush_done_r;
-    logic [SET_W-1:0] flush_set_r;
-    logic             flush_conflict;
-    logic             flush_result;
-
-    assign flush_conflict = (wr_valid && flush_set_r[0] == wr_bank)
-        || (s2_valid && flush_set_r == s2_set) || (fix_block && flush_set_r == fix_set);
-    assign flush_take = flush_on_r && !flush_wait_r && pipe_ready && !pipe_own && !wake_valid
-        && !flush_conflict;
-    assign flush_result = s5_valid && s5_req.remote.flush && s5_act.kind != ACT_FIX;
-
-    always_comb begin
-      flush_req = '0;
-      flush_req.msg = MSG_RECALL;
-      flush_req.line = cz_line_t'(flush_set_r);
-      flush_req.remote.flush = 1'b1;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        flush_on_r   <= 1'b0;
-        flush_wait_r <= 1'b0;
-        flush_done_r <= 1'b0;
-        flush_set_r  <= '0;
-      end else begin
-        if (i_link.up) begin
-          flush_done_r <= 1'b0;
-        end
-        if (i_link.closing && !flush_on_r && !flush_done_r) begin
-          flush_on_r  <= 1'b1;
-          flush_set_r <= '0;
-        end
-        if (flush_take) begin
-          flush_wait_r <= 1'b1;
-        end
-        if (flush_result) begin
-          flush_wait_r <= 1'b0;
-          if (!s5_act.flush_again) begin
-            flush_set_r <= flush_set_r + 1'b1;
-            if (flush_set_r == SET_W'(DIR_SETS - 1)) begin
-              flush_on_r   <= 1'b0;
-              flush_done_r <= 1'b1;
-            end
-          end
-        end
-      end
-    end
-
-    // SNP credits, one a cycle for each retired snoop tracker
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        ret_owed_r <= '0;
-        ret_r <= 1'b0;
-      end else begin
-        ret_owed_r <= ret_owed_r + snp_retired - 3'(ret_owed_r != '0);
-        ret_r <= ret_owed_r != '0;
-      end
-    end
-
-    assign o_link.snp_credit_ret = ret_r;
-
-    a_snoop_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_link.snp_valid |-> i_link.snp_flit.head && i_link.snp_flit.tail
-            && 32'(snp_count_r) < SNP_DEPTH);
-    a_snoop_tracker :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_count_r != '0 |-> snp_avail);
-    // Snoops of the closed link finish here, so no answer of theirs can
-    // reach the link once it is up again
-    assign o_link.closed = i_link.closing && flush_done_r && giveup_pending == '0 && !close_wake
-        && !snoop_busy && snp_count_r == '0;
-    // Error completions: a close wakes one remote request a cycle, and a
-    // first pass while the link is down answers at once
-    logic [1:0] compl_owed_r;
-    logic       compl_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        compl_owed_r <= '0;
-        compl_r <= 1'b0;
-      end else begin
-        compl_owed_r <= compl_owed_r + 2'(close_wake) + 2'(s5_valid && s5_act.kind == ACT_DO
-            && s5_act.link_err) - 2'(compl_owed_r != '0);
-        compl_r <= compl_owed_r != '0;
-      end
-    end
-
-    assign o_link.err_compl_inc = compl_r;
   end else begin : g_slice
     // A slice has no link.
     logic unused_link;
