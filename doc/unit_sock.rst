@@ -318,8 +318,7 @@ reused as they are:
 ==========================  ==================================================================
 module                      change in proxy mode (``PROXY`` = 1)
 ==========================  ==================================================================
-``cz_home``                 snoop queue and issue, directory flush walk, link streams, error
-                            completion and LOST counts
+``cz_home``                 issue of snoops and flush sets, link streams, LOST count
 ``cz_home_pipe``            hold check from the line buffer compare in cycles 3 and 4, the
                             flush way
 ``cz_home_proxy_action``    the proxy step in cycle 4 (local, first pass, second pass, snoop,
@@ -332,6 +331,8 @@ module                      change in proxy mode (``PROXY`` = 1)
 ``cz_home_tx``              Data from the fill RAM
 ``cz_home_proxy_link``      RSP intake, fill RAM, link REQ and RSP output registers
 ``cz_home_proxy_giveup``    give-up bit, line and kind per buffer, RemoteAck and drops
+``cz_home_proxy_ctl``       snoop queue, directory flush walk, SNP credit and error completion
+                            counts, the closed report
 ==========================  ==================================================================
 
 With ``PROXY`` = 0 every hook folds to the slice's own logic, and the link

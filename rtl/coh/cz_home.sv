@@ -543,6 +543,8 @@ module cz_home
       .o_giveup_start    (giveup_start),
       .o_giveup          (giveup_info),
       .i_giveup_release  (giveup_release),
+      .i_giveup_pending  (giveup_pending),
+      .i_giveup_line     (buf_line),
       .o_lreq_valid      (lreq_valid),
       .o_lreq_idx        (lreq_idx),
       .o_lreq_view       (lreq_view),
@@ -1007,6 +1009,9 @@ module cz_home
   ) + 32'(trk_free_count) == HOME_TRACKERS);
   a_buf_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(buf_free_count) <= HOME_LINE_BUFS);
+  a_p_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      PROXY && p_bind && !s5_req.remote.snoop |-> buf_free_count >= (BUF_IDX_W + 1)'(2));
   a_one_bind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_bind |-> p_avail);
   a_q_head :

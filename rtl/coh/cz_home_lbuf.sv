@@ -200,6 +200,9 @@ module cz_home_lbuf
   // Binding rules
   a_q_bind_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_q_bind |-> free_two);
+  a_q_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      PROXY && i_q_bind |-> free_count >= (BUF_IDX_W + 1)'(3));
   a_p_bind_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_p_bind |-> free_any && !(i_q_bind && low_idx == high_idx));

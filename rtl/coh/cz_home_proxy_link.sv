@@ -395,6 +395,8 @@ module cz_home_proxy_link
   a_rx_home_kinds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rx_take && rx_head_r |-> rx_hdr.kind <= RSP_LAST_HOME_KIND);
+  a_fill_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_we |-> i_wait_remote[rx_trk_r]);
   a_fill_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_we |-> 32'(rx_trk_r) < SOCK_FILL_LINES);

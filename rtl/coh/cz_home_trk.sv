@@ -117,6 +117,11 @@ module cz_home_trk
     output buf_mask_t                        o_giveup_start,
     output giveup_t                          o_giveup          [HOME_LINE_BUFS],
     input  buf_mask_t                        i_giveup_release,
+    // Only read by the assertions on held requests
+    // verilator lint_off UNUSEDSIGNAL
+    input  buf_mask_t                        i_giveup_pending,
+    input  cz_line_t                         i_giveup_line     [HOME_LINE_BUFS],
+    // verilator lint_on UNUSEDSIGNAL
     output logic                             o_lreq_valid,
     output trk_idx_t                         o_lreq_idx,
     output trk_t                             o_lreq_view,
@@ -134,6 +139,7 @@ module cz_home_trk
   localparam int unsigned CNT_W = TRK_IDX_W + 1;
   localparam link_kind_t KIND_PUTE = 4'd7;
   localparam link_kind_t KIND_PUTM = 4'd8;
+  localparam int unsigned SOCK_SNOOP_TRACKERS = 4;
   localparam link_kind_t ANS_INVACK = 4'd5;
   localparam link_kind_t ANS_NOCOPY = 4'd10;
   // A proxy home keeps its last trackers for snoops, one per SNP credit
@@ -1031,6 +1037,43 @@ module cz_home_trk
   a_recall_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_seq_start && o_seq_view.recall |-> (o_seq_view.req.has_buf && o_seq_view.q_data) || PROXY);
+  // Snoop trackers and held requests
+  logic snoop_outside;
+  logic pool_other;
+  logic held_alone;
+
+  always_comb begin
+    snoop_outside = 1'b0;
+    pool_other = 1'b0;
+    held_alone = 1'b0;
+    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      logic behind;
+      behind = 1'b0;
+      for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
+        if (i_giveup_pending[b] && i_giveup_line[b] == trk_r[i].req.line) begin
+          behind = 1'b1;
+        end
+      end
+      if (!free[i] && trk_r[i].snoop && !SNOOP_MASK[i]) begin
+        snoop_outside = 1'b1;
+      end
+      if (!free[i] && SNOOP_MASK[i] && !trk_r[i].req.remote.snoop) begin
+        pool_other = 1'b1;
+      end
+      if (trk_r[i].state == TRK_SLEEP && trk_r[i].held && !behind) begin
+        held_alone = 1'b1;
+      end
+    end
+  end
+
+  a_snoop_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !snoop_outside && !pool_other);
+  a_snoop_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      ~free & SNOOP_MASK
+  ) <= SOCK_SNOOP_TRACKERS);
+  a_held_behind_giveup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_alone);
   a_rresp_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rresp_valid |-> PROXY && trk_r[i_rresp_trk].state == TRK_BUSY
