@@ -300,6 +300,7 @@ module tb_sock_home_env #(
   logic         snp_out     [MAX_LINES];
   cz_msg_e      snp_msg     [MAX_LINES];
   logic         snp_owner   [MAX_LINES];
+  logic         snp_nocopy  [MAX_LINES];
   int unsigned  snp_credits;
   int unsigned  snp_ignore;
   int unsigned  snoops;
@@ -345,6 +346,7 @@ module tb_sock_home_env #(
       far_written[l] = 1'b0;
       far_snooped[l] = 1'b0;
       snp_out[l] = 1'b0;
+      snp_nocopy[l] = 1'b0;
       for (int a = 0; a < AGENTS; a++) begin
         l2_state[a][l] = L2_I;
         l2_data[a][l] = '0;
@@ -814,6 +816,8 @@ module tb_sock_home_env #(
       MSG_INV: want = RSP_INVACK;
       default: want = snp_owner[l] ? RSP_RECALLDATA : RSP_RECALLACK;
     endcase
+    // A snoop of a line the socket does not hold finds no copy
+    if (snp_nocopy[l] && snp_msg[l] != MSG_RECALL) want = RSP_NOCOPY;
     if (h.kind != want) begin
       fail($sformatf("%s of line %0d answered with kind %0d", snp_msg[l].name(), l, h.kind));
     end
@@ -836,6 +840,7 @@ module tb_sock_home_env #(
     endcase
     far_snooped[l] = 1'b1;
     snp_out[l] = 1'b0;
+    snp_nocopy[l] = 1'b0;
     if (trace) $display("%0d: far snoop answer kind %0d line %0d", cycle, h.kind, l);
   endfunction
 
@@ -1155,18 +1160,20 @@ module tb_sock_home_env #(
                                             budget));
   endtask
 
-  task automatic measure_snoop(input int l, input string what, input int budget);
+  task automatic measure_snoop(input int l, input cz_sock_snp_e kind, input string what,
+                               input int budget);
     cz_sock_hdr_t s;
     wait_quiet();
     lat_start = -1;
     lat_from  = LAT_SNP;
     lat_armed = 1'b1;
     s = '0;
-    s.kind = SNP_RECALL;
+    s.kind = kind;
     s.line = line_addr(l);
     s.slot = SLOT_W'(l);
-    snp_msg[l] = MSG_RECALL;
+    snp_msg[l] = kind == SNP_FWDGETS ? MSG_FWDGETS : MSG_RECALL;
     snp_owner[l] = 1'b0;
+    snp_nocopy[l] = 1'b1;
     snp_out[l] = 1'b1;
     snp_credits--;
     snoops++;
@@ -1190,7 +1197,8 @@ module tb_sock_home_env #(
     measure(1, 0, MSG_GETS, LAT_Q, "hit GetS on a local owner, FwdGetS", 5);
     measure(2, 0, MSG_GETM, LAT_Q, "first pass on a shared entry, REQ", 5);
     measure(0, 1, MSG_GETS, LAT_RSP, "second pass of RemoteData, Data", 11);
-    measure_snoop(5, "snoop that finds no local copy, answer", 6);
+    measure_snoop(5, SNP_RECALL, "Recall that finds no local copy, RecallAck", 6);
+    measure_snoop(4, SNP_FWDGETS, "FwdGetS that finds no local copy, NoCopy", 6);
   endtask
 
   // End of test
