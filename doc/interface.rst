@@ -558,6 +558,7 @@ access                                             wait states
 register held in the register block                1
 per-tile register (ERR_INFO to UNREACH_HI)         4
 read of IRQ_STATUS                                 4
+read of LINK_STATUS or LINK_ERR                    4
 write while STATUS.BUSY is set                     held until BUSY clears, then 1
 =================================================  ============
 
@@ -577,7 +578,7 @@ word holding nodes 32 to 63.
 offset  name                access  contents                                        reset
 ======  ==================  ======  ==============================================  ===========
 0x000   ID                  RO      part and version                                0x435A0100
-0x004   CONFIG              RO      mesh size and build                             0x000F4008
+0x004   CONFIG              RO      mesh size and build                             0x001F4008
 0x008   CONTROL             WO      COMMIT, WAVE_START                              0x00000000
 0x00C   STATUS              RO      commit and summary status                       0x00000004
 0x010   IRQ_ENABLE          RW      interrupt enable by cause                       0x00000000
@@ -613,9 +614,9 @@ offset  name                access  contents                                    
 ======  ==================  ======  ==============================================  ===========
 
 The four registers marked "bridge" belong to the multi-socket bridge (see
-`Two sockets`_). In a build without the bridge, which today is every build,
-their offsets hold no register and an access to them completes with
-PSLVERR like any other undefined address.
+`Two sockets`_). They exist in every build. In a build without the bridge
+SOCKETS stays 1, LINK_CTRL keeps its value and acts on nothing, and
+LINK_STATUS and LINK_ERR read 0.
 
 Reset values that depend on K: CONFIG holds K, and the node masks have a
 bit set for every real node only. At K = 7, ROUTER_ALIVE_LO and
@@ -643,6 +644,7 @@ bits     field     value
 17       AMO       1 unless the build has ``CZ_NO_AMO``
 18       IOP       1 unless the build has ``CZ_NO_IOP``
 19       WAVE      1 when the reachability wave is built (as FT)
+20       SOCK      1 unless the build has ``CZ_NO_SOCK``
 =======  ========  =====================================================
 
 CONTROL (0x008), write-only, reads as zero:
@@ -673,17 +675,19 @@ table that reset gives. Builds with ``CZ_NO_FT`` ignore the bit.
 
 STATUS (0x00C):
 
-=====  ==========  ===========================================================
-bit    field       meaning
-=====  ==========  ===========================================================
-0      COMMITTED   a commit has ended since reset
-1      BUSY        a commit is running
-2      WAVE_DONE   every alive tile reports its reachability wave done
-3      IRQ         value of ``o_irq``
-4      UNREACH     some alive tile reports unreachable live nodes
-5      ERR_LOST    some alive tile has counted an error that its record does
-                   not hold (ERR_LOST is not zero)
-=====  ==========  ===========================================================
+=====  ============  ===========================================================
+bit    field         meaning
+=====  ============  ===========================================================
+0      COMMITTED     a commit has ended since reset
+1      BUSY          a commit is running
+2      WAVE_DONE     every alive tile reports its reachability wave done
+3      IRQ           value of ``o_irq``
+4      UNREACH       some alive tile reports unreachable live nodes
+5      ERR_LOST      some alive tile has counted an error that its record does
+                     not hold (ERR_LOST is not zero)
+6      SOCK_CFG_ERR  the last commit had SOCKETS = 2 and a remap entry naming
+                     node K-1 (see `Bridge errors`_)
+=====  ============  ===========================================================
 
 WAVE_DONE resets to 1 and reads 0 while any alive tile runs a wave.
 
@@ -701,6 +705,9 @@ bit    cause            logged by
 3      UNREACHABLE      network interface, message dropped
 4      AXI              memory bridge, error response
 5      DMA              I/O port, burst it does not support
+6      LINK             multi-socket bridge, link down or mismatch
+7      LINE_LOST        home or proxy home, a line may have lost data
+8      CONFIG           node K-1, remap entry naming it with two sockets
 =====  ===============  ==========================================
 
 IRQ_STATUS bit ``c`` reads 1 when some alive tile has cause ``c`` set.
@@ -988,11 +995,13 @@ Firmware rules
 Two sockets
 -----------
 
-The multi-socket bridge is specified and model-checked but not yet built,
-so there is no RTL and no build option for it yet. This section says what
-two joined sockets will show at their ports and registers. The bridge's
-inside is described in "Multi-socket bridge microarchitecture" and its
-messages in "Coherence protocol".
+This section says what two joined sockets show at their ports and
+registers. The bridge is built, with the ``CZ_NO_SOCK`` build that
+leaves it out, but two joined sockets have not yet run in simulation, so
+the two-socket behaviour below is checked only by the protocol models and
+the unit tests of the bridge's parts.
+The bridge's inside is described in "Multi-socket bridge
+microarchitecture" and its messages in "Coherence protocol".
 
 Two Carrizozo-DIR fabrics, each called a socket, can share one 48-bit
 physical address space over a chip-to-chip link. Each socket is a whole
@@ -1067,12 +1076,15 @@ i_sock_rx_flit      in    ``cz_flit_t``          head, tail and 128-bit payload
 o_sock_rx_credit    out   logic [3]              one credit returned per class to the sender
 ==================  ====  =====================  =============================================
 
-Every output of the port comes from a register. While ``i_rst_n`` is low,
-``o_sock_tx_valid`` and ``o_sock_rx_credit`` are low and the inputs are
-ignored. The two sockets may be reset at different times.
+Every output of the port comes from a register, and every input goes into
+one. While ``i_rst_n`` is low, ``o_sock_tx_valid`` and ``o_sock_rx_credit``
+are low from the first clock edge of the reset, and the inputs are
+ignored. A flit or credit that leaves in the cycle in which reset is first
+asserted was computed before it and is valid. The two sockets may be reset
+at different times.
 
-The port list will be the same in every build. A build without the bridge
-(the planned define ``CZ_NO_SOCK``) holds ``o_sock_tx_valid`` and
+The port list is the same in every build. A build without the bridge
+(define ``CZ_NO_SOCK``) holds ``o_sock_tx_valid`` and
 ``o_sock_rx_credit`` low and ignores the link inputs. Its SOCKETS field
 stays 1, a write that sets it to 2 completes with PSLVERR, and
 LINK_STATUS reads 0.
@@ -1232,7 +1244,8 @@ LINK_STATUS.STATE shows.
 ========  ====  ===========================================================================
 state     code  meaning
 ========  ====  ===========================================================================
-DOWN      0     after reset, and while LINK_CTRL.ENABLE is 0 or the committed SOCKETS is 1
+DOWN      0     after reset, while LINK_CTRL.ENABLE is 0 or the committed SOCKETS is 1, and
+                after UP until the other end has shown that it left UP too
 CLOSING   1     the link has gone down, and the bridge is closing the transactions that
                 waited on it
 TRAINING  2     enabled and exchanging LinkInit
@@ -1241,13 +1254,17 @@ UP        3     traffic flows
 
 An end moves from DOWN to TRAINING when ENABLE is 1, the committed
 SOCKETS is 2, no configuration error is pending (STATUS.SOCK_CFG_ERR is
-0), and the directory sweep of its proxy home has ended. In TRAINING it
+0), the directory sweep of its proxy home has ended, and, after UP, the
+other end has left UP too (see below). In TRAINING it
 sends a LinkInit at once and then every 16 cycles. Its ``ack`` bit is set
 once the end has received a LinkInit whose socket differs from its own
 and whose SOCK_BIT equals its own. A LinkInit that fails either check is
 ignored, and it sets LINK_STATUS.MISMATCH and logs ERR_LINK once per
 training. When an end first receives a good LinkInit it sends a LinkInit
-with ``ack`` set in the next cycle, without waiting for the 16 cycles.
+with ``ack`` set in the same cycle, without waiting for the 16 cycles. An
+end that leaves TRAINING because ENABLE or one of the other conditions
+has dropped sends one LinkDown, because the other end may already be UP
+on its ``ack``, and moves to DOWN.
 
 An end goes UP in the cycle in which it sends a LinkInit with ``ack`` set
 after it has received one with ``ack`` set, or in the cycle in which it
@@ -1257,15 +1274,23 @@ one per cycle per class, until it has returned the full count of the
 class table. Each end is UP before the other's first credit or packet
 reaches it.
 
+In these rules an end sends a flit in the cycle in which the flit enters
+its transmit register, one cycle before it is on ``o_sock_tx_flit``, and
+receives a flit in the cycle in which the flit is in its receive register,
+one cycle after it was on ``i_sock_rx_flit``. A flit sent in cycle t is
+therefore received in cycle t + LINK_DELAY + 2 at the earliest, and the
+new state shows in LINK_STATUS from the cycle after the one named.
+
 For example, with LINK_DELAY = 8, end A sends LinkInit (ack 0) in cycle
 0, while end B, enabled later, sends LinkInit (ack 0) in cycle 3. B
-receives A's LinkInit in cycle 8 and sends one with ``ack`` set in cycle
-9. A receives B's first LinkInit in cycle 11 and sends one with ``ack``
-set in cycle 12. A goes UP in cycle 17, when B's LinkInit with ``ack``
-set reaches it, and B goes UP in cycle 20, when A's reaches B. The first
-credits leave A in cycle 18 and reach B in cycle 26. An end that is UP
-ignores a LinkInit with ``ack`` set, which the other end may still have
-sent before it went UP.
+receives A's LinkInit in cycle 10 and sends one with ``ack`` set in the
+same cycle. A receives B's first LinkInit in cycle 13 and sends one with
+``ack`` set. A goes UP in cycle 20, when B's LinkInit with ``ack`` set
+reaches it, and B goes UP in cycle 23, when A's reaches B. The first
+credits leave A on ``o_sock_rx_credit`` in cycle 22 and are on B's
+``i_sock_tx_credit`` in cycle 30, so B can spend one in cycle 31. An end
+that is UP ignores a LinkInit with ``ack`` set, which the other end may
+still have sent before it went UP.
 
 While UP, an end sends a LinkIdle in every cycle that follows 15 cycles
 in which it sent nothing, so some flit leaves at least every 16 cycles.
@@ -1285,7 +1310,13 @@ other end learns of it at once, and in every case but the last it logs
 ERR_LINK and counts the event in LINK_ERR. It then moves to CLOSING,
 closes every transaction that waited on the link (see `Reset of one
 socket`_ for what the ports show), and moves to DOWN, from which it
-trains again while ENABLE is 1. An end that
+trains again while ENABLE is 1. It trains again only once it has also
+received a LinkDown or a LinkInit with ``ack`` clear from the other end
+since it left UP, the flit that took it down included. The other end has
+then left the old session too, and every LinkInit that it sent in the
+training before that session has arrived, so a late LinkInit with ``ack``
+set cannot bring the next training UP against an end that is still in
+the old session. An end that
 is not UP drops every REQ, SNP and RSP flit it receives, returns no
 credit for them, and logs nothing, because such flits belong to an
 earlier session of the link. It ignores LinkIdle and LinkDown.
@@ -1334,7 +1365,9 @@ The credit fields read zero outside UP. An idle link that is UP shows 48,
 4 and 21 at the defaults once every credit has come back.
 
 LINK_ERR (0x08C), read with 4 wait states. Each counter saturates at 255,
-and any write clears all four.
+and any write clears all four. The write reaches node K-1 two cycles
+after it completes, and an event counted in the cycle of the clear is
+kept, so the counter then reads 1.
 
 =======  ===========  ===========================================================================
 bits     field        counts
@@ -1345,9 +1378,14 @@ bits     field        counts
 31:24    LOST         lines whose dirty data the proxy home dropped because the link was down
 =======  ===========  ===========================================================================
 
-CONFIG bit 20 (SOCK) will read 1 in builds with the bridge, and STATUS
-bit 6 (SOCK_CFG_ERR) reads 1 while the last commit with SOCKETS = 2 left
-a remap entry that names node K-1. Both bits read 0 in every build today.
+CONFIG bit 20 (SOCK) reads 1 in builds with the bridge, and STATUS bit 6
+(SOCK_CFG_ERR) reads 1 while the last commit had SOCKETS = 2 and left a
+remap entry that names node K-1. A commit with SOCKETS = 1 clears it.
+
+A SOCKET write ignores ID and the bits outside the fields. The checks
+apply to the whole write, so a write that fails one of them changes
+neither field. A write of LINK_CTRL reaches node K-1 within two cycles,
+without a commit.
 
 Bridge errors
 ~~~~~~~~~~~~~
@@ -1372,7 +1410,9 @@ LinkInit with ``ack`` clear, 2 LinkDown, 3 rule violation, 4 mismatch) and the
 line words hold zero. ERR_LINE_LOST is logged at the tile that found the loss,
 with the line and MSG NoCopy or the request's message at a home, or MSG PutM
 or RecallData at the proxy home. ERR_CONFIG holds the remap index in the low
-line word.
+line word and MSG 0. The configuration check at node K-1 logs every offending
+entry of a commit, one a cycle as the table arrives, so ERR_INFO.COUNT gives
+their number and the record holds the lowest index.
 
 ======  ===============================  =============================================
 source  unit                             reports
@@ -1559,6 +1599,7 @@ define                  effect at the ports
 CZ_NO_AMO               every AMO completes with FILL_AMO and ``err`` set
 CZ_NO_IOP               the DMA slave answers every request with DECERR
 CZ_NO_FT                routers use plain minimal adaptive routing, CONFIG.FT reads 0
+CZ_NO_SOCK              the link port stays quiet, SOCKETS stays 1, CONFIG.SOCK reads 0
 ======================  ================================================================
 
 The port list is the same in every build.

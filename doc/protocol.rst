@@ -1163,20 +1163,43 @@ the first answer arrives.
      - (O, written in the pass)
      - MemRead (grant M, acks 0) for the requester, line logged
      - Unblock
+   * - NoCopy for FwdReadOnce
+     - (unchanged)
+     - MemRead (grant S) for the requester, line logged
+     - Unblock
    * - NoCopy for an owner Recall
      - (invalid)
      - counted as RecallAck, memory kept, line logged
      - as for RecallAck
-   * - GetS, GetM from the remote socket
+   * - GetS, GetM, Upgrade from the remote socket
      - O naming the remote socket
      - line logged, the entry taken as a miss and the request served from
        memory
+     - Unblock
+   * - ReadOnce from the remote socket
+     - O naming the remote socket
+     - line logged, Data from memory as for an unowned line, entry unchanged
      - Unblock
 
 The last two kinds of row only occur after the remote socket was reset and
 lost the line. The line is logged as possibly lost, and the entry keeps any
 remote-socket bit as a stale sharer, which a later Inv or Recall clears at
-no cost.
+no cost. A NoCopy for a FwdReadOnce reads memory straight to the requester,
+with ``dunit`` the requester's unit, so no line buffer is needed at home.
+
+The remote-socket bit is exact for an Upgrade, unlike a coarse group,
+because only the remote socket's own requests set it, and its proxy home
+holds the line while a RemoteUpgrade is in flight. An Upgrade from the
+remote socket is therefore granted without data whenever the bit is set,
+in a coarse entry too. After a Downgrade the remote socket can be the only
+sharer, and the entry then has no pointer and no group besides the bit.
+Home counts the F message to the remote socket as answered when the
+CopyBack or NoCopy of a FwdGetS arrives, when the requester's Unblock
+arrives after a FwdGetM, FwdReadOnce or Inv, and with the last recall
+answer of a Recall, because the proxy agent passes the answer on only
+after it has it. With
+one socket Downgrade and NoCopy are strays, and so is a Downgrade from any
+unit other than the proxy agent.
 
 Proxy home
 ~~~~~~~~~~

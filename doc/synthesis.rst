@@ -21,7 +21,8 @@ top                 what it holds                                  make target
                     (4 VCs) of one tile, K = 8
 a unit              one of ``cz_ni``, ``cz_reach``, ``cz_mem``,     ``make syn-unit UNIT=cz_mem``
                     ``cz_csr``, ``cz_home``, ``cz_agent``,
-                    ``cz_amo`` and ``cz_iop``, K = 8
+                    ``cz_amo``, ``cz_iop`` and ``cz_sock_agent``,
+                    K = 8
 ``cz_tile``         a memory bridge tile, the largest kind         ``make syn-unit UNIT=cz_tile``
 ``cz_fabric``       the whole 8 by 8 design, by tile kind          ``make synth``
 ==================  =============================================  ================================
@@ -108,7 +109,8 @@ The full design
 ---------------
 
 ``make synth`` synthesizes each kind of tile once (plain, memory bridge,
-and the I/O tile at node 0), with its node number as an input, then synthesizes the fabric (the register block, the DMA
+the I/O tile at node 0 and the bridge tile at node K-1), with its node
+number as an input, then synthesizes the fabric (the register block, the DMA
 responder and the wiring) with every tile as a black box named by its
 parameters, writes a Liberty timing model of each kind of tile from its
 netlist, and times the fabric netlist with the tiles as cells of those
@@ -147,6 +149,7 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_agent``             6,616       29,840      4,754       459         9
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
+``syn-unit UNIT=cz_sock_agent``        8,558       40,112      7,173       1,559       69
 ``syn-unit UNIT=cz_tile`` (bridge)     45,619      245,830     58,369      24,400      16
 ``synth``, plain tile (59)             41,194      224,272     55,056      23,850      48
 ``synth``, bridge tile (4)             45,619      245,830     58,369      24,400      16
@@ -154,6 +157,12 @@ make target                            flip-flops  cells       area (um2)  of it
 ``synth``, fabric without tiles        1,290       6,185       890         0           301
 ``synth``, whole 8 by 8 design         2,667,177   14,494,270  3,544,844   1,528,582   16
 =====================================  ==========  ==========  ==========  ==========  ============
+
+The ``cz_sock_agent`` row was taken later, on the proxy agent's first
+RTL. Its worst path runs from an acknowledgement count through the
+answer pick to the RSP header at the link port, which the link layer
+registers. Its macros are the data RAM's four register files and the
+snoop queue's two.
 
 The two routers of a tile use 13,619 flip-flops against the budget of
 14,000, and the estimate of the microarchitecture document was 13,635.
@@ -228,6 +237,28 @@ arbiter through the unreachable-report arbiter into the ready of the
 class Q streams, inside the NI, and leaves through the port's 500 ps
 budget. The agent's runs from its request FIFO into the tracker balance.
 
+The rows above predate the global home's two-socket rules in the home
+slice. ``make syn-unit UNIT=cz_home SYN_THREADS=2`` was run on both, one
+after the other on the same shared machine, and the tiles were not
+synthesized again:
+
+==================================  ==========  ==========  ==========  ============
+home slice                          flip-flops  cells       area (um2)  worst setup
+                                                                        slack (ps)
+==================================  ==========  ==========  ==========  ============
+release 1.0 RTL                     16,921      115,519     39,138      57
+with the two-socket rules           17,216      126,511     40,159      49
+==================================  ==========  ==========  ==========  ============
+
+The worst path moved from the pipeline's cycle 2 into a directory macro's
+address to the tracker file into the class F output register, through the
+header choice that now also picks the unit fields. No path through the
+tag compare of cycle 3 is among the reported ones, whose slack reaches up
+to 107 ps. The request and response readies from the offered response flit
+went from 59 and 88 ps to 107 and 104 ps. An earlier run of nearly the same
+RTL gave 85 and 69 ps, so these port paths move by tens of picoseconds
+from run to run.
+
 The plain tile first missed by 165 ps in the AMO unit, where synthesis
 built the 64-bit add of stage 2 as a ripple of full adders (it had met by
 1 ps alone). The unit now adds and compares in 32-bit halves in stage 2,
@@ -273,8 +304,10 @@ one, and the mesh does not yet.
 A run passes when every item below holds. ``syn/pnr_check.py`` reads the
 figures from the flow's metrics, the net count and the timing logs,
 writes them to ``build/pnr/<name>/figures.txt`` (``mesh2_bridge``,
-``mesh2_bridge_io`` and ``mesh2`` for the mesh), and fails when one of them
-is missing or does not parse.
+``mesh2_bridge_io``, ``mesh2_bridge_sock`` and ``mesh2`` for the mesh), and
+fails when one of them is missing or does not parse. The multi-socket
+bridge makes node 1 of the 2 by 2 mesh a kind of its own, with 20 more RAM
+macros, and no synthesis or layout has run with it yet.
 
 * Every signal net is routed. OpenROAD counts the nets without wires in
   the final DEF (``syn/pnr_nets.tcl``).

@@ -1,8 +1,7 @@
 Multi-socket bridge microarchitecture
 =====================================
 
-The multi-socket bridge is specified and model-checked but not yet built,
-so there is no RTL and no build option for it yet. ``cz_sock`` joins two
+``cz_sock`` joins two
 sockets, each a whole Carrizozo-DIR fabric, over the chip-to-chip link
 described under "Two sockets" in "Carrizozo-DIR interface specification".
 It sits in the tile at node K-1 and has three parts. The link layer
@@ -10,8 +9,9 @@ moves flits and credits. The proxy agent stands for the other socket at
 this socket's homes. The proxy home is the home of every remote line used
 in this socket. The messages and the two-level protocol are in "Coherence
 protocol". This document shows how the parts are built and how big they
-are, so that a new colleague can find the way around before the RTL
-exists.
+are. ``cz_sock``, its place in the tile, the changes to other units and
+all three parts are built, but two sockets have not yet run together, so
+the figures below that span both sockets are planned ones.
 
 ::
 
@@ -52,12 +52,18 @@ module                 job
 ``cz_sock``            wiring of the three parts, error ports, assertions
 ``cz_sock_link``       link states and CTRL flits, transmit choice, credit counters, receive
                        checks, class demultiplexer, RSP receive buffer
-``cz_sock_agent``      request trackers, line buffers, data RAM, mesh requests and Unblocks,
-                       combined responses
+``cz_sock_agent``      REQ intake, line buffers, data RAM, class R intake, class R
+                       multiplexer (the agent's ``cz_agent_tx``), REQ credit returns
+                       (built)
+``cz_sock_agent_trk``  the 48 request trackers, acknowledgement counts, closing (built)
+``cz_sock_agent_tx``   request register toward the network, RSP sender, Unblock register
+                       (built)
 ``cz_sock_snoop``      snoop queue, SNP sender, relay of snoop answers to the network
+                       (built)
 ``cz_sock_home``       ``cz_home`` and ``cz_dir`` in proxy mode, fill RAM, snoop intake, REQ
                        sender, RSP intake, directory flush
 ``cz_sock_pkg``        link header, classes, message kinds, counts
+``cz_sock_agent_pkg``  tracker states, snoop entry and helpers of the proxy agent
 =====================  =====================================================================
 
 Link layer
@@ -65,7 +71,58 @@ Link layer
 
 ``cz_sock_link`` owns the port pair. Its outputs come from one transmit
 register and one credit register, and its inputs go into one receive
-register, so the PHY sees only registered signals.
+register, so the PHY sees only registered signals. The link layer is
+built, and its files are these:
+
+=============================  ==============================================================
+file                           contents
+=============================  ==============================================================
+``cz_sock_link.sv``            wiring of the parts below
+``cz_sock_link_ctrl.sv``       link states, CTRL flits, spacing and silence counters, error
+                               reports
+``cz_sock_link_tx.sv``         transmit choice, RSP source grant, line credits, transmit
+                               register
+``cz_sock_link_credit.sv``     send credits of one class, with the registered credit input
+``cz_sock_link_rx.sv``         receive register, rule checks, class demultiplexer
+``cz_sock_link_rsp_buf.sv``    RSP receive buffer
+``cz_sock_link_ret.sv``        owed and given-out credits of one class, credit register
+=============================  ==============================================================
+
+Its ports are the following. Streams are valid/ready/flit triples of
+``cz_flit_t`` (the flit port is named like its valid), and the push
+streams have no ready, so the part must take the flit.
+
+===================================================  ===  ===================  ==========================================
+port                                                 dir  type                 meaning
+===================================================  ===  ===================  ==========================================
+``LINK_DELAY``                                       par  int                  the PHY's smallest one-way delay, 8
+``i_clk``, ``i_rst_n``                               in   logic                clock and synchronous reset
+``i_socket``                                         in   logic                socket number strap
+``i_sock_bit``                                       in   logic [6]            committed SOCK_BIT
+``i_enable``                                         in   logic                LINK_CTRL.ENABLE
+``i_train_ok``                                       in   logic                SOCKETS is 2, no SOCK_CFG_ERR, sweep ended
+``o_sock_tx_valid``, ``_class``, ``_flit``           out  as the port table    transmit register
+``i_sock_tx_credit``                                 in   logic [3]            credits from the far end
+``i_sock_rx_valid``, ``_class``, ``_flit``           in   as the port table    into the receive register
+``o_sock_rx_credit``                                 out  logic [3]            credit register
+``i_req_valid``, ``o_req_ready``, ``_flit``          i/o  stream               REQ from the proxy home
+``i_snp_valid``, ``o_snp_ready``, ``_flit``          i/o  stream               SNP from the proxy agent
+``i_rsph_valid``, ``o_rsph_ready``, ``_flit``        i/o  stream               RSP from the proxy home
+``i_rspa_valid``, ``o_rspa_ready``, ``_flit``        i/o  stream               RSP from the proxy agent
+``i_line_credit``                                    in   logic                pulse, the answer of a REQ with data came
+``o_req_rx_valid``, ``o_req_rx_flit``                out  push                 REQ to the proxy agent
+``o_snp_rx_valid``, ``o_snp_rx_flit``                out  push                 SNP to the proxy home
+``o_rsph_rx_valid``, ``i_rsph_rx_ready``, ``_flit``  i/o  stream               RSP kinds 0 to 4 to the proxy home
+``o_rspa_rx_valid``, ``i_rspa_rx_ready``, ``_flit``  i/o  stream               RSP kinds 5 to 11 to the proxy agent
+``i_req_credit_ret``                                 in   logic                pulse, a request tracker freed
+``i_snp_credit_ret``                                 in   logic                pulse, a snoop tracker retired
+``o_state``                                          out  ``cz_link_state_e``  DOWN, CLOSING, TRAINING or UP
+``i_agent_closed``, ``i_home_closed``                in   logic                that part has nothing open on the link
+``o_mismatch``                                       out  logic                LINK_STATUS.MISMATCH
+``o_req_credits``, ``_snp_``, ``_rsp_``              out  logic [8]            send credits held, zero outside UP
+``o_downs_inc``, ``o_link_err_inc``                  out  logic                pulses for LINK_ERR.DOWNS and LINK_ERRS
+``o_err_valid``, ``o_err``                           out  ``cz_err_rec_t``     ERR_LINK, reason in MSG, line 0
+===================================================  ===  ===================  ==========================================
 
 Each cycle the transmit side picks one flit. A CTRL flit (LinkInit,
 LinkIdle or LinkDown) goes first. Otherwise the three classes take turns
@@ -75,7 +132,10 @@ interleave flit by flit, as F and R do at the network interface. RSP has
 two sources, the proxy agent (combined responses) and the proxy home
 (snoop answers and RemoteUnblock), which share the class at packet
 boundaries under a round-robin grant. A class whose next head has no
-credit never holds up another class.
+credit never holds up another class. When the link leaves UP the proxy
+agent withdraws its RSP and SNP offers at once, even in the middle of a
+packet, so the transmit side must drop a packet of those streams that it
+has started and not finished.
 
 The sender keeps four counters: REQ credits (up to 48), SNP credits (up
 to 4), RSP credits (up to 21 at the default delay) and line credits (up
@@ -111,7 +171,31 @@ training and the LinkIdle flits of an idle link, both every 16 cycles,
 and a 6-bit counter of silent cycles takes the link down after 64. The
 state machine waits in CLOSING until the proxy agent and the proxy home
 both report that they have closed every transaction that waited on the
-link, and the proxy home has flushed its directory (see `Link down`_).
+link, and the proxy home has flushed its directory (see `Link down`_). It
+reads their closed signals from the second cycle of CLOSING on, so that
+each part has seen the state before its answer counts. In DOWN it trains
+again only after the far end's LinkDown or LinkInit with ``ack`` clear, as
+the interface specification requires, and one flag remembers that.
+
+A few rules at the parts' ports are ours, because the interface
+specification does not reach inside the bridge:
+
+* Outside UP the transmit streams are always ready, and what they offer
+  is dropped. A part that was in the middle of a packet when the link went
+  down can so finish it without waiting. A part starts a packet only while
+  the link is UP, and it reports closed only between packets, so every
+  stream is at a packet boundary when the link comes up again.
+* A flit that breaks a rule of the link is dropped, and the link goes
+  down in the next cycle.
+* When the link leaves UP, the REQ and SNP pushes stop at once and the
+  RSP buffer is emptied. A packet cut off this way reaches its part without
+  its tail, and the part drops what it has of it when it sees the state
+  leave UP.
+* Credit returns and line credits that come outside UP are ignored. The
+  line credits are set back to 4 when the link comes up, because the far
+  proxy agent has emptied its line buffers before it trains.
+* Each RSP buffer slot holds one bit more than the flit, the part that its
+  packet goes to, so the buffer's head needs no header decode.
 
 Credit loop and buffer depths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -155,6 +239,41 @@ requester for every request that the other socket makes in this one, and
 the path of every snoop that this socket's homes send to the other
 socket.
 
+Ports
+~~~~~
+
+All streams carry ``cz_flit_t``. A push stream has no ready, and the proxy
+agent takes every flit of it. The class R and class F inputs from the
+network interface are always ready after reset.
+
+======================  ====  ====================  ===================================================
+port                    dir   type                  meaning
+======================  ====  ====================  ===================================================
+i_clk, i_rst_n          in    logic                 clock, synchronous active-low reset
+i_node                  in    ``cz_node_t``         node K-1 (the network interface fills ``src``)
+i_remap                 in    logic [64][6]         remap table, for the home of each request
+i_link_up               in    logic                 link state is UP
+i_closing               in    logic                 link state is CLOSING
+o_closed                out   logic                 no tracker, snoop entry or owed REQ credit is left
+i_req_rx_valid, _flit   in                          REQ from the link (push)
+o_req_credit_ret        out   logic                 one REQ credit owed, one pulse per freed tracker
+o_rspa_valid, _flit     out                         RemoteData, RemoteGrant, RemoteAck,
+i_rspa_ready            in                          RemoteAmoResult and RemoteWriteDone to the link
+o_snp_valid, _flit      out                         SNP to the link
+i_snp_ready             in
+i_rspa_rx_valid, _flit  in                          RSP kinds 5 to 11 from the link
+o_rspa_rx_ready         out
+o_q_valid, _flit        out                         class Q requests, the NI's own queue on VC 1
+i_q_ready               in
+o_r_valid, _flit        out                         class R: Unblock and the snoop answers passed on
+i_r_ready               in
+i_f_valid, _flit        in                          class F with ``dunit`` ``UNIT_SOCK_AGENT``
+o_f_ready               out
+i_r_valid_in, _flit_in  in                          class R with ``dunit`` ``UNIT_SOCK_AGENT``
+o_r_ready_in            out
+o_err_valid, o_err      out   ``cz_err_rec_t``      ERR_UNEXPECTED with the message type and line
+======================  ====  ====================  ===================================================
+
 Request trackers
 ~~~~~~~~~~~~~~~~
 
@@ -182,7 +301,8 @@ Downgrade           Downgrade, with data from the line buffer when dirty     Put
 ==================  =======================================================  ==========================
 
 The header names node K-1 as source, ``UNIT_SOCK_AGENT`` as the unit, and
-the tracker number in ``txn``. Data flits for a tracker go into the data
+the tracker number in ``txn``. As at every unit, the proxy agent leaves
+``src`` zero and the network interface fills it. Data flits for a tracker go into the data
 RAM at that tracker's line, and the acknowledgement count works as in the
 agent (a signed count that may go negative). Once the tracker has its
 data and every acknowledgement, it sends the combined response over RSP
@@ -192,6 +312,35 @@ answers it with Unblock to the home and frees itself. The other requests
 end with their RSP answer (RemoteAck, RemoteAmoResult or
 RemoteWriteDone), and the tracker frees as that answer leaves. A line
 buffer frees when the last flit of its request has gone into the network.
+
+The home's answers are taken as the agent takes them, by ``txn``. A Data
+must carry grant S or E for a GetS and grant M for a GetM or an Upgrade,
+and a ReadOnce takes its Data with any grant and passes the grant on. A
+Grant is taken only by an Upgrade, and InvAcks only by a GetM or an
+Upgrade that is not yet complete. Any other message for the proxy agent,
+and a RemoteUnblock for a tracker that does not wait for one, is logged as
+ERR_UNEXPECTED with its type and line and dropped with its flits, as at
+the agent. RemoteGrant is sent with ``err`` clear, and the other answers
+copy ``err`` from the home's answer. The Unblock goes to the home that the
+remap table named when the REQ arrived, with ``trk`` from the Data or
+Grant.
+
+ERR_UNEXPECTED has four sources in the proxy agent: the class R intake,
+RemoteUnblock, the class F intake and the snoop answers. Each keeps one
+pending record, and ``o_err`` takes the lowest pending source each cycle,
+so reports of different sources in one cycle are all kept. A second report
+from a source whose record still waits is dropped.
+
+A request without data leaves in the cycle after its REQ head when the
+request register is free and no other tracker waits to send. Otherwise the
+waiting trackers are picked round robin. A request with data leaves only
+once all its data flits are in its line buffer, because the network must
+see its packet whole while the link may space the flits out. An AMO's
+operation fields are kept beside its line buffer, 11 bits per buffer.
+
+REQ credits go back one a cycle. Several trackers can free in one cycle,
+so the proxy agent counts the credits it owes and returns them with one
+pulse each, and it reports itself closed only once that count is zero.
 
 The request and response paths of the proxy agent are short pipelines.
 A REQ head is in the link receive register in cycle 0:
@@ -238,9 +387,10 @@ home's node, and a 64-deep queue of node numbers keeps their arrival
 order. The head of that queue goes out over SNP when an SNP credit is
 free, with the home's node in ``slot``.
 
-The answer comes back on RSP with the same ``slot``. The proxy agent reads
-the entry and sends the answer on the response network, then frees the
-entry:
+The answer comes back on RSP with the same ``slot``. The proxy agent takes
+the whole answer into a capture buffer (the header and up to four data
+flits, in flops), reads the entry and sends the answer on the response
+network, then frees the entry:
 
 =============  ===================================================================================
 RSP answer     messages sent on this socket's network
@@ -253,10 +403,24 @@ Data           Data to ``req`` (grant M for FwdGetM, grant S with unit ``UNIT_IO
 NoCopy         NoCopy to the home
 =============  ===================================================================================
 
-The answer's data flits stream from the RSP buffer into the network. A
-CopyBack is sent twice, so its four data flits stay in the RSP buffer
-until the second copy has left. The response network always sinks R, so
-the RSP buffer never waits on anything earlier in the class order.
+Nothing of an answer goes into the network before its last flit is in the
+capture buffer, so a link that goes down in the middle of an answer never
+leaves half a packet on class R. A CopyBack is sent twice from the capture
+buffer, first the Data to ``req`` and then the CopyBack to the home, and
+its flits leave the RSP buffer as they are captured. The response network
+always sinks R, so the capture buffer and the RSP buffer never wait on
+anything earlier in the class order. The answers carry ``txn`` and ``trk``
+from the entry, and the Data to ``req`` also carries ``req``, with
+``acks`` zero.
+
+One RAM read serves a snoop a cycle. The SNP sender reads the entry of the
+node at the head of the arrival queue and loads its SNP register in the
+next cycle, so it can send a snoop every other cycle, which is far above
+the 4 SNP credits' rate. The answer engine has the read port first. An F
+message that is not a snoop (MemRead or MemWrite), a second F message from
+a home whose entry is open, and an answer for a slot without a forwarded
+entry or of a kind its snoop cannot have are logged as ERR_UNEXPECTED and
+dropped. A dropped answer leaves its entry open until the link goes down.
 
 Link-down at the proxy agent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -272,6 +436,15 @@ Inv gets InvAck to ``req`` and a Recall without ``owner`` gets RecallAck,
 which ask for no data. A forward or an owner Recall gets NoCopy to its
 home. While the link is not UP, a new F message for the other socket is
 answered in the same way at once, so no home waits on the link.
+
+The trackers close one a cycle. A request counts as sent once its header
+is in the request register, because the network interface must see a
+whole packet once it has seen a header. RSP and SNP flits are offered only
+while the link is UP, and an offer is withdrawn when the link leaves UP,
+even in the middle of a packet, since the link drops what it has not sent
+by then. REQ flits that arrive while the link is not UP are ignored. An
+answer that is already whole in the capture buffer is still passed on,
+because it is the other socket's real answer.
 
 Proxy home
 ----------
@@ -315,17 +488,28 @@ a slice.
 The proxy mode touches these modules of the slice, and the others are
 reused as they are:
 
-=====================  ==================================================================
-module                 change in proxy mode
-=====================  ==================================================================
-``cz_home``            SNP intake and the link REQ and RSP streams
-``cz_home_pipe``       hold check from the line buffer compare in cycles 3 and 4
-``cz_home_action``     the proxy step in cycle 4 (local, first pass, second pass, snoop)
-``cz_home_resp``       combined responses and RemoteAck from RSP, fill RAM writes
-``cz_home_trk``        the remote, held and snoop states, snoop cut-in, snoop trackers
-``cz_home_lbuf``       give-up bit and line per buffer, the snoop reserve
-``cz_home_tx``         link REQ and RSP output registers
-=====================  ==================================================================
+==========================  ==================================================================
+module                      change in proxy mode (``PROXY`` = 1)
+==========================  ==================================================================
+``cz_home``                 issue of snoops and flush sets, link streams, LOST count
+``cz_home_pipe``            hold check from the line buffer compare in cycles 3 and 4, the
+                            flush way
+``cz_home_proxy_action``    the proxy step in cycle 4 (local, first pass, second pass, snoop,
+                            flush), in place of ``cz_home_action``
+``cz_home_resp``            the owner's RecallData of a PutE or a snoop, the owner's Data of a
+                            snoop
+``cz_home_trk``             the remote, held and snoop states, snoop cut-in, snoop trackers,
+                            the close's error completions
+``cz_home_lbuf``            the intake tier of 3 free buffers, two link read ports
+``cz_home_tx``              Data from the fill RAM
+``cz_home_proxy_link``      RSP intake, fill RAM, link REQ and RSP output registers
+``cz_home_proxy_giveup``    give-up bit, line and kind per buffer, RemoteAck and drops
+``cz_home_proxy_ctl``       snoop queue, directory flush walk, SNP credit and error completion
+                            counts, the closed report
+==========================  ==================================================================
+
+With ``PROXY`` = 0 every hook folds to the slice's own logic, and the link
+ports of ``cz_home`` are tied off (``i_link`` zero, ``o_link`` open).
 
 Cycles
 ^^^^^^
@@ -623,8 +807,14 @@ Latency
 
 These figures hold at zero load, with the cycles counted as for a slice
 (cycle 0 is the cycle the head flit is in the ejection link register or
-the link receive register). They come from the pipeline as specified and
-are not measured, because there is no RTL yet.
+the link receive register). The unit testbench measures them at the ports
+of ``cz_sock_home`` (``sock_home_latency``), and every one is met: 5 cycles
+from the head at the input to a hit's FwdGetS or to a first pass's REQ, 6
+from the SNP flit to the answer of a snoop that finds no copy, and 11 from
+the RemoteData head to the second pass's Data. The proxy
+agent's own two pipelines are measured by ``sock_agent_latency``, which
+finds the request in the request register in cycle 1 and the RemoteData
+header offered in cycle 2, with its four data flits right behind it.
 
 ===============================  =========================  ======================================
 event                            pipeline                   budget
@@ -649,6 +839,85 @@ sends FwdGetM in cycle 6 and reaches the router's injection input in cycle
 8. The second pass starts 6 cycles later than a request would, because the
 four data flits must be in the fill RAM before it can send them, and the
 budget keeps 2 cycles for the pass to win the issue choice.
+
+Proxy home ports
+~~~~~~~~~~~~~~~~
+
+``cz_sock_home`` has two parameters, ``K`` and ``DIR_SETS_P`` (512, and 4 in
+the small testbench). Every stream is a valid, ready and flit triple of
+``cz_flit_t``, except the SNP push, which has no ready.
+
+=================================  =========  ==============================================
+port                               direction  meaning
+=================================  =========  ==============================================
+``i_clk``, ``i_rst_n``             in         clock, synchronous active-low reset
+``i_node``, ``i_live``             in         node K-1, live nodes as ``cz_home`` takes them
+``i_link_up``                      in         link state UP
+``i_closing``                      in         link state CLOSING
+``o_closed``                       out        closing and nothing open on the link
+``o_sweep_done``                   out        the init sweep has ended
+``o_req_*``                        out        REQ to the link
+``o_rsph_*``                       out        RSP to the link (snoop answers, RemoteUnblock)
+``o_line_credit``                  out        pulse with the RemoteAck of a give-up with data
+``i_snp_rx_*``                     in         SNP push from the link
+``o_snp_credit_ret``               out        pulse per retired snoop tracker
+``i_rsph_rx_*``                    in         RSP kinds 0 to 4 from the link
+``i_q_*``                          in         class Q with dunit ``UNIT_SOCK_HOME``
+``o_f_*``, ``o_r_*``               out        class F and class R
+``i_rin_*``                        in         class R with dunit ``UNIT_SOCK_HOME``
+``o_err_valid``, ``o_err``         out        UNEXPECTED, LINE_LOST, DIR_DBE
+``o_sbe``                          out        corrected directory error pulse
+``o_err_compl_inc``                out        pulse per error completion of a closed link
+``o_lost_inc``                     out        pulse per line dropped with its data
+=================================  =========  ==============================================
+
+Decisions
+~~~~~~~~~
+
+These points are not fixed above, and this is how the proxy home settles
+them.
+
+* A RemoteAck names its give-up by ``home_trk`` = 56 plus the buffer
+  number, and the line must match. The 56 tracker numbers come first.
+* The second pass is woken by the tail of the RSP packet, not its head, so
+  the fill line is whole when the pass reads it. This costs no budget, as
+  the latency figures show.
+* A RemoteData or RemoteGrant with ``err`` set is still followed by
+  RemoteUnblock, because the far tracker waits for one. Only the error
+  completions that a close makes send none.
+* A held request sleeps like a request that waits for a buffer, and wakes
+  on any release. A RemoteAck that lands in cycle 4 or 5 of a hold check
+  makes the request replay at once, because no later release may come.
+* A snoop joins its line's chain as the tail only when the line has no
+  tracker at intake. When it sleeps behind a running transaction that is
+  the tail, it takes the tail over. A request that finds a snoop running
+  on its line in cycle 4 sleeps behind it.
+* A snoop that needs no local message answers from cycle 5, so its answer
+  is in the RSP output register in cycle 6. Others answer through a
+  round-robin choice among the snoop trackers, ahead of RemoteUnblocks.
+* An error completion on a hit keeps the way until the Unblock, so that
+  the flush cannot take the line as a victim meanwhile.
+* The flush walk issues one set at a time and issues it again until no
+  valid way is left, so it takes about 6 cycles per set plus the recalls,
+  not one cycle per set. Ways held by trackers are taken on a later pass.
+* While the link is not UP, the link output registers drain without
+  sending, RSP flits are dropped, and every give-up is freed one a cycle.
+  The home reports itself closed only when its snoop trackers and snoop
+  queue are empty as well, so that no answer of the old link reaches the
+  new one.
+
+Status
+~~~~~~
+
+The proxy home is built and passes its unit testbench with both
+simulators. It differs from this specification in one point: it has the
+slice's 32 trackers, of which the last 4 are the snoop trackers, and not 52
+request trackers and 4 snoop trackers. The 56 need a 6-bit tracker index in
+the home package, which every home module shares with the slice. With it
+the fill RAM keeps its 208 words, of which 112 are used.
+
+ReadOnce, AMO, WriteLine and WritePartial are not sent remote yet. They get
+an error answer and are logged as unexpected.
 
 Sizing
 ------
@@ -768,11 +1037,14 @@ Buffers and flops
 =================================  ===================  ==============  ==============================================
 buffer                             entries x bits       storage         what sets the size
 =================================  ===================  ==============  ==============================================
+proxy agent request register       1 x 130              flip-flops      one registered Q output
+proxy agent snoop answer capture   1 x 640              flip-flops      one answer whole before it is passed on
 link transmit register             1 x 133              flip-flops      one registered output
 link receive register              1 x 133              flip-flops      one registered input
-RSP receive buffer                 21 x 130             flip-flops      the RSP credit loop at ``LINK_DELAY`` = 8
+RSP receive buffer                 21 x 131             flip-flops      the RSP credit loop at ``LINK_DELAY`` = 8
 proxy agent request trackers       48                   flip-flops      Little's law (see `Sizing`_)
-proxy agent line buffers           4 x 576              flip-flops      4 data-carrying requests in flight
+proxy agent line buffers           4 x 587              flip-flops      4 data-carrying requests in flight, with the
+                                                                        AMO fields
 snoop arrival order                64 x 6               flip-flops      one entry per home node
 proxy home trackers                56                   flip-flops      Little's law, plus 4 snoop trackers
 proxy home line buffers            8 x 576              flip-flops      as in a slice, the last kept for snoops
@@ -818,6 +1090,33 @@ protocol" gives the rules, and this is where they land.
   check), and the check logs ERR_CONFIG when a remap entry of a commit
   with SOCKETS = 2 names its own node.
 
+All of these are built, and the tile drives the home's socket inputs from
+the committed SOCKETS and SOCK_BIT and the strap. We settled the points
+below where the plan left them open.
+
+* SOCKETS and SOCK_BIT ride in the upper data bits of each node's link
+  record message (bit 32 for two sockets, bits 38:33 for SOCK_BIT), which
+  every tile takes before the remap table. This adds no cycle, so a commit
+  still takes ``K*K + 67`` cycles. LINK_CTRL and the clear of LINK_ERR
+  are a fourth command of the control message, which only node K-1 takes.
+* The configuration receiver of each tile decodes SOCK_BIT into a one-hot
+  mask over the line address, zero with one socket. An agent or the I/O
+  port then finds a remote line with an AND, an XOR with ``i_socket`` and
+  an OR, with no index mux on the request path. The test picks the home
+  node K-1 and unit ``UNIT_SOCK_HOME`` for the request and keeps the unit
+  with the tracker, so the Unblock or the Put follows the request.
+* A forward for a remote line can only come from the proxy home, so an
+  agent sends the answers that go back to the forward's home (CopyBack,
+  RecallAck, RecallData) with unit ``UNIT_SOCK_HOME`` for a remote line.
+  Data and InvAck go to the forward's ``runit``, as the homes copy it.
+* The configuration check runs in the configuration receiver of node
+  K-1, which logs one ERR_CONFIG per offending entry and keeps the flag
+  that holds the link out of training. The register block computes the
+  same flag for STATUS.SOCK_CFG_ERR from its own table.
+* The proxy home's corrected directory errors are ORed with the slice's
+  into the one-a-cycle SBE count of node K-1. Only one of the two takes
+  requests at a time, and an assertion checks that they never meet.
+
 Reset
 -----
 
@@ -831,15 +1130,17 @@ and the directory is covered by the sweep.
 Verification
 ------------
 
-None of this is built, so no RTL test has been run. The protocol is
-checked first in ``make model`` by the two-socket message model
-(``sock_line1``, ``sock_line1_home2``, ``sock_line1_reset``,
-``sock_line2``, ``sock_amo`` and ``sock_amo_reset``) and the proxy home
-pipeline model (``sock_pipe_puts``, ``sock_pipe_upgrades`` and
-``sock_pipe_snoops``), described in "Coherence protocol", Models. The planned
-testbench (``dv/sock``) joins two fabrics, at K = 2 and K = 3 and for the
-throughput test at K = 8, through a link model with ``LINK_DELAY`` and
-random stalls of a whole direction of up to 32 cycles. One reference model
+No test joins two sockets yet. The proxy agent and the proxy home have
+unit testbenches of their own (``dv/sock_agent`` and ``dv/sock_home``), and
+the global home's side is tested in the home testbench. The link layer has
+a proof (``formal/sock_link``) that joins two link ends through a PHY model
+with stalls and proves the credit counts and the passage of every flit for
+all time over one session, and its checker ``cz_sock_link_sva`` is bound
+into every ``cz_sock_link`` (see "Carrizozo-DIR verification plan", Formal
+proofs). The rest of what is built is tested with one socket or against
+models of its neighbours:
+
+==========================================  ==============================================random stalls of a whole direction of up to 32 cycles. One reference model
 spans both sockets with one golden memory. The planned tests are listed
 below, and none of them is written yet.
 
@@ -863,3 +1164,38 @@ sock_small_dir_k2             proxy home victims with a 4-set proxy directory
 sock_link_k2                  training, mismatched straps, LinkDown, a time-out, rule violations, a flit
                               in the first cycle after each reset, and SOCKET writes while enabled
 ============================  ==========================================================================
+
+Proxy home testbench
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/sock_home`` tests ``cz_sock_home`` alone, at 64 sets
+(``tb_sock_home``) and at 4 (``tb_sock_home_small``). A transaction-level
+model written from this document plays both sides. On the network side
+three agents keep an L2 state and the data of each line, issue GetS, GetM,
+Upgrade, PutE and PutM, and answer forwards, Invs and Recalls as the agent
+does, from the writeback buffer too. On the link side the far global home
+answers each REQ after a random delay with RemoteData, RemoteGrant or
+RemoteAck, keeps the socket's permission per line, holds a line busy until
+its RemoteUnblock, and sends snoops against the 4 SNP credits. One golden
+copy per line checks every fill, give-up and snoop answer. Ready signals
+stall at random, a watchdog stops a hung run, and the checks at the end
+cover the single-writer rule, credits, RemoteUnblocks and line credits.
+
+=============================  ===============================================================
+test                           case
+=============================  ===============================================================
+``sock_home_remote``           two passes of GetS, GetM and Upgrade, local forwards, Downgrades
+``sock_home_remote_bp``        the same with outputs and link ready 40 to 50% of cycles
+``sock_home_remote_lines``     24 lines over 4 sets
+``sock_home_link_not_up``      error completions while the link is not up, no REQ sent
+``sock_home_puts``,            owner PutE and PutM turned into RemotePutE and RemotePutM, stale
+``sock_home_puts_bp``          Puts, held requests, with and without stalls
+``sock_home_snoops``,          all five snoops against owned, shared, missing and given-up lines
+``sock_home_snoops_bp``
+``sock_home_mix_bp``           Puts and snoops on 5 lines with stalls
+``sock_home_victims``,         directory victims with 64 lines in 2 of 4 sets, with snoops
+``sock_home_victims_snoops``
+``sock_home_link_down``,       a link down in mid-traffic, the close, the check that no copy is
+``sock_home_link_down_dir4``   left, and traffic again after the link is back up
+``sock_home_latency``          the zero-load latencies of `Latency`_
+=============================  ===============================================================

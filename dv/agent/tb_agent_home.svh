@@ -75,8 +75,21 @@ logic [AGENT_ERR_SOURCES-1:0] err_meet;
 longint unsigned err_reports;
 longint unsigned err_reports_expected;
 
+// With two sockets a line whose address bit SOCK_BIT differs from our
+// socket is homed in the other socket, and the proxy home serves it here
+function automatic bit remote_of(input int unsigned idx);
+  logic [PADDR_W-1:0] addr;
+  addr = {line_of(idx), 6'd0};
+  return two_sockets && addr[sock_bit] != socket;
+endfunction
+
 function automatic cz_node_t home_of(input int unsigned idx);
+  if (remote_of(idx)) return SOCK_HOME_NODE;
   return cz_node_t'(remap[cz_fold6(line_of(idx))]);
+endfunction
+
+function automatic cz_unit_e home_unit_of(input int unsigned idx);
+  return remote_of(idx) ? UNIT_SOCK_HOME : UNIT_HOME;
 endfunction
 
 function automatic int unsigned net_delay();
@@ -191,9 +204,14 @@ endtask
 task automatic start_other(input int unsigned idx, input tx_e kind);
   cz_hdr_t hdr;
   cz_node_t other;
+  cz_unit_e unit;
   other = other_node($urandom % OTHER_TILES);
+  // The requester may be the other socket's proxy agent, which takes the
+  // Data and InvAck in its own unit
+  unit = sock_pct != 0 && chance(sock_pct) ? UNIT_SOCK_AGENT : UNIT_AGENT;
   hdr = new_hdr(idx, MSG_INV);
   hdr.req = other;
+  hdr.runit = unit;
   hdr.txn = TXN_W'($urandom);
   hdr.trk = TRK_W'($urandom);
   h_trk[idx] = hdr.trk;
@@ -204,8 +222,8 @@ task automatic start_other(input int unsigned idx, input tx_e kind);
       if (h_own[idx] == OWN_DUT) begin
         hdr.msg = MSG_FWDGETS;
         send_fwd(idx, hdr, PROBE_SHARE);
-        expect_msg(idx, MSG_DATA, other, UNIT_AGENT, hdr, GRANT_S);
-        expect_msg(idx, MSG_COPYBACK, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+        expect_msg(idx, MSG_DATA, other, unit, hdr, GRANT_S);
+        expect_msg(idx, MSG_COPYBACK, home_of(idx), home_unit_of(idx), hdr, GRANT_S);
         h_dut_shr[idx] = 1'b1;
         h_coarse[idx] = 1'b0;
         h_others[idx] = 1;
@@ -222,11 +240,11 @@ task automatic start_other(input int unsigned idx, input tx_e kind);
       if (h_own[idx] == OWN_DUT) begin
         hdr.msg = MSG_FWDGETM;
         send_fwd(idx, hdr, PROBE_INV);
-        expect_msg(idx, MSG_DATA, other, UNIT_AGENT, hdr, GRANT_M);
+        expect_msg(idx, MSG_DATA, other, unit, hdr, GRANT_M);
       end else if (h_own[idx] == OWN_NONE && (h_dut_shr[idx] || h_coarse[idx] || chance(20))) begin
         // A coarse group can name the tile without the line
         send_fwd(idx, hdr, PROBE_INV);
-        expect_msg(idx, MSG_INVACK, other, UNIT_AGENT, hdr, GRANT_S);
+        expect_msg(idx, MSG_INVACK, other, unit, hdr, GRANT_S);
       end
       h_own[idx] = OWN_OTHER;
       h_owner_node[idx] = other;
@@ -238,19 +256,21 @@ task automatic start_other(input int unsigned idx, input tx_e kind);
       if (h_own[idx] == OWN_DUT) begin
         hdr.msg = MSG_FWDREADONCE;
         hdr.req = IOP_NODE;
+        hdr.runit = UNIT_IOP;
         send_fwd(idx, hdr, PROBE_READ);
         expect_msg(idx, MSG_DATA, IOP_NODE, UNIT_IOP, hdr, GRANT_S);
       end
     end
     TX_RECALL: begin
       hdr.msg = MSG_RECALL;
+      hdr.runit = UNIT_AGENT;
       if (h_own[idx] == OWN_DUT) begin
         hdr.owner = 1'b1;
         send_fwd(idx, hdr, PROBE_INV);
-        expect_msg(idx, MSG_RECALLDATA, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+        expect_msg(idx, MSG_RECALLDATA, home_of(idx), home_unit_of(idx), hdr, GRANT_S);
       end else if (h_own[idx] == OWN_NONE && (h_dut_shr[idx] || h_coarse[idx] || chance(20))) begin
         send_fwd(idx, hdr, PROBE_INV);
-        expect_msg(idx, MSG_RECALLACK, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+        expect_msg(idx, MSG_RECALLACK, home_of(idx), home_unit_of(idx), hdr, GRANT_S);
       end
       h_own[idx] = OWN_NONE;
       h_dut_shr[idx] = 1'b0;
@@ -332,10 +352,10 @@ task automatic home_take_amo(input int unsigned idx, input pkt_t pkt);
   if (h_own[idx] == OWN_DUT) begin
     hdr.owner = 1'b1;
     send_fwd(idx, hdr, PROBE_INV);
-    expect_msg(idx, MSG_RECALLDATA, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+    expect_msg(idx, MSG_RECALLDATA, home_of(idx), home_unit_of(idx), hdr, GRANT_S);
   end else if (h_dut_shr[idx] || h_coarse[idx] || chance(20)) begin
     send_fwd(idx, hdr, PROBE_INV);
-    expect_msg(idx, MSG_RECALLACK, home_of(idx), UNIT_HOME, hdr, GRANT_S);
+    expect_msg(idx, MSG_RECALLACK, home_of(idx), home_unit_of(idx), hdr, GRANT_S);
   end
   h_own[idx] = OWN_NONE;
   h_dut_shr[idx] = 1'b0;
@@ -524,8 +544,12 @@ task automatic net_on_q(input cz_hdr_t hdr, input line_bits_t data);
     fail($sformatf("class Q message %0d for unknown line %h", hdr.msg, hdr.line));
     return;
   end
-  if (hdr.dst != home_of(idx) || hdr.dunit != UNIT_HOME) begin
+  if (hdr.dst != home_of(idx) || hdr.dunit != home_unit_of(idx)) begin
     fail($sformatf("class Q message %0d for line %h not sent to its home", hdr.msg, hdr.line));
+  end
+  if (hdr.runit != UNIT_AGENT) begin
+    fail($sformatf("class Q message %0d for line %h with runit %0d", hdr.msg, hdr.line,
+                   hdr.runit));
   end
   unique case (hdr.msg)
     MSG_GETS, MSG_GETM, MSG_UPGRADE: begin
@@ -605,7 +629,7 @@ task automatic net_on_r(input cz_hdr_t hdr, input line_bits_t data);
     end else if (!l2_filled[idx]) begin
       fail($sformatf("Unblock for line %h before the L2 took the fill", hdr.line));
     end
-    if (hdr.dst != home_of(idx) || hdr.dunit != UNIT_HOME || hdr.trk != h_trk[idx]) begin
+    if (hdr.dst != home_of(idx) || hdr.dunit != home_unit_of(idx) || hdr.trk != h_trk[idx]) begin
       fail($sformatf("Unblock for line %h with dst %0d unit %0d trk %0d", hdr.line, hdr.dst,
                      hdr.dunit, hdr.trk));
     end

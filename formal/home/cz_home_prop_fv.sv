@@ -110,25 +110,34 @@ module cz_home_prop_fv #(
       .DIR_SETS  (DIR_SETS),
       .INIT_SWEEP(!FREE_START)
   ) u_dut (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_node     (HOME_NODE),
-      .i_live     (live_r),
-      .i_rxq_valid(rxq_valid),
-      .o_rxq_ready(rxq_ready),
-      .i_rxq_flit (rxq_flit),
-      .i_rxr_valid(rxr_valid),
-      .o_rxr_ready(rxr_ready),
-      .i_rxr_flit (rxr_flit),
-      .o_txf_valid(txf_valid),
-      .i_txf_ready(i_txf_ready),
-      .o_txf_flit (txf_flit),
-      .o_txr_valid(txr_valid),
-      .i_txr_ready(i_txr_ready),
-      .o_txr_flit (txr_flit),
-      .o_err_valid(err_valid),
-      .o_err      (err),
-      .o_sbe      (sbe)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_node       (HOME_NODE),
+      .i_live       (live_r),
+      .i_two_sockets(1'b0),
+      .i_sock_bit   (6'd47),
+      .i_socket     (1'b0),
+      .i_rxq_valid  (rxq_valid),
+      .o_rxq_ready  (rxq_ready),
+      .i_rxq_flit   (rxq_flit),
+      .i_rxr_valid  (rxr_valid),
+      .o_rxr_ready  (rxr_ready),
+      .i_rxr_flit   (rxr_flit),
+      .o_txf_valid  (txf_valid),
+      .i_txf_ready  (i_txf_ready),
+      .o_txf_flit   (txf_flit),
+      .o_txr_valid  (txr_valid),
+      .i_txr_ready  (i_txr_ready),
+      .o_txr_flit   (txr_flit),
+      .o_err_valid  (err_valid),
+      .o_err        (err),
+      .o_sbe        (sbe),
+
+      // A slice has no link.
+      // verilator lint_off PINCONNECTEMPTY
+      .i_link('0),
+      .o_link()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // Tile state per line as the agents see it. An AMO leaves the L2's copy

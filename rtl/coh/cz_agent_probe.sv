@@ -40,7 +40,11 @@ module cz_agent_probe
     output logic         o_intake_err_valid,
     output cz_err_rec_t  o_intake_err,
     output logic         o_reply_err_valid,
-    output cz_err_rec_t  o_reply_err
+    output cz_err_rec_t  o_reply_err,
+    // A forward for a remote line comes from the proxy home, which takes
+    // the answers meant for home
+    input  cz_line_t     i_sock_mask,
+    input  logic         i_socket
 );
 
   localparam int unsigned SLOTS = AGENT_PROBES;
@@ -51,6 +55,8 @@ module cz_agent_probe
     cz_node_t         home;
     cz_line_t         line;
     cz_node_t         req;
+    // Unit at req that takes the Data or InvAck
+    cz_unit_e         runit;
     logic [TXN_W-1:0] txn;
     logic [TRK_W-1:0] trk;
     logic             owner;
@@ -91,6 +97,7 @@ module cz_agent_probe
   beat_t                        presp_beat_r;
   cz_payload_t                  copy_r             [BEATS_PER_LINE];
   fwd_t                         reply_fwd;
+  cz_unit_e                     home_unit;
   // Only the message, owner bit and line pick the data source
   // verilator lint_off UNUSEDSIGNAL
   fwd_t                         start_fwd;
@@ -155,6 +162,7 @@ module cz_agent_probe
           home: in_hdr.src,
           line: in_hdr.line,
           req: in_hdr.req,
+          runit: in_hdr.runit,
           txn: in_hdr.txn,
           trk: in_hdr.trk,
           owner: in_hdr.owner
@@ -285,6 +293,10 @@ module cz_agent_probe
   // FwdGetS is the only message with two replies: Data to the requester,
   // then CopyBack to home. A forward that finds no owned copy anywhere
   // still answers, with err set and zero data, so neither side hangs.
+  assign home_unit = cz_sock_pkg::cz_sock_remote(
+      reply_fwd.line, i_sock_mask, i_socket
+  ) ? UNIT_SOCK_HOME : UNIT_HOME;
+
   always_comb begin
     hdr      = '0;
     hdr.dst  = reply_fwd.home;
@@ -296,13 +308,13 @@ module cz_agent_probe
       MSG_FWDGETS, MSG_FWDGETM, MSG_FWDREADONCE: begin
         hdr.dst   = reply_fwd.req;
         hdr.msg   = MSG_DATA;
-        hdr.dunit = reply_fwd.msg == MSG_FWDREADONCE ? UNIT_IOP : UNIT_AGENT;
+        hdr.dunit = reply_fwd.runit;
         hdr.grant = reply_fwd.msg == MSG_FWDGETM ? GRANT_M : GRANT_S;
         hdr.err   = !has_data;
         if (second_r) begin
           hdr.dst   = reply_fwd.home;
           hdr.msg   = MSG_COPYBACK;
-          hdr.dunit = UNIT_HOME;
+          hdr.dunit = home_unit;
           hdr.grant = GRANT_S;
           hdr.err   = 1'b0;
           hdr.dirty = has_data && dirty_r;
@@ -311,10 +323,10 @@ module cz_agent_probe
       MSG_INV: begin
         hdr.dst   = reply_fwd.req;
         hdr.msg   = MSG_INVACK;
-        hdr.dunit = UNIT_AGENT;
+        hdr.dunit = reply_fwd.runit;
       end
       default: begin
-        hdr.dunit = UNIT_HOME;
+        hdr.dunit = home_unit;
         hdr.msg   = reply_fwd.owner && has_data ? MSG_RECALLDATA : MSG_RECALLACK;
         hdr.dirty = reply_fwd.owner && has_data && dirty_r;
       end

@@ -14,11 +14,26 @@ module cz_home_pipe
     // verilator lint_off VARHIDDEN
     parameter int unsigned DIR_SETS = 512,
     // verilator lint_on VARHIDDEN
-    parameter bit INIT_SWEEP = 1'b1
+    parameter bit INIT_SWEEP = 1'b1,
+    // Proxy home of the multi-socket bridge
+    parameter bit PROXY = 1'b0
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  node_mask_t                        i_live,
+    // Committed socket count, SOCK_BIT and this socket's number
+    input  logic                              i_two_sockets,
+    input  logic       [                 5:0] i_sock_bit,
+    input  logic                              i_socket,
+    input  logic                              i_link_up,
+    input  cz_line_t                          i_buf_line        [HOME_LINE_BUFS],
+    input  buf_mask_t                         i_giveup,
+    input  buf_mask_t                         i_giveup_data,
+    input  logic                              i_snoop_buf_avail,
+    output cz_line_t                          o_s4_line,
+    output trk_idx_t                          o_s4_trk,
+    input  logic                              i_s4_running,
+    input  logic                              i_s4_snoop_running,
     output logic                              o_ready,
     // Issue (cycle 1)
     input  logic                              i_issue_valid,
@@ -36,6 +51,7 @@ module cz_home_pipe
     input  logic                              i_victim_avail,
     input  logic                              i_buf_avail,
     input  trk_idx_t                          i_victim_idx,
+    input  logic                              i_remote_busy,
     output logic                              o_s4_reserve,
     output logic                              o_victim_seen,
     // Result (cycle 5)
@@ -87,10 +103,12 @@ module cz_home_pipe
   way_mask_t                             s4_busy_r;
   logic      [DIR_WAYS-1:0][  ECC_W-1:0] s4_syndrome_r;
   logic      [DIR_WAYS-1:0][COUNT_W-1:0] s4_targets_r;
+  way_mask_t                             s4_remote_r;
   logic                                  s5_valid_r;
   pipe_req_t                             s5_req_r;
   act_t                                  s5_act_r;
   row_t                                  s5_row_r;
+  tag_t                                  s5_tag_r;
   way_mask_t                             s5_mask_r;
   logic                                  s5_behind_r;
   trk_idx_t                              s5_pred_r;
@@ -103,6 +121,11 @@ module cz_home_pipe
 
   // Group live counts for recall targets
   logic      [COARSE_W-1:0][        2:0] group_live_r;
+
+  // Socket configuration
+  logic                                  two_sockets_r;
+  logic                                  socket_r;
+  tag_t                                  sock_mask_r;
 
   way_t                                  victim_ptr_r;
 
@@ -230,6 +253,8 @@ module cz_home_pipe
   logic      [DIR_WAYS-1:0][  ECC_W-1:0] syndrome3;
   logic      [DIR_WAYS-1:0][COUNT_W-1:0] targets3;
   way_mask_t                             busy3;
+  way_mask_t                             sock_tag3;
+  way_mask_t                             remote3;
 
   cz_dir_match #(
       .TAG_W(TAG_W)
@@ -237,20 +262,57 @@ module cz_home_pipe
       .i_row       (s3_cmp),
       .i_clean     (patch3),
       .i_tag       (s3_req_r.line[LINE_W-1:SET_W]),
+      .i_tag_mask  (sock_mask_r),
       .i_group_live(group_live_r),
       .o_hit       (hit3),
       .o_invalid   (invalid3),
       .o_retired   (retired3),
       .o_single    (single3),
       .o_double    (double3),
+      .o_sock_tag  (sock_tag3),
       .o_syndrome  (syndrome3),
       .o_targets   (targets3)
   );
+
+  // Remote-socket bit of each way: its tag bit differs from this socket
+  assign remote3 = two_sockets_r ? sock_tag3 ^ {DIR_WAYS{socket_r}} : '0;
 
   // The way that cycle 5 claims in this set is busy from now on
   assign o_s3_set = s3_req_r.line[SET_W-1:0];
   assign busy3 = i_s3_busy | ((s5_valid_r && s5_act_r.kind != ACT_FIX && s5_act_r.hold_way
       && s5_set == s3_req_r.line[SET_W-1:0]) ? way_mask_t'(1) << s5_act_r.way : '0);
+
+  // Proxy home: the line against every bound buffer, so that cycle 4 sees
+  // a give-up started as late as the cycle before
+  buf_mask_t bound3;
+  buf_mask_t s4_bound_r;
+
+  always_comb begin
+    for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
+      bound3[b] = PROXY && i_buf_line[b] == s3_req_r.line;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r) begin
+      s4_bound_r <= bound3;
+    end
+  end
+
+  // The give-up of the line, whose buffer a snoop answers from
+  buf_idx_t giveup_buf4;
+
+  always_comb begin
+    giveup_buf4 = '0;
+    for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
+      if (s4_bound_r[b] && i_giveup[b]) begin
+        giveup_buf4 = buf_idx_t'(b);
+      end
+    end
+  end
+
+  assign o_s4_line = s4_req_r.line;
+  assign o_s4_trk  = s4_req_r.trk;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -274,6 +336,7 @@ module cz_home_pipe
       s4_syndrome_r <= syndrome3;
       s4_targets_r <= targets3;
       s4_busy_r <= busy3;
+      s4_remote_r <= remote3;
     end
   end
 
@@ -289,6 +352,11 @@ module cz_home_pipe
   logic                  victim_invalid4;
   entry_t                victim_entry4;
   // verilator lint_on UNUSEDSIGNAL
+  logic                  hit_remote4;
+  logic                  victim_remote4;
+  tag_t                  victim_tag4;
+  tag_t                  new_tag4;
+  logic                  remote_busy4;
   act_t                  act4;
   row_t                  fix_row4;
   row_t                  s5_row_nxt;
@@ -322,26 +390,111 @@ module cz_home_pipe
 
   assign victim_entry4 = s4_row_r[victim_way4];
 
-  cz_home_action #(
-      .K    (K),
-      .TAG_W(TAG_W)
-  ) u_action (
-      .i_req           (s4_req_r),
-      .i_fix           (fix4),
-      .i_behind_victim (s4_behind_r),
-      .i_hit           (hit4),
-      .i_hit_way       (hit_way4),
-      .i_hit_rec       (dir_rec_t'(hit_entry4[ENTRY_BODY_W-1:0])),
-      .i_victim_valid  (victim_valid4),
-      .i_victim_way    (victim_way4),
-      .i_victim_invalid(victim_invalid4),
-      .i_victim_tag    (victim_entry4[DATA_W-1:ENTRY_BODY_W]),
-      .i_victim_rec    (dir_rec_t'(victim_entry4[ENTRY_BODY_W-1:0])),
-      .i_retired_any   (|s4_retired_r),
-      .i_victim_avail  (s4_req_r.resv || i_victim_avail),
-      .i_buf_avail     (i_buf_avail),
-      .o_act           (act4)
-  );
+  // Other socket
+  // The victim's line has this socket's number at SOCK_BIT, whatever its
+  // tag holds there. The one open F message to the other socket may be
+  // claimed by cycle 5 right now.
+  assign hit_remote4 = |(s4_hit_r & s4_remote_r);
+  assign victim_remote4 = s4_remote_r[victim_way4];
+  assign victim_tag4 = (victim_entry4[DATA_W-1:ENTRY_BODY_W] & ~sock_mask_r)
+      | (sock_mask_r & {TAG_W{socket_r}});
+  assign new_tag4 = (s4_req_r.line[LINE_W-1:SET_W] & ~sock_mask_r)
+      | (sock_mask_r & {TAG_W{socket_r ^ act4.entry_remote}});
+  assign remote_busy4 = i_remote_busy || (s5_valid_r && s5_act_r.kind == ACT_DO
+      && s5_act_r.remote_claim);
+
+  if (PROXY) begin : g_proxy
+    // A proxy home keeps no remote-socket bit, so the other socket's
+    // signals are not read here
+    logic unused_remote;
+
+    assign unused_remote = hit_remote4 || victim_remote4 || remote_busy4 || (^victim_tag4);
+
+    // A flush takes the lowest valid way that no tracker holds
+    logic      flush4;
+    way_mask_t flush_ways;
+    way_t      flush_way4;
+    logic      flush_any4;
+    logic      flush_more4;
+    // The check bits of the chosen entry are not needed here.
+    // verilator lint_off UNUSEDSIGNAL
+    entry_t    flush_entry4;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign flush4 = s4_req_r.remote.flush;
+    assign flush_ways = ~s4_invalid_r & ~s4_busy_r & ~s4_retired_r;
+
+    always_comb begin
+      flush_way4 = '0;
+      for (int w = DIR_WAYS - 1; w >= 0; w--) begin
+        if (flush_ways[w]) begin
+          flush_way4 = way_t'(w);
+        end
+      end
+    end
+
+    assign flush_any4   = flush_ways != '0;
+    assign flush_more4  = $countones(flush_ways) > 1 || (~s4_invalid_r & s4_busy_r) != '0;
+    assign flush_entry4 = s4_row_r[flush_way4];
+
+    cz_home_proxy_action #(
+        .TAG_W(TAG_W)
+    ) u_action (
+        .i_req(s4_req_r),
+        .i_fix(fix4),
+        .i_behind_victim(s4_behind_r),
+        .i_hit(hit4 && !flush4),
+        .i_hit_way(hit_way4),
+        .i_hit_rec(dir_rec_t'(hit_entry4[ENTRY_BODY_W-1:0])),
+        .i_victim_valid(flush4 ? flush_any4 : victim_valid4),
+        .i_victim_way(flush4 ? flush_way4 : victim_way4),
+        .i_victim_invalid(flush4 ? 1'b0 : victim_invalid4),
+        .i_victim_tag     (flush4 ? flush_entry4[DATA_W-1:ENTRY_BODY_W] : victim_entry4[DATA_W-1:ENTRY_BODY_W]),
+        .i_victim_rec     (dir_rec_t'(flush4 ? flush_entry4[ENTRY_BODY_W-1:0] : victim_entry4[ENTRY_BODY_W-1:0])),
+        .i_retired_any(|s4_retired_r),
+        .i_victim_avail(s4_req_r.resv || i_victim_avail),
+        .i_buf_avail(i_buf_avail),
+        .i_link_up(i_link_up),
+        .i_giveup_hit(|(s4_bound_r & i_giveup)),
+        .i_giveup_buf(giveup_buf4),
+        .i_giveup_data(|(s4_bound_r & i_giveup & i_giveup_data)),
+        .i_snoop_buf_avail(i_snoop_buf_avail),
+        .i_snoop_running(i_s4_running),
+        .i_snoop_on_line(i_s4_snoop_running),
+        .i_flush_more(flush_more4),
+        .o_act(act4)
+    );
+  end else begin : g_slice
+    // The link exists only in proxy mode.
+    logic unused_link;
+
+    assign unused_link = i_link_up || (|s4_bound_r) || (|i_giveup) || (|i_giveup_data)
+        || i_snoop_buf_avail || i_s4_running || i_s4_snoop_running || (|giveup_buf4);
+
+    cz_home_action #(
+        .K    (K),
+        .TAG_W(TAG_W)
+    ) u_action (
+        .i_req           (s4_req_r),
+        .i_fix           (fix4),
+        .i_behind_victim (s4_behind_r),
+        .i_hit           (hit4),
+        .i_hit_way       (hit_way4),
+        .i_hit_rec       (dir_rec_t'(hit_entry4[ENTRY_BODY_W-1:0])),
+        .i_hit_remote    (hit_remote4),
+        .i_victim_valid  (victim_valid4),
+        .i_victim_way    (victim_way4),
+        .i_victim_invalid(victim_invalid4),
+        .i_victim_tag    (victim_tag4),
+        .i_victim_rec    (dir_rec_t'(victim_entry4[ENTRY_BODY_W-1:0])),
+        .i_victim_remote (victim_remote4),
+        .i_remote_busy   (remote_busy4),
+        .i_retired_any   (|s4_retired_r),
+        .i_victim_avail  (s4_req_r.resv || i_victim_avail),
+        .i_buf_avail     (i_buf_avail),
+        .o_act           (act4)
+    );
+  end
 
   assign o_s4_reserve = s4_valid_r && !fix4 && act4.kind == ACT_DO && act4.victim && !s4_req_r.resv;
 
@@ -380,7 +533,7 @@ module cz_home_pipe
       s5_row_nxt  = fix_row4;
       s5_mask_nxt = '1;
     end else if (act4.kind == ACT_DO && act4.write) begin
-      s5_row_nxt[act4.way][DATA_W-1:0] = {s4_req_r.line[LINE_W-1:SET_W], act4.entry};
+      s5_row_nxt[act4.way][DATA_W-1:0] = {new_tag4, act4.entry};
       s5_mask_nxt = way_mask_t'(1) << act4.way;
     end
   end
@@ -407,6 +560,7 @@ module cz_home_pipe
       s5_req_r <= s4_req_r;
       s5_act_r <= act4;
       s5_row_r <= s5_row_nxt;
+      s5_tag_r <= new_tag4;
       s5_mask_r <= s5_mask_nxt;
       s5_behind_r <= s4_behind_r;
       s5_pred_r <= s4_pred_r;
@@ -423,7 +577,7 @@ module cz_home_pipe
   cz_dir_ecc_enc #(
       .DATA_W(DATA_W)
   ) u_enc (
-      .i_data ({s5_req_r.line[LINE_W-1:SET_W], s5_act_r.entry}),
+      .i_data ({s5_tag_r, s5_act_r.entry}),
       .o_check(new_check)
   );
 
@@ -451,17 +605,19 @@ module cz_home_pipe
   end
 
   // Exact counts: every live node the entry names, less the requester for
-  // an invalidation. A request's own recall counts the requester too.
-  assign inv_targets = cz_entry_nodes(
-      s5_act_r.inv_rec.state, s5_act_r.inv_rec.sharers
-  ) & i_live & ~(s5_act_r.recall ? '0 : node_mask_t'(1) << s5_req_r.req);
-  assign recall_targets = cz_entry_nodes(
-      s5_act_r.victim_rec.state, s5_act_r.victim_rec.sharers
+  // an invalidation. A request's own recall counts the requester too. The
+  // other socket counts as one, and a request from it never excludes tile
+  // K-1's own agent.
+  assign inv_targets = cz_agent_nodes(
+      s5_act_r.inv_rec.state, s5_act_r.inv_rec.sharers, s5_act_r.inv_remote
+  ) & i_live & ~((s5_act_r.recall || s5_req_r.from_sock) ? '0 : node_mask_t'(1) << s5_req_r.req);
+  assign recall_targets = cz_agent_nodes(
+      s5_act_r.victim_rec.state, s5_act_r.victim_rec.sharers, s5_act_r.victim_remote
   ) & i_live;
 
   always_comb begin
-    o_s5_acks = '0;
-    o_s5_recalls = '0;
+    o_s5_acks = ACK_W'(s5_act_r.inv_remote);
+    o_s5_recalls = ACK_W'(s5_act_r.victim_remote);
     for (int unsigned n = 0; n < MAX_NODES; n++) begin
       o_s5_acks += ACK_W'(inv_targets[n]);
       o_s5_recalls += ACK_W'(recall_targets[n]);
@@ -491,6 +647,23 @@ module cz_home_pipe
     end
   end
 
+  // Socket configuration, with SOCK_BIT decoded into a tag mask so that the
+  // compare of cycle 3 only adds one gate. A bit below the tag cannot occur
+  // (SOCK_BIT is 15 or more) and leaves the mask empty.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      two_sockets_r <= 1'b0;
+      socket_r <= 1'b0;
+      sock_mask_r <= '0;
+    end else begin
+      two_sockets_r <= i_two_sockets;
+      socket_r <= i_socket;
+      for (int unsigned t = 0; t < TAG_W; t++) begin
+        sock_mask_r[t] <= i_two_sockets && 32'(i_sock_bit) == t + SET_W + OFFSET_W;
+      end
+    end
+  end
+
   // Pipeline rules
   a_replay_patched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -508,6 +681,15 @@ module cz_home_pipe
       s2_valid_r && s3_valid_r |-> s2_req_r.line[SET_W-1:0] != s3_req_r.line[SET_W-1:0]);
   a_issue_with_replay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) replay |-> !i_issue_valid);
+  a_one_sock_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sock_mask_r));
+  a_remote_claim_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r && !fix4 && act4.kind == ACT_DO && act4.remote_claim |-> !remote_busy4);
+  a_remote_owner_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r && !fix4 && act4.kind == ACT_DO && act4.write && act4.entry.state == DIR_O
+      && act4.entry_remote |-> act4.entry.sharers == '0);
   a_fix_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_valid_r && patch3 == '1 |-> !(|single3) && !(|double3));
