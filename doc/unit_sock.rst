@@ -62,6 +62,8 @@ module                 job
                        (built)
 ``cz_sock_snoop``      snoop queue, SNP sender, relay of snoop answers to the network
                        (built)
+``cz_sock_rr``         round-robin pick of the proxy agent's 48-way choices, in prefix ORs
+                       (built)
 ``cz_sock_home``       ``cz_home`` and ``cz_dir`` in proxy mode, fill RAM, snoop intake, REQ
                        sender, RSP intake, directory flush
 ``cz_sock_pkg``        link header, classes, message kinds, counts
@@ -289,11 +291,22 @@ cycle  response path
 =====  ========================================================================
 1      flit written into the data RAM, acknowledgement count checked, tracker
        complete
-2      RemoteData header offered to the link layer, RAM read of beat 0
-3      header loaded into the link transmit register, beat 0 at the RAM output
-4      header on ``o_sock_tx_flit``, followed by the four data flits in
-       cycles 5 to 8 when RSP has the credits and wins the link
+2      tracker picked, its RemoteData header into the answer register
+3      header offered to the link layer, RAM read of beat 0
+4      header loaded into the link transmit register, beat 0 at the RAM output
+5      header on ``o_sock_tx_flit``, followed by the four data flits in
+       cycles 6 to 9 when RSP has the credits and wins the link
 =====  ========================================================================
+
+The pick among the 48 trackers and the header multiplexer take most of a
+cycle, so the header is registered before it is offered, and the link port
+sees only the answer register or the data RAM's output. This costs one
+cycle of the response path. A waiting answer is loaded while the last flit
+of the one before it leaves, so answers that queue for the link still leave
+back to back. The three 48-way picks of the proxy agent (request register,
+answer register and Unblock register) find the first tracker at or after
+their pointer with prefix ORs, because the arbiter of the other units
+checks the requesters one after another, which is too slow at 48.
 
 The proxy agent injects its requests from a queue of its own at the
 network interface, on VC 1 of the request router's local input, which

@@ -699,7 +699,7 @@ sock_agent_unexpected      stray Data, InvAck and PutAck, a MemRead, a RemoteUnb
                            snoop cannot have, each reported and dropped, then three reports
                            of different sources in one cycle, then traffic again
 sock_agent_latency         the request path (1 cycle to the request register) and the
-                           response path (2 cycles to the RemoteData header) at zero load,
+                           response path (3 cycles to the RemoteData header) at zero load,
                            then eight waiting answers sent in 40 back-to-back RSP flits
 =========================  ==================================================================
 

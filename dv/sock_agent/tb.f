@@ -9,6 +9,7 @@ rtl/ram/fakeregfile_64x64.sv
 rtl/ram/fakeregfile_128x64.sv
 rtl/common/cz_ram_1r1w.sv
 rtl/coh/cz_agent_tx.sv
+rtl/sock/cz_sock_rr.sv
 rtl/sock/cz_sock_agent_trk.sv
 rtl/sock/cz_sock_agent_tx.sv
 rtl/sock/cz_sock_snoop.sv

@@ -207,7 +207,7 @@ endtask
 
 // Zero-load pipelines: a REQ head in cycle 0 has its request in the Q
 // output register in cycle 1, and the last data flit of a Data offered in
-// cycle 0 has its RemoteData header offered to the link in cycle 2, with
+// cycle 0 has its RemoteData header offered to the link in cycle 3, with
 // the four data flits right behind it
 task automatic run_latency();
   int unsigned edge_count;
@@ -250,8 +250,8 @@ task automatic run_latency();
   if (head_edge < 0 || q_edge - head_edge != 1) begin
     fail($sformatf("request path took %0d cycles, not 1", q_edge - head_edge));
   end
-  if (tail_edge < 0 || answer_edge - tail_edge != 2) begin
-    fail($sformatf("response path took %0d cycles, not 2", answer_edge - tail_edge));
+  if (tail_edge < 0 || answer_edge - tail_edge != 3) begin
+    fail($sformatf("response path took %0d cycles, not 3", answer_edge - tail_edge));
   end
   if (answer_flits == 5) cover_latency_measured++;
   drain();

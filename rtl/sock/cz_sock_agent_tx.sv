@@ -1,9 +1,10 @@
 // Senders of the proxy agent: the request register toward the network, the
 // RSP answers toward the link and the Unblock register. A request leaves
 // from a tracker picked round robin, or straight from a REQ head without
-// data when nothing waits, which is the three-cycle request path. An answer
-// header is offered as soon as its tracker is complete, and its data beats
-// come from the data RAM one read ahead of the link.
+// data when nothing waits, which is the three-cycle request path. A
+// complete tracker is picked into the answer register in the cycle after it
+// completes, and its data beats come from the data RAM one read ahead of
+// the link.
 module cz_sock_agent_tx
   import cz_pkg::*;
   import cz_sock_pkg::*;
@@ -99,21 +100,24 @@ module cz_sock_agent_tx
   cz_payload_t                q_data;
 
   // RSP sender
-  logic                       answer_lock_r;
+  logic                       answer_valid_r;
   sa_trk_t                    answer_id_r;
+  cz_sock_hdr_t               answer_hdr_r;
+  logic         [        2:0] answer_flits_r;
   logic         [        2:0] answer_beat_r;
+  logic         [      N-1:0] answer_pending;
   // Only the index is used
   // verilator lint_off UNUSEDSIGNAL
   logic         [      N-1:0] answer_pick_grant;
   // verilator lint_on UNUSEDSIGNAL
   sa_trk_t                    answer_pick;
   logic                       answer_pick_valid;
-  sa_trk_t                    answer_sel;
+  logic                       answer_free;
+  logic                       answer_load;
   logic                       answer_offer;
   logic                       answer_take;
   logic                       answer_last;
   cz_sock_hdr_t               answer_hdr;
-  logic         [        2:0] answer_flits;
 
   // Unblock register
   logic                       unblock_valid_r;
@@ -129,7 +133,7 @@ module cz_sock_agent_tx
   cz_hdr_t                    unblock_hdr;
 
   // Request register
-  cz_rr_arb #(
+  cz_sock_rr #(
       .N(N)
   ) u_send_arb (
       .i_clk      (i_clk),
@@ -226,39 +230,43 @@ module cz_sock_agent_tx
   assign o_buf_free = q_valid_r && i_q_ready && q_flit_r.tail && q_has_buf_r;
   assign o_buf_free_id = q_buf_r;
 
-  // RSP sender. A packet is withdrawn when the link leaves UP, because the
-  // link drops everything it has not sent by then. The link state gates
-  // only the offer, which keeps it off the path through the pick.
-  cz_rr_arb #(
+  // RSP sender. The pick and the answer header are registered, so the
+  // link port sees only the answer register or the RAM output. A packet is
+  // withdrawn when the link leaves UP, because the link drops everything it
+  // has not sent by then.
+  always_comb begin
+    answer_pending = i_answer_want;
+    if (answer_valid_r) begin
+      answer_pending[answer_id_r] = 1'b0;
+    end
+  end
+
+  cz_sock_rr #(
       .N(N)
   ) u_answer_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (answer_lock_r ? '0 : i_answer_want),
-      .i_advance  (answer_take && answer_beat_r == '0),
+      .i_req      (answer_pending),
+      .i_advance  (answer_load),
       .o_grant    (answer_pick_grant),
       .o_grant_idx(answer_pick),
       .o_valid    (answer_pick_valid)
   );
 
-  assign answer_sel   = answer_lock_r ? answer_id_r : answer_pick;
-  assign answer_offer = i_link_up && (answer_lock_r || answer_pick_valid);
-  assign answer_take  = answer_offer && i_rspa_ready;
-
   always_comb begin
     answer_hdr = '0;
-    answer_hdr.line = i_line[answer_sel];
-    answer_hdr.home_trk = i_home_trk[answer_sel];
-    answer_hdr.err = i_err_bit[answer_sel];
-    unique case (i_kind[answer_sel])
+    answer_hdr.line = i_line[answer_pick];
+    answer_hdr.home_trk = i_home_trk[answer_pick];
+    answer_hdr.err = i_err_bit[answer_pick];
+    unique case (i_kind[answer_pick])
       REQ_GETS, REQ_GETM, REQ_UPGRADE, REQ_READONCE: begin
-        answer_hdr.agent_trk = SOCK_TRK_W'(answer_sel);
-        if (i_granted[answer_sel]) begin
+        answer_hdr.agent_trk = SOCK_TRK_W'(answer_pick);
+        if (i_granted[answer_pick]) begin
           answer_hdr.kind = RSP_GRANT;
           answer_hdr.err  = 1'b0;
         end else begin
           answer_hdr.kind  = RSP_DATA;
-          answer_hdr.grant = i_grant[answer_sel];
+          answer_hdr.grant = i_grant[answer_pick];
         end
       end
       REQ_AMO: answer_hdr.kind = RSP_AMORESULT;
@@ -267,12 +275,40 @@ module cz_sock_agent_tx
     endcase
   end
 
-  assign answer_flits = cz_sock_data_flits(SCLASS_RSP, answer_hdr.kind, 1'b0);
-  assign answer_last  = answer_beat_r == answer_flits;
+  assign answer_offer = i_link_up && answer_valid_r;
+  assign answer_take  = answer_offer && i_rspa_ready;
+  assign answer_last  = answer_beat_r == answer_flits_r;
+  assign answer_free  = !answer_valid_r || (answer_take && answer_last);
+  assign answer_load  = i_link_up && answer_free && answer_pick_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answer_valid_r <= 1'b0;
+      answer_beat_r  <= '0;
+    end else if (!i_link_up) begin
+      answer_valid_r <= 1'b0;
+      answer_beat_r  <= '0;
+    end else begin
+      if (answer_free) begin
+        answer_valid_r <= answer_pick_valid;
+      end
+      if (answer_take) begin
+        answer_beat_r <= answer_last ? '0 : answer_beat_r + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (answer_load) begin
+      answer_id_r    <= answer_pick;
+      answer_hdr_r   <= answer_hdr;
+      answer_flits_r <= cz_sock_data_flits(SCLASS_RSP, answer_hdr.kind, 1'b0);
+    end
+  end
 
   always_comb begin
     if (answer_beat_r == '0) begin
-      o_rspa_flit = '{head: 1'b1, tail: answer_last, payload: cz_payload_t'(answer_hdr)};
+      o_rspa_flit = '{head: 1'b1, tail: answer_last, payload: cz_payload_t'(answer_hdr_r)};
     end else begin
       o_rspa_flit = '{head: 1'b0, tail: answer_last, payload: i_ram_rdata};
     end
@@ -283,27 +319,10 @@ module cz_sock_agent_tx
   // The header cycle reads beat 0, and each beat taken reads the next, so
   // the RAM output holds the offered beat until it moves
   assign o_ram_re = answer_offer && (answer_beat_r == '0 || (answer_take && !answer_last));
-  assign o_ram_raddr = sa_ram_addr(answer_sel, sa_beat_t'(answer_beat_r));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      answer_lock_r <= 1'b0;
-      answer_id_r   <= '0;
-      answer_beat_r <= '0;
-    end else if (!i_link_up) begin
-      answer_lock_r <= 1'b0;
-      answer_beat_r <= '0;
-    end else if (answer_offer) begin
-      answer_lock_r <= !(answer_take && answer_last);
-      answer_id_r   <= answer_sel;
-      if (answer_take) begin
-        answer_beat_r <= answer_last ? '0 : answer_beat_r + 3'd1;
-      end
-    end
-  end
+  assign o_ram_raddr = sa_ram_addr(answer_id_r, sa_beat_t'(answer_beat_r));
 
   assign o_answer_done = answer_take && answer_last;
-  assign o_answer_id   = answer_sel;
+  assign o_answer_id = answer_id_r;
 
   // Unblock register
   always_comb begin
@@ -313,7 +332,7 @@ module cz_sock_agent_tx
     end
   end
 
-  cz_rr_arb #(
+  cz_sock_rr #(
       .N(N)
   ) u_unblock_arb (
       .i_clk      (i_clk),
@@ -372,6 +391,9 @@ module cz_sock_agent_tx
   ));
   a_q_data_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_load_data |-> q_has_buf_r);
+  a_answer_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer_valid_r && i_link_up |-> i_answer_want[answer_id_r]);
   a_bypass_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new_bypass |-> !q_mid && !send_valid);
 
