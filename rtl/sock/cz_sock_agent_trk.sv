@@ -307,7 +307,7 @@ module cz_sock_agent_trk
   // Outputs
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      o_send_want[i] = i_link_up && state_r[i] == TRK_SEND;
+      o_send_want[i] = state_r[i] == TRK_SEND;
       o_answer_want[i] = state_r[i] == TRK_WAIT && complete[i];
       o_unblock_want[i] = state_r[i] == TRK_UNBLOCK;
     end

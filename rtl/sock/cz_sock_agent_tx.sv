@@ -106,10 +106,8 @@ module cz_sock_agent_tx
   logic         [        2:0] answer_flits_r;
   logic         [        2:0] answer_beat_r;
   logic         [      N-1:0] answer_pending;
-  // Only the index is used
-  // verilator lint_off UNUSEDSIGNAL
   logic         [      N-1:0] answer_pick_grant;
-  // verilator lint_on UNUSEDSIGNAL
+  logic         [      N-1:0] answer_held_r;
   sa_trk_t                    answer_pick;
   logic                       answer_pick_valid;
   logic                       answer_free;
@@ -148,7 +146,9 @@ module cz_sock_agent_tx
   assign q_free = !q_valid_r || i_q_ready;
   assign q_mid = q_valid_r && !q_flit_r.tail;
   assign q_load_data = q_free && q_mid;
-  assign q_load_pick = q_free && !q_mid && send_valid;
+  // The link state gates only the load, which keeps the late i_link_up off
+  // the path through the pick
+  assign q_load_pick = q_free && !q_mid && send_valid && i_link_up;
   assign o_new_bypass = q_free && !q_mid && !send_valid && i_new_valid && !i_new_has_data
       && i_link_up;
 
@@ -234,12 +234,9 @@ module cz_sock_agent_tx
   // link port sees only the answer register or the RAM output. A packet is
   // withdrawn when the link leaves UP, because the link drops everything it
   // has not sent by then.
-  always_comb begin
-    answer_pending = i_answer_want;
-    if (answer_valid_r) begin
-      answer_pending[answer_id_r] = 1'b0;
-    end
-  end
+  // The tracker in the answer register is masked by a one-hot copy of its
+  // number, which keeps a decoder off the path into the pick
+  assign answer_pending = i_answer_want & ~answer_held_r;
 
   cz_sock_rr #(
       .N(N)
@@ -284,13 +281,16 @@ module cz_sock_agent_tx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       answer_valid_r <= 1'b0;
+      answer_held_r  <= '0;
       answer_beat_r  <= '0;
     end else if (!i_link_up) begin
       answer_valid_r <= 1'b0;
+      answer_held_r  <= '0;
       answer_beat_r  <= '0;
     end else begin
       if (answer_free) begin
         answer_valid_r <= answer_pick_valid;
+        answer_held_r  <= answer_pick_grant;
       end
       if (answer_take) begin
         answer_beat_r <= answer_last ? '0 : answer_beat_r + 3'd1;
@@ -391,6 +391,9 @@ module cz_sock_agent_tx
   ));
   a_q_data_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_load_data |-> q_has_buf_r);
+  a_answer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer_held_r == (answer_valid_r ? N'(1) << answer_id_r : '0));
   a_answer_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       answer_valid_r && i_link_up |-> i_answer_want[answer_id_r]);
