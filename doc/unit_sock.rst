@@ -255,10 +255,17 @@ remap table named when the REQ arrived, with ``trk`` from the Data or
 Grant.
 
 ERR_UNEXPECTED has four sources in the proxy agent: the class R intake,
-RemoteUnblock, the class F intake and the snoop answers. Each keeps one
-pending record, and ``o_err`` takes the lowest pending source each cycle,
-so reports of different sources in one cycle are all kept. A second report
-from a source whose record still waits is dropped.
+RemoteUnblock, the class F intake and the snoop answers. The error log
+counts every error (see "Interrupt and error log" in the interface
+specification), so every report leaves on ``o_err`` as a report of its own,
+one a cycle, with the sources taking turns. Each source counts the reports
+it still owes and keeps the record of the first report of that run. The
+later reports of the run leave with the same record, because they come
+after it and the log only counts them. For example, three unexpected
+InvAcks in three cycles, while the F intake reports a MemRead, leave as
+four reports, and the log gets COUNT 4 and LOST set whichever record it
+keeps. The count of owed reports is 16 bits wide and saturates, as
+ERR_INFO.COUNT does.
 
 A request without data leaves in the cycle after its REQ head when the
 request register is free and no other tracker waits to send. Otherwise the
@@ -360,7 +367,10 @@ the 4 SNP credits' rate. The answer engine has the read port first. An F
 message that is not a snoop (MemRead or MemWrite), a second F message from
 a home whose entry is open, and an answer for a slot without a forwarded
 entry or of a kind its snoop cannot have are logged as ERR_UNEXPECTED and
-dropped. A dropped answer leaves its entry open until the link goes down.
+dropped. A second F message of an open home breaks the protocol, so the
+log gets its type and line, and its home's entry and the snoop in flight
+are left as they were. A dropped answer leaves its entry open until the
+link goes down.
 
 Link-down at the proxy agent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

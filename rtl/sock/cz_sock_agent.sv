@@ -54,6 +54,7 @@ module cz_sock_agent
   localparam int unsigned OWED_W = $clog2(N + 1);
   localparam int unsigned ERR_SOURCES = 4;
   localparam int unsigned ERR_SOURCE_W = $clog2(ERR_SOURCES);
+  localparam int unsigned ERR_OWED_W = 16;
 
   // REQ intake
   cz_sock_hdr_t                     new_hdr;
@@ -145,11 +146,20 @@ module cz_sock_agent
   logic          [             1:0] snoop_err_valid;
   cz_err_rec_t                      snoop_err        [          2];
 
-  // Error reports, one pending record per source
+  // Error reports, a held record and a count of owed reports per source
   logic          [ ERR_SOURCES-1:0] err_event;
   cz_err_rec_t                      err_event_rec    [ERR_SOURCES];
-  logic          [ ERR_SOURCES-1:0] err_pending_r;
-  cz_err_rec_t                      err_pending_rec_r[ERR_SOURCES];
+  logic          [ ERR_SOURCES-1:0] err_event_r;
+  cz_err_rec_t                      err_event_rec_r  [ERR_SOURCES];
+  logic          [  ERR_OWED_W-1:0] err_owed_r       [ERR_SOURCES];
+  cz_err_rec_t                      err_held_r       [ERR_SOURCES];
+  logic          [ ERR_SOURCES-1:0] err_waiting;
+  logic          [ ERR_SOURCES-1:0] err_sent;
+  logic          [ ERR_SOURCES-1:0] err_load;
+  // Only the index is used
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [ ERR_SOURCES-1:0] err_grant;
+  // verilator lint_on UNUSEDSIGNAL
   logic                             err_any;
   logic          [ERR_SOURCE_W-1:0] err_pick;
   logic                             err_valid_r;
@@ -455,38 +465,70 @@ module cz_sock_agent
 
   assign o_closed = closed_r;
 
-  // Errors. Each source keeps one pending record, and the lowest pending
-  // source goes out each cycle, so reports of different sources in one
-  // cycle are all kept. A second report of a source whose record still
-  // waits is dropped.
+  // Errors. Every report goes to the error log as one report of its own,
+  // since the log counts every error. A source counts its owed reports and
+  // keeps the record of the first one of a run, and the sources take turns
+  // on o_err. The later reports of a run go out with that record, which the
+  // log then counts without keeping it, as it keeps only its first record.
   assign err_event = {snoop_err_valid, trk_err_valid};
   assign err_event_rec[0] = trk_err[0];
   assign err_event_rec[1] = trk_err[1];
   assign err_event_rec[2] = snoop_err[0];
   assign err_event_rec[3] = snoop_err[1];
 
-  always_comb begin
-    err_any  = 1'b0;
-    err_pick = '0;
-    for (int unsigned e = ERR_SOURCES; e > 0; e--) begin
-      if (err_pending_r[e-1]) begin
-        err_any  = 1'b1;
-        err_pick = ERR_SOURCE_W'(e - 1);
-      end
+  // Reports are registered first, because the class R decode that raises
+  // one comes late in the cycle and the count after it is 16 bits wide
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_event_r <= '0;
+    end else begin
+      err_event_r <= err_event;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    for (int unsigned e = 0; e < ERR_SOURCES; e++) begin
+      if (err_event[e]) begin
+        err_event_rec_r[e] <= err_event_rec[e];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < ERR_SOURCES; e++) begin
+      err_waiting[e] = err_owed_r[e] != '0;
+      err_sent[e] = err_any && err_pick == ERR_SOURCE_W'(e);
+      err_load[e] = err_event_r[e]
+          && (err_owed_r[e] == '0 || (err_owed_r[e] == ERR_OWED_W'(1) && err_sent[e]));
+    end
+  end
+
+  cz_rr_arb #(
+      .N(ERR_SOURCES)
+  ) u_err_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (err_waiting),
+      .i_advance  (err_any),
+      .o_grant    (err_grant),
+      .o_grant_idx(err_pick),
+      .o_valid    (err_any)
+  );
+
+  // The count saturates, as the log's own count does
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_pending_r <= '0;
-      err_valid_r   <= 1'b0;
+      err_valid_r <= 1'b0;
+      for (int unsigned e = 0; e < ERR_SOURCES; e++) begin
+        err_owed_r[e] <= '0;
+      end
     end else begin
       err_valid_r <= err_any;
       for (int unsigned e = 0; e < ERR_SOURCES; e++) begin
-        if (err_event[e]) begin
-          err_pending_r[e] <= 1'b1;
-        end else if (err_any && err_pick == ERR_SOURCE_W'(e)) begin
-          err_pending_r[e] <= 1'b0;
+        if (err_event_r[e] && !err_sent[e] && err_owed_r[e] != '1) begin
+          err_owed_r[e] <= err_owed_r[e] + ERR_OWED_W'(1);
+        end else if (!err_event_r[e] && err_sent[e]) begin
+          err_owed_r[e] <= err_owed_r[e] - ERR_OWED_W'(1);
         end
       end
     end
@@ -494,12 +536,12 @@ module cz_sock_agent
 
   always_ff @(posedge i_clk) begin
     for (int unsigned e = 0; e < ERR_SOURCES; e++) begin
-      if (err_event[e] && (!err_pending_r[e] || (err_any && err_pick == ERR_SOURCE_W'(e)))) begin
-        err_pending_rec_r[e] <= err_event_rec[e];
+      if (err_load[e]) begin
+        err_held_r[e] <= err_event_rec_r[e];
       end
     end
     if (err_any) begin
-      err_rec_r <= err_pending_rec_r[err_pick];
+      err_rec_r <= err_held_r[err_pick];
     end
   end
 
@@ -533,6 +575,8 @@ module cz_sock_agent
   ) <= $countones(
       busy
   ));
+  a_err_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_any |-> err_owed_r[err_pick] != '0);
   a_r_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resp_valid_r |-> resp_flit_r.head == !resp_in_packet_r);

@@ -485,10 +485,11 @@ module cz_sock_snoop
   // entries that have not left it
   a_never_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) f_ok |-> order_ready);
-  a_one_per_home :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_head && sa_snoop_msg(
-      f_hdr.msg
-  ) |-> !open_r[f_hdr.src]);
+  // A second F message of a home whose entry is open breaks the protocol,
+  // but it can arrive, so it is reported and dropped rather than asserted
+  a_second_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      f_head && open_r[f_hdr.src] |-> !f_ok && o_err_valid[0]);
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(order_count) == $countones(
       open_r & ~left_r
