@@ -701,6 +701,17 @@ sock_agent_unexpected      stray Data, InvAck and PutAck, a MemRead, a RemoteUnb
 sock_agent_latency         the request path (1 cycle to the request register) and the
                            response path (3 cycles to the RemoteData header) at zero load,
                            then eight waiting answers sent in 40 back-to-back RSP flits
+sock_agent_lowest_free     all 48 trackers held by reads whose RemoteUnblocks wait, then four
+                           rounds that free a random set (the highest tracker in one, the
+                           lowest in another) and send as many requests, then a mixed batch.
+                           The model predicts each tracker, lowest free first, at the REQ head
+sock_agent_second_snoop    six second F messages from a home whose snoop is open, in the
+                           arrival queue or forwarded, each reported and dropped while the
+                           first snoop ends as usual, and each home's next F message sent as
+                           soon as the answer has left
+sock_agent_error_burst     8 unexpected InvAcks, 8 MemReads and 6 RemoteUnblocks back to back,
+                           faster than the error port takes them, and exactly one report per
+                           error, each with a record of its own source, then traffic again
 =========================  ==================================================================
 
 The AMO datapath runs against the testbench's own AMO model (``tb_amo``,
@@ -1214,6 +1225,10 @@ sock_agent_unexpected_logged               unexpected messages logged and droppe
 sock_agent_same_line_open                  two trackers of one line open                    sock_agent_random_1
 sock_agent_latency_measured                zero-load pipelines measured                     sock_agent_latency
 sock_agent_rsp_back_to_back                waiting answers sent with no gap on RSP          sock_agent_latency
+sock_agent_lowest_free_checked             tracker choice matched the model's lowest free   sock_agent_lowest_free
+sock_agent_second_snoop_reported           second F message of an open home reported        sock_agent_second_snoop
+sock_agent_snoop_home_reused               F message right after its home's answer left     sock_agent_second_snoop
+sock_agent_error_repeated                  report sent with the held record of its run      sock_agent_error_burst
 =========================================  ===============================================  ========================
 
 Entries marked "check" are also asserted directly by the test, which

@@ -17,6 +17,7 @@ typedef struct {
   logic amo_dw;
   logic [OFFSET_W-1:0] offset;
   int unsigned txn;
+  int expect_txn;
 } far_t;
 
 // Transactions at this socket's homes, by the proxy agent's txn
@@ -104,8 +105,22 @@ bit answer_open;
 pkt_t answer_cur;
 int unsigned answer_count;
 
-// Expected error reports
+// Expected error reports. While err_collect is set, reports are only
+// collected, for a test that checks them as a whole.
 cz_err_rec_t err_expected[$];
+bit err_collect;
+cz_err_rec_t err_seen[$];
+
+// Tracker choice: while lowest_check is set, every REQ head must take the
+// lowest tracker that the model sees free. RemoteUnblocks can be held back
+// so that trackers stay busy until the test frees them.
+bit lowest_check;
+int unsigned lowest_predicted;
+bit tracker_busy[SOCK_AGENT_TRACKERS];
+bit hold_unblocks;
+pkt_t held_unblock_q[$];
+// The far socket's snoop answers can be held back too
+bit hold_answers;
 
 // Cover counts
 int unsigned cover_req_kind[10];
@@ -127,6 +142,10 @@ int unsigned cover_same_line_open;
 int unsigned cover_copyback_dirty;
 int unsigned cover_latency_measured;
 int unsigned cover_rsp_back_to_back;
+int unsigned cover_lowest_free_checked;
+int unsigned cover_second_snoop_reported;
+int unsigned cover_snoop_home_reused;
+int unsigned cover_error_repeated;
 
 function automatic snoop_t snoop_empty();
   snoop_t e;
@@ -194,6 +213,14 @@ task automatic model_init();
   rsp_due_q.delete();
   rsp_q.delete();
   err_expected.delete();
+  err_collect = 0;
+  err_seen.delete();
+  lowest_check = 0;
+  lowest_predicted = 0;
+  hold_unblocks = 0;
+  held_unblock_q.delete();
+  hold_answers = 0;
+  for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) tracker_busy[i] = 0;
   req_flit = 0;
   resp_in_open = 0;
   resp_in_flit = 0;
@@ -299,6 +326,7 @@ task automatic gen_request(input bit with_data_only, input int force_kind = -1);
   idx = far_free();
   if (idx < 0 || req_credits == 0 || !link_up_m) return;
   r = '{default: '0};
+  r.expect_txn = -1;
   pick = $urandom % 100;
   if (with_data_only || pick < data_pct) begin
     draw = $urandom % 6;
@@ -381,6 +409,20 @@ task automatic req_taken();
   cz_sock_hdr_t hdr;
   if (!req_rx_valid) return;
   hdr = cz_sock_hdr_t'(req_q[0].hdr);
+  if (req_flit == 0) begin
+    far[hdr.home_trk].expect_txn = -1;
+    if (lowest_check) begin
+      for (int i = SOCK_AGENT_TRACKERS - 1; i >= 0; i--) begin
+        if (!tracker_busy[i]) far[hdr.home_trk].expect_txn = i;
+      end
+      if (far[hdr.home_trk].expect_txn < 0) begin
+        fail("REQ head while the model sees every tracker busy");
+      end else begin
+        tracker_busy[far[hdr.home_trk].expect_txn] = 1;
+        lowest_predicted++;
+      end
+    end
+  end
   if (req_flit == req_q[0].flits) begin
     far[hdr.home_trk].delivered = 1;
     req_q.pop_front();
@@ -476,6 +518,21 @@ task automatic on_request(input cz_hdr_t hdr, input pkt_data_t data);
          hdr.txn
          ));
     return;
+  end
+  if (r.expect_txn >= 0) begin
+    if (hdr.txn != TXN_W'(r.expect_txn)) begin
+      fail($sformatf(
+           "%s for line %h took tracker %0d, not the lowest free %0d",
+           req_name(
+               r.kind
+           ),
+           r.line,
+           hdr.txn,
+           r.expect_txn
+           ));
+    end else begin
+      cover_lowest_free_checked++;
+    end
   end
   if (r.kind == REQ_AMO && (hdr.amo_op != cz_amo_e'(r.amo_op) || hdr.amo_dw != r.amo_dw
       || hdr.offset != r.offset)) begin
@@ -729,8 +786,10 @@ task automatic on_answer(input cz_sock_hdr_t hdr, input pkt_data_t data);
     pkt.data = '0;
     pkt.flits = 0;
     pkt.due = cycle + rand_range(1, 3 * link_lat_max);
-    rsp_due_q.push_back(pkt);
+    if (hold_unblocks) held_unblock_q.push_back(pkt);
+    else rsp_due_q.push_back(pkt);
   end else begin
+    tracker_busy[r.txn] = 0;
     if (r.has_data) line_credits++;
     far[hdr.home_trk].live = 0;
     home_txn[r.txn].live   = 0;
@@ -806,13 +865,14 @@ task automatic on_unblock(input cz_hdr_t hdr);
          ));
   end
   if (t.closing && !t.unblock_due) cover_unblock_in_closing++;
+  tracker_busy[hdr.txn] = 0;
   reqs_done++;
 endtask
 
 // ---------------------------------------------------------------------------
 // Snoops: the homes send F, the far socket answers over RSP
 
-task automatic gen_snoop();
+task automatic gen_snoop(input int home = -1);
   cz_node_t h;
   cz_hdr_t hdr;
   pkt_t pkt;
@@ -820,7 +880,7 @@ task automatic gen_snoop();
   int unsigned draw;
   tries = 0;
   do begin
-    h = rand_home();
+    h = home >= 0 ? cz_node_t'(home) : rand_home();
     tries++;
   end while (snoop[h].live && tries < 8);
   if (snoop[h].live) return;
@@ -1005,6 +1065,7 @@ endfunction
 // when due, in that order, and leave it in order
 task automatic rsp_due_step();
   cz_sock_hdr_t hdr;
+  if (hold_answers) return;
   for (int i = 0; i < rsp_due_q.size(); i++) begin
     if (rsp_due_q[i].due <= cycle) begin
       hdr = cz_sock_hdr_t'(rsp_due_q[i].hdr);
@@ -1153,6 +1214,10 @@ endtask
 task automatic err_step();
   bit found;
   if (!err_valid) return;
+  if (err_collect) begin
+    err_seen.push_back(err);
+    return;
+  end
   found = 0;
   for (int i = 0; i < err_expected.size(); i++) begin
     if (!found && err_expected[i] == err) begin

@@ -289,11 +289,278 @@ function automatic bit all_answers_ready();
   return 1;
 endfunction
 
+// Tracker choice. All 48 trackers are taken by reads whose RemoteUnblocks
+// are held, a random set of them is freed, and the next requests must take
+// the freed trackers lowest first. The model keeps its own table of busy
+// trackers and predicts each choice at the REQ head.
+task automatic run_lowest_free();
+  int unsigned freed[$];
+  int unsigned pick;
+  int unsigned count;
+  pkt_t pkt;
+  cz_sock_hdr_t hdr;
+  bit chosen;
+  drain();
+  lowest_check = 1;
+  hold_unblocks = 1;
+  for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) tracker_busy[i] = 0;
+  for (int unsigned r = 0; r < SOCK_AGENT_TRACKERS; r++) begin
+    @(posedge clk);
+    #1 gen_request(1'b0, REQ_GETS);
+  end
+  while (held_unblock_q.size() < SOCK_AGENT_TRACKERS && !timed_out()) @(posedge clk);
+
+  for (int unsigned round = 0; round < 4; round++) begin
+    // Free a random set, the highest tracker in one round and the lowest
+    // in another
+    freed.delete();
+    count = rand_range(3, 8);
+    if (round == 1) freed.push_back(SOCK_AGENT_TRACKERS - 1);
+    if (round == 2) freed.push_back(0);
+    while (freed.size() < count) begin
+      pick = $urandom % SOCK_AGENT_TRACKERS;
+      chosen = 0;
+      foreach (freed[i]) if (freed[i] == pick) chosen = 1;
+      if (!chosen) freed.push_back(pick);
+    end
+    for (int i = held_unblock_q.size() - 1; i >= 0; i--) begin
+      hdr = cz_sock_hdr_t'(held_unblock_q[i].hdr);
+      foreach (freed[f]) begin
+        if (hdr.agent_trk == SOCK_TRK_W'(freed[f])) begin
+          pkt = held_unblock_q[i];
+          pkt.due = cycle;
+          rsp_due_q.push_back(pkt);
+          held_unblock_q.delete(i);
+        end
+      end
+    end
+    while (!trackers_free(freed) && !timed_out()) @(posedge clk);
+    repeat (10) @(posedge clk);
+
+    // As many reads as were freed, back to back, so each takes the lowest
+    // tracker left
+    for (int unsigned r = 0; r < count; r++) begin
+      @(posedge clk);
+      #1 gen_request(1'b0, r % 2 == 0 ? REQ_GETM : REQ_READONCE);
+    end
+    while (held_unblock_q.size() < SOCK_AGENT_TRACKERS && !timed_out()) @(posedge clk);
+  end
+
+  // Writes and give-ups free their trackers as their answers leave, so a
+  // mixed batch is checked the same way, with half of the reads let go
+  for (int i = held_unblock_q.size() - 1; i >= 0; i -= 2) begin
+    pkt = held_unblock_q[i];
+    pkt.due = cycle;
+    rsp_due_q.push_back(pkt);
+    held_unblock_q.delete(i);
+  end
+  while (unblocks_owed() && !timed_out()) @(posedge clk);
+  repeat (10) @(posedge clk);
+  for (int unsigned r = 0; r < 40; r++) begin
+    @(posedge clk);
+    #1 gen_request(1'b0);
+  end
+  repeat (200) @(posedge clk);
+  hold_unblocks = 0;
+  foreach (held_unblock_q[i]) begin
+    pkt = held_unblock_q[i];
+    pkt.due = cycle;
+    rsp_due_q.push_back(pkt);
+  end
+  held_unblock_q.delete();
+  drain();
+  lowest_check = 0;
+  // Every predicted choice must have been checked, 48 of them in the first
+  // fill and at least 3 in each round
+  $display("lowest free: %0d tracker choices predicted, %0d checked", lowest_predicted,
+           cover_lowest_free_checked);
+  if (cover_lowest_free_checked != lowest_predicted
+      || lowest_predicted < SOCK_AGENT_TRACKERS + 4 * 3) begin
+    fail($sformatf(
+         "%0d tracker choices predicted and %0d checked", lowest_predicted, cover_lowest_free_checked
+         ));
+  end
+endtask
+
+function automatic bit unblocks_owed();
+  for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) begin
+    if (home_txn[i].live && home_txn[i].unblock_due) return 1;
+  end
+  return rsp_due_q.size() > 0 || rsp_q.size() > 0;
+endfunction
+
+function automatic bit trackers_free(input int unsigned list[$]);
+  foreach (list[i]) if (tracker_busy[list[i]]) return 0;
+  return 1;
+endfunction
+
+function automatic bit timed_out();
+  if (cycle - last_progress > idle_limit / 2) begin
+    fail("directed step made no progress");
+    return 1;
+  end
+  return 0;
+endfunction
+
+// A second F message from a home whose snoop is still open breaks the rule
+// of one message a home. It is reported and dropped, and the open snoop
+// ends as usual. A new F message from that home right after the answer
+// has left is legal and is served.
+task automatic run_second_snoop();
+  int h;
+  cz_hdr_t hdr;
+  pkt_t pkt;
+  int unsigned saved_snp;
+  drain();
+  for (int unsigned round = 0; round < 6; round++) begin
+    // Even rounds keep the snoop in the arrival queue, odd rounds let it
+    // go over SNP and hold its answer
+    saved_snp = snp_ready_pct;
+    if (round % 2 == 0) snp_ready_pct = 0;
+    else hold_answers = 1;
+    h = int'(rand_home());
+    #1 gen_snoop(h);
+    while (!snoop[h].taken && !timed_out()) @(posedge clk);
+    if (round % 2 == 1) begin
+      while (!snoop[h].forwarded && !timed_out()) @(posedge clk);
+    end
+    hdr = snoop[h].f;
+    hdr.msg = round % 3 == 0 ? MSG_INV : round % 3 == 1 ? MSG_FWDGETS : MSG_RECALL;
+    hdr.line = rand_line();
+    pkt.hdr = cz_payload_t'(hdr);
+    pkt.data = '0;
+    pkt.flits = 0;
+    pkt.due = cycle;
+    err_expected.push_back('{code: ERR_UNEXPECTED, msg: hdr.msg, line: hdr.line});
+    #1 f_q.push_back(pkt);
+    while (f_q.size() > 0 || f_v) @(posedge clk);
+    repeat (5) @(posedge clk);
+    if (snoop[h].live && err_expected.size() == 0) cover_second_snoop_reported++;
+    snp_ready_pct = saved_snp;
+    hold_answers  = 0;
+    while (snoop[h].live && !timed_out()) @(posedge clk);
+    // The home's next F message as soon as the model has the answer
+    #1 gen_snoop(h);
+    cover_snoop_home_reused++;
+    while (snoop[h].live && !timed_out()) @(posedge clk);
+  end
+  drain();
+  if (cover_second_snoop_reported == 0) fail("no second F message met an open snoop");
+endtask
+
+// Reports pile up behind held records: unexpected InvAcks on class R,
+// MemReads on class F and RemoteUnblocks for idle trackers, all back to
+// back, faster than o_err takes them. The log counts every error, so every
+// report must come out, each with a record of its own source.
+task automatic run_error_burst();
+  cz_hdr_t hdr;
+  cz_sock_hdr_t link_hdr;
+  pkt_t pkt;
+  cz_err_rec_t provoked[$];
+  int unsigned provoked_count[3];
+  int unsigned seen_count[3];
+  int unsigned group;
+  int unsigned repeats;
+  int unsigned saved_gap;
+  int unsigned saved_ready;
+  bit found;
+  drain();
+  saved_gap = gap_pct;
+  saved_ready = r_ready_pct;
+  gap_pct = 0;
+  r_ready_pct = 100;
+  err_collect = 1;
+  err_seen.delete();
+  for (int unsigned g = 0; g < 3; g++) provoked_count[g] = 0;
+  for (int unsigned m = 0; m < 8; m++) begin
+    hdr = '0;
+    hdr.dst = DUT_NODE;
+    hdr.src = rand_home();
+    hdr.dunit = UNIT_SOCK_AGENT;
+    hdr.msg = MSG_INVACK;
+    hdr.txn = TXN_W'(20 + m);
+    hdr.line = rand_line();
+    pkt.hdr = cz_payload_t'(hdr);
+    pkt.data = '0;
+    pkt.flits = 0;
+    pkt.due = cycle;
+    provoked.push_back('{code: ERR_UNEXPECTED, msg: MSG_INVACK, line: hdr.line});
+    provoked_count[0]++;
+    resp_in_q.push_back(pkt);
+    hdr.src  = cz_node_t'(8 + m);
+    hdr.msg  = MSG_MEMREAD;
+    hdr.line = rand_line();
+    pkt.hdr  = cz_payload_t'(hdr);
+    provoked.push_back('{code: ERR_UNEXPECTED, msg: MSG_MEMREAD, line: hdr.line});
+    provoked_count[1]++;
+    f_q.push_back(pkt);
+  end
+  for (int unsigned m = 0; m < 6; m++) begin
+    link_hdr = '0;
+    link_hdr.kind = RSP_UNBLOCK;
+    link_hdr.line = rand_line();
+    link_hdr.agent_trk = SOCK_TRK_W'(30 + m);
+    pkt.hdr = cz_payload_t'(link_hdr);
+    provoked.push_back('{code: ERR_UNEXPECTED, msg: MSG_UNBLOCK, line: link_hdr.line});
+    provoked_count[2]++;
+    rsp_q.push_back(pkt);
+  end
+  repeat (200) @(posedge clk);
+  err_collect = 0;
+
+  // Every report counted, each with a record its source provoked
+  for (int unsigned g = 0; g < 3; g++) seen_count[g] = 0;
+  repeats = 0;
+  foreach (err_seen[i]) begin
+    group = err_seen[i].msg == MSG_INVACK ? 0 : err_seen[i].msg == MSG_MEMREAD ? 1 : 2;
+    seen_count[group]++;
+    found = 0;
+    foreach (provoked[p]) if (provoked[p] == err_seen[i]) found = 1;
+    if (!found) begin
+      fail($sformatf(
+           "error report code %0d message %0d line %h that no test provoked",
+           err_seen[i].code,
+           err_seen[i].msg,
+           err_seen[i].line
+           ));
+    end
+    for (int j = 0; j < i; j++) begin
+      if (err_seen[j] == err_seen[i]) begin
+        repeats++;
+        break;
+      end
+    end
+  end
+  for (int unsigned g = 0; g < 3; g++) begin
+    if (seen_count[g] != provoked_count[g]) begin
+      fail($sformatf(
+           "source of group %0d: %0d reports for %0d errors", g, seen_count[g], provoked_count[g]));
+    end
+  end
+  $display("error burst: %0d errors, %0d reports, %0d of them with a repeated record",
+           provoked.size(), err_seen.size(), repeats);
+  cover_error_repeated += repeats;
+  if (repeats == 0) fail("no report waited behind a held record");
+
+  // Traffic again
+  gap_pct = saved_gap;
+  r_ready_pct = saved_ready;
+  generating = 1;
+  snooping = 1;
+  num_ops = reqs_made + 300;
+  num_snoops = snoops_made + 80;
+  while (reqs_made < num_ops || snoops_made < num_snoops) @(posedge clk);
+  drain();
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "random": run_random();
     "unexpected": run_unexpected();
     "latency": run_latency();
+    "lowest_free": run_lowest_free();
+    "second_snoop": run_second_snoop();
+    "error_burst": run_error_burst();
     default: fail($sformatf("unknown scenario %s", name));
   endcase
 endtask
@@ -351,4 +618,8 @@ task automatic print_cover();
            cover_unexpected_logged, cover_same_line_open);
   $display("COVER sock_agent_latency_measured %0d sock_agent_rsp_back_to_back %0d",
            cover_latency_measured, cover_rsp_back_to_back);
+  $display("COVER sock_agent_lowest_free_checked %0d sock_agent_second_snoop_reported %0d",
+           cover_lowest_free_checked, cover_second_snoop_reported);
+  $display("COVER sock_agent_snoop_home_reused %0d sock_agent_error_repeated %0d",
+           cover_snoop_home_reused, cover_error_repeated);
 endtask
