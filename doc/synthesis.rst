@@ -148,7 +148,7 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_agent``             6,616       29,840      4,754       459         9
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
-``syn-unit UNIT=cz_sock_agent``        8,745       39,231      7,056       1,559       7
+``syn-unit UNIT=cz_sock_agent``        9,041       40,167      7,199       1,559       61
 ``syn-unit UNIT=cz_tile`` (bridge)     45,619      245,830     58,369      24,400      16
 ``synth``, plain tile (59)             41,194      224,272     55,056      23,850      48
 ``synth``, bridge tile (4)             45,619      245,830     58,369      24,400      16
@@ -159,10 +159,11 @@ make target                            flip-flops  cells       area (um2)  of it
 
 The ``cz_sock_agent`` row was taken later, on the proxy agent's RTL with
 its answer header registered before the link port. With ideal clocks its
-worst path has 38 ps of slack at 2.5 ns and runs from ``i_link_up``
-through the pick of a waiting tracker into the request register. The
-layout estimate gives 7 ps on a path from the same port. Its macros are
-the data RAM's four register files and the snoop queue's two.
+worst path has 76 ps of slack at 2.5 ns and runs from a tracker's state
+through the pick of a waiting request into the request register. The
+layout estimate's worst path runs from ``i_link_up`` into the count of
+owed REQ credits. Its macros are the data RAM's four register files and
+the snoop queue's two.
 
 The two routers of a tile use 13,619 flip-flops against the budget of
 14,000, and the estimate of the microarchitecture document was 13,635.
