@@ -301,7 +301,7 @@ task automatic run_lowest_free();
   cz_sock_hdr_t hdr;
   bit chosen;
   drain();
-  lowest_check = 1;
+  lowest_check  = 1;
   hold_unblocks = 1;
   for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) tracker_busy[i] = 0;
   for (int unsigned r = 0; r < SOCK_AGENT_TRACKERS; r++) begin
@@ -318,7 +318,7 @@ task automatic run_lowest_free();
     if (round == 1) freed.push_back(SOCK_AGENT_TRACKERS - 1);
     if (round == 2) freed.push_back(0);
     while (freed.size() < count) begin
-      pick = $urandom % SOCK_AGENT_TRACKERS;
+      pick   = $urandom % SOCK_AGENT_TRACKERS;
       chosen = 0;
       foreach (freed[i]) if (freed[i] == pick) chosen = 1;
       if (!chosen) freed.push_back(pick);
@@ -376,9 +376,10 @@ task automatic run_lowest_free();
            cover_lowest_free_checked);
   if (cover_lowest_free_checked != lowest_predicted
       || lowest_predicted < SOCK_AGENT_TRACKERS + 4 * 3) begin
-    fail($sformatf(
-         "%0d tracker choices predicted and %0d checked", lowest_predicted, cover_lowest_free_checked
-         ));
+    fail(
+        $sformatf(
+        "%0d tracker choices predicted and %0d checked", lowest_predicted, cover_lowest_free_checked
+        ));
   end
 endtask
 
