@@ -60,6 +60,8 @@ module                 job
                        (built)
 ``cz_sock_snoop``      snoop queue, SNP sender, relay of snoop answers to the network
                        (built)
+``cz_sock_rr``         round-robin pick of the proxy agent's 48-way choices, in prefix ORs
+                       (built)
 ``cz_sock_home``       ``cz_home`` and ``cz_dir`` in proxy mode, fill RAM, snoop intake, REQ
                        sender, RSP intake, directory flush
 ``cz_sock_pkg``        link header, classes, message kinds, counts
@@ -326,10 +328,17 @@ remap table named when the REQ arrived, with ``trk`` from the Data or
 Grant.
 
 ERR_UNEXPECTED has four sources in the proxy agent: the class R intake,
-RemoteUnblock, the class F intake and the snoop answers. Each keeps one
-pending record, and ``o_err`` takes the lowest pending source each cycle,
-so reports of different sources in one cycle are all kept. A second report
-from a source whose record still waits is dropped.
+RemoteUnblock, the class F intake and the snoop answers. The error log
+counts every error (see "Interrupt and error log" in the interface
+specification), so every report leaves on ``o_err`` as a report of its own,
+one a cycle, with the sources taking turns. Each source counts the reports
+it still owes and keeps the record of the first report of that run. The
+later reports of the run leave with the same record, because they come
+after it and the log only counts them. For example, three unexpected
+InvAcks in three cycles, while the F intake reports a MemRead, leave as
+four reports, and the log gets COUNT 4 and LOST set whichever record it
+keeps. The count of owed reports is 16 bits wide and saturates, as
+ERR_INFO.COUNT does.
 
 A request without data leaves in the cycle after its REQ head when the
 request register is free and no other tracker waits to send. Otherwise the
@@ -362,11 +371,22 @@ cycle  response path
 =====  ========================================================================
 1      flit written into the data RAM, acknowledgement count checked, tracker
        complete
-2      RemoteData header offered to the link layer, RAM read of beat 0
-3      header loaded into the link transmit register, beat 0 at the RAM output
-4      header on ``o_sock_tx_flit``, followed by the four data flits in
-       cycles 5 to 8 when RSP has the credits and wins the link
+2      tracker picked, its RemoteData header into the answer register
+3      header offered to the link layer, RAM read of beat 0
+4      header loaded into the link transmit register, beat 0 at the RAM output
+5      header on ``o_sock_tx_flit``, followed by the four data flits in
+       cycles 6 to 9 when RSP has the credits and wins the link
 =====  ========================================================================
+
+The pick among the 48 trackers and the header multiplexer take most of a
+cycle, so the header is registered before it is offered, and the link port
+sees only the answer register or the data RAM's output. This costs one
+cycle of the response path. A waiting answer is loaded while the last flit
+of the one before it leaves, so answers that queue for the link still leave
+back to back. The three 48-way picks of the proxy agent (request register,
+answer register and Unblock register) find the first tracker at or after
+their pointer with prefix ORs, because the arbiter of the other units
+checks the requesters one after another, which is too slow at 48.
 
 The proxy agent injects its requests from a queue of its own at the
 network interface, on VC 1 of the request router's local input, which
@@ -420,7 +440,10 @@ the 4 SNP credits' rate. The answer engine has the read port first. An F
 message that is not a snoop (MemRead or MemWrite), a second F message from
 a home whose entry is open, and an answer for a slot without a forwarded
 entry or of a kind its snoop cannot have are logged as ERR_UNEXPECTED and
-dropped. A dropped answer leaves its entry open until the link goes down.
+dropped. A second F message of an open home breaks the protocol, so the
+log gets its type and line, and its home's entry and the snoop in flight
+are left as they were. A dropped answer leaves its entry open until the
+link goes down.
 
 Link-down at the proxy agent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
