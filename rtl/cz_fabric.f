@@ -4,8 +4,8 @@ rtl/net/cz_rtr_pkg.sv
 rtl/net/cz_ni_pkg.sv
 rtl/coh/cz_agent_pkg.sv
 rtl/coh/cz_mem_pkg.sv
-rtl/coh/cz_home_pkg.sv
 rtl/sock/cz_sock_pkg.sv
+rtl/coh/cz_home_pkg.sv
 rtl/top/cz_csr_pkg.sv
 rtl/common/cz_rr_arb.sv
 rtl/common/cz_fifo.sv

@@ -1,6 +1,6 @@
 rtl/common/cz_pkg.sv
-rtl/coh/cz_home_pkg.sv
 rtl/sock/cz_sock_pkg.sv
+rtl/coh/cz_home_pkg.sv
 rtl/common/cz_rr_arb.sv
 rtl/ram/fakeram7_256x256.sv
 rtl/ram/fakeram_256x64.sv

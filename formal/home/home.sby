@@ -29,7 +29,7 @@ cover: smtbmc bitwuzla
 cover_long: smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions -G K=2 -G DIR_SETS=4 cz_pkg.sv cz_home_pkg.sv cz_sock_pkg.sv cz_rr_arb.sv cz_ram_sp.sv cz_ram_1r1w.sv cz_amo.sv cz_dir_ecc_enc.sv cz_dir_ecc_chk.sv cz_dir_ecc_fix.sv cz_dir_match.sv cz_dir_victim.sv cz_dir.sv cz_home_lbuf.sv cz_home_trk.sv cz_home_seq.sv cz_home_tx.sv cz_home_action.sv cz_home_proxy_action.sv cz_home_proxy_link.sv cz_home_proxy_giveup.sv cz_home_proxy_ctl.sv cz_home_resp.sv cz_home_pipe.sv cz_home_amo.sv cz_home.sv cz_home_prop_fv.sv --top cz_home_prop_fv
+read_slang --ignore-assertions -G K=2 -G DIR_SETS=4 cz_pkg.sv cz_sock_pkg.sv cz_home_pkg.sv cz_rr_arb.sv cz_ram_sp.sv cz_ram_1r1w.sv cz_amo.sv cz_dir_ecc_enc.sv cz_dir_ecc_chk.sv cz_dir_ecc_fix.sv cz_dir_match.sv cz_dir_victim.sv cz_dir.sv cz_home_lbuf.sv cz_home_trk.sv cz_home_seq.sv cz_home_tx.sv cz_home_action.sv cz_home_proxy_action.sv cz_home_proxy_link.sv cz_home_proxy_giveup.sv cz_home_proxy_ctl.sv cz_home_resp.sv cz_home_pipe.sv cz_home_amo.sv cz_home.sv cz_home_prop_fv.sv --top cz_home_prop_fv
 bmc: read_slang cz_home_prop_top.sv --top cz_home_prop_top
 bmc_long: read_slang cz_home_prop_top.sv --top cz_home_prop_top
 cover: read_slang cz_home_prop_top.sv --top cz_home_prop_top

@@ -45,6 +45,7 @@ module cz_home
 );
 
   localparam int unsigned SET_W = $clog2(DIR_SETS);
+  localparam int unsigned NUM_TRK = PROXY ? TRK_MAX : HOME_TRACKERS;
 
   typedef logic [SET_W-1:0] set_t;
 
@@ -1004,9 +1005,9 @@ module cz_home
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !pipe_ready |-> !q_take);
   a_trk_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(trk_free_count) <= HOME_TRACKERS && $countones(
+      32'(trk_free_count) <= NUM_TRK && $countones(
       trk_active
-  ) + 32'(trk_free_count) == HOME_TRACKERS);
+  ) + 32'(trk_free_count) == NUM_TRK);
   a_buf_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(buf_free_count) <= HOME_LINE_BUFS);
   a_p_reserve :

@@ -4,7 +4,10 @@ package cz_home_pkg;
   import cz_pkg::*;
 
   localparam int unsigned WAY_W = $clog2(DIR_WAYS);
-  localparam int unsigned TRK_IDX_W = $clog2(HOME_TRACKERS);
+  // A proxy home has more trackers than a slice, so the index and masks
+  // are as wide as its count
+  localparam int unsigned TRK_MAX = cz_sock_pkg::SOCK_HOME_TRACKERS;
+  localparam int unsigned TRK_IDX_W = $clog2(TRK_MAX);
   localparam int unsigned BUF_IDX_W = $clog2(HOME_LINE_BUFS);
   localparam int unsigned BEAT_W = $clog2(BEATS_PER_LINE);
   localparam int unsigned SIDE_W = 64;
@@ -31,7 +34,7 @@ package cz_home_pkg;
   typedef logic [WAY_W-1:0] way_t;
   typedef logic [DIR_WAYS-1:0] way_mask_t;
   typedef logic [TRK_IDX_W-1:0] trk_idx_t;
-  typedef logic [HOME_TRACKERS-1:0] trk_mask_t;
+  typedef logic [TRK_MAX-1:0] trk_mask_t;
   typedef logic [BUF_IDX_W-1:0] buf_idx_t;
   typedef logic [HOME_LINE_BUFS-1:0] buf_mask_t;
   typedef logic [MAX_NODES-1:0] node_mask_t;

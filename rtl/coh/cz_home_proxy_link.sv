@@ -119,7 +119,7 @@ module cz_home_proxy_link
   assign rx_flits = cz_sock_data_flits(SCLASS_RSP, rx_hdr.kind, rx_hdr.dirty);
   assign rx_ack = rx_hdr.kind == RSP_ACK && 32'(rx_hdr.home_trk) >= SOCK_HOME_TRACKERS;
   assign rx_expected = rx_ack ? i_ack_expected : rx_hdr.kind inside {RSP_DATA, RSP_GRANT}
-      && 32'(rx_hdr.home_trk) < HOME_TRACKERS && i_wait_remote[rx_trk];
+      && 32'(rx_hdr.home_trk) < SOCK_HOME_TRACKERS && i_wait_remote[rx_trk];
   assign o_rsp_rx_ready = i_rst_n;
 
   always_comb begin

@@ -137,6 +137,10 @@ module cz_home_trk
 
   localparam int unsigned SET_W = $clog2(DIR_SETS);
   localparam int unsigned CNT_W = TRK_IDX_W + 1;
+  // A slice uses the first 32 of the trackers, a proxy home all 56, of
+  // which the last 4 take snoops
+  localparam int unsigned NUM_TRK = PROXY ? TRK_MAX : HOME_TRACKERS;
+  localparam trk_mask_t EXISTS = {TRK_MAX{1'b1}} >> (TRK_MAX - NUM_TRK);
   localparam link_kind_t KIND_PUTE = 4'd7;
   localparam link_kind_t KIND_PUTM = 4'd8;
   localparam int unsigned SOCK_SNOOP_TRACKERS = 4;
@@ -144,13 +148,13 @@ module cz_home_trk
   localparam link_kind_t ANS_NOCOPY = 4'd10;
   // A proxy home keeps its last trackers for snoops, one per SNP credit
 
-  localparam trk_mask_t SNOOP_MASK = PROXY ? {4'hf, (HOME_TRACKERS - 4)'(0)} : '0;
+  localparam trk_mask_t SNOOP_MASK = PROXY ? {4'hf, (TRK_MAX - 4)'(0)} : '0;
 
   typedef logic [SET_W-1:0] set_t;
   typedef logic [CNT_W-1:0] cnt_t;
 
-  trk_t      trk_r            [HOME_TRACKERS];
-  trk_t      trk_nxt          [HOME_TRACKERS];
+  trk_t      trk_r            [TRK_MAX];
+  trk_t      trk_nxt          [TRK_MAX];
   cnt_t      resv_r;
   cnt_t      resv_nxt;
 
@@ -171,11 +175,11 @@ module cz_home_trk
   always_comb begin
     free_count = '0;
     req_free_count = '0;
-    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
-      free[i] = trk_r[i].state == TRK_FREE;
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+      free[i] = trk_r[i].state == TRK_FREE && EXISTS[i];
       free_count += cnt_t'(free[i]);
       req_free_count += cnt_t'(free[i] && !SNOOP_MASK[i]);
-      o_active[i] = !free[i];
+      o_active[i] = trk_r[i].state != TRK_FREE;
       sleep_victim[i] = trk_r[i].state == TRK_SLEEP && trk_r[i].wait_on == WAIT_VICTIM;
       cam_hit[i] = !free[i] && trk_r[i].tail && trk_r[i].req.line == i_new_req.line;
     end
@@ -196,7 +200,7 @@ module cz_home_trk
     high_free = '0;
     cam_idx = '0;
     victim_waiter = '0;
-    for (int i = HOME_TRACKERS - 1; i >= 0; i--) begin
+    for (int i = TRK_MAX - 1; i >= 0; i--) begin
       if (free[i] && !SNOOP_MASK[i]) begin
         low_free = trk_idx_t'(i);
       end
@@ -207,7 +211,7 @@ module cz_home_trk
         victim_waiter = trk_idx_t'(i);
       end
     end
-    for (int i = 0; i < HOME_TRACKERS; i++) begin
+    for (int i = 0; i < TRK_MAX; i++) begin
       if (free[i] && !SNOOP_MASK[i]) begin
         high_free = trk_idx_t'(i);
       end
@@ -240,7 +244,7 @@ module cz_home_trk
   logic      wake_any;
 
   always_comb begin
-    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
       set_t s;
       s = trk_r[i].req.line[SET_W-1:0];
       ready[i] = trk_r[i].state == TRK_READY;
@@ -250,7 +254,7 @@ module cz_home_trk
   end
 
   cz_rr_arb #(
-      .N(HOME_TRACKERS)
+      .N(TRK_MAX)
   ) u_wake_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -273,7 +277,7 @@ module cz_home_trk
   // Busy ways of the set in cycle 3
   always_comb begin
     o_s3_busy = '0;
-    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
       if (!free[i] && trk_r[i].has_way && trk_r[i].req.line[SET_W-1:0] == i_s3_set) begin
         o_s3_busy[trk_r[i].way] = 1'b1;
       end
@@ -282,7 +286,7 @@ module cz_home_trk
 
   // Retirement
   always_comb begin
-    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
       // Only the fields that decide retirement are read here.
       // verilator lint_off UNUSEDSIGNAL
       trk_t t;
@@ -304,7 +308,7 @@ module cz_home_trk
     for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
       o_giveup[b] = '0;
     end
-    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
       // A proxy home's give-up keeps the buffer after its tracker retires
       if (retire[i] && trk_r[i].req.has_buf && PROXY && trk_r[i].giveup) begin
         o_giveup_start[trk_r[i].req.buf_idx] = 1'b1;
@@ -335,7 +339,7 @@ module cz_home_trk
   trk_mask_t mw_req;
   trk_mask_t seq_req;
   trk_mask_t amo_req;
-  rdata_e    r_src   [HOME_TRACKERS];
+  rdata_e    r_src   [TRK_MAX];
   trk_idx_t  pf_idx;
   trk_idx_t  pr_idx;
   trk_idx_t  mw_idx;
@@ -344,7 +348,7 @@ module cz_home_trk
   logic      seq_any;
 
   always_comb begin
-    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
       pf_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_f;
       // Data flits of the answer: the line, the AMO's old value, or zeros
       if (PROXY && trk_r[i].r_msg == MSG_DATA && trk_r[i].r_fill) begin
@@ -376,7 +380,7 @@ module cz_home_trk
   // The trackers are read by index, so the one-hot grants are left open.
   // verilator lint_off PINCONNECTEMPTY
   cz_rr_arb #(
-      .N(HOME_TRACKERS)
+      .N(TRK_MAX)
   ) u_pf_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -388,7 +392,7 @@ module cz_home_trk
   );
 
   cz_rr_arb #(
-      .N(HOME_TRACKERS)
+      .N(TRK_MAX)
   ) u_pr_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -400,7 +404,7 @@ module cz_home_trk
   );
 
   cz_rr_arb #(
-      .N(HOME_TRACKERS)
+      .N(TRK_MAX)
   ) u_mw_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -412,7 +416,7 @@ module cz_home_trk
   );
 
   cz_rr_arb #(
-      .N(HOME_TRACKERS)
+      .N(TRK_MAX)
   ) u_seq_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -424,7 +428,7 @@ module cz_home_trk
   );
 
   cz_rr_arb #(
-      .N(HOME_TRACKERS)
+      .N(TRK_MAX)
   ) u_amo_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -447,7 +451,7 @@ module cz_home_trk
 
   always_comb begin
     o_snp_retired = '0;
-    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
       snp_cam[i] = PROXY && !free[i] && trk_r[i].tail && trk_r[i].req.line == i_snp_new_req.line;
       running[i] = PROXY && trk_idx_t'(i) != i_s4_trk && !free[i]
           && trk_r[i].req.line == i_s4_line && ((trk_r[i].state == TRK_BUSY
@@ -464,7 +468,7 @@ module cz_home_trk
   always_comb begin
     o_snp_idx = '0;
     run_idx   = '0;
-    for (int i = HOME_TRACKERS - 1; i >= 0; i--) begin
+    for (int i = TRK_MAX - 1; i >= 0; i--) begin
       if (free[i] && SNOOP_MASK[i]) begin
         o_snp_idx = trk_idx_t'(i);
       end
@@ -483,7 +487,7 @@ module cz_home_trk
 
   always_comb begin
     close_idx = '0;
-    for (int i = HOME_TRACKERS - 1; i >= 0; i--) begin
+    for (int i = TRK_MAX - 1; i >= 0; i--) begin
       close_req[i] = PROXY && i_closing && trk_r[i].state == TRK_BUSY && trk_r[i].wait_remote;
       if (close_req[i]) begin
         close_idx = trk_idx_t'(i);
@@ -496,7 +500,7 @@ module cz_home_trk
 
   always_comb begin
     o_s4_snoop_running = 1'b0;
-    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
       if (running[i] && trk_r[i].snoop) begin
         o_s4_snoop_running = 1'b1;
       end
@@ -515,7 +519,7 @@ module cz_home_trk
 
   // verilator lint_off PINCONNECTEMPTY
   cz_rr_arb #(
-      .N(HOME_TRACKERS)
+      .N(TRK_MAX)
   ) u_ans_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -535,7 +539,7 @@ module cz_home_trk
     trk_mask_t lunb_req;
 
     always_comb begin
-      for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      for (int unsigned i = 0; i < TRK_MAX; i++) begin
         lreq_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_req;
         lunb_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_unblock;
         o_wait_remote[i] = trk_r[i].state == TRK_BUSY && trk_r[i].wait_remote && !trk_r[i].send_req;
@@ -544,7 +548,7 @@ module cz_home_trk
 
     // verilator lint_off PINCONNECTEMPTY
     cz_rr_arb #(
-        .N(HOME_TRACKERS)
+        .N(TRK_MAX)
     ) u_lreq_arb (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -556,7 +560,7 @@ module cz_home_trk
     );
 
     cz_rr_arb #(
-        .N(HOME_TRACKERS)
+        .N(TRK_MAX)
     ) u_lunb_arb (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -666,7 +670,7 @@ module cz_home_trk
   assign s5_sleep = i_s5_valid && i_s5_act.kind == ACT_SLEEP;
 
   always_comb begin
-    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
       trk_t t;
       t = trk_r[i];
 
@@ -954,7 +958,7 @@ module cz_home_trk
         t.send_seq = 1'b0;
       end
 
-      if (retire[i]) begin
+      if (retire[i] || !EXISTS[i]) begin
         t = '0;
       end
 
@@ -983,12 +987,12 @@ module cz_home_trk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      for (int unsigned i = 0; i < TRK_MAX; i++) begin
         trk_r[i] <= '0;
       end
       resv_r <= '0;
     end else begin
-      for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+      for (int unsigned i = 0; i < TRK_MAX; i++) begin
         trk_r[i] <= trk_nxt[i];
       end
       resv_r <= resv_nxt;
@@ -1000,8 +1004,8 @@ module cz_home_trk
 
   always_comb begin
     line_clash = 1'b0;
-    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
-      for (int unsigned j = i + 1; j < HOME_TRACKERS; j++) begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+      for (int unsigned j = i + 1; j < TRK_MAX; j++) begin
         if (trk_r[i].state == TRK_BUSY && trk_r[j].state == TRK_BUSY
             && !(PROXY && (trk_r[i].wait_remote || trk_r[j].wait_remote))
             && trk_r[i].req.line == trk_r[j].req.line) begin
@@ -1046,7 +1050,7 @@ module cz_home_trk
     snoop_outside = 1'b0;
     pool_other = 1'b0;
     held_alone = 1'b0;
-    for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
       logic behind;
       behind = 1'b0;
       for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
