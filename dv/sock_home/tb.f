@@ -1,6 +1,6 @@
 rtl/common/cz_pkg.sv
-rtl/coh/cz_home_pkg.sv
 rtl/sock/cz_sock_pkg.sv
+rtl/coh/cz_home_pkg.sv
 rtl/common/cz_rr_arb.sv
 rtl/ram/fakeram7_256x256.sv
 rtl/ram/fakeram_256x64.sv
@@ -32,3 +32,4 @@ rtl/sock/cz_sock_home.sv
 dv/sock_home/tb_sock_home_env.sv
 dv/sock_home/tb_sock_home.sv
 dv/sock_home/tb_sock_home_small.sv
+dv/sock_home/tb_sock_home_many.sv

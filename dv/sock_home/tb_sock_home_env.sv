@@ -1,12 +1,13 @@
 // Proxy home testbench: local agents and the far global home around one cz_sock_home.
 module tb_sock_home_env #(
-    parameter int unsigned DIR_SETS = 64
+    parameter int unsigned DIR_SETS = 64,
+    parameter int unsigned AGENTS   = 3
 );
   import cz_pkg::*;
   import cz_home_pkg::*;
   import cz_sock_pkg::*;
 
-  localparam int unsigned AGENTS = 3;
+  
   localparam int unsigned MAX_LINES = 64;
   localparam int unsigned FAR_IDS = SOCK_AGENT_TRACKERS;
 
@@ -165,7 +166,7 @@ module tb_sock_home_env #(
     for (int a = 0; a < AGENTS; a++) begin
       live[agent_node(a)] = 1'b1;
     end
-    live[home_node] = 1'b1;
+    
   end
 
   initial begin
@@ -236,7 +237,8 @@ module tb_sock_home_env #(
 
   // Helpers
   function automatic cz_node_t agent_node(input int a);
-    return cz_node_t'(a == 2 ? 6'd8 : 6'(a));
+    // Node 9 is the proxy home's own
+    return cz_node_t'(a == 2 ? 6'd8 : a < 8 ? 6'(a) : a < 9 ? 6'd2 : 6'(a + 1));
   endfunction
 
   function automatic int agent_of(input cz_node_t node);
@@ -292,6 +294,9 @@ module tb_sock_home_env #(
   int unsigned  giveup_lines;
   int unsigned  line_credits;
   int unsigned  puts;
+  int unsigned  inflight;
+  int unsigned  inflight_max;
+  int unsigned  min_inflight;
   int unsigned  recalls;
   int unsigned  victim_recalls;
   logic         far_giveup  [MAX_LINES];
@@ -336,6 +341,9 @@ module tb_sock_home_env #(
     giveup_lines = 0;
     line_credits = 0;
     puts = 0;
+    inflight = 0;
+    inflight_max = 0;
+    if (!$value$plusargs("MIN_INFLIGHT=%d", min_inflight)) min_inflight = 0;
     recalls = 0;
     victim_recalls = 0;
     for (int l = 0; l < MAX_LINES; l++) begin
@@ -510,6 +518,7 @@ module tb_sock_home_env #(
     if (trace) $display("%0d: agent %0d done line %0d grant %0d err %0d", cycle, a, l,
                         pend[a].grant, pend[a].err);
     pend[a].valid = 1'b0;
+    inflight--;
     ops_done++;
   endfunction
 
@@ -937,7 +946,15 @@ module tb_sock_home_env #(
       r_beat = 0;
     end else begin
       // Flits that moved at this edge
-      if (q_valid && q_ready) void'(q_queue.pop_front());
+      if (q_valid && q_ready) begin
+        // Requests the proxy home has taken and not yet completed, each on
+        // a tracker of its own
+        if (q_flit.head) begin
+          inflight++;
+          if (inflight > inflight_max) inflight_max = inflight;
+        end
+        void'(q_queue.pop_front());
+      end
       if (rin_valid && rin_ready) void'(rin_queue.pop_front());
       if (rsp_rx_valid && rsp_rx_ready) void'(rsp_queue.pop_front());
 
@@ -1233,7 +1250,11 @@ module tb_sock_home_env #(
     end
     $display("ops %0d done %0d, puts %0d, remote %0d, give-ups %0d (%0d with data), local forwards %0d",
              ops_issued, ops_done, puts, remote_reqs, giveups, giveup_lines, local_fwds);
-    $display("recalls %0d, of them for victims %0d", recalls, victim_recalls);
+    $display("recalls %0d, of them for victims %0d, at most %0d requests in the proxy home",
+             recalls, victim_recalls, inflight_max);
+    if (inflight_max < min_inflight) begin
+      fail($sformatf("at most %0d requests in the proxy home, not %0d", inflight_max, min_inflight));
+    end
     if (expect_victims && victim_recalls == 0) fail("no directory victim was recalled");
     $display("snoops %0d answered %0d, error fills %0d, errors logged %0d, cycles %0d", snoops,
              snoop_answers, err_fills, errors_logged, cycle);
