@@ -734,11 +734,9 @@ Status
 ~~~~~~
 
 The proxy home is built and passes its unit testbench with both
-simulators. It differs from this specification in one point: it has the
-slice's 32 trackers, of which the last 4 are the snoop trackers, and not 52
-request trackers and 4 snoop trackers. The 56 need a 6-bit tracker index in
-the home package, which every home module shares with the slice. With it
-the fill RAM keeps its 208 words, of which 112 are used.
+simulators. Its tracker index is 6 bits wide in the home package, which
+the slice shares, so a slice carries one constant-zero bit in it and uses
+its first 32 trackers.
 
 ReadOnce, AMO, WriteLine and WritePartial are not sent remote yet. They get
 an error answer and are logged as unexpected.
@@ -947,9 +945,9 @@ Proxy home testbench
 ~~~~~~~~~~~~~~~~~~~~
 
 ``dv/sock_home`` tests ``cz_sock_home`` alone, at 64 sets
-(``tb_sock_home``) and at 4 (``tb_sock_home_small``). A transaction-level
-model written from this document plays both sides. On the network side
-three agents keep an L2 state and the data of each line, issue GetS, GetM,
+(``tb_sock_home``), at 4 (``tb_sock_home_small``), and at 64 with 56 agents
+(``tb_sock_home_many``). A transaction-level model written from this
+document plays both sides. On the network side the agents keep an L2 state and the data of each line, issue GetS, GetM,
 Upgrade, PutE and PutM, and answer forwards, Invs and Recalls as the agent
 does, from the writeback buffer too. On the link side the far global home
 answers each REQ after a random delay with RemoteData, RemoteGrant or
@@ -975,5 +973,8 @@ test                           case
 ``sock_home_victims_snoops``
 ``sock_home_link_down``,       a link down in mid-traffic, the close, the check that no copy is
 ``sock_home_link_down_dir4``   left, and traffic again after the link is back up
-``sock_home_latency``          the zero-load latencies of `Latency`_
+``sock_home_latency``          the zero-load latencies of `Latency`_, and NoCopy for a line the
+                               socket does not hold
+``sock_home_trackers``         56 agents with long remote delays, so that 49 or more requests are
+                               in the proxy home at once
 =============================  ===============================================================

@@ -897,7 +897,8 @@ mem_mixed               resets, errors and strays together on eight lines
 ======================  ==================================================================
 
 The bridge's proxy home runs alone against agents and a far global home
-(``tb_sock_home`` at 64 sets, ``tb_sock_home_small`` at 4), as
+(``tb_sock_home`` at 64 sets, ``tb_sock_home_small`` at 4,
+``tb_sock_home_many`` with 56 agents), as
 "Multi-socket bridge microarchitecture", Proxy home testbench, describes.
 All of them run in both builds.
 
@@ -918,6 +919,7 @@ sock_home_victims_snoops  the same with snoops and stalls
 sock_home_link_down       a link down, the close and traffic after it comes back
 sock_home_link_down_dir4  the same at 4 sets with victims
 sock_home_latency         the zero-load latencies of the proxy home
+sock_home_trackers        56 agents, at least 49 requests in the proxy home at once
 ========================  ==================================================================
 
 The network interface runs alone against modelled router ports
