@@ -598,8 +598,6 @@ module cz_sock_link_prop_fv #(
     end
 
     logic [BAD_W-1:0] bad;
-    (* keep *) int unsigned returned_s[CREDITED];
-    (* keep *) int unsigned spending_s[CREDITED];
 
     assign dir_ok[d] = bad == '0;
 
@@ -708,8 +706,6 @@ module cz_sock_link_prop_fv #(
             end
           end
         end
-        returned_s[c] = returned;
-        spending_s[c] = spending;
         if (up[E]) begin
           if (given[c] != returned + count[c] + spending) bad[12] = 1'b1;
           if (owed[c] + given[c] + held[c] != full_of(c)) bad[13] = 1'b1;
