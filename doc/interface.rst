@@ -1222,7 +1222,10 @@ bits     field     meaning
 4        ack       (LinkInit) the sender has received a LinkInit
 5        socket    (LinkInit) the sender's ``i_socket``
 11:6     sock_bit  (LinkInit) the sender's committed SOCK_BIT
-127:12   reserved  zero
+19:12    round     (LinkInit) the sender's training round, one more each time it enters
+                   TRAINING
+27:20    echo      (LinkInit with ``ack``) the round of the good LinkInit that it answers
+127:28   reserved  zero
 =======  ========  ==========================================================
 
 Link-up and link-down
@@ -1235,7 +1238,7 @@ LINK_STATUS.STATE shows.
 state     code  meaning
 ========  ====  ===========================================================================
 DOWN      0     after reset, while LINK_CTRL.ENABLE is 0 or the committed SOCKETS is 1, and
-                after UP until the other end has shown that it left UP too
+                after TRAINING or UP until the other end has shown that it left them too
 CLOSING   1     the link has gone down, and the bridge is closing the transactions that
                 waited on it
 TRAINING  2     enabled and exchanging LinkInit
@@ -1244,21 +1247,27 @@ UP        3     traffic flows
 
 An end moves from DOWN to TRAINING when ENABLE is 1, the committed
 SOCKETS is 2, no configuration error is pending (STATUS.SOCK_CFG_ERR is
-0), the directory sweep of its proxy home has ended, and, after UP, the
-other end has left UP too (see below). In TRAINING it
-sends a LinkInit at once and then every 16 cycles. Its ``ack`` bit is set
-once the end has received a LinkInit whose socket differs from its own
-and whose SOCK_BIT equals its own. A LinkInit that fails either check is
-ignored, and it sets LINK_STATUS.MISMATCH and logs ERR_LINK once per
-training. When an end first receives a good LinkInit it sends a LinkInit
-with ``ack`` set in the same cycle, without waiting for the 16 cycles. An
+0), the directory sweep of its proxy home has ended, and, after TRAINING
+or UP, the other end has shown that it left them too (see below). In
+TRAINING it sends a LinkInit at once and then every 16 cycles. Its
+``ack`` bit is set once the end has received a good LinkInit, one whose
+socket differs from its own and whose SOCK_BIT equals its own, and its
+``echo`` names the round of the last good LinkInit received. A LinkInit
+that fails either check is ignored, and it sets LINK_STATUS.MISMATCH and
+logs ERR_LINK once per training. When an end receives a good LinkInit of a
+round it has not answered yet, it sends a LinkInit with ``ack`` set and
+that round in ``echo`` in the same cycle, without waiting for the 16
+cycles. An
 end that leaves TRAINING because ENABLE or one of the other conditions
-has dropped sends one LinkDown, because the other end may already be UP
-on its ``ack``, and moves to DOWN.
+has dropped moves to DOWN and sends nothing. If the other end went UP on
+its ``ack``, that end times out or restarts on the next LinkInit.
 
 An end goes UP in the cycle in which it sends a LinkInit with ``ack`` set
 after it has received one with ``ack`` set, or in the cycle in which it
-receives a LinkInit with ``ack`` set after it has sent one. In the first
+receives a LinkInit with ``ack`` set after it has sent one, in both cases
+only on a LinkInit whose ``echo`` is the end's own round. The round keeps
+an answer to an earlier training of the end from bringing up a later one.
+The end remembers the round of that LinkInit as the one it went UP with. In the first
 cycle after it goes UP it starts to return its credits for every class,
 one per cycle per class, until it has returned the full count of the
 class table. Each end is UP before the other's first credit or packet
@@ -1279,8 +1288,8 @@ same cycle. A receives B's first LinkInit in cycle 13 and sends one with
 reaches it, and B goes UP in cycle 23, when A's reaches B. The first
 credits leave A on ``o_sock_rx_credit`` in cycle 22 and are on B's
 ``i_sock_tx_credit`` in cycle 30, so B can spend one in cycle 31. An end
-that is UP ignores a LinkInit with ``ack`` set, which the other end may
-still have sent before it went UP.
+that is UP ignores a LinkInit with ``ack`` set of the round it went UP
+with, which the other end may still have sent before it went UP.
 
 While UP, an end sends a LinkIdle in every cycle that follows 15 cycles
 in which it sent nothing, so some flit leaves at least every 16 cycles.
@@ -1288,7 +1297,8 @@ The link goes down at an end that is UP when
 
 * it receives no flit at all for 64 cycles (the other end stopped, for
   example because its socket was reset),
-* it receives a LinkInit with ``ack`` clear (the other end restarted),
+* it receives a LinkInit with ``ack`` clear or of another round (the
+  other end restarted),
 * it receives a LinkDown (the other end was disabled),
 * it receives a flit that breaks a rule of `Link port`_ or `Link
   packets`_ (a head without a credit, a data flit outside a packet, an
@@ -1300,13 +1310,13 @@ other end learns of it at once, and in every case but the last it logs
 ERR_LINK and counts the event in LINK_ERR. It then moves to CLOSING,
 closes every transaction that waited on the link (see `Reset of one
 socket`_ for what the ports show), and moves to DOWN, from which it
-trains again while ENABLE is 1. It trains again only once it has also
-received a LinkDown or a LinkInit with ``ack`` clear from the other end
-since it left UP, the flit that took it down included. The other end has
-then left the old session too, and every LinkInit that it sent in the
-training before that session has arrived, so a late LinkInit with ``ack``
-set cannot bring the next training UP against an end that is still in
-the old session. An end that
+trains again while ENABLE is 1. An end that has left TRAINING or UP
+trains again only once it has also received a LinkDown or a LinkInit with
+``ack`` clear from the other end since it left, the flit of that cycle
+included. Every LinkInit with ``ack`` set that the other end sent before
+has then arrived, so a late one cannot bring the next training UP against
+an end that is in another session or has left the training it answered.
+An end that
 is not UP drops every REQ, SNP and RSP flit it receives, returns no
 credit for them, and logs nothing, because such flits belong to an
 earlier session of the link. It ignores LinkIdle and LinkDown.

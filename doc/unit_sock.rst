@@ -158,16 +158,20 @@ The same count, loaded with the full figure of the class, returns the
 initial credits after the link comes up.
 
 The link state machine holds the states of the interface specification
-with three small counters. A 4-bit counter spaces the LinkInit flits of
-training and the LinkIdle flits of an idle link, both every 16 cycles,
-and a 6-bit counter of silent cycles takes the link down after 64. The
+with three small counters and three 8-bit training rounds: its own, the
+far end's round that it answered last, and the far round it went UP
+with. A 4-bit counter spaces the LinkInit flits of training and the
+LinkIdle flits of an idle link, both every 16 cycles, and a 6-bit counter
+of silent cycles takes the link down after 64. The
 state machine waits in CLOSING until the proxy agent and the proxy home
 both report that they have closed every transaction that waited on the
 link, and the proxy home has flushed its directory (see `Link down`_). It
 reads their closed signals from the second cycle of CLOSING on, so that
-each part has seen the state before its answer counts. In DOWN it trains
-again only after the far end's LinkDown or LinkInit with ``ack`` clear, as
-the interface specification requires, and one flag remembers that.
+each part has seen the state before its answer counts. After TRAINING or
+UP it trains again only after the far end's LinkDown or LinkInit with
+``ack`` clear, as the interface specification requires, and one flag
+remembers that. The flag is set after reset, so a restarted end trains at
+once.
 
 A few rules at the parts' ports are ours, because the interface
 specification does not reach inside the bridge:

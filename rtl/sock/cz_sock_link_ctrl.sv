@@ -35,44 +35,50 @@ module cz_sock_link_ctrl
   localparam int unsigned QUIET_W = 4;
   localparam int unsigned SILENT_W = 6;
 
-  cz_link_state_e                state_r;
-  cz_link_state_e                state_nxt;
-  logic           [ QUIET_W-1:0] quiet_r;
-  logic           [ QUIET_W-1:0] quiet_nxt;
-  logic           [SILENT_W-1:0] silent_r;
-  logic           [SILENT_W-1:0] silent_nxt;
-  logic                          got_init_r;
-  logic                          mismatch_r;
-  logic                          close_seen_r;
-  logic                          far_down_r;
-  logic                          far_down;
+  cz_link_state_e                    state_r;
+  cz_link_state_e                    state_nxt;
+  logic           [     QUIET_W-1:0] quiet_r;
+  logic           [     QUIET_W-1:0] quiet_nxt;
+  logic           [    SILENT_W-1:0] silent_r;
+  logic           [    SILENT_W-1:0] silent_nxt;
+  logic                              got_init_r;
+  logic           [LINK_ROUND_W-1:0] round_r;
+  logic           [LINK_ROUND_W-1:0] far_round_r;
+  logic           [LINK_ROUND_W-1:0] paired_r;
+  logic                              mismatch_r;
+  logic                              close_seen_r;
+  logic                              far_down_r;
+  logic                              far_down;
+  logic                              far_event;
 
   // Received CTRL flits
-  logic                          rx_init;
-  logic                          rx_good;
-  logic                          rx_bad;
-  logic                          rx_down;
-  logic                          first_good;
-  logic                          timeout;
+  logic                              rx_init;
+  logic                              rx_good;
+  logic                              rx_bad;
+  logic                              rx_down;
+  logic                              first_good;
+  logic                              new_far;
+  logic                              rx_restart;
+  logic                              timeout;
 
   // Decisions of this cycle
-  logic                          training;
-  logic                          up;
-  logic                          go_up;
-  logic                          leave_training;
-  logic                          leave_up;
-  cz_link_err_e                  reason;
-  logic                          log_down;
-  logic                          log_mismatch;
-  logic                          send_init;
-  logic                          send_idle;
-  logic                          send_down;
-  cz_sock_ctrl_t                 ctrl_hdr;
+  logic                              training;
+  logic                              up;
+  logic                              go_up;
+  logic                              leave_training;
+  logic                              leave_up;
+  cz_link_err_e                      reason;
+  logic                              log_down;
+  logic                              log_mismatch;
+  logic                              send_init;
+  logic                              send_idle;
+  logic                              send_down;
+  cz_sock_ctrl_t                     ctrl_hdr;
 
-  logic                          err_valid_r;
-  cz_link_err_e                  err_reason_r;
-  logic                          downs_inc_r;
-  logic                          link_err_inc_r;
+  logic                              err_valid_r;
+  cz_link_err_e                      err_reason_r;
+  logic                              downs_inc_r;
+  logic                              link_err_inc_r;
 
   assign training = state_r == LINK_TRAINING;
   assign up = state_r == LINK_UP;
@@ -83,13 +89,18 @@ module cz_sock_link_ctrl
   assign rx_bad = rx_init && !rx_good;
   assign rx_down = i_rx_ctrl && i_rx_ctrl_hdr.kind == CTRL_DOWN;
   assign first_good = training && rx_good && !got_init_r;
+  assign new_far = first_good || training && rx_good && i_rx_ctrl_hdr.round != far_round_r;
   assign timeout = !i_rx_valid && silent_r == '1;
 
   // Training
-  // The first good LinkInit is answered with ack at once, so a good LinkInit
-  // with ack set always finds our own ack sent, now or earlier.
+  // Every LinkInit carries the sender's training round, and an ack echoes
+  // the round it answers. A good LinkInit of a round we have not answered
+  // yet is answered with ack at once, so a LinkInit with ack set that echoes
+  // our round always finds our own ack to its round sent, now or earlier.
+  // An ack to an earlier round of ours is ignored.
   assign leave_training = training && !(i_enable && i_train_ok);
-  assign go_up = training && !leave_training && rx_good && i_rx_ctrl_hdr.ack;
+  assign go_up = training && !leave_training && rx_good && i_rx_ctrl_hdr.ack
+      && i_rx_ctrl_hdr.echo == round_r;
   assign log_mismatch = training && rx_bad && !mismatch_r;
 
   // Leaving UP, local disable first
@@ -104,7 +115,7 @@ module cz_sock_link_ctrl
         leave_up = 1'b1;
         reason   = LINKERR_RULE;
         log_down = 1'b1;
-      end else if (rx_init && !i_rx_ctrl_hdr.ack) begin
+      end else if (rx_restart) begin
         leave_up = 1'b1;
         reason   = LINKERR_RESTART;
         log_down = 1'b1;
@@ -121,12 +132,17 @@ module cz_sock_link_ctrl
   end
 
   // The far end has left the session
-  // After UP we train again only once a LinkDown or a LinkInit with ack
-  // clear has come from the far end, the flit that took us down included.
-  // Everything the far end sent in its earlier training is then behind us,
-  // so a late LinkInit with ack set cannot bring a new training up against
-  // an end that never left the old session.
-  assign far_down = far_down_r || rx_down || rx_init && !i_rx_ctrl_hdr.ack;
+  // After TRAINING or UP we train again only once a LinkDown or a LinkInit
+  // with ack clear has come from the far end, the one of this cycle
+  // included. Every LinkInit with ack set that the far end sent before is
+  // then behind us, so a late one cannot bring a new training up against an
+  // end that is in another session or has left the training it answered.
+  assign far_event  = rx_down || rx_init && !i_rx_ctrl_hdr.ack;
+
+  // A LinkInit in UP restarts the link unless it is a late ack of the round
+  // we paired with
+  assign rx_restart = rx_init && (!i_rx_ctrl_hdr.ack || i_rx_ctrl_hdr.round != paired_r);
+  assign far_down   = far_down_r || far_event;
 
   // State
   always_comb begin
@@ -153,10 +169,12 @@ module cz_sock_link_ctrl
   end
 
   // CTRL flit of this cycle
-  // Leaving TRAINING also sends a LinkDown, because the far end may already
-  // be UP on our ack and would otherwise wait for its time-out.
-  assign send_down = leave_up || leave_training;
-  assign send_init = training && !leave_training && (quiet_r == '1 || first_good);
+  // Leaving TRAINING sends nothing. A LinkDown there could reach the far end
+  // after it had trained again and let it take that as the end of a later
+  // session. A far end that went UP on our ack times out or restarts on our
+  // next LinkInit instead.
+  assign send_down = leave_up;
+  assign send_init = training && !leave_training && (quiet_r == '1 || new_far);
   assign send_idle = up && !leave_up && quiet_r == '1;
 
   always_comb begin
@@ -168,6 +186,8 @@ module cz_sock_link_ctrl
       ctrl_hdr.ack      = got_init_r || first_good;
       ctrl_hdr.socket   = i_socket;
       ctrl_hdr.sock_bit = i_sock_bit;
+      ctrl_hdr.round    = round_r;
+      ctrl_hdr.echo     = new_far ? i_rx_ctrl_hdr.round : far_round_r;
     end else begin
       ctrl_hdr.kind = CTRL_IDLE;
     end
@@ -200,6 +220,9 @@ module cz_sock_link_ctrl
       quiet_r        <= '1;
       silent_r       <= '0;
       got_init_r     <= 1'b0;
+      round_r        <= '0;
+      far_round_r    <= '0;
+      paired_r       <= '0;
       mismatch_r     <= 1'b0;
       close_seen_r   <= 1'b0;
       far_down_r     <= 1'b1;
@@ -208,14 +231,21 @@ module cz_sock_link_ctrl
       downs_inc_r    <= 1'b0;
       link_err_inc_r <= 1'b0;
     end else begin
-      state_r      <= state_nxt;
-      quiet_r      <= quiet_nxt;
-      silent_r     <= silent_nxt;
-      got_init_r   <= state_nxt == LINK_TRAINING && (got_init_r || first_good);
+      state_r    <= state_nxt;
+      quiet_r    <= quiet_nxt;
+      silent_r   <= silent_nxt;
+      got_init_r <= state_nxt == LINK_TRAINING && (got_init_r || first_good);
+      if (state_r == LINK_DOWN && state_nxt == LINK_TRAINING) round_r <= round_r + 1'b1;
+      if (new_far) far_round_r <= i_rx_ctrl_hdr.round;
+      if (go_up) paired_r <= i_rx_ctrl_hdr.round;
       mismatch_r   <= state_nxt == LINK_TRAINING && (mismatch_r || training && rx_bad);
       close_seen_r <= state_r == LINK_CLOSING && state_nxt == LINK_CLOSING;
-      far_down_r   <= state_nxt != LINK_UP && far_down;
-      err_valid_r  <= log_down || log_mismatch;
+      if (state_nxt == LINK_DOWN || state_nxt == LINK_CLOSING) begin
+        far_down_r <= training || up ? far_event : far_down;
+      end else begin
+        far_down_r <= state_nxt == LINK_TRAINING;
+      end
+      err_valid_r <= log_down || log_mismatch;
       if (log_down) begin
         err_reason_r <= reason;
       end else if (log_mismatch) begin
@@ -241,7 +271,8 @@ module cz_sock_link_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctrl_valid |-> i_tx_sent);
   a_up_from_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_nxt == LINK_UP && !up |-> training && rx_good && i_rx_ctrl_hdr.ack);
+      state_nxt == LINK_UP && !up |-> training && rx_good && i_rx_ctrl_hdr.ack
+      && i_rx_ctrl_hdr.echo == round_r);
   a_down_leaves_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       up && state_nxt != LINK_UP |-> o_ctrl_valid && ctrl_hdr.kind == CTRL_DOWN);

@@ -102,15 +102,18 @@ package cz_sock_pkg;
     logic [SKIND_W-1:0]         kind;
   } cz_sock_hdr_t;
 
-  localparam int unsigned CTRL_RSVD_W = PAYLOAD_W - 12;
+  localparam int unsigned LINK_ROUND_W = 8;
+  localparam int unsigned CTRL_RSVD_W = PAYLOAD_W - 12 - 2 * LINK_ROUND_W;
 
   // Header of a CTRL flit
   typedef struct packed {
-    logic [CTRL_RSVD_W-1:0] rsvd;
-    logic [5:0]             sock_bit;
-    logic                   socket;
-    logic                   ack;
-    logic [SKIND_W-1:0]     kind;
+    logic [CTRL_RSVD_W-1:0]  rsvd;
+    logic [LINK_ROUND_W-1:0] echo;
+    logic [LINK_ROUND_W-1:0] round;
+    logic [5:0]              sock_bit;
+    logic                    socket;
+    logic                    ack;
+    logic [SKIND_W-1:0]      kind;
   } cz_sock_ctrl_t;
 
   // Link states, as LINK_STATUS.STATE shows them
