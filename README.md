@@ -65,7 +65,8 @@ microarchitecture" with a document per unit, "Carrizozo-DIR verification
 plan", "Design review", "Planted faults (mutants)" and "Synthesis and
 timing". "Multi-socket bridge microarchitecture" and the sections on two
 sockets in the interface specification and the protocol describe the
-next feature, which is specified and model-checked but not yet built.
+next feature, which is specified and model-checked but of which only the
+link layer is built.
 
 ## Build and test
 
@@ -159,7 +160,11 @@ writer and acknowledgement counts hold to depth 10 (bounded check on the
 Bitwuzla solver) with two tiles and two
 lines from any directory entry that the entry rules allow, which holds a
 whole GetM or Upgrade with one Inv, and the cover task reaches an Inv and
-the invalidation of a coarse entry with a dead node. The protocol's Murphi
+the invalidation of a coarse entry with a dead node. The bridge's link
+layer keeps its credit counts, loses, duplicates and reorders no flit and
+breaks no link rule between two ends joined by a stalling PHY model, for
+all time over one session (k-induction with its invariants, six tasks,
+553 s of wall time two at a time). The protocol's Murphi
 models (`MODEL_THREADS=2 make model`) pass in all 17 configurations, in
 34 to 127 s of checking each (32 minutes in all) on six cores
 shared with other jobs: the 8 of the one-socket message and home
@@ -220,7 +225,7 @@ after reset every line is served again.
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| multi-socket bridge | specified in the interface specification (Two sockets), "Coherence protocol" and "Multi-socket bridge microarchitecture", with design review cases 13 to 17, and checked by the two-socket message model and the proxy home pipeline model in `make model`, but not built: no RTL, no `CZ_NO_SOCK` option, and none of its planned tests (`sock_*`, named in the protocol document and the design review) exist. Its counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing, not on a measurement. Design review cases 13 and 16 are covered by no model run |
+| multi-socket bridge | specified in the interface specification (Two sockets), "Coherence protocol" and "Multi-socket bridge microarchitecture", with design review cases 13 to 17, and checked by the two-socket message model and the proxy home pipeline model in `make model`, but built only as far as the link layer (`cz_sock_link`, with its proof and checker and no testbench yet): no `CZ_NO_SOCK` option, and none of its planned tests (`sock_*`, named in the protocol document and the design review) exist. Its counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing, not on a measurement. Design review cases 13 and 16 are covered by no model run |
 | multi-socket bridge, reset of a home socket | found by reasoning while writing the two-socket model, and in no model run: after a reset of a line's home socket, or a link disable while both sockets run, the other socket's proxy home can still hold copies while the home socket grants the line afresh, and invalidating every proxy entry at link down still leaves a window ("Coherence protocol", Link down and reset). The planned test `sock_home_reset_stale_copy` is not written |
 | two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, and the pipeline model runs its request kinds in three separate configurations ("Coherence protocol", What the models leave out) |
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
