@@ -69,6 +69,8 @@ module cz_sock_link_prop_fv #(
     ctrl.ack = 1'b1;
     ctrl.socket = 1'b1;
     ctrl.sock_bit = '1;
+    ctrl.round = '1;
+    ctrl.echo = '1;
     return src_bits() | cz_payload_t'(ctrl);
   endfunction
 
@@ -562,7 +564,7 @@ module cz_sock_link_prop_fv #(
     return c == 0 ? REQ_CREDITS : c == 1 ? SNP_CREDITS : RSP_SLOTS;
   endfunction
 
-  localparam int unsigned BAD_W = 24;
+  localparam int unsigned BAD_W = 25;
 
   logic [ENDS-1:0] dir_ok;
 
@@ -607,6 +609,21 @@ module cz_sock_link_prop_fv #(
       bad = '0;
       ack_seen = 1'b0;
       early_credit = 1'b0;
+
+      // One session is training round 1 at both ends
+      if (g_end[d].u_link.u_ctrl.round_r != (state[d] == LINK_DOWN ? 8'd0 : 8'd1)
+          || g_end[d].u_link.u_ctrl.got_init_r && g_end[d].u_link.u_ctrl.far_round_r != 8'd1
+          || up[d] && g_end[d].u_link.u_ctrl.paired_r != 8'd1) begin
+        bad[BAD_W-4] = 1'b1;
+      end
+      for (int unsigned k = 0; k < POSITIONS; k++) begin
+        if (path_valid[d][k] && path_class[d][k] == SCLASS_CTRL
+            && path_flit[d][k].payload[3:0] == 4'(CTRL_INIT)
+            && (path_flit[d][k].payload[19:12] != 8'd1
+                || path_flit[d][k].payload[4] && path_flit[d][k].payload[27:20] != 8'd1)) begin
+          bad[BAD_W-4] = 1'b1;
+        end
+      end
 
       // Positions hold only what an end of this session sends
       for (int unsigned k = 0; k < POSITIONS; k++) begin

@@ -2,11 +2,11 @@
 # whole direction. The default tasks prove for all time, by k-induction of
 # depth 2 with the invariants of one session: the credits task the credit,
 # buffer and rule properties, and each stream task the marked flits of one
-# stream of end 0. The cover task must reach both marked flits through. The
-# _pdr tasks try the same without the invariants and with the link going
-# down and training again, by abc pdr, and cover_long reaches a marked flit
-# after a link-down. They are outside the default set because they do not
-# finish in a useful time.
+# stream of end 0. The cover task must reach both marked flits through.
+# Outside the default set, the _pdr tasks try the same without the
+# invariants by abc pdr, and the _bmc tasks check to depth 50 by abc bmc3,
+# both with the link going down and training again, and cover_long reaches
+# a marked flit after a link-down.
 [tasks]
 credits default
 req default
@@ -19,6 +19,8 @@ req_pdr
 snp_pdr
 rsph_pdr
 rspa_pdr
+credits_bmc
+req_bmc
 cover_long
 
 [options]
@@ -37,6 +39,10 @@ rsph_pdr: mode prove
 rspa: mode prove
 rspa: depth 2
 rspa_pdr: mode prove
+credits_bmc: mode bmc
+credits_bmc: depth 50
+req_bmc: mode bmc
+req_bmc: depth 50
 cover: mode cover
 cover: depth 20
 cover_long: mode cover
@@ -53,6 +59,8 @@ rsph: smtbmc bitwuzla
 rsph_pdr: abc pdr
 rspa: smtbmc bitwuzla
 rspa_pdr: abc pdr
+credits_bmc: abc bmc3
+req_bmc: abc bmc3
 cover: smtbmc bitwuzla
 cover_long: smtbmc bitwuzla
 
@@ -68,6 +76,8 @@ rsph_pdr: read_slang --ignore-assertions -G WATCH=2 cz_pkg.sv cz_sock_pkg.sv cz_
 rspa: read_slang --ignore-assertions -G WATCH=3 -G ONE_SESSION=1 cz_pkg.sv cz_sock_pkg.sv cz_rr_arb.sv cz_sock_link_credit.sv cz_sock_link_ret.sv cz_sock_link_rsp_buf.sv cz_sock_link_rx.sv cz_sock_link_tx.sv cz_sock_link_ctrl.sv cz_sock_link.sv cz_sock_link_prop_fv.sv --top cz_sock_link_prop_fv
 rspa_pdr: read_slang --ignore-assertions -G WATCH=3 cz_pkg.sv cz_sock_pkg.sv cz_rr_arb.sv cz_sock_link_credit.sv cz_sock_link_ret.sv cz_sock_link_rsp_buf.sv cz_sock_link_rx.sv cz_sock_link_tx.sv cz_sock_link_ctrl.sv cz_sock_link.sv cz_sock_link_prop_fv.sv --top cz_sock_link_prop_fv
 cover: read_slang --ignore-assertions -G ONE_SESSION=1 cz_pkg.sv cz_sock_pkg.sv cz_rr_arb.sv cz_sock_link_credit.sv cz_sock_link_ret.sv cz_sock_link_rsp_buf.sv cz_sock_link_rx.sv cz_sock_link_tx.sv cz_sock_link_ctrl.sv cz_sock_link.sv cz_sock_link_prop_fv.sv --top cz_sock_link_prop_fv
+credits_bmc: read_slang --ignore-assertions cz_pkg.sv cz_sock_pkg.sv cz_rr_arb.sv cz_sock_link_credit.sv cz_sock_link_ret.sv cz_sock_link_rsp_buf.sv cz_sock_link_rx.sv cz_sock_link_tx.sv cz_sock_link_ctrl.sv cz_sock_link.sv cz_sock_link_prop_fv.sv --top cz_sock_link_prop_fv
+req_bmc: read_slang --ignore-assertions -G WATCH=0 cz_pkg.sv cz_sock_pkg.sv cz_rr_arb.sv cz_sock_link_credit.sv cz_sock_link_ret.sv cz_sock_link_rsp_buf.sv cz_sock_link_rx.sv cz_sock_link_tx.sv cz_sock_link_ctrl.sv cz_sock_link.sv cz_sock_link_prop_fv.sv --top cz_sock_link_prop_fv
 cover_long: read_slang --ignore-assertions cz_pkg.sv cz_sock_pkg.sv cz_rr_arb.sv cz_sock_link_credit.sv cz_sock_link_ret.sv cz_sock_link_rsp_buf.sv cz_sock_link_rx.sv cz_sock_link_tx.sv cz_sock_link_ctrl.sv cz_sock_link.sv cz_sock_link_prop_fv.sv --top cz_sock_link_prop_fv
 credits: read_slang -G FLITS=0 -G INVARIANTS=1 cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
 credits_pdr: read_slang -G FLITS=0 cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
@@ -80,6 +90,8 @@ rsph_pdr: read_slang -G CREDITS=0 cz_sock_link_prop_top.sv --top cz_sock_link_pr
 rspa: read_slang -G CREDITS=0 -G INVARIANTS=1 cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
 rspa_pdr: read_slang -G CREDITS=0 cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
 cover: read_slang cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
+credits_bmc: read_slang -G FLITS=0 cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
+req_bmc: read_slang -G CREDITS=0 cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
 cover_long: read_slang -G LONG_COVERS=1 cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
 prep -top cz_sock_link_prop_top
 flatten
