@@ -990,10 +990,9 @@ Two sockets
 
 The multi-socket bridge is specified and model-checked but not yet built.
 Of its RTL only the link layer exists, and there is no build option for it
-yet. This section says what
-two joined sockets will show at their ports and registers. The bridge's
-inside is described in "Multi-socket bridge microarchitecture" and its
-messages in "Coherence protocol".
+yet. This section says what two joined sockets will show at their ports
+and registers. The bridge's inside is described in "Multi-socket bridge
+microarchitecture" and its messages in "Coherence protocol".
 
 Two Carrizozo-DIR fabrics, each called a socket, can share one 48-bit
 physical address space over a chip-to-chip link. Each socket is a whole
@@ -1245,33 +1244,32 @@ TRAINING  2     enabled and exchanging LinkInit
 UP        3     traffic flows
 ========  ====  ===========================================================================
 
-An end moves from DOWN to TRAINING when ENABLE is 1, the committed
-SOCKETS is 2, no configuration error is pending (STATUS.SOCK_CFG_ERR is
-0), the directory sweep of its proxy home has ended, and, after TRAINING
-or UP, the other end has shown that it left them too (see below). In
-TRAINING it sends a LinkInit at once and then every 16 cycles. Its
-``ack`` bit is set once the end has received a good LinkInit, one whose
-socket differs from its own and whose SOCK_BIT equals its own, and its
-``echo`` names the round of the last good LinkInit received. A LinkInit
-that fails either check is ignored, and it sets LINK_STATUS.MISMATCH and
-logs ERR_LINK once per training. When an end receives a good LinkInit of a
-round it has not answered yet, it sends a LinkInit with ``ack`` set and
-that round in ``echo`` in the same cycle, without waiting for the 16
-cycles. An
-end that leaves TRAINING because ENABLE or one of the other conditions
-has dropped moves to DOWN and sends nothing. If the other end went UP on
-its ``ack``, that end times out or restarts on the next LinkInit.
+An end moves from DOWN to TRAINING when ENABLE is 1, the committed SOCKETS
+is 2, no configuration error is pending (STATUS.SOCK_CFG_ERR is 0), the
+directory sweep of its proxy home has ended, and, after TRAINING or UP,
+the other end has shown that it left them too (see below). In TRAINING it
+sends a LinkInit at once and then every 16 cycles. Its ``ack`` bit is set
+once the end has received a good LinkInit, one whose socket differs from
+its own and whose SOCK_BIT equals its own, and its ``echo`` names the
+round of the last good LinkInit received. A LinkInit that fails either
+check is ignored, and it sets LINK_STATUS.MISMATCH and logs ERR_LINK once
+per training. When an end receives a good LinkInit of a round it has not
+answered yet, it sends a LinkInit with ``ack`` set and that round in
+``echo`` in the same cycle, without waiting for the 16 cycles. An end that
+leaves TRAINING because ENABLE or one of the other conditions has dropped
+moves to DOWN and sends nothing. If the other end went UP on its ``ack``,
+that end times out or restarts on the next LinkInit.
 
 An end goes UP in the cycle in which it sends a LinkInit with ``ack`` set
 after it has received one with ``ack`` set, or in the cycle in which it
 receives a LinkInit with ``ack`` set after it has sent one, in both cases
 only on a LinkInit whose ``echo`` is the end's own round. The round keeps
 an answer to an earlier training of the end from bringing up a later one.
-The end remembers the round of that LinkInit as the one it went UP with. In the first
-cycle after it goes UP it starts to return its credits for every class,
-one per cycle per class, until it has returned the full count of the
-class table. Each end is UP before the other's first credit or packet
-reaches it.
+The end remembers the round of that LinkInit as the one it went UP with.
+In the first cycle after it goes UP it starts to return its credits for
+every class, one per cycle per class, until it has returned the full count
+of the class table. Each end is UP before the other's first credit or
+packet reaches it.
 
 In these rules an end sends a flit in the cycle in which the flit enters
 its transmit register, one cycle before it is on ``o_sock_tx_flit``, and
@@ -1309,17 +1307,16 @@ In every case the end sends one LinkDown as it leaves UP, so that the
 other end learns of it at once, and in every case but the last it logs
 ERR_LINK and counts the event in LINK_ERR. It then moves to CLOSING,
 closes every transaction that waited on the link (see `Reset of one
-socket`_ for what the ports show), and moves to DOWN, from which it
-trains again while ENABLE is 1. An end that has left TRAINING or UP
-trains again only once it has also received a LinkDown or a LinkInit with
-``ack`` clear from the other end since it left, the flit of that cycle
-included. Every LinkInit with ``ack`` set that the other end sent before
-has then arrived, so a late one cannot bring the next training UP against
-an end that is in another session or has left the training it answered.
-An end that
-is not UP drops every REQ, SNP and RSP flit it receives, returns no
-credit for them, and logs nothing, because such flits belong to an
-earlier session of the link. It ignores LinkIdle and LinkDown.
+socket`_ for what the ports show), and moves to DOWN, from which it trains
+again while ENABLE is 1. An end that has left TRAINING or UP trains again
+only once it has also received a LinkDown or a LinkInit with ``ack`` clear
+from the other end since it left, the flit of that cycle included. Every
+LinkInit with ``ack`` set that the other end sent before has then arrived,
+so a late one cannot bring the next training UP against an end that is in
+another session or has left the training it answered. An end that is not
+UP drops every REQ, SNP and RSP flit it receives, returns no credit for
+them, and logs nothing, because such flits belong to an earlier session of
+the link. It ignores LinkIdle and LinkDown.
 
 Bridge registers
 ~~~~~~~~~~~~~~~~
