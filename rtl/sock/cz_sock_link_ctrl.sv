@@ -187,7 +187,7 @@ module cz_sock_link_ctrl
       ctrl_hdr.socket   = i_socket;
       ctrl_hdr.sock_bit = i_sock_bit;
       ctrl_hdr.round    = round_r;
-      ctrl_hdr.echo     = new_far ? i_rx_ctrl_hdr.round : far_round_r;
+      ctrl_hdr.echo     = new_far ? i_rx_ctrl_hdr.round : got_init_r ? far_round_r : '0;
     end else begin
       ctrl_hdr.kind = CTRL_IDLE;
     end
