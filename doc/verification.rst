@@ -2331,6 +2331,8 @@ enough to time the link out, so the link trains once and stays up. The
 ``rsph`` and ``rspa`` the last three for their stream. The induction needs
 these invariants, which the tasks assert as well:
 
+* Both ends are in training round 1, and every LinkInit on a path carries
+  round 1, and ``echo`` 1 when its ``ack`` is set.
 * Each direction is a path from the far end's receive register through the
   PHY to the sending end's transmit register. Nothing credited is on a path
   from an end that is not UP, and nothing credited goes to an end that is
@@ -2350,10 +2352,12 @@ these invariants, which the tasks assert as well:
   ahead of B, and an RSP flit's part agrees with its packet's head.
 
 The ``cover`` task must reach A and B through end 1 on the same
-environment. The ``_pdr`` tasks drop the invariants and let ENABLE, the
-training condition and the closed signals change freely, so the link goes
-down and trains again, and ``cover_long`` reaches A after a link-down. They
-run ``abc pdr`` and are outside the default set, see Results.
+environment. Outside the default set, the ``_pdr`` and ``_bmc`` tasks drop
+the invariants and let ENABLE, the training condition and the closed
+signals change freely, so the link goes down and trains again, and
+``cover_long`` reaches A after a link-down. ``credits_bmc`` found the two
+faults of training that the rounds in LinkInit and the wait for the far
+end now prevent (see Results).
 
 ``cz_sock_link_sva`` holds the same properties at one end (credit counts
 kept from the ports, every flit taken while UP on the link in the next
@@ -2414,6 +2418,32 @@ at a load average near 50, after the grant bound joined the proof.
      - smtbmc with Yices, reached
      - 159 s (20 s)
 
+The link rows below are from one run of the link job alone
+(``FORMAL_JOBS=sock_link FORMAL_PROCS=1 make formal``, one task at a
+time, 634 s of wall time) at a load average of 14 to 21.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 22 24
+
+   * - job and task
+     - properties
+     - engine and result
+     - wall time (processor time)
+   * - ``sock_link.sby`` credits
+     - the six credit, buffer and rule properties and the invariants, one
+       session
+     - smtbmc with Bitwuzla, induction of depth 2, proved
+     - 61 s (36 s)
+   * - ``sock_link.sby`` req, snp, rsph, rspa
+     - A and B on one stream each, with the invariants, one session
+     - smtbmc with Bitwuzla, induction of depth 2, all proved
+     - 92, 100, 94 and 76 s (63, 70, 68 and 61 s)
+   * - ``sock_link.sby`` cover
+     - A and B through end 1
+     - smtbmc with Bitwuzla, reached in step 16
+     - 206 s (190 s)
+
 These tasks are outside the default set:
 
 .. list-table::
@@ -2424,6 +2454,20 @@ These tasks are outside the default set:
      - properties
      - engine and result
      - wall time (processor time)
+   * - ``sock_link.sby`` credits_bmc
+     - the credit, buffer and rule properties with the link going down and
+       training again
+     - abc bmc3, no failure up to step 22, stopped at the time limit
+     - 1,500 s (over 1,000 s)
+   * - ``sock_link.sby`` req_bmc
+     - A and B on the REQ stream with the link going down and training
+       again
+     - abc bmc3, no failure up to step 26, stopped at the time limit
+     - 1,320 s (over 800 s)
+   * - ``sock_link.sby`` _pdr tasks
+     - as the default tasks, with the link going down and training again
+     - abc pdr, no answer, not rerun on the final harness
+     - stopped after 3 to 12 minutes
    * - ``rtr_mesh8_long.sby``
      - credits never overflow, no buffer overflow, node 27 of 8 by 8
      - abc pdr, proved in an earlier run, not rerun since the turns were
@@ -2437,6 +2481,20 @@ These tasks are outside the default set:
      - the six covers
      - smtbmc with Bitwuzla, all reached, ``c_three_acks`` in cycle 11
      - 824 s (534 s)
+
+Before the rounds, ``credits_bmc`` failed twice in step 15, each time on a
+rule violation between two ends that had come UP in different sessions.
+In the first trace an end left TRAINING after its ``ack`` had gone out and
+sent a LinkDown, the other end came UP on that ``ack``, left again, and
+later took the old LinkDown as the sign that the first end had left its
+later session. In the second an end came UP on an ``ack`` to a training
+that the other end had already left. LinkDown is now sent only on leaving
+UP, an end that left TRAINING also waits for the far end, and an ``ack``
+must echo the receiver's own round. The ``_pdr`` tasks ran on an earlier
+harness in which the count of A and B was left undriven, because a
+reference into a generate block that ``LINK_DELAY`` = 1 leaves out made the
+front end drop the whole block without a warning, so their runs count for
+nothing. They were stopped without an answer and not rerun.
 
 Other runs belong to the grant bound. Before the turns were added,
 bounded checks of the grant bound alone (abc bmc3) failed on the request
