@@ -196,7 +196,7 @@ specification does not reach inside the bridge:
 Synthesized alone at the slow corner with the project's constraints
 (``syn/cz_sock_link.f``), the link layer at the default delay has 3,145
 flip-flops, 2,751 of them in the RSP buffer, and meets the 2.5 ns clock
-with 502 ps to spare by the layout estimate. Its longest path runs from the
+with 242 ps to spare by the layout estimate (177 ps with ideal clocks). Its longest path runs from the
 receive register through the rule checks and the LinkDown that they cause
 to the transmit streams' ready.
 
