@@ -2462,7 +2462,7 @@ These tasks are outside the default set:
    * - ``sock_link.sby`` req_bmc
      - A and B on the REQ stream with the link going down and training
        again
-     - abc bmc3, no failure up to step 26, stopped at the time limit
+     - abc bmc3, no failure up to step 27, stopped at the time limit
      - 1,320 s (over 800 s)
    * - ``sock_link.sby`` _pdr tasks
      - as the default tasks, with the link going down and training again

@@ -227,7 +227,7 @@ after reset every line is served again.
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
 | multi-socket bridge | specified in the interface specification (Two sockets), "Coherence protocol" and "Multi-socket bridge microarchitecture", with design review cases 13 to 17, and checked by the two-socket message model and the proxy home pipeline model in `make model`, but built only as far as the link layer (`cz_sock_link`, with its proof and checker and no testbench yet): no `CZ_NO_SOCK` option, and none of its planned tests (`sock_*`, named in the protocol document and the design review) exist. Its counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing, not on a measurement. Design review cases 13 and 16 are covered by no model run |
 | multi-socket bridge, reset of a home socket | found by reasoning while writing the two-socket model, and in no model run: after a reset of a line's home socket, or a link disable while both sockets run, the other socket's proxy home can still hold copies while the home socket grants the line afresh, and invalidating every proxy entry at link down still leaves a window ("Coherence protocol", Link down and reset). The planned test `sock_home_reset_stale_copy` is not written |
-| link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 22 and 26 in 25 and 22 minutes) and the PDR tasks were not finished; between sessions the link rests on its checker and on the planned testbench `dv/sock_link` |
+| link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 22 and 27 in 25 and 22 minutes) and the PDR tasks were not finished; between sessions the link rests on its checker and on the planned testbench `dv/sock_link` |
 | link training near a one-sided reset | found by reasoning and in no proof, where both ends leave reset together: rounds restart at 1 after a reset, so a LinkInit with `ack` set that the other end sent to the restarted end's earlier life can still match its round and pair the two ends across the reset, and credits of the earlier life can then reach the other end on top of the new ones. It needs a reset within a few link delays of training, before either end has gone UP in the new life |
 | two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, and the pipeline model runs its request kinds in three separate configurations ("Coherence protocol", What the models leave out) |
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
