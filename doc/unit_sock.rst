@@ -168,16 +168,20 @@ The same count, loaded with the full figure of the class, returns the
 initial credits after the link comes up.
 
 The link state machine holds the states of the interface specification
-with three small counters. A 4-bit counter spaces the LinkInit flits of
-training and the LinkIdle flits of an idle link, both every 16 cycles,
-and a 6-bit counter of silent cycles takes the link down after 64. The
+with three small counters and three 8-bit training rounds: its own, the
+far end's round that it answered last, and the far round it went UP
+with. A 4-bit counter spaces the LinkInit flits of training and the
+LinkIdle flits of an idle link, both every 16 cycles, and a 6-bit counter
+of silent cycles takes the link down after 64. The
 state machine waits in CLOSING until the proxy agent and the proxy home
 both report that they have closed every transaction that waited on the
 link, and the proxy home has flushed its directory (see `Link down`_). It
 reads their closed signals from the second cycle of CLOSING on, so that
-each part has seen the state before its answer counts. In DOWN it trains
-again only after the far end's LinkDown or LinkInit with ``ack`` clear, as
-the interface specification requires, and one flag remembers that.
+each part has seen the state before its answer counts. After TRAINING or
+UP it trains again only after the far end's LinkDown or LinkInit with
+``ack`` clear, as the interface specification requires, and one flag
+remembers that. The flag is set after reset, so a restarted end trains at
+once.
 
 A few rules at the parts' ports are ours, because the interface
 specification does not reach inside the bridge:
@@ -198,6 +202,13 @@ specification does not reach inside the bridge:
   proxy agent has emptied its line buffers before it trains.
 * Each RSP buffer slot holds one bit more than the flit, the part that its
   packet goes to, so the buffer's head needs no header decode.
+
+Synthesized alone at the slow corner with the project's constraints
+(``syn/cz_sock_link.f``), the link layer at the default delay has 3,145
+flip-flops, 2,751 of them in the RSP buffer, and meets the 2.5 ns clock
+with 242 ps to spare by the layout estimate (177 ps with ideal clocks). Its longest path runs from the
+receive register through the rule checks and the LinkDown that they cause
+to the transmit streams' ready.
 
 Credit loop and buffer depths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
