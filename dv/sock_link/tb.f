@@ -1,0 +1,8 @@
+rtl/common/cz_pkg.sv
+rtl/sock/cz_sock_pkg.sv
+rtl/sock/cz_sock_link.sv
++incdir+dv/sock_link
+dv/sock_link/tb_sock_link_pkg.sv
+dv/sock_link/tb_sock_link_env.sv
+dv/sock_link/tb_sock_link.sv
+dv/sock_link/tb_sock_link_d3.sv

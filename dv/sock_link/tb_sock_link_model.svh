@@ -1,0 +1,778 @@
+// Per-cycle models of the link testbench, run at each rising edge
+
+task automatic get_settings();
+  if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+  if (!$value$plusargs("PACKETS=%d", num_packets)) num_packets = 300;
+  if (!$value$plusargs("GAP_PCT=%d", gap_pct)) gap_pct = 30;
+  if (!$value$plusargs("HOLD_PCT=%d", hold_pct)) hold_pct = 2;
+  if (!$value$plusargs("READY_PCT=%d", ready_pct)) ready_pct = 70;
+  if (!$value$plusargs("REQ_HOLD=%d", req_hold_max)) req_hold_max = 120;
+  if (!$value$plusargs("SNP_HOLD=%d", snp_hold_max)) snp_hold_max = 80;
+  if (!$value$plusargs("ANSWER=%d", answer_max)) answer_max = 60;
+  if (!$value$plusargs("PHY_EXTRA=%d", phy_extra)) phy_extra = 0;
+  if (!$value$plusargs("RESETS=%d", num_resets)) num_resets = 4;
+  if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 300000;
+  if (!$value$plusargs("IDLE_LIMIT=%d", idle_limit)) idle_limit = 5000;
+endtask
+
+task automatic model_init();
+  board = new();
+  next_serial = 1;
+  cycle = 0;
+  last_progress = 0;
+  session_up = 1'b0;
+  for (int e = 0; e < ENDS; e++) begin
+    phy[e] = new(LINK_DELAY + phy_extra);
+    phy[e].hold_pct = hold_pct;
+    rst_req[e] = 1'b0;
+    rst_n[e] = 1'b0;
+    socket[e] = 1'(e);
+    sock_bit[e] = 6'(SOCK_BIT_RESET);
+    enable[e] = 1'b0;
+    train_ok[e] = 1'b1;
+    in_valid[e] = 1'b0;
+    in_class[e] = SCLASS_REQ;
+    in_flit[e] = '0;
+    in_credit[e] = 3'b000;
+    line_credit[e] = 1'b0;
+    req_credit_ret[e] = 1'b0;
+    snp_credit_ret[e] = 1'b0;
+    rsph_rx_ready[e] = 1'b0;
+    rspa_rx_ready[e] = 1'b0;
+    agent_closed[e] = 1'b1;
+    home_closed[e] = 1'b1;
+    hold_answers[e] = 1'b0;
+    hold_req_trk[e] = 1'b0;
+    hold_snp_trk[e] = 1'b0;
+    rsph_ready_pct[e] = ready_pct;
+    rspa_ready_pct[e] = ready_pct;
+    agent_close_delay[e] = 0;
+    home_close_delay[e] = 0;
+    req_mode[e] = REQ_ANY;
+    first_cycle_flit[e] = 1'b1;
+    req_trk_peak[e] = 0;
+    snp_trk_peak[e] = 0;
+    open_lines_peak[e] = 0;
+    inits_sent[e] = 0;
+    idles_sent[e] = 0;
+    downs_sent[e] = 0;
+    up_entries[e] = 0;
+    up_exits[e] = 0;
+    downs_seen[e] = 0;
+    link_errs_seen[e] = 0;
+    expect_downs[e] = 0;
+    expect_link_errs[e] = 0;
+    closing_longest[e] = 0;
+    credit_out_not_up[e] = 0;
+    rsp_flits_sent[e] = 0;
+    first_up_cycle[e] = -1;
+    first_credit_in[e] = -1;
+    first_credit_out[e] = -1;
+    for (int s = 0; s < STREAMS; s++) begin
+      current[e][s] = null;
+      current_pos[e][s] = 0;
+      gen_left[e][s] = 0;
+      gen_back_to_back[e][s] = 1'b0;
+      st_valid[e][s] = 1'b0;
+      st_flit[e][s] = '0;
+    end
+    end_reset(e);
+  end
+endtask
+
+// Model state of one end that its own reset clears
+task automatic end_reset(input int e);
+  state_prev[e] = LINK_DOWN;
+  state_run[e] = 0;
+  up_run[e] = 0;
+  training_since[e] = -1;
+  last_up_exit[e] = -1000;
+  last_rx_cycle[e] = cycle;
+  silent_run[e] = 0;
+  last_init_cycle[e] = -1;
+  first_init_cycle[e] = -1;
+  first_ack_cycle[e] = -1;
+  first_init_ack[e] = 1'b0;
+  closing_cycles[e] = 0;
+  closed_prev[e] = 1'b1;
+  open_lines[e] = 0;
+  rsph_held[e] = 1'b0;
+  rspa_held[e] = 1'b0;
+  req_trk_free[e].delete();
+  snp_trk_free[e].delete();
+  req_owed[e]  = 0;
+  snp_owed[e]  = 0;
+  line_owed[e] = 0;
+  answers[e].delete();
+  answer_due[e].delete();
+  for (int c = 0; c < SOCK_CREDIT_CLASSES; c++) begin
+    tb_credits[e][c] = 0;
+    pkt_open[e][c]   = 1'b0;
+    pkt_left[e][c]   = 0;
+  end
+  for (int s = 0; s < STREAMS; s++) begin
+    current[e][s] = null;
+    current_pos[e][s] = 0;
+  end
+endtask
+
+function automatic string end_name(input int e);
+  return e == 0 ? "A" : "B";
+endfunction
+
+// New packet for a transmit stream
+function automatic link_packet make_packet(input int e, input int s);
+  logic [SKIND_W-1:0] kind;
+  logic dirty;
+  link_packet packet;
+  dirty = 1'($urandom);
+  kind  = random_kind(s);
+  if (s == STREAM_REQ && req_mode[e] != REQ_ANY) begin
+    while (cz_sock_req_has_line(
+        kind, dirty
+    ) != (req_mode[e] == REQ_DATA)) begin
+      kind  = random_kind(s);
+      dirty = 1'($urandom);
+    end
+  end
+  packet = new(next_serial, s, kind, dirty, 1'b0);
+  next_serial++;
+  return packet;
+endfunction
+
+// What each end sends, receives as credits and reports
+task automatic monitor_step();
+  bit up_now;
+  for (int e = 0; e < ENDS; e++) begin
+    if (rst_n[e] !== 1'b1) begin
+      if (state_prev[e] == LINK_UP || state_prev[e] == LINK_CLOSING) board.session_break();
+      if (reset_run[e] > 0 && (out_valid[e] !== 1'b0 || out_credit[e] !== 3'b000)) begin
+        fail($sformatf("cycle %0d: end %s sends during reset", cycle, end_name(e)));
+      end
+      end_reset(e);
+      reset_run[e]++;
+      continue;
+    end
+    reset_run[e] = 0;
+    if ($isunknown(
+            out_valid[e]
+        ) || $isunknown(
+            out_credit[e]
+        ) || $isunknown(
+            state[e]
+        ) || $isunknown(
+            err_valid[e]
+        ) || $isunknown(
+            downs_inc[e]
+        ) || $isunknown(
+            link_err_inc[e]
+        )) begin
+      fail($sformatf("cycle %0d: end %s drives an unknown control output", cycle, end_name(e)));
+      continue;
+    end
+    state_step(e);
+    credit_in_step(e);
+    if (out_valid[e]) begin
+      send_step(e);
+    end else begin
+      silent_run[e]++;
+    end
+    if (state[e] == LINK_UP && up_run[e] > 18 && silent_run[e] >= 16) begin
+      fail($sformatf(
+           "cycle %0d: end %s sent nothing for %0d cycles while UP",
+           cycle,
+           end_name(
+               e
+           ),
+           silent_run[e]
+           ));
+      silent_run[e] = 0;
+    end
+    if (state[e] == LINK_TRAINING && training_since[e] >= 0
+        && cycle - (last_init_cycle[e] > training_since[e] ? last_init_cycle[e] : training_since[e]) > 17) begin
+      fail($sformatf(
+           "cycle %0d: end %s sent no LinkInit for 17 cycles in TRAINING", cycle, end_name(e)));
+      last_init_cycle[e] = cycle;
+    end
+    if (out_credit[e] != 3'b000) begin
+      if (first_credit_out[e] < 0) first_credit_out[e] = cycle;
+      if (state[e] != LINK_UP && state_prev[e] != LINK_UP) begin
+        credit_out_not_up[e]++;
+        fail($sformatf(
+             "cycle %0d: end %s returns credits %b while %s",
+             cycle,
+             end_name(
+                 e
+             ),
+             out_credit[e],
+             state[e].name()
+             ));
+      end
+    end
+    if (in_valid[e]) last_rx_cycle[e] = cycle;
+    status_step(e);
+    state_prev[e]  = state[e];
+    closed_prev[e] = agent_closed[e] && home_closed[e];
+  end
+  up_now = rst_n[0] && rst_n[1] && state[0] == LINK_UP && state[1] == LINK_UP;
+  if (session_up && !up_now) board.session_break();
+  session_up = up_now;
+endtask
+
+// State changes of one end
+task automatic state_step(input int e);
+  if (state[e] == state_prev[e]) begin
+    state_run[e]++;
+  end else begin
+    state_run[e] = 0;
+    unique case ({
+      state_prev[e], state[e]
+    })
+      {
+        LINK_DOWN, LINK_TRAINING
+      }, {
+        LINK_TRAINING, LINK_DOWN
+      }, {
+        LINK_TRAINING, LINK_UP
+      }, {
+        LINK_UP, LINK_CLOSING
+      }, {
+        LINK_CLOSING, LINK_DOWN
+      } :
+      ;
+      default:
+      fail($sformatf(
+           "cycle %0d: end %s went from %s to %s",
+           cycle,
+           end_name(
+               e
+           ),
+           state_prev[e].name(),
+           state[e].name()
+           ));
+    endcase
+  end
+  if (state[e] == LINK_TRAINING && state_prev[e] != LINK_TRAINING) training_since[e] = cycle;
+  if (state[e] != LINK_TRAINING) training_since[e] = -1;
+  if (state[e] == LINK_UP) begin
+    up_run[e]++;
+    if (state_prev[e] != LINK_UP) begin
+      up_entries[e]++;
+      if (first_up_cycle[e] < 0) first_up_cycle[e] = cycle;
+      board.receiver_up(e);
+      open_lines[e] = 0;
+      for (int c = 0; c < SOCK_CREDIT_CLASSES; c++) pkt_open[e][c] = 1'b0;
+      cover_hit("link_up");
+    end
+  end else begin
+    up_run[e] = 0;
+    if (state_prev[e] == LINK_UP) begin
+      up_exits[e]++;
+      last_up_exit[e] = cycle;
+      answers[e].delete();
+      answer_due[e].delete();
+    end
+  end
+
+  // CLOSING ends only once both parts have closed
+  if (state[e] == LINK_CLOSING) begin
+    closing_cycles[e]++;
+    if (closing_cycles[e] > closing_longest[e]) closing_longest[e] = closing_cycles[e];
+  end else begin
+    if (state_prev[e] == LINK_CLOSING) begin
+      if (!closed_prev[e]) begin
+        fail($sformatf(
+             "cycle %0d: end %s left CLOSING before the proxy agent and home closed",
+             cycle,
+             end_name(
+                 e
+             )
+             ));
+      end
+      if (closing_cycles[e] > 20) cover_hit("link_closing_waited");
+    end
+    closing_cycles[e] = 0;
+  end
+endtask
+
+// Credits that reach an end count only while it is UP
+task automatic credit_in_step(input int e);
+  if (state[e] != LINK_UP) begin
+    for (int c = 0; c < SOCK_CREDIT_CLASSES; c++) tb_credits[e][c] = 0;
+    return;
+  end
+  if (in_credit[e] != 3'b000 && first_credit_in[e] < 0) first_credit_in[e] = cycle;
+  for (int c = 0; c < SOCK_CREDIT_CLASSES; c++) begin
+    if (in_credit[e][c]) begin
+      tb_credits[e][c]++;
+      if (tb_credits[e][c] > int'(full_credits(c, LINK_DELAY))) begin
+        fail($sformatf(
+             "cycle %0d: end %s holds %0d credits of class %0d, more than the class has",
+             cycle,
+             end_name(
+                 e
+             ),
+             tb_credits[e][c],
+             c
+             ));
+      end
+    end
+  end
+  if (line_credit[e] && open_lines[e] > 0) open_lines[e]--;
+endtask
+
+// One flit that an end puts on the link
+task automatic send_step(input int e);
+  cz_flit_t flit;
+  cz_sock_ctrl_t ctrl;
+  cz_sock_hdr_t hdr;
+  int unsigned c;
+  int unsigned silent;
+  int unsigned data_flits;
+  flit = out_flit[e];
+  c = out_class[e];
+  silent = silent_run[e];
+  silent_run[e] = 0;
+  if (c == SCLASS_CTRL) begin
+    ctrl = flit.payload;
+    if (!flit.head || !flit.tail) begin
+      fail($sformatf("cycle %0d: end %s sent a CTRL flit without head and tail", cycle, end_name(e)
+           ));
+    end
+    unique case (ctrl.kind)
+      CTRL_INIT: begin
+        inits_sent[e]++;
+        if (ctrl.socket != socket[e] || ctrl.sock_bit != sock_bit[e]) begin
+          fail($sformatf(
+               "cycle %0d: end %s sent LinkInit with socket %0d and SOCK_BIT %0d",
+               cycle,
+               end_name(
+                   e
+               ),
+               ctrl.socket,
+               ctrl.sock_bit
+               ));
+        end
+        if (state[e] == LINK_UP && state_prev[e] == LINK_UP && up_run[e] > 2) begin
+          fail($sformatf("cycle %0d: end %s sent LinkInit while UP", cycle, end_name(e)));
+        end
+        if (training_since[e] >= 0 && last_init_cycle[e] > training_since[e]
+            && cycle - last_init_cycle[e] > 16) begin
+          fail($sformatf(
+               "cycle %0d: end %s spaced LinkInits by %0d cycles",
+               cycle,
+               end_name(
+                   e
+               ),
+               cycle - last_init_cycle[e]
+               ));
+        end
+        if (first_init_cycle[e] < 0) begin
+          first_init_cycle[e] = cycle;
+          first_init_ack[e]   = ctrl.ack;
+        end
+        if (ctrl.ack && first_ack_cycle[e] < 0) first_ack_cycle[e] = cycle;
+        last_init_cycle[e] = cycle;
+      end
+      CTRL_IDLE: begin
+        idles_sent[e]++;
+        if (state[e] != LINK_UP && state_prev[e] != LINK_UP) begin
+          fail($sformatf(
+               "cycle %0d: end %s sent LinkIdle while %s", cycle, end_name(e), state[e].name()));
+        end else if (silent != 15 && up_run[e] > 18) begin
+          fail($sformatf(
+               "cycle %0d: end %s sent LinkIdle after %0d silent cycles", cycle, end_name(e), silent
+               ));
+        end
+        cover_hit("link_idle_sent");
+      end
+      CTRL_DOWN: begin
+        downs_sent[e]++;
+        if (state[e] != LINK_UP && state_prev[e] != LINK_UP && cycle - last_up_exit[e] > 2) begin
+          fail($sformatf(
+               "cycle %0d: end %s sent LinkDown while %s", cycle, end_name(e), state[e].name()));
+        end
+      end
+      default: begin
+        fail($sformatf("cycle %0d: end %s sent CTRL kind %0d", cycle, end_name(e), ctrl.kind));
+      end
+    endcase
+    return;
+  end
+
+  // Packets of the credited classes
+  if (state[e] != LINK_UP && state_prev[e] != LINK_UP) begin
+    fail($sformatf(
+         "cycle %0d: end %s sent a flit of class %0d while %s",
+         cycle,
+         end_name(
+             e
+         ),
+         c,
+         state[e].name()
+         ));
+  end
+  if (flit.head) begin
+    hdr = flit.payload;
+    if (pkt_open[e][c]) begin
+      fail($sformatf(
+           "cycle %0d: end %s sent a head inside a packet of class %0d", cycle, end_name(e), c));
+    end
+    if (!cz_sock_kind_known(cz_sock_class_e'(c), hdr.kind)) begin
+      fail($sformatf("cycle %0d: end %s sent class %0d kind %0d", cycle, end_name(e), c, hdr.kind));
+    end
+    data_flits = cz_sock_data_flits(cz_sock_class_e'(c), hdr.kind, hdr.dirty);
+    if (flit.tail != (data_flits == 0)) begin
+      fail($sformatf(
+           "cycle %0d: end %s sent a head of class %0d kind %0d with tail %0d",
+           cycle,
+           end_name(
+               e
+           ),
+           c,
+           hdr.kind,
+           flit.tail
+           ));
+    end
+    pkt_open[e][c] = data_flits != 0;
+    pkt_left[e][c] = data_flits;
+    for (int other = 0; other < SOCK_CREDIT_CLASSES; other++) begin
+      if (other != c && pkt_open[e][other]) cover_hit("link_classes_interleaved");
+    end
+    if (c != SCLASS_RSP) begin
+      tb_credits[e][c]--;
+      if (tb_credits[e][c] < 0) begin
+        fail($sformatf(
+             "cycle %0d: end %s sent a head of class %0d without a credit", cycle, end_name(e), c));
+        tb_credits[e][c] = 0;
+      end
+    end
+    if (c == SCLASS_REQ && cz_sock_req_has_line(hdr.kind, hdr.dirty)) begin
+      open_lines[e]++;
+      if (open_lines[e] > open_lines_peak[e]) open_lines_peak[e] = open_lines[e];
+      if (open_lines[e] > LINE_CREDITS) begin
+        fail($sformatf(
+             "cycle %0d: end %s has %0d REQ packets with data open",
+             cycle,
+             end_name(
+                 e
+             ),
+             open_lines[e]
+             ));
+      end
+      if (open_lines[e] == LINE_CREDITS) cover_hit("link_line_credits_used");
+    end
+  end else begin
+    if (!pkt_open[e][c]) begin
+      fail($sformatf(
+           "cycle %0d: end %s sent a data flit of class %0d outside a packet", cycle, end_name(e), c
+           ));
+    end else begin
+      pkt_left[e][c]--;
+      if (flit.tail != (pkt_left[e][c] == 0)) begin
+        fail($sformatf(
+             "cycle %0d: end %s sent a packet of class %0d with a wrong flit count",
+             cycle,
+             end_name(
+                 e
+             ),
+             c
+             ));
+      end
+      if (pkt_left[e][c] == 0) pkt_open[e][c] = 1'b0;
+    end
+  end
+  if (c == SCLASS_RSP) begin
+    rsp_flits_sent[e]++;
+    tb_credits[e][c]--;
+    if (tb_credits[e][c] < 0) begin
+      fail($sformatf("cycle %0d: end %s sent an RSP flit without a credit", cycle, end_name(e)));
+      tb_credits[e][c] = 0;
+    end
+  end
+endtask
+
+// Status outputs and error reports of one end
+task automatic status_step(input int e);
+  if (state[e] != LINK_UP && state_prev[e] != LINK_UP && state_run[e] >= 2
+      && (req_credits[e] != 0 || snp_credits[e] != 0 || rsp_credits[e] != 0)) begin
+    fail($sformatf(
+         "cycle %0d: end %s shows credits %0d, %0d, %0d while %s",
+         cycle,
+         end_name(
+             e
+         ),
+         req_credits[e],
+         snp_credits[e],
+         rsp_credits[e],
+         state[e].name()
+         ));
+  end
+  if (state[e] != LINK_TRAINING && state_prev[e] != LINK_TRAINING && state_run[e] >= 2
+      && mismatch[e]) begin
+    fail($sformatf("cycle %0d: end %s shows MISMATCH while %s", cycle, end_name(e), state[e].name()
+         ));
+  end
+  if (err_valid[e]) begin
+    if (err[e].code != ERR_LINK || err[e].line != '0 || int'(err[e].msg) > int'(LINKERR_MISMATCH)) begin
+      fail($sformatf(
+           "cycle %0d: end %s reported error code %0d, message %0d, line %h",
+           cycle,
+           end_name(
+               e
+           ),
+           err[e].code,
+           err[e].msg,
+           err[e].line
+           ));
+    end
+    err_reasons[e].push_back(int'(err[e].msg));
+    err_cycles[e].push_back(cycle);
+    $display("cycle %0d: end %s reports ERR_LINK reason %0d", cycle, end_name(e), err[e].msg);
+  end
+  if (downs_inc[e]) downs_seen[e]++;
+  if (link_err_inc[e]) link_errs_seen[e]++;
+endtask
+
+// Deliveries at each end and the far parts that take them
+task automatic receive_step();
+  int unsigned  result;
+  cz_sock_hdr_t hdr;
+  link_packet   answer;
+  for (int r = 0; r < ENDS; r++) begin
+    if (rst_n[r] !== 1'b1) continue;
+    if (req_rx_valid[r] === 1'b1) begin
+      check_delivery_state(r, "REQ");
+      result = board.delivered(r, STREAM_REQ, req_rx_flit[r], cycle);
+      last_progress = cycle;
+      if (result[0]) begin
+        req_trk_free[r].push_back(cycle + longint'(rand_range(1, req_hold_max)));
+        if (req_trk_free[r].size() > req_trk_peak[r]) req_trk_peak[r] = req_trk_free[r].size();
+        if (req_trk_free[r].size() > REQ_CREDITS) begin
+          fail($sformatf(
+               "cycle %0d: end %s got a REQ with all %0d request trackers busy",
+               cycle,
+               end_name(
+                   r
+               ),
+               REQ_CREDITS
+               ));
+        end
+        if (req_trk_free[r].size() == REQ_CREDITS) cover_hit("link_req_trackers_full");
+        if (board.last_head.has_line) begin
+          answer = new(next_serial, STREAM_RSPA, answer_kind(board.last_head.kind), 1'b0, 1'b1);
+          next_serial++;
+          answers[r].push_back(answer);
+          answer_due[r].push_back(cycle + longint'(rand_range(1, answer_max)));
+        end
+      end
+      if (result[1]) cover_hit($sformatf("link_req_data_%0d", board.last_packet.flits.size() - 1));
+    end
+    if (snp_rx_valid[r] === 1'b1) begin
+      check_delivery_state(r, "SNP");
+      result = board.delivered(r, STREAM_SNP, snp_rx_flit[r], cycle);
+      last_progress = cycle;
+      if (result[0]) begin
+        snp_trk_free[r].push_back(cycle + longint'(rand_range(1, snp_hold_max)));
+        if (snp_trk_free[r].size() > snp_trk_peak[r]) snp_trk_peak[r] = snp_trk_free[r].size();
+        if (snp_trk_free[r].size() > SNP_CREDITS) begin
+          fail($sformatf(
+               "cycle %0d: end %s got a SNP with all %0d snoop trackers busy",
+               cycle,
+               end_name(
+                   r
+               ),
+               SNP_CREDITS
+               ));
+        end
+        if (snp_trk_free[r].size() == SNP_CREDITS) cover_hit("link_snp_trackers_full");
+      end
+    end
+
+    // RSP kinds 0 to 4 to the proxy home, 5 to 11 to the proxy agent
+    if (state[r] == LINK_UP && rsph_held[r]
+        && (rsph_rx_valid[r] !== 1'b1 || rsph_rx_flit[r] !== rsph_held_flit[r])) begin
+      fail($sformatf(
+           "cycle %0d: end %s dropped or changed a waiting RSP flit to the proxy home",
+           cycle,
+           end_name(
+               r
+           )
+           ));
+    end
+    if (rsph_rx_valid[r] === 1'b1 && rsph_rx_ready[r]) begin
+      hdr = rsph_rx_flit[r].payload;
+      if (rsph_rx_flit[r].head && hdr.kind > RSP_LAST_HOME_KIND) begin
+        fail($sformatf(
+             "cycle %0d: end %s sent RSP kind %0d to the proxy home", cycle, end_name(r), hdr.kind
+             ));
+      end
+      result = board.delivered(r, STREAM_RSPA, rsph_rx_flit[r], cycle);
+      last_progress = cycle;
+      if (result[1] && board.last_packet.line_answer) line_owed[r]++;
+      if (result[1]) cover_hit("link_rsp_home_delivered");
+    end
+    rsph_held[r] = rsph_rx_valid[r] === 1'b1 && !rsph_rx_ready[r];
+    rsph_held_flit[r] = rsph_rx_flit[r];
+    if (state[r] == LINK_UP && rspa_held[r]
+        && (rspa_rx_valid[r] !== 1'b1 || rspa_rx_flit[r] !== rspa_held_flit[r])) begin
+      fail($sformatf(
+           "cycle %0d: end %s dropped or changed a waiting RSP flit to the proxy agent",
+           cycle,
+           end_name(
+               r
+           )
+           ));
+    end
+    if (rspa_rx_valid[r] === 1'b1 && rspa_rx_ready[r]) begin
+      hdr = rspa_rx_flit[r].payload;
+      if (rspa_rx_flit[r].head && hdr.kind <= RSP_LAST_HOME_KIND) begin
+        fail($sformatf(
+             "cycle %0d: end %s sent RSP kind %0d to the proxy agent", cycle, end_name(r), hdr.kind
+             ));
+      end
+      result = board.delivered(r, STREAM_RSPH, rspa_rx_flit[r], cycle);
+      last_progress = cycle;
+      if (result[1]) cover_hit("link_rsp_agent_delivered");
+    end
+    rspa_held[r] = rspa_rx_valid[r] === 1'b1 && !rspa_rx_ready[r];
+    rspa_held_flit[r] = rspa_rx_flit[r];
+  end
+endtask
+
+// A push delivery belongs to an UP link, or just after it left UP
+task automatic check_delivery_state(input int r, input string what);
+  if (state[r] != LINK_UP && cycle - last_up_exit[r] > 4) begin
+    fail($sformatf(
+         "cycle %0d: end %s delivered a %s flit while %s", cycle, end_name(r), what, state[r].name()
+         ));
+  end
+endtask
+
+// Trackers free, credits and line credits go back, parts close
+task automatic tracker_step();
+  bit agent_empty;
+  bit home_empty;
+  for (int e = 0; e < ENDS; e++) begin
+    if (rst_n[e] !== 1'b1) begin
+      req_credit_ret[e] <= 1'b0;
+      snp_credit_ret[e] <= 1'b0;
+      line_credit[e] <= 1'b0;
+      rsph_rx_ready[e] <= 1'b0;
+      rspa_rx_ready[e] <= 1'b0;
+      agent_closed[e] <= 1'b1;
+      home_closed[e] <= 1'b1;
+      continue;
+    end
+    if (!hold_req_trk[e]) begin
+      for (int i = req_trk_free[e].size() - 1; i >= 0; i--) begin
+        if (req_trk_free[e][i] <= cycle) begin
+          req_trk_free[e].delete(i);
+          req_owed[e]++;
+        end
+      end
+    end
+    if (!hold_snp_trk[e]) begin
+      for (int i = snp_trk_free[e].size() - 1; i >= 0; i--) begin
+        if (snp_trk_free[e][i] <= cycle) begin
+          snp_trk_free[e].delete(i);
+          snp_owed[e]++;
+        end
+      end
+    end
+    req_credit_ret[e] <= req_owed[e] > 0;
+    if (req_owed[e] > 0) req_owed[e]--;
+    snp_credit_ret[e] <= snp_owed[e] > 0;
+    if (snp_owed[e] > 0) snp_owed[e]--;
+    line_credit[e] <= line_owed[e] > 0;
+    if (line_owed[e] > 0) line_owed[e]--;
+    rsph_rx_ready[e] <= chance(rsph_ready_pct[e]);
+    rspa_rx_ready[e] <= chance(rspa_ready_pct[e]);
+    agent_empty = req_trk_free[e].size() == 0 && req_owed[e] == 0;
+    home_empty  = snp_trk_free[e].size() == 0 && snp_owed[e] == 0 && line_owed[e] == 0;
+    agent_closed[e] <= state[e] != LINK_UP && agent_empty
+        && (state[e] != LINK_CLOSING || closing_cycles[e] >= agent_close_delay[e]);
+    home_closed[e] <= state[e] != LINK_UP && home_empty
+        && (state[e] != LINK_CLOSING || closing_cycles[e] >= home_close_delay[e]);
+  end
+endtask
+
+// Transmit streams: a packet's flits back to back, valid held until taken,
+// new packets only while the end is UP
+task automatic transmit_step();
+  for (int e = 0; e < ENDS; e++) begin
+    for (int s = 0; s < STREAMS; s++) begin
+      if (rst_n[e] !== 1'b1) begin
+        current[e][s] = null;
+        current_pos[e][s] = 0;
+        st_valid[e][s] <= 1'b0;
+        continue;
+      end
+      if (st_valid[e][s] && st_ready[e][s] === 1'b1) begin
+        if (current_pos[e][s] == 0) board.sent(e, current[e][s], session_up);
+        current_pos[e][s]++;
+        if (current_pos[e][s] == current[e][s].flits.size()) begin
+          current[e][s] = null;
+          current_pos[e][s] = 0;
+        end
+      end
+      if (current[e][s] == null && state[e] == LINK_UP && rst_req[e]) begin
+        if (s == STREAM_RSPA && answers[e].size() > 0 && answer_due[e][0] <= cycle
+            && !hold_answers[e]) begin
+          current[e][s] = answers[e].pop_front();
+          void'(answer_due[e].pop_front());
+        end else if (gen_left[e][s] > 0 && (gen_back_to_back[e][s] || !chance(gap_pct))) begin
+          current[e][s] = make_packet(e, s);
+          gen_left[e][s]--;
+        end
+      end
+      st_valid[e][s] <= current[e][s] != null;
+      st_flit[e][s] <= current[e][s] != null ? current[e][s].flits[current_pos[e][s]] : rand_flit();
+    end
+  end
+endtask
+
+// The PHY, and a flit in the first cycle after a reset
+task automatic phy_step();
+  phy_beat_t beat;
+  for (int e = 0; e < ENDS; e++) begin
+    beat.valid  = out_valid[e] === 1'b1 && rst_n[e] === 1'b1;
+    beat.sclass = out_class[e];
+    beat.flit   = out_flit[e];
+    beat.credit = rst_n[e] === 1'b1 && !$isunknown(out_credit[e]) ? out_credit[e] : 3'b000;
+    phy[e].push(beat, cycle);
+  end
+  for (int e = 0; e < ENDS; e++) begin
+    if (rst_req[e] && !rst_n[e] && first_cycle_flit[e]) begin
+      beat = first_cycle_beat(e);
+      cover_hit("link_first_cycle_flit");
+    end else begin
+      beat = phy[1-e].pop(cycle + 1);
+    end
+    in_valid[e] <= beat.valid;
+    in_class[e] <= beat.sclass;
+    in_flit[e] <= beat.flit;
+    in_credit[e] <= beat.credit;
+    rst_n[e] <= rst_req[e];
+  end
+endtask
+
+// A flit from the other end that has not seen the reset yet, with credits
+// of every class. A LinkInit is a good one with ack set.
+function automatic phy_beat_t first_cycle_beat(input int e);
+  phy_beat_t   beat;
+  link_packet  packet;
+  int unsigned pick;
+  pick = rand_range(0, 3);
+  beat.valid = 1'b1;
+  beat.credit = 3'b111;
+  if (pick == 3) begin
+    beat.sclass = SCLASS_CTRL;
+    beat.flit   = ctrl_flit(CTRL_INIT, 1'b1, !socket[e], sock_bit[e]);
+  end else begin
+    packet = new(0, pick, random_kind(pick), 1'b0, 1'b0);
+    beat.sclass = packet.sclass;
+    beat.flit = packet.flits[0];
+  end
+  return beat;
+endfunction
