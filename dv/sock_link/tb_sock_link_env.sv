@@ -10,6 +10,10 @@ module tb_sock_link_env #(
   localparam int unsigned RSP_FULL = 2 * LINK_DELAY + 5;
   localparam int unsigned RESET_CYCLES = 4;
 
+  // Cycles that STATE may lag the LinkInit exchange in every test but the
+  // link-up example, which checks the exact figures
+  localparam int unsigned UP_LAG_LIMIT = 3;
+
   // Settings
   string test_name;
   int unsigned num_packets;
@@ -23,6 +27,8 @@ module tb_sock_link_env #(
   int unsigned num_resets;
   longint max_cycles;
   longint idle_limit;
+  longint trace_until;
+  bit enable_in_reset;
 
   logic clk;
   longint cycle;
@@ -174,6 +180,12 @@ module tb_sock_link_env #(
   int unsigned inits_sent[ENDS];
   int unsigned idles_sent[ENDS];
   int unsigned downs_sent[ENDS];
+  int unsigned training_downs_sent[ENDS];
+  longint ack_sent_at[ENDS];
+  longint ack_got_at[ENDS];
+  longint spec_up_at[ENDS];
+  longint up_lag_max[ENDS];
+  longint last_training_exit[ENDS];
   longint last_init_cycle[ENDS];
   longint first_init_cycle[ENDS];
   longint first_ack_cycle[ENDS];

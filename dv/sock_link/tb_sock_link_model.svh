@@ -13,6 +13,8 @@ task automatic get_settings();
   if (!$value$plusargs("RESETS=%d", num_resets)) num_resets = 4;
   if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 300000;
   if (!$value$plusargs("IDLE_LIMIT=%d", idle_limit)) idle_limit = 5000;
+  if (!$value$plusargs("TRACE=%d", trace_until)) trace_until = 0;
+  enable_in_reset = $test$plusargs("ENABLE_IN_RESET");
 endtask
 
 task automatic model_init();
@@ -56,6 +58,8 @@ task automatic model_init();
     inits_sent[e] = 0;
     idles_sent[e] = 0;
     downs_sent[e] = 0;
+    training_downs_sent[e] = 0;
+    up_lag_max[e] = 0;
     up_entries[e] = 0;
     up_exits[e] = 0;
     downs_seen[e] = 0;
@@ -93,6 +97,10 @@ task automatic end_reset(input int e);
   first_init_cycle[e] = -1;
   first_ack_cycle[e] = -1;
   first_init_ack[e] = 1'b0;
+  ack_sent_at[e] = -1;
+  ack_got_at[e] = -1;
+  spec_up_at[e] = -1;
+  last_training_exit[e] = -1000;
   closing_cycles[e] = 0;
   closed_prev[e] = 1'b1;
   open_lines[e] = 0;
@@ -171,12 +179,14 @@ task automatic monitor_step();
       continue;
     end
     state_step(e);
-    credit_in_step(e);
     if (out_valid[e]) begin
       send_step(e);
     end else begin
       silent_run[e]++;
     end
+    init_in_step(e);
+    if (state[e] == LINK_UP && state_prev[e] != LINK_UP) up_lag_step(e);
+    credit_in_step(e);
     if (state[e] == LINK_UP && up_run[e] > 18 && silent_run[e] >= 16) begin
       fail($sformatf(
            "cycle %0d: end %s sent nothing for %0d cycles while UP",
@@ -210,6 +220,7 @@ task automatic monitor_step();
       end
     end
     if (in_valid[e]) last_rx_cycle[e] = cycle;
+    if (cycle < trace_until) trace_step(e);
     status_step(e);
     state_prev[e]  = state[e];
     closed_prev[e] = agent_closed[e] && home_closed[e];
@@ -252,7 +263,13 @@ task automatic state_step(input int e);
            ));
     endcase
   end
-  if (state[e] == LINK_TRAINING && state_prev[e] != LINK_TRAINING) training_since[e] = cycle;
+  if (state[e] == LINK_TRAINING && state_prev[e] != LINK_TRAINING) begin
+    training_since[e] = cycle;
+    ack_sent_at[e] = -1;
+    ack_got_at[e] = -1;
+    spec_up_at[e] = -1;
+  end
+  if (state_prev[e] == LINK_TRAINING && state[e] != LINK_TRAINING) last_training_exit[e] = cycle;
   if (state[e] != LINK_TRAINING) training_since[e] = -1;
   if (state[e] == LINK_UP) begin
     up_run[e]++;
@@ -268,6 +285,7 @@ task automatic state_step(input int e);
     up_run[e] = 0;
     if (state_prev[e] == LINK_UP) begin
       up_exits[e]++;
+      spec_up_at[e]   = -1;
       last_up_exit[e] = cycle;
       answers[e].delete();
       answer_due[e].delete();
@@ -295,9 +313,47 @@ task automatic state_step(input int e);
   end
 endtask
 
-// Credits that reach an end count only while it is UP
+// A good LinkInit with ack that reaches an end in TRAINING
+task automatic init_in_step(input int e);
+  cz_sock_ctrl_t ctrl;
+  ctrl = in_flit[e].payload;
+  if (!(in_valid[e] && in_class[e] == SCLASS_CTRL && ctrl.kind == CTRL_INIT && ctrl.ack)) return;
+  if (ctrl.socket == socket[e] || ctrl.sock_bit != sock_bit[e]) return;
+  if (!(state[e] == LINK_TRAINING || state[e] == LINK_UP)) return;
+  if (ack_got_at[e] < 0) ack_got_at[e] = cycle;
+  if (ack_sent_at[e] >= 0 && cycle >= ack_sent_at[e] && spec_up_at[e] < 0) spec_up_at[e] = cycle;
+endtask
+
+// STATE reads UP no earlier than the cycle in which the LinkInit exchange
+// takes the end UP, and at most a few cycles later
+task automatic up_lag_step(input int e);
+  longint lag;
+  if (spec_up_at[e] < 0) begin
+    fail($sformatf("cycle %0d: end %s went UP without a LinkInit exchange", cycle, end_name(e)));
+    return;
+  end
+  lag = cycle - spec_up_at[e];
+  if (lag > up_lag_max[e]) up_lag_max[e] = lag;
+  if (lag > UP_LAG_LIMIT) begin
+    fail($sformatf(
+         "cycle %0d: end %s reads UP %0d cycles after the LinkInit that took it UP",
+         cycle,
+         end_name(
+             e
+         ),
+         lag
+         ));
+  end
+endtask
+
+// Credits that reach an end count from the cycle after it went UP
 task automatic credit_in_step(input int e);
-  if (state[e] != LINK_UP) begin
+  if (spec_up_at[e] < 0 || cycle <= spec_up_at[e]
+      || !(state[e] == LINK_UP || state[e] == LINK_TRAINING)) begin
+    if (in_credit[e] != 3'b000 && spec_up_at[e] == cycle) begin
+      fail($sformatf(
+           "cycle %0d: a credit reached end %s in the cycle it went UP", cycle, end_name(e)));
+    end
     for (int c = 0; c < SOCK_CREDIT_CLASSES; c++) tb_credits[e][c] = 0;
     return;
   end
@@ -372,6 +428,11 @@ task automatic send_step(input int e);
           first_init_ack[e]   = ctrl.ack;
         end
         if (ctrl.ack && first_ack_cycle[e] < 0) first_ack_cycle[e] = cycle;
+        if (ctrl.ack && (state[e] == LINK_TRAINING || state[e] == LINK_UP)) begin
+          if (ack_sent_at[e] < 0) ack_sent_at[e] = cycle;
+          if (ack_got_at[e] >= 0 && cycle > ack_got_at[e] && spec_up_at[e] < 0)
+            spec_up_at[e] = cycle;
+        end
         last_init_cycle[e] = cycle;
       end
       CTRL_IDLE: begin
@@ -387,8 +448,12 @@ task automatic send_step(input int e);
         cover_hit("link_idle_sent");
       end
       CTRL_DOWN: begin
-        downs_sent[e]++;
-        if (state[e] != LINK_UP && state_prev[e] != LINK_UP && cycle - last_up_exit[e] > 2) begin
+        if (state[e] == LINK_UP || state_prev[e] == LINK_UP || cycle - last_up_exit[e] <= 2) begin
+          downs_sent[e]++;
+        end else if (cycle - last_training_exit[e] <= 2
+                     || (state[e] == LINK_TRAINING && !enable[e])) begin
+          training_downs_sent[e]++;
+        end else begin
           fail($sformatf(
                "cycle %0d: end %s sent LinkDown while %s", cycle, end_name(e), state[e].name()));
         end
@@ -490,6 +555,27 @@ task automatic send_step(input int e);
       tb_credits[e][c] = 0;
     end
   end
+endtask
+
+// One line per end and cycle for +TRACE=N
+task automatic trace_step(input int e);
+  string sent;
+  string got;
+  cz_sock_ctrl_t ctrl;
+  sent = "-";
+  got  = "-";
+  if (out_valid[e]) begin
+    ctrl = out_flit[e].payload;
+    sent = out_class[e] == SCLASS_CTRL ? $sformatf("CTRL %0d ack %0d", ctrl.kind, ctrl.ack) :
+        $sformatf("class %0d head %0d tail %0d", out_class[e], out_flit[e].head, out_flit[e].tail);
+  end
+  if (in_valid[e]) begin
+    ctrl = in_flit[e].payload;
+    got = in_class[e] == SCLASS_CTRL ? $sformatf("CTRL %0d ack %0d", ctrl.kind, ctrl.ack) :
+        $sformatf("class %0d head %0d tail %0d", in_class[e], in_flit[e].head, in_flit[e].tail);
+  end
+  $display("trace %0d %s %s sends %s, credits out %b, gets %s, credits in %b", cycle, end_name(e),
+           state[e].name(), sent, out_credit[e], got, in_credit[e]);
 endtask
 
 // Status outputs and error reports of one end
@@ -758,15 +844,15 @@ task automatic phy_step();
 endtask
 
 // A flit from the other end that has not seen the reset yet, with credits
-// of every class. A LinkInit is a good one with ack set.
+// of every class. Half of them are good LinkInits with ack set.
 function automatic phy_beat_t first_cycle_beat(input int e);
   phy_beat_t   beat;
   link_packet  packet;
   int unsigned pick;
-  pick = rand_range(0, 3);
+  pick = rand_range(0, 5);
   beat.valid = 1'b1;
   beat.credit = 3'b111;
-  if (pick == 3) begin
+  if (pick >= 3) begin
     beat.sclass = SCLASS_CTRL;
     beat.flit   = ctrl_flit(CTRL_INIT, 1'b1, !socket[e], sock_bit[e]);
   end else begin

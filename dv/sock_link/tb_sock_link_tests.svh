@@ -138,6 +138,23 @@ task automatic bring_up(input int unsigned stagger);
   wait_full_credits(400, "after link-up");
 endtask
 
+// Reset of one end. LINK_CTRL.ENABLE resets with the socket, so it is low
+// in the first cycle after the reset and comes back a few cycles later,
+// unless +ENABLE_IN_RESET holds it high throughout.
+task automatic reset_end(input int e, input int unsigned cycles);
+  logic was_enabled;
+  was_enabled = enable[e];
+  rst_req[e]  = 1'b0;
+  if (!enable_in_reset) enable[e] = 1'b0;
+  step(cycles);
+  rst_req[e] = 1'b1;
+  step(2);
+  if (!enable_in_reset) begin
+    step(rand_range(0, 3));
+    enable[e] = was_enabled;
+  end
+endtask
+
 task automatic traffic(input int unsigned packets);
   for (int e = 0; e < ENDS; e++) begin
     for (int s = 0; s < STREAMS; s++) gen_left[e][s] = packets;
@@ -407,6 +424,7 @@ task automatic test_timeout();
   hold_phy(1'b0);
   step(PHY_HOLD_MAX + 2);
   rst_req[1] = 1'b0;
+  if (!enable_in_reset) enable[1] = 1'b0;
   expect_down(0, LINKERR_TIMEOUT, 1'b0);
   wait_left_up(0, 200, "B in reset");
   left = cycle;
@@ -416,6 +434,8 @@ task automatic test_timeout();
   cover_hit("link_down_timeout");
   if (cycle - left < 150) step(150 - (cycle - left));
   rst_req[1] = 1'b1;
+  step(2 + rand_range(0, 3));
+  enable[1] = 1'b1;
   hold_phy(1'b1);
   wait_both_up(2000);
   drain("after B's reset");
@@ -435,9 +455,7 @@ task automatic test_restart();
     hold_phy(1'b0);
     step(PHY_HOLD_MAX + 2);
     wait_both_up(100);
-    rst_req[e] = 1'b0;
-    step(rand_range(RESET_CYCLES, 20));
-    rst_req[e] = 1'b1;
+    reset_end(e, rand_range(RESET_CYCLES, 16));
     expect_down(1 - e, LINKERR_RESTART, 1'b0);
     wait_left_up(1 - e, 200, "other end restarted");
     cover_hit("link_down_restart");
@@ -748,7 +766,9 @@ task automatic finish_test();
   end
   for (int e = 0; e < ENDS; e++) begin
     $display("end %s: %0d LinkInits, %0d LinkIdles, %0d LinkDowns sent, UP %0d times", end_name(e),
-             inits_sent[e], idles_sent[e], downs_sent[e], up_entries[e]);
+             inits_sent[e], idles_sent[e], downs_sent[e] + training_downs_sent[e], up_entries[e]);
+    $display("end %s: %0d LinkDowns sent on leaving TRAINING, STATE up to %0d cycles late",
+             end_name(e), training_downs_sent[e], up_lag_max[e]);
     $display("end %s: peaks of %0d request trackers, %0d snoop trackers, %0d REQ packets with data",
              end_name(e), req_trk_peak[e], snp_trk_peak[e], open_lines_peak[e]);
     for (int s = 0; s < STREAMS; s++) begin
