@@ -959,6 +959,108 @@ on both, with ``req`` or ``rsp`` in its name.
      - 8 rounds of lone heads with ties, which must take X, Y, X in turn
        from each reset, with resets while a tie is pending
 
+The link layer of the multi-socket bridge runs as two ``cz_sock_link``
+ends, socket 0 (A) and socket 1 (B), joined by a PHY model
+(``tb_sock_link`` at ``LINK_DELAY`` 8 and ``tb_sock_link_d3`` at 3). It is
+written from "Two sockets" in the interface specification and the link
+layer of "Multi-socket bridge microarchitecture", never from the RTL.
+
+==================  ==========================================================================
+model               what it does
+==================  ==========================================================================
+PHY                 carries each direction's flits and credits at least ``LINK_DELAY`` cycles,
+                    in order, and holds a whole direction for 1 to 32 cycles at random
+corruptor           puts flits of its own into a direction behind what the end sent
+proxy home          drives REQ and RSP kinds 5 to 11, takes RSP kinds 0 to 4 with random
+                    ready, holds 4 snoop trackers for a random time each and returns a line
+                    credit when the answer to a REQ packet with data arrives
+proxy agent         drives SNP and RSP kinds 0 to 4, takes RSP kinds 5 to 11 with random
+                    ready, holds 48 request trackers for a random time each and answers
+                    every REQ packet with data on RSP
+scoreboard          a queue per stream of every packet the link took, in order
+==================  ==========================================================================
+
+A transmit stream presents a packet's flits back to back and starts a
+packet only while its end is UP. The scoreboard expects every packet at
+the far end's output of its stream, intact and in order. A packet taken
+while both ends were not UP, or still on its way when either end left
+UP, may be lost or cut short, but never changed, duplicated, reordered or
+delivered in a later session. The testbench also checks at the ports:
+
+* every flit an end sends: framing and flit count per kind, a REQ or SNP
+  head and every RSP flit only with a credit counted from the far end's
+  credits, at most 4 REQ packets with data open, nothing but CTRL outside
+  UP, a LinkIdle after exactly 15 silent cycles and never 16 while UP, a
+  LinkInit at least every 16 cycles in TRAINING, one LinkDown each time
+  the end leaves UP,
+* every state change, CLOSING left only after both closed inputs were
+  high, no credit returned outside UP, zero credit figures outside UP,
+  MISMATCH only in TRAINING,
+* at most 48 request trackers and 4 snoop trackers busy at the far end,
+  RSP kinds 0 to 4 only to the proxy home and 5 to 11 only to the proxy
+  agent, a waiting RSP flit held until taken,
+* every ERR_LINK report (reason and line 0), the DOWNS and LINK_ERRS
+  pulses against what the test expects, and 48, 4 and 2·``LINK_DELAY`` + 5
+  credits at both ends once a test has drained.
+
+We count cycles at the ports. An end sends in the cycle its flit is on
+``o_sock_tx_*`` and receives in the cycle the flit is on ``i_sock_rx_*``.
+The testbench finds the cycle in which the LinkInit exchange takes each
+end UP. It counts the far end's credits from the next cycle, and STATE
+must read UP no earlier than that cycle and at most 3 cycles later, except
+in sock_link_up_timing, which checks the example's figures exactly.
+Reset of one end holds LINK_CTRL.ENABLE low until a few cycles after the
+reset, as the registers of that socket would, except in
+sock_link_restart_enabled. The PHY model keeps two holds at least 64
+cycles apart, because two holds of 32 cycles back to back could silence a
+direction for longer than the 64-cycle time-out. Each test prints the
+PHY holds, lost and cut packets, peak tracker counts and how late STATE
+was.
+
+=========================  =========================================================================
+test                       what it adds
+=========================  =========================================================================
+sock_link_random           400 random packets on each of the 8 transmit streams, REQ with 0, 1, 4
+                           and 5 data flits, PHY holds
+sock_link_random_slow      ready at 30%, trackers held up to 400 cycles and answers up to 200, so
+                           every class runs out of credits (full build, as are all below but
+                           sock_link_random_d3 and sock_link_restart)
+sock_link_random_d3        sock_link_random at ``LINK_DELAY`` 3
+sock_link_random_d3_far    ``LINK_DELAY`` 3 with a PHY delay of 12, which must cost throughput only
+sock_link_up_timing        A and B enabled 3 cycles apart at ``LINK_DELAY`` 8 without holds. B's
+                           first LinkInit, B's and A's LinkInits with ``ack``, STATE at A and B,
+                           A's first credit out and at B must come in cycles 3, 9, 12, 18, 21, 18
+                           and 26 of A's first LinkInit, then 48, 4 and 21 credits at both ends.
+sock_link_rsp_rate         RSP alone from A once every credit is back, measured over 2,000 cycles,
+                           one flit every cycle
+sock_link_rsp_rate_d3      the same at ``LINK_DELAY`` 3
+sock_link_class_block      B's request trackers held, then its snoop trackers, its RSP consumers
+                           and its answers, so that REQ, SNP, RSP and the line credits of A run
+                           out in turn, while the other classes deliver 40 packets each
+sock_link_timeout          B held in reset in traffic. A leaves UP 65 cycles after the last flit it
+                           received, with ERR_LINK reason 0, then both train again.
+sock_link_restart          6 resets of A and B in turn in traffic, each shorter than the time-out,
+                           with a flit in the first cycle after each. The other end goes down with
+                           reason 1, and the reset end's first LinkInit has ``ack`` clear.
+sock_link_restart_d3       the same at ``LINK_DELAY`` 3
+sock_link_restart_enabled  8 resets with LINK_CTRL.ENABLE held high, half of the first-cycle flits
+                           a good LinkInit with ``ack``, which must be ignored
+sock_link_enable_off       ENABLE = 0 at A in traffic, with the closed inputs held back 200 and
+                           250 cycles. B goes down with reason 2, A reports nothing, A stays DOWN
+                           and B TRAINING until A is enabled again.
+sock_link_rule_credit      5 SNP heads from the corruptor with B's snoop trackers busy. B takes 4
+                           and goes down with reason 3 on the fifth, A with reason 2.
+sock_link_rule_data        a REQ data flit outside a packet
+sock_link_rule_kind        a REQ head of kind 10 to 15
+sock_link_rule_kind_ctrl   a CTRL flit of kind 3 to 15
+sock_link_rule_count       a RemoteWriteLine with 2 data flits
+sock_link_mismatch         another SOCK_BIT, then the same socket number, for 300 cycles each.
+                           MISMATCH, one ERR_LINK with reason 4 and one LINK_ERRS count at each end
+                           per training, no ``ack``, then the link comes up with the right straps.
+sock_link_drop             flits of every class from the corruptor at an end in DOWN, in TRAINING
+                           and in CLOSING, none delivered, credited or reported
+=========================  =========================================================================
+
 Cover points
 ------------
 
@@ -1145,6 +1247,41 @@ chain_pairs_done                           traffic between pairs cut by the faul
 dead_router_junk_seen                      a dead router's links showed the forced junk     top_die56_k8,
                                                                                             top_die56_reset_k8,
                                                                                             top_chain_hops_k7
+link_up                                    an end of the link went UP                       sock_link_random
+link_idle_sent                             a LinkIdle sent                                  sock_link_random
+link_classes_interleaved                   a head sent inside a packet of another class     sock_link_random
+link_line_credits_used                     4 REQ packets with data open at once             sock_link_random
+link_snp_trackers_full                     4 snoop trackers busy at the far end             sock_link_random
+link_req_trackers_full                     48 request trackers busy at the far end          sock_link_class_block
+link_req_data_0,                           REQ packet delivered, by data flits              sock_link_random
+link_req_data_1,
+link_req_data_4,
+link_req_data_5
+link_rsp_home_delivered,                   RSP packet delivered to the proxy home and       sock_link_random
+link_rsp_agent_delivered                   to the proxy agent
+link_idle_credits_full                     48, 4 and 2·LINK_DELAY + 5 credits at both       every link test
+                                           ends of an idle link
+link_up_example_exact                      the link-up example's figures met                sock_link_up_timing
+link_rsp_full_rate                         RSP alone carried a flit every cycle             sock_link_rsp_rate
+link_others_flow_req,                      the other classes delivered while REQ, SNP,      sock_link_class_block
+link_others_flow_snp,                      RSP or the line credits ran out
+link_others_flow_rsp,
+link_others_flow_line
+link_down_timeout                          down after 64 silent cycles                      sock_link_timeout
+link_down_restart,                         down on a LinkInit with ``ack`` clear, resets    sock_link_restart
+link_reset_in_traffic                      of one end in traffic done
+link_first_cycle_flit                      a flit in the first cycle after a reset          sock_link_restart
+link_down_linkdown,                        down on a LinkDown, CLOSING held over 20         sock_link_enable_off
+link_closing_waited                        cycles by the closed inputs
+link_down_rule_credit,                     down on each rule violation                      sock_link_rule_*
+link_down_rule_data,
+link_down_rule_kind,
+link_down_rule_kind_ctrl,
+link_down_rule_count
+link_mismatch_sock_bit,                    MISMATCH for another SOCK_BIT and for the        sock_link_mismatch
+link_mismatch_socket                       same socket number
+link_drop_not_up                           flits dropped in DOWN, TRAINING and CLOSING      sock_link_drop
+link_phy_hold                              the PHY held a direction                         sock_link_random
 =========================================  ===============================================  ========================
 
 Entries marked "check" are also asserted directly by the test, which
