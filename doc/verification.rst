@@ -1048,17 +1048,21 @@ sock_link_restart_enabled  8 resets with LINK_CTRL.ENABLE held high, half of the
 sock_link_enable_off       ENABLE = 0 at A in traffic, with the closed inputs held back 200 and
                            250 cycles. B goes down with reason 2, A reports nothing, A stays DOWN
                            and B TRAINING until A is enabled again.
-sock_link_rule_credit      5 SNP heads from the corruptor with B's snoop trackers busy. B takes 4
-                           and goes down with reason 3 on the fifth, A with reason 2.
+sock_link_rule_credit      4 SNP heads from the corruptor with B's snoop trackers busy, which B
+                           takes, then a fifth. B goes down with reason 3, A with reason 2.
+sock_link_rule_credit_rsp  the same with 21 RSP flits and B's RSP consumers not ready, then one
+                           more
 sock_link_rule_data        a REQ data flit outside a packet
 sock_link_rule_kind        a REQ head of kind 10 to 15
+sock_link_rule_kind_rsp    an RSP head of kind 12 to 15
 sock_link_rule_kind_ctrl   a CTRL flit of kind 3 to 15
 sock_link_rule_count       a RemoteWriteLine with 2 data flits
 sock_link_mismatch         another SOCK_BIT, then the same socket number, for 300 cycles each.
                            MISMATCH, one ERR_LINK with reason 4 and one LINK_ERRS count at each end
                            per training, no ``ack``, then the link comes up with the right straps.
 sock_link_drop             flits of every class from the corruptor at an end in DOWN, in TRAINING
-                           and in CLOSING, none delivered, credited or reported
+                           and in CLOSING, none delivered, credited or reported, and an end held
+                           in DOWN by ``i_train_ok`` with ENABLE at 1
 =========================  =========================================================================
 
 Cover points
@@ -1274,8 +1278,10 @@ link_first_cycle_flit                      a flit in the first cycle after a res
 link_down_linkdown,                        down on a LinkDown, CLOSING held over 20         sock_link_enable_off
 link_closing_waited                        cycles by the closed inputs
 link_down_rule_credit,                     down on each rule violation                      sock_link_rule_*
+link_down_rule_credit_rsp,
 link_down_rule_data,
 link_down_rule_kind,
+link_down_rule_kind_rsp,
 link_down_rule_kind_ctrl,
 link_down_rule_count
 link_mismatch_sock_bit,                    MISMATCH for another SOCK_BIT and for the        sock_link_mismatch

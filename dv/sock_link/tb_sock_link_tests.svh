@@ -221,7 +221,9 @@ task automatic run_test();
     "timeout": test_timeout();
     "restart": test_restart();
     "enable_off": test_enable_off();
-    "rule_credit", "rule_data", "rule_kind", "rule_kind_ctrl", "rule_count": test_rule();
+    "rule_credit", "rule_credit_rsp", "rule_data", "rule_kind", "rule_kind_rsp", "rule_kind_ctrl",
+        "rule_count":
+    test_rule();
     "mismatch": test_mismatch();
     "drop": test_drop();
     default: $fatal(1, "TEST FAILED: no test %s", test_name);
@@ -520,11 +522,35 @@ task automatic test_rule();
   case (test_name)
     "rule_credit": begin
       hold_snp_trk[1] = 1'b1;
-      for (int i = 0; i <= SNP_CREDITS; i++) begin
+      for (int i = 0; i < SNP_CREDITS; i++) begin
         packet = new(next_serial, STREAM_SNP, random_kind(STREAM_SNP), 1'b0, 1'b0);
         next_serial++;
-        inject_packet(packet, i < SNP_CREDITS);
+        inject_packet(packet, 1'b1);
       end
+      still_up(1, "SNP heads within its credits");
+      packet = new(next_serial, STREAM_SNP, random_kind(STREAM_SNP), 1'b0, 1'b0);
+      next_serial++;
+      inject_packet(packet, 1'b0);
+    end
+    "rule_credit_rsp": begin
+      rsph_ready_pct[1] = 0;
+      rspa_ready_pct[1] = 0;
+      for (int i = 0; i < RSP_FULL; i++) begin
+        packet = new(next_serial, STREAM_RSPH, RSP_INVACK, 1'b0, 1'b0);
+        next_serial++;
+        inject_packet(packet, 1'b1);
+      end
+      still_up(1, "RSP flits within its credits");
+      packet = new(next_serial, STREAM_RSPH, RSP_NOCOPY, 1'b0, 1'b0);
+      next_serial++;
+      inject_packet(packet, 1'b0);
+    end
+    "rule_kind_rsp": begin
+      packet = new(next_serial, STREAM_RSPH, RSP_INVACK, 1'b0, 1'b0);
+      next_serial++;
+      flit = packet.flits[0];
+      flit.payload[SKIND_W-1:0] = SKIND_W'(rand_range(RSP_UNBLOCK + 1, 15));
+      inject(0, SCLASS_RSP, flit);
     end
     "rule_data": begin
       flit = rand_flit();
@@ -553,7 +579,9 @@ task automatic test_rule();
     end
   endcase
   wait_left_up(1, 200, "rule violation");
-  hold_snp_trk[1] = 1'b0;
+  hold_snp_trk[1]   = 1'b0;
+  rsph_ready_pct[1] = ready_pct;
+  rspa_ready_pct[1] = ready_pct;
   if (test_name == "rule_credit" && board.delivered_packets[0][STREAM_SNP] - snp_start != SNP_CREDITS) begin
     fail($sformatf(
          "B took %0d SNP heads before the one without credit, not %0d",
@@ -567,6 +595,14 @@ task automatic test_rule();
   wait_both_up(2000);
   traffic(40);
   drain("after the violation");
+endtask
+
+// The corruptor's flits so far have reached B, which must still be UP
+task automatic still_up(input int e, input string what);
+  step(LINK_DELAY + phy_extra + 10);
+  if (state[e] != LINK_UP) begin
+    fail($sformatf("end %s left UP on %s", end_name(e), what));
+  end
 endtask
 
 // LinkInits that do not match: another SOCK_BIT, then the same socket number
@@ -669,7 +705,17 @@ task automatic test_drop();
   step(5);
   stray_flits(0, "DOWN");
   stray_flits(1, "DOWN");
-  enable[1] = 1'b1;
+  train_ok[1] = 1'b0;
+  enable[1]   = 1'b1;
+  step(50);
+  if (state[1] != LINK_DOWN || inits_sent[1] != 0) begin
+    fail($sformatf(
+         "end B is %s with %0d LinkInits sent while training is not allowed",
+         state[1].name(),
+         inits_sent[1]
+         ));
+  end
+  train_ok[1] = 1'b1;
   wait_state(1, LINK_TRAINING, 20, "enabled");
   stray_flits(0, "TRAINING");
   step(100);
