@@ -32,6 +32,8 @@ module tb_sock_link_env #(
 
   logic clk;
   longint cycle;
+  const string end_names[ENDS] = '{"A", "B"};
+  string here[ENDS];
 
   // Ports of both ends, end 0 (A) is socket 0 and end 1 (B) socket 1
   logic rst_req[ENDS];

@@ -124,9 +124,6 @@ task automatic end_reset(input int e);
   end
 endtask
 
-function automatic string end_name(input int e);
-  return e == 0 ? "A" : "B";
-endfunction
 
 // New packet for a transmit stream
 function automatic link_packet make_packet(input int e, input int s);
@@ -152,10 +149,11 @@ endfunction
 task automatic monitor_step();
   bit up_now;
   for (int e = 0; e < ENDS; e++) begin
+    here[e] = $sformatf("cycle %0d: end %s", cycle, end_names[e]);
     if (rst_n[e] !== 1'b1) begin
       if (state_prev[e] == LINK_UP || state_prev[e] == LINK_CLOSING) board.session_break();
       if (reset_run[e] > 0 && (out_valid[e] !== 1'b0 || out_credit[e] !== 3'b000)) begin
-        fail($sformatf("cycle %0d: end %s sends during reset", cycle, end_name(e)));
+        fail($sformatf("%s sends during reset", here[e]));
       end
       end_reset(e);
       reset_run[e]++;
@@ -175,7 +173,7 @@ task automatic monitor_step();
         ) || $isunknown(
             link_err_inc[e]
         )) begin
-      fail($sformatf("cycle %0d: end %s drives an unknown control output", cycle, end_name(e)));
+      fail($sformatf("%s drives an unknown control output", here[e]));
       continue;
     end
     state_step(e);
@@ -188,35 +186,19 @@ task automatic monitor_step();
     if (state[e] == LINK_UP && state_prev[e] != LINK_UP) up_lag_step(e);
     credit_in_step(e);
     if (state[e] == LINK_UP && up_run[e] > 18 && silent_run[e] >= 16) begin
-      fail($sformatf(
-           "cycle %0d: end %s sent nothing for %0d cycles while UP",
-           cycle,
-           end_name(
-               e
-           ),
-           silent_run[e]
-           ));
+      fail($sformatf("%s sent nothing for %0d cycles while UP", here[e], silent_run[e]));
       silent_run[e] = 0;
     end
     if (state[e] == LINK_TRAINING && training_since[e] >= 0
         && cycle - (last_init_cycle[e] > training_since[e] ? last_init_cycle[e] : training_since[e]) > 17) begin
-      fail($sformatf(
-           "cycle %0d: end %s sent no LinkInit for 17 cycles in TRAINING", cycle, end_name(e)));
+      fail($sformatf("%s sent no LinkInit for 17 cycles in TRAINING", here[e]));
       last_init_cycle[e] = cycle;
     end
     if (out_credit[e] != 3'b000) begin
       if (first_credit_out[e] < 0) first_credit_out[e] = cycle;
       if (state[e] != LINK_UP && state_prev[e] != LINK_UP) begin
         credit_out_not_up[e]++;
-        fail($sformatf(
-             "cycle %0d: end %s returns credits %b while %s",
-             cycle,
-             end_name(
-                 e
-             ),
-             out_credit[e],
-             state[e].name()
-             ));
+        fail($sformatf("%s returns credits %b while %s", here[e], out_credit[e], state[e].name()));
       end
     end
     if (in_valid[e]) last_rx_cycle[e] = cycle;
@@ -252,15 +234,7 @@ task automatic state_step(input int e);
       } :
       ;
       default:
-      fail($sformatf(
-           "cycle %0d: end %s went from %s to %s",
-           cycle,
-           end_name(
-               e
-           ),
-           state_prev[e].name(),
-           state[e].name()
-           ));
+      fail($sformatf("%s went from %s to %s", here[e], state_prev[e].name(), state[e].name()));
     endcase
   end
   if (state[e] == LINK_TRAINING && state_prev[e] != LINK_TRAINING) begin
@@ -299,13 +273,7 @@ task automatic state_step(input int e);
   end else begin
     if (state_prev[e] == LINK_CLOSING) begin
       if (!closed_prev[e]) begin
-        fail($sformatf(
-             "cycle %0d: end %s left CLOSING before the proxy agent and home closed",
-             cycle,
-             end_name(
-                 e
-             )
-             ));
+        fail($sformatf("%s left CLOSING before the proxy agent and home closed", here[e]));
       end
       if (closing_cycles[e] > 20) cover_hit("link_closing_waited");
     end
@@ -329,20 +297,13 @@ endtask
 task automatic up_lag_step(input int e);
   longint lag;
   if (spec_up_at[e] < 0) begin
-    fail($sformatf("cycle %0d: end %s went UP without a LinkInit exchange", cycle, end_name(e)));
+    fail($sformatf("%s went UP without a LinkInit exchange", here[e]));
     return;
   end
   lag = cycle - spec_up_at[e];
   if (lag > up_lag_max[e]) up_lag_max[e] = lag;
   if (lag > UP_LAG_LIMIT) begin
-    fail($sformatf(
-         "cycle %0d: end %s reads UP %0d cycles after the LinkInit that took it UP",
-         cycle,
-         end_name(
-             e
-         ),
-         lag
-         ));
+    fail($sformatf("%s reads UP %0d cycles after the LinkInit that took it UP", here[e], lag));
   end
 endtask
 
@@ -351,8 +312,7 @@ task automatic credit_in_step(input int e);
   if (spec_up_at[e] < 0 || cycle <= spec_up_at[e]
       || !(state[e] == LINK_UP || state[e] == LINK_TRAINING)) begin
     if (in_credit[e] != 3'b000 && spec_up_at[e] == cycle) begin
-      fail($sformatf(
-           "cycle %0d: a credit reached end %s in the cycle it went UP", cycle, end_name(e)));
+      fail({here[e], " got a credit in the cycle it went UP"});
     end
     for (int c = 0; c < SOCK_CREDIT_CLASSES; c++) tb_credits[e][c] = 0;
     return;
@@ -363,11 +323,8 @@ task automatic credit_in_step(input int e);
       tb_credits[e][c]++;
       if (tb_credits[e][c] > int'(full_credits(c, LINK_DELAY))) begin
         fail($sformatf(
-             "cycle %0d: end %s holds %0d credits of class %0d, more than the class has",
-             cycle,
-             end_name(
-                 e
-             ),
+             "%s holds %0d credits of class %0d, more than the class has",
+             here[e],
              tb_credits[e][c],
              c
              ));
@@ -392,36 +349,25 @@ task automatic send_step(input int e);
   if (c == SCLASS_CTRL) begin
     ctrl = flit.payload;
     if (!flit.head || !flit.tail) begin
-      fail($sformatf("cycle %0d: end %s sent a CTRL flit without head and tail", cycle, end_name(e)
-           ));
+      fail($sformatf("%s sent a CTRL flit without head and tail", here[e]));
     end
     unique case (ctrl.kind)
       CTRL_INIT: begin
         inits_sent[e]++;
         if (ctrl.socket != socket[e] || ctrl.sock_bit != sock_bit[e]) begin
           fail($sformatf(
-               "cycle %0d: end %s sent LinkInit with socket %0d and SOCK_BIT %0d",
-               cycle,
-               end_name(
-                   e
-               ),
+               "%s sent LinkInit with socket %0d and SOCK_BIT %0d",
+               here[e],
                ctrl.socket,
                ctrl.sock_bit
                ));
         end
         if (state[e] == LINK_UP && state_prev[e] == LINK_UP && up_run[e] > 2) begin
-          fail($sformatf("cycle %0d: end %s sent LinkInit while UP", cycle, end_name(e)));
+          fail($sformatf("%s sent LinkInit while UP", here[e]));
         end
         if (training_since[e] >= 0 && last_init_cycle[e] > training_since[e]
             && cycle - last_init_cycle[e] > 16) begin
-          fail($sformatf(
-               "cycle %0d: end %s spaced LinkInits by %0d cycles",
-               cycle,
-               end_name(
-                   e
-               ),
-               cycle - last_init_cycle[e]
-               ));
+          fail($sformatf("%s spaced LinkInits by %0d cycles", here[e], cycle - last_init_cycle[e]));
         end
         if (first_init_cycle[e] < 0) begin
           first_init_cycle[e] = cycle;
@@ -438,12 +384,9 @@ task automatic send_step(input int e);
       CTRL_IDLE: begin
         idles_sent[e]++;
         if (state[e] != LINK_UP && state_prev[e] != LINK_UP) begin
-          fail($sformatf(
-               "cycle %0d: end %s sent LinkIdle while %s", cycle, end_name(e), state[e].name()));
+          fail($sformatf("%s sent LinkIdle while %s", here[e], state[e].name()));
         end else if (silent != 15 && up_run[e] > 18) begin
-          fail($sformatf(
-               "cycle %0d: end %s sent LinkIdle after %0d silent cycles", cycle, end_name(e), silent
-               ));
+          fail($sformatf("%s sent LinkIdle after %0d silent cycles", here[e], silent));
         end
         cover_hit("link_idle_sent");
       end
@@ -454,12 +397,11 @@ task automatic send_step(input int e);
                      || (state[e] == LINK_TRAINING && !enable[e])) begin
           training_downs_sent[e]++;
         end else begin
-          fail($sformatf(
-               "cycle %0d: end %s sent LinkDown while %s", cycle, end_name(e), state[e].name()));
+          fail($sformatf("%s sent LinkDown while %s", here[e], state[e].name()));
         end
       end
       default: begin
-        fail($sformatf("cycle %0d: end %s sent CTRL kind %0d", cycle, end_name(e), ctrl.kind));
+        fail($sformatf("%s sent CTRL kind %0d", here[e], ctrl.kind));
       end
     endcase
     return;
@@ -467,37 +409,20 @@ task automatic send_step(input int e);
 
   // Packets of the credited classes
   if (state[e] != LINK_UP && state_prev[e] != LINK_UP) begin
-    fail($sformatf(
-         "cycle %0d: end %s sent a flit of class %0d while %s",
-         cycle,
-         end_name(
-             e
-         ),
-         c,
-         state[e].name()
-         ));
+    fail($sformatf("%s sent a flit of class %0d while %s", here[e], c, state[e].name()));
   end
   if (flit.head) begin
     hdr = flit.payload;
     if (pkt_open[e][c]) begin
-      fail($sformatf(
-           "cycle %0d: end %s sent a head inside a packet of class %0d", cycle, end_name(e), c));
+      fail($sformatf("%s sent a head inside a packet of class %0d", here[e], c));
     end
     if (!cz_sock_kind_known(cz_sock_class_e'(c), hdr.kind)) begin
-      fail($sformatf("cycle %0d: end %s sent class %0d kind %0d", cycle, end_name(e), c, hdr.kind));
+      fail($sformatf("%s sent class %0d kind %0d", here[e], c, hdr.kind));
     end
     data_flits = cz_sock_data_flits(cz_sock_class_e'(c), hdr.kind, hdr.dirty);
     if (flit.tail != (data_flits == 0)) begin
       fail($sformatf(
-           "cycle %0d: end %s sent a head of class %0d kind %0d with tail %0d",
-           cycle,
-           end_name(
-               e
-           ),
-           c,
-           hdr.kind,
-           flit.tail
-           ));
+           "%s sent a head of class %0d kind %0d with tail %0d", here[e], c, hdr.kind, flit.tail));
     end
     pkt_open[e][c] = data_flits != 0;
     pkt_left[e][c] = data_flits;
@@ -507,8 +432,7 @@ task automatic send_step(input int e);
     if (c != SCLASS_RSP) begin
       tb_credits[e][c]--;
       if (tb_credits[e][c] < 0) begin
-        fail($sformatf(
-             "cycle %0d: end %s sent a head of class %0d without a credit", cycle, end_name(e), c));
+        fail($sformatf("%s sent a head of class %0d without a credit", here[e], c));
         tb_credits[e][c] = 0;
       end
     end
@@ -516,33 +440,17 @@ task automatic send_step(input int e);
       open_lines[e]++;
       if (open_lines[e] > open_lines_peak[e]) open_lines_peak[e] = open_lines[e];
       if (open_lines[e] > LINE_CREDITS) begin
-        fail($sformatf(
-             "cycle %0d: end %s has %0d REQ packets with data open",
-             cycle,
-             end_name(
-                 e
-             ),
-             open_lines[e]
-             ));
+        fail($sformatf("%s has %0d REQ packets with data open", here[e], open_lines[e]));
       end
       if (open_lines[e] == LINE_CREDITS) cover_hit("link_line_credits_used");
     end
   end else begin
     if (!pkt_open[e][c]) begin
-      fail($sformatf(
-           "cycle %0d: end %s sent a data flit of class %0d outside a packet", cycle, end_name(e), c
-           ));
+      fail($sformatf("%s sent a data flit of class %0d outside a packet", here[e], c));
     end else begin
       pkt_left[e][c]--;
       if (flit.tail != (pkt_left[e][c] == 0)) begin
-        fail($sformatf(
-             "cycle %0d: end %s sent a packet of class %0d with a wrong flit count",
-             cycle,
-             end_name(
-                 e
-             ),
-             c
-             ));
+        fail($sformatf("%s sent a packet of class %0d with a wrong flit count", here[e], c));
       end
       if (pkt_left[e][c] == 0) pkt_open[e][c] = 1'b0;
     end
@@ -551,7 +459,7 @@ task automatic send_step(input int e);
     rsp_flits_sent[e]++;
     tb_credits[e][c]--;
     if (tb_credits[e][c] < 0) begin
-      fail($sformatf("cycle %0d: end %s sent an RSP flit without a credit", cycle, end_name(e)));
+      fail($sformatf("%s sent an RSP flit without a credit", here[e]));
       tb_credits[e][c] = 0;
     end
   end
@@ -574,7 +482,7 @@ task automatic trace_step(input int e);
     got = in_class[e] == SCLASS_CTRL ? $sformatf("CTRL %0d ack %0d", ctrl.kind, ctrl.ack) :
         $sformatf("class %0d head %0d tail %0d", in_class[e], in_flit[e].head, in_flit[e].tail);
   end
-  $display("trace %0d %s %s sends %s, credits out %b, gets %s, credits in %b", cycle, end_name(e),
+  $display("trace %0d %s %s sends %s, credits out %b, gets %s, credits in %b", cycle, end_names[e],
            state[e].name(), sent, out_credit[e], got, in_credit[e]);
 endtask
 
@@ -583,11 +491,8 @@ task automatic status_step(input int e);
   if (state[e] != LINK_UP && state_prev[e] != LINK_UP && state_run[e] >= 2
       && (req_credits[e] != 0 || snp_credits[e] != 0 || rsp_credits[e] != 0)) begin
     fail($sformatf(
-         "cycle %0d: end %s shows credits %0d, %0d, %0d while %s",
-         cycle,
-         end_name(
-             e
-         ),
+         "%s shows credits %0d, %0d, %0d while %s",
+         here[e],
          req_credits[e],
          snp_credits[e],
          rsp_credits[e],
@@ -596,17 +501,13 @@ task automatic status_step(input int e);
   end
   if (state[e] != LINK_TRAINING && state_prev[e] != LINK_TRAINING && state_run[e] >= 2
       && mismatch[e]) begin
-    fail($sformatf("cycle %0d: end %s shows MISMATCH while %s", cycle, end_name(e), state[e].name()
-         ));
+    fail($sformatf("%s shows MISMATCH while %s", here[e], state[e].name()));
   end
   if (err_valid[e]) begin
     if (err[e].code != ERR_LINK || err[e].line != '0 || int'(err[e].msg) > int'(LINKERR_MISMATCH)) begin
       fail($sformatf(
-           "cycle %0d: end %s reported error code %0d, message %0d, line %h",
-           cycle,
-           end_name(
-               e
-           ),
+           "%s reported error code %0d, message %0d, line %h",
+           here[e],
            err[e].code,
            err[e].msg,
            err[e].line
@@ -614,7 +515,7 @@ task automatic status_step(input int e);
     end
     err_reasons[e].push_back(int'(err[e].msg));
     err_cycles[e].push_back(cycle);
-    $display("cycle %0d: end %s reports ERR_LINK reason %0d", cycle, end_name(e), err[e].msg);
+    $display("cycle %0d: end %s reports ERR_LINK reason %0d", cycle, end_names[e], err[e].msg);
   end
   if (downs_inc[e]) downs_seen[e]++;
   if (link_err_inc[e]) link_errs_seen[e]++;
@@ -635,14 +536,7 @@ task automatic receive_step();
         req_trk_free[r].push_back(cycle + longint'(rand_range(1, req_hold_max)));
         if (req_trk_free[r].size() > req_trk_peak[r]) req_trk_peak[r] = req_trk_free[r].size();
         if (req_trk_free[r].size() > REQ_CREDITS) begin
-          fail($sformatf(
-               "cycle %0d: end %s got a REQ with all %0d request trackers busy",
-               cycle,
-               end_name(
-                   r
-               ),
-               REQ_CREDITS
-               ));
+          fail($sformatf("%s got a REQ with all %0d request trackers busy", here[r], REQ_CREDITS));
         end
         if (req_trk_free[r].size() == REQ_CREDITS) cover_hit("link_req_trackers_full");
         if (board.last_head.has_line) begin
@@ -662,14 +556,7 @@ task automatic receive_step();
         snp_trk_free[r].push_back(cycle + longint'(rand_range(1, snp_hold_max)));
         if (snp_trk_free[r].size() > snp_trk_peak[r]) snp_trk_peak[r] = snp_trk_free[r].size();
         if (snp_trk_free[r].size() > SNP_CREDITS) begin
-          fail($sformatf(
-               "cycle %0d: end %s got a SNP with all %0d snoop trackers busy",
-               cycle,
-               end_name(
-                   r
-               ),
-               SNP_CREDITS
-               ));
+          fail($sformatf("%s got a SNP with all %0d snoop trackers busy", here[r], SNP_CREDITS));
         end
         if (snp_trk_free[r].size() == SNP_CREDITS) cover_hit("link_snp_trackers_full");
       end
@@ -678,20 +565,12 @@ task automatic receive_step();
     // RSP kinds 0 to 4 to the proxy home, 5 to 11 to the proxy agent
     if (state[r] == LINK_UP && rsph_held[r]
         && (rsph_rx_valid[r] !== 1'b1 || rsph_rx_flit[r] !== rsph_held_flit[r])) begin
-      fail($sformatf(
-           "cycle %0d: end %s dropped or changed a waiting RSP flit to the proxy home",
-           cycle,
-           end_name(
-               r
-           )
-           ));
+      fail($sformatf("%s dropped or changed a waiting RSP flit to the proxy home", here[r]));
     end
     if (rsph_rx_valid[r] === 1'b1 && rsph_rx_ready[r]) begin
       hdr = rsph_rx_flit[r].payload;
       if (rsph_rx_flit[r].head && hdr.kind > RSP_LAST_HOME_KIND) begin
-        fail($sformatf(
-             "cycle %0d: end %s sent RSP kind %0d to the proxy home", cycle, end_name(r), hdr.kind
-             ));
+        fail($sformatf("%s sent RSP kind %0d to the proxy home", here[r], hdr.kind));
       end
       result = board.delivered(r, STREAM_RSPA, rsph_rx_flit[r], cycle);
       last_progress = cycle;
@@ -702,20 +581,12 @@ task automatic receive_step();
     rsph_held_flit[r] = rsph_rx_flit[r];
     if (state[r] == LINK_UP && rspa_held[r]
         && (rspa_rx_valid[r] !== 1'b1 || rspa_rx_flit[r] !== rspa_held_flit[r])) begin
-      fail($sformatf(
-           "cycle %0d: end %s dropped or changed a waiting RSP flit to the proxy agent",
-           cycle,
-           end_name(
-               r
-           )
-           ));
+      fail($sformatf("%s dropped or changed a waiting RSP flit to the proxy agent", here[r]));
     end
     if (rspa_rx_valid[r] === 1'b1 && rspa_rx_ready[r]) begin
       hdr = rspa_rx_flit[r].payload;
       if (rspa_rx_flit[r].head && hdr.kind <= RSP_LAST_HOME_KIND) begin
-        fail($sformatf(
-             "cycle %0d: end %s sent RSP kind %0d to the proxy agent", cycle, end_name(r), hdr.kind
-             ));
+        fail($sformatf("%s sent RSP kind %0d to the proxy agent", here[r], hdr.kind));
       end
       result = board.delivered(r, STREAM_RSPH, rspa_rx_flit[r], cycle);
       last_progress = cycle;
@@ -729,9 +600,7 @@ endtask
 // A push delivery belongs to an UP link, or just after it left UP
 task automatic check_delivery_state(input int r, input string what);
   if (state[r] != LINK_UP && cycle - last_up_exit[r] > 4) begin
-    fail($sformatf(
-         "cycle %0d: end %s delivered a %s flit while %s", cycle, end_name(r), what, state[r].name()
-         ));
+    fail($sformatf("%s delivered a %s flit while %s", here[r], what, state[r].name()));
   end
 endtask
 

@@ -83,14 +83,9 @@ package tb_sock_link_pkg;
     return flit;
   endfunction
 
-  function automatic string stream_name(input int unsigned stream);
-    case (stream)
-      STREAM_REQ: return "REQ";
-      STREAM_SNP: return "SNP";
-      STREAM_RSPH: return "RSP from the proxy home";
-      default: return "RSP from the proxy agent";
-    endcase
-  endfunction
+  const
+  string
+  stream_names[STREAMS] = '{"REQ", "SNP", "RSP from the proxy home", "RSP from the proxy agent"};
 
   function automatic cz_sock_class_e class_of(input int unsigned stream);
     case (stream)
@@ -335,9 +330,11 @@ package tb_sock_link_pkg;
                                     input cz_flit_t flit, input longint now);
       int unsigned sender;
       int unsigned result;
-      link_packet  packet;
+      string where;
+      link_packet packet;
       sender = 1 - receiver;
       result = 0;
+      where  = $sformatf("cycle %0d: %s", now, stream_names[stream]);
       delivered_flits[sender][stream]++;
 
       // Inside a packet
@@ -360,11 +357,8 @@ package tb_sock_link_pkg;
           cut_packets++;
         end else begin
           fail($sformatf(
-               "cycle %0d: %s flit %0d of packet %0d (end %0d to %0d) is %h, expected %h",
-               now,
-               stream_name(
-                   stream
-               ),
+               "%s flit %0d of packet %0d (end %0d to %0d) is %h, expected %h",
+               where,
                flit_pos[sender][stream],
                packet.serial,
                sender,
@@ -379,14 +373,7 @@ package tb_sock_link_pkg;
       // A head
       if (!flit.head) begin
         fail($sformatf(
-             "cycle %0d: %s data flit %h delivered at end %0d outside a packet",
-             now,
-             stream_name(
-                 stream
-             ),
-             flit,
-             receiver
-             ));
+             "%s data flit %h delivered at end %0d outside a packet", where, flit, receiver));
         return result;
       end
       while (expected[sender][stream].size() > 0 && expected[sender][stream][0].flits[0] !== flit
@@ -395,25 +382,14 @@ package tb_sock_link_pkg;
         lost_packets++;
       end
       if (expected[sender][stream].size() == 0) begin
-        fail($sformatf(
-             "cycle %0d: %s head %h delivered at end %0d, none expected",
-             now,
-             stream_name(
-                 stream
-             ),
-             flit,
-             receiver
-             ));
+        fail($sformatf("%s head %h delivered at end %0d, none expected", where, flit, receiver));
         return result;
       end
       packet = expected[sender][stream][0];
       if (flit !== packet.flits[0]) begin
         fail($sformatf(
-             "cycle %0d: %s head %h delivered at end %0d, expected packet %0d head %h",
-             now,
-             stream_name(
-                 stream
-             ),
+             "%s head %h delivered at end %0d, expected packet %0d head %h",
+             where,
              flit,
              receiver,
              packet.serial,
@@ -424,11 +400,8 @@ package tb_sock_link_pkg;
       end
       if (packet.epoch < up_epoch[receiver]) begin
         fail($sformatf(
-             "cycle %0d: %s packet %0d of an earlier session delivered at end %0d",
-             now,
-             stream_name(
-                 stream
-             ),
+             "%s packet %0d of an earlier session delivered at end %0d",
+             where,
              packet.serial,
              receiver
              ));

@@ -10,16 +10,7 @@ task automatic wait_state(input int e, input cz_link_state_e want, input longint
   start = cycle;
   while (state[e] != want) begin
     if (cycle - start > limit) begin
-      fail($sformatf(
-           "cycle %0d: end %s not %s within %0d cycles (%s)",
-           cycle,
-           end_name(
-               e
-           ),
-           want.name(),
-           limit,
-           what
-           ));
+      fail($sformatf("%s not %s within %0d cycles (%s)", here[e], want.name(), limit, what));
       return;
     end
     @(negedge clk);
@@ -31,8 +22,7 @@ task automatic wait_left_up(input int e, input longint limit, input string what)
   start = cycle;
   while (state[e] == LINK_UP) begin
     if (cycle - start > limit) begin
-      fail($sformatf(
-           "cycle %0d: end %s still UP after %0d cycles (%s)", cycle, end_name(e), limit, what));
+      fail($sformatf("%s still UP after %0d cycles (%s)", here[e], limit, what));
       return;
     end
     @(negedge clk);
@@ -70,9 +60,7 @@ task automatic wait_full_credits(input longint limit, input string what);
         fail($sformatf(
              "%s: end %s shows credits %0d, %0d, %0d after %0d cycles, expected %0d, %0d, %0d",
              what,
-             end_name(
-                 e
-             ),
+             end_names[e],
              req_credits[e],
              snp_credits[e],
              rsp_credits[e],
@@ -92,9 +80,7 @@ task automatic wait_full_credits(input longint limit, input string what);
       fail($sformatf(
            "%s: end %s credits moved to %0d, %0d, %0d on an idle link",
            what,
-           end_name(
-               e
-           ),
+           end_names[e],
            req_credits[e],
            snp_credits[e],
            rsp_credits[e]
@@ -105,9 +91,7 @@ task automatic wait_full_credits(input longint limit, input string what);
         fail($sformatf(
              "%s: end %s received %0d credits of class %0d, expected %0d",
              what,
-             end_name(
-                 e
-             ),
+             end_names[e],
              tb_credits[e][c],
              c,
              full_credits(
@@ -341,9 +325,7 @@ task automatic others_flow(input int blocked, input string what);
              "%s: only %0d of 40 %s packets delivered while it waited",
              what,
              board.delivered_packets[0][s] - start_count[s],
-             stream_name(
-                 s
-             )
+             stream_names[s]
              ));
       end
     end
@@ -464,9 +446,9 @@ task automatic test_restart();
     hold_phy(1'b1);
     wait_both_up(3000);
     if (first_init_ack[e]) begin
-      fail($sformatf("end %s sent its first LinkInit after reset with ack set", end_name(e)));
+      fail($sformatf("end %s sent its first LinkInit after reset with ack set", end_names[e]));
     end
-    $display("cycle %0d: reset %0d of end %s done, UP again", cycle, i + 1, end_name(e));
+    $display("cycle %0d: reset %0d of end %s done, UP again", cycle, i + 1, end_names[e]);
   end
   drain("after the resets");
   if (num_resets > 0) cover_hit("link_reset_in_traffic");
@@ -601,7 +583,7 @@ endtask
 task automatic still_up(input int e, input string what);
   step(LINK_DELAY + phy_extra + 10);
   if (state[e] != LINK_UP) begin
-    fail($sformatf("end %s left UP on %s", end_name(e), what));
+    fail($sformatf("end %s left UP on %s", end_names[e], what));
   end
 endtask
 
@@ -664,16 +646,14 @@ task automatic mismatch_phase(input string what);
   step(300);
   for (int e = 0; e < ENDS; e++) begin
     if (state[e] != LINK_TRAINING) begin
-      fail($sformatf("%s: end %s is %s, not TRAINING", what, end_name(e), state[e].name()));
+      fail($sformatf("%s: end %s is %s, not TRAINING", what, end_names[e], state[e].name()));
     end
-    if (!mismatch[e]) fail($sformatf("%s: end %s does not show MISMATCH", what, end_name(e)));
+    if (!mismatch[e]) fail($sformatf("%s: end %s does not show MISMATCH", what, end_names[e]));
     if (err_reasons[e].size() - errs[e] != 1) begin
       fail($sformatf(
            "%s: end %s reported %0d errors in one training, not one",
            what,
-           end_name(
-               e
-           ),
+           end_names[e],
            err_reasons[e].size() - errs[e]
            ));
     end
@@ -681,14 +661,12 @@ task automatic mismatch_phase(input string what);
       fail($sformatf(
            "%s: end %s counted %0d link errors in one training, not one",
            what,
-           end_name(
-               e
-           ),
+           end_names[e],
            link_errs_seen[e] - counted[e]
            ));
     end
     if (first_ack_cycle[e] >= 0)
-      fail($sformatf("%s: end %s sent LinkInit with ack", what, end_name(e)));
+      fail($sformatf("%s: end %s sent LinkInit with ack", what, end_names[e]));
   end
   $display("cycle %0d: %s, %0d and %0d LinkInits sent, MISMATCH at both ends", cycle, what,
            inits_sent[0], inits_sent[1]);
@@ -754,7 +732,7 @@ task automatic stray_flits(input int from, input string what);
   inject(from, SCLASS_CTRL, ctrl_flit(CTRL_IDLE, 1'b0, 1'b0, 6'd0));
   inject(from, SCLASS_CTRL, ctrl_flit(CTRL_DOWN, 1'b0, 1'b0, 6'd0));
   step(LINK_DELAY + 20);
-  $display("cycle %0d: flits of every class sent to end %s while %s", cycle, end_name(1 - from),
+  $display("cycle %0d: flits of every class sent to end %s while %s", cycle, end_names[1-from],
            what);
 endtask
 
@@ -778,9 +756,7 @@ task automatic finish_test();
     if (!same_reasons(err_reasons[e], expect_reasons[e])) begin
       fail($sformatf(
            "end %s reported ERR_LINK reasons %s, expected %s",
-           end_name(
-               e
-           ),
+           end_names[e],
            reason_list(
                err_reasons[e]
            ),
@@ -791,34 +767,34 @@ task automatic finish_test();
     end
     if (downs_seen[e] != expect_downs[e]) begin
       fail($sformatf(
-           "end %s counted %0d downs, expected %0d", end_name(e), downs_seen[e], expect_downs[e]));
+           "end %s counted %0d downs, expected %0d", end_names[e], downs_seen[e], expect_downs[e]));
     end
     if (link_errs_seen[e] != expect_link_errs[e]) begin
       fail($sformatf(
            "end %s counted %0d link errors, expected %0d",
-           end_name(
-               e
-           ),
+           end_names[e],
            link_errs_seen[e],
            expect_link_errs[e]
            ));
     end
     if (downs_sent[e] != up_exits[e]) begin
-      fail(
-          $sformatf(
-          "end %s sent %0d LinkDowns and left UP %0d times", end_name(e), downs_sent[e], up_exits[e]
-          ));
+      fail($sformatf(
+           "end %s sent %0d LinkDowns and left UP %0d times",
+           end_names[e],
+           downs_sent[e],
+           up_exits[e]
+           ));
     end
   end
   for (int e = 0; e < ENDS; e++) begin
-    $display("end %s: %0d LinkInits, %0d LinkIdles, %0d LinkDowns sent, UP %0d times", end_name(e),
+    $display("end %s: %0d LinkInits, %0d LinkIdles, %0d LinkDowns sent, UP %0d times", end_names[e],
              inits_sent[e], idles_sent[e], downs_sent[e] + training_downs_sent[e], up_entries[e]);
     $display("end %s: %0d LinkDowns sent on leaving TRAINING, STATE up to %0d cycles late",
-             end_name(e), training_downs_sent[e], up_lag_max[e]);
+             end_names[e], training_downs_sent[e], up_lag_max[e]);
     $display("end %s: peaks of %0d request trackers, %0d snoop trackers, %0d REQ packets with data",
-             end_name(e), req_trk_peak[e], snp_trk_peak[e], open_lines_peak[e]);
+             end_names[e], req_trk_peak[e], snp_trk_peak[e], open_lines_peak[e]);
     for (int s = 0; s < STREAMS; s++) begin
-      $display("end %s: %s %0d packets taken, %0d delivered", end_name(e), stream_name(s),
+      $display("end %s: %s %0d packets taken, %0d delivered", end_names[e], stream_names[s],
                board.sent_packets[e][s], board.delivered_packets[e][s]);
     end
   end
