@@ -1020,13 +1020,15 @@ was.
 =========================  =========================================================================
 test                       what it adds
 =========================  =========================================================================
-sock_link_random           400 random packets on each of the 8 transmit streams, REQ with 0, 1, 4
-                           and 5 data flits, PHY holds
-sock_link_random_slow      ready at 30%, trackers held up to 400 cycles and answers up to 200, so
-                           every class runs out of credits (full build, as are all below but
-                           sock_link_random_d3 and sock_link_restart)
+sock_link_random           1,500 random packets on each of the 8 transmit streams, REQ with 0, 1,
+                           4 and 5 data flits, PHY holds
+sock_link_random_slow      800 packets a stream with few gaps, ready at 30%, request trackers held
+                           up to 1,500 cycles, so all 48 request trackers, all 4 snoop trackers
+                           and all 4 line credits are taken at both ends (full build, as are all
+                           below but sock_link_random_d3 and sock_link_restart)
 sock_link_random_d3        sock_link_random at ``LINK_DELAY`` 3
-sock_link_random_d3_far    ``LINK_DELAY`` 3 with a PHY delay of 12, which must cost throughput only
+sock_link_random_d3_far    800 packets a stream at ``LINK_DELAY`` 3 with a PHY delay of 12, which
+                           must cost throughput only
 sock_link_up_timing        A and B enabled 3 cycles apart at ``LINK_DELAY`` 8 without holds. B's
                            first LinkInit, B's and A's LinkInits with ``ack``, STATE at A and B,
                            A's first credit out and at B must come in cycles 3, 9, 12, 18, 21, 18
@@ -1256,7 +1258,7 @@ link_idle_sent                             a LinkIdle sent                      
 link_classes_interleaved                   a head sent inside a packet of another class     sock_link_random
 link_line_credits_used                     4 REQ packets with data open at once             sock_link_random
 link_snp_trackers_full                     4 snoop trackers busy at the far end             sock_link_random
-link_req_trackers_full                     48 request trackers busy at the far end          sock_link_class_block
+link_req_trackers_full                     48 request trackers busy at the far end          sock_link_random_slow
 link_req_data_0,                           REQ packet delivered, by data flits              sock_link_random
 link_req_data_1,
 link_req_data_4,

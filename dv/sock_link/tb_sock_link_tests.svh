@@ -606,7 +606,7 @@ task automatic test_mismatch();
   // B strapped as socket 0, which takes a reset
   enable[0] = 1'b0;
   enable[1] = 1'b0;
-  step(10);
+  phy_quiet();
   rst_req[1] = 1'b0;
   step(RESET_CYCLES);
   socket[1]   = 1'b0;
@@ -622,7 +622,7 @@ task automatic test_mismatch();
   // Strapped right, the link comes up
   enable[0] = 1'b0;
   enable[1] = 1'b0;
-  step(10);
+  phy_quiet();
   rst_req[1] = 1'b0;
   step(RESET_CYCLES);
   socket[1]  = 1'b1;
@@ -634,6 +634,14 @@ task automatic test_mismatch();
   wait_full_credits(400, "after the straps were set right");
   traffic(40);
   drain("after link-up");
+endtask
+
+// The LinkInits of one phase must not reach the next one, which would
+// rightly count them as mismatches
+task automatic phy_quiet();
+  step(10);
+  while (phy[0].beats.size() != 0 || phy[1].beats.size() != 0) step(1);
+  step(2);
 endtask
 
 task automatic mismatch_phase(input string what);
