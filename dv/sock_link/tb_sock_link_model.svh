@@ -488,6 +488,15 @@ endtask
 
 // Status outputs and error reports of one end
 task automatic status_step(input int e);
+  if (req_credits[e] > REQ_CREDITS || snp_credits[e] > SNP_CREDITS || rsp_credits[e] > RSP_FULL) begin
+    fail($sformatf(
+         "%s shows credits %0d, %0d, %0d, more than the classes have",
+         here[e],
+         req_credits[e],
+         snp_credits[e],
+         rsp_credits[e]
+         ));
+  end
   if (state[e] != LINK_UP && state_prev[e] != LINK_UP && state_run[e] >= 2
       && (req_credits[e] != 0 || snp_credits[e] != 0 || rsp_credits[e] != 0)) begin
     fail($sformatf(
