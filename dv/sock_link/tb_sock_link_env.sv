@@ -10,8 +10,8 @@ module tb_sock_link_env #(
   localparam int unsigned RSP_FULL = 2 * LINK_DELAY + 5;
   localparam int unsigned RESET_CYCLES = 4;
 
-  // Cycles that STATE may lag the LinkInit exchange in every test but the
-  // link-up example, which checks the exact figures
+  // Cycles that STATE may lag the LinkInit exchange when cycles are counted
+  // at the ports, where only the link-up example gives exact figures
   localparam int unsigned UP_LAG_LIMIT = 3;
 
   // Settings
@@ -29,6 +29,7 @@ module tb_sock_link_env #(
   longint idle_limit;
   longint trace_until;
   bit enable_in_reset;
+  bit count_at_ports;
 
   logic clk;
   longint cycle;
@@ -188,6 +189,8 @@ module tb_sock_link_env #(
   longint spec_up_at[ENDS];
   longint up_lag_max[ENDS];
   longint last_training_exit[ENDS];
+  longint last_close_flit[ENDS];
+  int unsigned training_exits[ENDS];
   longint last_init_cycle[ENDS];
   longint first_init_cycle[ENDS];
   longint first_ack_cycle[ENDS];

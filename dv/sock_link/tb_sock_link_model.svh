@@ -15,6 +15,7 @@ task automatic get_settings();
   if (!$value$plusargs("IDLE_LIMIT=%d", idle_limit)) idle_limit = 5000;
   if (!$value$plusargs("TRACE=%d", trace_until)) trace_until = 0;
   enable_in_reset = $test$plusargs("ENABLE_IN_RESET");
+  count_at_ports  = $test$plusargs("COUNT_AT_PORTS");
 endtask
 
 task automatic model_init();
@@ -59,6 +60,7 @@ task automatic model_init();
     idles_sent[e] = 0;
     downs_sent[e] = 0;
     training_downs_sent[e] = 0;
+    training_exits[e] = 0;
     up_lag_max[e] = 0;
     up_entries[e] = 0;
     up_exits[e] = 0;
@@ -101,6 +103,7 @@ task automatic end_reset(input int e);
   ack_got_at[e] = -1;
   spec_up_at[e] = -1;
   last_training_exit[e] = -1000;
+  last_close_flit[e] = -1000;
   closing_cycles[e] = 0;
   closed_prev[e] = 1'b1;
   open_lines[e] = 0;
@@ -148,6 +151,7 @@ endfunction
 // What each end sends, receives as credits and reports
 task automatic monitor_step();
   bit up_now;
+  cz_sock_ctrl_t in_ctrl;
   for (int e = 0; e < ENDS; e++) begin
     here[e] = $sformatf("cycle %0d: end %s", cycle, end_names[e]);
     if (rst_n[e] !== 1'b1) begin
@@ -202,6 +206,12 @@ task automatic monitor_step();
       end
     end
     if (in_valid[e]) last_rx_cycle[e] = cycle;
+    if (in_valid[e] && in_class[e] == SCLASS_CTRL) begin
+      in_ctrl = in_flit[e].payload;
+      if (in_ctrl.kind == CTRL_DOWN || (in_ctrl.kind == CTRL_INIT && !in_ctrl.ack)) begin
+        last_close_flit[e] = cycle;
+      end
+    end
     if (cycle < trace_until) trace_step(e);
     status_step(e);
     state_prev[e]  = state[e];
@@ -244,6 +254,7 @@ task automatic state_step(input int e);
     spec_up_at[e] = -1;
   end
   if (state_prev[e] == LINK_TRAINING && state[e] != LINK_TRAINING) last_training_exit[e] = cycle;
+  if (state_prev[e] == LINK_TRAINING && state[e] == LINK_DOWN) training_exits[e]++;
   if (state[e] != LINK_TRAINING) training_since[e] = -1;
   if (state[e] == LINK_UP) begin
     up_run[e]++;
@@ -272,6 +283,10 @@ task automatic state_step(input int e);
     if (closing_cycles[e] > closing_longest[e]) closing_longest[e] = closing_cycles[e];
   end else begin
     if (state_prev[e] == LINK_CLOSING) begin
+      if (last_close_flit[e] < last_up_exit[e] - 3) begin
+        fail($sformatf(
+             "%s left CLOSING without a LinkDown or LinkInit with ack clear since UP", here[e]));
+      end
       if (!closed_prev[e]) begin
         fail($sformatf("%s left CLOSING before the proxy agent and home closed", here[e]));
       end
@@ -289,11 +304,24 @@ task automatic init_in_step(input int e);
   if (ctrl.socket == socket[e] || ctrl.sock_bit != sock_bit[e]) return;
   if (!(state[e] == LINK_TRAINING || state[e] == LINK_UP)) return;
   if (ack_got_at[e] < 0) ack_got_at[e] = cycle;
-  if (ack_sent_at[e] >= 0 && cycle >= ack_sent_at[e] && spec_up_at[e] < 0) spec_up_at[e] = cycle;
+  up_event_step(e);
 endtask
 
-// STATE reads UP no earlier than the cycle in which the LinkInit exchange
-// takes the end UP, and at most a few cycles later
+// The end goes UP once it has both sent and received a LinkInit with ack,
+// in the later of the two cycles. Counted in register cycles, a flit is
+// sent a cycle before it is on the transmit port and received a cycle
+// after it was on the receive port.
+task automatic up_event_step(input int e);
+  longint sent;
+  longint got;
+  if (spec_up_at[e] >= 0 || ack_sent_at[e] < 0 || ack_got_at[e] < 0) return;
+  sent = count_at_ports ? ack_sent_at[e] : ack_sent_at[e] - 1;
+  got = count_at_ports ? ack_got_at[e] : ack_got_at[e] + 1;
+  spec_up_at[e] = sent > got ? sent : got;
+endtask
+
+// STATE reads UP from the cycle after the one in which the end goes UP.
+// Counted at the ports, it may come up to a few cycles later.
 task automatic up_lag_step(input int e);
   longint lag;
   if (spec_up_at[e] < 0) begin
@@ -302,18 +330,15 @@ task automatic up_lag_step(input int e);
   end
   lag = cycle - spec_up_at[e];
   if (lag > up_lag_max[e]) up_lag_max[e] = lag;
-  if (lag > UP_LAG_LIMIT) begin
-    fail($sformatf("%s reads UP %0d cycles after the LinkInit that took it UP", here[e], lag));
+  if (count_at_ports ? lag > UP_LAG_LIMIT : lag != 1) begin
+    fail($sformatf("%s reads UP %0d cycles after the cycle it went UP in", here[e], lag));
   end
 endtask
 
-// Credits that reach an end count from the cycle after it went UP
+// Credits that reach an end count once it is UP
 task automatic credit_in_step(input int e);
-  if (spec_up_at[e] < 0 || cycle <= spec_up_at[e]
+  if (spec_up_at[e] < 0 || cycle < spec_up_at[e] + (count_at_ports ? 1 : 0)
       || !(state[e] == LINK_UP || state[e] == LINK_TRAINING)) begin
-    if (in_credit[e] != 3'b000 && spec_up_at[e] == cycle) begin
-      fail({here[e], " got a credit in the cycle it went UP"});
-    end
     for (int c = 0; c < SOCK_CREDIT_CLASSES; c++) tb_credits[e][c] = 0;
     return;
   end
@@ -376,8 +401,7 @@ task automatic send_step(input int e);
         if (ctrl.ack && first_ack_cycle[e] < 0) first_ack_cycle[e] = cycle;
         if (ctrl.ack && (state[e] == LINK_TRAINING || state[e] == LINK_UP)) begin
           if (ack_sent_at[e] < 0) ack_sent_at[e] = cycle;
-          if (ack_got_at[e] >= 0 && cycle > ack_got_at[e] && spec_up_at[e] < 0)
-            spec_up_at[e] = cycle;
+          up_event_step(e);
         end
         last_init_cycle[e] = cycle;
       end

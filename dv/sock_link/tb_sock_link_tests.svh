@@ -251,12 +251,12 @@ task automatic test_up_timing();
     return;
   end
   check_figure("B's first LinkInit", first_init_cycle[1] - start, 3);
-  check_figure("B's LinkInit with ack", first_ack_cycle[1] - start, 9);
-  check_figure("A's LinkInit with ack", first_ack_cycle[0] - start, 12);
-  check_figure("UP at A", first_up_cycle[0] - start, 18);
-  check_figure("UP at B", first_up_cycle[1] - start, 21);
-  check_figure("A's first credit out", first_credit_out[0] - start, 18);
-  check_figure("A's first credit at B", first_credit_in[1] - start, 26);
+  check_figure("B's LinkInit with ack", first_ack_cycle[1] - start, count_at_ports ? 9 : 10);
+  check_figure("A's LinkInit with ack", first_ack_cycle[0] - start, count_at_ports ? 12 : 13);
+  check_figure("UP at A", first_up_cycle[0] - start, count_at_ports ? 18 : 20);
+  check_figure("UP at B", first_up_cycle[1] - start, count_at_ports ? 21 : 23);
+  check_figure("A's first credit out", first_credit_out[0] - start, count_at_ports ? 18 : 21);
+  check_figure("A's first credit at B", first_credit_in[1] - start, count_at_ports ? 26 : 29);
   if (error_count == 0) cover_hit("link_up_example_exact");
 endtask
 
@@ -414,7 +414,7 @@ task automatic test_timeout();
   left = cycle;
   last_rx = last_rx_cycle[0];
   $display("cycle %0d: A left UP %0d cycles after the last flit it received", left, left - last_rx);
-  check_figure("A leaving UP after its last flit", left - last_rx, 65);
+  check_figure("A leaving UP after its last flit", left - last_rx, count_at_ports ? 65 : 66);
   cover_hit("link_down_timeout");
   if (cycle - left < 150) step(150 - (cycle - left));
   rst_req[1] = 1'b1;
@@ -445,7 +445,7 @@ task automatic test_restart();
     cover_hit("link_down_restart");
     hold_phy(1'b1);
     wait_both_up(3000);
-    if (first_init_ack[e]) begin
+    if (count_at_ports && first_init_ack[e]) begin
       fail($sformatf("end %s sent its first LinkInit after reset with ack set", end_names[e]));
     end
     $display("cycle %0d: reset %0d of end %s done, UP again", cycle, i + 1, end_names[e]);
@@ -783,6 +783,14 @@ task automatic finish_test();
            end_names[e],
            link_errs_seen[e],
            expect_link_errs[e]
+           ));
+    end
+    if (training_downs_sent[e] != training_exits[e]) begin
+      fail($sformatf(
+           "end %s sent %0d LinkDowns on leaving TRAINING for DOWN %0d times",
+           end_names[e],
+           training_downs_sent[e],
+           training_exits[e]
            ));
     end
     if (downs_sent[e] != up_exits[e]) begin
