@@ -992,9 +992,9 @@ delivered in a later session. The testbench also checks at the ports:
   credits, at most 4 REQ packets with data open, nothing but CTRL outside
   UP, a LinkIdle after exactly 15 silent cycles and never 16 while UP, a
   LinkInit at least every 16 cycles in TRAINING, one LinkDown each time
-  the end leaves UP,
+  the end leaves UP and each time it leaves TRAINING for DOWN,
 * every state change, CLOSING left only after both closed inputs were
-  high, no credit returned outside UP, zero credit figures outside UP,
+  high and a LinkDown or a LinkInit with ``ack`` clear came in since UP, no credit returned outside UP, zero credit figures outside UP,
   MISMATCH only in TRAINING,
 * at most 48 request trackers and 4 snoop trackers busy at the far end,
   RSP kinds 0 to 4 only to the proxy home and 5 to 11 only to the proxy
@@ -1003,12 +1003,17 @@ delivered in a later session. The testbench also checks at the ports:
   pulses against what the test expects, and 48, 4 and 2·``LINK_DELAY`` + 5
   credits at both ends once a test has drained.
 
-We count cycles at the ports. An end sends in the cycle its flit is on
-``o_sock_tx_*`` and receives in the cycle the flit is on ``i_sock_rx_*``.
-The testbench finds the cycle in which the LinkInit exchange takes each
-end UP. It counts the far end's credits from the next cycle, and STATE
-must read UP no earlier than that cycle and at most 3 cycles later, except
-in sock_link_up_timing, which checks the example's figures exactly.
+Cycles are counted as in "Link-up and link-down" of the interface
+specification, where a flit is sent a cycle before it is on
+``o_sock_tx_*`` and received a cycle after it was on ``i_sock_rx_*``. From
+the LinkInits at the ports the testbench finds the cycle in which each
+end goes UP, the later of the cycles in which it sent and received one
+with ``ack``. It counts the far end's credits from that cycle, and STATE
+must read UP in the next one. Three tests take ``+COUNT_AT_PORTS`` and
+check the example as it read before it was given in register cycles,
+with a flit sent and received in the cycles it is on the ports:
+sock_link_up_timing, sock_link_timeout and sock_link_restart_enabled.
+There STATE may read UP up to 3 cycles after the cycle found.
 Reset of one end holds LINK_CTRL.ENABLE low until a few cycles after the
 reset, as the registers of that socket would, except in
 sock_link_restart_enabled. The PHY model keeps two holds at least 64
@@ -1017,55 +1022,62 @@ direction for longer than the 64-cycle time-out. Each test prints the
 PHY holds, lost and cut packets, peak tracker counts and how late STATE
 was.
 
-=========================  =========================================================================
-test                       what it adds
-=========================  =========================================================================
-sock_link_random           1,500 random packets on each of the 8 transmit streams, REQ with 0, 1,
-                           4 and 5 data flits, PHY holds
-sock_link_random_slow      800 packets a stream with few gaps, ready at 30%, request trackers held
-                           up to 1,500 cycles, so all 48 request trackers, all 4 snoop trackers
-                           and all 4 line credits are taken at both ends (full build, as are all
-                           below but sock_link_random_d3 and sock_link_restart)
-sock_link_random_d3        sock_link_random at ``LINK_DELAY`` 3
-sock_link_random_d3_far    800 packets a stream at ``LINK_DELAY`` 3 with a PHY delay of 12, which
-                           must cost throughput only
-sock_link_up_timing        A and B enabled 3 cycles apart at ``LINK_DELAY`` 8 without holds. B's
-                           first LinkInit, B's and A's LinkInits with ``ack``, STATE at A and B,
-                           A's first credit out and at B must come in cycles 3, 9, 12, 18, 21, 18
-                           and 26 of A's first LinkInit, then 48, 4 and 21 credits at both ends.
-sock_link_rsp_rate         RSP alone from A once every credit is back, measured over 2,000 cycles,
-                           one flit every cycle
-sock_link_rsp_rate_d3      the same at ``LINK_DELAY`` 3
-sock_link_class_block      B's request trackers held, then its snoop trackers, its RSP consumers
-                           and its answers, so that REQ, SNP, RSP and the line credits of A run
-                           out in turn, while the other classes deliver 40 packets each
-sock_link_timeout          B held in reset in traffic. A leaves UP 65 cycles after the last flit it
-                           received, with ERR_LINK reason 0, then both train again.
-sock_link_restart          6 resets of A and B in turn in traffic, each shorter than the time-out,
-                           with a flit in the first cycle after each. The other end goes down with
-                           reason 1, and the reset end's first LinkInit has ``ack`` clear.
-sock_link_restart_d3       the same at ``LINK_DELAY`` 3
-sock_link_restart_enabled  8 resets with LINK_CTRL.ENABLE held high, half of the first-cycle flits
-                           a good LinkInit with ``ack``, which must be ignored
-sock_link_enable_off       ENABLE = 0 at A in traffic, with the closed inputs held back 200 and
-                           250 cycles. B goes down with reason 2, A reports nothing, A stays DOWN
-                           and B TRAINING until A is enabled again.
-sock_link_rule_credit      4 SNP heads from the corruptor with B's snoop trackers busy, which B
-                           takes, then a fifth. B goes down with reason 3, A with reason 2.
-sock_link_rule_credit_rsp  the same with 21 RSP flits and B's RSP consumers not ready, then one
-                           more
-sock_link_rule_data        a REQ data flit outside a packet
-sock_link_rule_kind        a REQ head of kind 10 to 15
-sock_link_rule_kind_rsp    an RSP head of kind 12 to 15
-sock_link_rule_kind_ctrl   a CTRL flit of kind 3 to 15
-sock_link_rule_count       a RemoteWriteLine with 2 data flits
-sock_link_mismatch         another SOCK_BIT, then the same socket number, for 300 cycles each.
-                           MISMATCH, one ERR_LINK with reason 4 and one LINK_ERRS count at each end
-                           per training, no ``ack``, then the link comes up with the right straps.
-sock_link_drop             flits of every class from the corruptor at an end in DOWN, in TRAINING
-                           and in CLOSING, none delivered, credited or reported, and an end held
-                           in DOWN by ``i_train_ok`` with ENABLE at 1
-=========================  =========================================================================
+===============================  =========================================================================
+test                             what it adds
+===============================  =========================================================================
+sock_link_random                 1,500 random packets on each of the 8 transmit streams, REQ with 0, 1,
+                                 4 and 5 data flits, PHY holds
+sock_link_random_slow            800 packets a stream with few gaps, ready at 30%, request trackers held
+                                 up to 1,500 cycles, so all 48 request trackers, all 4 snoop trackers
+                                 and all 4 line credits are taken at both ends (full build, as are all
+                                 below but sock_link_random_d3 and sock_link_restart)
+sock_link_random_d3              sock_link_random at ``LINK_DELAY`` 3
+sock_link_random_d3_far          800 packets a stream at ``LINK_DELAY`` 3 with a PHY delay of 12, which
+                                 must cost throughput only
+sock_link_up_timing              A and B enabled 3 cycles apart at ``LINK_DELAY`` 8 without holds. B's
+                                 first LinkInit, B's and A's LinkInits with ``ack``, STATE at A and B,
+                                 A's first credit out and at B must be on the ports in cycles 3, 9, 12,
+                                 18, 21, 18 and 26 after A's first LinkInit, then 48, 4 and 21 credits
+                                 at both ends. These are the example's figures counted at the ports.
+sock_link_up_timing_registers    the same with the example in register cycles, which puts them on
+                                 the ports in cycles 3, 10, 13, 20, 23, 21 and 29
+sock_link_rsp_rate               RSP alone from A once every credit is back, measured over 2,000 cycles,
+                                 one flit every cycle
+sock_link_rsp_rate_d3            the same at ``LINK_DELAY`` 3
+sock_link_class_block            B's request trackers held, then its snoop trackers, its RSP consumers
+                                 and its answers, so that REQ, SNP, RSP and the line credits of A run
+                                 out in turn, while the other classes deliver 40 packets each
+sock_link_timeout                B held in reset in traffic. A leaves UP 65 cycles after the last flit
+                                 was on its receive port, counted at the ports, with ERR_LINK reason 0,
+                                 then both train again.
+sock_link_timeout_registers      the same in register cycles, where STATE leaves UP 66 cycles after the
+                                 last flit was on the port
+sock_link_restart                6 resets of A and B in turn in traffic, each shorter than the time-out,
+                                 with a flit in the first cycle after each. The other end goes down with
+                                 reason 1.
+sock_link_restart_d3             the same at ``LINK_DELAY`` 3
+sock_link_restart_enabled        8 resets with LINK_CTRL.ENABLE held high, half of the first-cycle flits
+                                 a good LinkInit with ``ack``, which must be ignored, so the reset end's
+                                 first LinkInit has ``ack`` clear, counted at the ports
+sock_link_enable_off             ENABLE = 0 at A in traffic, with the closed inputs held back 200 and
+                                 250 cycles. B goes down with reason 2, A reports nothing, A stays DOWN
+                                 and B TRAINING until A is enabled again.
+sock_link_rule_credit            4 SNP heads from the corruptor with B's snoop trackers busy, which B
+                                 takes, then a fifth. B goes down with reason 3, A with reason 2.
+sock_link_rule_credit_rsp        the same with 21 RSP flits and B's RSP consumers not ready, then one
+                                 more
+sock_link_rule_data              a REQ data flit outside a packet
+sock_link_rule_kind              a REQ head of kind 10 to 15
+sock_link_rule_kind_rsp          an RSP head of kind 12 to 15
+sock_link_rule_kind_ctrl         a CTRL flit of kind 3 to 15
+sock_link_rule_count             a RemoteWriteLine with 2 data flits
+sock_link_mismatch               another SOCK_BIT, then the same socket number, for 300 cycles each.
+                                 MISMATCH, one ERR_LINK with reason 4 and one LINK_ERRS count at each end
+                                 per training, no ``ack``, then the link comes up with the right straps.
+sock_link_drop                   flits of every class from the corruptor at an end in DOWN, in TRAINING
+                                 and in CLOSING, none delivered, credited or reported, and an end held
+                                 in DOWN by ``i_train_ok`` with ENABLE at 1
+===============================  =========================================================================
 
 Cover points
 ------------
@@ -1267,13 +1279,13 @@ link_rsp_home_delivered,                   RSP packet delivered to the proxy hom
 link_rsp_agent_delivered                   to the proxy agent
 link_idle_credits_full                     48, 4 and 2·LINK_DELAY + 5 credits at both       every link test
                                            ends of an idle link
-link_up_example_exact                      the link-up example's figures met                sock_link_up_timing
+link_up_example_exact                      the link-up example's figures met                sock_link_up_timing_*
 link_rsp_full_rate                         RSP alone carried a flit every cycle             sock_link_rsp_rate
 link_others_flow_req,                      the other classes delivered while REQ, SNP,      sock_link_class_block
 link_others_flow_snp,                      RSP or the line credits ran out
 link_others_flow_rsp,
 link_others_flow_line
-link_down_timeout                          down after 64 silent cycles                      sock_link_timeout
+link_down_timeout                          down after 64 silent cycles                      sock_link_timeout_*
 link_down_restart,                         down on a LinkInit with ``ack`` clear, resets    sock_link_restart
 link_reset_in_traffic                      of one end in traffic done
 link_first_cycle_flit                      a flit in the first cycle after a reset          sock_link_restart
