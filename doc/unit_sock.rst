@@ -113,16 +113,6 @@ state machine waits in CLOSING until the proxy agent and the proxy home
 both report that they have closed every transaction that waited on the
 link, and the proxy home has flushed its directory (see `Link down`_).
 
-Cycles are counted at the ports, as in the link-up example of the
-interface specification. An end sends in the cycle its flit is on
-``o_sock_tx_*`` and receives in the cycle the flit is on
-``i_sock_rx_*``. An end that goes UP on receiving a LinkInit shows UP on
-``o_state`` from the next cycle, so in the example ``o_state`` reads UP at
-A in cycle 18 and at B in cycle 21. An end that goes UP by sending its
-LinkInit with ``ack`` may show UP in that cycle already, because it chose
-to send the flit a cycle earlier. An end whose last flit arrived in cycle
-t goes down in cycle t + 64 and shows CLOSING from cycle t + 65.
-
 A few cases are settled here because the interface specification does
 not reach them:
 
@@ -138,8 +128,6 @@ not reach them:
   packet with a wrong flit count that came before the count was found
   wrong may have been passed on already, and the part that took them drops
   them when the link closes.
-* An end that leaves TRAINING because ENABLE went to 0 may send a
-  LinkDown, which the other end ignores.
 
 Credit loop and buffer depths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
