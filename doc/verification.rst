@@ -961,7 +961,8 @@ on both, with ``req`` or ``rsp`` in its name.
 
 The link layer of the multi-socket bridge runs as two ``cz_sock_link``
 ends, socket 0 (A) and socket 1 (B), joined by a PHY model
-(``tb_sock_link`` at ``LINK_DELAY`` 8 and ``tb_sock_link_d3`` at 3). It is
+(``tb_sock_link`` at ``LINK_DELAY`` 8, ``tb_sock_link_d3`` at 3 and
+``tb_sock_link_d1`` at 1). It is
 written from "Two sockets" in the interface specification and the link
 layer of "Multi-socket bridge microarchitecture", never from the RTL.
 
@@ -1077,6 +1078,10 @@ sock_link_mismatch               another SOCK_BIT, then the same socket number, 
 sock_link_drop                   flits of every class from the corruptor at an end in DOWN, in TRAINING
                                  and in CLOSING, none delivered, credited or reported, and an end held
                                  in DOWN by ``i_train_ok`` with ENABLE at 1
+sock_link_random_d1              sock_link_random at ``LINK_DELAY`` 1, where RSP has 7 credits
+sock_link_rsp_rate_d1            sock_link_rsp_rate at ``LINK_DELAY`` 1
+sock_link_restart_d1             sock_link_restart at ``LINK_DELAY`` 1
+sock_link_rule_credit_rsp_d1     sock_link_rule_credit_rsp at ``LINK_DELAY`` 1, 7 RSP flits and one more
 ===============================  =========================================================================
 
 Cover points

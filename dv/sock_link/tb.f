@@ -13,4 +13,5 @@ dv/sock_link/tb_sock_link_pkg.sv
 dv/sock_link/tb_sock_link_env.sv
 dv/sock_link/tb_sock_link.sv
 dv/sock_link/tb_sock_link_d3.sv
+dv/sock_link/tb_sock_link_d1.sv
 dv/sva/cz_sock_link_sva.sv
