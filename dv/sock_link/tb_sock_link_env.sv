@@ -190,6 +190,7 @@ module tb_sock_link_env #(
   longint up_lag_max[ENDS];
   longint last_training_exit[ENDS];
   longint last_close_flit[ENDS];
+  longint first_good_init[ENDS];
   int unsigned training_exits[ENDS];
   longint last_init_cycle[ENDS];
   longint first_init_cycle[ENDS];

@@ -104,6 +104,7 @@ task automatic end_reset(input int e);
   spec_up_at[e] = -1;
   last_training_exit[e] = -1000;
   last_close_flit[e] = -1000;
+  first_good_init[e] = -1;
   closing_cycles[e] = 0;
   closed_prev[e] = 1'b1;
   open_lines[e] = 0;
@@ -249,6 +250,7 @@ task automatic state_step(input int e);
   end
   if (state[e] == LINK_TRAINING && state_prev[e] != LINK_TRAINING) begin
     training_since[e] = cycle;
+    first_good_init[e] = -1;
     ack_sent_at[e] = -1;
     ack_got_at[e] = -1;
     spec_up_at[e] = -1;
@@ -300,9 +302,13 @@ endtask
 task automatic init_in_step(input int e);
   cz_sock_ctrl_t ctrl;
   ctrl = in_flit[e].payload;
-  if (!(in_valid[e] && in_class[e] == SCLASS_CTRL && ctrl.kind == CTRL_INIT && ctrl.ack)) return;
+  if (!(in_valid[e] && in_class[e] == SCLASS_CTRL && ctrl.kind == CTRL_INIT)) return;
   if (ctrl.socket == socket[e] || ctrl.sock_bit != sock_bit[e]) return;
-  if (!(state[e] == LINK_TRAINING || state[e] == LINK_UP)) return;
+  if (state[e] == LINK_TRAINING && training_since[e] >= 0 && training_since[e] < cycle
+      && first_good_init[e] < 0) begin
+    first_good_init[e] = cycle;
+  end
+  if (!ctrl.ack || !(state[e] == LINK_TRAINING || state[e] == LINK_UP)) return;
   if (ack_got_at[e] < 0) ack_got_at[e] = cycle;
   up_event_step(e);
 endtask
@@ -400,7 +406,16 @@ task automatic send_step(input int e);
         end
         if (ctrl.ack && first_ack_cycle[e] < 0) first_ack_cycle[e] = cycle;
         if (ctrl.ack && (state[e] == LINK_TRAINING || state[e] == LINK_UP)) begin
-          if (ack_sent_at[e] < 0) ack_sent_at[e] = cycle;
+          if (ack_sent_at[e] < 0) begin
+            ack_sent_at[e] = cycle;
+            if (!count_at_ports && first_good_init[e] >= 0 && cycle != first_good_init[e] + 2) begin
+              fail($sformatf(
+                   "%s sent its first LinkInit with ack %0d cycles after the first good one arrived",
+                   here[e],
+                   cycle - first_good_init[e]
+                   ));
+            end
+          end
           up_event_step(e);
         end
         last_init_cycle[e] = cycle;
