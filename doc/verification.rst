@@ -992,8 +992,10 @@ delivered in a later session. The testbench also checks at the ports:
   head and every RSP flit only with a credit counted from the far end's
   credits, at most 4 REQ packets with data open, nothing but CTRL outside
   UP, a LinkIdle after exactly 15 silent cycles and never 16 while UP, a
-  LinkInit at least every 16 cycles in TRAINING, one LinkDown each time
-  the end leaves UP and each time it leaves TRAINING for DOWN,
+  LinkInit at least every 16 cycles in TRAINING, the first LinkInit with
+  ``ack`` sent in the register cycle the first good LinkInit arrives, one
+  LinkDown each time the end leaves UP and each time it leaves TRAINING
+  for DOWN,
 * every state change, CLOSING left only after both closed inputs were
   high and a LinkDown or a LinkInit with ``ack`` clear came in since UP, no credit returned outside UP, zero credit figures outside UP,
   MISMATCH only in TRAINING,
