@@ -210,6 +210,22 @@ with 242 ps to spare by the layout estimate (177 ps with ideal clocks). Its long
 receive register through the rule checks and the LinkDown that they cause
 to the transmit streams' ready.
 
+A few cases are settled here because the interface specification does
+not reach them:
+
+* A pulse on ``i_req_credit_ret``, ``i_snp_credit_ret`` or
+  ``i_line_credit`` while the end is not UP is ignored. The proxy agent
+  and the proxy home still pulse them while they close, and every count
+  is loaded with its full figure at the next link-up, the line credits
+  with 4.
+* When an end leaves UP in the middle of a packet on one of its transmit
+  streams, the link takes the rest of that packet and drops it, so every
+  stream starts the next session at a packet boundary.
+* A flit that breaks a rule of the link is not passed on. Flits of a
+  packet with a wrong flit count that came before the count was found
+  wrong may have been passed on already, and the part that took them drops
+  them when the link closes.
+
 Credit loop and buffer depths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
