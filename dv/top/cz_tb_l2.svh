@@ -80,7 +80,7 @@ class cz_tb_l2;
     this.max_out = cfg.max_out;
   endfunction
 
-  function cz_l2_state_e state_of(cz_line_t line);
+  virtual function cz_l2_state_e state_of(cz_line_t line);
     return st.exists(line) ? st[line] : L2_STATE_I;
   endfunction
 
@@ -266,7 +266,7 @@ class cz_tb_l2;
   endfunction
 
   // Random operations on the shared line pool
-  function void gen_random();
+  virtual function void gen_random();
     cz_line_t line;
     int pick;
     if (!random_on || random_left <= 0 || ops.size() >= 4 || pool.size() == 0) return;
@@ -350,7 +350,7 @@ class cz_tb_l2;
     end
   endfunction
 
-  function void fill_done(cz_fill_e kind, cz_line_t line, line_data_t data, bit err);
+  virtual function void fill_done(cz_fill_e kind, cz_line_t line, line_data_t data, bit err);
     pend_t entry;
     cz_tb_op op;
     bit kind_ok;
@@ -437,7 +437,7 @@ class cz_tb_l2;
     finish_op(op);
   endfunction
 
-  function void on_probe(cz_l2_probe_t probe, bit fill_waiting, cz_line_t fill_line);
+  virtual function void on_probe(cz_l2_probe_t probe, bit fill_waiting, cz_line_t fill_line);
     presp_t resp;
     cz_l2_state_e pre;
     probe_rec_t rec;

@@ -146,7 +146,7 @@ class cz_tb_ref;
   endfunction
 
   // Value of any copy handed to or held by an L2
-  function void check_data(int tile, cz_line_t line, line_data_t data, string where);
+  virtual function void check_data(int tile, cz_line_t line, line_data_t data, string where);
     line_data_t expect_data;
     if (poisoned.exists(line)) begin
       hit("data_unchecked_after_error");
@@ -500,7 +500,7 @@ class cz_tb_ref;
     return cfg.dma_expect_decerr;
   endfunction
 
-  function void dma_write_accepted(cz_tb_dma_xfer x);
+  virtual function void dma_write_accepted(cz_tb_dma_xfer x);
     foreach (x.lines[i]) begin
       cz_line_t line;
       dma_piece_t piece;
