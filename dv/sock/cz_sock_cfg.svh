@@ -1,0 +1,22 @@
+// Knobs of the two-socket tests, each with a plusarg of the same name
+class cz_sock_cfg extends cz_tb_cfg;
+  int sock_bit = SOCK_BIT_RESET;
+  int remote_pct = 50;
+  int dma_pct = 0;
+  int link_stall = 0;
+  int link_extra = 0;
+  int rounds = 3;
+  longint unsigned up_timeout = 5000;
+
+  function void load();
+    super.load();
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    void'($value$plusargs("sock_bit=%d", sock_bit));
+    void'($value$plusargs("remote_pct=%d", remote_pct));
+    void'($value$plusargs("dma_pct=%d", dma_pct));
+    void'($value$plusargs("link_stall=%d", link_stall));
+    void'($value$plusargs("link_extra=%d", link_extra));
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("up_timeout=%d", up_timeout));
+  endfunction
+endclass

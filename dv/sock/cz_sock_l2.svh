@@ -1,0 +1,179 @@
+// L2 model of one tile of one socket. Error completions that the link
+// state calls for are checked here, before the one-socket model sees them.
+class cz_sock_l2 extends cz_tb_l2;
+  int sock;
+  int local_tile;
+  cz_sock_ref sref;
+  cz_sock_side side;
+
+  // A line filled with err whose PutM or PutE is still to be taken. The
+  // data is not defined, so it is neither checked nor counted as a copy.
+  bit junk[cz_line_t];
+
+  int link_err_fills;
+  int remote_fills;
+
+  function new(int sock, int local_tile, int unsigned k, cz_sock_ref sref, cz_tb_cfg cfg);
+    super.new(sock * int'(k * k) + local_tile, k, null, sref, cfg);
+    this.sock = sock;
+    this.local_tile = local_tile;
+    this.sref = sref;
+  endfunction
+
+  virtual function cz_l2_state_e state_of(cz_line_t line);
+    if (junk.exists(line)) return L2_STATE_I;
+    return super.state_of(line);
+  endfunction
+
+  // Random operations, leaving frozen lines alone
+  virtual function void gen_random();
+    cz_line_t line;
+    int pick;
+    int tries;
+    if (!random_on || random_left <= 0 || ops.size() >= 4 || pool.size() == 0) return;
+    if (chance(30)) return;
+    tries = 0;
+    do begin
+      line = pool[$urandom_range(pool.size()-1)];
+      tries++;
+    end while (sref.frozen.exists(
+        line
+    ) && tries < 8);
+    if (sref.frozen.exists(line)) return;
+    pick = $urandom_range(99);
+    random_left--;
+    if (pick < cfg.evict_pct) begin
+      void'(add_op(OP_EVICT, line));
+    end else if (pick < cfg.evict_pct + cfg.store_pct) begin
+      void'(add_op(OP_STORE, line));
+    end else if (pick < cfg.evict_pct + cfg.store_pct + cfg.amo_pct && !rm.amo_busy(line)) begin
+      cz_amo_e amo_op;
+      amo_op = cz_amo_e'($urandom_range(8));
+      void'(add_amo(line, amo_op, $urandom_range(1), 6'($urandom), {$urandom, $urandom}));
+    end else begin
+      void'(add_op(OP_LOAD, line));
+    end
+  endfunction
+
+  virtual function void fill_done(cz_fill_e kind, cz_line_t line, line_data_t data, bit err);
+    cz_sock_expect_e expect_err;
+    junk.delete(line);
+    if (!pend.exists(line)) begin
+      super.fill_done(kind, line, data, err);
+      return;
+    end
+    expect_err = sref.expectation(sock, line, pend[line].op.req_cycle);
+    if (sref.remote(sock, line)) begin
+      remote_fills++;
+      rm.hit($sformatf("sock_remote_%s", pend[line].req.name()));
+    end
+    if (!err) begin
+      if (expect_err == EXPECT_ERR) begin
+        rm.error($sformatf(
+                 "socket %0d tile %0d line %h: %s issued in cycle %0d with the link down completed without err",
+                 sock,
+                 local_tile,
+                 line,
+                 pend[line].req.name(),
+                 pend[line].op.req_cycle
+                 ));
+      end
+      super.fill_done(kind, line, data, err);
+      return;
+    end
+    if (expect_err == EXPECT_OK) begin
+      rm.error($sformatf(
+               "socket %0d tile %0d line %h: %s issued in cycle %0d completed with err while the link was up",
+               sock,
+               local_tile,
+               line,
+               pend[line].req.name(),
+               pend[line].op.req_cycle
+               ));
+      rm.poison(line, "unexpected error completion");
+    end
+    link_error_fill(kind, line, data);
+  endfunction
+
+  // An error completion: GetS gets FILL_S, GetM and Upgrade FILL_M, an AMO
+  // FILL_AMO, all with err and no defined data
+  function void link_error_fill(cz_fill_e kind, cz_line_t line, line_data_t data);
+    pend_t entry;
+    cz_tb_op op;
+    cz_fill_e expect_kind;
+    entry = pend[line];
+    op = entry.op;
+    case (entry.req)
+      L2_GETS: expect_kind = FILL_S;
+      L2_GETM, L2_UPGRADE: expect_kind = FILL_M;
+      default: expect_kind = FILL_AMO;
+    endcase
+    if (kind != expect_kind) begin
+      rm.error($sformatf(
+               "socket %0d tile %0d line %h: %s error completion is %s, expected %s",
+               sock,
+               local_tile,
+               line,
+               entry.req.name(),
+               kind.name(),
+               expect_kind.name()
+               ));
+    end
+    link_err_fills++;
+    side.err_completions++;
+    rm.hit($sformatf("sock_err_fill_%s", entry.req.name()));
+    op.got_fill  = 1'b1;
+    op.fill_kind = kind;
+    op.fill_err  = 1'b1;
+    pend.delete(line);
+
+    // The L2 drops the undefined line at once: S silently, M with a PutM
+    case (kind)
+      FILL_M: begin
+        cz_tb_op put;
+        st[line] = L2_STATE_M;
+        dat[line] = data;
+        junk[line] = 1'b1;
+        put = new(next_op_id++, OP_EVICT, line);
+        put.issue_cycle = cycle;
+        issue(put, L2_PUTM);
+        side.junk_putms++;
+        rm.hit("sock_err_fill_dropped_with_putm");
+      end
+      FILL_AMO: sref.drop_amo(tile, line);
+      default: begin
+        st.delete(line);
+        dat.delete(line);
+      end
+    endcase
+    finish_op(op);
+  endfunction
+
+  // A probe of a dropped line is answered from it without a check
+  virtual function void on_probe(cz_l2_probe_t probe, bit fill_waiting, cz_line_t fill_line);
+    presp_t resp;
+    cz_l2_state_e pre;
+    if (!junk.exists(probe.line) || super.state_of(probe.line) == L2_STATE_I) begin
+      super.on_probe(probe, fill_waiting, fill_line);
+      return;
+    end
+    if (probe_id_busy[probe.id]) begin
+      rm.error($sformatf("tile %0d probe id %0d reused before its response", tile, probe.id));
+    end
+    pre = super.state_of(probe.line);
+    resp.id = probe.id;
+    resp.state = pre;
+    resp.data = dat[probe.line];
+    resp.beats = (pre == L2_STATE_E || pre == L2_STATE_M) ? BEATS_PER_LINE : 1;
+    if (probe.kind == PROBE_INV) begin
+      st.delete(probe.line);
+      dat.delete(probe.line);
+      junk.delete(probe.line);
+    end else if (probe.kind == PROBE_SHARE) begin
+      st[probe.line] = L2_STATE_S;
+    end
+    rm.hit("sock_probe_on_dropped_line");
+    probe_id_busy[probe.id] = 1'b1;
+    presp_q.push_back(resp);
+  endfunction
+endclass

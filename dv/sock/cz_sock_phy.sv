@@ -1,0 +1,217 @@
+// Chip-to-chip PHY model between two sockets
+module cz_sock_phy #(
+    parameter int unsigned LINK_DELAY = 8
+) (
+    input logic clk,
+    input logic rst0_n,
+    input logic rst1_n,
+
+    // Socket 0 port
+    input  logic                              s0_tx_valid,
+    input  cz_sock_pkg::cz_sock_class_e       s0_tx_class,
+    input  cz_pkg::cz_flit_t                  s0_tx_flit,
+    output logic                        [2:0] s0_tx_credit,
+    output logic                              s0_rx_valid,
+    output cz_sock_pkg::cz_sock_class_e       s0_rx_class,
+    output cz_pkg::cz_flit_t                  s0_rx_flit,
+    input  logic                        [2:0] s0_rx_credit,
+
+    // Socket 1 port
+    input  logic                              s1_tx_valid,
+    input  cz_sock_pkg::cz_sock_class_e       s1_tx_class,
+    input  cz_pkg::cz_flit_t                  s1_tx_flit,
+    output logic                        [2:0] s1_tx_credit,
+    output logic                              s1_rx_valid,
+    output cz_sock_pkg::cz_sock_class_e       s1_rx_class,
+    output cz_pkg::cz_flit_t                  s1_rx_flit,
+    input  logic                        [2:0] s1_rx_credit,
+
+    cz_sock_phy_if ctl
+);
+  import cz_pkg::*;
+  import cz_sock_pkg::*;
+
+  // What one socket sent in one cycle
+  typedef struct {
+    longint unsigned sent;
+    logic            valid;
+    cz_sock_class_e  sclass;
+    cz_flit_t        flit;
+    logic [2:0]      credit;
+  } beat_t;
+
+  beat_t           queue       [2] [$];
+  longint unsigned now;
+  int              stall_left  [2];
+  int              hold_count  [2];
+  bit              was_in_reset[2];
+
+  // Framing of what each socket sends, per class
+  bit              open_packet [2] [4];
+  int              flits_left  [2] [4];
+
+  function automatic void frame_check(int dir, cz_sock_class_e sclass, cz_flit_t flit);
+    cz_sock_hdr_t header;
+    int           cls;
+    int           data;
+    cls = int'(sclass);
+    if (flit.head) begin
+      if (open_packet[dir][cls]) begin
+        ctl.rule_errors[dir]++;
+        $error("link model: socket %0d starts a class %0d packet inside another", dir, cls);
+      end
+      header = cz_sock_hdr_t'(flit.payload);
+      if (!cz_sock_kind_known(sclass, header.kind)) begin
+        ctl.rule_errors[dir]++;
+        $error("link model: socket %0d sends unknown kind %0d in class %0d", dir, header.kind, cls);
+      end
+      data = sclass == SCLASS_CTRL ? 0 :
+          int'(cz_sock_data_flits(sclass, header.kind, header.dirty));
+      if (flit.tail != (data == 0)) begin
+        ctl.rule_errors[dir]++;
+        $error("link model: socket %0d class %0d kind %0d head with tail %0b", dir, cls,
+               header.kind, flit.tail);
+      end
+      open_packet[dir][cls] = !flit.tail;
+      flits_left[dir][cls]  = data;
+      if (sclass != SCLASS_CTRL) ctl.heads[dir][cls]++;
+    end else begin
+      if (!open_packet[dir][cls]) begin
+        ctl.rule_errors[dir]++;
+        $error("link model: socket %0d sends a class %0d data flit outside a packet", dir, cls);
+      end
+      flits_left[dir][cls]--;
+      if (flit.tail != (flits_left[dir][cls] == 0)) begin
+        ctl.rule_errors[dir]++;
+        $error("link model: socket %0d class %0d packet with a wrong flit count", dir, cls);
+      end
+      if (flit.tail) open_packet[dir][cls] = 1'b0;
+    end
+  endfunction
+
+  // Sample both senders, then deliver the oldest beat of each direction. A
+  // beat sampled at this edge was on the sender's outputs in the cycle
+  // before, and the receiver sees it LINK_DELAY cycles after that.
+  always @(posedge clk) begin
+    beat_t beat;
+    logic  sender_rst_n[2];
+    now++;
+    ctl.cycle = now;
+    sender_rst_n[0] = rst0_n;
+    sender_rst_n[1] = rst1_n;
+    for (int dir = 0; dir < 2; dir++) begin
+      beat.sent   = now;
+      beat.valid  = dir == 0 ? s0_tx_valid : s1_tx_valid;
+      beat.sclass = dir == 0 ? s0_tx_class : s1_tx_class;
+      beat.flit   = dir == 0 ? s0_tx_flit : s1_tx_flit;
+      beat.credit = dir == 0 ? s0_rx_credit : s1_rx_credit;
+      // A registered output may still show its last value in the first
+      // cycle of reset, which the PHY carries like any other
+      if (sender_rst_n[dir] !== 1'b1) begin
+        for (int c = 0; c < 4; c++) open_packet[dir][c] = 1'b0;
+        if (!was_in_reset[dir]) begin
+          was_in_reset[dir] = 1'b1;
+          if (!ctl.cut && (beat.valid === 1'b1 || beat.credit != 3'b000))
+            queue[dir].push_back(beat);
+          continue;
+        end
+        if (beat.valid === 1'b1 || beat.credit !== 3'b000) begin
+          ctl.rule_errors[dir]++;
+          $error("link model: socket %0d drives its link outputs in reset", dir);
+        end
+        continue;
+      end
+      was_in_reset[dir] = 1'b0;
+      if ($isunknown(
+              beat.valid
+          ) || $isunknown(
+              beat.credit
+          ) || (beat.valid && $isunknown(
+              {beat.sclass, beat.flit.head, beat.flit.tail}
+          ))) begin
+        ctl.rule_errors[dir]++;
+        $error("link model: socket %0d drives unknown link outputs", dir);
+        continue;
+      end
+      if (beat.valid) begin
+        frame_check(dir, beat.sclass, beat.flit);
+        ctl.flits[dir][int'(beat.sclass)]++;
+        if (beat.sclass == SCLASS_CTRL) ctl.last_ctrl[dir] = cz_sock_ctrl_t'(beat.flit.payload);
+      end
+      for (int c = 0; c < 3; c++) if (beat.credit[c]) ctl.credits[dir][c]++;
+      if (ctl.cut) continue;
+      if (beat.valid || beat.credit != 3'b000) queue[dir].push_back(beat);
+    end
+    if (ctl.cut) begin
+      queue[0].delete();
+      queue[1].delete();
+    end
+
+    for (int dir = 0; dir < 2; dir++) begin
+      bit blocked;
+      bit deliver;
+      // Random stalls of a whole direction, and holds asked by a test. A
+      // hold lets one beat pass every 33 cycles, so that no stall is longer
+      // than the 32 cycles a PHY may take and the far end never times out.
+      if (stall_left[dir] > 0) begin
+        stall_left[dir]--;
+        blocked = 1'b1;
+      end else if (ctl.hold[dir]) begin
+        hold_count[dir]++;
+        blocked = hold_count[dir] % 33 != 0;
+      end else begin
+        hold_count[dir] = 0;
+        blocked = 1'b0;
+        if (ctl.stall_permille > 0 && $urandom_range(999) < ctl.stall_permille) begin
+          stall_left[dir] = $urandom_range(32, 1) - 1;
+          blocked = 1'b1;
+          ctl.stalls[dir]++;
+        end
+      end
+      if (blocked) ctl.held_cycles[dir]++;
+
+      // A flit planted by a test goes ahead of the queue
+      if (ctl.plant[dir]) begin
+        ctl.plant[dir] = 1'b0;
+        deliver = 1'b1;
+        beat = '{
+            sent: now,
+            valid: 1'b1,
+            sclass: ctl.plant_class[dir],
+            flit: ctl.plant_flit[dir],
+            credit: 3'b000
+        };
+        ctl.planted[dir]++;
+      end else begin
+        deliver = queue[dir].size() > 0 && !blocked &&
+            now + 1 >= queue[dir][0].sent + LINK_DELAY + ctl.extra_delay;
+        if (deliver) beat = queue[dir].pop_front();
+        else beat = '{sent: 0, valid: 1'b0, sclass: SCLASS_REQ, flit: '0, credit: 3'b000};
+      end
+      if (dir == 0) begin
+        s1_rx_valid  <= beat.valid;
+        s1_rx_class  <= beat.valid ? beat.sclass : SCLASS_REQ;
+        s1_rx_flit   <= beat.valid ? beat.flit : '0;
+        s1_tx_credit <= beat.credit;
+      end else begin
+        s0_rx_valid  <= beat.valid;
+        s0_rx_class  <= beat.valid ? beat.sclass : SCLASS_REQ;
+        s0_rx_flit   <= beat.valid ? beat.flit : '0;
+        s0_tx_credit <= beat.credit;
+      end
+      if (deliver && beat.valid && beat.sclass == SCLASS_RSP) ctl.rsp_delivered[dir]++;
+      ctl.backlog[dir] = queue[dir].size();
+    end
+  end
+
+  initial begin
+    s0_rx_valid  = 1'b0;
+    s0_rx_class  = SCLASS_REQ;
+    s0_rx_flit   = '0;
+    s0_tx_credit = '0;
+    s1_rx_valid  = 1'b0;
+    s1_rx_class  = SCLASS_REQ;
+    s1_rx_flit   = '0;
+    s1_tx_credit = '0;
+  end
+endmodule

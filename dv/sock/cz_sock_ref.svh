@@ -1,0 +1,159 @@
+// Reference model of both sockets: one golden memory, the home socket of
+// every line and the error completions the link state calls for. L2 models
+// of socket s are tiles s*K*K to s*K*K+K*K-1 of the one-socket model, so its
+// single-writer check spans both sockets.
+class cz_sock_ref extends cz_tb_ref;
+  int unsigned per_socket;
+  cz_sock_side side[2];
+  cz_tb_memory home_mem[2];
+  int sock_bit = SOCK_BIT_RESET;
+
+  // Lines whose only current copy may have died with the link. The next
+  // copy seen must be the golden value or what the home socket's memory
+  // holds, and the latter means the line was lost.
+  bit lost_pending[cz_line_t];
+  bit lost_found[cz_line_t];
+
+  // Lines that random traffic leaves alone for now
+  bit frozen[cz_line_t];
+
+  function new(int unsigned k, cz_tb_cfg cfg, cz_tb_memory initial_values);
+    super.new(k, cfg, initial_values);
+    per_socket = k * k;
+    l2 = new[2 * per_socket];
+    tile_live = new[2 * per_socket];
+    foreach (tile_live[t]) tile_live[t] = 1'b1;
+  endfunction
+
+  // Home socket and remote test, from the committed SOCKET of a socket
+  function int home_socket(cz_line_t line);
+    return int'(line[sock_bit-OFFSET_W]);
+  endfunction
+
+  function bit remote(int s, cz_line_t line);
+    return side[s].sockets == 2 && home_socket(line) != s;
+  endfunction
+
+  function int socket_of(int tile);
+    return tile / int'(per_socket);
+  endfunction
+
+  // What a request of socket s for a line, issued in a given cycle, must
+  // get: the link state at issue must still hold at its answer
+  function cz_sock_expect_e expectation(int s, cz_line_t line, longint unsigned issued);
+    if (!remote(s, line)) return EXPECT_OK;
+    return side[s].expectation(issued);
+  endfunction
+
+  // A copy of a lost candidate resolves it
+  virtual function void check_data(int tile, cz_line_t line, line_data_t data, string where);
+    line_data_t in_memory;
+    if (lost_pending.exists(line) && !poisoned.exists(line)) begin
+      in_memory = home_mem[home_socket(line)].read(line);
+      lost_pending.delete(line);
+      if (data === gold(line)) begin
+        hit("sock_lost_candidate_kept");
+        return;
+      end
+      if (data === in_memory) begin
+        note($sformatf("line %h lost with the link, memory's value %h taken", line, in_memory));
+        set_gold(line, data);
+        lost_found[line] = 1'b1;
+        hit("sock_line_lost");
+        return;
+      end
+      error($sformatf(
+            "tile %0d line %h %s after the link went down: data %h, golden %h, memory %h",
+            tile,
+            line,
+            where,
+            data,
+            gold(
+                line
+            ),
+            in_memory
+            ));
+      return;
+    end
+    super.check_data(tile, line, data, where);
+  endfunction
+
+  // Settle every candidate from memory once nothing can still write it
+  function void settle_lost();
+    cz_line_t lines[$];
+    foreach (lost_pending[line]) lines.push_back(line);
+    foreach (lines[i]) begin
+      line_data_t in_memory;
+      in_memory = home_mem[home_socket(lines[i])].read(lines[i]);
+      lost_pending.delete(lines[i]);
+      if (in_memory !== gold(lines[i])) begin
+        note($sformatf("line %h lost with the link, memory's value taken", lines[i]));
+        set_gold(lines[i], in_memory);
+        lost_found[lines[i]] = 1'b1;
+        hit("sock_line_lost");
+      end
+    end
+  endfunction
+
+  // A DMA write that the link state fails changes nothing
+  virtual function void dma_write_accepted(cz_tb_dma_xfer x);
+    if (x.expect_resp == int'(AXI_RESP_SLVERR)) begin
+      foreach (x.lines[i]) void'(gold(x.lines[i]));
+      return;
+    end
+    super.dma_write_accepted(x);
+  endfunction
+
+  // An AMO answered with a link error leaves the line alone
+  function void drop_amo(int tile, cz_line_t line);
+    if (!amo_pend.exists(line)) return;
+    for (int i = amo_pend[line].size() - 1; i >= 0; i--) begin
+      if (amo_pend[line][i].tile == tile) begin
+        amo_pend[line].delete(i);
+        break;
+      end
+    end
+    if (amo_pend[line].size() == 0) amo_pend.delete(line);
+    take_performed(line);
+  endfunction
+
+  // Every touched line in the memory of its home socket equals the golden
+  // copy. With one socket each socket keeps the lines it homes by A[47].
+  function void check_images();
+    int checked[2];
+    checked[0] = 0;
+    checked[1] = 0;
+    foreach (touched[line]) begin
+      int h;
+      if (poisoned.exists(line) || lost_pending.exists(line)) continue;
+      h = home_socket(line);
+      if (home_mem[h].read(line) !== gold(line)) begin
+        error($sformatf(
+              "socket %0d memory line %h after flush: %h, golden %h",
+              h,
+              line,
+              home_mem[h].read(
+                  line
+              ),
+              gold(
+                  line
+              )
+              ));
+      end
+      checked[h]++;
+    end
+    note($sformatf(
+         "memory image: %0d lines of socket 0 and %0d of socket 1 equal the golden memory",
+         checked[0],
+         checked[1]
+         ));
+  endfunction
+
+  // Nothing may be left waiting at the end
+  function void final_checks();
+    super.final_checks();
+    foreach (lost_pending[line]) begin
+      error($sformatf("line %h: lost candidate never settled", line));
+    end
+  endfunction
+endclass
