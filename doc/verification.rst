@@ -600,6 +600,184 @@ unreachable report (UNREACH_LO and UNREACH_HI of every alive node, which
 name live destinations only) must equal the live destinations whose count
 is zero.
 
+Two sockets
+~~~~~~~~~~~
+
+The two-socket testbench (``dv/sock``) joins two ``cz_fabric`` instances,
+each with its own L2, memory, DMA and APB models from ``dv/top``, through
+a model of the PHY. ``tb_sock_k2``, ``tb_sock_k3`` and ``tb_sock_k8`` build
+it at K = 2, 3 and 8 with ``LINK_DELAY`` = 8, and ``tb_pd4.f`` builds the
+K = 2 top with a 4-set proxy directory. The straps are 0 and 1, and both
+sockets share one clock and have resets of their own.
+
+The PHY model carries each direction as a queue of what one socket put on
+its outputs in a cycle (the flit with its class, and the three credit
+bits). An entry reaches the other socket exactly ``LINK_DELAY`` cycles
+after it was sent, or later when a stall holds the direction. Nothing is
+dropped, duplicated or reordered. A test can turn on random stalls of a
+whole direction of 1 to 32 cycles, add a fixed extra delay, hold one
+direction for as long as it likes (one entry still passes every 33 cycles,
+so no stall is longer than the 32 cycles a PHY may take), cut the link,
+which drops everything in flight in both directions, and plant a flit of
+its own into one direction. The model also checks what each socket sends:
+packet framing per class and the flit count of every kind, known kinds, no
+unknown values, and quiet outputs from the second cycle of a reset on.
+
+One reference model spans both sockets. Socket s's L2 models are tiles
+``s*K*K`` to ``s*K*K + K*K - 1`` of the one-socket model, so its golden
+memory, its AMO and DMA evidence search and its single-writer check cover
+both sockets. A line's home socket is ``A[SOCK_BIT]``, and each socket's
+memory model may only see reads and writes of lines it homes. Both memories
+start from one pattern, and at the end every touched line in the memory of
+its home socket must equal the golden memory. Tests with one socket give
+each socket the lines with its own value of ``A[47]``, so the same check
+holds.
+
+Boot follows the firmware rules for two sockets: SOCKET, a remap table that
+maps index ``i`` to the ``i``-th live tile other than tile K-1, IRQ_ENABLE
+for every cause and COMMIT in each socket, then LINK_CTRL.ENABLE in both,
+and LINK_STATUS is polled until it reads UP. After UP each end must show
+the full credit figures (48, 4 and ``2*LINK_DELAY + 5``) and no mismatch.
+
+Error completions are predicted from the link state that the testbench
+knows. Each socket keeps a phase, UP from the read that shows UP until the
+test disturbs the link, DOWN from the read that shows the end closed (DOWN
+or TRAINING) until the test brings the link back, and changing in between.
+A request for a remote line must complete without ``err`` when it was
+issued and answered within one UP phase, and with an error completion when
+issued and answered within one DOWN phase: FILL_S with ``err`` for GetS,
+FILL_M for GetM and Upgrade, FILL_AMO for an AMO, SLVERR for a DMA read or
+write. Either answer is accepted across a change, and data without ``err``
+is checked as usual. LINK_ERR.ERR_COMPL must equal the error completions
+counted this way.
+
+The specification does not say what an L2 does with a line it was given
+with ``err``. We decided that the L2 model drops it at once, an S line
+silently and an M line with a PutM of the undefined data, which the proxy
+home must acknowledge and drop (and count in LINK_ERR.LOST while the link
+is down). The model never checks or counts such a copy.
+
+A link that goes down takes with it the newest value of every line of the
+other home that this socket held dirty. When the link goes down, every
+line of a home whose golden value is neither in that home's memory nor in
+an E or M copy there becomes a candidate. The next copy of it that any L2
+sees must be the golden value or the home memory's value, and once the
+closing has ended and the models are quiet each remaining candidate takes
+the memory's value. A line that changes this way is lost, and its home must
+then show ERR_LINE_LOST. LINK_ERR.LOST must equal the M lines of remote
+homes that the socket's L2 models held when the link went down, plus the
+PutMs of dropped error-completion lines.
+
+A reset of one socket rebases the golden copy of every line that socket
+homes onto its memory, since writebacks in flight may or may not have
+reached it. Tests that reset a socket in traffic keep the other socket off
+the reset socket's lines, because a reset of a line's home socket is not
+coherent for lines the other socket holds (sock_home_reset_stale_copy).
+
+=================================  =====  ===================================================================
+test                               K      stimulus
+=================================  =====  ===================================================================
+sock_one_k2, sock_one_k3           2, 3   both sockets with SOCKETS = 1 and the link disabled, random loads,
+                                          stores, evictions, 10% AMOs and DMA bursts on each socket's own
+                                          lines. SOCKET must read 0x2F01 with the strap in bit 16,
+                                          LINK_STATUS 0, and no flit or credit may cross the link
+sock_link_up_k2                    2      boot with two sockets and no traffic: UP with 48/4/21 credits, CONFIG.SOCK,
+                                          no SOCK_CFG_ERR, LINK_ERR zero, only CTRL flits, at least one every
+                                          16 cycles
+sock_remote_txn_k2,                2, 3   from each socket on lines of the other: GetS to I (E), a local GetS
+sock_remote_txn_k3                        served inside the socket (S, Downgrade), Upgrade of a remote S line
+                                          (FILL_UPGRADE, home and local sharers invalidated), GetM, PutM and
+                                          PutE followed by the home socket's requests
+sock_tile_k1_k2,                   2, 3   design review 13: tile K-1 of the home socket shares, owns and
+sock_tile_k1_k3                           upgrades a line the other socket requests, the other socket's PutM
+                                          crosses tile K-1's GetM over 12 offsets, and tile K-1 of the other
+                                          socket owns a remote line the home wants
+sock_victim_overtake_k2            2      design review 14: 17 lines of one proxy set in M so that an owned
+                                          line becomes a victim, each followed at once by a GetM for it, then
+                                          an Upgrade right after a Downgrade, while socket 0's tiles load its
+                                          request network
+sock_giveup_buffers_k2             2      design review 15: eight give-ups, eight remote reads and a snoop
+                                          for a ninth owned line while socket 0's direction of the link is held
+sock_stream_read_k8                8      design review 15: every tile of socket 1 streams 40 remote reads,
+                                          and the RSP class out of socket 0 must carry a flit in at least 90%
+                                          of 2,000 cycles
+sock_both_stream_k3                3      design review 16: both sockets stream remote reads and writes with
+                                          tile K-1 among them, 16 misses per tile, and 10,000 cycles without a
+                                          completion fail
+sock_reset_k2, sock_reset_k3       2, 3   design review 17: one socket resets in mid-traffic (each in turn),
+                                          the other closes (DOWNS 1, ERR_LINK at node K-1, cause 6), keeps
+                                          serving its own lines, reads every lost line back with
+                                          ERR_LINE_LOST, the reset socket's L2s send requests in the first
+                                          cycle after reset, and traffic crosses the link again after it boots
+sock_races_k3                      3      each case of "Where requests meet across sockets" that traffic can
+                                          show, swept over offsets, and a commit of unchanged tables in both
+                                          sockets during traffic
+sock_amo_dma_k3                    3      AMOs on remote lines from I, S and M and from the home socket,
+                                          DMA reads with and without a local owner, full and partial DMA writes,
+                                          home DMA on lines the other socket holds, and coarse entries of all 18
+                                          tiles met by a store, an AMO and a DMA write
+sock_small_dir_k2                  2      random traffic on 40 lines with a 4-set proxy directory, so that
+                                          proxy victims are frequent
+sock_link_k2                       2      SOCKET refused while enabled and for SOCKETS 0 and 3 or SOCK_BIT 14
+                                          and 48, LinkDown (reason 2), a time-out (reason 0), another SOCK_BIT
+                                          and equal straps (TRAINING with MISMATCH, reason 4), a data flit
+                                          outside a packet and an unknown kind (reason 3), and REQ, RSP and
+                                          CTRL flits through a reset and its first four cycles, which must be
+                                          dropped without a credit or an error
+sock_link_bp_k2                    2      random traffic with 3% stall starts, 24 cycles of extra delay and
+                                          backpressure on every port
+sock_link_down_k2                  2      traffic stopped, ENABLE = 0 at one socket and then the other: LINK_ERR
+                                          and ERR_LINK at the far end only, LOST, then a load, store, AMO or DMA
+                                          burst on every line from both sockets, with error completions for the
+                                          remote ones, ERR_COMPL, and the link back up
+sock_link_cut_k2                   2      the same with the PHY cut instead, a time-out at both ends
+sock_first_cycle_k2                2      a request from every tile in the first cycle after a reset of both
+                                          sockets and of each alone, on lines whose home the commit keeps, none
+                                          completed before the commit
+sock_random_k2, sock_random_k3     2, 3   random traffic from both sockets on lines of both homes, 10% AMOs,
+                                          DMA bursts, backpressure everywhere and link stalls
+sock_random_err_k2,                2, 3   the same in rounds, with the link disabled by one socket between
+sock_random_err_k3                        rounds and a half round of traffic with predicted error completions
+=================================  =====  ===================================================================
+
+The counterexamples of "Coherence protocol" (Two-socket counterexamples) run
+as directed sequences under their own names, each swept over start offsets
+because the bridge's inner order cannot be steered from the ports. The
+tests check values, completion and the error log. They cannot show that a
+run reached the exact interleaving of the counterexample.
+
+=================================  ========================================================================
+test                               sequence
+=================================  ========================================================================
+sock_agent_tracker_per_line        every tile of socket 1 takes a remote line in M and evicts it at once
+sock_snoop_meets_remote_wait       socket 1 in S, socket 0's Upgrade against socket 1's GetS over 30
+                                   offsets, then socket 1's Upgrade against socket 0's GetM, which must
+                                   come back as FILL_M
+sock_link_down_open_snoop          socket 1's GetM, socket 1 reset at 8 offsets, socket 0's load while the
+                                   link is down gets memory's value and the home logs ERR_LINE_LOST
+sock_restart_snoop_nocopy          the same with the link back up before the load, and no UNEXPECTED at
+                                   socket 1
+sock_restart_owner_request         the same with the restarted socket's own GetS
+sock_pute_snoop_cross              socket 1's PutE with its direction of the link held, socket 0's load
+                                   over 25 offsets
+sock_local_gets_downgrade          a local GetS served inside socket 1, then socket 0 reads socket 1's value
+sock_downgrade_then_remote_gets    a Downgrade and a second GetS of socket 1 over 20 offsets, every other
+                                   round with socket 0's direction of the link held
+sock_victim_then_remote_gets       an owned line (E or M) made a proxy victim by 17 lines of its set, and
+                                   asked for again at once
+sock_snoop_passes_remote           a shared line's third GetS goes remote while socket 0's GetM snoops
+sock_snoop_cuts_in                 two GetS behind a local forward while socket 0's GetM snoops
+sock_snoop_behind_request_in_pipe  two GetS at once on a shared line while socket 0's GetM snoops
+sock_home_reset_stale_copy         the open issue: socket 0 disables the link while socket 1 reads its S
+                                   copy and socket 0 stores. It is a known issue and fails
+=================================  ========================================================================
+
+The bridge is not complete, so every two-socket test except sock_one_k2 and
+sock_one_k3 is a known issue for now. The cover points named in their
+``+cover=`` lists join the Cover points table once they pass.
+``sock_stream_read_k8`` runs in the simulator only, like the other 8 by 8
+tests.
+
 Unit tests
 ~~~~~~~~~~
 
