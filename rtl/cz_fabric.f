@@ -5,6 +5,7 @@ rtl/net/cz_ni_pkg.sv
 rtl/coh/cz_agent_pkg.sv
 rtl/coh/cz_mem_pkg.sv
 rtl/coh/cz_home_pkg.sv
+rtl/sock/cz_sock_pkg.sv
 rtl/top/cz_csr_pkg.sv
 rtl/common/cz_rr_arb.sv
 rtl/common/cz_fifo.sv
@@ -61,5 +62,6 @@ rtl/io/cz_iop.sv
 rtl/top/cz_axi_decerr.sv
 rtl/top/cz_csr.sv
 rtl/top/cz_cfg_rx.sv
+rtl/sock/cz_sock.sv
 rtl/top/cz_tile.sv
 rtl/top/cz_fabric.sv
