@@ -777,8 +777,10 @@ sock_home_reset_stale_copy         the open issue: socket 0 disables the link wh
                                    copy and socket 0 stores. It is a known issue and fails
 =================================  ========================================================================
 
-The bridge is not complete, so every two-socket test except sock_one_k2 and
-sock_one_k3 is a known issue for now. The cover points named in their
+sock_one_k2 and sock_one_k3 run in both builds, and the build without the
+bridge answers AMOs and DMA bursts as its defines say. The other two-socket
+tests run in the full build only. The bridge is not complete, so each of
+them is a known issue for now. The cover points named in their
 ``+cover=`` lists join the Cover points table once they pass.
 ``sock_stream_read_k8`` runs in the simulator only, like the other 8 by 8
 tests.

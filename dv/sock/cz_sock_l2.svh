@@ -81,16 +81,10 @@ class cz_sock_l2 extends cz_tb_l2;
       super.fill_done(kind, line, data, err);
       return;
     end
+    // Errors the link does not explain are the one-socket model's to judge
     if (expect_err == EXPECT_OK) begin
-      rm.error($sformatf(
-               "socket %0d tile %0d line %h: %s issued in cycle %0d completed with err while the link was up",
-               sock,
-               local_tile,
-               line,
-               pend[line].req.name(),
-               pend[line].op.req_cycle
-               ));
-      rm.poison(line, "unexpected error completion");
+      super.fill_done(kind, line, data, err);
+      return;
     end
     link_error_fill(kind, line, data);
   endfunction
