@@ -59,6 +59,8 @@ class cz_sock_side;
     dma = new(dma_vif, rm);
     dma.valid_gap = cfg.dma_gap;
     dma.ready_bp = cfg.dma_bp;
+    // The reference model tells DMA bursts apart by sequence number
+    dma.next_seq = s * 1000000;
     plan_remap();
     epoch_start.push_back(0);
     epoch_phase.push_back(PHASE_DOWN);

@@ -177,7 +177,11 @@ class cz_sock_tests;
   endfunction
 
   // DMA bursts of one line each, so that a link error ends exactly one
-  // line access; the answer the link state calls for is demanded
+  // line access; the answer the link state calls for is demanded. Each
+  // socket writes with an AWID of its own. Writes of different AWIDs to one
+  // line may be performed in either order, which the reference model
+  // cannot follow, so a write waits until no other write to its line is
+  // pending.
   task dma_burst(int s, cz_line_t line, bit write, bit full = 1'b1);
     cz_tb_dma_xfer x;
     logic [PADDR_W-1:0] addr;
@@ -188,9 +192,10 @@ class cz_sock_tests;
       addr += PADDR_W'(16 * $urandom_range(2));
       len = $urandom_range(1, 0);
     end
-    if (write)
-      x = env.side[s].dma.write_start(5'($urandom_range(3)), addr, len, AXI_BURST_INCR, 4, full);
-    else x = env.side[s].dma.read_start(5'($urandom_range(3) + 4), addr, len, AXI_BURST_INCR);
+    while (write && rm.dma_pend.exists(line)) env.wait_cycles(4);
+    if (write) x = env.side[s].dma.write_start(5'(8 * s), addr, len, AXI_BURST_INCR, 4, full);
+    else
+      x = env.side[s].dma.read_start(5'(8 * s + 4 + $urandom_range(3)), addr, len, AXI_BURST_INCR);
     case (rm.expectation(
         s, line, env.cycle
     ))
