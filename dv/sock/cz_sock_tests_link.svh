@@ -276,7 +276,9 @@ task plant_through_reset(int s);
   rm.hit("sock_flits_planted_through_reset");
 endtask
 
+// Traffic between the steps of a test, none with +ops=0
 task traffic_round(cz_line_t pool[$]);
+  if (cfg.ops == 0) return;
   foreach (env.side[s]) env.side[s].start_random(cfg.ops / 4 + 1, pool);
   env.wait_idle();
 endtask
