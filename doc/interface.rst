@@ -1078,7 +1078,10 @@ o_sock_rx_credit    out   logic [3]              one credit returned per class t
 
 Every output of the port comes from a register. While ``i_rst_n`` is low,
 ``o_sock_tx_valid`` and ``o_sock_rx_credit`` are low and the inputs are
-ignored. The two sockets may be reset at different times.
+ignored. Because the outputs are registers, they take their reset values at
+the first rising edge with ``i_rst_n`` low, and in the cycle before that edge
+they may still show the values of the last cycle before reset. The PHY
+carries whatever they show. The two sockets may be reset at different times.
 
 The port list is the same in every build. A build without the bridge
 (define ``CZ_NO_SOCK``) holds ``o_sock_tx_valid`` and

@@ -611,8 +611,11 @@ Two sockets
 The two-socket testbench (``dv/sock``) joins two ``cz_fabric`` instances,
 each with its own L2, memory, DMA and APB models from ``dv/top``, through
 a model of the PHY. ``tb_sock_k2``, ``tb_sock_k3`` and ``tb_sock_k8`` build
-it at K = 2, 3 and 8 with ``LINK_DELAY`` = 8, and ``tb_pd4.f`` builds the
-K = 2 top with a 4-set proxy directory. The straps are 0 and 1, and both
+it at K = 2, 3 and 8 with ``LINK_DELAY`` = 8. The file list
+``dv/sock/tb_pd4.f`` builds the K = 2 top with a 4-set proxy directory. The
+specification does not say how that size reaches ``cz_fabric``, so the
+testbench passes it as a parameter ``SOCK_DIR_SETS``, which the fabric does
+not have yet. The straps are 0 and 1, and both
 sockets share one clock and have resets of their own.
 
 The PHY model carries each direction as a queue of what one socket put on
