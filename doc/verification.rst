@@ -615,8 +615,8 @@ it at K = 2, 3 and 8 with ``LINK_DELAY`` = 8. The file list
 ``dv/sock/tb_pd4.f`` builds the K = 2 top with a 4-set proxy directory. The
 specification does not say how that size reaches ``cz_fabric``, so the
 testbench passes it as a parameter ``SOCK_DIR_SETS``, which the fabric does
-not have yet. The straps are 0 and 1, and both
-sockets share one clock and have resets of their own.
+not have yet. The straps are 0 and 1, and both sockets share one clock and
+have resets of their own.
 
 The PHY model carries each direction as a queue of what one socket put on
 its outputs in a cycle (the flit with its class, and the three credit
@@ -639,7 +639,10 @@ memory model may only see reads and writes of lines it homes. Both memories
 start from one pattern, and at the end every touched line in the memory of
 its home socket must equal the golden memory. Tests with one socket give
 each socket the lines with its own value of ``A[47]``, so the same check
-holds.
+holds. The model applies the DMA writes of one line in AXI order, so each
+socket's DMA port writes with one AWID of its own, and a DMA write waits
+until no other DMA write to its line is pending. Two DMA writes of
+different AWIDs therefore never overlap on one line in these tests.
 
 Boot follows the firmware rules for two sockets: SOCKET, a remap table that
 maps index ``i`` to the ``i``-th live tile other than tile K-1, IRQ_ENABLE
