@@ -191,7 +191,7 @@ top_regs_k2               2      reset values, PSLVERR on undefined and unaligne
 top_sock_regs_k2          2      bridge registers with the link port tied off: reset values, refused
                                  SOCKET writes, LINK_STATUS and LINK_ERR with the link down, the link
                                  enabled alone with two sockets (TRAINING), and ERR_CONFIG at node
-                                 K-1. Fails until the link layer is in (it stays DOWN without it).
+                                 K-1, where the link must stay DOWN
 top_sock_regs_k3          3      the same at K = 3
 top_latency_k2            2      zero-load GetS miss and GetS directory hit, see Targets
 top_coarse_k3             3      every tile in turn writes a line that all other live tiles share
@@ -861,7 +861,46 @@ agent_sock_remote_0               random traffic with two sockets, SOCK_BIT 18 a
                                   as ``UNIT_SOCK_HOME``, answers to its forwards too, and
                                   every request carries ``runit`` ``UNIT_AGENT``
 agent_sock_remote_1               the same as socket 1, on 24 lines with AMOs
+agent_sock_units                  random traffic with 30% of the other tiles' forwards and
+                                  Invs sent for the other socket's proxy agent, whose Data
+                                  and InvAck must carry ``dunit`` ``UNIT_SOCK_AGENT``
 ================================  ==========================================================
+
+The proxy agent of the multi-socket bridge runs against a link model and
+a network model of its own (``tb_sock_agent``). The link model plays the
+far proxy home, which sends REQ packets under REQ and line credits and
+answers with RemoteUnblock, and the far socket, which answers each SNP.
+The network model plays this socket's homes, which answer each request
+with InvAcks from other tiles before and after their Data or Grant, and
+send snoops from many homes at once. Every request, combined answer,
+Unblock, SNP and passed-on snoop answer is checked against what the models
+expect, and every error report must be one that the test provoked. Every
+test has a REQ head and a snoop on the inputs in the first cycle after
+reset, random ready on every output stream and gaps on every input
+stream, and it ends with every credit back and ``o_closed`` set.
+
+=========================  ==================================================================
+test                       what it adds
+=========================  ==================================================================
+sock_agent_random_1        2,000 requests and 600 snoops
+sock_agent_random_2        4,000 requests and 1,500 snoops
+sock_agent_stalls          ready at 25% on every output, 40% gaps, homes up to 120 cycles
+sock_agent_full            slow homes, so all 48 trackers are busy for long stretches
+sock_agent_data            90% of the requests with data, so all 4 line buffers fill, and
+                           20% error answers
+sock_agent_acks            up to 12 InvAcks a request, long before and after the Data
+sock_agent_snoops          4,000 snoops from many homes at once and few requests
+sock_agent_link_down       four link-downs in traffic, each closed and trained again
+sock_agent_reset           four resets in traffic
+sock_agent_down_and_reset  three link-downs and three resets in traffic
+sock_agent_unexpected      stray Data, InvAck and PutAck, a MemRead, a RemoteUnblock for no
+                           tracker, a CopyBack for no snoop and an answer of a kind that its
+                           snoop cannot have, each reported and dropped, then three reports
+                           of different sources in one cycle, then traffic again
+sock_agent_latency         the request path (1 cycle to the request register) and the
+                           response path (2 cycles to the RemoteData header) at zero load,
+                           then eight waiting answers sent in 40 back-to-back RSP flits
+=========================  ==================================================================
 
 The AMO datapath runs against the testbench's own AMO model (``tb_amo``,
 full build).
@@ -1038,6 +1077,30 @@ home_victim_same_cycle       the same, and it fails unless a request met a victi
                              3
 home_intake_one_free         the same at 1 set and 32 nodes, and it fails unless a request
                              waited with one tracker free and a victim took the last one
+home_sock_txn                two sockets: remote GetS, GetM, Upgrade named by the bit and
+                             not, PutM and PutE, a DMA read forwarded to the other socket,
+                             a DMA write and AMOs that recall it (full build)
+home_sock_tile_k1            design review row 13: tile K-1's own agent sharing, owning and
+                             upgrading beside the other socket, and remote Puts crossing a
+                             forward that makes tile K-1 the owner
+home_sock_f_limit            forwards and Invs to the other socket for ten lines at once.
+                             It fails when a second one leaves before the first is answered,
+                             or unless a request waited for the open one.
+home_sock_downgrade          clean and dirty Downgrades, stale ones crossing a FwdGetM and a
+                             FwdGetS, a remote Upgrade after one, and one that misses
+home_sock_nocopy             the other socket reset: NoCopy for FwdGetS, FwdGetM, FwdReadOnce
+                             and the owner Recalls of an AMO and a WritePartial, each logged,
+                             a stale remote bit, and remote GetS and GetM that find the other
+                             socket named as owner (full build)
+home_sock_nocopy_victim      owned victims of the reset socket answered by NoCopy at 4 sets
+home_sock_coarse             coarse entries with the remote-socket bit under GetM, remote
+                             GetM and Upgrade, AMO and DMA write (full build)
+home_sock_random             random traffic with the other socket beside tile K-1's agent
+home_sock_random_small       the same at 4 sets, with victims the other socket holds
+home_sock_random_bit20       socket 1 and SOCK_BIT 20, with backpressure and input gaps
+home_sock_random_amo         the same as home_sock_random with 15% AMOs and DMA requests
+                             (full build)
+home_sock_random_coarse      24 nodes on 6 lines with dead tiles in their groups
 ===========================  ===============================================================
 
 home_held_row_replay checks the fix replay at the directory's read port,
@@ -1107,8 +1170,32 @@ mem_backpressure        AXI ready at 30% and a mostly blocked class R stream
 mem_mixed               resets, errors and strays together on eight lines
 ======================  ==================================================================
 
+The bridge's proxy home runs alone against agents and a far global home
+(``tb_sock_home`` at 64 sets, ``tb_sock_home_small`` at 4), as
+"Multi-socket bridge microarchitecture", Proxy home testbench, describes.
+All of them run in both builds.
+
+========================  ==================================================================
+test                      what it adds
+========================  ==================================================================
+sock_home_remote          two passes of GetS, GetM and Upgrade, local forwards, Downgrades
+sock_home_remote_bp       the same with outputs and the link ready 40 to 50% of cycles
+sock_home_remote_lines    24 lines over 4 sets
+sock_home_link_not_up     error completions while the link is not up
+sock_home_puts            owner Puts turned into RemotePutE and RemotePutM, held requests
+sock_home_puts_bp         the same with stalls
+sock_home_snoops          all five snoops on owned, shared, missing and given-up lines
+sock_home_snoops_bp       the same with stalls
+sock_home_mix_bp          Puts and snoops on 5 lines with stalls
+sock_home_victims         directory victims at 4 sets
+sock_home_victims_snoops  the same with snoops and stalls
+sock_home_link_down       a link down, the close and traffic after it comes back
+sock_home_link_down_dir4  the same at 4 sets with victims
+sock_home_latency         the zero-load latencies of the proxy home
+========================  ==================================================================
+
 The network interface runs alone against modelled router ports
-(``tb_ni``), and the meshes of 2 by 2 and 8 by 8 tiles with both routers and
+(``tb_ni``, and ``tb_ni_sock`` for the bridge's node), and the meshes of 2 by 2 and 8 by 8 tiles with both routers and
 an NI per tile (``tb_mesh_k2`` and ``tb_mesh_k8``).
 
 ======================  ==================================================================
@@ -1119,6 +1206,11 @@ ni_unit_s1              credits, VC classes and header fields at the link, unrea
                         reset in traffic, long packets back to back (seed 1)
 ni_unit_s2              the same with seed 2
 ni_unit_s3              the same with seed 3
+ni_sock_s1              the NI of node K-1 with the bridge's streams: random packets from
+                        all eleven sources with every unit, each checked at the consumer
+                        the decode table names, and VC 1 of the request link taken by
+                        exactly the proxy agent's requests (consumers ready 70%)
+ni_sock_s2              the same with consumers ready 30% and 300 packets a source
 mesh2_random_s1         random traffic in every class with backpressure, until drained
 mesh2_random_s2         the same with sinks stalled half of the cycles
 mesh2_transpose         node (y, x) sends to (x, y)
@@ -1356,6 +1448,39 @@ chain_pairs_done                           traffic between pairs cut by the faul
 dead_router_junk_seen                      a dead router's links showed the forced junk     top_die56_k8,
                                                                                             top_die56_reset_k8,
                                                                                             top_chain_hops_k7
+sock_agent_req_gets,                       each REQ kind answered over RSP and checked      sock_agent_random_1
+sock_agent_req_getm,
+sock_agent_req_upgrade,
+sock_agent_req_readonce,
+sock_agent_req_amo,
+sock_agent_req_writeline,
+sock_agent_req_writepartial,
+sock_agent_req_pute,
+sock_agent_req_putm,
+sock_agent_req_downgrade
+sock_agent_error_answer                    an answer with ``err`` passed on                 sock_agent_data
+sock_agent_snoop_invack,                   each snoop answer passed on to the network       sock_agent_random_1
+sock_agent_snoop_recallack,
+sock_agent_snoop_recalldata,
+sock_agent_snoop_copyback,
+sock_agent_snoop_data,
+sock_agent_snoop_nocopy
+sock_agent_copyback_dirty                  a dirty CopyBack sent as Data and CopyBack       sock_agent_random_1
+sock_agent_snoop_answered_locally          a snoop answered while the link was not UP       sock_agent_link_down
+sock_agent_invack_before_data,             InvAcks before and after the Data or Grant       sock_agent_acks
+sock_agent_invack_after_data
+sock_agent_link_down_in_traffic,           link down in traffic, closed, trained again      sock_agent_link_down
+sock_agent_link_up_after_closed
+sock_agent_unblock_in_closing              Unblock without RemoteUnblock after link-down    sock_agent_link_down
+sock_agent_reset_in_traffic                reset in traffic and recovery                    sock_agent_reset
+sock_agent_first_cycle_flits               REQ and F flits in the first cycle after reset   every sock_agent test
+sock_agent_trackers_all_busy               all 48 request trackers busy                     sock_agent_full
+sock_agent_line_buffers_all_busy           all 4 line buffers busy                          sock_agent_data
+sock_agent_snoops_16_open                  16 snoop queue entries open at once              sock_agent_snoops
+sock_agent_unexpected_logged               unexpected messages logged and dropped           sock_agent_unexpected
+sock_agent_same_line_open                  two trackers of one line open                    sock_agent_random_1
+sock_agent_latency_measured                zero-load pipelines measured                     sock_agent_latency
+sock_agent_rsp_back_to_back                waiting answers sent with no gap on RSP          sock_agent_latency
 =========================================  ===============================================  ========================
 
 Entries marked "check" are also asserted directly by the test, which
@@ -2494,6 +2619,83 @@ Reachability wave
 
 ``formal/reach/reach.sby`` is described in "Reachability wave", section
 Proof. Both of its tasks are in the default set.
+
+Link layer
+~~~~~~~~~~
+
+``formal/sock_link/sock_link.sby`` joins two ``cz_sock_link`` ends
+(sockets 0 and 1) at ``LINK_DELAY`` = 1, where the RSP buffer has 7 slots,
+through a model of the PHY. Each direction of the model is a FIFO of two
+beats, a beat being one cycle's flit and credits, and a free stall input
+holds a whole direction back for as long as the FIFO has room, so the
+model never drops, duplicates or reorders a beat. The credit counts are
+the package's (48, 4 and 7, and 4 line credits).
+
+Every stream source, RSP consumer and credit return is a free input. A
+source sends packets of its own kinds with the right flit count, starts a
+packet only while its end is UP, and may change the flit it offers before
+the link takes it. REQ and SNP credits come back only for trackers that
+the far part holds, and line credits only for REQ packets with data in
+flight. A part reports closed only between packets. Only the payload bits
+that the link reads cross the harness, and two marker bits in
+payload[127:126]. Each stream task watches one stream of end 0. Its source
+may mark one flit A while both ends are UP, and one later flit B while
+both have stayed UP since A. The properties are:
+
+======================  ==========================================================================
+property                holds
+======================  ==========================================================================
+``a_credit``            every send count stays within its figure and is never spent at zero
+``a_arrive``            no credit arrives at a full send count
+``a_owed``              owed and given-out credits stay within the figure, and the RSP buffer is
+                        never written when full
+``a_line``              line credits stay within 4 and are never spent at zero
+``a_phy``               the PHY model never overflows
+``a_rules``             no flit breaks a rule of the link at either end
+``a_once``              A and B each leave end 1 at most once, and only after they entered
+``a_order``             B never leaves before A while both ends stay UP
+``a_kept``              while both ends stay UP, A and B are each held exactly once on the way
+                        (end 0's transmit register, the PHY, end 1's receive register or RSP
+                        buffer) until they leave
+======================  ==========================================================================
+
+The default tasks prove these for all time by k-induction of depth 2 over
+one session of the link. Both ends leave reset together, ENABLE and the
+training condition stay set, and the PHY never holds a direction back long
+enough to time the link out, so the link trains once and stays up. The
+``credits`` task holds the first six properties, and ``req``, ``snp``,
+``rsph`` and ``rspa`` the last three for their stream. The induction needs
+these invariants, which the tasks assert as well:
+
+* Each direction is a path from the far end's receive register through the
+  PHY to the sending end's transmit register. Nothing credited is on a path
+  from an end that is not UP, and nothing credited goes to an end that is
+  not UP.
+* While an end is UP, or has sent its ``ack``, and the other end is not UP,
+  a LinkInit with ``ack`` set from it is on the path ahead of every credit,
+  and a LinkInit with ``ack`` clear never follows one with ``ack`` set.
+* For each class and direction, the credits the receiver has given out
+  equal those on the way back, plus the sender's count, plus the flits on
+  the way that spend one. Owed, given-out and held (trackers or buffer
+  slots) add up to the class figure, and line credits and REQ packets with
+  data in flight add up to 4.
+* The flits of each class on a path follow the packet rules from the
+  receiver's open packet on, and end in the sender's and the source's
+  packet state.
+* A and B are each on the path or in the RSP buffer until they leave, A
+  ahead of B, and an RSP flit's part agrees with its packet's head.
+
+The ``cover`` task must reach A and B through end 1 on the same
+environment. The ``_pdr`` tasks drop the invariants and let ENABLE, the
+training condition and the closed signals change freely, so the link goes
+down and trains again, and ``cover_long`` reaches A after a link-down. They
+run ``abc pdr`` and are outside the default set, see Results.
+
+``cz_sock_link_sva`` holds the same properties at one end (credit counts
+kept from the ports, every flit taken while UP on the link in the next
+cycle, every credited flit that arrives passed on unless the link goes
+down on it, and the RSP buffer's order) and runs in every simulation that
+contains the link.
 
 Results
 ~~~~~~~

@@ -1,5 +1,6 @@
 rtl/common/cz_pkg.sv
 rtl/sock/cz_sock_pkg.sv
+rtl/sock/cz_sock_agent_pkg.sv
 rtl/net/cz_rtr_pkg.sv
 rtl/net/cz_ni_pkg.sv
 rtl/coh/cz_home_pkg.sv
@@ -33,6 +34,10 @@ rtl/coh/cz_dir_match.sv
 rtl/coh/cz_dir_victim.sv
 rtl/coh/cz_dir.sv
 rtl/coh/cz_home_action.sv
+rtl/coh/cz_home_proxy_action.sv
+rtl/coh/cz_home_proxy_link.sv
+rtl/coh/cz_home_proxy_giveup.sv
+rtl/coh/cz_home_proxy_ctl.sv
 rtl/coh/cz_home_pipe.sv
 rtl/coh/cz_home_trk.sv
 rtl/coh/cz_home_seq.sv
@@ -59,5 +64,17 @@ rtl/io/cz_iop_wr.sv
 rtl/io/cz_iop_tx.sv
 rtl/io/cz_iop.sv
 rtl/top/cz_cfg_rx.sv
+rtl/sock/cz_sock_link_credit.sv
+rtl/sock/cz_sock_link_ret.sv
+rtl/sock/cz_sock_link_rsp_buf.sv
+rtl/sock/cz_sock_link_ctrl.sv
+rtl/sock/cz_sock_link_tx.sv
+rtl/sock/cz_sock_link_rx.sv
+rtl/sock/cz_sock_link.sv
+rtl/sock/cz_sock_agent_trk.sv
+rtl/sock/cz_sock_agent_tx.sv
+rtl/sock/cz_sock_snoop.sv
+rtl/sock/cz_sock_agent.sv
+rtl/sock/cz_sock_home.sv
 rtl/sock/cz_sock.sv
 rtl/top/cz_tile.sv

@@ -37,6 +37,59 @@ package cz_home_pkg;
   typedef logic [MAX_NODES-1:0] node_mask_t;
   typedef logic [COUNT_W-1:0] count_t;
 
+  // Proxy home: link kinds of a remote request, and the answer that a
+  // tracker carries into its second pass
+  localparam int unsigned PROXY_KIND_W = 4;
+  localparam int unsigned PROXY_AGENT_TRK_W = 6;
+
+  typedef logic [PROXY_KIND_W-1:0] link_kind_t;
+  typedef logic [PROXY_AGENT_TRK_W-1:0] agent_trk_t;
+
+  // Link streams and state of a proxy home, zero at a slice
+  typedef struct packed {
+    logic     up;
+    logic     closing;
+    logic     req_ready;
+    logic     rsp_ready;
+    logic     rsp_rx_valid;
+    cz_flit_t rsp_rx_flit;
+    logic     snp_valid;
+    cz_flit_t snp_flit;
+  } link_in_t;
+
+  typedef struct packed {
+    logic     req_valid;
+    cz_flit_t req_flit;
+    logic     rsp_valid;
+    cz_flit_t rsp_flit;
+    logic     rsp_rx_ready;
+    logic     line_credit;
+    logic     snp_credit_ret;
+    logic     closed;
+    logic     lost_inc;
+    logic     err_compl_inc;
+  } link_out_t;
+
+  // A give-up as its tracker hands the buffer over at retirement
+  typedef struct packed {
+    link_kind_t kind;
+    logic       dirty;
+    cz_line_t   line;
+  } giveup_t;
+
+  typedef struct packed {
+    logic       pass2;
+    logic       data;
+    cz_grant_e  grant;
+    logic       err;
+    way_t       way;
+    agent_trk_t agent_trk;
+    logic       snoop;
+    logic       owner;
+    logic       nolink;
+    logic       flush;
+  } remote_t;
+
   // A request as it moves down the pipeline. Replays come from the
   // tracker file with the same fields.
   typedef struct packed {
@@ -51,6 +104,11 @@ package cz_home_pkg;
     logic                has_buf;
     buf_idx_t            buf_idx;
     logic                resv;
+    // From the proxy agent, which stands for the other socket
+    logic                from_sock;
+
+    // Proxy home
+    remote_t remote;
   } pipe_req_t;
 
   // What the pipeline does with a request, decided in cycle 4
@@ -60,11 +118,12 @@ package cz_home_pkg;
     ACT_FIX   = 2'd2
   } act_kind_e;
 
-  typedef enum logic [1:0] {
-    WAIT_LINE   = 2'd0,
-    WAIT_VICTIM = 2'd1,
-    WAIT_BUF    = 2'd2,
-    WAIT_WAY    = 2'd3
+  typedef enum logic [2:0] {
+    WAIT_LINE   = 3'd0,
+    WAIT_VICTIM = 3'd1,
+    WAIT_BUF    = 3'd2,
+    WAIT_WAY    = 3'd3,
+    WAIT_REMOTE = 3'd4
   } wait_e;
 
   // Directory entry without tag and check bits
@@ -80,22 +139,29 @@ package cz_home_pkg;
     logic      write;
     way_t      way;
     dir_rec_t  entry;
+    logic      entry_remote;
     logic      hold_way;
     // Victim taken by this request
     logic      victim;
     cz_line_t  victim_line;
     dir_rec_t  victim_rec;
+    logic      victim_remote;
     // Messages
     logic      send_f;
     cz_msg_e   f_msg;
     cz_node_t  f_dst;
+    logic      f_remote;
     cz_grant_e grant;
     logic      send_r;
     cz_msg_e   r_msg;
     logic      r_err;
     logic      send_inv;
     dir_rec_t  inv_rec;
+    logic      inv_remote;
     logic      unexpected;
+    logic      lost;
+    // The one open F message to the other socket is taken
+    logic      remote_claim;
     // Recall of every copy by the request itself (AMO and DMA writes)
     logic      recall;
     logic      wait_owner;
@@ -111,6 +177,24 @@ package cz_home_pkg;
     logic      wait_memack;
     logic      drop_buf;
     logic      retire;
+
+    // Proxy home: remote request of a first pass, Data from the fill line,
+    // the give-up that the buffer turns into, and a request held for one
+    logic       send_req;
+    link_kind_t req_kind;
+    logic       r_fill;
+    logic       giveup;
+    link_kind_t giveup_kind;
+    logic       held;
+    logic       link_err;
+    logic       flush_again;
+    // Snoop: sleep behind the running transaction, and the answer on RSP
+    logic       send_ans;
+    link_kind_t ans_kind;
+    logic       ans_data;
+    logic       ans_dirty;
+    logic       ans_giveup;
+    buf_idx_t   ans_buf;
   } act_t;
 
   // Tracker
@@ -150,6 +234,7 @@ package cz_home_pkg;
     logic             send_f;
     cz_msg_e          f_msg;
     cz_node_t         f_dst;
+    logic             f_remote;
     cz_grant_e        grant;
     logic [ACK_W-1:0] acks;
     logic             send_r;
@@ -157,7 +242,29 @@ package cz_home_pkg;
     logic             r_err;
     logic             send_seq;
     dir_rec_t         seq_rec;
+    logic             seq_remote;
     logic             send_mw;
+    // Other socket: the open F message, and a forward it may answer with NoCopy
+    logic             remote_open;
+    logic             fwd_open;
+
+    // Proxy home
+    logic       wait_remote;
+    logic       send_req;
+    link_kind_t req_kind;
+    logic       r_fill;
+    logic       send_unblock;
+    logic       giveup;
+    link_kind_t giveup_kind;
+    logic       giveup_dirty;
+    logic       held;
+    logic       snoop;
+    logic       send_ans;
+    link_kind_t ans_kind;
+    logic       ans_data;
+    logic       ans_dirty;
+    logic       ans_giveup;
+    buf_idx_t   ans_buf;
   } trk_t;
 
   // Update of one tracker by a response from the class R stream
@@ -175,18 +282,28 @@ package cz_home_pkg;
     logic     owner_data;
     logic     merge;
     logic     err;
+    logic     nocopy;
   } resp_upd_t;
 
   // Source of the data flits of an outgoing class R message
   typedef enum logic [1:0] {
     RDATA_ZERO = 2'd0,
     RDATA_LINE = 2'd1,
-    RDATA_SIDE = 2'd2
+    RDATA_SIDE = 2'd2,
+    RDATA_FILL = 2'd3
   } rdata_e;
 
   // Requests of the I/O port, answered with dunit UNIT_IOP
   function automatic logic cz_iop_msg(input cz_msg_e msg);
     return msg inside {MSG_READONCE, MSG_WRITELINE, MSG_WRITEPARTIAL};
+  endfunction
+
+  // Unit at the requester's node that takes home's answers
+  function automatic cz_unit_e cz_req_unit(input logic remote, input cz_msg_e msg);
+    if (remote) begin
+      return UNIT_SOCK_AGENT;
+    end
+    return cz_iop_msg(msg) ? UNIT_IOP : UNIT_AGENT;
   endfunction
 
   // Hamming check bits needed for a data width, the overall parity bit
@@ -235,6 +352,11 @@ package cz_home_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Node of the bridge's proxy agent
+  function automatic cz_node_t cz_sock_node(input int unsigned k);
+    return cz_node_t'(k - 1);
+  endfunction
+
   // Nodes named by an entry, as a mask by node number
   function automatic node_mask_t cz_entry_nodes(input cz_dir_state_e state,
                                                 input logic [SHARER_W-1:0] sharers);
@@ -260,6 +382,16 @@ package cz_home_pkg;
       end
     end
     return nodes;
+  endfunction
+
+  // Agents named by an entry. An O entry with the remote-socket bit names
+  // the other socket alone, and its pointer is unused.
+  function automatic node_mask_t cz_agent_nodes(
+      input cz_dir_state_e state, input logic [SHARER_W-1:0] sharers, input logic remote);
+    if (remote && state == DIR_O) begin
+      return '0;
+    end
+    return cz_entry_nodes(state, sharers);
   endfunction
 
 endpackage

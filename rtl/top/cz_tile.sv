@@ -549,7 +549,7 @@ module cz_tile #(
                            sagent_txq_ready, sagent_txr_ready, sagent_rxf_valid, sagent_rxf_flit,
                            sagent_rxr_valid, sagent_rxr_flit, shome_rxq_valid, shome_rxq_flit,
                            shome_txf_ready, shome_txr_ready, shome_rxr_valid, shome_rxr_flit,
-                           two_sockets, sock_bit, sock_cfg_err, link_enable, link_err_clear,
+                           sock_cfg_err, link_enable, link_err_clear,
                            cfg_err_valid, cfg_err};
     assign o_sock_tx_valid = 1'b0;
     assign o_sock_tx_class = cz_sock_pkg::SCLASS_REQ;
@@ -678,25 +678,34 @@ module cz_tile #(
       .K       (K),
       .DIR_SETS(DIR_SETS)
   ) u_home (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_node     (i_node),
-      .i_live     (live),
-      .i_rxq_valid(home_rxq_valid),
-      .o_rxq_ready(home_rxq_ready),
-      .i_rxq_flit (home_rxq_flit),
-      .i_rxr_valid(home_rxr_valid),
-      .o_rxr_ready(home_rxr_ready),
-      .i_rxr_flit (home_rxr_flit),
-      .o_txf_valid(home_txf_valid),
-      .i_txf_ready(home_txf_ready),
-      .o_txf_flit (home_txf_flit),
-      .o_txr_valid(home_txr_valid),
-      .i_txr_ready(home_txr_ready),
-      .o_txr_flit (home_txr_flit),
-      .o_err_valid(home_err_valid),
-      .o_err      (home_err),
-      .o_sbe      (home_sbe)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_node       (i_node),
+      .i_live       (live),
+      .i_two_sockets(two_sockets),
+      .i_sock_bit   (sock_bit),
+      .i_socket     (i_socket),
+      .i_rxq_valid  (home_rxq_valid),
+      .o_rxq_ready  (home_rxq_ready),
+      .i_rxq_flit   (home_rxq_flit),
+      .i_rxr_valid  (home_rxr_valid),
+      .o_rxr_ready  (home_rxr_ready),
+      .i_rxr_flit   (home_rxr_flit),
+      .o_txf_valid  (home_txf_valid),
+      .i_txf_ready  (home_txf_ready),
+      .o_txf_flit   (home_txf_flit),
+      .o_txr_valid  (home_txr_valid),
+      .i_txr_ready  (home_txr_ready),
+      .o_txr_flit   (home_txr_flit),
+      .o_err_valid  (home_err_valid),
+      .o_err        (home_err),
+      .o_sbe        (home_sbe),
+
+      // A slice has no link.
+      // verilator lint_off PINCONNECTEMPTY
+      .i_link('0),
+      .o_link()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // Memory bridge
