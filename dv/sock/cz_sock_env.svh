@@ -141,6 +141,7 @@ class cz_sock_env;
     end
     if (quiet < 100) begin
       rm.error($sformatf("%s did not drain within %0d cycles", what, timeout));
+      dump_records();
       foreach (side[s]) begin
         foreach (side[s].l2[t]) begin
           foreach (side[s].l2[t].pend[line]) begin
@@ -172,6 +173,7 @@ class cz_sock_env;
       rm.error($sformatf(
                "operation %s on line %h not done after %0d cycles", op.kind.name(), op.line, timeout
                ));
+      dump_records();
     end
   endtask
 
@@ -206,6 +208,40 @@ class cz_sock_env;
     wait_idle(200000, "tracker-leak check");
     rm.note($sformatf("tracker-leak check: %0d loads", n));
     flush();
+  endtask
+
+  // Once per test, after the first hang: the causes and the error record
+  // of every node of both sockets, to tell the failure apart
+  bit dumped;
+
+  task dump_records();
+    if (dumped) return;
+    dumped = 1'b1;
+    foreach (side[s]) begin
+      logic [31:0] causes;
+      logic [31:0] word;
+      side[s].read_irq_status(causes);
+      side[s].apb.read(REG_LINK_STATUS, word);
+      rm.note($sformatf("socket %0d: IRQ_STATUS %h LINK_STATUS %h", s, causes, word));
+      for (int t = 0; t < int'(tiles); t++) begin
+        logic [31:0] info;
+        cz_line_t line;
+        side[s].read_record(int'(tile_node(k, t)), info, line);
+        if (info[0]) begin
+          rm.note($sformatf(
+                  "socket %0d node %0d: code %0d msg %0d count %0d line %h",
+                  s,
+                  tile_node(
+                      k, t
+                  ),
+                  info[7:4],
+                  info[12:8],
+                  info[31:16],
+                  line
+                  ));
+        end
+      end
+    end
   endtask
 
   // End of every test
