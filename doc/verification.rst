@@ -785,8 +785,10 @@ sock_home_reset_stale_copy         the open issue: socket 0 disables the link wh
 
 sock_one_k2 and sock_one_k3 run in both builds, and the build without the
 bridge answers AMOs and DMA bursts as its defines say. The other two-socket
-tests run in the full build only. The bridge is not complete, so each of
-them is a known issue for now. The cover points named in their
+tests run in the full build only. Those that fail on the design as it
+stands are listed in ``dv/known_issues.list`` with the failure seen, and
+sock_small_dir_k2 cannot be built until the fabric takes the proxy
+directory's size. The cover points named in their
 ``+cover=`` lists join the Cover points table once they pass.
 ``sock_stream_read_k8`` runs in the simulator only, like the other 8 by 8
 tests.
