@@ -764,8 +764,9 @@ sock_agent_tracker_per_line        every tile of socket 1 takes a remote line in
 sock_snoop_meets_remote_wait       socket 1 in S, socket 0's Upgrade against socket 1's GetS over 30
                                    offsets, then socket 1's Upgrade against socket 0's GetM, which must
                                    come back as FILL_M
-sock_link_down_open_snoop          socket 1's GetM, socket 1 reset at 8 offsets, socket 0's load while the
-                                   link is down gets memory's value and the home logs ERR_LINE_LOST
+sock_link_down_open_snoop          socket 1's GetM, socket 1 reset 20 to 370 cycles after it, socket 0's
+                                   load while the link is down gets memory's value and the home logs
+                                   ERR_LINE_LOST
 sock_restart_snoop_nocopy          the same with the link back up before the load, and no UNEXPECTED at
                                    socket 1
 sock_restart_owner_request         the same with the restarted socket's own GetS

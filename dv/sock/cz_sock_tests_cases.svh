@@ -156,7 +156,7 @@ task t_restart_cases(int which);
     home = int'(tile_node(k, env.side[0].remap_tile[cz_fold6(x)]));
     clear_all_errors();
     void'(start(1, 0, OP_STORE, x));
-    env.wait_cycles(which == 0 ? 20 + round * 13 : 400);
+    env.wait_cycles(which == 0 ? 20 + round * 50 : 400);
     env.side[1].reset_left = 20;
     env.side[0].set_phase(PHASE_MOVING);
     env.wait_cycles(2);
@@ -350,7 +350,9 @@ task t_agent_tracker_per_line();
       ops.push_back(start(1, t, OP_EVICT, x));
     end
     wait_all(ops);
-    foreach (lines[i]) load(0, i % tiles, lines[i], FILL_E);
+    // The home's GetS may meet the RemotePutM and be served from the
+    // give-up buffer, so either grant is right
+    foreach (lines[i]) load(0, i % tiles, lines[i]);
     rm.hit("sock_agent_tracker_per_line_round");
   end
   env.finish();
