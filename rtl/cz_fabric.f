@@ -76,7 +76,6 @@ rtl/sock/cz_sock_link_rx.sv
 rtl/sock/cz_sock_link.sv
 rtl/sock/cz_sock_rr.sv
 rtl/sock/cz_sock_agent_trk.sv
-rtl/sock/cz_sock_rr.sv
 rtl/sock/cz_sock_agent_tx.sv
 rtl/sock/cz_sock_snoop.sv
 rtl/sock/cz_sock_agent.sv
