@@ -85,7 +85,9 @@ add_tally() {
 # A top-level testbench with fewer than eight tests in a build gets an
 # unoptimized Verilator model (see dv/coverage.sh), which takes longer to
 # build and run than those tests take in the simulator, so CI runs them
-# there only.
+# there only. The two-socket tests (dv/sock) also run in the simulator
+# only: a Verilator model of two fabrics takes minutes to build for each
+# mesh size, and the bridge's units have their own testbenches in Verilator.
 few_tests=8
 for build in full min; do
   sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/*/tests.list | awk -v b="$build" '$2 == "all" || $2 == b {print $1, $3, $4}' \
@@ -95,6 +97,7 @@ for build in full min; do
       END {for (i = 1; i <= NR; i++) {
         if (name[i] in left) where = "simulator"
         else if (list[i] ~ /^dv\/top\// && count[top[i]] < few) where = "simulator"
+        else if (list[i] ~ /^dv\/sock\//) where = "simulator"
         else where = "verilator " list[i]
         print name[i], where}}' \
     | while read -r name where filelist; do
@@ -151,6 +154,11 @@ background+=($!)
 } &
 background+=($!)
 
+# Tests listed as known issues fail on the design as it stands, and a
+# two-socket test that hangs runs until every request's time-out, so CI gives
+# them 2 minutes each (4 on fewer cores). They still run, and their results
+# are shown.
+#
 # Longest tests of the last measured run, longest first (NAME.seconds in
 # each build's test folder). Beside coverage and the proofs the 8 by 8
 # tests take up to twice their time on a quiet machine, so the wall-clock
@@ -163,6 +171,7 @@ declare -A tests
 declare -A jobs=([full]=$full_jobs [min]=$min_jobs)
 for build in full min; do
   TEST_NAMES="$root/$out/simulator.list" TEST_FIRST="$slow_tests" TEST_TIMEOUT=${TEST_TIMEOUT:-$((1800 * scale))} \
+    KNOWN_TIMEOUT=${KNOWN_TIMEOUT:-$((120 * scale))} \
     JOBS=${jobs[$build]} timed "test_$build" make test BUILD=$build &
   tests[$build]=$!
 done

@@ -4,7 +4,8 @@
 # is full, min or all.
 # A test passes when the simulator exits 0 and its log ends with TEST PASSED.
 # Tests named in dv/known_issues.list still run; their failures are shown but
-# not counted as failures. Each test's wall time goes to NAME.seconds.
+# not counted as failures. KNOWN_TIMEOUT, when set, is their wall-clock limit
+# in seconds instead of TEST_TIMEOUT. Each test's wall time goes to NAME.seconds.
 # SEEDS=N runs every selected line N more times as NAME.s1 to NAME.sN, with
 # the listed seed plus 1000 * i. With SEEDS_FROM=M only NAME.sM to NAME.sN
 # run, without the listed seed, to go on from an earlier sweep.
@@ -33,8 +34,11 @@ run_one() {
   local name=$1 builds=$2 top=$3 filelist=$4 seed=$5
   shift 5
   case "$builds" in all | "$build") ;; *) return 0 ;; esac
-  local log=$out/$name.log start=$SECONDS
-  if timeout "${TEST_TIMEOUT:-900}" "$root/tools/sim.sh" "$filelist" "$top" "$seed" "$out/$name.build" ${SIM_DEFINES:-} "$@" >"$log" 2>&1 \
+  local log=$out/$name.log start=$SECONDS limit=${TEST_TIMEOUT:-900}
+  if [ -n "${KNOWN_TIMEOUT:-}" ] && grep -qx "$name" <<<"$known"; then
+    limit=$KNOWN_TIMEOUT
+  fi
+  if timeout "$limit" "$root/tools/sim.sh" "$filelist" "$top" "$seed" "$out/$name.build" ${SIM_DEFINES:-} "$@" >"$log" 2>&1 \
       && grep -q '^TEST PASSED' "$log"; then
     echo "PASS $name" >"$out/$name.result"
   else
@@ -53,7 +57,8 @@ run_line() {
 }
 export -f run_one run_line
 build=${BUILD:-full}
-export root out build
+known=$(sed -e 's/#.*//' "$root/dv/known_issues.list" 2>/dev/null | awk 'NF {print $1}')
+export root out build known
 
 # Tests named in TEST_FIRST start first, in that order, so that the longest
 # ones do not start last
@@ -75,7 +80,6 @@ awk -v b="$build" '$2 == "all" || $2 == b {print $1}' "$out/selected.list" | whi
   [ -e "$out/$name.result" ] || echo "FAIL $name" >"$out/$name.result"
 done
 
-known=$(sed -e 's/#.*//' "$root/dv/known_issues.list" 2>/dev/null | awk 'NF {print $1}')
 passed=0
 failed=0
 known_failed=0
