@@ -3343,6 +3343,13 @@ minimal build of ``top_coarse_k3``,
 ``top_dma_wrap_decerr_k3``
 the 7 by 7 and 8 by 8 tests in Verilator   Verilator needs over 3 GB and minutes    none (see Coverage)
                                            to read one such testbench
+the Verilator runs of the two-socket       a Verilator model of two fabrics takes   ``make coverage``
+tests (``dv/sock``)                        minutes to build for each mesh size,
+                                           and the bridge's units are covered by
+                                           their own testbenches in Verilator
+the rest of a run of a test listed as a    the test fails on the design as it       ``make test BUILD=full``
+known issue beyond 2 minutes (4 on fewer   stands, and a hanging two-socket test
+than 8 cores)                              runs until every request's time-out
 ``bmc_long`` and ``cover_long`` of the     over 40 minutes each                     ``FORMAL_LONG=1 make formal``
 home, and ``rtr_mesh8_long``                                                        does the router's,
                                                                                     ``sby -f home.sby TASK`` the
