@@ -1311,13 +1311,15 @@ delivered in a later session. The testbench also checks at the ports:
   head and every RSP flit only with a credit counted from the far end's
   credits, at most 4 REQ packets with data open, nothing but CTRL outside
   UP, a LinkIdle after exactly 15 silent cycles and never 16 while UP, a
-  LinkInit at least every 16 cycles in TRAINING, the first LinkInit with
-  ``ack`` sent in the register cycle the first good LinkInit arrives, one
-  LinkDown each time the end leaves UP and each time it leaves TRAINING
-  for DOWN,
+  LinkInit at least every 16 cycles in TRAINING, one round in all the
+  LinkInits of a training, the first LinkInit with ``ack`` sent in the
+  register cycle the first good LinkInit arrives, one LinkDown each time
+  the end leaves UP and none when it leaves TRAINING,
 * every state change, CLOSING left only after both closed inputs were
-  high and a LinkDown or a LinkInit with ``ack`` clear came in since UP, no credit returned outside UP, zero credit figures outside UP,
-  MISMATCH only in TRAINING,
+  high, TRAINING entered again after TRAINING or UP only once a LinkDown
+  or a LinkInit with ``ack`` clear came in since the end left, no credit
+  returned outside UP, zero credit figures outside UP, MISMATCH only in
+  TRAINING,
 * at most 48 request trackers and 4 snoop trackers busy at the far end,
   RSP kinds 0 to 4 only to the proxy home and 5 to 11 only to the proxy
   agent, a waiting RSP flit held until taken,
@@ -1327,15 +1329,12 @@ delivered in a later session. The testbench also checks at the ports:
 
 Cycles are counted as in "Link-up and link-down" of the interface
 specification, where a flit is sent a cycle before it is on
-``o_sock_tx_*`` and received a cycle after it was on ``i_sock_rx_*``. From
-the LinkInits at the ports the testbench finds the cycle in which each
-end goes UP, the later of the cycles in which it sent and received one
-with ``ack``. It counts the far end's credits from that cycle, and STATE
-must read UP in the next one. Three tests take ``+COUNT_AT_PORTS`` and
-check the example as it read before it was given in register cycles,
-with a flit sent and received in the cycles it is on the ports:
-sock_link_up_timing, sock_link_timeout and sock_link_restart_enabled.
-There STATE may read UP up to 3 cycles after the cycle found.
+``o_sock_tx_*`` and received a cycle after it was on ``i_sock_rx_*``. A
+LinkInit is judged in the state its end has in the cycle it is received.
+From the LinkInits at the ports the testbench finds the cycle in which
+each end goes UP, the later of the cycles in which it sent and received
+one with ``ack``. It counts the far end's credits from that cycle, and
+STATE must read UP in the next one.
 Reset of one end holds LINK_CTRL.ENABLE low until a few cycles after the
 reset, as the registers of that socket would, except in
 sock_link_restart_enabled. The PHY model keeps two holds at least 64
@@ -1358,29 +1357,25 @@ sock_link_random_d3_far          800 packets a stream at ``LINK_DELAY`` 3 with a
                                  must cost throughput only
 sock_link_up_timing              A and B enabled 3 cycles apart at ``LINK_DELAY`` 8 without holds. B's
                                  first LinkInit, B's and A's LinkInits with ``ack``, STATE at A and B,
-                                 A's first credit out and at B must be on the ports in cycles 3, 9, 12,
-                                 18, 21, 18 and 26 after A's first LinkInit, then 48, 4 and 21 credits
-                                 at both ends. These are the example's figures counted at the ports.
-sock_link_up_timing_registers    the same with the example in register cycles, which puts them on
-                                 the ports in cycles 3, 10, 13, 20, 23, 21 and 29
+                                 A's first credit out and at B must be on the ports in cycles 3, 10, 13,
+                                 20, 23, 21 and 29 after A's first LinkInit, which is the example in
+                                 register cycles, then 48, 4 and 21 credits at both ends.
 sock_link_rsp_rate               RSP alone from A once every credit is back, measured over 2,000 cycles,
                                  one flit every cycle
 sock_link_rsp_rate_d3            the same at ``LINK_DELAY`` 3
 sock_link_class_block            B's request trackers held, then its snoop trackers, its RSP consumers
                                  and its answers, so that REQ, SNP, RSP and the line credits of A run
                                  out in turn, while the other classes deliver 40 packets each
-sock_link_timeout                B held in reset in traffic. A leaves UP 65 cycles after the last flit
-                                 was on its receive port, counted at the ports, with ERR_LINK reason 0,
-                                 then both train again.
-sock_link_timeout_registers      the same in register cycles, where STATE leaves UP 66 cycles after the
-                                 last flit was on the port
+sock_link_timeout                B held in reset in traffic. STATE at A leaves UP 66 cycles after the
+                                 last flit was on its receive port, with ERR_LINK reason 0, then both
+                                 train again.
 sock_link_restart                6 resets of A and B in turn in traffic, each shorter than the time-out,
                                  with a flit in the first cycle after each. The other end goes down with
                                  reason 1.
 sock_link_restart_d3             the same at ``LINK_DELAY`` 3
-sock_link_restart_enabled        8 resets with LINK_CTRL.ENABLE held high, half of the first-cycle flits
-                                 a good LinkInit with ``ack``, which must be ignored, so the reset end's
-                                 first LinkInit has ``ack`` clear, counted at the ports
+sock_link_restart_enabled        8 resets with LINK_CTRL.ENABLE held high, so the reset end trains
+                                 from its first cycle, and half of the first-cycle flits a good
+                                 LinkInit with ``ack``. The link must come up again after each reset.
 sock_link_enable_off             ENABLE = 0 at A in traffic, with the closed inputs held back 200 and
                                  250 cycles. B goes down with reason 2, A reports nothing, A stays DOWN
                                  and B TRAINING until A is enabled again.
@@ -1642,13 +1637,13 @@ link_rsp_home_delivered,                   RSP packet delivered to the proxy hom
 link_rsp_agent_delivered                   to the proxy agent
 link_idle_credits_full                     48, 4 and 2·LINK_DELAY + 5 credits at both       every link test
                                            ends of an idle link
-link_up_example_exact                      the link-up example's figures met                sock_link_up_timing_*
+link_up_example_exact                      the link-up example's figures met                sock_link_up_timing
 link_rsp_full_rate                         RSP alone carried a flit every cycle             sock_link_rsp_rate
 link_others_flow_req,                      the other classes delivered while REQ, SNP,      sock_link_class_block
 link_others_flow_snp,                      RSP or the line credits ran out
 link_others_flow_rsp,
 link_others_flow_line
-link_down_timeout                          down after 64 silent cycles                      sock_link_timeout_*
+link_down_timeout                          down after 64 silent cycles                      sock_link_timeout
 link_down_restart,                         down on a LinkInit with ``ack`` clear, resets    sock_link_restart
 link_reset_in_traffic                      of one end in traffic done
 link_first_cycle_flit                      a flit in the first cycle after a reset          sock_link_restart

@@ -10,10 +10,6 @@ module tb_sock_link_env #(
   localparam int unsigned RSP_FULL = 2 * LINK_DELAY + 5;
   localparam int unsigned RESET_CYCLES = 4;
 
-  // Cycles that STATE may lag the LinkInit exchange when cycles are counted
-  // at the ports, where only the link-up example gives exact figures
-  localparam int unsigned UP_LAG_LIMIT = 3;
-
   // Settings
   string test_name;
   int unsigned num_packets;
@@ -29,7 +25,6 @@ module tb_sock_link_env #(
   longint idle_limit;
   longint trace_until;
   bit enable_in_reset;
-  bit count_at_ports;
 
   logic clk;
   longint cycle;
@@ -183,13 +178,17 @@ module tb_sock_link_env #(
   int unsigned inits_sent[ENDS];
   int unsigned idles_sent[ENDS];
   int unsigned downs_sent[ENDS];
-  int unsigned training_downs_sent[ENDS];
   longint ack_sent_at[ENDS];
   longint ack_got_at[ENDS];
   longint spec_up_at[ENDS];
   longint up_lag_max[ENDS];
   longint last_training_exit[ENDS];
   longint last_close_flit[ENDS];
+  longint last_session_exit[ENDS];
+  longint own_round[ENDS];
+  longint own_round_sent_at[ENDS];
+  cz_sock_ctrl_t pending_init[ENDS];
+  longint pending_init_at[ENDS];
   longint first_good_init[ENDS];
   int unsigned training_exits[ENDS];
   longint last_init_cycle[ENDS];

@@ -15,7 +15,6 @@ task automatic get_settings();
   if (!$value$plusargs("IDLE_LIMIT=%d", idle_limit)) idle_limit = 5000;
   if (!$value$plusargs("TRACE=%d", trace_until)) trace_until = 0;
   enable_in_reset = $test$plusargs("ENABLE_IN_RESET");
-  count_at_ports  = $test$plusargs("COUNT_AT_PORTS");
 endtask
 
 task automatic model_init();
@@ -59,7 +58,6 @@ task automatic model_init();
     inits_sent[e] = 0;
     idles_sent[e] = 0;
     downs_sent[e] = 0;
-    training_downs_sent[e] = 0;
     training_exits[e] = 0;
     up_lag_max[e] = 0;
     up_entries[e] = 0;
@@ -104,6 +102,10 @@ task automatic end_reset(input int e);
   spec_up_at[e] = -1;
   last_training_exit[e] = -1000;
   last_close_flit[e] = -1000;
+  last_session_exit[e] = -1;
+  own_round[e] = -1;
+  own_round_sent_at[e] = -1;
+  pending_init_at[e] = -1;
   first_good_init[e] = -1;
   closing_cycles[e] = 0;
   closed_prev[e] = 1'b1;
@@ -249,13 +251,27 @@ task automatic state_step(input int e);
     endcase
   end
   if (state[e] == LINK_TRAINING && state_prev[e] != LINK_TRAINING) begin
+    // Flits are seen here on the receive port, two cycles before the state
+    // that they change
+    if (last_session_exit[e] >= 0 && last_close_flit[e] < last_session_exit[e] - 2) begin
+      fail($sformatf(
+           "%s trained again without a LinkDown or LinkInit with ack clear since it left UP or TRAINING",
+           here[e]
+           ));
+    end
     training_since[e] = cycle;
+    own_round[e] = -1;
+    own_round_sent_at[e] = -1;
     first_good_init[e] = -1;
     ack_sent_at[e] = -1;
     ack_got_at[e] = -1;
     spec_up_at[e] = -1;
   end
   if (state_prev[e] == LINK_TRAINING && state[e] != LINK_TRAINING) last_training_exit[e] = cycle;
+  if ((state_prev[e] == LINK_TRAINING || state_prev[e] == LINK_UP) && state[e] != state_prev[e]
+      && state[e] != LINK_UP) begin
+    last_session_exit[e] = cycle;
+  end
   if (state_prev[e] == LINK_TRAINING && state[e] == LINK_DOWN) training_exits[e]++;
   if (state[e] != LINK_TRAINING) training_since[e] = -1;
   if (state[e] == LINK_UP) begin
@@ -285,10 +301,6 @@ task automatic state_step(input int e);
     if (closing_cycles[e] > closing_longest[e]) closing_longest[e] = closing_cycles[e];
   end else begin
     if (state_prev[e] == LINK_CLOSING) begin
-      if (last_close_flit[e] < last_up_exit[e] - 3) begin
-        fail($sformatf(
-             "%s left CLOSING without a LinkDown or LinkInit with ack clear since UP", here[e]));
-      end
       if (!closed_prev[e]) begin
         fail($sformatf("%s left CLOSING before the proxy agent and home closed", here[e]));
       end
@@ -298,36 +310,45 @@ task automatic state_step(input int e);
   end
 endtask
 
-// A good LinkInit with ack that reaches an end in TRAINING
+// A LinkInit on the receive port is taken from the receive register in the
+// next cycle, in the state the end has then
 task automatic init_in_step(input int e);
   cz_sock_ctrl_t ctrl;
+  if (pending_init_at[e] >= 0) init_taken_step(e);
+  pending_init_at[e] = -1;
   ctrl = in_flit[e].payload;
-  if (!(in_valid[e] && in_class[e] == SCLASS_CTRL && ctrl.kind == CTRL_INIT)) return;
-  if (ctrl.socket == socket[e] || ctrl.sock_bit != sock_bit[e]) return;
-  if (state[e] == LINK_TRAINING && training_since[e] >= 0 && training_since[e] < cycle
-      && first_good_init[e] < 0) begin
-    first_good_init[e] = cycle;
+  if (in_valid[e] && in_class[e] == SCLASS_CTRL && ctrl.kind == CTRL_INIT) begin
+    pending_init[e] = ctrl;
+    pending_init_at[e] = cycle;
   end
+endtask
+
+// A good LinkInit taken by an end
+task automatic init_taken_step(input int e);
+  cz_sock_ctrl_t ctrl;
+  longint at;
+  ctrl = pending_init[e];
+  at = pending_init_at[e];
+  if (ctrl.socket == socket[e] || ctrl.sock_bit != sock_bit[e]) return;
+  if (state[e] == LINK_TRAINING && first_good_init[e] < 0) first_good_init[e] = at;
   if (!ctrl.ack || !(state[e] == LINK_TRAINING || state[e] == LINK_UP)) return;
-  if (ack_got_at[e] < 0) ack_got_at[e] = cycle;
+  if (ack_got_at[e] < 0) ack_got_at[e] = at;
   up_event_step(e);
 endtask
 
 // The end goes UP once it has both sent and received a LinkInit with ack,
-// in the later of the two cycles. Counted in register cycles, a flit is
-// sent a cycle before it is on the transmit port and received a cycle
-// after it was on the receive port.
+// in the later of the two cycles. A flit is sent a cycle before it is on
+// the transmit port and received a cycle after it was on the receive port.
 task automatic up_event_step(input int e);
   longint sent;
   longint got;
   if (spec_up_at[e] >= 0 || ack_sent_at[e] < 0 || ack_got_at[e] < 0) return;
-  sent = count_at_ports ? ack_sent_at[e] : ack_sent_at[e] - 1;
-  got = count_at_ports ? ack_got_at[e] : ack_got_at[e] + 1;
+  sent = ack_sent_at[e] - 1;
+  got = ack_got_at[e] + 1;
   spec_up_at[e] = sent > got ? sent : got;
 endtask
 
-// STATE reads UP from the cycle after the one in which the end goes UP.
-// Counted at the ports, it may come up to a few cycles later.
+// STATE reads UP from the cycle after the one in which the end goes UP
 task automatic up_lag_step(input int e);
   longint lag;
   if (spec_up_at[e] < 0) begin
@@ -336,14 +357,14 @@ task automatic up_lag_step(input int e);
   end
   lag = cycle - spec_up_at[e];
   if (lag > up_lag_max[e]) up_lag_max[e] = lag;
-  if (count_at_ports ? lag > UP_LAG_LIMIT : lag != 1) begin
+  if (lag != 1) begin
     fail($sformatf("%s reads UP %0d cycles after the cycle it went UP in", here[e], lag));
   end
 endtask
 
 // Credits that reach an end count once it is UP
 task automatic credit_in_step(input int e);
-  if (spec_up_at[e] < 0 || cycle < spec_up_at[e] + (count_at_ports ? 1 : 0)
+  if (spec_up_at[e] < 0 || cycle < spec_up_at[e]
       || !(state[e] == LINK_UP || state[e] == LINK_TRAINING)) begin
     for (int c = 0; c < SOCK_CREDIT_CLASSES; c++) tb_credits[e][c] = 0;
     return;
@@ -385,6 +406,14 @@ task automatic send_step(input int e);
     unique case (ctrl.kind)
       CTRL_INIT: begin
         inits_sent[e]++;
+        if (state_prev[e] == LINK_TRAINING) begin
+          if (own_round[e] >= 0 && longint'(ctrl.round) != own_round[e]) begin
+            fail($sformatf("%s changed its round from %0d to %0d within one training", here[e],
+                           own_round[e], ctrl.round));
+          end
+          own_round[e] = longint'(ctrl.round);
+          if (own_round_sent_at[e] < 0) own_round_sent_at[e] = cycle;
+        end
         if (ctrl.socket != socket[e] || ctrl.sock_bit != sock_bit[e]) begin
           fail($sformatf(
                "%s sent LinkInit with socket %0d and SOCK_BIT %0d",
@@ -408,7 +437,7 @@ task automatic send_step(input int e);
         if (ctrl.ack && (state[e] == LINK_TRAINING || state[e] == LINK_UP)) begin
           if (ack_sent_at[e] < 0) begin
             ack_sent_at[e] = cycle;
-            if (!count_at_ports && first_good_init[e] >= 0 && cycle != first_good_init[e] + 2) begin
+            if (first_good_init[e] >= 0 && cycle != first_good_init[e] + 2) begin
               fail($sformatf(
                    "%s sent its first LinkInit with ack %0d cycles after the first good one arrived",
                    here[e],
@@ -430,11 +459,9 @@ task automatic send_step(input int e);
         cover_hit("link_idle_sent");
       end
       CTRL_DOWN: begin
+        // Leaving TRAINING sends nothing, only leaving UP sends a LinkDown
         if (state[e] == LINK_UP || state_prev[e] == LINK_UP || cycle - last_up_exit[e] <= 2) begin
           downs_sent[e]++;
-        end else if (cycle - last_training_exit[e] <= 2
-                     || (state[e] == LINK_TRAINING && !enable[e])) begin
-          training_downs_sent[e]++;
         end else begin
           fail($sformatf("%s sent LinkDown while %s", here[e], state[e].name()));
         end

@@ -237,6 +237,9 @@ task automatic test_up_timing();
   enable[1] = 1'b1;
   wait_both_up(200);
   wait_full_credits(400, "after link-up");
+  // Cycles count from A's first LinkInit on its transmit port, one cycle
+  // after the specification's cycle 0, so figures read at a port are one
+  // less than the specification's
   start = first_init_cycle[0];
   $display("link-up at LINK_DELAY %0d, cycles from A's first LinkInit:", LINK_DELAY);
   $display("  B first LinkInit %0d, B LinkInit with ack %0d, A LinkInit with ack %0d",
@@ -251,12 +254,12 @@ task automatic test_up_timing();
     return;
   end
   check_figure("B's first LinkInit", first_init_cycle[1] - start, 3);
-  check_figure("B's LinkInit with ack", first_ack_cycle[1] - start, count_at_ports ? 9 : 10);
-  check_figure("A's LinkInit with ack", first_ack_cycle[0] - start, count_at_ports ? 12 : 13);
-  check_figure("UP at A", first_up_cycle[0] - start, count_at_ports ? 18 : 20);
-  check_figure("UP at B", first_up_cycle[1] - start, count_at_ports ? 21 : 23);
-  check_figure("A's first credit out", first_credit_out[0] - start, count_at_ports ? 18 : 21);
-  check_figure("A's first credit at B", first_credit_in[1] - start, count_at_ports ? 26 : 29);
+  check_figure("B's LinkInit with ack", first_ack_cycle[1] - start, 10);
+  check_figure("A's LinkInit with ack", first_ack_cycle[0] - start, 13);
+  check_figure("UP at A", first_up_cycle[0] - start, 20);
+  check_figure("UP at B", first_up_cycle[1] - start, 23);
+  check_figure("A's first credit out", first_credit_out[0] - start, 21);
+  check_figure("A's first credit at B", first_credit_in[1] - start, 29);
   if (error_count == 0) cover_hit("link_up_example_exact");
 endtask
 
@@ -414,7 +417,7 @@ task automatic test_timeout();
   left = cycle;
   last_rx = last_rx_cycle[0];
   $display("cycle %0d: A left UP %0d cycles after the last flit it received", left, left - last_rx);
-  check_figure("A leaving UP after its last flit", left - last_rx, count_at_ports ? 65 : 66);
+  check_figure("A leaving UP after its last flit", left - last_rx, 66);
   cover_hit("link_down_timeout");
   if (cycle - left < 150) step(150 - (cycle - left));
   rst_req[1] = 1'b1;
@@ -445,9 +448,6 @@ task automatic test_restart();
     cover_hit("link_down_restart");
     hold_phy(1'b1);
     wait_both_up(3000);
-    if (count_at_ports && first_init_ack[e]) begin
-      fail($sformatf("end %s sent its first LinkInit after reset with ack set", end_names[e]));
-    end
     $display("cycle %0d: reset %0d of end %s done, UP again", cycle, i + 1, end_names[e]);
   end
   drain("after the resets");
@@ -785,14 +785,6 @@ task automatic finish_test();
            expect_link_errs[e]
            ));
     end
-    if (training_downs_sent[e] != training_exits[e]) begin
-      fail($sformatf(
-           "end %s sent %0d LinkDowns on leaving TRAINING for DOWN %0d times",
-           end_names[e],
-           training_downs_sent[e],
-           training_exits[e]
-           ));
-    end
     if (downs_sent[e] != up_exits[e]) begin
       fail($sformatf(
            "end %s sent %0d LinkDowns and left UP %0d times",
@@ -804,9 +796,9 @@ task automatic finish_test();
   end
   for (int e = 0; e < ENDS; e++) begin
     $display("end %s: %0d LinkInits, %0d LinkIdles, %0d LinkDowns sent, UP %0d times", end_names[e],
-             inits_sent[e], idles_sent[e], downs_sent[e] + training_downs_sent[e], up_entries[e]);
-    $display("end %s: %0d LinkDowns sent on leaving TRAINING, STATE up to %0d cycles late",
-             end_names[e], training_downs_sent[e], up_lag_max[e]);
+             inits_sent[e], idles_sent[e], downs_sent[e], up_entries[e]);
+    $display("end %s: left TRAINING for DOWN %0d times, STATE up to %0d cycles late",
+             end_names[e], training_exits[e], up_lag_max[e]);
     $display("end %s: peaks of %0d request trackers, %0d snoop trackers, %0d REQ packets with data",
              end_names[e], req_trk_peak[e], snp_trk_peak[e], open_lines_peak[e]);
     for (int s = 0; s < STREAMS; s++) begin
