@@ -181,7 +181,18 @@ each part has seen the state before its answer counts. After TRAINING or
 UP it trains again only after the far end's LinkDown or LinkInit with
 ``ack`` clear, as the interface specification requires, and one flag
 remembers that. The flag is set after reset, so a restarted end trains at
-once.
+once. A second flag says that the end has sent a LinkInit in this
+training. A LinkInit counts only once it is set, and one with ``ack`` set
+only when it echoes the end's own round.
+
+Note that this flag stops a late LinkInit only until the end's first
+LinkInit of the training, so the restarted end's first LinkInit always has
+``ack`` clear. A late answer to the same round number from before a reset
+that arrives after it still counts. It can bring the restarted end UP
+alone. If the other end was UP, it has left UP on that first LinkInit,
+whose ``ack`` is clear, and ignores the restarted end's answer as late, so
+its next LinkInit, again with ``ack`` clear, takes the restarted end down
+with ERR_LINK. No session pairs the ends across the reset.
 
 A few rules at the parts' ports are ours, because the interface
 specification does not reach inside the bridge:

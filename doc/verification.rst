@@ -1330,7 +1330,9 @@ delivered in a later session. The testbench also checks at the ports:
 Cycles are counted as in "Link-up and link-down" of the interface
 specification, where a flit is sent a cycle before it is on
 ``o_sock_tx_*`` and received a cycle after it was on ``i_sock_rx_*``. A
-LinkInit is judged in the state its end has in the cycle it is received.
+LinkInit is judged in the state its end has in the cycle it is received,
+and in TRAINING one received before the end's first LinkInit, or one with
+``ack`` set that echoes another round, must be ignored.
 From the LinkInits at the ports the testbench finds the cycle in which
 each end goes UP, the later of the cycles in which it sent and received
 one with ``ack``. It counts the far end's credits from that cycle, and
@@ -1375,7 +1377,8 @@ sock_link_restart                6 resets of A and B in turn in traffic, each sh
 sock_link_restart_d3             the same at ``LINK_DELAY`` 3
 sock_link_restart_enabled        8 resets with LINK_CTRL.ENABLE held high, so the reset end trains
                                  from its first cycle, and half of the first-cycle flits a good
-                                 LinkInit with ``ack``. The link must come up again after each reset.
+                                 LinkInit with ``ack``, which the reset end must ignore. The link must
+                                 come up again after each reset.
 sock_link_enable_off             ENABLE = 0 at A in traffic, with the closed inputs held back 200 and
                                  250 cycles. B goes down with reason 2, A reports nothing, A stays DOWN
                                  and B TRAINING until A is enabled again.
@@ -1647,6 +1650,8 @@ link_down_timeout                          down after 64 silent cycles          
 link_down_restart,                         down on a LinkInit with ``ack`` clear, resets    sock_link_restart
 link_reset_in_traffic                      of one end in traffic done
 link_first_cycle_flit                      a flit in the first cycle after a reset          sock_link_restart
+link_late_init_ignored                     a LinkInit of an earlier session ignored in      sock_link_restart_enabled
+                                           TRAINING
 link_down_linkdown,                        down on a LinkDown, CLOSING held over 20         sock_link_enable_off
 link_closing_waited                        cycles by the closed inputs
 link_down_rule_credit,                     down on each rule violation                      sock_link_rule_*
@@ -2847,7 +2852,9 @@ enough to time the link out, so the link trains once and stays up. The
 these invariants, which the tasks assert as well:
 
 * Both ends are in training round 1, and every LinkInit on a path carries
-  round 1, and ``echo`` 1 when its ``ack`` is set.
+  round 1, and ``echo`` 1 when its ``ack`` is set. An end in TRAINING that
+  has not yet sent its LinkInit has none on its path, and the other end
+  is neither UP nor holding a good LinkInit from it.
 * Each direction is a path from the far end's receive register through the
   PHY to the sending end's transmit register. Nothing credited is on a path
   from an end that is not UP, and nothing credited goes to an end that is

@@ -323,13 +323,20 @@ task automatic init_in_step(input int e);
   end
 endtask
 
-// A good LinkInit taken by an end
+// A good LinkInit taken by an end. In TRAINING one that comes before the
+// end's first LinkInit, or one with ack set that does not echo the end's
+// round, belongs to an earlier session and is ignored.
 task automatic init_taken_step(input int e);
   cz_sock_ctrl_t ctrl;
   longint at;
   ctrl = pending_init[e];
   at = pending_init_at[e];
   if (ctrl.socket == socket[e] || ctrl.sock_bit != sock_bit[e]) return;
+  if (state[e] == LINK_TRAINING
+      && (own_round_sent_at[e] < 0 || ctrl.ack && longint'(ctrl.echo) != own_round[e])) begin
+    cover_hit("link_late_init_ignored");
+    return;
+  end
   if (state[e] == LINK_TRAINING && first_good_init[e] < 0) first_good_init[e] = at;
   if (!ctrl.ack || !(state[e] == LINK_TRAINING || state[e] == LINK_UP)) return;
   if (ack_got_at[e] < 0) ack_got_at[e] = at;

@@ -616,11 +616,17 @@ module cz_sock_link_prop_fv #(
           || up[d] && g_end[d].u_link.u_ctrl.paired_r != 8'd1) begin
         bad[BAD_W-4] = 1'b1;
       end
+      // The far end has heard from d only once d has sent its round
+      if (state[d] == LINK_TRAINING && !g_end[d].u_link.u_ctrl.init_sent_r
+          && (up[E] || g_end[E].u_link.u_ctrl.got_init_r)) begin
+        bad[BAD_W-4] = 1'b1;
+      end
       for (int unsigned k = 0; k < POSITIONS; k++) begin
         if (path_valid[d][k] && path_class[d][k] == SCLASS_CTRL
             && path_flit[d][k].payload[3:0] == 4'(CTRL_INIT)
             && (path_flit[d][k].payload[19:12] != 8'd1
-                || path_flit[d][k].payload[4] && path_flit[d][k].payload[27:20] != 8'd1)) begin
+                || path_flit[d][k].payload[4] && path_flit[d][k].payload[27:20] != 8'd1
+                || state[d] == LINK_TRAINING && !g_end[d].u_link.u_ctrl.init_sent_r)) begin
           bad[BAD_W-4] = 1'b1;
         end
       end

@@ -42,6 +42,7 @@ module cz_sock_link_ctrl
   logic           [    SILENT_W-1:0] silent_r;
   logic           [    SILENT_W-1:0] silent_nxt;
   logic                              got_init_r;
+  logic                              init_sent_r;
   logic           [LINK_ROUND_W-1:0] round_r;
   logic           [LINK_ROUND_W-1:0] far_round_r;
   logic           [LINK_ROUND_W-1:0] paired_r;
@@ -53,6 +54,8 @@ module cz_sock_link_ctrl
 
   // Received CTRL flits
   logic                              rx_init;
+  logic                              rx_match;
+  logic                              rx_late;
   logic                              rx_good;
   logic                              rx_bad;
   logic                              rx_down;
@@ -84,9 +87,15 @@ module cz_sock_link_ctrl
   assign up = state_r == LINK_UP;
 
   assign rx_init = i_rx_ctrl && i_rx_ctrl_hdr.kind == CTRL_INIT;
-  assign rx_good = rx_init && i_rx_ctrl_hdr.socket != i_socket
+  assign rx_match = rx_init && i_rx_ctrl_hdr.socket != i_socket
       && i_rx_ctrl_hdr.sock_bit == i_sock_bit;
-  assign rx_bad = rx_init && !rx_good;
+  assign rx_bad = rx_init && !rx_match;
+
+  // A LinkInit before our first one of the training, or an ack that does
+  // not echo our round, is ignored whole. It belongs to an earlier session,
+  // possibly one from before a reset, whose round may be ours again.
+  assign rx_late = !init_sent_r || i_rx_ctrl_hdr.ack && i_rx_ctrl_hdr.echo != round_r;
+  assign rx_good = rx_match && !rx_late;
   assign rx_down = i_rx_ctrl && i_rx_ctrl_hdr.kind == CTRL_DOWN;
   assign first_good = training && rx_good && !got_init_r;
   assign new_far = first_good || training && rx_good && i_rx_ctrl_hdr.round != far_round_r;
@@ -220,6 +229,7 @@ module cz_sock_link_ctrl
       quiet_r        <= '1;
       silent_r       <= '0;
       got_init_r     <= 1'b0;
+      init_sent_r    <= 1'b0;
       round_r        <= '0;
       far_round_r    <= '0;
       paired_r       <= '0;
@@ -235,6 +245,7 @@ module cz_sock_link_ctrl
       quiet_r    <= quiet_nxt;
       silent_r   <= silent_nxt;
       got_init_r <= state_nxt == LINK_TRAINING && (got_init_r || first_good);
+      init_sent_r <= state_nxt == LINK_TRAINING && (init_sent_r || send_init);
       if (state_r == LINK_DOWN && state_nxt == LINK_TRAINING) round_r <= round_r + 1'b1;
       if (new_far) far_round_r <= i_rx_ctrl_hdr.round;
       if (go_up) paired_r <= i_rx_ctrl_hdr.round;
@@ -273,6 +284,11 @@ module cz_sock_link_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_nxt == LINK_UP && !up |-> training && rx_good && i_rx_ctrl_hdr.ack
       && i_rx_ctrl_hdr.echo == round_r);
+  a_up_after_init_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_nxt == LINK_UP && !up |-> init_sent_r);
+  a_init_sent_in_training :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_sent_r |-> training);
   a_down_leaves_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       up && state_nxt != LINK_UP |-> o_ctrl_valid && ctrl_hdr.kind == CTRL_DOWN);
