@@ -1397,6 +1397,9 @@ sock_link_mismatch               another SOCK_BIT, then the same socket number, 
 sock_link_drop                   flits of every class from the corruptor at an end in DOWN, in TRAINING
                                  and in CLOSING, none delivered, credited or reported, and an end held
                                  in DOWN by ``i_train_ok`` with ENABLE at 1
+sock_link_train_abort            B disabled after its first LinkInit and before A's reaches it, so A
+                                 answers and sets ``ack`` in every later LinkInit, then B enabled
+                                 again 40 cycles later. The link must come up.
 sock_link_random_d1              sock_link_random at ``LINK_DELAY`` 1, where RSP has 7 credits
 sock_link_rsp_rate_d1            sock_link_rsp_rate at ``LINK_DELAY`` 1
 sock_link_restart_d1             sock_link_restart at ``LINK_DELAY`` 1

@@ -210,6 +210,7 @@ task automatic run_test();
     test_rule();
     "mismatch": test_mismatch();
     "drop": test_drop();
+    "train_abort": test_train_abort();
     default: $fatal(1, "TEST FAILED: no test %s", test_name);
   endcase
   finish_test();
@@ -678,6 +679,39 @@ task automatic mismatch_phase(input string what);
   end
   $display("cycle %0d: %s, %0d and %0d LinkInits sent, MISMATCH at both ends", cycle, what,
            inits_sent[0], inits_sent[1]);
+endtask
+
+// B leaves TRAINING after its first LinkInit and before A's reaches it, so
+// A answers B's LinkInit and sets its ack from then on. Enabled again, B
+// must train and the link come up.
+task automatic test_train_abort();
+  longint start;
+  hold_phy(1'b0);
+  rst_req[0] = 1'b0;
+  rst_req[1] = 1'b0;
+  step(RESET_CYCLES);
+  rst_req[0] = 1'b1;
+  rst_req[1] = 1'b1;
+  step(3);
+  enable[0] = 1'b1;
+  step(3);
+  enable[1] = 1'b1;
+  start = cycle;
+  while (inits_sent[1] == 0 && cycle - start < 50) step(1);
+  enable[1] = 1'b0;
+  if (first_good_init[1] >= 0) fail("B got A's LinkInit before it left TRAINING");
+  start = cycle;
+  while (first_ack_cycle[0] < 0 && cycle - start < 100) step(1);
+  if (first_ack_cycle[0] < 0) fail("A never answered B's LinkInit");
+  step(40);
+  $display("cycle %0d: B enabled again, A is %s with ack set", cycle, state[0].name());
+  enable[1] = 1'b1;
+  hold_phy(1'b1);
+  wait_both_up(2000);
+  wait_full_credits(400, "after the aborted training");
+  traffic(40);
+  drain("after the aborted training");
+  cover_hit("link_training_aborted");
 endtask
 
 // Flits of every class dropped by an end in DOWN, TRAINING and CLOSING
