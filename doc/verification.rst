@@ -2944,8 +2944,9 @@ at a load average near 50, after the grant bound joined the proof.
      - 159 s (20 s)
 
 The link rows below are from one run of the link job alone
-(``FORMAL_JOBS=sock_link FORMAL_PROCS=1 make formal``, one task at a
-time, 634 s of wall time) at a load average of 14 to 21.
+(``FORMAL_JOBS=sock_link make formal``, three tasks at a time, 356 s of
+wall time) at a load average of about 20, after an end came to ignore a
+LinkInit that arrives before its own first one of a training.
 
 .. list-table::
    :header-rows: 1
@@ -2959,15 +2960,15 @@ time, 634 s of wall time) at a load average of 14 to 21.
      - the six credit, buffer and rule properties and the invariants, one
        session
      - smtbmc with Bitwuzla, induction of depth 2, proved
-     - 61 s (36 s)
+     - 58 s (42 s)
    * - ``sock_link.sby`` req, snp, rsph, rspa
      - A and B on one stream each, with the invariants, one session
      - smtbmc with Bitwuzla, induction of depth 2, all proved
-     - 92, 100, 94 and 76 s (63, 70, 68 and 61 s)
+     - 106, 105, 115 and 104 s (77, 74, 74 and 75 s)
    * - ``sock_link.sby`` cover
      - A and B through end 1
      - smtbmc with Bitwuzla, reached in step 16
-     - 206 s (190 s)
+     - 250 s (218 s)
 
 These tasks are outside the default set:
 
@@ -2982,12 +2983,14 @@ These tasks are outside the default set:
    * - ``sock_link.sby`` credits_bmc
      - the credit, buffer and rule properties with the link going down and
        training again
-     - abc bmc3, no failure up to step 22, stopped at the time limit
+     - abc bmc3, no failure up to step 22, stopped at the time limit, not
+       rerun since an end ignores late LinkInits
      - 1,500 s (over 1,000 s)
    * - ``sock_link.sby`` req_bmc
      - A and B on the REQ stream with the link going down and training
        again
-     - abc bmc3, no failure up to step 27, stopped at the time limit
+     - abc bmc3, no failure up to step 27, stopped at the time limit, not
+       rerun since an end ignores late LinkInits
      - 1,320 s (over 800 s)
    * - ``sock_link.sby`` _pdr tasks
      - as the default tasks, with the link going down and training again
