@@ -1264,15 +1264,15 @@ once the end has received a good LinkInit, one whose socket differs from
 its own and whose SOCK_BIT equals its own, and its ``echo`` names the
 round of the last good LinkInit received. A LinkInit that fails either
 check is ignored, and it sets LINK_STATUS.MISMATCH and logs ERR_LINK once
-per training. The end also ignores, without a mismatch, a LinkInit that
-it receives before it has sent its first LinkInit of the training (that
-is, in the first cycle of TRAINING), and a LinkInit with ``ack`` set whose
-``echo`` is not the end's own round. Both belong to an earlier session,
-possibly one from before a reset of the end, and the rounds count again
-from 1 after a reset, so the round alone cannot tell them apart. When an
-end receives a good LinkInit of a round it has not answered yet, it sends
-a LinkInit with ``ack`` set and that round in ``echo`` in the same cycle,
-without waiting for the 16 cycles. An end that
+per training. A LinkInit that passes both checks is still ignored, and
+is no mismatch, when it arrives before the end has sent its first LinkInit
+of the training (that is, in the first cycle of TRAINING), or when its
+``ack`` is set and its ``echo`` is not the end's own round. Both kinds
+belong to an earlier session, possibly one from before a reset of the end,
+and the rounds count again from 1 after a reset, so the round alone cannot
+tell them apart. When an end receives a good LinkInit of a round it has
+not answered yet, it sends a LinkInit with ``ack`` set and that round in
+``echo`` in the same cycle, without waiting for the 16 cycles. An end that
 leaves TRAINING because ENABLE or one of the other conditions has dropped
 moves to DOWN and sends nothing. If the other end went UP on its ``ack``,
 that end times out or restarts on the next LinkInit.
