@@ -1400,6 +1400,8 @@ sock_link_drop                   flits of every class from the corruptor at an e
 sock_link_train_abort            B disabled after its first LinkInit and before A's reaches it, so A
                                  answers and sets ``ack`` in every later LinkInit, then B enabled
                                  again 40 cycles later. The link must come up.
+sock_link_train_abort_twice      the same, but B trains again on A's first LinkInit, which reaches it
+                                 after the first abort, and is disabled again after its next LinkInit
 sock_link_random_d1              sock_link_random at ``LINK_DELAY`` 1, where RSP has 7 credits
 sock_link_rsp_rate_d1            sock_link_rsp_rate at ``LINK_DELAY`` 1
 sock_link_restart_d1             sock_link_restart at ``LINK_DELAY`` 1

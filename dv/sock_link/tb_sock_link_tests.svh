@@ -210,7 +210,8 @@ task automatic run_test();
     test_rule();
     "mismatch": test_mismatch();
     "drop": test_drop();
-    "train_abort": test_train_abort();
+    "train_abort": test_train_abort(1);
+    "train_abort_twice": test_train_abort(2);
     default: $fatal(1, "TEST FAILED: no test %s", test_name);
   endcase
   finish_test();
@@ -682,9 +683,10 @@ task automatic mismatch_phase(input string what);
 endtask
 
 // B leaves TRAINING after its first LinkInit and before A's reaches it, so
-// A answers B's LinkInit and sets its ack from then on. Enabled again, B
-// must train and the link come up.
-task automatic test_train_abort();
+// A answers B's LinkInit and sets its ack from then on. With two aborts the
+// second training starts on A's LinkInit with ack clear that is still on
+// its way after the first. Enabled again, B must train and the link come up.
+task automatic test_train_abort(input int unsigned aborts);
   longint start;
   hold_phy(1'b0);
   rst_req[0] = 1'b0;
@@ -696,10 +698,17 @@ task automatic test_train_abort();
   enable[0] = 1'b1;
   step(3);
   enable[1] = 1'b1;
-  start = cycle;
-  while (inits_sent[1] == 0 && cycle - start < 50) step(1);
-  enable[1] = 1'b0;
-  if (first_good_init[1] >= 0) fail("B got A's LinkInit before it left TRAINING");
+  for (int unsigned i = 1; i <= aborts; i++) begin
+    start = cycle;
+    while (inits_sent[1] < i && cycle - start < 50) step(1);
+    enable[1] = 1'b0;
+    if (first_good_init[1] >= 0) fail("B got A's LinkInit before it left TRAINING");
+    if (i < aborts) begin
+      step(1);
+      wait_state(1, LINK_DOWN, 10, "B disabled");
+      enable[1] = 1'b1;
+    end
+  end
   start = cycle;
   while (first_ack_cycle[0] < 0 && cycle - start < 100) step(1);
   if (first_ack_cycle[0] < 0) fail("A never answered B's LinkInit");
