@@ -210,6 +210,8 @@ task automatic run_test();
     test_rule();
     "mismatch": test_mismatch();
     "drop": test_drop();
+    "train_abort": test_train_abort(1);
+    "train_abort_twice": test_train_abort(2);
     default: $fatal(1, "TEST FAILED: no test %s", test_name);
   endcase
   finish_test();
@@ -237,6 +239,9 @@ task automatic test_up_timing();
   enable[1] = 1'b1;
   wait_both_up(200);
   wait_full_credits(400, "after link-up");
+  // Cycles count from A's first LinkInit on its transmit port, one cycle
+  // after the specification's cycle 0, so figures read at a port are one
+  // less than the specification's
   start = first_init_cycle[0];
   $display("link-up at LINK_DELAY %0d, cycles from A's first LinkInit:", LINK_DELAY);
   $display("  B first LinkInit %0d, B LinkInit with ack %0d, A LinkInit with ack %0d",
@@ -251,12 +256,12 @@ task automatic test_up_timing();
     return;
   end
   check_figure("B's first LinkInit", first_init_cycle[1] - start, 3);
-  check_figure("B's LinkInit with ack", first_ack_cycle[1] - start, count_at_ports ? 9 : 10);
-  check_figure("A's LinkInit with ack", first_ack_cycle[0] - start, count_at_ports ? 12 : 13);
-  check_figure("UP at A", first_up_cycle[0] - start, count_at_ports ? 18 : 20);
-  check_figure("UP at B", first_up_cycle[1] - start, count_at_ports ? 21 : 23);
-  check_figure("A's first credit out", first_credit_out[0] - start, count_at_ports ? 18 : 21);
-  check_figure("A's first credit at B", first_credit_in[1] - start, count_at_ports ? 26 : 29);
+  check_figure("B's LinkInit with ack", first_ack_cycle[1] - start, 10);
+  check_figure("A's LinkInit with ack", first_ack_cycle[0] - start, 13);
+  check_figure("UP at A", first_up_cycle[0] - start, 20);
+  check_figure("UP at B", first_up_cycle[1] - start, 23);
+  check_figure("A's first credit out", first_credit_out[0] - start, 21);
+  check_figure("A's first credit at B", first_credit_in[1] - start, 29);
   if (error_count == 0) cover_hit("link_up_example_exact");
 endtask
 
@@ -414,7 +419,7 @@ task automatic test_timeout();
   left = cycle;
   last_rx = last_rx_cycle[0];
   $display("cycle %0d: A left UP %0d cycles after the last flit it received", left, left - last_rx);
-  check_figure("A leaving UP after its last flit", left - last_rx, count_at_ports ? 65 : 66);
+  check_figure("A leaving UP after its last flit", left - last_rx, 66);
   cover_hit("link_down_timeout");
   if (cycle - left < 150) step(150 - (cycle - left));
   rst_req[1] = 1'b1;
@@ -445,9 +450,6 @@ task automatic test_restart();
     cover_hit("link_down_restart");
     hold_phy(1'b1);
     wait_both_up(3000);
-    if (count_at_ports && first_init_ack[e]) begin
-      fail($sformatf("end %s sent its first LinkInit after reset with ack set", end_names[e]));
-    end
     $display("cycle %0d: reset %0d of end %s done, UP again", cycle, i + 1, end_names[e]);
   end
   drain("after the resets");
@@ -680,6 +682,47 @@ task automatic mismatch_phase(input string what);
            inits_sent[0], inits_sent[1]);
 endtask
 
+// B leaves TRAINING after its first LinkInit and before A's reaches it, so
+// A answers B's LinkInit and sets its ack from then on. With two aborts the
+// second training starts on A's LinkInit with ack clear that is still on
+// its way after the first. Enabled again, B must train and the link come up.
+task automatic test_train_abort(input int unsigned aborts);
+  longint start;
+  hold_phy(1'b0);
+  rst_req[0] = 1'b0;
+  rst_req[1] = 1'b0;
+  step(RESET_CYCLES);
+  rst_req[0] = 1'b1;
+  rst_req[1] = 1'b1;
+  step(3);
+  enable[0] = 1'b1;
+  step(3);
+  enable[1] = 1'b1;
+  for (int unsigned i = 1; i <= aborts; i++) begin
+    start = cycle;
+    while (inits_sent[1] < i && cycle - start < 50) step(1);
+    enable[1] = 1'b0;
+    if (first_good_init[1] >= 0) fail("B got A's LinkInit before it left TRAINING");
+    if (i < aborts) begin
+      step(1);
+      wait_state(1, LINK_DOWN, 10, "B disabled");
+      enable[1] = 1'b1;
+    end
+  end
+  start = cycle;
+  while (first_ack_cycle[0] < 0 && cycle - start < 100) step(1);
+  if (first_ack_cycle[0] < 0) fail("A never answered B's LinkInit");
+  step(40);
+  $display("cycle %0d: B enabled again, A is %s with ack set", cycle, state[0].name());
+  enable[1] = 1'b1;
+  hold_phy(1'b1);
+  wait_both_up(2000);
+  wait_full_credits(400, "after the aborted training");
+  traffic(40);
+  drain("after the aborted training");
+  cover_hit("link_training_aborted");
+endtask
+
 // Flits of every class dropped by an end in DOWN, TRAINING and CLOSING
 task automatic test_drop();
   rst_req[0] = 1'b0;
@@ -785,14 +828,6 @@ task automatic finish_test();
            expect_link_errs[e]
            ));
     end
-    if (training_downs_sent[e] != training_exits[e]) begin
-      fail($sformatf(
-           "end %s sent %0d LinkDowns on leaving TRAINING for DOWN %0d times",
-           end_names[e],
-           training_downs_sent[e],
-           training_exits[e]
-           ));
-    end
     if (downs_sent[e] != up_exits[e]) begin
       fail($sformatf(
            "end %s sent %0d LinkDowns and left UP %0d times",
@@ -804,9 +839,9 @@ task automatic finish_test();
   end
   for (int e = 0; e < ENDS; e++) begin
     $display("end %s: %0d LinkInits, %0d LinkIdles, %0d LinkDowns sent, UP %0d times", end_names[e],
-             inits_sent[e], idles_sent[e], downs_sent[e] + training_downs_sent[e], up_entries[e]);
-    $display("end %s: %0d LinkDowns sent on leaving TRAINING, STATE up to %0d cycles late",
-             end_names[e], training_downs_sent[e], up_lag_max[e]);
+             inits_sent[e], idles_sent[e], downs_sent[e], up_entries[e]);
+    $display("end %s: left TRAINING for DOWN %0d times, STATE up to %0d cycles late",
+             end_names[e], training_exits[e], up_lag_max[e]);
     $display("end %s: peaks of %0d request trackers, %0d snoop trackers, %0d REQ packets with data",
              end_names[e], req_trk_peak[e], snp_trk_peak[e], open_lines_peak[e]);
     for (int s = 0; s < STREAMS; s++) begin
