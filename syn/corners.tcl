@@ -27,8 +27,12 @@ read_spef $::env(LAYOUT_DIR)/6_final.spef
 # same corner, so the port clock takes the earliest and latest arrival of
 # the real clock at our registers at this corner. One window over both
 # corners would launch inputs and capture outputs about 110 ps off.
+# A laid-out block in the design (a tile of the mesh top) has its own tree
+# behind its clock pin, which its timing model gives as its clock tree
+# path. That is counted too, so the window reaches the block's registers
+# and not only its pin.
 sta::redirect_string_begin
-report_clock_latency -clocks clk -digits 1
+report_clock_latency -clocks clk -include_internal_latency -digits 1
 set latency_text [sta::redirect_string_end]
 set early ""
 set late ""
