@@ -22,13 +22,17 @@ PNR_EQ_RESET_CYCLES := 2
 # Units kept apart through synthesis and layout, each proved alone
 PNR_EQ_UNITS :=
 PNR_EQ_UNIT_WALL := 1200
+# The home gave no answer in 1,200 s. It runs alone under the same memory
+# cap, so it gets an hour.
+PNR_EQ_UNIT_WALLS := cz_home:3600
 
 PNR_ENV = PNR_THREADS='$(PNR_THREADS)' PNR_WC_LIBS='$(PNR_WC_LIBS)' \
 	PNR_BC_LIBS='$(PNR_BC_LIBS)' PNR_SDC='$(SYN_SDC)' PNR_REF_LIBS='$(SYN_LIBS)' \
 	PNR_EQ_WALL='$(PNR_EQ_WALL)' PNR_EQ_THREADS='$(PNR_EQ_THREADS)' \
 	PNR_EQ_MEMORY='$(PNR_EQ_MEMORY)' PNR_EQ_CLOCK='$(PNR_EQ_CLOCK)' \
 	PNR_EQ_RESET='$(PNR_EQ_RESET)' PNR_EQ_RESET_CYCLES='$(PNR_EQ_RESET_CYCLES)' \
-	PNR_EQUIV='$(PNR_EQUIV)' PNR_EQ_UNITS='$(PNR_EQ_UNITS)' PNR_EQ_UNIT_WALL='$(PNR_EQ_UNIT_WALL)'
+	PNR_EQUIV='$(PNR_EQUIV)' PNR_EQ_UNITS='$(PNR_EQ_UNITS)' PNR_EQ_UNIT_WALL='$(PNR_EQ_UNIT_WALL)' \
+	PNR_EQ_UNIT_WALLS='$(PNR_EQ_UNIT_WALLS)'
 
 # pnr_run: layout name, top, synthesis folder, file list, parameters
 pnr_run = $(PNR_ENV) PNR_FILELIST='$(4)' PNR_PARAMS='$(5)' \

@@ -2,7 +2,8 @@
 # Equivalence of a routed netlist with its RTL unit by unit, by eqcheck
 # usage: tools/pnr_equiv_units.sh NETLIST STAGES_DIR OUT_DIR
 # Settings from the environment as for pnr_equiv.sh, PNR_EQ_UNITS (the
-# modules kept apart), PNR_EQ_UNIT_WALL (seconds for each check), and the
+# modules kept apart), PNR_EQ_UNIT_WALL (seconds for each check),
+# PNR_EQ_UNIT_WALLS (MODULE:SECONDS for a unit that needs longer), and the
 # SYN_* settings of tools/synth.mk for the synthesis of each unit alone.
 set -uo pipefail
 set -f
@@ -64,7 +65,7 @@ cp "$out/ref/ref.v" "$out/ref/ref.v.boxes" "$out/ref/findings.txt" "$out/top/in/
 # whose in/ holds ref.v, ref.v.boxes, findings.txt and net.v, guided by the
 # synthesis stages in HINTS
 check() {
-  local name=$1 golden_top=$2 netlist_top=$3 hints=$4
+  local name=$1 golden_top=$2 netlist_top=$3 hints=$4 wall=${5:-${PNR_EQ_UNIT_WALL:-1800}}
   local dir=$out/$name
   cp -rl "$hints" "$dir/in/stages" 2>/dev/null || cp -r "$hints" "$dir/in/stages"
 
@@ -73,10 +74,19 @@ check() {
   if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$dir/in/findings.txt"; then
     golden_x=dont_care
   fi
+  # A unit with outputs that layout left undriven is checked inside the
+  # wrappers of pnr_units.py, which pass on every other output bit
+  local golden_files="'in/ref.v', 'in/ref.v.boxes'" netlist_files="'in/net.v', 'in/ref.v.boxes'"
+  if [ -f "$dir/in/check_ref.v" ]; then
+    golden_files+=", 'in/check_ref.v'"
+    netlist_files+=", 'in/check_net.v'"
+    golden_top=cz_unit_check
+    netlist_top=cz_unit_check
+  fi
   cat >"$dir/job.yaml" <<EOF
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
+  - [$golden_files]
+  - [$netlist_files]
 verilog_design1_top: '$golden_top'
 verilog_design2_top: '$netlist_top'
 liberty_files: [$lib_list]
@@ -85,7 +95,7 @@ golden_x: $golden_x
 coarse_cells: true
 clock: ['${PNR_EQ_CLOCK:-i_clk}']
 hints: ['in/stages']
-budget_wall_s: ${PNR_EQ_UNIT_WALL:-1800}
+budget_wall_s: $wall
 threads: ${PNR_EQ_THREADS:-1}
 budget_rss_gb: ${PNR_EQ_MEMORY:-8}
 report_json: 'report.json'
@@ -101,7 +111,7 @@ EOF
   # The wall budget is eqcheck's own, the timeout a backstop past it
   local start status
   start=$(date +%s)
-  (cd "$dir" && timeout $((${PNR_EQ_UNIT_WALL:-1800} + 300)) eqcheck --config job.yaml) >"$dir/eqcheck.out" 2>&1
+  (cd "$dir" && timeout $((wall + 300)) eqcheck --config job.yaml) >"$dir/eqcheck.out" 2>&1
   status=$?
   local seconds=$(($(date +%s) - start))
   rm -rf "$dir/in/stages"
@@ -121,17 +131,36 @@ EOF
 failed=()
 while read -r -u 3 box module instance base parameters; do
   [ -n "$box" ] || continue
+
+  # The top's own logic and wiring, with the units as boxes on both sides
+  if [ "$box" = @top ]; then
+    check top "$top" "$top" "$stages" || failed+=("the top")
+    continue
+  fi
   unit_params=()
   for param in $parameters; do
     unit_params+=(-G "$param")
   done
-  gatesyn ref --top "$base" "${lib_args[@]}" "${unit_params[@]}" \
+
+  # Whole outputs that the routed unit leaves undriven leave the reference
+  remove_args=()
+  while read -r port bits; do
+    [ "$bits" = all ] && remove_args+=(--remove-port "$port")
+    echo "$box: output $port (bits $bits) has no driver in the routed unit and is left out of its check" |
+      tee -a "$out/summary.txt"
+  done <"$out/$box/dropped.txt"
+  gatesyn ref --top "$base" "${lib_args[@]}" "${unit_params[@]}" "${remove_args[@]}" \
     --findings "$out/$box/in/findings.txt" -o "$out/$box/in/ref.v" -f "$PNR_FILELIST" \
     >"$out/$box/ref.log" 2>&1 || {
     echo "$box: the reference of $base was not written (log $out/$box/ref.log)" | tee -a "$out/summary.txt"
     failed+=("$instance")
     continue
   }
+  if grep -q 'UTIL-014.*--remove-port' "$out/$box/ref.log"; then
+    echo "$box: gatesyn did not remove a port (log $out/$box/ref.log)" | tee -a "$out/summary.txt"
+    failed+=("$instance")
+    continue
+  fi
   [ -f "$out/$box/in/ref.v.boxes" ] || : >"$out/$box/in/ref.v.boxes"
 
   # The stages of the tile's synthesis describe the top alone, and eqcheck
@@ -149,11 +178,27 @@ while read -r -u 3 box module instance base parameters; do
     failed+=("$instance")
     continue
   fi
-  check "$box" "$base" "$module" "$unit_syn/stages" || failed+=("$instance")
-done 3<"$out/units.txt"
-
-# The top's own logic and wiring, with the units as boxes on both sides
-check top "$top" "$top" "$stages" || failed+=("the top")
+  wall=${PNR_EQ_UNIT_WALL:-1800}
+  for spec in ${PNR_EQ_UNIT_WALLS:-}; do
+    [ "${spec%%:*}" = "$base" ] && wall=${spec#*:}
+  done
+  check "$box" "$base" "$module" "$unit_syn/stages" "$wall" || failed+=("$instance")
+done 3< <(
+  # Units with a longer budget go last, so that the others report first
+  long=" "
+  for spec in ${PNR_EQ_UNIT_WALLS:-}; do
+    long+="${spec%%:*} "
+  done
+  while read -r line; do
+    set -- $line
+    [[ "$long" == *" $4 "* ]] || echo "$line"
+  done <"$out/units.txt"
+  echo @top
+  while read -r line; do
+    set -- $line
+    [[ "$long" != *" $4 "* ]] || echo "$line"
+  done <"$out/units.txt"
+)
 
 units=$(grep -c . "$out/units.txt")
 if [ "${#failed[@]}" -gt 0 ]; then

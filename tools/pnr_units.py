@@ -10,6 +10,8 @@ INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+\s|[A-Za-z_][\w$]*)\
 BOX_NOTE = re.compile(r"^//\s*(\S+):\s*(\w+)\s*(?:#\((.*)\))?\s*$", re.M)
 PARAMETER = re.compile(r"\.(\w+)\((\d+)'h([0-9a-fA-F]+)\)")
 KEYWORDS = {"module", "input", "output", "inout", "wire", "assign", "reg", "endmodule"}
+DECLARATION = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\\\S+|[A-Za-z_][\w$]*)\s*;", re.M)
+CHECK_TOP = "cz_unit_check"
 
 
 def modules_of(text):
@@ -48,6 +50,86 @@ def below(name, modules):
             if kind in modules:
                 stack.append(kind)
     return seen
+
+
+def ports_of(module_text):
+    """Ports of a netlist module in header order: (direction, name, msb, lsb)."""
+    ports = []
+    for match in DECLARATION.finditer(module_text):
+        direction, msb, lsb, name = match.groups()
+        if msb is None:
+            ports.append((direction, name, None, None))
+        else:
+            ports.append((direction, name, int(msb), int(lsb)))
+    return ports
+
+
+def undriven_bits(module_text, ports):
+    """Output bits that nothing in the module body names, as port -> bits.
+
+    Layout removes the logic behind a unit output that nothing in the tile
+    reads, and leaves the port bit with no net at all. A bit that the body
+    names, alone or through its whole port, is taken as driven.
+    """
+    body = DECLARATION.sub("", module_text.split(";", 1)[1])
+    names = {}
+    for match in re.finditer(r"(\\\S+|[A-Za-z_][\w$]*)(\s*\[(\d+)\])?", body):
+        names.setdefault(match.group(1), set()).add(
+            None if match.group(3) is None else int(match.group(3)))
+    missing = {}
+    for direction, name, msb, lsb in ports:
+        if direction != "output":
+            continue
+        seen = names.get(name, set())
+        if None in seen:
+            continue
+        if msb is None:
+            missing[name] = [None]
+            continue
+        low, high = min(msb, lsb), max(msb, lsb)
+        bits = [bit for bit in range(low, high + 1) if bit not in seen]
+        if bits:
+            missing[name] = bits
+    return missing
+
+
+def wrapper(module, ports, dropped, removed):
+    """A top that holds MODULE and passes on every port bit but those dropped.
+
+    Ports in REMOVED are left off the instance too, for a reference written
+    without them.
+    """
+    lines = []
+    header = []
+    body = []
+    connections = []
+    for direction, name, msb, lsb in ports:
+        bits = dropped.get(name, [])
+        if direction == "output" and bits:
+            if name in removed or bits == [None] or len(bits) == abs(msb - lsb) + 1:
+                if name not in removed:
+                    connections.append(f"    .{name}()")
+                continue
+            low, high = min(msb, lsb), max(msb, lsb)
+            kept = [bit for bit in range(high, low - 1, -1) if bit not in bits]
+            wire = f"{name}_all"
+            body.append(f"  wire [{high}:{low}] {wire};")
+            body.append(f"  assign {name} = {{{', '.join(f'{wire}[{bit}]' for bit in kept)}}};")
+            header.append(f"  {direction} [{len(kept) - 1}:0] {name};")
+            connections.append(f"    .{name}({wire})")
+            continue
+        width = "" if msb is None else f"[{msb}:{lsb}] "
+        header.append(f"  {direction} {width}{name};")
+        connections.append(f"    .{name}({name})")
+    names = [line.split()[-1].rstrip(";") for line in header]
+    lines.append(f"module {CHECK_TOP}({', '.join(names)});")
+    lines.extend(header)
+    lines.extend(body)
+    lines.append(f"  {module} u_unit (")
+    lines.append(",\n".join(connections))
+    lines.append("  );")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
 
 
 def main():
@@ -118,6 +200,26 @@ def main():
         with open(os.path.join(folder, "net.v"), "w") as handle:
             for module in below(kind, modules):
                 handle.write(modules[module])
+
+        # Outputs that the layout left with no driver leave the check on
+        # both sides, each as a port (dropped.txt) or as single bits
+        ports = ports_of(modules[kind])
+        missing = undriven_bits(modules[kind], ports)
+        with open(os.path.join(out_dir, box, "dropped.txt"), "w") as handle:
+            for port, bits in sorted(missing.items()):
+                whole = bits == [None] or any(
+                    port == name and msb is not None and len(bits) == abs(msb - lsb) + 1
+                    for _, name, msb, lsb in ports)
+                shown = "all" if whole else " ".join(str(bit) for bit in bits)
+                handle.write(f"{port} {shown}\n")
+                print(f"unit {name}: output {port} bits {shown} have no driver in the routed unit")
+        if missing:
+            removed = {line.split()[0] for line in open(os.path.join(out_dir, box, "dropped.txt"))
+                       if line.split()[1] == "all"}
+            with open(os.path.join(folder, "check_net.v"), "w") as handle:
+                handle.write(wrapper(kind, ports, missing, set()))
+            with open(os.path.join(folder, "check_ref.v"), "w") as handle:
+                handle.write(wrapper(base, ports, missing, removed))
         lines.append(" ".join([box, kind, name, base] + parameters))
     with open(os.path.join(out_dir, "units.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
