@@ -94,35 +94,37 @@ def undriven_bits(module_text, ports):
 
 
 def wrapper(module, ports, dropped, removed):
-    """A top that holds MODULE and passes on every port bit but those dropped.
+    """A top with the ports of MODULE that holds it and passes on every
+    output bit but those dropped, which it ties to 0.
 
-    Ports in REMOVED are left off the instance too, for a reference written
-    without them.
+    The ports keep their ranges, so that the stages of the unit's own
+    synthesis still fit. Ports in REMOVED are left off the instance too, for
+    a reference written without them.
     """
-    lines = []
     header = []
     body = []
     connections = []
     for direction, name, msb, lsb in ports:
-        bits = dropped.get(name, [])
-        if direction == "output" and bits:
-            if name in removed or bits == [None] or len(bits) == abs(msb - lsb) + 1:
-                if name not in removed:
-                    connections.append(f"    .{name}()")
-                continue
-            low, high = min(msb, lsb), max(msb, lsb)
-            kept = [bit for bit in range(high, low - 1, -1) if bit not in bits]
-            wire = f"{name}_all"
-            body.append(f"  wire [{high}:{low}] {wire};")
-            body.append(f"  assign {name} = {{{', '.join(f'{wire}[{bit}]' for bit in kept)}}};")
-            header.append(f"  {direction} [{len(kept) - 1}:0] {name};")
-            connections.append(f"    .{name}({wire})")
-            continue
         width = "" if msb is None else f"[{msb}:{lsb}] "
         header.append(f"  {direction} {width}{name};")
-        connections.append(f"    .{name}({name})")
+        bits = dropped.get(name, [])
+        if direction != "output" or not bits:
+            connections.append(f"    .{name}({name})")
+            continue
+        if name in removed or bits == [None] or len(bits) == abs(msb - lsb) + 1:
+            zeros = "1'b0" if msb is None else f"{{{abs(msb - lsb) + 1}{{1'b0}}}}"
+            body.append(f"  assign {name} = {zeros};")
+            if name not in removed:
+                connections.append(f"    .{name}()")
+            continue
+        low, high = min(msb, lsb), max(msb, lsb)
+        wire = f"{name}_all"
+        body.append(f"  wire [{high}:{low}] {wire};")
+        parts = [f"1'b0" if bit in bits else f"{wire}[{bit}]" for bit in range(high, low - 1, -1)]
+        body.append(f"  assign {name} = {{{', '.join(parts)}}};")
+        connections.append(f"    .{name}({wire})")
     names = [line.split()[-1].rstrip(";") for line in header]
-    lines.append(f"module {CHECK_TOP}({', '.join(names)});")
+    lines = [f"module {CHECK_TOP}({', '.join(names)});"]
     lines.extend(header)
     lines.extend(body)
     lines.append(f"  {module} u_unit (")
