@@ -6,9 +6,12 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))../cz.sdc
 
 include $(dir $(DESIGN_CONFIG))../macros.mk
 
-# Both kinds of tile get the same outline, so the top is a regular grid
+# Both kinds of tile get the same outline, so the top is a regular grid.
+# The two kinds place their link pins apart along the facing edges, so
+# links jog along the channels. With 40 um channels global routing of the
+# top overflowed there (156% at worst), so they are 64 um.
 MESH2_TILE_SIZE = 380
-MESH2_CHANNEL = 40
+MESH2_CHANNEL = 64
 
 # One kind of tile, under the cell name (MESH2_TILE) of the mesh top's netlist
 ifneq ($(MESH2_TILE),)
