@@ -434,6 +434,15 @@ its column is, not on the straps alone. A fix at the macro's edge itself,
 such as a routing blockage over the ends of its M4 supply pins or a pin
 access rule for it, has not been tried.
 
+A fourth run, on the RTL of this landing and with the same settings, was
+laid out by the layout step of ``make pnr-tile SYN_THREADS=2`` beside
+other layout jobs (51 minutes, 4.5 GB at most). Detailed routing left 344
+violations (149 metal spacing, 78 end-of-line spacing, 58 end-of-line
+keep-out, 28 shorts, 28 corner spacing and three others), 301 of them at
+the pin column of one fakeregfile_128x64 (x = 307.6 um), and the flow
+stopped on unrouted nets before extraction. So the fault came back in
+two runs of four.
+
 Equivalence unit by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -489,13 +498,67 @@ the synthesis netlist. The two refused units have the same cause. Nothing in the
 ``cz_cfg_rx`` or ``o_req_link[131]`` of ``cz_ni``. The routed top leaves
 those pins unconnected (388 unit pins in all), and the layout removed the
 logic that drove them inside the unit, so the unit alone no longer drives
-them. Such outputs should be left out of the unit's check on both sides
-(the reference can drop an output, and the unit's copy would drop the same
-pin), while the check of the top shows that nothing reads them. We have
-not written that step. In the top one net into the request router's
-``i_out_credit`` is driven by nothing. The router's own check passed, but
-we have not looked at whether the router reads that bit, so it may be a
-floating input of the layout and not only a matter of the check.
+them.
+
+Such outputs are now left out of the unit's check on both sides. The
+check looks in the routed unit for output bits that none of its nets
+names, and wraps the unit and its reference alike in a module that passes
+on every other output bit. An output with no driver at all also leaves
+the reference through the equivalence tool's option for removing an
+output. That option takes whole ports only, so a single bit such as
+``o_links[4]`` is left off by the wrapper alone. The check of the top
+still compares every box pin on both sides.
+
+The undriven net into the request router's ``i_out_credit`` is one of
+these outputs. It is the high VC bit of the NI's ejection credit
+(``o_req_eject_credit[1]``), which feeds the request router's local output
+port. The request router has two VCs and reads only the low VC bit of a
+credit, so layout removed the NI logic behind that bit and left the
+router's pin undriven. The router reads it in neither its netlist nor its
+RTL (its own check proves them equal), so the floating pin does no harm.
+``o_req_link[131]`` is the same case, the high VC bit of the NI's
+injection link into that router. The check of the top still refuses the
+net, because it compares the router's box pins. Leaving such a box input
+out of the top's check on both sides is the step still to be written.
+
+The fourth run of ``make pnr-tile``, on the RTL of this landing, stopped
+in detailed routing with 344 violations and unrouted nets, so it wrote no
+routed netlist (see Macro pins). We ran the unit checks on its netlist
+after global routing instead. Global routing changes no cell, and that
+netlist already lacks the logic that layout removes. The units left these
+outputs undriven: ``o_links[4]`` of ``cz_cfg_rx``, and of ``cz_ni`` the
+high VC bit of the request link and of the ejection credit, bit 129 of
+four unit streams, 57 payload bits of the agent's class F stream, and the
+whole I/O port stream, which a bridge tile ties off.
+
+=====================  ================================  ==========  =================================================
+unit                   RTL module, parameters            time (s)    verdict (``make pnr-tile``, fourth run)
+=====================  ================================  ==========  =================================================
+``g_bridge.u_mem``     ``cz_mem``                        18          equal
+``u_agent``            ``cz_agent``                      56          equal
+``u_cfg_rx``           ``cz_cfg_rx``, K = 8,              3           equal, without ``o_links[4]``
+                       ERR_SOURCES = 8
+``u_ni``               ``cz_ni``                         913         no answer, without 14 outputs or output bits
+``u_reach``            ``cz_reach``, K = 8               3           equal
+``u_req_rtr``          ``cz_rtr``, K = 8, NUM_VC = 2     15          not decided: the disk of the build machine
+                                                                      filled during the check
+``u_rsp_rtr``          ``cz_rtr``, K = 8, NUM_VC = 4     0           not run: its reference was not written on the
+                                                                      full disk
+the top                ``cz_tile`` with boxes            0           not run (the same)
+``u_home``             ``cz_home``, K = 8,                0           not run (the same)
+                       DIR_SETS = 512
+=====================  ================================  ==========  =================================================
+
+The configuration receiver is now proved, and the memory bridge, the agent
+and the reachability unit again. The NI gave no answer: the wrapper had
+narrowed its ports to the driven bits, so the stages of the NI's own
+synthesis no longer fitted its ports and were not read, and without them
+the search found no pairing of its registers in 913 s. The wrapper now
+keeps every port at its full width and ties the dropped bits to 0 on both
+sides, but the stages are still not read, because they name the NI and not
+the wrapper around it. The disk of the build machine then filled while the request router
+was being checked, and the remaining checks did not run, the home's hour
+among them. So the tile's checks are still not complete on any layout.
 
 Layout of the router pair
 -------------------------
@@ -597,12 +660,13 @@ port array into one bus with the north entry in the most significant
 slice, and ``syn/mesh2/tile_pins.tcl`` relies on that order. Signal
 routing in the tiles stops at M6. The tile's supply straps on M6 are its
 supply pins, and the mesh top runs M7 straps across the tiles that drop
-onto them (``syn/mesh2/top_pdn.tcl``). The top is 880 um square, with the
-tiles at their mesh positions and channels of about 40 um between and
+onto them (``syn/mesh2/top_pdn.tcl``). The top is 952 um square, with the
+tiles at their mesh positions and channels of 64 um between and
 around them (``syn/mesh2/tile_place.tcl``). Tile corners snap to an 8.64
 um grid, a multiple of every track pitch and of the row height, because a
 macro whose pins leave the top's tracks is refused by macro placement.
-That leaves 34.7 um between neighbouring tiles.
+That leaves 69.3 um between neighbouring tiles (34.7 um in the first
+run, whose channels were 40 um).
 
 The figures below were taken by ``make pnr-mesh2`` on the RTL of release
 1.0, its steps run one at a time on a machine shared with other jobs: the
@@ -672,12 +736,118 @@ bridge and I/O tile ran out of its 5 GB after 760 s. A check unit by unit
 needs a routed netlist that keeps the units apart, which these flat
 layouts do not.
 
+Second run of the 2 by 2 mesh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second run took the RTL of this landing, whose wider header fields
+changed both kinds of tile (45,860 and 57,641 flip-flops, 244,187 and
+290,969 cells by synthesis, with a synthesis estimate of 2 and 55 ps).
+Sign-off now counts each tile's own clock tree in the port clock window.
+The timing model of a routed tile gives that tree as the clock tree path
+of its clock pin (351.7 to 397.0 ps for the bridge tile at the slow
+corner), and ``syn/corners.tcl`` adds it to the arrival at the pin. The
+tiles were laid out by ``make pnr-mesh2 SYN_THREADS=2`` one step at a
+time, partly beside each other and beside a layout of the bridge tile of
+``make pnr-tile``, on a machine shared with other jobs.
+
+==============================  ====================  ====================
+figure (``make pnr-mesh2``)     bridge tile           bridge and I/O tile
+==============================  ====================  ====================
+cell area, utilization          67,765 um2, 48%       76,818 um2, 54%
+standard cells, macros          306,992, 14           378,131, 14
+hold buffers added in layout    21,213                45,724
+detailed route                  297,221 nets, none    372,034 nets, none
+                                unrouted, no DRC      unrouted, no DRC
+                                violation             violation
+port clock latency, slow        351.8 to 397.1 ps     473.9 to 557.0 ps
+port clock latency, fast        197.9 to 238.3 ps     288.2 to 343.6 ps
+setup, slow corner              met, 166.8 ps         met, 94.0 ps
+hold, slow corner               met, 47.5 ps          met, 52.2 ps
+setup, fast corner              met, 919.1 ps         met, 921.1 ps
+hold, fast corner               met, 14.1 ps          met, 12.7 ps
+equivalence with the RTL        not run               not run
+layout time                     37 minutes, then 14   58 minutes, then 28
+                                of checks, 4.4 GB     of checks, 5.2 GB
+==============================  ====================  ====================
+
+Both tiles again meet every layout item. The mesh top has no figures from
+this run. Its first try, with the 40 um channels of the first run, stopped
+in global routing. Hold repair after the clock tree had reached its limit
+of 10,140 buffers with 1,896 endpoints still short, and global routing
+overflowed by up to 156% in the channel below tile 0, on the horizontal
+layers M2, M4 and M6. The two kinds of tile place their link pins apart
+along each edge, so the links between them jog along the channel, and the
+hold buffers of the top sit in the same channels. The channels are now 64
+um (``syn/mesh2/config.mk``), which leaves 69.3 um between neighbouring
+tiles. The second try stopped in placement when the disk of the build
+machine filled, and the third had not finished when this was written.
+Facing link pins at the same place in both kinds of tile would remove
+the jogs, but needs new tile layouts.
+
+Credits between tiles
+~~~~~~~~~~~~~~~~~~~~~
+
+We did not restructure the router for the credit path, because it cannot
+be done without changing a cycle at a cost a tile can carry. An arriving
+credit can be spent in the cycle it arrives (see "Router
+microarchitecture", section Credits), and it changes the usable VCs of
+its port, the VC selection of every head that looks at that port, both
+allocators and the entry rule in the same cycle. The grants of one cycle
+depend on the credits of all four mesh ports at once, and each credit
+names a VC. Computing every outcome from registered state ahead of the
+last select needs one copy of the allocators for each combination of
+arriving credits, (NUM_VC + 1) to the fourth, which is 81 copies in the
+request router and 625 in the response router.
+
+Registering the credit at the pin is the change that would close the
+path. The credit loop then takes 4 cycles, which 3-flit VC buffers no
+longer cover, so a single VC stream would fall to three flits in four
+cycles and the throughput and latency figures of the mesh tests would
+move. A fourth slot per VC on the four mesh ports keeps one flit per
+cycle, and costs 3,120 flip-flops per tile (4 ports, 6 VCs, 130 bits),
+past the routers' budget of 14,000. Either is a change of the router's
+cycle behaviour, so it was not made.
+
+Reset into the tiles
+~~~~~~~~~~~~~~~~~~~~
+
+The worst path of the first run is not a reset net that layout can
+buffer better. The units gate their valid and ready outputs with
+``i_rst_n`` itself, as the interface specification asks (section Reset
+and start-up), for example ``o_w_valid`` of the memory bridge. So a path
+runs from the fabric's ``i_rst_n`` through a tile to a fabric output such
+as ``o_mem_w_valid[3]``. It starts 500 ps after the port clock, crosses
+the tile, and must arrive 500 ps before it, and the tile's own layout
+already spends the 1,450 ps that the two budgets leave. The 587 ps of
+buffers at the top carry the reset across the 880 um die to the four
+tile pins, which sit where each tile's layout put them. Any distribution
+at the top adds to a path that the tile alone fills, so no buffer tree or
+placement can close it.
+
+The RTL change we propose moves that gating out of the units and into
+``cz_fabric``, beside its pins: each valid and ready output of the fabric
+becomes the unit's registered value ANDed with ``i_rst_n`` at the pin,
+and the units stop gating their own outputs with reset. The interface
+specification's reset rule holds unchanged at the fabric's pins, since
+every ready and valid output is still low in every cycle with ``i_rst_n``
+low. Inside the fabric a tile's outputs then follow their registers, so
+they are low from the first rising edge of reset and not in the first
+reset cycle itself, and the unit assertions that check outputs during
+reset move to the fabric. The path from ``i_rst_n`` to a fabric output
+then crosses only the top.
+
 Not run
 -------
 
-* An equivalence check of the 2 by 2 mesh's routed tiles unit by unit,
-  and a sign-off of its top that counts each tile's own clock tree in the
-  port clock window (see Layout of the 2 by 2 mesh).
+* An equivalence check of the 2 by 2 mesh's routed tiles unit by unit.
+* A routed mesh top of the second run, and so its sign-off with each
+  tile's own clock tree in the port clock window, which was tried only on
+  a small example (see Second run of the 2 by 2 mesh).
+* The RTL change for the reset gating of the fabric's outputs and a
+  register for the credits between tiles, which are proposed and not made
+  (see Credits between tiles and Reset into the tiles).
+* The check of the tile's own wiring with the unread router inputs left
+  out on both sides, and the home's check with a budget of an hour.
 * The reduced build (``CZ_NO_AMO``, ``CZ_NO_IOP``, ``CZ_NO_FT``), which only
   removes logic.
 * A layout of the bridge tile that both routes cleanly and keeps its unit
