@@ -817,22 +817,23 @@ buffer better. The units gate their valid and ready outputs with
 and start-up), for example ``o_w_valid`` of the memory bridge. So a path
 runs from the fabric's ``i_rst_n`` through a tile to a fabric output such
 as ``o_mem_w_valid[3]``. It starts 500 ps after the port clock, crosses
-the tile, and must arrive 500 ps before it, and the tile's own layout
-already spends the 1,450 ps that the two budgets leave. The 587 ps of
+the tile, and must arrive 500 ps before it. The tile's own layout was
+timed against those same two budgets, so its part of the path may take
+all of the 1,450 ps that they leave. The 587 ps of
 buffers at the top carry the reset across the 880 um die to the four
-tile pins, which sit where each tile's layout put them. Any distribution
-at the top adds to a path that the tile alone fills, so no buffer tree or
-placement can close it.
+tile pins, which sit where each tile's layout put them. A buffer tree or a
+better placement at the top can save at most those 587 ps, and the path
+missed by 715.9 ps, so even a reset with no delay at all at the top would
+miss by about 129 ps.
 
 The RTL change we propose moves that gating out of the units and into
 ``cz_fabric``, beside its pins: each valid and ready output of the fabric
-becomes the unit's registered value ANDed with ``i_rst_n`` at the pin,
+becomes the unit's own value ANDed with ``i_rst_n`` at the pin,
 and the units stop gating their own outputs with reset. The interface
 specification's reset rule holds unchanged at the fabric's pins, since
 every ready and valid output is still low in every cycle with ``i_rst_n``
-low. Inside the fabric a tile's outputs then follow their registers, so
-they are low from the first rising edge of reset and not in the first
-reset cycle itself, and the unit assertions that check outputs during
+low. Inside the fabric a tile's outputs then take their reset values from
+the first rising edge of reset and not in the first reset cycle itself, and the unit assertions that check outputs during
 reset move to the fabric. The path from ``i_rst_n`` to a fabric output
 then crosses only the top.
 
