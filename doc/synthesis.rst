@@ -528,8 +528,9 @@ after global routing instead. Global routing changes no cell, and that
 netlist already lacks the logic that layout removes. The units left these
 outputs undriven: ``o_links[4]`` of ``cz_cfg_rx``, and of ``cz_ni`` the
 high VC bit of the request link and of the ejection credit, bit 129 of
-four unit streams, 57 payload bits of the agent's class F stream, and the
-whole I/O port stream, which a bridge tile ties off.
+the home's two streams and the memory bridge's, 57 bits of the agent's
+class F stream, and the whole I/O port stream, which a bridge tile ties
+off.
 
 =====================  ================================  ==========  =================================================
 unit                   RTL module, parameters            time (s)    verdict (``make pnr-tile``, fourth run)
@@ -538,7 +539,7 @@ unit                   RTL module, parameters            time (s)    verdict (``
 ``u_agent``            ``cz_agent``                      56          equal
 ``u_cfg_rx``           ``cz_cfg_rx``, K = 8,              3           equal, without ``o_links[4]``
                        ERR_SOURCES = 8
-``u_ni``               ``cz_ni``                         913         no answer, without 14 outputs or output bits
+``u_ni``               ``cz_ni``                         913         no answer, without parts of 10 outputs
 ``u_reach``            ``cz_reach``, K = 8               3           equal
 ``u_req_rtr``          ``cz_rtr``, K = 8, NUM_VC = 2     15          not decided: the disk of the build machine
                                                                       filled during the check
