@@ -781,7 +781,10 @@ along each edge, so the links between them jog along the channel, and the
 hold buffers of the top sit in the same channels. The channels are now 64
 um (``syn/mesh2/config.mk``), which leaves 69.3 um between neighbouring
 tiles. The second try stopped in placement when the disk of the build
-machine filled, and the third had not finished when this was written.
+machine filled. The third routed with no DRC violation and 30,201 hold
+buffers (12,438 after the clock tree, where repair again reached its
+limit with 3,118 endpoints short), and its sign-off had not finished
+when this was written.
 Facing link pins at the same place in both kinds of tile would remove
 the jogs, but needs new tile layouts.
 
