@@ -818,8 +818,31 @@ um (``syn/mesh2/config.mk``), which leaves 69.3 um between neighbouring
 tiles. The second try stopped in placement when the disk of the build
 machine filled. The third routed with no DRC violation and 30,201 hold
 buffers (12,438 after the clock tree, where repair again reached its
-limit with 3,118 endpoints short), and its sign-off had not finished
-when this was written.
+limit with 3,118 endpoints short). Its figures are below.
+
+==============================  =======================
+figure (``make pnr-mesh2``)     mesh top, third try
+==============================  =======================
+detailed route                  no net unrouted, no DRC
+                                violation
+hold buffers added in layout    30,201
+port clock latency, slow        1,015.8 to 1,129.6 ps
+port clock latency, fast        611.2 to 693.6 ps
+setup, slow corner              missed, -323.0 ps
+hold, slow corner               met, 82.5 ps
+setup, fast corner              met, 516.3 ps
+hold, fast corner               met, 32.5 ps
+equivalence with the RTL        proved equal
+layout time                     18.5 minutes, then 2.4
+                                of checks
+==============================  =======================
+
+Counting each tile's own clock tree in the window cleared both hold
+misses of the first run. The worst setup path runs from tile 0 to tile 1
+and is taken to be the response credit of the first run; its end points
+were not read out of the report. This is the second real attempt at the
+mesh top, and it still misses, so ``make pnr-mesh2`` fails with -323.0 ps
+as its best figure.
 Facing link pins at the same place in both kinds of tile would remove
 the jogs, but needs new tile layouts.
 

@@ -126,7 +126,7 @@ has the details.
 | whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,667,177 flip-flops, 14.5 million cells, 3.54 mm2 (1.53 mm2 of RAM macros), worst slack +16 ps (bridge tile), +416 ps at the fabric level (+669 ps tile to tile) | `make synth` |
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met: 9,163 um2 of cells at 49% utilization, 7 hold buffers; setup and hold +236.3 and +55.3 ps slow, +1,111.6 and +12.1 ps fast; routed netlist proved equal in 251 s | `make pnr-routers` |
 | layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met: with the units' ports kept, 457 DRC violations at one fakeregfile_128x64 pin column, 5,732 hold buffers; setup and hold +204.9 and +36.0 ps slow, +1,014.4 and +9.7 ps fast; the agent, memory bridge, reachability unit and both routers proved equal, the home gave no answer in 1,200 s, and the configuration receiver, the network interface and the tile's own wiring could not be checked. The run before, without the ports kept, routed with no DRC violation and 2,546 hold buffers (+210.9 and +39.8 ps slow, +973.4 and +7.5 ps fast). A fourth run on this landing's RTL stopped in detailed routing with 344 violations, 301 of them at one fakeregfile_128x64 pin column. On its netlist after global routing the configuration receiver was proved equal with its undriven output left out, and the NI gave no answer in 913 s | `make pnr-tile` |
-| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met: both kinds of tile route with no DRC violation and meet setup and hold at both corners, and the mesh top with the four tiles as macros routes with none and is proved equal to its RTL, but it misses setup by 715.9 ps at the slow corner and hold by 183.3 and 124.1 ps; the tiles' equivalence checks gave no answer. Second run, on this landing's RTL: the bridge tile and the bridge and I/O tile again route with no DRC violation and meet setup and hold at both corners (+166.8 and +94.0 ps setup slow, +14.1 and +12.7 ps hold fast); the mesh top has no figures, its first try stopped in global routing with 40 um channels and its second on a full disk | `make pnr-mesh2` |
+| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met: both kinds of tile route with no DRC violation and meet setup and hold at both corners, and the mesh top with the four tiles as macros routes with none and is proved equal to its RTL, but it misses setup by 715.9 ps at the slow corner and hold by 183.3 and 124.1 ps; the tiles' equivalence checks gave no answer. Second run, on this landing's RTL: the bridge tile and the bridge and I/O tile again route with no DRC violation and meet setup and hold at both corners (+166.8 and +94.0 ps setup slow, +14.1 and +12.7 ps hold fast); its mesh top, in the third try with 64 um channels, routes with no DRC violation, meets hold at both corners (+82.5 and +32.5 ps) and is proved equal to its RTL, but misses setup at the slow corner by 323.0 ps (best figure of two real attempts) | `make pnr-mesh2` |
 | netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | met: its netlist (893,798 cells) passed 14,081 cycles with no X on 144 control signals after reset, ending in the same cycle as the RTL run of the same sequence and seed | `make gls` |
 
 Planted faults (`make mutants`, run in CI): of 36 one-line RTL faults, 34
@@ -234,7 +234,7 @@ after reset every line is served again.
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
 | layout of the bridge tile | `make pnr-tile` fails after two real attempts. Macro pin columns now sit between the M5 straps, and a regfile whose pins face another is mirrored, but where the flow places the two fakeregfile_128x64 macros decides the result: one run routed with no DRC violation, and the current one, which keeps the units' ports for the check unit by unit, left 457 violations at one regfile's pin column. A fix at the macro edge that does not depend on placement is still to be made. Of the unit-by-unit equivalence checks, the home gave no answer in 1,200 s, and the configuration receiver and the network interface were refused because outputs that nothing in the tile reads lost their drivers in layout; the tile's wiring was refused over a net into the request router's output credit input that has no driver, which was not traced further |
-| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails. The mesh top misses setup by 715.9 ps at the slow corner and hold by 183.3 ps (slow) and 124.1 ps (fast). The response credits between tiles miss by 322 ps, and by about 33 ps even without their wire, so layout settings cannot close them; the reset input takes 587 ps of buffering, and sign-off's port clock window does not yet count each tile's own clock tree. The tiles' flat equivalence checks gave no answer (out of 4 and 5 GB, and no register pairing within 1,800 s at 7 GB), and the mesh's tiles were not checked unit by unit. In the second run the tiles met every item but the top did not route (channel overflow with 40 um channels, now 64 um) and no routed top was measured. The credit path needs an RTL change of the router's cycle behaviour, and the reset path runs through the units' reset-gated outputs, which only an RTL change moves (both proposed, not made) |
+| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails. The mesh top misses setup by 715.9 ps at the slow corner and hold by 183.3 ps (slow) and 124.1 ps (fast). The response credits between tiles miss by 322 ps, and by about 33 ps even without their wire, so layout settings cannot close them; the reset input takes 587 ps of buffering, and sign-off's port clock window does not yet count each tile's own clock tree. The tiles' flat equivalence checks gave no answer (out of 4 and 5 GB, and no register pairing within 1,800 s at 7 GB), and the mesh's tiles were not checked unit by unit. In the second run (this landing's RTL, sign-off counting each tile's own clock tree, 64 um channels) the tiles met every item and the top routed cleanly, met hold at both corners and was proved equal, but missed setup at the slow corner by 323.0 ps, worst from tile 0 to tile 1. That is the best figure after two real attempts at the top. The credit path needs an RTL change of the router's cycle behaviour, and the reset path runs through the units' reset-gated outputs, which only an RTL change moves (both proposed, not made) |
 | hold buffers | the layout flow now times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree. The router pair went from 13,385 hold buffers to 7 and the bridge tile from 32,638 to 2,546 (5,732 with the units' ports kept). The tiles of the 2 by 2 mesh do not use this yet and took 29,804 and 41,039, and the router's padding of endpoints that meet hold narrowly was not turned off |
 | netlist test | only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
