@@ -8,8 +8,8 @@ unit's chosen test is run on that copy. If the test fails, the mutant is
 killed. If it passes, the mutant survived, and we have found behaviour that
 no test looks at.
 
-The rows live in ``dv/mutants/mutants.tsv``. There are 36 rows in all, drawn
-over the units in five parts. ``make mutants`` runs every active row.
+The rows live in ``dv/mutants/mutants.tsv``. There are 48 rows in all, drawn
+over the units in six parts. ``make mutants`` runs every active row.
 
 Drawing the rows
 ----------------
@@ -737,3 +737,41 @@ line of M07 went with it, so M07 left the table too. A fifth draw
 (``dv/mutants/draw.sh part5 1 cfg_rx=csr_multi_k8``) added M38, a dropped
 negation of the configuration receiver's reset, committed before its run,
 and ``csr_multi_k8`` killed it.
+
+A sixth draw (``dv/mutants/draw.sh part6 3 sock_link=sock_link_random
+sock_agent=sock_agent_random_1 sock_snoop=sock_agent_snoops
+home_proxy=sock_home_mix_bp``) added 12 rows over the multi-socket
+bridge: its link layer, its proxy agent and snoop queue, and the proxy
+mode of the home (``cz_home_proxy_*``). Like every row, these are
+deliberate test bugs, committed before their first run.
+
+=====  ==========  =================================  =======  ==============================  =============================
+row    unit        line                               class    test                            first run
+=====  ==========  =================================  =======  ==============================  =============================
+M39    home_proxy  ``cz_home_proxy_link.sv:135``      control  ``sock_home_mix_bp``            killed
+M40    home_proxy  ``cz_home_proxy_ctl.sv:135``       data     ``sock_home_link_down_dir4``    survived ``sock_home_mix_bp``
+M41    sock_agent  ``cz_sock_agent_trk.sv:212``       data     ``sock_agent_random_1``         killed
+M42    sock_snoop  ``cz_sock_snoop.sv:239``           control  ``sock_agent_snoops``           killed
+M43    home_proxy  ``cz_home_proxy_action.sv:278``    data     ``sock_home_mix_bp``            survived, waived
+M44    sock_snoop  ``cz_sock_snoop.sv:135``           control  ``sock_agent_snoops``           killed
+M45    sock_agent  ``cz_sock_agent.sv:215``           control  ``sock_agent_random_1``         killed
+M46    sock_link   ``cz_sock_link_ctrl.sv:222``       data     ``sock_link_restart_enabled``   survived ``sock_link_random``
+M47    sock_agent  ``cz_sock_agent_tx.sv:220``        data     ``sock_agent_random_1``         killed
+M48    sock_snoop  ``cz_sock_snoop.sv:151``           data     ``sock_agent_snoops``           killed
+M49    sock_link   ``cz_sock_link_tx.sv:155``         control  ``sock_link_random``            killed
+M50    sock_link   ``cz_sock_link_ctrl.sv:196``       control  ``sock_link_random``            killed
+=====  ==========  =================================  =======  ==============================  =============================
+
+Three rows survived the test the draw gave them. M40 turns off the
+flush walk's wait for a directory write to the same bank, which only a
+link-down flush reaches, and M46 sets the link's "LinkInit received" flag
+in reset, which matters only when the link is enabled across a reset of
+its end. Each was then run against the unit test aimed at its line,
+``sock_home_link_down_dir4`` and ``sock_link_restart_enabled``, which
+killed it, and that test is now its row's test. M43 clears the error bit
+of the answer to a RemoteGrant that finds the requester's copy gone from
+the entry. The far global home never sends such a grant, and no test
+injects one, so M43 is waived, the second waiver of the table. A test
+that injects this protocol error at the proxy home would remove the
+waiver.
+
