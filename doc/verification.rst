@@ -3358,7 +3358,7 @@ tests (``dv/sock``)                        minutes to build for each mesh size,
                                            and the bridge's units are covered by
                                            their own testbenches in Verilator
 the rest of a run of a test listed as a    the test fails on the design as it       ``make test BUILD=full``
-known issue beyond 2 minutes (4 on fewer   stands, and a hanging two-socket test
+known issue beyond 1 minute (2 on fewer    stands, and a hanging two-socket test
 than 8 cores)                              runs until every request's time-out
 ``bmc_long`` and ``cover_long`` of the     over 40 minutes each                     ``FORMAL_LONG=1 make formal``
 home, and ``rtr_mesh8_long``                                                        does the router's,

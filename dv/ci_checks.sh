@@ -156,7 +156,7 @@ background+=($!)
 
 # Tests listed as known issues fail on the design as it stands, and a
 # two-socket test that hangs runs until every request's time-out, so CI gives
-# them 2 minutes each (4 on fewer cores). They still run, and their results
+# them 1 minute each (2 on fewer cores). They still run, and their results
 # are shown.
 #
 # Longest tests of the last measured run, longest first (NAME.seconds in
@@ -171,7 +171,7 @@ declare -A tests
 declare -A jobs=([full]=$full_jobs [min]=$min_jobs)
 for build in full min; do
   TEST_NAMES="$root/$out/simulator.list" TEST_FIRST="$slow_tests" TEST_TIMEOUT=${TEST_TIMEOUT:-$((1800 * scale))} \
-    KNOWN_TIMEOUT=${KNOWN_TIMEOUT:-$((120 * scale))} \
+    KNOWN_TIMEOUT=${KNOWN_TIMEOUT:-$((60 * scale))} \
     JOBS=${jobs[$build]} timed "test_$build" make test BUILD=$build &
   tests[$build]=$!
 done
