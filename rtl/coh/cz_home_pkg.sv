@@ -309,6 +309,15 @@ package cz_home_pkg;
     return cz_iop_msg(msg) ? UNIT_IOP : UNIT_AGENT;
   endfunction
 
+  // Unit that takes the answers of a forward. A proxy home forwards a snoop
+  // to its local owner for itself, so the owner's Data comes back to it.
+  function automatic cz_unit_e cz_fwd_unit(input pipe_req_t req);
+    if (req.remote.snoop) begin
+      return UNIT_SOCK_HOME;
+    end
+    return cz_req_unit(req.from_sock, req.msg);
+  endfunction
+
   // Hamming check bits needed for a data width, the overall parity bit
   // comes on top
   function automatic int unsigned cz_ham_bits(input int unsigned data_w);

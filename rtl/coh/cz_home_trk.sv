@@ -641,7 +641,7 @@ module cz_home_trk
       o_pf_hdr.dunit = UNIT_AGENT;
     end
     if (t.f_msg != MSG_MEMREAD) begin
-      o_pf_hdr.runit = cz_req_unit(t.req.from_sock, t.req.msg);
+      o_pf_hdr.runit = cz_fwd_unit(t.req);
     end
     o_pf_hdr.txn  = t.req.txn;
     o_pf_hdr.trk  = TRK_W'(pf_idx);
