@@ -311,10 +311,15 @@ module cz_sock
   assign inner_ready = {req_ready, snp_ready, rsph_ready, rspa_ready, rsph_rx_ready, rspa_rx_ready};
   assign inner_flit = {req_flit, snp_flit, rsph_flit, rspa_flit, rsph_rx_flit, rspa_rx_flit};
 
+  // The proxy agent withdraws its SNP and RSP offers and the RSP buffer
+  // empties when the link leaves UP, even in the middle of a packet, so
+  // those four streams need to hold only while the link stays up
+  localparam logic [INNER_STREAMS-1:0] CUT_AT_DOWN = 6'b010111;
+
   for (genvar s = 0; s < INNER_STREAMS; s++) begin : g_stream_checks
     a_valid_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        inner_valid[s] && !inner_ready[s] |=> inner_valid[s] && $stable(
+        inner_valid[s] && !inner_ready[s] ##1 (link_up || !CUT_AT_DOWN[s]) |-> inner_valid[s] && $stable(
         inner_flit[s]
     ));
   end

@@ -258,11 +258,11 @@ module cz_sock_link_tx
   a_req_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_req_valid && !o_req_ready |=> i_req_valid && $stable(i_req_flit));
   a_snp_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_snp_valid && !o_snp_ready |=> i_snp_valid && $stable(i_snp_flit));
+      i_rst_n && i_snp_valid && !o_snp_ready ##1 i_up |-> i_snp_valid && $stable(i_snp_flit));
   a_rsph_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_rsph_valid && !o_rsph_ready |=> i_rsph_valid && $stable(i_rsph_flit));
   a_rspa_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_rspa_valid && !o_rspa_ready |=> i_rspa_valid && $stable(i_rspa_flit));
+      i_rst_n && i_rspa_valid && !o_rspa_ready ##1 i_up |-> i_rspa_valid && $stable(i_rspa_flit));
   // verilog_format: on
 
 endmodule
