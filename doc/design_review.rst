@@ -214,13 +214,13 @@ Where the covering test does not exist yet, or fails, the row says so.
 Multi-socket bridge
 -------------------
 
-The multi-socket bridge is specified and model-checked but not yet built,
-so there is no RTL and no build option for it yet. Its design was worked
-through in the same way before the specification was written, with
-concrete sequences across both sockets, and the five cases below are what
-that found. No directed test named here exists yet. Each row names the
-``make model`` configurations that cover it now, where any do, and the
-planned two-socket tests (``dv/sock``), marked as not yet written.
+The multi-socket bridge was worked through in the same way before its
+specification was written, with concrete sequences across both sockets,
+and the five cases below are what that found. Each row names the ``make
+model`` configurations that cover it, where any do, and the two-socket
+tests (``dv/sock``). The bridge is built but not complete, and a test
+marked as failing is listed in ``dv/known_issues.list`` with what it
+shows.
 
 .. list-table::
    :header-rows: 1
@@ -247,8 +247,8 @@ planned two-socket tests (``dv/sock``), marked as not yet written.
        as one acknowledgement.
      - No model run covers this collision, because the two-socket message
        model (``model/sock.m``) gives the bridge a node of its own with no
-       cache. The planned tests ``sock_tile_k1_k2`` and
-       ``sock_tile_k1_k3`` (not yet written) have tile K-1's L2 share, own
+       cache. The tests ``sock_tile_k1_k2`` and
+       ``sock_tile_k1_k3`` (both pass) have tile K-1's L2 share, own
        and upgrade a line that the other socket requests, including a PutM
        crossing with tile K-1 as the new owner. The home's side is covered
        by the unit test ``home_sock_tile_k1``, which runs those cases
@@ -270,11 +270,11 @@ planned two-socket tests (``dv/sock``), marked as not yet written.
        The proxy home pipeline model checks it cycle by cycle in
        ``sock_pipe_puts``, ``sock_pipe_upgrades`` and ``sock_pipe_snoops``,
        where owned victims and Downgrades occur, and the variant without
-       the hold fails. The planned test
-       ``sock_victim_overtake_k2`` (not yet written) sends a remote GetM
+       the hold fails. The test
+       ``sock_victim_overtake_k2`` (passes) sends a remote GetM
        right after a proxy victim, and an Upgrade right after a Downgrade,
-       with the home socket's request network held so that the request
-       overtakes.
+       with the home socket's request network loaded so that the request
+       can overtake (the ports give no way to hold it).
    * - 15
      - Remote Data waits at the proxy home for the second pass, but
        trackers hold no data, and the 8 line buffers can all be bound to
@@ -296,11 +296,12 @@ planned two-socket tests (``dv/sock``), marked as not yet written.
        two-socket message model checks deadlock in all six of its
        configurations (``sock_line1``, ``sock_line1_home2``,
        ``sock_line1_reset``, ``sock_line2``, ``sock_amo`` and
-       ``sock_amo_reset``). No model checks the throughput. The planned
-       test
-       ``sock_stream_read_k8`` (not yet written) streams remote reads from
+       ``sock_amo_reset``). No model checks the throughput. The test
+       ``sock_stream_read_k8`` (fails: 75% busy, then remote PutEs hang)
+       streams remote reads from
        every tile of one socket and checks that RSP is at least 90% busy,
-       and ``sock_giveup_buffers_k2`` (not yet written) binds the seven
+       and ``sock_giveup_buffers_k2`` (fails: its PHY hold silences the
+       link past the time-out) binds the seven
        proxy line buffers that give-ups may take while remote reads return
        and a snoop needs the last.
    * - 16
@@ -317,8 +318,8 @@ planned two-socket tests (``dv/sock``), marked as not yet written.
        the link down.
      - No model run covers it, because the models have no finite network
        buffers. The per-class deadlock argument across both sockets is in
-       "Coherence protocol". In the planned test ``sock_both_stream_k3``
-       (not yet written) both sockets stream remote reads and writes while
+       "Coherence protocol". In the test ``sock_both_stream_k3``
+       (passes) both sockets stream remote reads and writes while
        tile K-1's own L2 misses on remote lines, with a watchdog on
        progress.
    * - 17
@@ -339,11 +340,12 @@ planned two-socket tests (``dv/sock``), marked as not yet written.
        link trains again only after both have closed. A reset of the
        line's home socket, or a link disable while both sockets run, is
        still not coherent. This is an open issue of the specification, and
-       its planned test ``sock_home_reset_stale_copy`` is a known issue.
+       its test ``sock_home_reset_stale_copy`` is a known issue.
      - The two-socket message model covers the reset of the socket that
        holds copies in ``sock_line1_reset`` and ``sock_amo_reset``, where
        socket 1 resets and restarts. No model covers the flush or the open
-       issue. The planned tests ``sock_reset_k2`` and
-       ``sock_reset_k3`` (not yet written) reset one socket in mid-traffic,
+       issue. The tests ``sock_reset_k2`` and
+       ``sock_reset_k3`` (both fail: after a second reset a fill returns
+       data other than the line's value) reset one socket in mid-traffic,
        check the other socket's loads and read its error log, and send
        traffic across the link again once it is back up.

@@ -1001,8 +1001,9 @@ the filled line.
 Two sockets
 -----------
 
-The multi-socket bridge (``cz_sock``) is specified and model-checked but
-not yet built, so there is no RTL and no build option for it yet.
+The multi-socket bridge (``cz_sock``) is specified, model-checked and
+built, but not complete: the proxy home does not yet send ReadOnce, AMO,
+WriteLine or WritePartial over the link.
 
 With two sockets (SOCKETS = 2) a line's home socket is ``A[SOCK_BIT]``. Inside
 its home socket the line keeps its slice, ``remap[cz_fold6(line)]``, and we
@@ -1465,7 +1466,7 @@ issue is resolved, the firmware rules of "Carrizozo-DIR interface
 specification" (section Firmware rules for two sockets) stop all traffic to
 remote lines before the link is disabled, and a reset of a socket is not
 coherent for the lines it homes that the other socket holds. Neither case is
-in the models (see `What the models leave out`_), and the planned test
+in the models (see `What the models leave out`_), and the test
 ``sock_home_reset_stale_copy`` is listed as a known issue.
 
 Deadlock freedom across sockets
@@ -2140,16 +2141,16 @@ rule of a passing model, and they are not part of ``make model``.
 Two-socket counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two-socket model found the counterexamples below. The bridge has no RTL
-yet, so each test named here is planned and not yet written. Each will run
-on the two-socket top-level testbench, and none of them is in a
-``tests.list`` yet.
+The two-socket model found the counterexamples below. Each has a test on
+the two-socket top-level testbench (``dv/sock/tests.list``), which sweeps
+the start offsets of the sequence. Those that fail on the design as it
+stands are listed in ``dv/known_issues.list``.
 
 .. list-table::
    :header-rows: 1
    :widths: 18 52 30
 
-   * - planned test
+   * - test
      - sequence
      - fix
    * - sock_agent_tracker_per_line (modelling slip)
@@ -2222,7 +2223,7 @@ those above.
    :header-rows: 1
    :widths: 18 52 30
 
-   * - planned test
+   * - test
      - sequence
      - fix
    * - sock_downgrade_then_remote_gets

@@ -1,8 +1,7 @@
 Multi-socket bridge microarchitecture
 =====================================
 
-``cz_sock`` joins two
-sockets, each a whole Carrizozo-DIR fabric, over the chip-to-chip link
+``cz_sock`` joins two sockets, each a whole Carrizozo-DIR fabric, over the chip-to-chip link
 described under "Two sockets" in "Carrizozo-DIR interface specification".
 It sits in the tile at node K-1 and has three parts. The link layer
 moves flits and credits. The proxy agent stands for the other socket at
@@ -10,8 +9,10 @@ this socket's homes. The proxy home is the home of every remote line used
 in this socket. The messages and the two-level protocol are in "Coherence
 protocol". This document shows how the parts are built and how big they
 are. ``cz_sock``, its place in the tile, the changes to other units and
-all three parts are built, but two sockets have not yet run together, so
-the figures below that span both sockets are planned ones.
+all three parts are built, but the proxy home does not yet send DMA
+requests or AMOs over the link, and the figures below that span both
+sockets are planned ones unless a test is named for them (see
+`Verification`_).
 
 ::
 
@@ -1189,40 +1190,29 @@ and the directory is covered by the sweep.
 Verification
 ------------
 
-No test joins two sockets yet. The proxy agent and the proxy home have
-unit testbenches of their own (``dv/sock_agent`` and ``dv/sock_home``), and
-the global home's side is tested in the home testbench. The link layer has
-a proof (``formal/sock_link``) that joins two link ends through a PHY model
-with stalls and proves the credit counts and the passage of every flit for
-all time over one session, and its checker ``cz_sock_link_sva`` is bound
-into every ``cz_sock_link`` (see "Carrizozo-DIR verification plan", Formal
-proofs). The rest of what is built is tested with one socket or against
-models of its neighbours:
+Each part has tests of its own. The link layer has a testbench of two
+link ends joined by a PHY model (``dv/sock_link``), a proof
+(``formal/sock_link``) that joins two link ends through a PHY model with
+stalls and proves the credit counts and the passage of every flit for all
+time over one session, and a checker, ``cz_sock_link_sva``, bound into
+every ``cz_sock_link`` (see "Carrizozo-DIR verification plan", Formal
+proofs). The proxy agent and the proxy home have unit testbenches
+(``dv/sock_agent`` and ``dv/sock_home``), and the global home's side is
+tested in the home testbench (``home_sock_*``). The register block, the
+network interface of node K-1, the agents and the I/O port have
+two-socket cases in their own testbenches.
 
-==========================================  ==============================================random stalls of a whole direction of up to 32 cycles. One reference model
-spans both sockets with one golden memory. The planned tests are listed
-below, and none of them is written yet.
-
-============================  ==========================================================================
-test (not yet written)        case
-============================  ==========================================================================
-sock_tile_k1_k2,              tile K-1's own L2 shares, owns and upgrades a line that the other socket
-sock_tile_k1_k3               requests, including a PutM crossing with tile K-1 as the new owner
-sock_victim_overtake_k2       a proxy home victim followed at once by a remote GetM, and an Upgrade
-                              after a Downgrade, with the home socket's request network held
-sock_giveup_buffers_k2        seven proxy line buffers bound to give-ups while remote reads return
-sock_stream_read_k8           every tile of one socket streams remote reads, RSP at least 90% busy
-sock_both_stream_k3           both sockets stream remote reads and writes while tile K-1's L2 misses on
-                              remote lines, with a watchdog on progress
-sock_reset_k2,                one socket reset in mid-traffic, the other's loads and error log checked,
-sock_reset_k3                 traffic again after the link is back up
-sock_races_k3                 each race of "Where requests meet across sockets"
-sock_amo_dma_k3               AMOs and DMA reads and writes on remote lines and on lines the other socket
-                              holds, and coarse entries that include the other socket
-sock_small_dir_k2             proxy home victims with a 4-set proxy directory
-sock_link_k2                  training, mismatched straps, LinkDown, a time-out, rule violations, a flit
-                              in the first cycle after each reset, and SOCKET writes while enabled
-============================  ==========================================================================
+The two-socket testbench (``dv/sock``) joins two fabrics at K = 2, 3 and 8
+through a PHY model with ``LINK_DELAY`` and random stalls of a whole
+direction of up to 32 cycles, and one reference model spans both sockets
+with one golden memory. Its tests are listed in ``dv/sock/tests.list``
+and in "Carrizozo-DIR verification plan", section Two sockets. Those that
+fail on the design as it stands are listed in ``dv/known_issues.list``
+with what each shows. The largest gaps are DMA requests and AMOs on
+remote lines, which the proxy home does not yet send over the link, the
+proxy directory's size, which the fabric cannot yet set
+(``sock_small_dir_k2``), and the 90% RSP target, which
+``sock_stream_read_k8`` measured at 75%.
 
 Proxy home testbench
 ~~~~~~~~~~~~~~~~~~~~

@@ -58,6 +58,12 @@ reads 0x435A0100: major version 1, minor version 0.
   counted, lost records flagged) and interrupt; C header in
   `sw/cz_regs.h`.
 - One netlist per kind of tile: the node number is an input strap.
+- Multi-socket bridge at node K-1, not yet complete: a chip-to-chip link
+  port with REQ, SNP and RSP credit classes and link training, a proxy
+  agent that stands for the other socket at this socket's homes, a proxy
+  home (the home slice in a proxy mode) for every remote line, and the
+  global home's rules for the other socket. `CZ_NO_SOCK` leaves it out, and
+  with SOCKETS = 1 the fabric behaves as release 1.0.
 
 The documents are in `doc/`: "Carrizozo-DIR interface specification"
 (ports and registers), "Coherence protocol", "Carrizozo-DIR
@@ -65,8 +71,10 @@ microarchitecture" with a document per unit, "Carrizozo-DIR verification
 plan", "Design review", "Planted faults (mutants)" and "Synthesis and
 timing". "Multi-socket bridge microarchitecture" and the sections on two
 sockets in the interface specification and the protocol describe the
-next feature, which is specified, model-checked and built, and which has
-not yet run with two sockets joined.
+next feature. It is built in the default build and its parts pass their
+own tests, but it is not complete: the proxy home does not yet send DMA
+requests or AMOs over the link, and 18 of the 38 two-socket tests fail
+(see Known issues).
 
 ## Build and test
 
@@ -121,6 +129,8 @@ has the details.
 | 7x7, paper's 14 failed links and failed node 24 | every minimally connected pair in its Manhattan distance, no hang | met, random and transpose, both networks, and coherent traffic at the top level | `make test` (`ft_paper_k7`, `ft_paper_bp_k7`, `top_chain_hops_k7`) |
 | reachability against the paper's path count | nonzero count exactly where reachable | equal for every live pair | `make test` (`top_paths_k7`, `ft_paper_k7`) |
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
+| proxy home hit to first message | at most 8 cycles | 5 to the F or R output register, measured in the proxy home alone (the NI's 3 not included) | `make test` (`sock_home_latency`) |
+| RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 75% (1,500 of 2,000 cycles), and the test then hangs on remote PutEs | `make test` (`sock_stream_read_k8`, a known issue) |
 | flip-flops of a tile's two routers | at most 14,000 | 13,619, +56 ps by the synthesis estimate | `make syn-routers` (as run by `make pnr-routers`) |
 | 2.5 ns, plain / bridge / I/O tile | met | +48 / +16 / +86 ps | `make synth` |
 | whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,667,177 flip-flops, 14.5 million cells, 3.54 mm2 (1.53 mm2 of RAM macros), worst slack +16 ps (bridge tile), +416 ps at the fabric level (+669 ps tile to tile) | `make synth` |
@@ -225,10 +235,10 @@ after reset every line is served again.
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| multi-socket bridge | specified in the interface specification (Two sockets), "Coherence protocol" and "Multi-socket bridge microarchitecture", with design review cases 13 to 17, and checked by the two-socket message model and the proxy home pipeline model in `make model`. Its place in the fabric is built (link port, registers, the streams at node K-1's network interface, remote lines sent to node K-1 by agents and the I/O port, `cz_sock` wiring, `CZ_NO_SOCK` in `BUILD=min`), and so are the link layer, the proxy agent (`sock_agent_*`), the proxy home (`sock_home_*`) and the global home's side in the home slice (`home_sock_*`), each tested alone against models of its neighbours. No test joins two sockets yet: none of the planned system tests (`sock_*`, named in the protocol document and the design review) exists. Its counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing, not on a measurement. Design review cases 13 and 16 are covered by no model run |
+| multi-socket bridge | not complete. Built: the link layer, the proxy agent, the proxy home, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Missing: the proxy home answers ReadOnce, AMO, WriteLine and WritePartial for remote lines with an error and logs UNEXPECTED instead of sending them over the link; the fabric has no parameter for the proxy directory's size (`sock_small_dir_k2` cannot be built); the proxy home's flush walks about one set per 6 cycles, not one per cycle; no proof of the snoop queue's sinking; the bridge tile was not synthesized in `make synth` and not laid out. 20 two-socket tests pass (`sock_one_*`, `sock_link_up_k2`, `sock_tile_k1_k2`, `sock_tile_k1_k3`, `sock_victim_overtake_k2`, `sock_first_cycle_k2`, `sock_both_stream_k3` and the counterexample tests); the 18 that fail are in `dv/known_issues.list` with what each shows. The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing, and the one measurement so far (75% RSP busy at K = 8) falls short |
 | multi-socket bridge, reset of a home socket | found by reasoning while writing the two-socket model, and in no model run: after a reset of a line's home socket, or a link disable while both sockets run, the other socket's proxy home can still hold copies while the home socket grants the line afresh, and invalidating every proxy entry at link down still leaves a window ("Coherence protocol", Link down and reset). The planned test `sock_home_reset_stale_copy` is not written |
 | link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 22 and 27 in 25 and 22 minutes) and the PDR tasks were not finished; between sessions the link rests on its checker and on the planned testbench `dv/sock_link` |
-| link training near a one-sided reset | found by reasoning and in no proof, where both ends leave reset together: rounds restart at 1 after a reset, so a LinkInit with `ack` set that the other end sent to the restarted end's earlier life can still match its round and pair the two ends across the reset, and credits of the earlier life can then reach the other end on top of the new ones. It needs a reset within a few link delays of training, before either end has gone UP in the new life |
+| link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. Two trainings that end in a row before an end has heard the other leave both ends waiting for good (`sock_link_train_abort_twice`), and after a PHY that loses the LinkDowns both ends wait in DOWN until a reset (`sock_link_cut_k2`): the specification has no way out of either yet. A PHY that holds a direction twice in a row can also silence the link past its 64-cycle time-out (`sock_giveup_buffers_k2`), so the PHY's hold limit and the time-out must be reconciled |
 | two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, and the pipeline model runs its request kinds in three separate configurations ("Coherence protocol", What the models leave out) |
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
