@@ -732,7 +732,7 @@ module cz_home
     end
     // The owner answers a forward to the requester's own unit
     if (s5_act.f_msg != MSG_MEMREAD) begin
-      fast_f_hdr.runit = cz_fwd_unit(s5_req);
+      fast_f_hdr.runit = cz_fwd_unit(s5_req.remote.snoop, s5_req.from_sock, s5_req.msg);
     end
     fast_f_hdr.txn = s5_req.txn;
     fast_f_hdr.trk = TRK_W'(s5_req.trk);

@@ -311,11 +311,12 @@ package cz_home_pkg;
 
   // Unit that takes the answers of a forward. A proxy home forwards a snoop
   // to its local owner for itself, so the owner's Data comes back to it.
-  function automatic cz_unit_e cz_fwd_unit(input pipe_req_t req);
-    if (req.remote.snoop) begin
+  function automatic cz_unit_e cz_fwd_unit(input logic snoop, input logic from_sock,
+                                           input cz_msg_e msg);
+    if (snoop) begin
       return UNIT_SOCK_HOME;
     end
-    return cz_req_unit(req.from_sock, req.msg);
+    return cz_req_unit(from_sock, msg);
   endfunction
 
   // Hamming check bits needed for a data width, the overall parity bit

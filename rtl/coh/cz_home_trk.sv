@@ -346,6 +346,7 @@ module cz_home_trk
   // FwdReadOnce or Inv, and by the last recall answer, and at the latest
   // when its tracker retires
   always_comb begin
+    remote_drop = '0;
     for (int unsigned i = 0; i < HOME_TRACKERS; i++) begin
       logic answer;
       answer = i_resp.valid && i_resp.trk == trk_idx_t'(i) && (i_resp.clear_copyback
@@ -641,7 +642,7 @@ module cz_home_trk
       o_pf_hdr.dunit = UNIT_AGENT;
     end
     if (t.f_msg != MSG_MEMREAD) begin
-      o_pf_hdr.runit = cz_fwd_unit(t.req);
+      o_pf_hdr.runit = cz_fwd_unit(t.req.remote.snoop, t.req.from_sock, t.req.msg);
     end
     o_pf_hdr.txn  = t.req.txn;
     o_pf_hdr.trk  = TRK_W'(pf_idx);
