@@ -166,7 +166,8 @@ background+=($!)
 # fails sooner, by the testbench's cycle watchdog.
 slow_tests="top_hot_k8 top_die56_reset_k8 top_die56_k8 top_die56_errors_k8 top_chain_hops_k7 top_paths_k7
   mesh8_reset mesh8_stream mesh8_throughput top_smoke_k8 mesh8_random mesh8_unreach mesh8_transpose
-  mesh8_latency ft_random_k8 top_amo_contention_k8 top_dma_column0_k8"
+  mesh8_latency ft_random_k8 top_amo_contention_k8 top_dma_column0_k8 sock_link_down_open_snoop sock_one_k3
+  sock_both_stream_k3 sock_snoop_cuts_in sock_tile_k1_k3"
 declare -A tests
 declare -A jobs=([full]=$full_jobs [min]=$min_jobs)
 for build in full min; do
