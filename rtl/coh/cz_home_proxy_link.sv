@@ -109,6 +109,7 @@ module cz_home_proxy_link
   trk_idx_t                       rx_trk;
   remote_t                        rx_info;
   logic                           fill_we;
+  logic                           fill_re;
   logic         [FILL_ADDR_W-1:0] fill_waddr;
 
   assign rx_hdr = cz_sock_hdr_t'(i_rsp_rx_flit.payload);
@@ -160,7 +161,10 @@ module cz_home_proxy_link
     end
   end
 
-  assign fill_we = rx_take && !rx_head_r && rx_keep_r;
+  // The fill RAM's enables are held off in reset, since the registers
+  // behind them hold any value in the first reset cycle
+  assign fill_we = i_rst_n && rx_take && !rx_head_r && rx_keep_r;
+  assign fill_re = i_rst_n && i_fill_re;
   assign fill_waddr = FILL_ADDR_W'({rx_trk_r, rx_beat_r});
 
   always_comb begin
@@ -189,7 +193,7 @@ module cz_home_proxy_link
       .DEPTH(FILL_WORDS)
   ) u_fill (
       .i_clk  (i_clk),
-      .i_re   (i_fill_re),
+      .i_re   (fill_re),
       .i_raddr(FILL_ADDR_W'({i_fill_trk, i_fill_beat})),
       .o_rdata(o_fill_data),
       .i_we   (fill_we),

@@ -99,6 +99,7 @@ module cz_sock_agent
   logic                             resp_in_packet_r;
   logic                             keep_data;
   logic                             ram_we;
+  logic                             ram_read;
   sa_ram_addr_t                     ram_waddr;
   logic                             ram_re;
   sa_ram_addr_t                     ram_raddr;
@@ -285,15 +286,18 @@ module cz_sock_agent
     end
   end
 
-  assign ram_we = resp_valid_r && !resp_flit_r.head && resp_keep_r;
+  // The RAM enables are held off in reset, since the registers behind them
+  // hold any value in the first reset cycle
+  assign ram_we = i_rst_n && resp_valid_r && !resp_flit_r.head && resp_keep_r;
   assign ram_waddr = sa_ram_addr(sa_trk_t'(resp_hdr_r.txn), sa_beat_t'(resp_beat_r));
+  assign ram_read = i_rst_n && ram_re;
 
   cz_ram_1r1w #(
       .WIDTH(PAYLOAD_W),
       .DEPTH(SA_RAM_DEPTH)
   ) u_data (
       .i_clk  (i_clk),
-      .i_re   (ram_re),
+      .i_re   (ram_read),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),
       .i_we   (ram_we),
