@@ -3481,6 +3481,38 @@ in 1,442 s). The run before CI ran each test once took 48 minutes and 18
 seconds on 8 idle cores, with 347 tests in the simulator and 9,037 s of
 processor time in coverage alone.
 
+With the multi-socket bridge, on 21 December 2026, the same run on 8
+cores of an idle machine took 44 minutes and 49 seconds (``make ci``
+2,682 s) and about 18,700 s of processor time. It ended with 728 passed
+and 2 failed: 177 tests of the full build and 81 of the minimal build in
+the simulator (19 known issues among them), 437 Verilator runs, 48
+mutant rows and 12 proof tasks. The two failures were the coverage
+figures and one Verilator run, ``top_random_init_k2``, whose random start
+state drove the write address of a bridge RAM out of range in the first
+reset cycle. The fix that holds the bridge's RAM enables off in reset came
+after the run, and only that test (in Verilator) and seven others (in the
+simulator) were run on it. Both limits are missed: 30 minutes on 8 cores,
+and, by estimate from the processor time and not by a run, 90 minutes on
+2, which would take about two and a half hours. The 39 coverage models
+took 5,071 s of processor time to build, the two-socket tests about
+3,200 s in the simulator, and the link layer's proof about 1,000 s.
+
+================  ===========  ================
+check (8 cores)   wall (s)     processor (s)
+================  ===========  ================
+coverage          2,678        7,316
+test (full)       1,583        7,116
+test (minimal)    690          1,518
+formal            1,757        2,277
+mutants           70           341
+lint (full)       54           47
+lint (minimal)    51           45
+elab (full)       51           16
+elab (minimal)    48           12
+cover points      2            2
+plan's test list  1            1
+================  ===========  ================
+
 Not run yet
 -----------
 

@@ -143,19 +143,24 @@ Planted faults (`make mutants`, run in CI): of 48 one-line RTL faults, 45
 are caught by their tests, one is proved equivalent and two are waived
 with their reasons.
 
-CI (`bash .ci/run` on a clean clone, 2 cores, `CI=true`, an empty
-`HOME`): 513 passed, 0 failed in 81 minutes 13 seconds and 9,395
-processor-seconds, against the 90-minute limit on 2 cores. CI runs each
-test once where one run is enough: 99 tests of the full build and 67 of
-the minimal build in the simulator, 303 tests in Verilator with
-coverage, then 36 mutant rows, the proofs, the lints and structural
-checks of both builds, the coverage figures, the cover points and the
-plan's test list. `make test` and `make coverage` still run every test
-in both simulators, and the verification plan lists what CI leaves to
-them. On 8 idle cores the same CI took 27 minutes 42 seconds and ended
-with 515 passed, 0 failed. The two more are the DMA tests in a set with
-a retired way, which came after the 2-core run and add about 330
-processor-seconds in Verilator.
+CI (`bash .ci/run` on a clean clone of this landing's RTL but for its last
+fix, 8 cores, `CI=true`, an empty `HOME`, 2026-12-21): 728 passed, 2 failed
+in 44 minutes 49 seconds and about 18,700 processor-seconds. The two
+failures were the coverage check and its count of Verilator runs, both from
+`top_random_init_k2`, whose random start state drove a bridge RAM's write
+address out of range in the first reset cycle. The fix holds the bridge's
+RAM enables off in reset; that test then passed in Verilator and seven
+bridge and top-level tests in the simulator, and the whole CI was not run
+again. CI runs each test once where one run is enough: 177 tests of the
+full build and 81 of the minimal build in the simulator, 437 runs in
+Verilator with coverage, then 48 mutant rows, the proofs, the lints and
+structural checks of both builds, the coverage figures, the cover points
+(224, all hit) and the plan's test list. The two-socket tests run in the
+simulator only, and a test listed as a known issue gets one minute there.
+`make test` and `make coverage` still run every test in both simulators,
+and the verification plan lists what CI leaves to them. On 2 cores CI was
+not measured with the bridge; from its processor time it would take about
+two and a half hours (see Known issues).
 
 Proofs (`make formal`, run in CI, 1,121 s in the last 8-core CI run): the
 router's eleven properties (no flit lost or duplicated, packet order per
@@ -229,7 +234,7 @@ after reset every line is served again.
 
 | item | reason |
 |---|---|
-| CI time | 81 minutes 13 seconds on 2 cores (9,395 processor-seconds) before the two DMA tests in a retired set were added, within the 90-minute limit with about 9 minutes to spare; with them the 2-core time is estimated, not measured, at about 84 minutes. On 8 idle cores the whole CI took 27 minutes 42 seconds, which meets the 30-minute aim |
+| CI time | not met on 2 cores. With the bridge CI used about 18,700 processor-seconds and took 44 minutes 49 seconds on 8 cores (over the 30-minute aim); on 2 cores that is about two and a half hours, past both the 90-minute target and the 120-minute limit (estimated from processor time, not measured). The growth is the bridge's own tests: 39 coverage models take 5,071 processor-seconds to build, the two-socket tests add about 3,200 in the simulator and the link proof about 1,000. Before the bridge, CI took 81 minutes 13 seconds on 2 cores |
 | minimal build, home branches | 86.1% of the home unit's branches in the minimal build: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 93.9% |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
