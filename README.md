@@ -186,13 +186,16 @@ shared with other jobs: the 8 of the one-socket message and home
 pipeline models, and the 9 of the multi-socket bridge's two-socket
 message model and proxy home pipeline model.
 
-Line and branch coverage (`make coverage` as CI runs it, over the 305
-tests that CI gives Verilator, Verilator's counts, the 7 by 7 and 8 by 8
-tests left out): full build 98.9% of lines and 99.5% of
-branches, minimal build 97.0% and 93.9%. Every unit of the full build is
-at 95.9% or more in both; in the minimal build the home unit is at 94.2%
-of lines and 86.1% of branches, because its AMO and DMA branches cannot
-be reached there. The plan lists the two exclusions, each with its
+Line and branch coverage (`make coverage` as CI runs it, over the 437
+Verilator runs of the last CI run, Verilator's counts, the 7 by 7, 8 by 8
+and two-socket tests left out): full build 98.0% of lines and 98.4% of
+branches with the bridge in, minimal build 96.3% and 95.4%. One of those
+runs, `top_random_init_k2`, failed before the fix described below, so
+these totals lack its share. Before the bridge the figures were 98.9% and
+99.5% in the full build and 97.0% and 93.9% in the minimal build. Every
+unit of the full build is at 95.8% or more in both; in the minimal build
+the home unit is at 93.3% of lines and 90.3% of branches, because its AMO
+and DMA branches cannot be reached there. The plan lists the two exclusions, each with its
 reason beside it in the RTL: the RAM's testbench backdoor and three
 functions that run only at elaboration.
 
@@ -235,7 +238,7 @@ after reset every line is served again.
 | item | reason |
 |---|---|
 | CI time | not met on 2 cores. With the bridge CI used about 18,700 processor-seconds and took 44 minutes 49 seconds on 8 cores (over the 30-minute aim); on 2 cores that is about two and a half hours, past both the 90-minute target and the 120-minute limit (estimated from processor time, not measured). The growth is the bridge's own tests: 39 coverage models take 5,071 processor-seconds to build, the two-socket tests add about 3,200 in the simulator and the link proof about 1,000. Before the bridge, CI took 81 minutes 13 seconds on 2 cores |
-| minimal build, home branches | 86.1% of the home unit's branches in the minimal build: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 93.9% |
+| minimal build, home branches | 90.3% of the home unit's branches and 93.3% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.4% of branches |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
