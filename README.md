@@ -150,8 +150,9 @@ failures were the coverage check and its count of Verilator runs, both from
 `top_random_init_k2`, whose random start state drove a bridge RAM's write
 address out of range in the first reset cycle. The fix holds the bridge's
 RAM enables off in reset; that test then passed in Verilator and seven
-bridge and top-level tests in the simulator, and the whole CI was not run
-again. CI runs each test once where one run is enough: 177 tests of the
+bridge and top-level tests in the simulator, and the coverage step over
+CI's Verilator list passed in a run of its own (436 passed, 0 failed, one
+known issue); the whole CI was not run again. CI runs each test once where one run is enough: 177 tests of the
 full build and 81 of the minimal build in the simulator, 437 runs in
 Verilator with coverage, then 48 mutant rows, the proofs, the lints and
 structural checks of both builds, the coverage figures, the cover points
@@ -188,10 +189,10 @@ message model and proxy home pipeline model.
 
 Line and branch coverage (`make coverage` as CI runs it, over the 437
 Verilator runs of the last CI run, Verilator's counts, the 7 by 7, 8 by 8
-and two-socket tests left out): full build 98.0% of lines and 98.4% of
-branches with the bridge in, minimal build 96.3% and 95.4%. One of those
-runs, `top_random_init_k2`, failed before the fix described below, so
-these totals lack its share. Before the bridge the figures were 98.9% and
+and two-socket tests left out, run again alone on the final RTL): full
+build 98.2% of lines and 98.6% of branches with the bridge in, minimal
+build 96.3% and 95.4%, with all 436 runs passing but the one known
+issue. Before the bridge the figures were 98.9% and
 99.5% in the full build and 97.0% and 93.9% in the minimal build. Every
 unit of the full build is at 95.8% or more in both; in the minimal build
 the home unit is at 93.3% of lines and 90.3% of branches, because its AMO
