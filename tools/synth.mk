@@ -33,7 +33,8 @@ SYN_KEEP ?=
 SYN_STAGES ?=
 
 # Unit tops; a tile is synthesized as a memory bridge tile, the largest kind
-SYN_UNITS := cz_ni cz_reach cz_mem cz_csr cz_home cz_agent cz_amo cz_iop cz_sock_agent cz_tile
+SYN_UNITS := cz_ni cz_reach cz_mem cz_csr cz_home cz_agent cz_amo cz_iop cz_sock_agent cz_sock_home \
+	cz_tile
 SYN_PARAMS_cz_tile := IS_BRIDGE=1
 
 SYN_ENV = SYN_LIBS='$(SYN_LIBS)' SYN_SDC='$(SYN_SDC)' SYN_DONT_USE='$(SYN_DONT_USE)' \
