@@ -165,7 +165,7 @@ SYN_LIBS=$SYN_LIBS SYN_SDC=$SYN_SDC SYN_DONT_USE=${SYN_DONT_USE:-} TOP_NETLIST=$
 [ -s "$out/top_slack.txt" ] || fail "no $out/top_slack.txt"
 timed_tiles=$(sed -n -E 's/^tiles ([0-9]+)$/\1/p' "$out/top_slack.txt")
 [ "$timed_tiles" = "$tiles" ] || fail "the timing saw ${timed_tiles:-no} tiles, the netlist has $tiles"
-for group in all tile_to_tile csr_to_tile tile_to_csr; do
+for group in all tile_to_tile csr_to_tile tile_to_csr tile_to_port; do
   value=$(sed -n -E "s/^slack $group (-?[0-9.]+)$/\\1/p" "$out/top_slack.txt")
   [ -n "$value" ] || fail "no timed path in group $group ($out/top_slack.txt)"
   declare "slack_$group=$value"
@@ -187,13 +187,14 @@ slack_top_ps=$slack_all
 slack_tile_to_tile_ps=$slack_tile_to_tile
 slack_csr_to_tile_ps=$slack_csr_to_tile
 slack_tile_to_csr_ps=$slack_tile_to_csr
+slack_tile_to_port_ps=$slack_tile_to_port
 EOF
 
 for line in "${summary[@]}"; do
   echo "cz_fabric: $line"
 done
 echo "cz_fabric: $tiles tiles, $total_flops flip-flops, $total_cells cells, area $total_area um2 in all"
-echo "cz_fabric: slack at the top $slack_all ps (tile to tile $slack_tile_to_tile ps, register block to tile $slack_csr_to_tile ps, tile to register block $slack_tile_to_csr ps)"
+echo "cz_fabric: slack at the top $slack_all ps (tile to tile $slack_tile_to_tile ps, register block to tile $slack_csr_to_tile ps, tile to register block $slack_tile_to_csr ps, tile to output port $slack_tile_to_port ps)"
 echo "cz_fabric: worst setup slack $worst ps, $worst_where"
 if [ "${#missed[@]}" -gt 0 ] || awk -v s="$worst" 'BEGIN { exit !(s < 0) }'; then
   echo "SYN FAIL cz_fabric: the clock is missed${missed:+ (${missed[*]})}"

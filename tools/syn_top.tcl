@@ -43,9 +43,11 @@ if {[llength $csr_regs] == 0} {
   error "syn_top.tcl: no register of the register block in the netlist"
 }
 
-# One line per group of paths, then the paths themselves
+# One line per group of paths, then the paths themselves. The search gives
+# one path per clock in the order of the clocks, so we sort by slack to
+# get the worst first, which may lie in the port clock's group.
 proc slack_of {args} {
-  set paths [find_timing_paths -path_delay max {*}$args]
+  set paths [find_timing_paths -path_delay max -sort_by_slack {*}$args]
   if {[llength $paths] == 0} {
     return none
   }
@@ -57,8 +59,10 @@ puts $report "slack all [slack_of]"
 puts $report "slack tile_to_tile [slack_of -from $tiles -to $tiles]"
 puts $report "slack csr_to_tile [slack_of -from $csr_regs -to $tiles]"
 puts $report "slack tile_to_csr [slack_of -from $tiles -to $csr_regs]"
+puts $report "slack tile_to_port [slack_of -from $tiles -to [all_outputs]]"
 close $report
 report_checks -path_delay max -group_path_count 5 -digits 1
 report_checks -path_delay max -from $tiles -to $tiles -digits 1
 report_checks -path_delay max -from $csr_regs -to $tiles -digits 1
 report_checks -path_delay max -from $tiles -to $csr_regs -digits 1
+report_checks -path_delay max -from $tiles -to [all_outputs] -digits 1
