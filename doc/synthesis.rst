@@ -21,8 +21,8 @@ top                 what it holds                                  make target
                     (4 VCs) of one tile, K = 8
 a unit              one of ``cz_ni``, ``cz_reach``, ``cz_mem``,     ``make syn-unit UNIT=cz_mem``
                     ``cz_csr``, ``cz_home``, ``cz_agent``,
-                    ``cz_amo``, ``cz_iop`` and ``cz_sock_agent``,
-                    K = 8
+                    ``cz_amo``, ``cz_iop``, ``cz_sock_agent`` and
+                    ``cz_sock_home``, K = 8
 ``cz_tile``         a memory bridge tile, the largest kind         ``make syn-unit UNIT=cz_tile``
 ``cz_fabric``       the whole 8 by 8 design, by tile kind          ``make synth``
 ==================  =============================================  ================================
@@ -49,20 +49,26 @@ models in ``rtl/ram`` give way to the library cells of the same name. The
 macros have one timing table each, not one per corner: read data 218 ps
 after the clock and 50 ps of setup on every input.
 
-==========================  ==================  ============  ===============  ==========
-macro                       words x bits        area (um2)    plain, I/O tile  bridge tile
-==========================  ==================  ============  ===============  ==========
-fakeram7_256x256            256 x 256           2,751.9       8                8
-fakeram_256x64              256 x 64            688.0         2                2
-fakeregfile_64x64           64 x 64             229.3         2                2
-fakeregfile_128x64          128 x 64            275.2         0                2
-==========================  ==================  ============  ===============  ==========
+==========================  ==================  ============  ===============  ===========  ========
+macro                       words x bits        area (um2)    plain, I/O tile  bridge tile  tile K-1
+==========================  ==================  ============  ===============  ===========  ========
+fakeram7_256x256            256 x 256           2,751.9       8                8            16
+fakeram_256x64              256 x 64            688.0         2                2            4
+fakeregfile_64x64           64 x 64             229.3         2                2            4
+fakeregfile_128x64          128 x 64            275.2         0                2            8
+==========================  ==================  ============  ===============  ===========  ========
 
 The directory banks take four fakeram7_256x256 and one fakeram_256x64
 each (1,088 bits), the agent's miss data two fakeregfile_64x64, and the
 bridge's read lines two fakeregfile_128x64. The bridge's read metadata
 (32 x 69) and every other array stay in flip-flops. The macros are
 23,850 um2 of a plain tile and 24,400 um2 of a bridge tile.
+
+Tile K-1 holds the multi-socket bridge beside a plain tile's units, and
+its 20 extra macros are the proxy home's directory (the same ten as the
+home's), the proxy agent's data RAM (four fakeregfile_128x64) and snoop
+queue (two fakeregfile_64x64), and the proxy home's fill lines (four
+fakeregfile_128x64). They bring its macros to 49,901 um2.
 
 Constraints
 -----------
@@ -109,7 +115,7 @@ The full design
 ---------------
 
 ``make synth`` synthesizes each kind of tile once (plain, memory bridge,
-the I/O tile at node 0 and the bridge tile at node K-1), with its node
+the I/O tile at node 0 and tile K-1 with the multi-socket bridge), with its node
 number as an input, then synthesizes the fabric (the register block, the DMA
 responder and the wiring) with every tile as a black box named by its
 parameters, writes a Liberty timing model of each kind of tile from its
@@ -118,23 +124,26 @@ models. Synthesis leaves the buffering of nets with many readers to
 layout. The register block's broadcast and the reset reach all 64 tiles,
 so the fabric netlist is buffered by fanout (at most 8 readers a net)
 before it is timed. The timing reports the worst path of the whole
-netlist and of three groups: between tiles (the mesh links and the reach
-vectors), from the register block into the tiles, and from the tiles
-into the register block. The figures of the whole design add the tiles
+netlist and of four groups: between tiles (the mesh links and the reach
+vectors), from the register block into the tiles, from the tiles into
+the register block, and from the tiles to the fabric's output ports. The figures of the whole design add the tiles
 by kind to the fabric's own cells, and its worst slack is the lowest of
 the tiles' own and of the fabric's timing. Each step runs alone.
 
 Results
 -------
 
-Each figure names the make target in its first column. Every row was
-taken on the RTL of release 1.0, which has the routers' phase counters
-of the grant bound (see "Router microarchitecture", section Allocation):
-the ``syn-routers`` and ``syn-unit`` rows with one thread each, the
-``synth`` rows by ``make synth SYN_THREADS=2``. The slack is the
-synthesis tool's estimate of the layout, with wires, the clock tree and
-port buffers. The area includes the RAM macros, whose share is given
-beside it.
+Each figure names the make target in its first column. The ``syn-unit``
+rows from ``cz_ni`` to ``cz_iop`` and the ``cz_tile`` row were taken on
+the RTL of release 1.0, which has the routers' phase counters of the grant
+bound (see "Router microarchitecture", section Allocation), with one
+thread each. The ``syn-routers`` row, the ``cz_sock_home`` row and the
+``synth`` rows were taken on the RTL with the multi-socket bridge, the
+first two by ``make syn-routers SYN_THREADS=2`` and ``make syn-unit
+UNIT=cz_sock_home SYN_THREADS=2``, the others by ``make synth
+SYN_THREADS=2``. The slack is the synthesis tool's estimate of the layout,
+with wires, the clock tree and port buffers. The area includes the RAM
+macros, whose share is given beside it.
 
 =====================================  ==========  ==========  ==========  ==========  ============
 make target                            flip-flops  cells       area (um2)  of it,      worst setup
@@ -150,12 +159,14 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
 ``syn-unit UNIT=cz_sock_agent``        9,041       40,167      7,199       1,559       61
+``syn-unit UNIT=cz_sock_home``         24,433      232,655     54,056      24,492      30
 ``syn-unit UNIT=cz_tile`` (bridge)     45,619      245,830     58,369      24,400      16
-``synth``, plain tile (59)             41,194      224,272     55,056      23,850      48
-``synth``, bridge tile (4)             45,619      245,830     58,369      24,400      16
-``synth``, I/O tile (1)                52,965      272,717     62,191      23,850      86
-``synth``, fabric without tiles        1,290       6,185       890         0           301
-``synth``, whole 8 by 8 design         2,667,177   14,494,270  3,544,844   1,528,582   16
+``synth``, plain tile (58)             41,755      238,870     56,568      23,850      9
+``synth``, bridge tile (4)             46,296      263,303     60,178      24,400      95
+``synth``, I/O tile (1)                53,549      287,674     63,467      23,850      58
+``synth``, tile K-1 (1)                79,007      536,723     121,150     49,901      63
+``synth``, fabric without tiles        1,303       6,078       881         0           212
+``synth``, whole 8 by 8 design         2,740,833   15,738,147  3,707,143   1,554,633   9
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The ``cz_sock_agent`` row was taken later, on the proxy agent's RTL with
@@ -166,6 +177,12 @@ layout estimate's worst path runs from ``i_link_up`` into the count of
 owed REQ credits. Its macros are the data RAM's four register files and
 the snoop queue's two.
 
+The proxy home is a home and directory in proxy mode with the link's
+fill lines and output registers. Its worst path runs from the pick of a
+tracker that owes the other socket an Unblock into the link RSP flit
+register. Its macros are the directory's ten and the fill lines' four
+fakeregfile_128x64.
+
 The two routers of a tile use 13,619 flip-flops against the budget of
 14,000, and the estimate of the microarchitecture document was 13,635.
 The reachability unit adds its 197 flip-flops beside them. The NI holds
@@ -173,23 +190,55 @@ seven one-flit input registers (917 flip-flops), of which a plain tile
 keeps four, because the bridge's and the I/O port's streams are tied off
 there.
 
-``make synth`` timed the fabric netlist with the tile models at 415.8 ps
-of slack: 669.0 ps between tiles, 1,466.8 ps from the register block into
-the tiles and 1,599.9 ps from the tiles into the register block. These
-paths have no wires between tiles, because nothing is placed. The whole
-design meets the clock, with its worst path (16 ps) inside the bridge
-tile. The run took 13.7 minutes of wall time on two threads, on a machine
-shared with other jobs (a load average near 30 on eight cores), and its
-largest job held 2.5 GB. The fabric gives the tiles zeros on the memory
-and DMA ports that they do not use, so that those ports reach only the
-tiles that read them.
+Tile K-1 has the same two routers (its request router keeps VC 1 of the
+local input for the proxy agent through the NI, not through a router
+parameter), so ``make syn-routers`` measures them as well. In the netlists
+of ``make synth`` the routers hold 13,619 flip-flops in the plain and
+bridge tiles and 13,623 in the I/O tile and tile K-1. Each router has a
+free-running port phase counter (3 bits) and VC phase counter, and
+synthesis merges registers that always hold the same value. In the router
+pair and the first two tiles the two routers share one set of counters,
+in the other two they do not. The budget holds
+either way, with 377 flip-flops to spare.
 
-Against the run before the phase counters, each kind of tile gained the
-routers' 21 flip-flops and the whole design 1,344. The tiles' slack moved
-further than that change explains (plain 107 to 48 ps, bridge 80 to 16
-ps, I/O 71 to 86 ps), and none of the worst paths is in the routers. All
-three run through the home's tracker file, whose RTL gained only comments
-since that run.
+``make synth`` timed the fabric netlist with the tile models at 95.7 ps of
+slack, on the paths from the tiles to the fabric's output ports. The worst
+of them runs from a plain tile's probe issue queue in the agent to
+``o_l2_probe_valid``, inside the tile and then straight out through the
+500 ps output budget. The other groups have 647.3 ps between tiles,
+1,167.9 ps from the register block into the tiles and 1,545.5 ps from the
+tiles into the register block. These paths have no wires between tiles,
+because nothing is placed. The whole design meets the clock, with its
+worst path (9 ps) inside a plain tile. The run took 26.3 minutes of wall
+time on two threads, of which tile K-1 took 7.9, on a machine shared with
+other jobs (a load average of 30 to 50 on eight cores), and its largest
+job, the synthesis of tile K-1, held 5.4 GB. The fabric gives the tiles
+zeros on the memory, DMA and link ports that they do not use, so that
+those ports reach only the tiles that read them.
+
+Note that the fabric's slack of release 1.0 (415.8 ps) took only the
+paths captured by the register clock. The timing script took the first
+path of the search, which lists one path per clock in the order of the
+clocks, so the paths into the output ports, timed against the port
+clock, were left out. It now sorts by slack, and the tiles' paths to the
+output ports are a group of their own.
+
+Against release 1.0, the plain tile gained 561 flip-flops, the bridge
+tile 677 and the I/O tile 584, and the whole design 73,656 with tile K-1.
+Most of the growth is in the home (17,345 flip-flops in the plain tile),
+which gained the two-socket rules and the wider header fields. Tile K-1
+holds 37,252 more flip-flops than a plain tile: 24,469 in the proxy
+home, 9,042 in the proxy agent, 3,149 in the link layer and 548 more in
+the NI. Its own worst path (63 ps) runs through the proxy home's tracker
+file into its class F flit register, the same shape as the home's worst
+path in the other tiles.
+
+The plain tile's slack fell from 48 to 9 ps. Its worst path now starts at
+the read pointer of the NI's class Q ejection buffer and runs through
+home's request intake into the tracker file, one cycle across two units.
+Tile K-1 has the same path into the proxy home's tracker file at 77 ps.
+The bridge tile rose from 16 to 95 ps and the I/O tile fell from 86 to 58
+ps, and both keep their worst paths inside the home.
 
 Synthesis builds each top just fast enough for the clock and spends the
 spare time on area, so a few tens of picoseconds of slack is the normal
@@ -209,19 +258,21 @@ flip-flops exceed the budget, or when the slack is negative.
 Worst paths
 -----------
 
-===========  =================================  =================================================================  =====
-top          start                              end                                                                slack
-===========  =================================  =================================================================  =====
-router pair  ``i_rsp_out_credit[7]``            ``u_rsp_rtr.g_input[0].u_input.out_port_r[1][2]``                  56
-NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``   ``o_iop_q_ready``                                                  20
-agent        ``u_req_fifo.rd_ptr_r``            ``u_mshr.bal_r[8][4]``                                             9
-AMO unit     ``s1_old_r[32]``                   ``s2_sum_high_carry_r[31]``                                        356
-home         ``i_rxr_flit[95]``                 ``o_rxq_ready``                                                    57
-I/O port     ``i_rst_n``                        ``u_wr.u_fill.count_r[4]``                                         278
-bridge tile  ``u_home.u_trk.trk_r[18][82]``     ``u_home.u_tx.r_flit_r[36]``                                       16
-plain tile   ``u_home.u_trk.trk_r[22][82]``     ``u_home.u_tx.f_flit_r[123]``                                      48
-I/O tile     ``u_home.u_trk.trk_r[30][83]``     ``u_home.u_tx.f_flit_r[122]``                                      86
-===========  =================================  =================================================================  =====
+===========  ===================================================  ==============================================================  =====
+top          start                                                end                                                             slack
+===========  ===================================================  ==============================================================  =====
+router pair  ``i_rsp_out_credit[7]``                              ``u_rsp_rtr.g_input[0].u_input.out_port_r[1][2]``               56
+NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``                     ``o_iop_q_ready``                                               20
+agent        ``u_req_fifo.rd_ptr_r``                              ``u_mshr.bal_r[8][4]``                                          9
+AMO unit     ``s1_old_r[32]``                                     ``s2_sum_high_carry_r[31]``                                     356
+home         ``i_rxr_flit[95]``                                   ``o_rxq_ready``                                                 57
+I/O port     ``i_rst_n``                                          ``u_wr.u_fill.count_r[4]``                                      278
+proxy home   ``u_home.u_trk.g_proxy.u_lunb_arb.ptr_r[0]``         ``u_home.g_proxy.u_link.rsp_flit_r[38]``                        30
+plain tile   ``u_ni.u_rx_req.g_vc[0].u_buf.rd_ptr_r[1]``          ``u_home.u_trk.trk_r[10][110]``                                 9
+bridge tile  ``u_home.u_pipe.s4_req_r[50]``                       ``addr_in[0]`` of a directory macro of ``u_home.u_pipe.u_dir``  95
+I/O tile     ``u_home.u_trk.u_pf_arb.ptr_r[4]``                   ``u_home.u_tx.f_flit_r[99]``                                    58
+tile K-1     ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[2][133]``  ``g_sock.u_sock.u_home.u_home.u_tx.f_flit_r[124]``              63
+===========  ===================================================  ==============================================================  =====
 
 The bridge tile used to miss by 4 ps on a path from the bridge's line
 buffer read data, through the NI's reachability lookup and source
@@ -239,10 +290,10 @@ arbiter through the unreachable-report arbiter into the ready of the
 class Q streams, inside the NI, and leaves through the port's 500 ps
 budget. The agent's runs from its request FIFO into the tracker balance.
 
-The rows above predate the global home's two-socket rules in the home
-slice. ``make syn-unit UNIT=cz_home SYN_THREADS=2`` was run on both, one
-after the other on the same shared machine, and the tiles were not
-synthesized again:
+The ``syn-unit`` rows of the home and the tile predate the global home's
+two-socket rules in the home slice. ``make syn-unit UNIT=cz_home
+SYN_THREADS=2`` was run on both, one
+after the other on the same shared machine:
 
 ==================================  ==========  ==========  ==========  ============
 home slice                          flip-flops  cells       area (um2)  worst setup
@@ -265,15 +316,15 @@ The plain tile first missed by 165 ps in the AMO unit, where synthesis
 built the 64-bit add of stage 2 as a ripple of full adders (it had met by
 1 ps alone). The unit now adds and compares in 32-bit halves in stage 2,
 with the upper sum formed for both carries, and joins them in stage 3.
-Its own slack went to 356 ps. In ``make synth`` the worst paths of all
-three kinds of tile run from the home's tracker file into its transmit
-flit registers. Before the phase counters the plain tile's ran from the
-home pipeline into the address of a directory macro. Two
-cross-unit paths remain on the ejection side, outside the top paths
-above: home's class Q and class R readies depend on the offered flit, so
-a path runs from the NI's ejection buffers through home back into the
-NI's credit state. Registering the class Q stream would cost a cycle of
-the directory hit budget, which has no margin left.
+Its own slack went to 356 ps. In the release 1.0 run of ``make synth``
+the worst paths of all three kinds of tile ran from the home's tracker
+file into its transmit flit registers. Cross-unit paths remain on the
+ejection side: home's class Q and class R readies depend on the offered
+flit, so a path runs from the NI's ejection buffers through home back
+into the NI's credit state, and the offered class Q flit reaches the
+tracker file in the same cycle. The latter is now the plain tile's worst
+path (9 ps). Registering the class Q stream would cost a cycle of the
+directory hit budget, which has no margin left.
 
 Layout
 ------
@@ -309,7 +360,8 @@ writes them to ``build/pnr/<name>/figures.txt`` (``mesh2_bridge``,
 ``mesh2_bridge_io``, ``mesh2_bridge_sock`` and ``mesh2`` for the mesh), and
 fails when one of them is missing or does not parse. The multi-socket
 bridge makes node 1 of the 2 by 2 mesh a kind of its own, with 20 more RAM
-macros, and no synthesis or layout has run with it yet.
+macros. ``make synth`` has synthesized tile K-1 of the 8 by 8 design, and
+no layout has run with it yet.
 
 * Every signal net is routed. OpenROAD counts the nets without wires in
   the final DEF (``syn/pnr_nets.tcl``).

@@ -99,10 +99,10 @@ run each step and their versions are listed in `tools/README.rst`. The test
 command that CI runs is `make ci`.
 
 The full 8 by 8 design is synthesized by hierarchy: each kind of tile
-(plain, memory bridge, I/O) is synthesized once with its node number as an
-input strap, the fabric is synthesized with the tiles as black boxes, and
-the whole is timed with the tiles as cells of timing models written from
-their netlists.
+(plain, memory bridge, I/O, and tile K-1 with the multi-socket bridge) is
+synthesized once with its node number as an input strap, the fabric is
+synthesized with the tiles as black boxes, and the whole is timed with
+the tiles as cells of timing models written from their netlists.
 
 The 2 by 2 mesh is laid out by hierarchy too, from one config
 (`syn/mesh2/config.mk`) and the one SDC (`syn/cz.sdc`). At K = 2 there
@@ -131,9 +131,10 @@ has the details.
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
 | proxy home hit to first message | at most 8 cycles | 5 to the F or R output register, measured in the proxy home alone (the NI's 3 not included) | `make test` (`sock_home_latency`) |
 | RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 75% (1,500 of 2,000 cycles), and the test then hangs on remote PutEs | `make test` (`sock_stream_read_k8`, a known issue) |
-| flip-flops of a tile's two routers | at most 14,000 | 13,619, +56 ps by the synthesis estimate | `make syn-routers` (as run by `make pnr-routers`) |
-| 2.5 ns, plain / bridge / I/O tile | met | +48 / +16 / +86 ps | `make synth` |
-| whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,667,177 flip-flops, 14.5 million cells, 3.54 mm2 (1.53 mm2 of RAM macros), worst slack +16 ps (bridge tile), +416 ps at the fabric level (+669 ps tile to tile) | `make synth` |
+| flip-flops of a tile's two routers | at most 14,000 | 13,619, +56 ps by the synthesis estimate, on the RTL with the multi-socket bridge. Tile K-1 has the same routers; in the tile netlists of `make synth` they hold 13,619 (plain, bridge tile) and 13,623 (I/O tile, tile K-1), where synthesis does not merge one router's phase counters into the other's | `make syn-routers` (as run by `make pnr-routers`), `make synth` |
+| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | +9 / +95 / +58 / +63 ps | `make synth` |
+| proxy home alone at 2.5 ns | met | 24,433 flip-flops, 232,655 cells, 54,056 um2 (24,492 um2 of RAM macros), +30 ps | `make syn-unit UNIT=cz_sock_home` |
+| whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,740,833 flip-flops, 15.7 million cells, 3.71 mm2 (1.55 mm2 of RAM macros), worst slack +9 ps (plain tile), +95.7 ps at the fabric level (tile to output port; +647 ps tile to tile) | `make synth` |
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met: 9,163 um2 of cells at 49% utilization, 7 hold buffers; setup and hold +236.3 and +55.3 ps slow, +1,111.6 and +12.1 ps fast; routed netlist proved equal in 251 s | `make pnr-routers` |
 | layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met: with the units' ports kept, 457 DRC violations at one fakeregfile_128x64 pin column, 5,732 hold buffers; setup and hold +204.9 and +36.0 ps slow, +1,014.4 and +9.7 ps fast; the agent, memory bridge, reachability unit and both routers proved equal, the home gave no answer in 1,200 s, and the configuration receiver, the network interface and the tile's own wiring could not be checked. The run before, without the ports kept, routed with no DRC violation and 2,546 hold buffers (+210.9 and +39.8 ps slow, +973.4 and +7.5 ps fast). A fourth run on this landing's RTL stopped in detailed routing with 344 violations, 301 of them at one fakeregfile_128x64 pin column. On its netlist after global routing the configuration receiver was proved equal with its undriven output left out, and the NI gave no answer in 913 s | `make pnr-tile` |
 | layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met: both kinds of tile route with no DRC violation and meet setup and hold at both corners, and the mesh top with the four tiles as macros routes with none and is proved equal to its RTL, but it misses setup by 715.9 ps at the slow corner and hold by 183.3 and 124.1 ps; the tiles' equivalence checks gave no answer. Second run, on this landing's RTL: the bridge tile and the bridge and I/O tile again route with no DRC violation and meet setup and hold at both corners (+166.8 and +94.0 ps setup slow, +14.1 and +12.7 ps hold fast); its mesh top, in the third try with 64 um channels, routes with no DRC violation, meets hold at both corners (+82.5 and +32.5 ps) and is proved equal to its RTL, but misses setup at the slow corner by 323.0 ps (best figure of two real attempts) | `make pnr-mesh2` |
@@ -244,7 +245,7 @@ after reset every line is served again.
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| multi-socket bridge | not complete. Built: the link layer, the proxy agent, the proxy home, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Missing: the proxy home answers ReadOnce, AMO, WriteLine and WritePartial for remote lines with an error and logs UNEXPECTED instead of sending them over the link; the fabric has no parameter for the proxy directory's size (`sock_small_dir_k2` cannot be built); the proxy home's flush walks about one set per 6 cycles, not one per cycle; no proof of the snoop queue's sinking; the bridge tile was not synthesized in `make synth` and not laid out. 20 two-socket tests pass (`sock_one_*`, `sock_link_up_k2`, `sock_tile_k1_k2`, `sock_tile_k1_k3`, `sock_victim_overtake_k2`, `sock_first_cycle_k2`, `sock_both_stream_k3` and the counterexample tests); the 18 that fail are in `dv/known_issues.list` with what each shows. The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing, and the one measurement so far (75% RSP busy at K = 8) falls short |
+| multi-socket bridge | not complete. Built: the link layer, the proxy agent, the proxy home, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Missing: the proxy home answers ReadOnce, AMO, WriteLine and WritePartial for remote lines with an error and logs UNEXPECTED instead of sending them over the link; the fabric has no parameter for the proxy directory's size (`sock_small_dir_k2` cannot be built); the proxy home's flush walks about one set per 6 cycles, not one per cycle; no proof of the snoop queue's sinking; tile K-1 is synthesized in `make synth` (+63 ps at 2.5 ns) but not laid out. 20 two-socket tests pass (`sock_one_*`, `sock_link_up_k2`, `sock_tile_k1_k2`, `sock_tile_k1_k3`, `sock_victim_overtake_k2`, `sock_first_cycle_k2`, `sock_both_stream_k3` and the counterexample tests); the 18 that fail are in `dv/known_issues.list` with what each shows. The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing, and the one measurement so far (75% RSP busy at K = 8) falls short |
 | multi-socket bridge, reset of a home socket | found by reasoning while writing the two-socket model, and in no model run: after a reset of a line's home socket, or a link disable while both sockets run, the other socket's proxy home can still hold copies while the home socket grants the line afresh, and invalidating every proxy entry at link down still leaves a window ("Coherence protocol", Link down and reset). The planned test `sock_home_reset_stale_copy` is not written |
 | link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 22 and 27 in 25 and 22 minutes) and the PDR tasks were not finished; between sessions the link rests on its checker and on the planned testbench `dv/sock_link` |
 | link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. Two trainings that end in a row before an end has heard the other leave both ends waiting for good (`sock_link_train_abort_twice`), and after a PHY that loses the LinkDowns both ends wait in DOWN until a reset (`sock_link_cut_k2`): the specification has no way out of either yet. A PHY that holds a direction twice in a row can also silence the link past its 64-cycle time-out (`sock_giveup_buffers_k2`), so the PHY's hold limit and the time-out must be reconciled |
