@@ -115,52 +115,48 @@ The full design
 ---------------
 
 ``make synth`` synthesizes each kind of tile once (plain, memory bridge,
-the I/O tile at node 0 and tile K-1 with the multi-socket bridge), with its node
-number as an input, then synthesizes the fabric (the register block, the DMA
-responder and the wiring) with every tile as a black box named by its
-parameters, writes a Liberty timing model of each kind of tile from its
-netlist, and times the fabric netlist with the tiles as cells of those
-models. Synthesis leaves the buffering of nets with many readers to
-layout. The register block's broadcast and the reset reach all 64 tiles,
-so the fabric netlist is buffered by fanout (at most 8 readers a net)
-before it is timed. The timing reports the worst path of the whole
+the I/O tile at node 0 and tile K-1 with the multi-socket bridge), with
+its node number as an input, then synthesizes the fabric (the register
+block, the DMA responder and the wiring) with every tile as a black box
+named by its parameters, writes a Liberty timing model of each kind of
+tile from its netlist, and times the fabric netlist with the tiles as
+cells of those models. Synthesis leaves the buffering of nets with many
+readers to layout. The register block's broadcast and the reset reach all
+64 tiles, so the fabric netlist is buffered by fanout (at most 8 readers a
+net) before it is timed. The timing reports the worst path of the whole
 netlist and of four groups: between tiles (the mesh links and the reach
-vectors), from the register block into the tiles, from the tiles into
-the register block, and from the tiles to the fabric's output ports. The figures of the whole design add the tiles
-by kind to the fabric's own cells, and its worst slack is the lowest of
-the tiles' own and of the fabric's timing. Each step runs alone.
+vectors), from the register block into the tiles, from the tiles into the
+register block, and from the tiles to the fabric's output ports. The
+figures of the whole design add the tiles by kind to the fabric's own
+cells, and its worst slack is the lowest of the tiles' own and of the
+fabric's timing. Each step runs alone.
 
 Results
 -------
 
-Each figure names the make target in its first column. The ``syn-unit``
-rows from ``cz_ni`` to ``cz_iop`` and the ``cz_tile`` row were taken on
-the RTL of release 1.0, which has the routers' phase counters of the grant
-bound (see "Router microarchitecture", section Allocation), with one
-thread each. The ``syn-routers`` row, the ``cz_sock_home`` row and the
-``synth`` rows were taken on the RTL with the multi-socket bridge, the
-first two by ``make syn-routers SYN_THREADS=2`` and ``make syn-unit
-UNIT=cz_sock_home SYN_THREADS=2``, the others by ``make synth
-SYN_THREADS=2``. The slack is the synthesis tool's estimate of the layout,
-with wires, the clock tree and port buffers. The area includes the RAM
-macros, whose share is given beside it.
+Each figure names the make target in its first column. Every row was
+taken on the RTL with the multi-socket bridge, by ``make syn-routers``,
+``make syn-units`` and ``make synth``, each with ``SYN_THREADS=2``. The
+slack is the synthesis tool's estimate of the layout, with wires, the
+clock tree and port buffers. The area includes the RAM macros, whose
+share is given beside it.
 
 =====================================  ==========  ==========  ==========  ==========  ============
 make target                            flip-flops  cells       area (um2)  of it,      worst setup
                                                                            macros      slack (ps)
 =====================================  ==========  ==========  ==========  ==========  ============
 ``syn-routers``                        13,619      60,377      8,493       0           56
-``syn-unit UNIT=cz_ni``                3,685       14,255      2,078       0           20
+``syn-unit UNIT=cz_ni``                3,685       14,778      2,116       0           53
 ``syn-unit UNIT=cz_reach``             197         952         130         0           1,227
-``syn-unit UNIT=cz_mem``               4,291       16,293      2,915       550         673
-``syn-unit UNIT=cz_csr``               1,290       5,926       876         0           643
-``syn-unit UNIT=cz_home``              16,884      119,373     39,373      23,391      57
-``syn-unit UNIT=cz_agent``             6,616       29,840      4,754       459         9
+``syn-unit UNIT=cz_mem``               4,407       16,677      2,975       550         570
+``syn-unit UNIT=cz_csr``               1,303       6,049       883         0           390
+``syn-unit UNIT=cz_home``              17,344      132,970     40,816      23,391      19
+``syn-unit UNIT=cz_agent``             6,672       30,257      4,810       459         12
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
-``syn-unit UNIT=cz_iop``               11,560      45,286      6,494       0           278
-``syn-unit UNIT=cz_sock_agent``        9,041       40,167      7,199       1,559       61
+``syn-unit UNIT=cz_iop``               11,588      45,607      6,529       0           420
+``syn-unit UNIT=cz_sock_agent``        9,041       40,145      7,197       1,559       0
 ``syn-unit UNIT=cz_sock_home``         24,433      232,655     54,056      24,492      30
-``syn-unit UNIT=cz_tile`` (bridge)     45,619      245,830     58,369      24,400      16
+``syn-unit UNIT=cz_tile`` (bridge)     46,296      263,303     60,178      24,400      95
 ``synth``, plain tile (58)             41,755      238,870     56,568      23,850      9
 ``synth``, bridge tile (4)             46,296      263,303     60,178      24,400      95
 ``synth``, I/O tile (1)                53,549      287,674     63,467      23,850      58
@@ -169,13 +165,14 @@ make target                            flip-flops  cells       area (um2)  of it
 ``synth``, whole 8 by 8 design         2,740,833   15,738,147  3,707,143   1,554,633   9
 =====================================  ==========  ==========  ==========  ==========  ============
 
-The ``cz_sock_agent`` row was taken later, on the proxy agent's RTL with
-its answer header registered before the link port. With ideal clocks its
-worst path has 76 ps of slack at 2.5 ns and runs from a tracker's state
-through the pick of a waiting request into the request register. The
-layout estimate's worst path runs from ``i_link_up`` into the count of
-owed REQ credits. Its macros are the data RAM's four register files and
-the snoop queue's two.
+The proxy agent meets the clock by less than a picosecond (0.3 ps in
+``estimate.rpt``). That path runs from ``i_link_up``, after the port's
+500 ps budget, into the count of owed REQ credits. In the tile the link
+layer drives that input, and tile K-1 meets the clock with 63 ps. With
+ideal clocks its worst path has 26 ps of slack and runs from a tracker's
+state through the pick of a waiting request into the request register.
+An earlier run of nearly the same RTL gave 61 ps and 76 ps. Its macros
+are the data RAM's four register files and the snoop queue's two.
 
 The proxy home is a home and directory in proxy mode with the link's
 fill lines and output registers. Its worst path runs from the pick of a
@@ -223,8 +220,11 @@ clocks, so the paths into the output ports, timed against the port
 clock, were left out. It now sorts by slack, and the tiles' paths to the
 output ports are a group of their own.
 
-Against release 1.0, the plain tile gained 561 flip-flops, the bridge
-tile 677 and the I/O tile 584, and the whole design 73,656 with tile K-1.
+In the ``make synth`` run of release 1.0 a plain tile had 41,194
+flip-flops, a bridge tile 45,619 and the I/O tile 52,965, and the whole
+design 2,667,177 with 59 plain tiles. The plain tile has since gained 561
+flip-flops, the bridge tile 677 and the I/O tile 584, and the whole design
+73,656 with tile K-1.
 Most of the growth is in the home (17,345 flip-flops in the plain tile),
 which gained the two-socket rules and the wider header fields. Tile K-1
 holds 37,252 more flip-flops than a plain tile: 24,469 in the proxy
@@ -262,11 +262,12 @@ Worst paths
 top          start                                                end                                                             slack
 ===========  ===================================================  ==============================================================  =====
 router pair  ``i_rsp_out_credit[7]``                              ``u_rsp_rtr.g_input[0].u_input.out_port_r[1][2]``               56
-NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``                     ``o_iop_q_ready``                                               20
-agent        ``u_req_fifo.rd_ptr_r``                              ``u_mshr.bal_r[8][4]``                                          9
+NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``                     ``o_agent_q_ready``                                             53
+agent        ``u_mshr.u_q_arb.ptr_r[0]``                          ``u_mshr.u_request_fifo.mem_r[1][0]``                           12
 AMO unit     ``s1_old_r[32]``                                     ``s2_sum_high_carry_r[31]``                                     356
-home         ``i_rxr_flit[95]``                                   ``o_rxq_ready``                                                 57
-I/O port     ``i_rst_n``                                          ``u_wr.u_fill.count_r[4]``                                      278
+home         ``u_trk.u_pf_arb.ptr_r[4]``                          ``u_tx.f_flit_r[101]``                                          19
+I/O port     ``i_rst_n``                                          ``u_wr.mask_r[3][18]``                                          420
+proxy agent  ``i_link_up``                                        ``owed_r[5]``                                                   0
 proxy home   ``u_home.u_trk.g_proxy.u_lunb_arb.ptr_r[0]``         ``u_home.g_proxy.u_link.rsp_flit_r[38]``                        30
 plain tile   ``u_ni.u_rx_req.g_vc[0].u_buf.rd_ptr_r[1]``          ``u_home.u_trk.trk_r[10][110]``                                 9
 bridge tile  ``u_home.u_pipe.s4_req_r[50]``                       ``addr_in[0]`` of a directory macro of ``u_home.u_pipe.u_dir``  95
@@ -287,13 +288,15 @@ NI document) and 917 flip-flops in the NI alone.
 The router's tightest path takes a returned credit through the allocators
 into the VC state of an input. The NI's runs from the class R source
 arbiter through the unreachable-report arbiter into the ready of the
-class Q streams, inside the NI, and leaves through the port's 500 ps
-budget. The agent's runs from its request FIFO into the tracker balance.
+agent's class Q stream, inside the NI, and leaves through the port's
+500 ps budget. The agent's runs from the pick of an MSHR's request into
+the request FIFO, and the home's from the pick of a tracker's class F
+message into the class F flit register.
 
-The ``syn-unit`` rows of the home and the tile predate the global home's
-two-socket rules in the home slice. ``make syn-unit UNIT=cz_home
-SYN_THREADS=2`` was run on both, one
-after the other on the same shared machine:
+Before the rest of the multi-socket bridge came in, ``make syn-unit
+UNIT=cz_home SYN_THREADS=2`` was run on the home slice of release 1.0
+and with the global home's two-socket rules, one after the other on the
+same shared machine. The third row is the run of the table above.
 
 ==================================  ==========  ==========  ==========  ============
 home slice                          flip-flops  cells       area (um2)  worst setup
@@ -301,6 +304,7 @@ home slice                          flip-flops  cells       area (um2)  worst se
 ==================================  ==========  ==========  ==========  ============
 release 1.0 RTL                     16,921      115,519     39,138      57
 with the two-socket rules           17,216      126,511     40,159      49
+with the multi-socket bridge        17,344      132,970     40,816      19
 ==================================  ==========  ==========  ==========  ============
 
 The worst path moved from the pipeline's cycle 2 into a directory macro's
