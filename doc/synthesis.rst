@@ -23,7 +23,7 @@ a unit              one of ``cz_ni``, ``cz_reach``, ``cz_mem``,     ``make syn-u
                     ``cz_csr``, ``cz_home``, ``cz_agent``,
                     ``cz_amo``, ``cz_iop``, ``cz_sock_agent`` and
                     ``cz_sock_home``, K = 8
-``cz_tile``         a memory bridge tile, the largest kind         ``make syn-unit UNIT=cz_tile``
+``cz_tile``         a memory bridge tile                           ``make syn-unit UNIT=cz_tile``
 ``cz_fabric``       the whole 8 by 8 design, by tile kind          ``make synth``
 ==================  =============================================  ================================
 
