@@ -32,7 +32,7 @@ SYN_KEEP ?=
 # Set to 1 for the stages that equivalence checking reads (layout sets it)
 SYN_STAGES ?=
 
-# Unit tops; a tile is synthesized as a memory bridge tile, the largest kind
+# Unit tops; the tile top is a memory bridge tile (make synth builds every kind)
 SYN_UNITS := cz_ni cz_reach cz_mem cz_csr cz_home cz_agent cz_amo cz_iop cz_sock_agent cz_sock_home \
 	cz_tile
 SYN_PARAMS_cz_tile := IS_BRIDGE=1
