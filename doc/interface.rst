@@ -1477,8 +1477,11 @@ the closing has these effects at the ports:
   which a later invalidation clears at no cost.
 * Transactions of the other socket that were running at this socket's
   homes finish without it, and the homes keep the lines coherent for the
-  local L2s. A line that such a transaction granted to the other socket
-  is taken back as in the previous item.
+  local L2s. A line that such a transaction was granted in E or M after
+  the link went down is handed back to its home with its data, so a value
+  that a local L2 wrote before the grant is kept and nothing is logged. A
+  line whose grant reached the other socket before the link went down is
+  taken back as in the previous item.
 
 A restarted socket has an empty proxy directory. When the link is UP again,
 its proxy home answers NoCopy to every forward and owner Recall for a line

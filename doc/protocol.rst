@@ -1431,6 +1431,17 @@ closes what waits on the link.
   responses for it are in, and drops the combined response. A tracker that
   waits for RemoteUnblock sends its Unblock at once. A give-up tracker
   closes on its PutAck.
+* A tracker granted E or M whose combined response never crossed the link
+  hands the line back after its Unblock, with PutM and the line for grant
+  M and with PutE for grant E or a Grant, and closes on the PutAck. The
+  other socket never saw that grant, so the tracker holds the line's
+  newest value, which can be a local tile's write. Take a GetM of socket 1
+  that waits at socket 0's home behind a local GetM when socket 1 resets.
+  The home forwards it to the local owner, and the owner's data reaches
+  the proxy agent after the link went down. Until the PutAck, a forward or
+  an owner Recall for the line is answered from the tracker's data, as an
+  agent answers from its writeback buffer, and the hand-back then reaches
+  the home as a stale give-up.
 * The proxy agent answers each open snoop queue entry itself. Inv gets
   InvAck, a Recall without ``owner`` gets RecallAck, and a forward or an
   owner Recall gets NoCopy.

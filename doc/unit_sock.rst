@@ -499,6 +499,31 @@ which ask for no data. A forward or an owner Recall gets NoCopy to its
 home. While the link is not UP, a new F message for the other socket is
 answered in the same way at once, so no home waits on the link.
 
+A tracker that closes with its responses in and a grant of E or M (a
+Data with grant E or M and ``err`` clear, or a Grant) hands the line back,
+because its combined response never left and the home may have taken the
+line from a local owner for it. A ReadOnce never does, and neither does a
+tracker that waited for RemoteUnblock, since the other socket may have
+written the line it received. After its Unblock the tracker becomes a
+give-up of its own, PutM for a Data with grant M and PutE otherwise, and
+the request register sends it with ``txn`` the tracker while the link is
+down. The data of a PutM comes from the tracker's line of the data RAM,
+whose read port the RSP sender leaves free while the link is down. The
+tracker then waits for the PutAck and frees like any give-up, so the proxy
+agent reports itself closed only after that.
+
+Until then a tracker granted data keeps its line for snoops. When the
+answer engine reads a forward or an owner Recall while the link is not
+UP, it compares the entry's line with every such tracker. On a match it
+reads the tracker's four beats into the capture buffer, one a cycle
+whenever the request register leaves the data RAM's read port free, and
+answers as the other socket would have: Data (S) to ``req`` and CopyBack
+for FwdGetS, Data (M) for FwdGetM, Data (S) for FwdReadOnce and
+RecallData for an owner Recall, with ``dirty`` set for grant M. Every
+match but FwdReadOnce ends the tracker's claim, and its PutE or PutM then
+reaches a home entry that no longer names the socket, which drops it as
+stale.
+
 The trackers close one a cycle. A request counts as sent once its header
 is in the request register, because the network interface must see a
 whole packet once it has seen a header. RSP and SNP flits are offered only

@@ -1618,6 +1618,8 @@ sock_agent_invack_after_data
 sock_agent_link_down_in_traffic,           link down in traffic, closed, trained again      sock_agent_link_down
 sock_agent_link_up_after_closed
 sock_agent_unblock_in_closing              Unblock without RemoteUnblock after link-down    sock_agent_link_down
+sock_agent_hand_back_pute,                 a grant made after link-down handed back with    sock_agent_link_down
+sock_agent_hand_back_putm                  PutE, and with PutM and its data
 sock_agent_reset_in_traffic                reset in traffic and recovery                    sock_agent_reset
 sock_agent_first_cycle_flits               REQ and F flits in the first cycle after reset   every sock_agent test
 sock_agent_trackers_all_busy               all 48 request trackers busy                     sock_agent_full

@@ -38,6 +38,9 @@ typedef struct {
   bit resp_done;
   bit unblock_due;
   bit closing;
+  bit answered;
+  bit give;
+  bit give_sent;
 } home_txn_t;
 
 // Snoops, by the home node that sent them
@@ -131,6 +134,7 @@ int unsigned cover_snoop_local;
 int unsigned cover_link_down;
 int unsigned cover_link_up_again;
 int unsigned cover_unblock_in_closing;
+int unsigned cover_hand_back[2];
 int unsigned cover_reset_in_traffic;
 int unsigned cover_first_cycle_flit;
 int unsigned cover_trackers_all_busy;
@@ -472,6 +476,19 @@ task automatic on_request(input cz_hdr_t hdr, input pkt_data_t data);
   cz_hdr_t resp_hdr;
   pkt_t pkt;
   int unsigned flits;
+  // The hand-back can overtake its Unblock, which then stays owed
+  if (hdr.txn < SOCK_AGENT_TRACKERS && home_txn[hdr.txn].live && is_read(home_txn[hdr.txn].kind)
+      && home_txn[hdr.txn].resp_done && hand_back_due(home_txn[hdr.txn])
+      && (hdr.msg == MSG_PUTE || hdr.msg == MSG_PUTM) && !owed_unblock[hdr.txn].live) begin
+    owed_unblock[hdr.txn] = home_txn[hdr.txn];
+    owed_unblock[hdr.txn].give = 1;
+    home_txn[hdr.txn] = hand_back_txn(home_txn[hdr.txn]);
+  end
+  if (hdr.txn < SOCK_AGENT_TRACKERS && home_txn[hdr.txn].live && home_txn[hdr.txn].give
+      && !home_txn[hdr.txn].give_sent) begin
+    on_hand_back(hdr, data);
+    return;
+  end
   idx = -1;
   for (int i = 0; i < FAR_TRACKERS; i++) begin
     if (far[i].live && far[i].delivered && !far[i].issued && far[i].line == hdr.line
@@ -627,6 +644,72 @@ task automatic on_request(input cz_hdr_t hdr, input pkt_data_t data);
   end
 endtask
 
+// A read granted E or M whose answer never crossed the link is handed back
+// to its home after the Unblock: PutM with the home's data for grant M,
+// PutE for grant E or a Grant
+function automatic bit hand_back_due(input home_txn_t t);
+  return t.closing && !t.answered && !t.err && t.kind != REQ_READONCE
+      && (t.granted || t.grant != GRANT_S);
+endfunction
+
+function automatic home_txn_t hand_back_txn(input home_txn_t read);
+  home_txn_t t;
+  t = read;
+  t.give = 1;
+  t.give_sent = 0;
+  t.kind = read.grant == GRANT_M && !read.granted ? REQ_PUTM : REQ_PUTE;
+  t.live = 1;
+  t.main_in = 0;
+  t.main_left = 0;
+  t.resp_done = 0;
+  t.acks_left = 0;
+  return t;
+endfunction
+
+task automatic on_hand_back(input cz_hdr_t hdr, input pkt_data_t data);
+  home_txn_t t;
+  cz_hdr_t resp_hdr;
+  pkt_t pkt;
+  cz_msg_e msg;
+  t = home_txn[hdr.txn];
+  msg = t.kind == REQ_PUTM ? MSG_PUTM : MSG_PUTE;
+  if (hdr.msg != msg || hdr.line != t.line || hdr.dst != t.home || hdr.dunit != UNIT_HOME
+      || hdr.runit != UNIT_SOCK_AGENT || hdr.src != '0 || hdr.ybit || hdr.route != '0
+      || hdr.partial || hdr.dirty) begin
+    fail($sformatf(
+         "hand-back of tracker %0d for line %h: message %0d to %0d unit %0d, not %0d to %0d",
+         hdr.txn,
+         hdr.line,
+         hdr.msg,
+         hdr.dst,
+         hdr.dunit,
+         msg,
+         t.home
+         ));
+  end
+  for (int f = 0; f < cz_msg_data_flits(msg, 1'b0); f++) begin
+    if (data_flit(data, f) != data_flit(t.data, f)) begin
+      fail($sformatf("PutM hand-back of line %h: data flit %0d differs", t.line, f));
+    end
+  end
+  cover_hand_back[msg == MSG_PUTM]++;
+  home_txn[hdr.txn].give_sent = 1;
+  home_txn[hdr.txn].main_left = 1;
+  resp_hdr = '0;
+  resp_hdr.dst = DUT_NODE;
+  resp_hdr.src = t.home;
+  resp_hdr.msg = MSG_PUTACK;
+  resp_hdr.dunit = UNIT_SOCK_AGENT;
+  resp_hdr.txn = hdr.txn;
+  resp_hdr.trk = TRK_W'($urandom);
+  resp_hdr.line = t.line;
+  pkt.hdr = cz_payload_t'(resp_hdr);
+  pkt.data = '0;
+  pkt.flits = 0;
+  pkt.due = cycle + rand_range(1, net_lat_max);
+  resp_in_q.push_back(pkt);
+endtask
+
 // Class R into the DUT: any due packet, contiguous, with gaps
 task automatic drive_resp_in();
   int pick;
@@ -675,6 +758,7 @@ task automatic delivered_r(input cz_hdr_t hdr);
     home_txn[hdr.txn].resp_done = 1;
     // While the link is down a request that ends without Unblock closes here
     if (home_txn[hdr.txn].closing && !is_read(home_txn[hdr.txn].kind)) begin
+      if (home_txn[hdr.txn].give) tracker_busy[hdr.txn] = 0;
       home_txn[hdr.txn].live = 0;
       reqs_done++;
     end
@@ -778,6 +862,7 @@ task automatic on_answer(input cz_sock_hdr_t hdr, input pkt_data_t data);
   if (hdr.err) cover_error_answer++;
   if (is_read(r.kind)) begin
     far[hdr.home_trk].answered = 1;
+    home_txn[r.txn].answered = 1;
     unblock_hdr = '0;
     unblock_hdr.kind = RSP_UNBLOCK;
     unblock_hdr.line = r.line;
@@ -865,6 +950,12 @@ task automatic on_unblock(input cz_hdr_t hdr);
          ));
   end
   if (t.closing && !t.unblock_due) cover_unblock_in_closing++;
+  // A hand-back seen before this Unblock keeps the tracker until its PutAck
+  if (t.give) return;
+  if (hand_back_due(t) && !home_txn[hdr.txn].live) begin
+    home_txn[hdr.txn] = hand_back_txn(t);
+    return;
+  end
   tracker_busy[hdr.txn] = 0;
   reqs_done++;
 endtask

@@ -623,4 +623,6 @@ task automatic print_cover();
            cover_lowest_free_checked, cover_second_snoop_reported);
   $display("COVER sock_agent_snoop_home_reused %0d sock_agent_error_repeated %0d",
            cover_snoop_home_reused, cover_error_repeated);
+  $display("COVER sock_agent_hand_back_pute %0d sock_agent_hand_back_putm %0d",
+           cover_hand_back[0], cover_hand_back[1]);
 endtask

@@ -104,6 +104,11 @@ module cz_sock_agent
   logic                             ram_re;
   sa_ram_addr_t                     ram_raddr;
   cz_payload_t                      ram_rdata;
+  logic                             tx_ram_re;
+  sa_ram_addr_t                     tx_ram_raddr;
+  logic                             tx_ram_hold;
+  logic                             snoop_ram_re;
+  sa_ram_addr_t                     snoop_ram_raddr;
 
   // RSP from the link
   cz_sock_hdr_t                     link_rsp_hdr;
@@ -131,6 +136,11 @@ module cz_sock_agent
   logic          [           N-1:0] trk_granted;
   sa_buf_t                          trk_buf          [          N];
   logic          [           N-1:0] trk_has_buf;
+  logic          [           N-1:0] trk_give;
+  logic          [           N-1:0] trk_keep;
+  logic          [           N-1:0] trk_keep_dirty;
+  logic                             keep_clear;
+  sa_trk_t                          keep_clear_id;
   logic          [             1:0] freed;
   logic          [           N-1:0] busy;
   logic          [             1:0] trk_err_valid;
@@ -292,6 +302,11 @@ module cz_sock_agent
   assign ram_waddr = sa_ram_addr(sa_trk_t'(resp_hdr_r.txn), sa_beat_t'(resp_beat_r));
   assign ram_read = i_rst_n && ram_re;
 
+  // The snoop queue reads the data RAM only while the link is down and the
+  // request sender leaves the port free
+  assign ram_re = tx_ram_re || snoop_ram_re;
+  assign ram_raddr = snoop_ram_re ? snoop_ram_raddr : tx_ram_raddr;
+
   cz_ram_1r1w #(
       .WIDTH(PAYLOAD_W),
       .DEPTH(SA_RAM_DEPTH)
@@ -354,6 +369,11 @@ module cz_sock_agent
       .o_has_buf             (trk_has_buf),
       .o_buf_release         (buf_dropped),
       .o_buf_release_id      (buf_dropped_id),
+      .o_give                (trk_give),
+      .o_keep                (trk_keep),
+      .o_keep_dirty          (trk_keep_dirty),
+      .i_keep_clear          (keep_clear),
+      .i_keep_clear_id       (keep_clear_id),
       .o_freed               (freed),
       .o_busy                (busy),
       .o_err_valid           (trk_err_valid),
@@ -372,6 +392,7 @@ module cz_sock_agent
       .i_new_id       (new_id),
       .o_new_bypass   (new_bypass),
       .i_send_want    (send_want),
+      .i_give         (trk_give),
       .o_send_take    (send_take),
       .o_send_id      (send_id),
       .i_answer_want  (answer_want),
@@ -395,9 +416,10 @@ module cz_sock_agent
       .i_buf_amo      (buf_amo_r),
       .o_buf_free     (buf_sent),
       .o_buf_free_id  (buf_sent_id),
-      .o_ram_re       (ram_re),
-      .o_ram_raddr    (ram_raddr),
+      .o_ram_re       (tx_ram_re),
+      .o_ram_raddr    (tx_ram_raddr),
       .i_ram_rdata    (ram_rdata),
+      .o_ram_hold     (tx_ram_hold),
       .o_q_valid      (o_q_valid),
       .i_q_ready      (i_q_ready),
       .o_q_flit       (o_q_flit),
@@ -411,24 +433,33 @@ module cz_sock_agent
 
   // Snoop queue
   cz_sock_snoop u_snoop (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_link_up     (i_link_up),
-      .i_f_valid     (i_f_valid),
-      .o_f_ready     (o_f_ready),
-      .i_f_flit      (i_f_flit),
-      .i_answer_valid(answer_valid),
-      .o_answer_ready(answer_ready),
-      .i_answer_flit (i_rspa_rx_flit),
-      .o_snp_valid   (o_snp_valid),
-      .i_snp_ready   (i_snp_ready),
-      .o_snp_flit    (o_snp_flit),
-      .o_r_valid     (snoop_r_valid),
-      .i_r_ready     (snoop_r_ready),
-      .o_r_flit      (snoop_r_flit),
-      .o_open        (snoop_open),
-      .o_err_valid   (snoop_err_valid),
-      .o_err         (snoop_err)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_link_up      (i_link_up),
+      .i_f_valid      (i_f_valid),
+      .o_f_ready      (o_f_ready),
+      .i_f_flit       (i_f_flit),
+      .i_answer_valid (answer_valid),
+      .o_answer_ready (answer_ready),
+      .i_answer_flit  (i_rspa_rx_flit),
+      .o_snp_valid    (o_snp_valid),
+      .i_snp_ready    (i_snp_ready),
+      .o_snp_flit     (o_snp_flit),
+      .o_r_valid      (snoop_r_valid),
+      .i_r_ready      (snoop_r_ready),
+      .o_r_flit       (snoop_r_flit),
+      .o_open         (snoop_open),
+      .i_keep         (trk_keep),
+      .i_keep_dirty   (trk_keep_dirty),
+      .i_keep_line    (trk_line),
+      .o_keep_clear   (keep_clear),
+      .o_keep_clear_id(keep_clear_id),
+      .i_ram_hold     (tx_ram_hold),
+      .o_ram_re       (snoop_ram_re),
+      .o_ram_raddr    (snoop_ram_raddr),
+      .i_ram_rdata    (ram_rdata),
+      .o_err_valid    (snoop_err_valid),
+      .o_err          (snoop_err)
   );
 
   // Class R: Unblocks and snoop answers share the stream at packet bounds

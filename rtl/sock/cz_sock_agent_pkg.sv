@@ -18,14 +18,16 @@ package cz_sock_agent_pkg;
   typedef cz_payload_t [BEATS_PER_LINE-1:0] sa_line_data_t;
 
   // Request tracker states. A tracker in TRK_WAIT whose responses are all
-  // in is ready to send its answer over RSP.
+  // in is ready to send its answer over RSP. TRK_GIVE waits to send the
+  // PutE or PutM that hands back a line granted after the link went down.
   typedef enum logic [2:0] {
     TRK_FREE         = 3'd0,
     TRK_FILL         = 3'd1,
     TRK_SEND         = 3'd2,
     TRK_WAIT         = 3'd3,
     TRK_UNBLOCK_WAIT = 3'd4,
-    TRK_UNBLOCK      = 3'd5
+    TRK_UNBLOCK      = 3'd5,
+    TRK_GIVE         = 3'd6
   } sa_state_e;
 
   // Signed acknowledgement balance, as in the agent

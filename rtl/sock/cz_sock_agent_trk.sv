@@ -4,7 +4,8 @@
 // one answer of an AMO, a DMA write or a give-up. Once everything is in the
 // tracker asks the RSP sender for its answer, and a read then waits for
 // RemoteUnblock and sends Unblock to the home. While the link is not UP the
-// trackers close one a cycle as their responses come in.
+// trackers close one a cycle as their responses come in, and one that was
+// granted E or M hands the line back to the home with PutE or PutM.
 module cz_sock_agent_trk
   import cz_pkg::*;
   import cz_sock_pkg::*;
@@ -67,6 +68,13 @@ module cz_sock_agent_trk
     // Line buffer of a request dropped while the link was down
     output logic                                   o_buf_release,
     output sa_buf_t                                o_buf_release_id,
+    // Hand-back of a line granted while the link was down. A kept line's
+    // data RAM holds its latest value until a snoop has taken it.
+    output logic         [SOCK_AGENT_TRACKERS-1:0] o_give,
+    output logic         [SOCK_AGENT_TRACKERS-1:0] o_keep,
+    output logic         [SOCK_AGENT_TRACKERS-1:0] o_keep_dirty,
+    input  logic                                   i_keep_clear,
+    input  sa_trk_t                                i_keep_clear_id,
     // Trackers freed this cycle, and occupancy
     output logic         [                    1:0] o_freed,
     output logic         [SOCK_AGENT_TRACKERS-1:0] o_busy,
@@ -95,6 +103,12 @@ module cz_sock_agent_trk
   logic      [         N-1:0] granted_r;
   sa_buf_t                    buf_r             [N];
   logic      [         N-1:0] has_buf_r;
+
+  // Hand-back after a close
+  logic      [         N-1:0] give_r;
+  logic      [         N-1:0] keep_r;
+  logic                       close_give;
+  logic                       close_keep;
 
   // Allocation
   logic      [         N-1:0] busy;
@@ -223,6 +237,14 @@ module cz_sock_agent_trk
       || (state_r[close_id] == TRK_WAIT && !sa_needs_unblock(
       kind_r[close_id]
   )));
+  // A request granted E or M whose answer never left is handed back, since
+  // the other socket never saw the line. The data of a Grant is in memory
+  // already, so only a Data keeps its line for snoops.
+  assign close_give = close_any && !close_free && state_r[close_id] == TRK_WAIT
+      && kind_r[close_id] != REQ_READONCE && !err_r[close_id]
+      && (granted_r[close_id] || grant_r[close_id] != GRANT_S);
+  assign close_keep = close_give && !granted_r[close_id];
+
   assign o_buf_release = close_any && has_buf_r[close_id]
       && (state_r[close_id] == TRK_FILL || state_r[close_id] == TRK_SEND);
   assign o_buf_release_id = buf_r[close_id];
@@ -232,6 +254,8 @@ module cz_sock_agent_trk
     if (!i_rst_n) begin
       have_r      <= '0;
       data_wait_r <= '0;
+      give_r      <= '0;
+      keep_r      <= '0;
       for (int unsigned i = 0; i < N; i++) begin
         state_r[i] <= TRK_FREE;
         bal_r[i]   <= '0;
@@ -241,6 +265,8 @@ module cz_sock_agent_trk
         have_r[o_new_id]      <= 1'b0;
         data_wait_r[o_new_id] <= 1'b0;
         bal_r[o_new_id]       <= '0;
+        give_r[o_new_id]      <= 1'b0;
+        keep_r[o_new_id]      <= 1'b0;
         if (i_new_has_data) begin
           state_r[o_new_id] <= TRK_FILL;
         end else if (i_new_bypass) begin
@@ -274,10 +300,17 @@ module cz_sock_agent_trk
         state_r[remote_unblock_id] <= TRK_UNBLOCK;
       end
       if (i_unblock_done) begin
-        state_r[i_unblock_id] <= TRK_FREE;
+        state_r[i_unblock_id] <= give_r[i_unblock_id] ? TRK_GIVE : TRK_FREE;
+        have_r[i_unblock_id]  <= 1'b0;
+        bal_r[i_unblock_id]   <= '0;
       end
       if (close_any) begin
         state_r[close_id] <= close_free ? TRK_FREE : TRK_UNBLOCK;
+        give_r[close_id]  <= close_give;
+        keep_r[close_id]  <= close_keep;
+      end
+      if (i_keep_clear) begin
+        keep_r[i_keep_clear_id] <= 1'b0;
       end
     end
   end
@@ -296,6 +329,11 @@ module cz_sock_agent_trk
       grant_r[o_new_id]    <= GRANT_S;
       trk_r[o_new_id]      <= '0;
     end
+    // The hand-back is a PutM with the line for grant M and a PutE otherwise
+    if (i_unblock_done && give_r[i_unblock_id]) begin
+      kind_r[i_unblock_id] <= grant_r[i_unblock_id] == GRANT_M && !granted_r[i_unblock_id] ? REQ_PUTM
+          : REQ_PUTE;
+    end
     if (i_rsp_head_valid && (data_ok || grant_ok || final_ok)) begin
       grant_r[rsp_id]   <= i_rsp_head.grant;
       err_r[rsp_id]     <= i_rsp_head.err;
@@ -307,7 +345,9 @@ module cz_sock_agent_trk
   // Outputs
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      o_send_want[i] = state_r[i] == TRK_SEND;
+      o_send_want[i] = state_r[i] == TRK_SEND || state_r[i] == TRK_GIVE;
+      o_give[i] = state_r[i] == TRK_GIVE;
+      o_keep_dirty[i] = grant_r[i] == GRANT_M;
       o_answer_want[i] = state_r[i] == TRK_WAIT && complete[i];
       o_unblock_want[i] = state_r[i] == TRK_UNBLOCK;
     end
@@ -324,9 +364,10 @@ module cz_sock_agent_trk
   assign o_buf = buf_r;
   assign o_has_buf = has_buf_r;
   assign o_busy = busy;
+  assign o_keep = keep_r;
   assign o_freed = 2'(i_answer_done && !sa_needs_unblock(
       kind_r[i_answer_id]
-  )) + 2'(i_unblock_done) + 2'(close_any && close_free);
+  )) + 2'(i_unblock_done && !give_r[i_unblock_id]) + 2'(close_any && close_free);
 
   // Error report: an unexpected response or RemoteUnblock is dropped
   assign o_err_valid[0] = i_rsp_head_valid && !rsp_ok;
@@ -342,7 +383,13 @@ module cz_sock_agent_trk
       i_fill_done |-> state_r[i_fill_id] == TRK_FILL);
   a_send_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_send_take |-> state_r[i_send_id] == TRK_SEND && i_link_up);
+      i_send_take |-> (state_r[i_send_id] == TRK_SEND && i_link_up)
+      || (state_r[i_send_id] == TRK_GIVE && !i_link_up));
+  a_keep_give :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (keep_r & ~give_r) == '0);
+  a_keep_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_keep_clear |-> keep_r[i_keep_clear_id] && !i_link_up);
   a_bypass_plain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_new_valid && i_new_bypass |-> !i_new_has_data);

@@ -4,7 +4,8 @@
 // data when nothing waits, which is the three-cycle request path. A
 // complete tracker is picked into the answer register in the cycle after it
 // completes, and its data beats come from the data RAM one read ahead of
-// the link.
+// the link. While the link is down a tracker's PutM takes its line from
+// the data RAM in the same way.
 module cz_sock_agent_tx
   import cz_pkg::*;
   import cz_sock_pkg::*;
@@ -25,6 +26,7 @@ module cz_sock_agent_tx
     output logic                                    o_new_bypass,
     // Tracker requests
     input  logic          [SOCK_AGENT_TRACKERS-1:0] i_send_want,
+    input  logic          [SOCK_AGENT_TRACKERS-1:0] i_give,
     output logic                                    o_send_take,
     output sa_trk_t                                 o_send_id,
     input  logic          [SOCK_AGENT_TRACKERS-1:0] i_answer_want,
@@ -54,6 +56,7 @@ module cz_sock_agent_tx
     output logic                                    o_ram_re,
     output sa_ram_addr_t                            o_ram_raddr,
     input  cz_payload_t                             i_ram_rdata,
+    output logic                                    o_ram_hold,
     // Streams
     output logic                                    o_q_valid,
     input  logic                                    i_q_ready,
@@ -76,6 +79,8 @@ module cz_sock_agent_tx
   logic                       q_has_buf_r;
   logic         [        2:0] q_beat_r;
   logic         [        2:0] q_flits_r;
+  logic                       q_ram_r;
+  sa_trk_t                    q_id_r;
   logic                       q_free;
   logic                       q_mid;
   logic                       q_load_data;
@@ -94,7 +99,12 @@ module cz_sock_agent_tx
   sa_trk_t                    head_id;
   sa_amo_t                    head_amo;
   logic                       head_has_data;
+  logic                       head_ram;
   sa_buf_t                    head_buf;
+  logic                       give_read;
+  sa_ram_addr_t               give_addr;
+  logic                       answer_read;
+  sa_ram_addr_t               answer_addr;
   cz_hdr_t                    q_hdr;
   logic         [        2:0] q_hdr_flits;
   cz_payload_t                q_data;
@@ -147,8 +157,9 @@ module cz_sock_agent_tx
   assign q_mid = q_valid_r && !q_flit_r.tail;
   assign q_load_data = q_free && q_mid;
   // The link state gates only the load, which keeps the late i_link_up off
-  // the path through the pick
-  assign q_load_pick = q_free && !q_mid && send_valid && i_link_up;
+  // the path through the pick. A hand-back leaves only while the link is
+  // down, which is when it exists.
+  assign q_load_pick = q_free && !q_mid && send_valid && (i_link_up || i_give[send_id]);
   assign o_new_bypass = q_free && !q_mid && !send_valid && i_new_valid && !i_new_has_data
       && i_link_up;
 
@@ -163,6 +174,7 @@ module cz_sock_agent_tx
       head_home     = i_home[send_id];
       head_id       = send_id;
       head_has_data = i_has_buf[send_id];
+      head_ram      = i_give[send_id] && i_kind[send_id] == REQ_PUTM;
       head_buf      = i_buf[send_id];
     end else begin
       head_kind     = i_new_hdr.kind;
@@ -170,6 +182,7 @@ module cz_sock_agent_tx
       head_home     = i_new_home;
       head_id       = i_new_id;
       head_has_data = 1'b0;
+      head_ram      = 1'b0;
       head_buf      = '0;
     end
     head_amo = i_buf_amo[head_buf];
@@ -199,7 +212,9 @@ module cz_sock_agent_tx
   end
 
   assign q_hdr_flits = cz_msg_data_flits(q_hdr.msg, q_hdr.partial);
-  assign q_data = sa_req_flit(q_kind_r, q_beat_r, i_buf_data[q_buf_r], i_buf_side[q_buf_r]);
+  assign q_data = q_ram_r ? i_ram_rdata : sa_req_flit(
+      q_kind_r, q_beat_r, i_buf_data[q_buf_r], i_buf_side[q_buf_r]
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -218,6 +233,8 @@ module cz_sock_agent_tx
       q_kind_r    <= head_kind;
       q_buf_r     <= head_buf;
       q_has_buf_r <= head_has_data;
+      q_ram_r     <= head_ram;
+      q_id_r      <= head_id;
       q_beat_r    <= '0;
       q_flits_r   <= q_hdr_flits;
     end
@@ -225,6 +242,18 @@ module cz_sock_agent_tx
 
   assign o_q_valid = q_valid_r;
   assign o_q_flit = q_flit_r;
+
+  // Hand-back data: the pick reads beat 0 and each beat loaded reads the
+  // next, so the RAM output holds the beat the register takes next. The
+  // snoop queue keeps off the read port until the last beat is loaded.
+  assign give_read = (q_load_pick && head_ram) || (q_load_data && q_ram_r
+      && q_beat_r + 3'd1 != q_flits_r);
+  assign give_addr = q_load_pick ? sa_ram_addr(
+      head_id, '0
+  ) : sa_ram_addr(
+      q_id_r, sa_beat_t'(q_beat_r + 3'd1)
+  );
+  assign o_ram_hold = give_read || (q_valid_r && q_ram_r && !q_flit_r.tail);
 
   // The line buffer is free once the request's last flit is in the network
   assign o_buf_free = q_valid_r && i_q_ready && q_flit_r.tail && q_has_buf_r;
@@ -318,8 +347,10 @@ module cz_sock_agent_tx
 
   // The header cycle reads beat 0, and each beat taken reads the next, so
   // the RAM output holds the offered beat until it moves
-  assign o_ram_re = answer_offer && (answer_beat_r == '0 || (answer_take && !answer_last));
-  assign o_ram_raddr = sa_ram_addr(answer_id_r, sa_beat_t'(answer_beat_r));
+  assign answer_read = answer_offer && (answer_beat_r == '0 || (answer_take && !answer_last));
+  assign answer_addr = sa_ram_addr(answer_id_r, sa_beat_t'(answer_beat_r));
+  assign o_ram_re = answer_read || give_read;
+  assign o_ram_raddr = give_read ? give_addr : answer_addr;
 
   assign o_answer_done = answer_take && answer_last;
   assign o_answer_id = answer_id_r;
@@ -390,7 +421,9 @@ module cz_sock_agent_tx
       o_unblock_flit
   ));
   a_q_data_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_load_data |-> q_has_buf_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_load_data |-> q_has_buf_r || q_ram_r);
+  a_one_ram_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(answer_read && give_read));
   a_answer_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       answer_held_r == (answer_valid_r ? N'(1) << answer_id_r : '0));

@@ -4,35 +4,47 @@
 // answer from the link is taken whole into a capture buffer, then the entry
 // is read and the answer goes out on class R as the home and the requester
 // expect it. While the link is not UP the same engine answers every open
-// entry itself, as a socket that holds nothing would.
+// entry itself, as a socket that holds nothing would, except that a line a
+// tracker hands back is served from that tracker's data as from an agent's
+// writeback buffer.
 module cz_sock_snoop
   import cz_pkg::*;
   import cz_sock_pkg::*;
   import cz_sock_agent_pkg::*;
 (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_link_up,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_link_up,
     // Class F from the homes
-    input  logic              i_f_valid,
-    output logic              o_f_ready,
-    input  cz_flit_t          i_f_flit,
+    input  logic                                   i_f_valid,
+    output logic                                   o_f_ready,
+    input  cz_flit_t                               i_f_flit,
     // Snoop answers from the link, RSP kinds 5 to 10
-    input  logic              i_answer_valid,
-    output logic              o_answer_ready,
-    input  cz_flit_t          i_answer_flit,
+    input  logic                                   i_answer_valid,
+    output logic                                   o_answer_ready,
+    input  cz_flit_t                               i_answer_flit,
     // SNP to the link
-    output logic              o_snp_valid,
-    input  logic              i_snp_ready,
-    output cz_flit_t          o_snp_flit,
+    output logic                                   o_snp_valid,
+    input  logic                                   i_snp_ready,
+    output cz_flit_t                               o_snp_flit,
     // Answers on class R
-    output logic              o_r_valid,
-    input  logic              i_r_ready,
-    output cz_flit_t          o_r_flit,
-    output logic              o_open,
+    output logic                                   o_r_valid,
+    input  logic                                   i_r_ready,
+    output cz_flit_t                               o_r_flit,
+    output logic                                   o_open,
+    // Lines that trackers hand back, and their data in the data RAM
+    input  logic         [SOCK_AGENT_TRACKERS-1:0] i_keep,
+    input  logic         [SOCK_AGENT_TRACKERS-1:0] i_keep_dirty,
+    input  cz_line_t                               i_keep_line    [SOCK_AGENT_TRACKERS],
+    output logic                                   o_keep_clear,
+    output sa_trk_t                                o_keep_clear_id,
+    input  logic                                   i_ram_hold,
+    output logic                                   o_ram_re,
+    output sa_ram_addr_t                           o_ram_raddr,
+    input  cz_payload_t                            i_ram_rdata,
     // Unexpected F message and unexpected answer
-    output logic        [1:0] o_err_valid,
-    output cz_err_rec_t       o_err         [2]
+    output logic         [                    1:0] o_err_valid,
+    output cz_err_rec_t                            o_err          [                  2]
 );
 
   localparam int unsigned ENTRIES = SOCK_SNOOP_ENTRIES;
@@ -41,89 +53,101 @@ module cz_sock_snoop
   typedef enum logic [1:0] {
     ENGINE_IDLE  = 2'd0,
     ENGINE_ENTRY = 2'd1,
-    ENGINE_SEND  = 2'd2
+    ENGINE_SEND  = 2'd2,
+    ENGINE_FETCH = 2'd3
   } engine_state_e;
 
   // Entry state: open from the F message to its answer, left once the node
   // has left the arrival queue
-  logic          [  ENTRIES-1:0] open_r;
-  logic          [  ENTRIES-1:0] left_r;
+  logic          [            ENTRIES-1:0] open_r;
+  logic          [            ENTRIES-1:0] left_r;
 
   // F intake
-  logic                          f_valid_r;
-  cz_flit_t                      f_flit_r;
+  logic                                    f_valid_r;
+  cz_flit_t                                f_flit_r;
   // Only the fields of a snoop are read
   // verilator lint_off UNUSEDSIGNAL
-  cz_hdr_t                       f_hdr;
+  cz_hdr_t                                 f_hdr;
   // verilator lint_on UNUSEDSIGNAL
-  logic                          f_head;
-  logic                          f_ok;
-  logic                          f_bad;
-  sa_snoop_t                     f_entry;
+  logic                                    f_head;
+  logic                                    f_ok;
+  logic                                    f_bad;
+  sa_snoop_t                               f_entry;
 
   // Entry RAM and arrival queue
-  logic                          ram_re;
-  cz_node_t                      ram_raddr;
-  sa_snoop_t                     ram_rdata;
-  logic                          order_ready;
-  logic                          order_valid;
-  cz_node_t                      order_head;
-  logic                          order_pop;
-  logic          [  COUNT_W-1:0] order_count;
+  logic                                    ram_re;
+  cz_node_t                                ram_raddr;
+  sa_snoop_t                               ram_rdata;
+  logic                                    order_ready;
+  logic                                    order_valid;
+  cz_node_t                                order_head;
+  logic                                    order_pop;
+  logic          [            COUNT_W-1:0] order_count;
 
   // SNP sender
-  logic                          sender_read;
-  logic                          sender_read_r;
-  cz_node_t                      sender_node_r;
-  logic                          snp_valid_r;
-  cz_flit_t                      snp_flit_r;
-  cz_sock_hdr_t                  snp_hdr;
+  logic                                    sender_read;
+  logic                                    sender_read_r;
+  cz_node_t                                sender_node_r;
+  logic                                    snp_valid_r;
+  cz_flit_t                                snp_flit_r;
+  cz_sock_hdr_t                            snp_hdr;
 
   // Answer capture
-  logic                          capture_open_r;
-  logic                          capture_full_r;
+  logic                                    capture_open_r;
+  logic                                    capture_full_r;
   // Only the fields of a snoop answer are read
   // verilator lint_off UNUSEDSIGNAL
-  cz_sock_hdr_t                  capture_hdr_r;
+  cz_sock_hdr_t                            capture_hdr_r;
   // verilator lint_on UNUSEDSIGNAL
-  sa_line_data_t                 capture_data_r;
-  logic          [SA_BEAT_W-1:0] capture_beat_r;
-  logic                          capture_take;
-  cz_sock_hdr_t                  answer_hdr;
+  sa_line_data_t                           capture_data_r;
+  logic          [          SA_BEAT_W-1:0] capture_beat_r;
+  logic                                    capture_take;
+  cz_sock_hdr_t                            answer_hdr;
 
   // Answer engine
-  engine_state_e                 engine_state_r;
-  logic                          engine_relay_r;
-  cz_node_t                      engine_node_r;
+  engine_state_e                           engine_state_r;
+  logic                                    engine_relay_r;
+  cz_node_t                                engine_node_r;
   // Kind and owner are only needed for the plan
   // verilator lint_off UNUSEDSIGNAL
-  sa_snoop_t                     engine_entry_r;
+  sa_snoop_t                               engine_entry_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic                          engine_two_r;
-  logic                          engine_second_r;
-  logic          [          2:0] engine_beat_r;
-  cz_msg_e                       engine_msg_r;
-  logic                          engine_to_req_r;
-  cz_grant_e                     engine_grant_r;
-  logic                          engine_dirty_r;
-  logic                          relay_go;
-  logic                          relay_bad;
-  logic                          local_go;
-  logic                          sweep_go;
-  logic          [  ENTRIES-1:0] sweep_want;
-  cz_node_t                      sweep_node;
-  logic                          engine_read;
-  cz_node_t                      engine_read_node;
-  logic                          plan_ok;
-  cz_msg_e                       plan_msg;
-  logic                          plan_to_req;
-  logic                          plan_two;
-  cz_grant_e                     plan_grant;
-  cz_hdr_t                       engine_hdr;
-  logic          [          2:0] engine_flits;
-  logic                          engine_take;
-  logic                          engine_last;
-  logic                          engine_done;
+  logic                                    engine_two_r;
+  logic                                    engine_second_r;
+  logic          [                    2:0] engine_beat_r;
+  cz_msg_e                                 engine_msg_r;
+  logic                                    engine_to_req_r;
+  cz_grant_e                               engine_grant_r;
+  logic                                    engine_dirty_r;
+  logic                                    relay_go;
+  logic                                    relay_bad;
+  logic                                    local_go;
+  logic                                    sweep_go;
+  logic          [            ENTRIES-1:0] sweep_want;
+  cz_node_t                                sweep_node;
+  logic                                    engine_read;
+  cz_node_t                                engine_read_node;
+  logic                                    plan_ok;
+  cz_msg_e                                 plan_msg;
+  logic                                    plan_to_req;
+  logic                                    plan_two;
+  cz_grant_e                               plan_grant;
+  cz_hdr_t                                 engine_hdr;
+
+  // Answers from a handed-back line
+  logic          [SOCK_AGENT_TRACKERS-1:0] keep_match;
+  logic                                    keep_hit;
+  sa_trk_t                                 keep_id;
+  logic                                    keep_data;
+  sa_trk_t                                 fetch_id_r;
+  logic          [                    2:0] fetch_asked_r;
+  logic          [          SA_BEAT_W-1:0] fetch_got_r;
+  logic                                    fetch_read;
+  logic                                    fetch_back_r;
+  logic          [                    2:0] engine_flits;
+  logic                                    engine_take;
+  logic                                    engine_last;
+  logic                                    engine_done;
 
   // Error report
 
@@ -271,6 +295,8 @@ module cz_sock_snoop
       end else begin
         capture_data_r[capture_beat_r] <= i_answer_flit.payload;
       end
+    end else if (fetch_back_r) begin
+      capture_data_r[fetch_got_r] <= i_ram_rdata;
     end
   end
 
@@ -313,7 +339,19 @@ module cz_sock_snoop
     plan_to_req = 1'b0;
     plan_two = 1'b0;
     plan_grant = GRANT_S;
-    if (!engine_relay_r) begin
+    if (!engine_relay_r && keep_data) begin
+      plan_to_req = 1'b1;
+      plan_msg = MSG_DATA;
+      unique case (ram_rdata.kind)
+        SNP_KIND_W'(SNP_FWDGETS): plan_two = 1'b1;
+        SNP_KIND_W'(SNP_FWDGETM): plan_grant = GRANT_M;
+        SNP_KIND_W'(SNP_FWDREADONCE): ;
+        default: begin
+          plan_to_req = 1'b0;
+          plan_msg = MSG_RECALLDATA;
+        end
+      endcase
+    end else if (!engine_relay_r) begin
       if (ram_rdata.kind == SNP_KIND_W'(SNP_INV)) begin
         plan_msg = MSG_INVACK;
         plan_to_req = 1'b1;
@@ -357,6 +395,58 @@ module cz_sock_snoop
     end
   end
 
+  // A forward or owner Recall that meets a handed-back line gets the line
+  // from the tracker's data, which goes through the capture buffer. The
+  // capture buffer is empty then, because a local answer starts only when
+  // it is. A forward that takes the copy away ends the tracker's claim, and
+  // its PutE or PutM then reaches the home as a stale give-up.
+  always_comb begin
+    keep_id = '0;
+    for (int unsigned i = 0; i < SOCK_AGENT_TRACKERS; i++) begin
+      keep_match[i] = i_keep[i] && i_keep_line[i] == ram_rdata.line;
+    end
+    for (int unsigned i = SOCK_AGENT_TRACKERS; i > 0; i--) begin
+      if (keep_match[i-1]) begin
+        keep_id = sa_trk_t'(i - 1);
+      end
+    end
+  end
+
+  assign keep_hit = |keep_match;
+  assign keep_data = engine_state_r == ENGINE_ENTRY && !engine_relay_r && !i_link_up && keep_hit
+      && (ram_rdata.kind <= SNP_KIND_W'(SNP_FWDREADONCE)
+      || (ram_rdata.kind == SNP_KIND_W'(SNP_RECALL) && ram_rdata.owner));
+  assign o_keep_clear = keep_data && ram_rdata.kind != SNP_KIND_W'(SNP_FWDREADONCE);
+  assign o_keep_clear_id = keep_id;
+
+  assign fetch_read = engine_state_r == ENGINE_FETCH && fetch_asked_r != 3'(BEATS_PER_LINE)
+      && !i_ram_hold;
+  assign o_ram_re = fetch_read;
+  assign o_ram_raddr = sa_ram_addr(fetch_id_r, sa_beat_t'(fetch_asked_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_back_r <= 1'b0;
+    end else begin
+      fetch_back_r <= fetch_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (keep_data) begin
+      fetch_id_r    <= keep_id;
+      fetch_asked_r <= '0;
+      fetch_got_r   <= '0;
+    end else begin
+      if (fetch_read) begin
+        fetch_asked_r <= fetch_asked_r + 3'd1;
+      end
+      if (fetch_back_r) begin
+        fetch_got_r <= fetch_got_r + 1'b1;
+      end
+    end
+  end
+
   assign relay_bad = (engine_state_r == ENGINE_IDLE && capture_full_r && !relay_go)
       || (engine_state_r == ENGINE_ENTRY && !plan_ok);
 
@@ -371,7 +461,16 @@ module cz_sock_snoop
           end
         end
         ENGINE_ENTRY: begin
-          engine_state_r <= plan_ok ? ENGINE_SEND : ENGINE_IDLE;
+          if (!plan_ok) begin
+            engine_state_r <= ENGINE_IDLE;
+          end else begin
+            engine_state_r <= keep_data ? ENGINE_FETCH : ENGINE_SEND;
+          end
+        end
+        ENGINE_FETCH: begin
+          if (fetch_back_r && fetch_got_r == SA_BEAT_W'(BEATS_PER_LINE - 1)) begin
+            engine_state_r <= ENGINE_SEND;
+          end
         end
         default: begin
           if (engine_done) begin
@@ -393,7 +492,7 @@ module cz_sock_snoop
       engine_to_req_r <= plan_to_req;
       engine_two_r    <= plan_two;
       engine_grant_r  <= plan_grant;
-      engine_dirty_r  <= engine_relay_r && capture_hdr_r.dirty;
+      engine_dirty_r  <= engine_relay_r ? capture_hdr_r.dirty : keep_data && i_keep_dirty[keep_id];
       engine_second_r <= 1'b0;
       engine_beat_r   <= '0;
     end else if (engine_take) begin
@@ -509,6 +608,9 @@ module cz_sock_snoop
       i_rst_n && o_r_valid && !i_r_ready |=> o_r_valid && $stable(
       o_r_flit
   ));
+  a_fetch_idle_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_state_r == ENGINE_FETCH |-> !capture_full_r && !capture_open_r && !i_link_up);
   a_capture_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       capture_take |-> i_answer_flit.head == !capture_open_r);
