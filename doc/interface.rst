@@ -1587,11 +1587,23 @@ Firmware rules for two sockets
   A request for a remote line before then completes with an error.
 * Change SOCKET only with ENABLE at 0 in both sockets and both fabrics
   idle, then commit and enable again.
-* Stop all traffic to remote lines in both sockets before writing
-  ENABLE = 0 while the other socket runs. Lines are not kept coherent
-  across a link disable with both sockets running, nor across a reset of
-  a line's home socket, which is an open issue of the design (see
-  "Coherence protocol", Link down and reset).
+* Use lines homed in the other socket only while LINK_STATUS.STATE reads
+  UP. Before ENABLE = 0 is written in either socket while both run, stop
+  every use of such lines in both sockets, loads that hit in an L2
+  included, and resume only once STATE reads UP again. The bridge flushes
+  the copies in between, and dirty ones are dropped and logged as
+  ERR_LINE_LOST.
+* After a reset of a socket, let no master of that socket use a line it
+  homes that the other socket may have cached until its STATE reads UP.
+  The link comes up only after the other socket's bridge has dropped its
+  copies. The wait can be skipped where the other socket is known to hold
+  no copy, for example because it was reset too or its own STATE reads
+  DOWN or TRAINING.
+* An end whose STATE reads DOWN or TRAINING holds no copy of a line homed
+  in the other socket, because it leaves CLOSING only after its proxy home
+  has flushed them. Without these rules a tile could read a stale S copy
+  of a line that its home socket has granted afresh in M (see "Coherence
+  protocol", Link down and reset).
 
 Latency and throughput with two sockets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1464,21 +1464,34 @@ closes what waits on the link.
 The steps at each unit are in "Multi-socket bridge microarchitecture".
 
 These rules keep a line coherent across a reset of the socket that holds
-copies of it. They do not keep it coherent across a reset of the line's home
-socket, or across a link disable while both sockets run, and this is an open
-issue of the specification. In both cases the home socket can grant the line
-afresh while the other socket's proxy home still holds copies of it. After a
-reset the home's directory is empty, and after a disable the home socket's
-proxy agent has answered the open snoops as if the other socket held nothing.
-A tile of the home socket can then be granted M while a tile of the other
-socket still reads its S copy, until the flush of the other proxy home reaches
-that copy. The flush narrows this window but does not close it. Until the
-issue is resolved, the firmware rules of "Carrizozo-DIR interface
-specification" (section Firmware rules for two sockets) stop all traffic to
-remote lines before the link is disabled, and a reset of a socket is not
-coherent for the lines it homes that the other socket holds. Neither case is
-in the models (see `What the models leave out`_), and the test
-``sock_home_reset_stale_copy`` is listed as a known issue.
+copies of it. Across a reset of the line's home socket, or a link disable
+while both sockets run, the home socket can grant the line afresh while the
+other socket's proxy home still holds copies of it. After a reset the
+home's directory is empty, and after a disable the home socket's proxy
+agent has answered the open snoops as if the other socket held nothing. A
+tile of the home socket could then be granted M while a tile of the other
+socket still reads its S copy, until the flush of the other proxy home
+reaches that copy.
+
+The hardware leaves this window open and the firmware rules of
+"Carrizozo-DIR interface specification" (section Firmware rules for two
+sockets) close it. Software uses a remote line only while its socket's
+link is UP, and stops before a disable, so no stale copy is read before
+the flush removes it. A restarted socket leaves the lines that the other
+socket may have cached alone until its link is UP again, and the link
+comes up only after both ends have closed, so the other proxy home has
+flushed by then. An end whose LINK_STATUS.STATE reads DOWN or TRAINING
+holds no copy of a line homed in the other socket, which is the status
+firmware needs where the link stays down.
+
+We did not close the window in hardware. The home socket's proxy agent
+could hold the snoops it would answer as empty until the other end sends
+a LinkInit, which it does only after its own flush. But a far end that
+stays disabled, or a cut PHY, would then hold the home socket's own lines
+forever, and the socket that stays up must close and keep serving its own
+lines without the other one. Neither case is in the models, and nor is
+the hand-back of a grant made after the link went down (see `What the
+models leave out`_).
 
 Deadlock freedom across sockets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -885,9 +885,10 @@ CLOSING.
 The proxy home reports itself closed when the walk has ended and no tracker
 waits on the link. Until the link is UP again, a first pass that would go
 remote gets its error completion at once, takes no way and sends no REQ,
-and an owner's PutM is acknowledged with its data dropped and logged. Why
-the flush is not enough after a reset of the home socket is an open issue,
-described in "Coherence protocol", Link down and reset.
+and an owner's PutM is acknowledged with its data dropped and logged. The
+flush alone does not keep the other socket coherent after a reset of the
+home socket or a disable while both sockets run. The firmware rules that
+cover those cases are in "Coherence protocol", Link down and reset.
 
 Latency
 ^^^^^^^

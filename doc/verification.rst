@@ -682,8 +682,8 @@ PutMs of dropped error-completion lines.
 A reset of one socket rebases the golden copy of every line that socket
 homes onto its memory, since writebacks in flight may or may not have
 reached it. Tests that reset a socket in traffic keep the other socket off
-the reset socket's lines, because a reset of a line's home socket is not
-coherent for lines the other socket holds (sock_home_reset_stale_copy).
+the reset socket's lines, which lets the reset socket use its own lines at
+once under the firmware rules for two sockets.
 
 =================================  =====  ===================================================================
 test                               K      stimulus
@@ -780,8 +780,8 @@ sock_victim_then_remote_gets       an owned line (E or M) made a proxy victim by
 sock_snoop_passes_remote           a shared line's third GetS goes remote while socket 0's GetM snoops
 sock_snoop_cuts_in                 two GetS behind a local forward while socket 0's GetM snoops
 sock_snoop_behind_request_in_pipe  two GetS at once on a shared line while socket 0's GetM snoops
-sock_home_reset_stale_copy         the open issue: socket 0 disables the link while socket 1 reads its S
-                                   copy and socket 0 stores. It is a known issue and fails
+sock_home_reset_stale_copy         socket 0 disables the link while socket 1 reads its S copy and socket 0
+                                   stores, which the firmware rules forbid. It is a known issue and fails
 =================================  ========================================================================
 
 sock_one_k2 and sock_one_k3 run in both builds, and the build without the
