@@ -914,6 +914,10 @@ sock_agent_second_snoop    six second F messages from a home whose snoop is open
 sock_agent_error_burst     8 unexpected InvAcks, 8 MemReads and 6 RemoteUnblocks back to back,
                            faster than the error port takes them, and exactly one report per
                            error, each with a record of its own source, then traffic again
+sock_agent_hand_back       ten GetMs granted M whose answers wait at the link when it goes
+                           down, each handed back with PutM, and before the PutAck a snoop of
+                           each kind for its line, the forwards and the owner Recall answered
+                           from the tracker's data
 =========================  ==================================================================
 
 The AMO datapath runs against the testbench's own AMO model (``tb_amo``,
@@ -1620,6 +1624,7 @@ sock_agent_link_up_after_closed
 sock_agent_unblock_in_closing              Unblock without RemoteUnblock after link-down    sock_agent_link_down
 sock_agent_hand_back_pute,                 a grant made after link-down handed back with    sock_agent_link_down
 sock_agent_hand_back_putm                  PutE, and with PutM and its data
+sock_agent_hand_back_snoop                 a snoop answered from handed-back data           sock_agent_hand_back
 sock_agent_reset_in_traffic                reset in traffic and recovery                    sock_agent_reset
 sock_agent_first_cycle_flits               REQ and F flits in the first cycle after reset   every sock_agent test
 sock_agent_trackers_all_busy               all 48 request trackers busy                     sock_agent_full

@@ -41,6 +41,7 @@ typedef struct {
   bit answered;
   bit give;
   bit give_sent;
+  bit served;
 } home_txn_t;
 
 // Snoops, by the home node that sent them
@@ -122,8 +123,11 @@ int unsigned lowest_predicted;
 bit tracker_busy[SOCK_AGENT_TRACKERS];
 bit hold_unblocks;
 pkt_t held_unblock_q[$];
-// The far socket's snoop answers can be held back too
+// The far socket's snoop answers can be held back too, and so can the
+// PutAcks of hand-backs
 bit hold_answers;
+bit hold_put_acks;
+pkt_t held_put_ack_q[$];
 
 // Cover counts
 int unsigned cover_req_kind[10];
@@ -135,6 +139,7 @@ int unsigned cover_link_down;
 int unsigned cover_link_up_again;
 int unsigned cover_unblock_in_closing;
 int unsigned cover_hand_back[2];
+int unsigned cover_hand_back_snoop;
 int unsigned cover_reset_in_traffic;
 int unsigned cover_first_cycle_flit;
 int unsigned cover_trackers_all_busy;
@@ -224,6 +229,8 @@ task automatic model_init();
   hold_unblocks = 0;
   held_unblock_q.delete();
   hold_answers = 0;
+  hold_put_acks = 0;
+  held_put_ack_q.delete();
   for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) tracker_busy[i] = 0;
   req_flit = 0;
   resp_in_open = 0;
@@ -707,7 +714,8 @@ task automatic on_hand_back(input cz_hdr_t hdr, input pkt_data_t data);
   pkt.data = '0;
   pkt.flits = 0;
   pkt.due = cycle + rand_range(1, net_lat_max);
-  resp_in_q.push_back(pkt);
+  if (hold_put_acks) held_put_ack_q.push_back(pkt);
+  else resp_in_q.push_back(pkt);
 endtask
 
 // Class R into the DUT: any due packet, contiguous, with gaps
@@ -1041,12 +1049,37 @@ task automatic f_taken();
 endtask
 
 task automatic expect_local(input cz_node_t h);
+  int keep;
   snoop[h].expect_set = 1;
   snoop[h].relay = 0;
   snoop[h].expect_n = 1;
   snoop[h].seen = 0;
   snoop[h].exp_to_req[0] = 0;
-  if (snoop[h].f.msg == MSG_INV) begin
+  // A line that a tracker hands back is served from the tracker's data
+  keep = -1;
+  for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) begin
+    if (home_txn[i].live && home_txn[i].give && !home_txn[i].granted && !home_txn[i].served
+        && home_txn[i].line == snoop[h].f.line) begin
+      keep = i;
+    end
+  end
+  if (keep >= 0 && (snoop[h].f.msg != MSG_INV && (snoop[h].f.msg != MSG_RECALL || snoop[h].f.owner)))
+      begin
+    snoop[h].ans_data = home_txn[keep].data;
+    snoop[h].ans_dirty = home_txn[keep].grant == GRANT_M;
+    snoop[h].exp_to_req[0] = 1;
+    snoop[h].exp_msg[0] = MSG_DATA;
+    if (snoop[h].f.msg == MSG_FWDGETS) begin
+      snoop[h].expect_n = 2;
+      snoop[h].exp_msg[1] = MSG_COPYBACK;
+      snoop[h].exp_to_req[1] = 0;
+    end else if (snoop[h].f.msg == MSG_RECALL) begin
+      snoop[h].exp_msg[0] = MSG_RECALLDATA;
+      snoop[h].exp_to_req[0] = 0;
+    end
+    if (snoop[h].f.msg != MSG_FWDREADONCE) home_txn[keep].served = 1;
+    cover_hand_back_snoop++;
+  end else if (snoop[h].f.msg == MSG_INV) begin
     snoop[h].exp_msg[0] = MSG_INVACK;
     snoop[h].exp_to_req[0] = 1;
   end else if (snoop[h].f.msg == MSG_RECALL && !snoop[h].f.owner) begin

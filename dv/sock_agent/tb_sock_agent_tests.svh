@@ -554,6 +554,83 @@ task automatic run_error_burst();
   drain();
 endtask
 
+// A GetM granted M whose answer is held at the link when the link goes
+// down is handed back with PutM. Before its PutAck a snoop of each kind for
+// the line comes in, and the forwards and the owner Recall are answered
+// from the tracker's data.
+task automatic run_hand_back();
+  int idx;
+  int unsigned txn;
+  int h;
+  cz_hdr_t hdr;
+  pkt_t pkt;
+  int unsigned saved_rspa;
+  int unsigned saved_err;
+  int unsigned served;
+  cz_msg_e kinds[5];
+  kinds = '{MSG_FWDGETS, MSG_FWDGETM, MSG_FWDREADONCE, MSG_RECALL, MSG_INV};
+  drain();
+  saved_err = err_pct;
+  err_pct = 0;
+  served = cover_hand_back_snoop;
+  for (int unsigned round = 0; round < 10; round++) begin
+    saved_rspa = rspa_ready_pct;
+    rspa_ready_pct = 0;
+    hold_put_acks = 1;
+    #1 gen_request(1'b0, REQ_GETM);
+    idx = -1;
+    for (int i = 0; i < FAR_TRACKERS; i++) if (far[i].live) idx = i;
+    if (idx < 0) begin
+      fail("hand-back: no GetM made");
+      break;
+    end
+    while (!far[idx].issued && !timed_out()) @(posedge clk);
+    txn = far[idx].txn;
+    while (!home_txn[txn].resp_done && !timed_out()) @(posedge clk);
+    repeat (4) @(posedge clk);
+    #1 link_down_req = 1;
+    while (!(home_txn[txn].give && home_txn[txn].give_sent) && !timed_out()) @(posedge clk);
+    h = int'(rand_home());
+    hdr = '0;
+    hdr.dst = DUT_NODE;
+    hdr.src = cz_node_t'(h);
+    hdr.dunit = UNIT_SOCK_AGENT;
+    hdr.msg = kinds[round % 5];
+    hdr.runit = hdr.msg == MSG_FWDREADONCE ? UNIT_IOP : UNIT_AGENT;
+    hdr.line = home_txn[txn].line;
+    hdr.req = rand_home();
+    hdr.txn = TXN_W'($urandom);
+    hdr.trk = TRK_W'($urandom);
+    hdr.owner = hdr.msg == MSG_RECALL;
+    snoop[h] = snoop_empty();
+    snoop[h].live = 1;
+    snoop[h].f = hdr;
+    pkt.hdr = cz_payload_t'(hdr);
+    pkt.data = '0;
+    pkt.flits = 0;
+    pkt.due = cycle;
+    f_q.push_back(pkt);
+    snoops_made++;
+    while (snoop[h].live && !timed_out()) @(posedge clk);
+    hold_put_acks = 0;
+    foreach (held_put_ack_q[i]) begin
+      held_put_ack_q[i].due = cycle;
+      resp_in_q.push_back(held_put_ack_q[i]);
+    end
+    held_put_ack_q.delete();
+    rspa_ready_pct = saved_rspa;
+    while (closed_since < 3 && !timed_out()) @(posedge clk);
+    #1 link_up_req = 1;
+    @(posedge clk);
+    drain();
+  end
+  err_pct = saved_err;
+  if (cover_hand_back_snoop - served != 8) begin
+    fail($sformatf("%0d snoops answered from handed-back data, not 8",
+                   cover_hand_back_snoop - served));
+  end
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "random": run_random();
@@ -562,6 +639,7 @@ task automatic run_scenario(input string name);
     "lowest_free": run_lowest_free();
     "second_snoop": run_second_snoop();
     "error_burst": run_error_burst();
+    "hand_back": run_hand_back();
     default: fail($sformatf("unknown scenario %s", name));
   endcase
 endtask
@@ -625,4 +703,5 @@ task automatic print_cover();
            cover_snoop_home_reused, cover_error_repeated);
   $display("COVER sock_agent_hand_back_pute %0d sock_agent_hand_back_putm %0d",
            cover_hand_back[0], cover_hand_back[1]);
+  $display("COVER sock_agent_hand_back_snoop %0d", cover_hand_back_snoop);
 endtask
