@@ -750,14 +750,14 @@ row    unit        line                               class    test             
 =====  ==========  =================================  =======  ==============================  =============================
 M39    home_proxy  ``cz_home_proxy_link.sv:135``      control  ``sock_home_mix_bp``            killed
 M40    home_proxy  ``cz_home_proxy_ctl.sv:135``       data     ``sock_home_link_down_dir4``    survived ``sock_home_mix_bp``
-M41    sock_agent  ``cz_sock_agent_trk.sv:212``       data     ``sock_agent_random_1``         killed
-M42    sock_snoop  ``cz_sock_snoop.sv:239``           control  ``sock_agent_snoops``           killed
+M41    sock_agent  ``cz_sock_agent_trk.sv:226``       data     ``sock_agent_random_1``         killed
+M42    sock_snoop  ``cz_sock_snoop.sv:263``           control  ``sock_agent_snoops``           killed
 M43    home_proxy  ``cz_home_proxy_action.sv:278``    data     ``sock_home_mix_bp``            survived, waived
-M44    sock_snoop  ``cz_sock_snoop.sv:135``           control  ``sock_agent_snoops``           killed
-M45    sock_agent  ``cz_sock_agent.sv:215``           control  ``sock_agent_random_1``         killed
+M44    sock_snoop  ``cz_sock_snoop.sv:159``           control  ``sock_agent_snoops``           killed
+M45    sock_agent  ``cz_sock_agent.sv:226``           control  ``sock_agent_random_1``         killed
 M46    sock_link   ``cz_sock_link_ctrl.sv:222``       data     ``sock_link_restart_enabled``   survived ``sock_link_random``
-M47    sock_agent  ``cz_sock_agent_tx.sv:220``        data     ``sock_agent_random_1``         killed
-M48    sock_snoop  ``cz_sock_snoop.sv:151``           data     ``sock_agent_snoops``           killed
+M47    sock_agent  ``cz_sock_agent_tx.sv:235``        data     ``sock_agent_random_1``         killed
+M48    sock_snoop  ``cz_sock_snoop.sv:175``           data     ``sock_agent_snoops``           killed
 M49    sock_link   ``cz_sock_link_tx.sv:155``         control  ``sock_link_random``            killed
 M50    sock_link   ``cz_sock_link_ctrl.sv:196``       control  ``sock_link_random``            killed
 =====  ==========  =================================  =======  ==============================  =============================
