@@ -56,11 +56,12 @@ module                 job
 ``cz_sock_agent``      REQ intake, line buffers, data RAM, class R intake, class R
                        multiplexer (the agent's ``cz_agent_tx``), REQ credit returns
                        (built)
-``cz_sock_agent_trk``  the 48 request trackers, acknowledgement counts, closing (built)
+``cz_sock_agent_trk``  the 48 request trackers, acknowledgement counts, closing and
+                       hand-back of late grants (built)
 ``cz_sock_agent_tx``   request register toward the network, RSP sender, Unblock register
                        (built)
-``cz_sock_snoop``      snoop queue, SNP sender, relay of snoop answers to the network
-                       (built)
+``cz_sock_snoop``      snoop queue, SNP sender, relay of snoop answers to the network,
+                       answers from handed-back lines while the link is down (built)
 ``cz_sock_rr``         round-robin pick of the proxy agent's 48-way choices, in prefix ORs
                        (built)
 ``cz_sock_home``       ``cz_home`` and ``cz_dir`` in proxy mode, fill RAM, snoop intake, REQ
