@@ -56,11 +56,12 @@ module                 job
 ``cz_sock_agent``      REQ intake, line buffers, data RAM, class R intake, class R
                        multiplexer (the agent's ``cz_agent_tx``), REQ credit returns
                        (built)
-``cz_sock_agent_trk``  the 48 request trackers, acknowledgement counts, closing (built)
+``cz_sock_agent_trk``  the 48 request trackers, acknowledgement counts, closing and
+                       hand-back of late grants (built)
 ``cz_sock_agent_tx``   request register toward the network, RSP sender, Unblock register
                        (built)
-``cz_sock_snoop``      snoop queue, SNP sender, relay of snoop answers to the network
-                       (built)
+``cz_sock_snoop``      snoop queue, SNP sender, relay of snoop answers to the network,
+                       answers from handed-back lines while the link is down (built)
 ``cz_sock_rr``         round-robin pick of the proxy agent's 48-way choices, in prefix ORs
                        (built)
 ``cz_sock_home``       ``cz_home`` and ``cz_dir`` in proxy mode, fill RAM, snoop intake, REQ
@@ -499,6 +500,31 @@ which ask for no data. A forward or an owner Recall gets NoCopy to its
 home. While the link is not UP, a new F message for the other socket is
 answered in the same way at once, so no home waits on the link.
 
+A tracker that closes with its responses in and a grant of E or M (a
+Data with grant E or M and ``err`` clear, or a Grant) hands the line back,
+because its combined response never left and the home may have taken the
+line from a local owner for it. A ReadOnce never does, and neither does a
+tracker that waited for RemoteUnblock, since the other socket may have
+written the line it received. After its Unblock the tracker becomes a
+give-up of its own, PutM for a Data with grant M and PutE otherwise, and
+the request register sends it with ``txn`` the tracker while the link is
+down. The data of a PutM comes from the tracker's line of the data RAM,
+whose read port the RSP sender leaves free while the link is down. The
+tracker then waits for the PutAck and frees like any give-up, so the proxy
+agent reports itself closed only after that.
+
+Until then a tracker granted data keeps its line for snoops. When the
+answer engine reads a forward or an owner Recall while the link is not
+UP, it compares the entry's line with every such tracker. On a match it
+reads the tracker's four beats into the capture buffer, one a cycle
+whenever the request register leaves the data RAM's read port free, and
+answers as the other socket would have: Data (S) to ``req`` and CopyBack
+for FwdGetS, Data (M) for FwdGetM, Data (S) for FwdReadOnce and
+RecallData for an owner Recall, with ``dirty`` set for grant M. Every
+match but FwdReadOnce ends the tracker's claim, and its PutE or PutM then
+reaches a home entry that no longer names the socket, which drops it as
+stale.
+
 The trackers close one a cycle. A request counts as sent once its header
 is in the request register, because the network interface must see a
 whole packet once it has seen a header. RSP and SNP flits are offered only
@@ -860,9 +886,10 @@ CLOSING.
 The proxy home reports itself closed when the walk has ended and no tracker
 waits on the link. Until the link is UP again, a first pass that would go
 remote gets its error completion at once, takes no way and sends no REQ,
-and an owner's PutM is acknowledged with its data dropped and logged. Why
-the flush is not enough after a reset of the home socket is an open issue,
-described in "Coherence protocol", Link down and reset.
+and an owner's PutM is acknowledged with its data dropped and logged. The
+flush alone does not keep the other socket coherent after a reset of the
+home socket or a disable while both sockets run. The firmware rules that
+cover those cases are in "Coherence protocol", Link down and reset.
 
 Latency
 ^^^^^^^

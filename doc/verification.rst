@@ -682,8 +682,8 @@ PutMs of dropped error-completion lines.
 A reset of one socket rebases the golden copy of every line that socket
 homes onto its memory, since writebacks in flight may or may not have
 reached it. Tests that reset a socket in traffic keep the other socket off
-the reset socket's lines, because a reset of a line's home socket is not
-coherent for lines the other socket holds (sock_home_reset_stale_copy).
+the reset socket's lines, which lets the reset socket use its own lines at
+once under the firmware rules for two sockets.
 
 =================================  =====  ===================================================================
 test                               K      stimulus
@@ -780,8 +780,8 @@ sock_victim_then_remote_gets       an owned line (E or M) made a proxy victim by
 sock_snoop_passes_remote           a shared line's third GetS goes remote while socket 0's GetM snoops
 sock_snoop_cuts_in                 two GetS behind a local forward while socket 0's GetM snoops
 sock_snoop_behind_request_in_pipe  two GetS at once on a shared line while socket 0's GetM snoops
-sock_home_reset_stale_copy         the open issue: socket 0 disables the link while socket 1 reads its S
-                                   copy and socket 0 stores. It is a known issue and fails
+sock_home_reset_stale_copy         socket 0 disables the link while socket 1 reads its S copy and socket 0
+                                   stores, which the firmware rules forbid. It is a known issue and fails
 =================================  ========================================================================
 
 sock_one_k2 and sock_one_k3 run in both builds, and the build without the
@@ -914,6 +914,10 @@ sock_agent_second_snoop    six second F messages from a home whose snoop is open
 sock_agent_error_burst     8 unexpected InvAcks, 8 MemReads and 6 RemoteUnblocks back to back,
                            faster than the error port takes them, and exactly one report per
                            error, each with a record of its own source, then traffic again
+sock_agent_hand_back       ten GetMs granted M whose answers wait at the link when it goes
+                           down, each handed back with PutM, and before the PutAck a snoop of
+                           each kind for its line, the forwards and the owner Recall answered
+                           from the tracker's data
 =========================  ==================================================================
 
 The AMO datapath runs against the testbench's own AMO model (``tb_amo``,
@@ -1618,6 +1622,9 @@ sock_agent_invack_after_data
 sock_agent_link_down_in_traffic,           link down in traffic, closed, trained again      sock_agent_link_down
 sock_agent_link_up_after_closed
 sock_agent_unblock_in_closing              Unblock without RemoteUnblock after link-down    sock_agent_link_down
+sock_agent_hand_back_pute,                 a grant made after link-down handed back with    sock_agent_link_down
+sock_agent_hand_back_putm                  PutE, and with PutM and its data
+sock_agent_hand_back_snoop                 a snoop answered from handed-back data           sock_agent_hand_back
 sock_agent_reset_in_traffic                reset in traffic and recovery                    sock_agent_reset
 sock_agent_first_cycle_flits               REQ and F flits in the first cycle after reset   every sock_agent test
 sock_agent_trackers_all_busy               all 48 request trackers busy                     sock_agent_full

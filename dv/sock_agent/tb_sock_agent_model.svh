@@ -38,6 +38,10 @@ typedef struct {
   bit resp_done;
   bit unblock_due;
   bit closing;
+  bit answered;
+  bit give;
+  bit give_sent;
+  bit served;
 } home_txn_t;
 
 // Snoops, by the home node that sent them
@@ -119,8 +123,11 @@ int unsigned lowest_predicted;
 bit tracker_busy[SOCK_AGENT_TRACKERS];
 bit hold_unblocks;
 pkt_t held_unblock_q[$];
-// The far socket's snoop answers can be held back too
+// The far socket's snoop answers can be held back too, and so can the
+// PutAcks of hand-backs
 bit hold_answers;
+bit hold_put_acks;
+pkt_t held_put_ack_q[$];
 
 // Cover counts
 int unsigned cover_req_kind[10];
@@ -131,6 +138,8 @@ int unsigned cover_snoop_local;
 int unsigned cover_link_down;
 int unsigned cover_link_up_again;
 int unsigned cover_unblock_in_closing;
+int unsigned cover_hand_back[2];
+int unsigned cover_hand_back_snoop;
 int unsigned cover_reset_in_traffic;
 int unsigned cover_first_cycle_flit;
 int unsigned cover_trackers_all_busy;
@@ -220,6 +229,8 @@ task automatic model_init();
   hold_unblocks = 0;
   held_unblock_q.delete();
   hold_answers = 0;
+  hold_put_acks = 0;
+  held_put_ack_q.delete();
   for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) tracker_busy[i] = 0;
   req_flit = 0;
   resp_in_open = 0;
@@ -472,6 +483,19 @@ task automatic on_request(input cz_hdr_t hdr, input pkt_data_t data);
   cz_hdr_t resp_hdr;
   pkt_t pkt;
   int unsigned flits;
+  // The hand-back can overtake its Unblock, which then stays owed
+  if (hdr.txn < SOCK_AGENT_TRACKERS && home_txn[hdr.txn].live && is_read(home_txn[hdr.txn].kind)
+      && home_txn[hdr.txn].resp_done && hand_back_due(home_txn[hdr.txn])
+      && (hdr.msg == MSG_PUTE || hdr.msg == MSG_PUTM) && !owed_unblock[hdr.txn].live) begin
+    owed_unblock[hdr.txn] = home_txn[hdr.txn];
+    owed_unblock[hdr.txn].give = 1;
+    home_txn[hdr.txn] = hand_back_txn(home_txn[hdr.txn]);
+  end
+  if (hdr.txn < SOCK_AGENT_TRACKERS && home_txn[hdr.txn].live && home_txn[hdr.txn].give
+      && !home_txn[hdr.txn].give_sent) begin
+    on_hand_back(hdr, data);
+    return;
+  end
   idx = -1;
   for (int i = 0; i < FAR_TRACKERS; i++) begin
     if (far[i].live && far[i].delivered && !far[i].issued && far[i].line == hdr.line
@@ -627,6 +651,73 @@ task automatic on_request(input cz_hdr_t hdr, input pkt_data_t data);
   end
 endtask
 
+// A read granted E or M whose answer never crossed the link is handed back
+// to its home after the Unblock: PutM with the home's data for grant M,
+// PutE for grant E or a Grant
+function automatic bit hand_back_due(input home_txn_t t);
+  return t.closing && !t.answered && !t.err && t.kind != REQ_READONCE
+      && (t.granted || t.grant != GRANT_S);
+endfunction
+
+function automatic home_txn_t hand_back_txn(input home_txn_t read);
+  home_txn_t t;
+  t = read;
+  t.give = 1;
+  t.give_sent = 0;
+  t.kind = read.grant == GRANT_M && !read.granted ? REQ_PUTM : REQ_PUTE;
+  t.live = 1;
+  t.main_in = 0;
+  t.main_left = 0;
+  t.resp_done = 0;
+  t.acks_left = 0;
+  return t;
+endfunction
+
+task automatic on_hand_back(input cz_hdr_t hdr, input pkt_data_t data);
+  home_txn_t t;
+  cz_hdr_t resp_hdr;
+  pkt_t pkt;
+  cz_msg_e msg;
+  t = home_txn[hdr.txn];
+  msg = t.kind == REQ_PUTM ? MSG_PUTM : MSG_PUTE;
+  if (hdr.msg != msg || hdr.line != t.line || hdr.dst != t.home || hdr.dunit != UNIT_HOME
+      || hdr.runit != UNIT_SOCK_AGENT || hdr.src != '0 || hdr.ybit || hdr.route != '0
+      || hdr.partial || hdr.dirty) begin
+    fail($sformatf(
+         "hand-back of tracker %0d for line %h: message %0d to %0d unit %0d, not %0d to %0d",
+         hdr.txn,
+         hdr.line,
+         hdr.msg,
+         hdr.dst,
+         hdr.dunit,
+         msg,
+         t.home
+         ));
+  end
+  for (int f = 0; f < cz_msg_data_flits(msg, 1'b0); f++) begin
+    if (data_flit(data, f) != data_flit(t.data, f)) begin
+      fail($sformatf("PutM hand-back of line %h: data flit %0d differs", t.line, f));
+    end
+  end
+  cover_hand_back[msg == MSG_PUTM]++;
+  home_txn[hdr.txn].give_sent = 1;
+  home_txn[hdr.txn].main_left = 1;
+  resp_hdr = '0;
+  resp_hdr.dst = DUT_NODE;
+  resp_hdr.src = t.home;
+  resp_hdr.msg = MSG_PUTACK;
+  resp_hdr.dunit = UNIT_SOCK_AGENT;
+  resp_hdr.txn = hdr.txn;
+  resp_hdr.trk = TRK_W'($urandom);
+  resp_hdr.line = t.line;
+  pkt.hdr = cz_payload_t'(resp_hdr);
+  pkt.data = '0;
+  pkt.flits = 0;
+  pkt.due = cycle + rand_range(1, net_lat_max);
+  if (hold_put_acks) held_put_ack_q.push_back(pkt);
+  else resp_in_q.push_back(pkt);
+endtask
+
 // Class R into the DUT: any due packet, contiguous, with gaps
 task automatic drive_resp_in();
   int pick;
@@ -675,6 +766,7 @@ task automatic delivered_r(input cz_hdr_t hdr);
     home_txn[hdr.txn].resp_done = 1;
     // While the link is down a request that ends without Unblock closes here
     if (home_txn[hdr.txn].closing && !is_read(home_txn[hdr.txn].kind)) begin
+      if (home_txn[hdr.txn].give) tracker_busy[hdr.txn] = 0;
       home_txn[hdr.txn].live = 0;
       reqs_done++;
     end
@@ -778,6 +870,7 @@ task automatic on_answer(input cz_sock_hdr_t hdr, input pkt_data_t data);
   if (hdr.err) cover_error_answer++;
   if (is_read(r.kind)) begin
     far[hdr.home_trk].answered = 1;
+    home_txn[r.txn].answered = 1;
     unblock_hdr = '0;
     unblock_hdr.kind = RSP_UNBLOCK;
     unblock_hdr.line = r.line;
@@ -865,6 +958,12 @@ task automatic on_unblock(input cz_hdr_t hdr);
          ));
   end
   if (t.closing && !t.unblock_due) cover_unblock_in_closing++;
+  // A hand-back seen before this Unblock keeps the tracker until its PutAck
+  if (t.give) return;
+  if (hand_back_due(t) && !home_txn[hdr.txn].live) begin
+    home_txn[hdr.txn] = hand_back_txn(t);
+    return;
+  end
   tracker_busy[hdr.txn] = 0;
   reqs_done++;
 endtask
@@ -950,12 +1049,37 @@ task automatic f_taken();
 endtask
 
 task automatic expect_local(input cz_node_t h);
+  int keep;
   snoop[h].expect_set = 1;
   snoop[h].relay = 0;
   snoop[h].expect_n = 1;
   snoop[h].seen = 0;
   snoop[h].exp_to_req[0] = 0;
-  if (snoop[h].f.msg == MSG_INV) begin
+  // A line that a tracker hands back is served from the tracker's data
+  keep = -1;
+  for (int i = 0; i < SOCK_AGENT_TRACKERS; i++) begin
+    if (home_txn[i].live && home_txn[i].give && !home_txn[i].granted && !home_txn[i].served
+        && home_txn[i].line == snoop[h].f.line) begin
+      keep = i;
+    end
+  end
+  if (keep >= 0 && (snoop[h].f.msg != MSG_INV && (snoop[h].f.msg != MSG_RECALL || snoop[h].f.owner)))
+      begin
+    snoop[h].ans_data = home_txn[keep].data;
+    snoop[h].ans_dirty = home_txn[keep].grant == GRANT_M;
+    snoop[h].exp_to_req[0] = 1;
+    snoop[h].exp_msg[0] = MSG_DATA;
+    if (snoop[h].f.msg == MSG_FWDGETS) begin
+      snoop[h].expect_n = 2;
+      snoop[h].exp_msg[1] = MSG_COPYBACK;
+      snoop[h].exp_to_req[1] = 0;
+    end else if (snoop[h].f.msg == MSG_RECALL) begin
+      snoop[h].exp_msg[0] = MSG_RECALLDATA;
+      snoop[h].exp_to_req[0] = 0;
+    end
+    if (snoop[h].f.msg != MSG_FWDREADONCE) home_txn[keep].served = 1;
+    cover_hand_back_snoop++;
+  end else if (snoop[h].f.msg == MSG_INV) begin
     snoop[h].exp_msg[0] = MSG_INVACK;
     snoop[h].exp_to_req[0] = 1;
   end else if (snoop[h].f.msg == MSG_RECALL && !snoop[h].f.owner) begin
