@@ -6,6 +6,7 @@
 module cz_fabric #(
     parameter int unsigned K = 8,
     parameter int unsigned DIR_SETS = cz_pkg::DIR_SETS,
+    parameter int unsigned SOCK_DIR_SETS = DIR_SETS,
     parameter int unsigned LINK_DELAY = cz_sock_pkg::LINK_DELAY_DEFAULT
 ) (
     input logic i_clk,
@@ -249,12 +250,13 @@ module cz_fabric #(
       end
 
       cz_tile #(
-          .K         (K),
-          .IS_BRIDGE (IS_BRIDGE),
-          .IS_IO     (T == 0),
-          .IS_SOCK   (IS_SOCK),
-          .DIR_SETS  (DIR_SETS),
-          .LINK_DELAY(LINK_DELAY)
+          .K            (K),
+          .IS_BRIDGE    (IS_BRIDGE),
+          .IS_IO        (T == 0),
+          .IS_SOCK      (IS_SOCK),
+          .DIR_SETS     (DIR_SETS),
+          .SOCK_DIR_SETS(SOCK_DIR_SETS),
+          .LINK_DELAY   (LINK_DELAY)
       ) u_tile (
           .i_clk           (i_clk),
           .i_rst_n         (i_rst_n),

@@ -11,6 +11,7 @@ module cz_tile #(
     parameter bit IS_IO = 1'b0,
     parameter bit IS_SOCK = 1'b0,
     parameter int unsigned DIR_SETS = cz_pkg::DIR_SETS,
+    parameter int unsigned SOCK_DIR_SETS = DIR_SETS,
     parameter int unsigned LINK_DELAY = cz_sock_pkg::LINK_DELAY_DEFAULT
 ) (
     input logic i_clk,
@@ -476,7 +477,7 @@ module cz_tile #(
 
     cz_sock #(
         .LINK_DELAY(LINK_DELAY),
-        .DIR_SETS_P(DIR_SETS)
+        .DIR_SETS_P(SOCK_DIR_SETS)
     ) u_sock (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
