@@ -53,9 +53,23 @@ tiles and of node 0 must be alive in every bin.
 Ports of cz_fabric
 ------------------
 
-The parameter ``K`` (2 to 8) sets the mesh size. The port list is the same
-in every build. Arrays indexed by ``[K*K]`` are indexed by tile index, and
-arrays indexed by ``[4]`` by bridge number.
+The fabric has four parameters. The shipped design uses the defaults, and
+tests build smaller directories, for example a proxy directory of 4 sets
+in which victims are frequent.
+
+=================  ============  =====================================================
+parameter          default       meaning
+=================  ============  =====================================================
+``K``              8             mesh size, 2 to 8
+``DIR_SETS``       512           sets of each home slice's directory
+``SOCK_DIR_SETS``  ``DIR_SETS``  sets of the bridge's proxy directory (see `Two
+                                 sockets`_)
+``LINK_DELAY``     8             the PHY's smallest one-way delay (see `Link port`_)
+=================  ============  =====================================================
+
+``DIR_SETS`` and ``SOCK_DIR_SETS`` must be powers of two of at least 4. The
+port list is the same in every build. Arrays indexed by ``[K*K]`` are
+indexed by tile index, and arrays indexed by ``[4]`` by bridge number.
 
 L2 ports, one set per tile:
 
