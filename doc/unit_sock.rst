@@ -855,14 +855,54 @@ CLOSING.
    banks, and every valid entry goes through the victim path. The Recalls
    invalidate the local copies, and dirty data that comes back is dropped,
    counted and logged in the same way. The walk takes at least
-   ``DIR_SETS`` cycles (512) plus the last recalls.
+   ``DIR_SETS`` cycles (512) plus the last recalls, as `Flush walk`_
+   describes.
 
-The proxy home reports itself closed when the walk has ended and no tracker
-waits on the link. Until the link is UP again, a first pass that would go
+The proxy home reports itself closed when the walk has ended, every victim
+it made has retired and no tracker waits on the link. Waiting for the
+victims keeps a give-up of a recalled owner from starting after the close,
+when the link may already be training again. Until the link is UP again, a first pass that would go
 remote gets its error completion at once, takes no way and sends no REQ,
 and an owner's PutM is acknowledged with its data dropped and logged. Why
 the flush is not enough after a reset of the home socket is an open issue,
 described in "Coherence protocol", Link down and reset.
+
+Flush walk
+^^^^^^^^^^
+
+The walk is part of ``cz_home_proxy_ctl`` and feeds the pipeline like any
+other issue source. It has the slot after a fix replay and a ready
+tracker, ahead of snoops and requests, and it keeps the same set rules: a
+set is not issued while its bank is written in cycle 6, while the same set
+is in cycle 2, or while its row is being corrected. Consecutive sets sit in
+different banks, so at zero load the walk issues set 0, 1, 2 and so on in
+consecutive cycles and no rule stops it. A flush pass carries its set
+number in the line field. In cycle 4 it takes the lowest valid way that no
+tracker holds and hands it to the victim path, which writes the way
+invalid and starts a victim tracker. Its line is not a real line, so it
+never sleeps behind a victim.
+
+A set can need more than one pass, when it has a second valid way, a way
+that a tracker holds, or no victim tracker or line buffer for the way it
+found. Cycle 5 then puts the set into the again queue, which holds 8 sets
+and issues ahead of the walk. The walk stops while the queued sets and the
+flush passes in flight could fill the queue, so the queue never
+overflows. The walk ends when it has issued the last set and the queue
+and the pipeline hold no flush pass.
+
+A request or snoop that a flush pass kept out of the issue slot gets the
+next slot, so under load the walk takes every other cycle. The walk does
+not start while a second pass with the answer's grant has yet to run,
+since that pass writes an entry that a walk already past its set would
+miss. RSP answers are dropped from the first cycle of CLOSING on, so no
+such pass can appear once the walk runs.
+
+At zero load an empty directory closes ``DIR_SETS + 6`` cycles after the
+first cycle of CLOSING (518 at 512 sets): one cycle per set, four more
+until the last set's cycle 5, and two to end the walk and report closed.
+Every further pass of a set costs the walk one cycle, and the recalls of
+the last victims come on top. With 48 lines held in the first 16 sets,
+for example, the unit testbench measures 624 cycles at 512 sets.
 
 Latency
 ^^^^^^^
@@ -905,8 +945,9 @@ budget keeps 2 cycles for the pass to win the issue choice.
 Proxy home ports
 ~~~~~~~~~~~~~~~~
 
-``cz_sock_home`` has two parameters, ``K`` and ``DIR_SETS_P`` (512, and 4 in
-the small testbench). Every stream is a valid, ready and flit triple of
+``cz_sock_home`` has two parameters, ``K`` and ``DIR_SETS_P``. The fabric
+sets ``DIR_SETS_P`` from its ``SOCK_DIR_SETS`` (512 by default, and 4 in the
+small testbenches). Every stream is a valid, ready and flit triple of
 ``cz_flit_t``, except the SNP push, which has no ready.
 
 =================================  =========  ==============================================
@@ -959,9 +1000,10 @@ them.
   round-robin choice among the snoop trackers, ahead of RemoteUnblocks.
 * An error completion on a hit keeps the way until the Unblock, so that
   the flush cannot take the line as a victim meanwhile.
-* The flush walk issues one set at a time and issues it again until no
-  valid way is left, so it takes about 6 cycles per set plus the recalls,
-  not one cycle per set. Ways held by trackers are taken on a later pass.
+* The flush walk's again queue holds 8 sets. A set that waits for a
+  victim tracker or a line buffer passes again as soon as the issue rules
+  let it, so with many owned entries the walk goes at the pace of their
+  RecallData.
 * While the link is not UP, the link output registers drain without
   sending, RSP flits are dropped, and every give-up is freed one a cycle.
   The home reports itself closed only when its snoop trackers and snoop
@@ -1209,17 +1251,16 @@ with one golden memory. Its tests are listed in ``dv/sock/tests.list``
 and in "Carrizozo-DIR verification plan", section Two sockets. Those that
 fail on the design as it stands are listed in ``dv/known_issues.list``
 with what each shows. The largest gaps are DMA requests and AMOs on
-remote lines, which the proxy home does not yet send over the link, the
-proxy directory's size, which the fabric cannot yet set
-(``sock_small_dir_k2``), and the 90% RSP target, which
+remote lines, which the proxy home does not yet send over the link, and
+the 90% RSP target, which
 ``sock_stream_read_k8`` measured at 75%.
 
 Proxy home testbench
 ~~~~~~~~~~~~~~~~~~~~
 
 ``dv/sock_home`` tests ``cz_sock_home`` alone, at 64 sets
-(``tb_sock_home``), at 4 (``tb_sock_home_small``), and at 64 with 56 agents
-(``tb_sock_home_many``). A transaction-level model written from this
+(``tb_sock_home``), at 4 (``tb_sock_home_small``), at 512
+(``tb_sock_home_big``), and at 64 with 56 agents (``tb_sock_home_many``). A transaction-level model written from this
 document plays both sides. On the network side the agents keep an L2 state and the data of each line, issue GetS, GetM,
 Upgrade, PutE and PutM, and answer forwards, Invs and Recalls as the agent
 does, from the writeback buffer too. On the link side the far global home
@@ -1248,6 +1289,9 @@ test                           case
 ``sock_home_link_down_dir4``   left, and traffic again after the link is back up
 ``sock_home_latency``          the zero-load latencies of `Latency`_, and NoCopy for a line the
                                socket does not hold
+``sock_home_flush``,           the close of an empty directory in ``DIR_SETS + 6`` cycles, then
+``sock_home_flush_dir4``       of one with GetS and GetM lines in the first sets, in at most 8
+                               more cycles per line, at 512 and at 4 sets
 ``sock_home_trackers``         56 agents with long remote delays, so that 49 or more requests are
                                in the proxy home at once
 =============================  ===============================================================

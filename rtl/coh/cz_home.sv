@@ -230,6 +230,9 @@ module cz_home
   logic                      fast_ans_valid;
   logic                      flush_take;
   pipe_req_t                 flush_req;
+  logic                      q_wait;
+  logic                      pass2_open;
+  logic                      victim_busy;
   logic                      lost_err;
   cz_line_t                  lost_line;
   cz_line_t                  s4_line;
@@ -304,6 +307,9 @@ module cz_home
   assign q_take = q_head && i_rxq_valid && q_known && pipe_ready && !pipe_own && !wake_valid
       && intake_ok && !q_conflict && (!(q_data || q_bind_only) || q_avail) && !snp_take
       && !flush_take;
+  // A request that only an issue slot keeps out, for the flush walk's turns
+  assign q_wait = q_head && i_rxq_valid && q_known && intake_ok
+      && (!(q_data || q_bind_only) || q_avail);
   assign q_err = q_head && i_rxq_valid && !q_known && pipe_ready && !pipe_err && !r_log;
 
   always_comb begin
@@ -575,6 +581,8 @@ module cz_home
       .i_closing         (PROXY && i_link.closing),
       .o_close_wake      (close_wake),
       .o_snoop_busy      (snoop_busy),
+      .o_pass2_open      (pass2_open),
+      .o_victim_busy     (victim_busy),
       .i_s5_ans_taken    (s5_ans_taken),
       .o_giveup_start    (giveup_start),
       .o_giveup          (giveup_info),
@@ -941,6 +949,9 @@ module cz_home
         .i_s2_set        (s2_set),
         .i_fix_block     (fix_block),
         .i_fix_set       (fix_set),
+        .i_q_wait        (q_wait),
+        .i_pass2_open    (pass2_open),
+        .i_victim_busy   (victim_busy),
         .i_snp_idx       (snp_idx),
         .i_snp_avail     (snp_avail),
         .o_snp_take      (snp_take),
@@ -974,7 +985,7 @@ module cz_home
         || (|lunb_view) || fast_req_valid || (|lrd_buf) || (|lrd_beat) || (|lrd_data)
         || (|srd_data) || (|giveup_start) || (|snp_idx) || snp_avail || lans_valid
         || (|lans_idx) || (|lans_view) || (|snp_retired) || close_wake || snoop_busy
-        || fast_ans_valid;
+        || fast_ans_valid || q_wait || pass2_open || victim_busy;
     assign o_link = '0;
     assign snp_take = 1'b0;
     assign snp_req = '0;

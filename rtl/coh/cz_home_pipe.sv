@@ -220,10 +220,11 @@ module cz_home_pipe
   // Victims chosen by older requests
   // A request in cycles 2 and 3 has passed its tracker match before the
   // victim tracker existed, so it is compared here and sleeps behind it.
+  // A flush pass names a set, not a line, so it matches no victim.
   assign s2_victim_match = s5_valid_r && s5_act_r.kind == ACT_DO && s5_act_r.victim
-      && s5_act_r.victim_line == s2_req_r.line;
+      && s5_act_r.victim_line == s2_req_r.line && !s2_req_r.remote.flush;
   assign s3_victim_match = s5_valid_r && s5_act_r.kind == ACT_DO && s5_act_r.victim
-      && s5_act_r.victim_line == s3_req_r.line;
+      && s5_act_r.victim_line == s3_req_r.line && !s3_req_r.remote.flush;
 
   assign o_victim_seen = (s2_valid_r && s2_victim_match) || (s3_valid_r && s3_victim_match);
 

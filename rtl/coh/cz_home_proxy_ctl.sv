@@ -1,7 +1,9 @@
 // Control of a proxy home beside its pipeline: the snoop queue and its
 // issue, the directory flush walk of a link close, and the SNP credit and
-// error completion counts. The queue has one entry per SNP credit, so the
-// push stream always finds room.
+// error completion counts. The snoop queue has one entry per SNP credit, so
+// the push stream always finds room. The walk issues one set a cycle, and
+// sets that keep a valid way after their pass go round again through a
+// small queue ahead of it.
 module cz_home_proxy_ctl
   import cz_pkg::*;
   import cz_home_pkg::*;
@@ -28,6 +30,9 @@ module cz_home_proxy_ctl
     input  logic      [$clog2(DIR_SETS)-1:0] i_s2_set,
     input  logic                             i_fix_block,
     input  logic      [$clog2(DIR_SETS)-1:0] i_fix_set,
+    input  logic                             i_q_wait,
+    input  logic                             i_pass2_open,
+    input  logic                             i_victim_busy,
     input  trk_idx_t                         i_snp_idx,
     input  logic                             i_snp_avail,
     output logic                             o_snp_take,
@@ -120,55 +125,128 @@ module cz_home_proxy_ctl
   assign o_snp_take = snp_count_r != '0 && i_pipe_ready && !i_pipe_own && !i_wake_valid && !snp_conflict
       && i_snp_avail && !o_flush_take;
 
-  // Directory flush of a close: one set at a time, each set again until
-  // no valid way is left in it
-  logic             flush_on_r;
-  logic             flush_wait_r;
-  logic             flush_done_r;
-  logic [SET_W-1:0] flush_set_r;
-  logic             flush_conflict;
-  logic             flush_result;
+  // Directory flush of a close
+  // The walk issues one set a cycle. A set whose pass leaves a valid way
+  // behind (a second flushable way, a busy way, or no victim tracker or
+  // buffer free) comes back from cycle 5 into the again queue, which goes
+  // ahead of the walk. The walk stops while the queue could not take the
+  // passes in flight.
+  localparam int unsigned AGAIN_DEPTH = 8;
+  localparam int unsigned AGAIN_W = $clog2(AGAIN_DEPTH);
 
-  assign flush_conflict = (i_wr_valid && flush_set_r[0] == i_wr_bank)
-      || (i_s2_valid && flush_set_r == i_s2_set) || (i_fix_block && flush_set_r == i_fix_set);
-  assign o_flush_take = flush_on_r && !flush_wait_r && i_pipe_ready && !i_pipe_own && !i_wake_valid
-      && !flush_conflict;
+  typedef enum logic [2:0] {
+    FLUSH_IDLE  = 3'd0,
+    FLUSH_WAIT  = 3'd1,
+    FLUSH_WALK  = 3'd2,
+    FLUSH_DRAIN = 3'd3,
+    FLUSH_DONE  = 3'd4
+  } flush_state_e;
+
+  flush_state_e               flush_state_r;
+  logic         [  SET_W-1:0] walk_set_r;
+  logic         [  SET_W-1:0] again_q_r     [AGAIN_DEPTH];
+  logic         [AGAIN_W-1:0] again_wr_r;
+  logic         [AGAIN_W-1:0] again_rd_r;
+  logic         [  AGAIN_W:0] again_count_r;
+  logic         [  AGAIN_W:0] flush_pend_r;
+  logic                       yield_r;
+  logic         [  SET_W-1:0] again_set;
+  logic                       again_room;
+  logic                       again_ok;
+  logic                       walk_ok;
+  logic                       flush_want;
+  logic                       again_take;
+  logic                       walk_take;
+  logic                       flush_result;
+  logic                       again_push;
+  logic                       flush_done;
+
+  function automatic logic set_conflict(input logic [SET_W-1:0] set);
+    return (i_wr_valid && set[0] == i_wr_bank) || (i_s2_valid && set == i_s2_set)
+        || (i_fix_block && set == i_fix_set);
+  endfunction
+
+  assign again_set = again_q_r[again_rd_r];
+  assign again_room = 32'(again_count_r) + 32'(flush_pend_r) < AGAIN_DEPTH;
+  assign again_ok = again_count_r != '0 && !set_conflict(again_set);
+  assign walk_ok = flush_state_r == FLUSH_WALK && again_room && !set_conflict(walk_set_r);
+  assign flush_want = (again_ok || walk_ok) && i_pipe_ready && !i_pipe_own && !i_wake_valid;
+
+  // A snoop or request that the walk kept out gets the next slot
+  assign o_flush_take = flush_want && !yield_r;
+  assign again_take = o_flush_take && again_ok;
+  assign walk_take = o_flush_take && !again_ok;
+
   assign flush_result = i_s5_valid && i_s5_req.remote.flush && i_s5_act.kind != ACT_FIX;
+  assign again_push = flush_result && i_s5_act.flush_again;
+  assign flush_done = flush_state_r == FLUSH_DONE;
 
   always_comb begin
     o_flush_req = '0;
     o_flush_req.msg = MSG_RECALL;
-    o_flush_req.line = cz_line_t'(flush_set_r);
+    o_flush_req.line = LINE_W'(again_ok ? again_set : walk_set_r);
     o_flush_req.remote.flush = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flush_on_r   <= 1'b0;
-      flush_wait_r <= 1'b0;
-      flush_done_r <= 1'b0;
-      flush_set_r  <= '0;
+      flush_state_r <= FLUSH_IDLE;
+      walk_set_r    <= '0;
+      again_wr_r    <= '0;
+      again_rd_r    <= '0;
+      again_count_r <= '0;
+      flush_pend_r  <= '0;
+      yield_r       <= 1'b0;
     end else begin
-      if (i_link.up) begin
-        flush_done_r <= 1'b0;
+      yield_r <= o_flush_take && ((snp_count_r != '0 && i_snp_avail) || i_q_wait);
+      flush_pend_r <= flush_pend_r + (AGAIN_W + 1)'(o_flush_take) - (AGAIN_W + 1)'(flush_result);
+      again_count_r <= again_count_r + (AGAIN_W + 1)'(again_push) - (AGAIN_W + 1)'(again_take);
+      if (again_push) begin
+        again_wr_r <= again_wr_r + 1'b1;
       end
-      if (i_link.closing && !flush_on_r && !flush_done_r) begin
-        flush_on_r  <= 1'b1;
-        flush_set_r <= '0;
+      if (again_take) begin
+        again_rd_r <= again_rd_r + 1'b1;
       end
-      if (o_flush_take) begin
-        flush_wait_r <= 1'b1;
+      if (walk_take) begin
+        walk_set_r <= walk_set_r + 1'b1;
       end
-      if (flush_result) begin
-        flush_wait_r <= 1'b0;
-        if (!i_s5_act.flush_again) begin
-          flush_set_r <= flush_set_r + 1'b1;
-          if (flush_set_r == SET_W'(DIR_SETS - 1)) begin
-            flush_on_r   <= 1'b0;
-            flush_done_r <= 1'b1;
+
+      unique case (flush_state_r)
+        // A second pass with the answer's grant writes an entry, so the walk
+        // starts only once every such pass has run
+        FLUSH_IDLE: begin
+          walk_set_r <= '0;
+          if (i_link.closing) begin
+            flush_state_r <= i_pass2_open ? FLUSH_WAIT : FLUSH_WALK;
           end
         end
-      end
+        FLUSH_WAIT: begin
+          if (!i_pass2_open) begin
+            flush_state_r <= FLUSH_WALK;
+          end
+        end
+        FLUSH_WALK: begin
+          if (walk_take && walk_set_r == SET_W'(DIR_SETS - 1)) begin
+            flush_state_r <= FLUSH_DRAIN;
+          end
+        end
+        FLUSH_DRAIN: begin
+          if (again_count_r == '0 && flush_pend_r == '0) begin
+            flush_state_r <= FLUSH_DONE;
+          end
+        end
+        default: begin
+          if (i_link.up) begin
+            flush_state_r <= FLUSH_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (again_push) begin
+      again_q_r[again_wr_r] <= i_s5_req.line[SET_W-1:0];
     end
   end
 
@@ -186,9 +264,11 @@ module cz_home_proxy_ctl
   assign o_snp_credit_ret = ret_r;
 
   // Snoops of the closed link finish here, so no answer of theirs can
-  // reach the link once it is up again
-  assign o_closed = i_link.closing && flush_done_r && i_giveup_pending == '0 && !i_close_wake
-      && !i_snoop_busy && snp_count_r == '0;
+  // reach the link once it is up again. The flush's victims must have
+  // recalled every copy and started their give-ups.
+  assign o_closed = i_link.closing && flush_done && i_giveup_pending == '0 && !i_close_wake
+      && !i_snoop_busy && !i_victim_busy && snp_count_r == '0;
+
   // Error completions: a close wakes one remote request a cycle, and a
   // first pass while the link is down answers at once
   logic [1:0] compl_owed_r;
@@ -214,5 +294,17 @@ module cz_home_proxy_ctl
           && 32'(snp_count_r) < SNP_DEPTH);
   a_snoop_tracker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_count_r != '0 |-> i_snp_avail);
+
+  // Flush walk rules
+  a_again_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(again_count_r) + 32'(flush_pend_r) <= AGAIN_DEPTH);
+  a_flush_in_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_result |-> flush_pend_r != '0);
+  a_again_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      again_push |-> i_s5_req.line[LINE_W-1:SET_W] == '0);
+  a_flush_closing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush_take |-> i_link.closing);
 
 endmodule

@@ -116,6 +116,8 @@ module cz_home_trk
     input  logic                             i_closing,
     output logic                             o_close_wake,
     output logic                             o_snoop_busy,
+    output logic                             o_pass2_open,
+    output logic                             o_victim_busy,
     input  logic                             i_s5_ans_taken,
     output buf_mask_t                        o_giveup_start,
     output giveup_t                          o_giveup          [HOME_LINE_BUFS],
@@ -521,6 +523,23 @@ module cz_home_trk
   end
 
   assign o_close_wake = |close_req;
+
+  // Second passes with an answer's grant that have yet to write their
+  // entry, and victims whose copies are not yet all gone
+  always_comb begin
+    o_pass2_open  = 1'b0;
+    o_victim_busy = 1'b0;
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+      if (PROXY && trk_r[i].state inside {TRK_READY, TRK_PIPE, TRK_SLEEP}
+          && trk_r[i].req.remote.pass2 && !trk_r[i].req.remote.err) begin
+        o_pass2_open = 1'b1;
+      end
+      if (PROXY && !free[i] && trk_r[i].victim) begin
+        o_victim_busy = 1'b1;
+      end
+    end
+  end
+
   assign o_s4_running = |running;
 
   always_comb begin
