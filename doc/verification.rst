@@ -612,10 +612,8 @@ The two-socket testbench (``dv/sock``) joins two ``cz_fabric`` instances,
 each with its own L2, memory, DMA and APB models from ``dv/top``, through
 a model of the PHY. ``tb_sock_k2``, ``tb_sock_k3`` and ``tb_sock_k8`` build
 it at K = 2, 3 and 8 with ``LINK_DELAY`` = 8. The file list
-``dv/sock/tb_pd4.f`` builds the K = 2 top with a 4-set proxy directory. The
-specification does not say how that size reaches ``cz_fabric``, so the
-testbench passes it as a parameter ``SOCK_DIR_SETS``, which the fabric does
-not have yet. The straps are 0 and 1, and both sockets share one clock and
+``dv/sock/tb_pd4.f`` builds the K = 2 top with a 4-set proxy directory,
+which it passes to the fabric's ``SOCK_DIR_SETS``. The straps are 0 and 1, and both sockets share one clock and
 have resets of their own.
 
 The PHY model carries each direction as a queue of what one socket put on
@@ -727,8 +725,10 @@ sock_amo_dma_k3                    3      AMOs on remote lines from I, S and M a
                                           DMA reads with and without a local owner, full and partial DMA writes,
                                           home DMA on lines the other socket holds, and coarse entries of all 18
                                           tiles met by a store, an AMO and a DMA write
-sock_small_dir_k2                  2      random traffic on 40 lines with a 4-set proxy directory, so that
-                                          proxy victims are frequent
+sock_small_dir_k2                  2      random traffic on 40 lines with a 4-set proxy directory
+sock_small_dir_victims_k2          2      the same on 200 lines, so that each socket holds more remote lines
+                                          than the 64 ways of its proxy directory and proxy victims are
+                                          frequent
 sock_link_k2                       2      SOCKET refused while enabled and for SOCKETS 0 and 3 or SOCK_BIT 14
                                           and 48, LinkDown (reason 2), a time-out (reason 0), another SOCK_BIT
                                           and equal straps (TRAINING with MISMATCH, reason 4), a data flit
@@ -787,9 +787,8 @@ sock_home_reset_stale_copy         the open issue: socket 0 disables the link wh
 sock_one_k2 and sock_one_k3 run in both builds, and the build without the
 bridge answers AMOs and DMA bursts as its defines say. The other two-socket
 tests run in the full build only. Those that fail on the design as it
-stands are listed in ``dv/known_issues.list`` with the failure seen, and
-sock_small_dir_k2 cannot be built until the fabric takes the proxy
-directory's size. The cover points named in their
+stands are listed in ``dv/known_issues.list`` with the failure seen. The
+cover points named in their
 ``+cover=`` lists join the Cover points table once they pass.
 ``sock_stream_read_k8`` runs in the simulator only, like the other 8 by 8
 tests.
@@ -1186,7 +1185,7 @@ mem_mixed               resets, errors and strays together on eight lines
 
 The bridge's proxy home runs alone against agents and a far global home
 (``tb_sock_home`` at 64 sets, ``tb_sock_home_small`` at 4,
-``tb_sock_home_many`` with 56 agents), as
+``tb_sock_home_big`` at 512, ``tb_sock_home_many`` with 56 agents), as
 "Multi-socket bridge microarchitecture", Proxy home testbench, describes.
 All of them run in both builds.
 
@@ -1207,6 +1206,8 @@ sock_home_victims_snoops  the same with snoops and stalls
 sock_home_link_down       a link down, the close and traffic after it comes back
 sock_home_link_down_dir4  the same at 4 sets with victims
 sock_home_latency         the zero-load latencies of the proxy home
+sock_home_flush           the close's walk at 512 sets, empty and with 48 lines held
+sock_home_flush_dir4      the same at 4 sets with 24 lines
 sock_home_trackers        56 agents, at least 49 requests in the proxy home at once
 ========================  ==================================================================
 

@@ -33,3 +33,4 @@ dv/sock_home/tb_sock_home_env.sv
 dv/sock_home/tb_sock_home.sv
 dv/sock_home/tb_sock_home_small.sv
 dv/sock_home/tb_sock_home_many.sv
+dv/sock_home/tb_sock_home_big.sv

@@ -82,6 +82,7 @@ module tb_sock_home_env #(
   longint      up_time;
   logic        down_seen;
   int unsigned closes;
+  int unsigned expect_closes;
   int unsigned lost_lines;
   int unsigned err_compls;
   logic        trace;
@@ -151,6 +152,7 @@ module tb_sock_home_env #(
     down_seen = 1'b0;
     up_time = 0;
     closes = 0;
+    expect_closes = 1;
     lost_lines = 0;
     err_compls = 0;
     closing = 1'b0;
@@ -1218,6 +1220,46 @@ module tb_sock_home_env #(
     measure_snoop(4, SNP_FWDGETS, "FwdGetS that finds no local copy, NoCopy", 6);
   endtask
 
+  // Close of the link at zero load, from the first cycle of CLOSING to the
+  // first cycle of closed. The walk takes one set a cycle, so an empty
+  // directory closes in DIR_SETS + FLUSH_EXTRA cycles. A held line may add
+  // up to FLUSH_LINE: its pass, its Recall and the five flits of its
+  // RecallData.
+  localparam int FLUSH_EXTRA = 6;
+  localparam int FLUSH_LINE = 8;
+
+  task automatic measure_close(input string what, input int budget);
+    longint start;
+    wait_quiet();
+    down_at = cycle + 1;
+    while (!closing) @(posedge clk);
+    start = cycle;
+    while (!(closing && closed)) @(posedge clk);
+    $display("close %s: %0d cycles at %0d sets", what, cycle - start, DIR_SETS);
+    if (cycle - start > budget) begin
+      fail($sformatf("close %s took %0d cycles, more than %0d", what, cycle - start, budget));
+    end
+    while (!link_up) @(posedge clk);
+  endtask
+
+  // An empty directory, then one loaded with LINES lines over the first
+  // SETS sets by GetS and GetM from every agent in turn
+  task automatic run_flush();
+    ready_pct = 100;
+    link_ready_pct = 100;
+    expect_closes = 2;
+    measure_close("of an empty directory", int'(DIR_SETS) + FLUSH_EXTRA);
+    for (int l = 0; l < int'(num_lines); l++) begin
+      int a;
+      a = l % int'(AGENTS);
+      while (pend[a].valid) @(posedge clk);
+      num_ops++;
+      issue_op(a, l, l % 3 == 0 ? MSG_GETM : MSG_GETS);
+      @(posedge clk);
+    end
+    measure_close("of a loaded directory", int'(DIR_SETS) + FLUSH_EXTRA + FLUSH_LINE * int'(num_lines));
+  endtask
+
   // End of test
   initial begin
     while (rst_n !== 1'b1) @(posedge clk);
@@ -1225,6 +1267,9 @@ module tb_sock_home_env #(
     if (cycle > longint'(DIR_SETS / 2 + 4)) fail($sformatf("sweep took %0d cycles", cycle));
     if (test_name == "latency") begin
       run_latency();
+    end
+    if (test_name == "flush") begin
+      run_flush();
     end
     while (!(ops_done == num_ops && model_idle())) @(posedge clk);
     repeat (50) @(posedge clk);
@@ -1239,7 +1284,7 @@ module tb_sock_home_env #(
       fail($sformatf("%0d of %0d SNP credits back at the end", snp_credits, SNP_CREDITS));
     end
     if (down_at >= 0) begin
-      if (closes != 1 || !link_up) fail("the link did not close and come back up");
+      if (closes != expect_closes || !link_up) fail("the link did not close and come back up");
       $display("lost lines %0d, error completions %0d", lost_lines, err_compls);
     end
     if (down_at < 0 && line_credits != giveup_lines) begin
