@@ -1238,7 +1238,8 @@ link ends joined by a PHY model (``dv/sock_link``), a proof
 stalls and proves the credit counts and the passage of every flit for all
 time over one session, and a checker, ``cz_sock_link_sva``, bound into
 every ``cz_sock_link`` (see "Carrizozo-DIR verification plan", Formal
-proofs). The proxy agent and the proxy home have unit testbenches
+proofs). A second proof (``formal/sock_snoop``) shows that the proxy
+agent's snoop queue always sinks. The proxy agent and the proxy home have unit testbenches
 (``dv/sock_agent`` and ``dv/sock_home``), and the global home's side is
 tested in the home testbench (``home_sock_*``). The register block, the
 network interface of node K-1, the agents and the I/O port have

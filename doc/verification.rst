@@ -2893,6 +2893,39 @@ cycle, every credited flit that arrives passed on unless the link goes
 down on it, and the RSP buffer's order) and runs in every simulation that
 contains the link.
 
+Snoop queue of the proxy agent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/sock_snoop/sock_snoop.sby`` proves that the proxy agent's snoop
+queue (``cz_sock_snoop``, 64 entries, one per home node) always sinks. The
+queue runs alone with every input free, except that answers from the link
+arrive as whole packets while the link is UP. Each property counts the
+cycles in which one job has waited while the path it needs was ready all
+along (SNP and class R for the queue head, class R for the others), with
+the link state unchanged, and the count must stay below its bound:
+
+==============  ======  =====================================================================
+property        bound   job
+==============  ======  =====================================================================
+``a_engine``    12      the answer engine is back to idle: its entry read and at most two
+                        messages of five flits (Data and CopyBack of a FwdGetS)
+``a_answer``    24      a captured answer is relayed, behind at most one engine job
+``a_head``      28      the head of the arrival queue leaves it, to SNP while the link is
+                        UP and to the engine while it is not
+``a_down``      28      while the link is not UP and entries are open, the engine answers
+                        one of them
+==============  ======  =====================================================================
+
+An entry therefore leaves the queue within 28 cycles per entry ahead of it
+while SNP and class R drain, so within 64 x 28 cycles at most. The four
+default tasks prove one bound each for all time by abc pdr. The engine's
+bound is exact: with a bound of 11, abc pdr finds a CopyBack answer that
+keeps the engine busy for 11 cycles (step 17). The ``cover`` task is
+outside the default set, because each step of it takes the solver about a
+minute with the 64-entry queue. It reached a head wait of 3 cycles in step
+7 and a link-down wait of 3 in step 8 after 2.5 minutes, and was stopped
+there.
+
 Results
 ~~~~~~~
 
@@ -2972,6 +3005,34 @@ LinkInit that arrives before its own first one of a training.
      - A and B through end 1
      - smtbmc with Bitwuzla, reached in step 16
      - 250 s (218 s)
+
+The snoop queue rows are from runs of one task at a time on a shared
+machine, with two simulations beside them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 22 24
+
+   * - job and task
+     - properties
+     - engine and result
+     - wall time (processor time)
+   * - ``sock_snoop.sby`` engine
+     - ``a_engine``
+     - abc pdr, proved
+     - 65 s (10 s)
+   * - ``sock_snoop.sby`` head
+     - ``a_head``
+     - abc pdr, proved
+     - 77 s
+   * - ``sock_snoop.sby`` answer
+     - ``a_answer``
+     - abc pdr, proved
+     - 23 s
+   * - ``sock_snoop.sby`` down
+     - ``a_down``
+     - abc pdr, proved
+     - 41 s
 
 These tasks are outside the default set:
 
