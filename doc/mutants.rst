@@ -749,7 +749,7 @@ deliberate test bugs, committed before their first run.
 row    unit        line                               class    test                            first run
 =====  ==========  =================================  =======  ==============================  =============================
 M39    home_proxy  ``cz_home_proxy_link.sv:135``      control  ``sock_home_mix_bp``            killed
-M40    home_proxy  ``cz_home_proxy_ctl.sv:135``       data     ``sock_home_link_down_dir4``    survived ``sock_home_mix_bp``
+M40    home_proxy  ``cz_home_proxy_ctl.sv:172``       data     ``sock_home_link_down_dir4``    survived ``sock_home_mix_bp``
 M41    sock_agent  ``cz_sock_agent_trk.sv:212``       data     ``sock_agent_random_1``         killed
 M42    sock_snoop  ``cz_sock_snoop.sv:239``           control  ``sock_agent_snoops``           killed
 M43    home_proxy  ``cz_home_proxy_action.sv:278``    data     ``sock_home_mix_bp``            survived, waived
@@ -762,9 +762,10 @@ M49    sock_link   ``cz_sock_link_tx.sv:155``         control  ``sock_link_rando
 M50    sock_link   ``cz_sock_link_ctrl.sv:196``       control  ``sock_link_random``            killed
 =====  ==========  =================================  =======  ==============================  =============================
 
-Three rows survived the test the draw gave them. M40 turns off the
-flush walk's wait for a directory write to the same bank, which only a
-link-down flush reaches, and M46 sets the link's "LinkInit received" flag
+Three rows survived the test the draw gave them. M40 inverts the flush
+walk's check of the issue rules (a directory write to the same bank, the
+same set one cycle ahead, a row being corrected), which only a link-down
+flush reaches, and M46 sets the link's "LinkInit received" flag
 in reset, which matters only when the link is enabled across a reset of
 its end. Each was then run against the unit test aimed at its line,
 ``sock_home_link_down_dir4`` and ``sock_link_restart_enabled``, which
