@@ -144,13 +144,15 @@ module cz_home_proxy_ctl
 
   flush_state_e               flush_state_r;
   logic         [  SET_W-1:0] walk_set_r;
-  logic         [  SET_W-1:0] again_q_r     [AGAIN_DEPTH];
+  logic         [  SET_W-1:0] again_q_r      [AGAIN_DEPTH];
   logic         [AGAIN_W-1:0] again_wr_r;
   logic         [AGAIN_W-1:0] again_rd_r;
   logic         [  AGAIN_W:0] again_count_r;
   logic         [  AGAIN_W:0] flush_pend_r;
   logic                       yield_r;
   logic         [  SET_W-1:0] again_set;
+  logic                       again_conflict;
+  logic                       walk_conflict;
   logic                       again_room;
   logic                       again_ok;
   logic                       walk_ok;
@@ -161,15 +163,16 @@ module cz_home_proxy_ctl
   logic                       again_push;
   logic                       flush_done;
 
-  function automatic logic set_conflict(input logic [SET_W-1:0] set);
-    return (i_wr_valid && set[0] == i_wr_bank) || (i_s2_valid && set == i_s2_set)
-        || (i_fix_block && set == i_fix_set);
-  endfunction
-
+  // Same rules as a request: the row write of cycle 6, the set one cycle
+  // ahead, and a row being corrected
   assign again_set = again_q_r[again_rd_r];
+  assign again_conflict = (i_wr_valid && again_set[0] == i_wr_bank)
+      || (i_s2_valid && again_set == i_s2_set) || (i_fix_block && again_set == i_fix_set);
+  assign walk_conflict = (i_wr_valid && walk_set_r[0] == i_wr_bank)
+      || (i_s2_valid && walk_set_r == i_s2_set) || (i_fix_block && walk_set_r == i_fix_set);
   assign again_room = 32'(again_count_r) + 32'(flush_pend_r) < AGAIN_DEPTH;
-  assign again_ok = again_count_r != '0 && !set_conflict(again_set);
-  assign walk_ok = flush_state_r == FLUSH_WALK && again_room && !set_conflict(walk_set_r);
+  assign again_ok = again_count_r != '0 && !again_conflict;
+  assign walk_ok = flush_state_r == FLUSH_WALK && again_room && !walk_conflict;
   assign flush_want = (again_ok || walk_ok) && i_pipe_ready && !i_pipe_own && !i_wake_valid;
 
   // A snoop or request that the walk kept out gets the next slot
