@@ -3006,8 +3006,9 @@ LinkInit that arrives before its own first one of a training.
      - smtbmc with Bitwuzla, reached in step 16
      - 250 s (218 s)
 
-The snoop queue rows are from runs of one task at a time on a shared
-machine, with two simulations beside them.
+The snoop queue rows are from one run of its job alone
+(``FORMAL_JOBS=sock_snoop FORMAL_PROCS=1 make formal``, 104 s of wall
+time) beside one simulation.
 
 .. list-table::
    :header-rows: 1
@@ -3016,23 +3017,23 @@ machine, with two simulations beside them.
    * - job and task
      - properties
      - engine and result
-     - wall time (processor time)
-   * - ``sock_snoop.sby`` engine
-     - ``a_engine``
-     - abc pdr, proved
-     - 65 s (10 s)
+     - wall time
    * - ``sock_snoop.sby`` head
      - ``a_head``
      - abc pdr, proved
-     - 77 s
+     - 63 s
    * - ``sock_snoop.sby`` answer
      - ``a_answer``
      - abc pdr, proved
-     - 23 s
+     - 15 s
+   * - ``sock_snoop.sby`` engine
+     - ``a_engine``
+     - abc pdr, proved
+     - 10 s
    * - ``sock_snoop.sby`` down
      - ``a_down``
      - abc pdr, proved
-     - 41 s
+     - 16 s
 
 These tasks are outside the default set:
 
