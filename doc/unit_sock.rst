@@ -861,11 +861,12 @@ CLOSING.
 The proxy home reports itself closed when the walk has ended, every victim
 it made has retired and no tracker waits on the link. Waiting for the
 victims keeps a give-up of a recalled owner from starting after the close,
-when the link may already be training again. Until the link is UP again, a first pass that would go
-remote gets its error completion at once, takes no way and sends no REQ,
-and an owner's PutM is acknowledged with its data dropped and logged. Why
-the flush is not enough after a reset of the home socket is an open issue,
-described in "Coherence protocol", Link down and reset.
+when the link may already be training again. Until the link is UP again,
+a first pass that would go remote gets its error completion at once, takes
+no way and sends no REQ, and an owner's PutM is acknowledged with its data
+dropped and logged. Why the flush is not enough after a reset of the home
+socket is an open issue, described in "Coherence protocol", Link down and
+reset.
 
 Flush walk
 ^^^^^^^^^^
@@ -1239,8 +1240,8 @@ stalls and proves the credit counts and the passage of every flit for all
 time over one session, and a checker, ``cz_sock_link_sva``, bound into
 every ``cz_sock_link`` (see "Carrizozo-DIR verification plan", Formal
 proofs). A second proof (``formal/sock_snoop``) shows that the proxy
-agent's snoop queue always sinks. The proxy agent and the proxy home have unit testbenches
-(``dv/sock_agent`` and ``dv/sock_home``), and the global home's side is
+agent's snoop queue always sinks. The proxy agent and the proxy home have
+unit testbenches (``dv/sock_agent`` and ``dv/sock_home``), and the global home's side is
 tested in the home testbench (``home_sock_*``). The register block, the
 network interface of node K-1, the agents and the I/O port have
 two-socket cases in their own testbenches.
@@ -1253,15 +1254,15 @@ and in "Carrizozo-DIR verification plan", section Two sockets. Those that
 fail on the design as it stands are listed in ``dv/known_issues.list``
 with what each shows. The largest gaps are DMA requests and AMOs on
 remote lines, which the proxy home does not yet send over the link, and
-the 90% RSP target, which
-``sock_stream_read_k8`` measured at 75%.
+the 90% RSP target, which ``sock_stream_read_k8`` measured at 75%.
 
 Proxy home testbench
 ~~~~~~~~~~~~~~~~~~~~
 
 ``dv/sock_home`` tests ``cz_sock_home`` alone, at 64 sets
 (``tb_sock_home``), at 4 (``tb_sock_home_small``), at 512
-(``tb_sock_home_big``), and at 64 with 56 agents (``tb_sock_home_many``). A transaction-level model written from this
+(``tb_sock_home_big``), and at 64 with 56 agents (``tb_sock_home_many``).
+A transaction-level model written from this
 document plays both sides. On the network side the agents keep an L2 state and the data of each line, issue GetS, GetM,
 Upgrade, PutE and PutM, and answer forwards, Invs and Recalls as the agent
 does, from the writeback buffer too. On the link side the far global home
