@@ -3057,6 +3057,11 @@ These tasks are outside the default set:
      - abc bmc3, no failure up to step 27, stopped at the time limit, not
        rerun since an end ignores late LinkInits
      - 1,320 s (over 800 s)
+   * - ``sock_snoop.sby`` cover
+     - a long wait of each of the four kinds
+     - smtbmc with Bitwuzla, head and link-down waits reached in steps 7
+       and 8, stopped there
+     - 2.5 min
    * - ``sock_link.sby`` _pdr tasks
      - as the default tasks, with the link going down and training again
      - abc pdr, no answer, not rerun on the final harness
