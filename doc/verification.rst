@@ -2909,18 +2909,19 @@ property        bound   job
 ==============  ======  =====================================================================
 ``a_engine``    12      the answer engine is back to idle: its entry read and at most two
                         messages of five flits (Data and CopyBack of a FwdGetS)
-``a_answer``    24      a captured answer is relayed, behind at most one engine job
-``a_head``      28      the head of the arrival queue leaves it, to SNP while the link is
+``a_answer``    14      a captured answer is relayed
+``a_head``      14      the head of the arrival queue leaves it, to SNP while the link is
                         UP and to the engine while it is not
-``a_down``      28      while the link is not UP and entries are open, the engine answers
+``a_down``      12      while the link is not UP and entries are open, the engine answers
                         one of them
 ==============  ======  =====================================================================
 
-An entry therefore leaves the queue within 28 cycles per entry ahead of it
-while SNP and class R drain, so within 64 x 28 cycles at most. The four
-default tasks prove one bound each for all time by abc pdr. The engine's
-bound is exact: with a bound of 11, abc pdr finds a CopyBack answer that
-keeps the engine busy for 11 cycles (step 17). The ``cover`` task is
+An entry therefore leaves the queue within 14 cycles per entry ahead of it
+while SNP and class R drain, so within 64 x 14 cycles at most. The four
+default tasks prove one bound each for all time by abc pdr. Each bound is
+the smallest that holds: with one cycle less, abc pdr finds a trace, for
+the engine a CopyBack answer that keeps it busy for 11 cycles (step 17).
+The ``cover`` task is
 outside the default set, because each step of it takes the solver about a
 minute with the 64-entry queue. It reached a head wait of 3 cycles in step
 7 and a link-down wait of 3 in step 8 after 2.5 minutes, and was stopped
@@ -3007,8 +3008,8 @@ LinkInit that arrives before its own first one of a training.
      - 250 s (218 s)
 
 The snoop queue rows are from one run of its job alone
-(``FORMAL_JOBS=sock_snoop FORMAL_PROCS=1 make formal``, 104 s of wall
-time) beside one simulation.
+(``FORMAL_JOBS=sock_snoop FORMAL_PROCS=1 make formal``, 44 s of wall
+time).
 
 .. list-table::
    :header-rows: 1
@@ -3021,11 +3022,11 @@ time) beside one simulation.
    * - ``sock_snoop.sby`` head
      - ``a_head``
      - abc pdr, proved
-     - 63 s
+     - 12 s
    * - ``sock_snoop.sby`` answer
      - ``a_answer``
      - abc pdr, proved
-     - 15 s
+     - 10 s
    * - ``sock_snoop.sby`` engine
      - ``a_engine``
      - abc pdr, proved
@@ -3033,7 +3034,7 @@ time) beside one simulation.
    * - ``sock_snoop.sby`` down
      - ``a_down``
      - abc pdr, proved
-     - 16 s
+     - 12 s
 
 These tasks are outside the default set:
 

@@ -17,13 +17,13 @@ module cz_sock_snoop_prop_top #(
     input logic         i_r_ready
 );
 
-  // Bounds in cycles: the engine sends at most two messages of five flits
-  // after the cycle that reads its entry, a captured answer may wait for
-  // one such job ahead of it, and the head of the queue for one more
+  // Bounds in cycles, each the smallest that holds: with one less, abc pdr
+  // finds a trace. The engine reads its entry and sends at most two
+  // messages of five flits (Data and CopyBack of a FwdGetS).
   localparam int unsigned ENGINE_BOUND = 12;
-  localparam int unsigned ANSWER_BOUND = 2 * ENGINE_BOUND;
-  localparam int unsigned HEAD_BOUND = ANSWER_BOUND + 4;
-  localparam int unsigned DOWN_BOUND = ANSWER_BOUND + 4;
+  localparam int unsigned ANSWER_BOUND = 14;
+  localparam int unsigned HEAD_BOUND = 14;
+  localparam int unsigned DOWN_BOUND = 12;
 
   logic       answer_ok;
   logic [5:0] head_count;

@@ -182,9 +182,9 @@ breaks no link rule between two ends joined by a stalling PHY model, for
 all time over one session (k-induction with its invariants, six tasks,
 634 s of wall time one at a time). The proxy agent's snoop queue sinks:
 its head leaves, a captured answer is relayed and the answer engine
-finishes within 28, 24 and 12 cycles of ready outputs, and a link-down
-answer follows within 28, for all time (abc pdr, four tasks, 104 s of wall
-time one at a time). The protocol's Murphi
+finishes within 14, 14 and 12 cycles of ready outputs, and a link-down
+answer follows within 12, for all time (abc pdr, four tasks, 44 s of wall
+time one at a time), and each bound is the smallest that holds. The protocol's Murphi
 models (`MODEL_THREADS=2 make model`) pass in all 17 configurations, in
 34 to 127 s of checking each (32 minutes in all) on six cores
 shared with other jobs: the 8 of the one-socket message and home
