@@ -612,10 +612,8 @@ The two-socket testbench (``dv/sock``) joins two ``cz_fabric`` instances,
 each with its own L2, memory, DMA and APB models from ``dv/top``, through
 a model of the PHY. ``tb_sock_k2``, ``tb_sock_k3`` and ``tb_sock_k8`` build
 it at K = 2, 3 and 8 with ``LINK_DELAY`` = 8. The file list
-``dv/sock/tb_pd4.f`` builds the K = 2 top with a 4-set proxy directory. The
-specification does not say how that size reaches ``cz_fabric``, so the
-testbench passes it as a parameter ``SOCK_DIR_SETS``, which the fabric does
-not have yet. The straps are 0 and 1, and both sockets share one clock and
+``dv/sock/tb_pd4.f`` builds the K = 2 top with a 4-set proxy directory,
+which it passes to the fabric's ``SOCK_DIR_SETS``. The straps are 0 and 1, and both sockets share one clock and
 have resets of their own.
 
 The PHY model carries each direction as a queue of what one socket put on
@@ -727,8 +725,10 @@ sock_amo_dma_k3                    3      AMOs on remote lines from I, S and M a
                                           DMA reads with and without a local owner, full and partial DMA writes,
                                           home DMA on lines the other socket holds, and coarse entries of all 18
                                           tiles met by a store, an AMO and a DMA write
-sock_small_dir_k2                  2      random traffic on 40 lines with a 4-set proxy directory, so that
-                                          proxy victims are frequent
+sock_small_dir_k2                  2      random traffic on 40 lines with a 4-set proxy directory
+sock_small_dir_victims_k2          2      the same on 200 lines, so that each socket holds more remote lines
+                                          than the 64 ways of its proxy directory and proxy victims are
+                                          frequent
 sock_link_k2                       2      SOCKET refused while enabled and for SOCKETS 0 and 3 or SOCK_BIT 14
                                           and 48, LinkDown (reason 2), a time-out (reason 0), another SOCK_BIT
                                           and equal straps (TRAINING with MISMATCH, reason 4), a data flit
@@ -787,9 +787,8 @@ sock_home_reset_stale_copy         socket 0 disables the link while socket 1 rea
 sock_one_k2 and sock_one_k3 run in both builds, and the build without the
 bridge answers AMOs and DMA bursts as its defines say. The other two-socket
 tests run in the full build only. Those that fail on the design as it
-stands are listed in ``dv/known_issues.list`` with the failure seen, and
-sock_small_dir_k2 cannot be built until the fabric takes the proxy
-directory's size. The cover points named in their
+stands are listed in ``dv/known_issues.list`` with the failure seen. The
+cover points named in their
 ``+cover=`` lists join the Cover points table once they pass.
 ``sock_stream_read_k8`` runs in the simulator only, like the other 8 by 8
 tests.
@@ -1190,7 +1189,7 @@ mem_mixed               resets, errors and strays together on eight lines
 
 The bridge's proxy home runs alone against agents and a far global home
 (``tb_sock_home`` at 64 sets, ``tb_sock_home_small`` at 4,
-``tb_sock_home_many`` with 56 agents), as
+``tb_sock_home_big`` at 512, ``tb_sock_home_many`` with 56 agents), as
 "Multi-socket bridge microarchitecture", Proxy home testbench, describes.
 All of them run in both builds.
 
@@ -1211,6 +1210,8 @@ sock_home_victims_snoops  the same with snoops and stalls
 sock_home_link_down       a link down, the close and traffic after it comes back
 sock_home_link_down_dir4  the same at 4 sets with victims
 sock_home_latency         the zero-load latencies of the proxy home
+sock_home_flush           the close's walk at 512 sets, empty and with 48 lines held
+sock_home_flush_dir4      the same at 4 sets with 24 lines
 sock_home_trackers        56 agents, at least 49 requests in the proxy home at once
 ========================  ==================================================================
 
@@ -2899,6 +2900,40 @@ cycle, every credited flit that arrives passed on unless the link goes
 down on it, and the RSP buffer's order) and runs in every simulation that
 contains the link.
 
+Snoop queue of the proxy agent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/sock_snoop/sock_snoop.sby`` proves that the proxy agent's snoop
+queue (``cz_sock_snoop``, 64 entries, one per home node) always sinks. The
+queue runs alone with every input free, except that answers from the link
+arrive as whole packets while the link is UP. Each property counts the
+cycles in which one job has waited while the path it needs was ready all
+along (SNP and class R for the queue head, class R for the others), with
+the link state unchanged, and the count must stay below its bound:
+
+==============  ======  =====================================================================
+property        bound   job
+==============  ======  =====================================================================
+``a_engine``    12      the answer engine is back to idle: its entry read and at most two
+                        messages of five flits (Data and CopyBack of a FwdGetS)
+``a_answer``    14      a captured answer is relayed
+``a_head``      14      the head of the arrival queue leaves it, to SNP while the link is
+                        UP and to the engine while it is not
+``a_down``      12      while the link is not UP and entries are open, the engine answers
+                        one of them
+==============  ======  =====================================================================
+
+An entry therefore leaves the queue within 14 cycles per entry ahead of it
+while SNP and class R drain, so within 64 x 14 cycles at most. The four
+default tasks prove one bound each for all time by abc pdr. Each bound is
+the smallest that holds: with one cycle less, abc pdr finds a trace, for
+the engine a CopyBack answer that keeps it busy for 11 cycles (step 17).
+The ``cover`` task is
+outside the default set, because each step of it takes the solver about a
+minute with the 64-entry queue. It reached a head wait of 3 cycles in step
+7 and a link-down wait of 3 in step 8 after 2.5 minutes, and was stopped
+there.
+
 Results
 ~~~~~~~
 
@@ -2979,6 +3014,35 @@ LinkInit that arrives before its own first one of a training.
      - smtbmc with Bitwuzla, reached in step 16
      - 250 s (218 s)
 
+The snoop queue rows are from one run of its job alone
+(``FORMAL_JOBS=sock_snoop FORMAL_PROCS=1 make formal``, 44 s of wall
+time).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 22 24
+
+   * - job and task
+     - properties
+     - engine and result
+     - wall time
+   * - ``sock_snoop.sby`` head
+     - ``a_head``
+     - abc pdr, proved
+     - 12 s
+   * - ``sock_snoop.sby`` answer
+     - ``a_answer``
+     - abc pdr, proved
+     - 10 s
+   * - ``sock_snoop.sby`` engine
+     - ``a_engine``
+     - abc pdr, proved
+     - 10 s
+   * - ``sock_snoop.sby`` down
+     - ``a_down``
+     - abc pdr, proved
+     - 12 s
+
 These tasks are outside the default set:
 
 .. list-table::
@@ -3001,6 +3065,11 @@ These tasks are outside the default set:
      - abc bmc3, no failure up to step 27, stopped at the time limit, not
        rerun since an end ignores late LinkInits
      - 1,320 s (over 800 s)
+   * - ``sock_snoop.sby`` cover
+     - a long wait of each of the four kinds
+     - smtbmc with Bitwuzla, head and link-down waits reached in steps 7
+       and 8, stopped there
+     - 2.5 min
    * - ``sock_link.sby`` _pdr tasks
      - as the default tasks, with the link going down and training again
      - abc pdr, no answer, not rerun on the final harness
