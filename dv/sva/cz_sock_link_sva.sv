@@ -1,12 +1,15 @@
 // Link layer checker, bound into every cz_sock_link. It carries the
 // properties of the link proof at one end: credit counts kept from the port
 // pair stay within the class table, every flit taken while UP leaves
-// unchanged and in order, and the link-up and keep-alive timing holds.
+// unchanged and in order, the link-up and keep-alive timing holds, and an
+// end that waits in DOWN for the far end repeats its LinkDown.
 module cz_sock_link_sva #(
     parameter int unsigned LINK_DELAY = 8
 ) (
     input logic                              i_clk,
     input logic                              i_rst_n,
+    input logic                              i_enable,
+    input logic                              i_train_ok,
     input cz_sock_pkg::cz_link_state_e       o_state,
     input logic                              o_sock_tx_valid,
     input cz_sock_pkg::cz_sock_class_e       o_sock_tx_class,
@@ -53,6 +56,7 @@ module cz_sock_link_sva #(
   localparam int unsigned SNP = 1;
   localparam int unsigned RSP = 2;
   localparam int unsigned STARTUP = SNP_CREDITS;
+  localparam int unsigned RETRY_CYCLES = 64;
 
   function automatic int unsigned full(input int unsigned c);
     return c == REQ ? REQ_CREDITS : c == SNP ? SNP_CREDITS : RSP_SLOTS;
@@ -99,6 +103,18 @@ module cz_sock_link_sva #(
   logic                 rx_valid_r;
   cz_sock_class_e       rx_class_r;
   cz_flit_t             rx_flit_r;
+
+  // Whether the far end has shown that it left, as the state machine keeps it
+  cz_sock_ctrl_t        rx_ctrl;
+  cz_sock_ctrl_t        tx_ctrl;
+  logic                 rx_down;
+  logic                 far_event;
+  logic                 far_left_r;
+  logic                 in_session;
+  logic                 waiting;
+  logic                 was_waiting_r;
+  int unsigned          wait_run_r;
+  logic                 down_out;
 
   assign up = o_state == LINK_UP;
   assign freed[REQ] = i_req_credit_ret;
@@ -174,7 +190,7 @@ module cz_sock_link_sva #(
       expect_class_r <= accepted_class;
       up_cycles_r <= up ? up_cycles_r + 1 : 0;
       tx_quiet_r <= up && !o_sock_tx_valid ? tx_quiet_r + 1 : 0;
-      rx_quiet_r <= up && !i_sock_rx_valid ? rx_quiet_r + 1 : 0;
+      rx_quiet_r <= up && !i_sock_rx_valid && i_sock_tx_credit == '0 ? rx_quiet_r + 1 : 0;
       init_quiet_r <= o_state == LINK_TRAINING && !(o_sock_tx_valid
           && o_sock_tx_class == SCLASS_CTRL) ? init_quiet_r + 1 : 0;
       for (int unsigned c = 0; c < 3; c++) begin
@@ -218,6 +234,28 @@ module cz_sock_link_sva #(
       rx_valid_r <= i_sock_rx_valid;
       rx_class_r <= i_sock_rx_class;
       rx_flit_r  <= i_sock_rx_flit;
+    end
+  end
+
+  // Far end's LinkDown or LinkInit with ack clear, and the wait in DOWN
+  assign rx_ctrl = cz_sock_ctrl_t'(rx_flit_r.payload);
+  assign rx_down = rx_valid_r && rx_class_r == SCLASS_CTRL && rx_ctrl.kind == CTRL_DOWN;
+  assign far_event = rx_down
+      || rx_valid_r && rx_class_r == SCLASS_CTRL && rx_ctrl.kind == CTRL_INIT && !rx_ctrl.ack;
+  assign in_session = o_state == LINK_TRAINING || o_state == LINK_UP;
+  assign waiting = o_state == LINK_DOWN && i_enable && i_train_ok && !(far_left_r || far_event);
+  assign tx_ctrl = cz_sock_ctrl_t'(o_sock_tx_flit.payload);
+  assign down_out = o_sock_tx_valid && o_sock_tx_class == SCLASS_CTRL && tx_ctrl.kind == CTRL_DOWN;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      far_left_r <= 1'b1;
+      was_waiting_r <= 1'b0;
+      wait_run_r <= 0;
+    end else begin
+      far_left_r <= in_session ? far_event : far_left_r || far_event;
+      was_waiting_r <= waiting;
+      wait_run_r <= !waiting ? 0 : down_out ? 1 : wait_run_r + 1;
     end
   end
 
@@ -318,6 +356,18 @@ module cz_sock_link_sva #(
   a_init_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_quiet_r <= 16);
 
+  // Recovery: a LinkDown leaves as the end leaves UP, or while it waits in
+  // DOWN, and then at least once in every 64 cycles of waiting. A LinkDown
+  // ends a training.
+  a_down_when :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) down_out |-> was_up_r || was_waiting_r);
+  a_down_repeated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      waiting && wait_run_r == RETRY_CYCLES - 1 |=> down_out);
+  a_down_ends_training :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_state == LINK_TRAINING && rx_down |=> o_state == LINK_DOWN);
+
 endmodule
 
 bind cz_sock_link cz_sock_link_sva #(
@@ -325,6 +375,8 @@ bind cz_sock_link cz_sock_link_sva #(
 ) u_sva (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
+    .i_enable        (i_enable),
+    .i_train_ok      (i_train_ok),
     .o_state         (o_state),
     .o_sock_tx_valid (o_sock_tx_valid),
     .o_sock_tx_class (o_sock_tx_class),

@@ -66,6 +66,7 @@ module cz_sock_link
   cz_flit_t      ctrl_flit;
   logic          tx_sent;
   logic          rx_valid;
+  logic          rx_credit;
   logic          rx_ctrl;
   cz_sock_ctrl_t rx_ctrl_hdr;
   logic          rule_err;
@@ -80,6 +81,7 @@ module cz_sock_link
       .i_agent_closed(i_agent_closed),
       .i_home_closed (i_home_closed),
       .i_rx_valid    (rx_valid),
+      .i_rx_credit   (rx_credit),
       .i_rx_ctrl     (rx_ctrl),
       .i_rx_ctrl_hdr (rx_ctrl_hdr),
       .i_rx_rule_err (rule_err),
@@ -118,6 +120,7 @@ module cz_sock_link
       .i_rspa_flit     (i_rspa_flit),
       .i_line_credit   (i_line_credit),
       .i_sock_tx_credit(i_sock_tx_credit),
+      .o_credit_in     (rx_credit),
       .o_sock_tx_valid (o_sock_tx_valid),
       .o_sock_tx_class (o_sock_tx_class),
       .o_sock_tx_flit  (o_sock_tx_flit),

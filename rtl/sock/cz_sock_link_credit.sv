@@ -10,6 +10,7 @@ module cz_sock_link_credit #(
     input  logic       i_credit,
     input  logic       i_spend,
     output logic       o_ok,
+    output logic       o_credit_in,
     output logic [7:0] o_count
 );
 
@@ -35,6 +36,7 @@ module cz_sock_link_credit #(
   end
 
   assign o_ok = i_up && (count_r != '0 || credit_in_r);
+  assign o_credit_in = credit_in_r;
   assign o_count = i_up ? 8'(count_r) : '0;
 
   // Assertions

@@ -1,7 +1,9 @@
 // Link state machine of one end. It trains with LinkInit, keeps an idle link
 // alive with LinkIdle, takes the link down on a time-out or a far-end event
-// and waits in CLOSING until both bridge parts have closed. The CTRL flit it
-// asks for always leaves in the same cycle, ahead of every other class.
+// and waits in CLOSING until both bridge parts have closed. In DOWN it waits
+// for the far end to show that it left the last session, and repeats its
+// LinkDown every 64 cycles until it does. The CTRL flit it asks for always
+// leaves in the same cycle, ahead of every other class.
 module cz_sock_link_ctrl
   import cz_pkg::*;
   import cz_sock_pkg::*;
@@ -15,6 +17,7 @@ module cz_sock_link_ctrl
     input  logic                 i_agent_closed,
     input  logic                 i_home_closed,
     input  logic                 i_rx_valid,
+    input  logic                 i_rx_credit,
     input  logic                 i_rx_ctrl,
     /* verilator lint_off UNUSEDSIGNAL */
     input  cz_sock_ctrl_t        i_rx_ctrl_hdr,
@@ -62,6 +65,7 @@ module cz_sock_link_ctrl
   logic                              first_good;
   logic                              new_far;
   logic                              rx_restart;
+  logic                              rx_heard;
   logic                              timeout;
 
   // Decisions of this cycle
@@ -70,6 +74,8 @@ module cz_sock_link_ctrl
   logic                              go_up;
   logic                              leave_training;
   logic                              leave_up;
+  logic                              waiting;
+  logic                              retry;
   cz_link_err_e                      reason;
   logic                              log_down;
   logic                              log_mismatch;
@@ -99,7 +105,9 @@ module cz_sock_link_ctrl
   assign rx_down = i_rx_ctrl && i_rx_ctrl_hdr.kind == CTRL_DOWN;
   assign first_good = training && rx_good && !got_init_r;
   assign new_far = first_good || training && rx_good && i_rx_ctrl_hdr.round != far_round_r;
-  assign timeout = !i_rx_valid && silent_r == '1;
+  // A beat with credits alone also shows that the far end is alive
+  assign rx_heard = i_rx_valid || i_rx_credit;
+  assign timeout = !rx_heard && silent_r == '1;
 
   // Training
   // Every LinkInit carries the sender's training round, and an ack echoes
@@ -107,7 +115,9 @@ module cz_sock_link_ctrl
   // yet is answered with ack at once, so a LinkInit with ack set that echoes
   // our round always finds our own ack to its round sent, now or earlier.
   // An ack to an earlier round of ours is ignored.
-  assign leave_training = training && !(i_enable && i_train_ok);
+  // A LinkDown ends the training. The far end has left whatever we
+  // answered, and we train again at once with a new round.
+  assign leave_training = training && (!(i_enable && i_train_ok) || rx_down);
   assign go_up = training && !leave_training && rx_good && i_rx_ctrl_hdr.ack
       && i_rx_ctrl_hdr.echo == round_r;
   assign log_mismatch = training && rx_bad && !mismatch_r;
@@ -153,6 +163,14 @@ module cz_sock_link_ctrl
   assign rx_restart = rx_init && (!i_rx_ctrl_hdr.ack || i_rx_ctrl_hdr.round != paired_r);
   assign far_down   = far_down_r || far_event;
 
+  // Waiting for the far end
+  // Both LinkDowns of a link-down can be lost, in a cut of the PHY for
+  // example, and an end that left TRAINING sends none. The silence counter
+  // paces a LinkDown every 64 cycles while we wait, which sends the far end
+  // into DOWN and then TRAINING, or restarts its training.
+  assign waiting    = state_r == LINK_DOWN && i_enable && i_train_ok && !far_down;
+  assign retry      = waiting && silent_r == '1;
+
   // State
   always_comb begin
     state_nxt = state_r;
@@ -180,9 +198,9 @@ module cz_sock_link_ctrl
   // CTRL flit of this cycle
   // Leaving TRAINING sends nothing. A LinkDown there could reach the far end
   // after it had trained again and let it take that as the end of a later
-  // session. A far end that went UP on our ack times out or restarts on our
-  // next LinkInit instead.
-  assign send_down = leave_up;
+  // session. A far end that went UP on our ack times out, restarts on our
+  // next LinkInit or leaves on the LinkDown we repeat while we wait in DOWN.
+  assign send_down = leave_up || retry;
   assign send_init = training && !leave_training && (quiet_r == '1 || new_far);
   assign send_idle = up && !leave_up && quiet_r == '1;
 
@@ -218,7 +236,7 @@ module cz_sock_link_ctrl
         quiet_nxt = quiet_r + 1'b1;
       end
     end
-    if (up && state_nxt == LINK_UP && !i_rx_valid) begin
+    if (up && state_nxt == LINK_UP && !rx_heard || waiting) begin
       silent_nxt = silent_r + 1'b1;
     end
   end
@@ -301,7 +319,14 @@ module cz_sock_link_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mismatch_r |-> training);
   a_train_after_far_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) training |-> far_down_r);
-  a_silent_in_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) silent_r != '0 |-> up);
+  a_silent_in_up_or_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      silent_r != '0 |-> up || state_r == LINK_DOWN && !far_down_r);
+  a_down_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ctrl_valid && ctrl_hdr.kind == CTRL_DOWN |-> leave_up || waiting);
+  a_retry_paced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      waiting && silent_r == '0 ##1 waiting [* 63] |-> retry);
 
 endmodule

@@ -32,6 +32,7 @@ module cz_sock_link_tx
     output logic                 o_sock_tx_valid,
     output cz_sock_class_e       o_sock_tx_class,
     output cz_flit_t             o_sock_tx_flit,
+    output logic                 o_credit_in,
     output logic           [7:0] o_req_credits,
     output logic           [7:0] o_snp_credits,
     output logic           [7:0] o_rsp_credits
@@ -48,6 +49,7 @@ module cz_sock_link_tx
   // Credits
   logic           [SOCK_CREDIT_CLASSES-1:0] has_credit;
   logic           [SOCK_CREDIT_CLASSES-1:0] spend;
+  logic           [SOCK_CREDIT_CLASSES-1:0] credit_in;
   logic           [         LINE_CNT_W-1:0] line_r;
   /* verilator lint_off UNUSEDSIGNAL */
   cz_sock_hdr_t                             req_hdr;
@@ -171,38 +173,43 @@ module cz_sock_link_tx
   cz_sock_link_credit #(
       .FULL(REQ_CREDITS)
   ) u_req_credit (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_up    (i_up),
-      .i_credit(i_sock_tx_credit[REQ]),
-      .i_spend (spend[REQ]),
-      .o_ok    (has_credit[REQ]),
-      .o_count (o_req_credits)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_up       (i_up),
+      .i_credit   (i_sock_tx_credit[REQ]),
+      .i_spend    (spend[REQ]),
+      .o_ok       (has_credit[REQ]),
+      .o_credit_in(credit_in[REQ]),
+      .o_count    (o_req_credits)
   );
 
   cz_sock_link_credit #(
       .FULL(SNP_CREDITS)
   ) u_snp_credit (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_up    (i_up),
-      .i_credit(i_sock_tx_credit[SNP]),
-      .i_spend (spend[SNP]),
-      .o_ok    (has_credit[SNP]),
-      .o_count (o_snp_credits)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_up       (i_up),
+      .i_credit   (i_sock_tx_credit[SNP]),
+      .i_spend    (spend[SNP]),
+      .o_ok       (has_credit[SNP]),
+      .o_credit_in(credit_in[SNP]),
+      .o_count    (o_snp_credits)
   );
 
   cz_sock_link_credit #(
       .FULL(RSP_SLOTS)
   ) u_rsp_credit (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_up    (i_up),
-      .i_credit(i_sock_tx_credit[RSP]),
-      .i_spend (spend[RSP]),
-      .o_ok    (has_credit[RSP]),
-      .o_count (o_rsp_credits)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_up       (i_up),
+      .i_credit   (i_sock_tx_credit[RSP]),
+      .i_spend    (spend[RSP]),
+      .o_ok       (has_credit[RSP]),
+      .o_credit_in(credit_in[RSP]),
+      .o_count    (o_rsp_credits)
   );
+
+  assign o_credit_in = credit_in != '0;
 
   // Line credits are local and full again at every link-up, because the far
   // proxy agent has emptied its line buffers before it trains.
