@@ -178,6 +178,8 @@ module tb_sock_link_env #(
   int unsigned inits_sent[ENDS];
   int unsigned idles_sent[ENDS];
   int unsigned downs_sent[ENDS];
+  int unsigned retries_sent[ENDS];
+  longint last_retry[ENDS];
   longint ack_sent_at[ENDS];
   longint ack_got_at[ENDS];
   longint spec_up_at[ENDS];
@@ -211,6 +213,8 @@ module tb_sock_link_env #(
   int unsigned up_entries[ENDS];
   int unsigned up_exits[ENDS];
   longint last_rx_cycle[ENDS];
+  longint last_rx_flit[ENDS];
+  longint flit_gap_max[ENDS];
   bit session_up;
   bit closed_prev[ENDS];
 

@@ -58,6 +58,8 @@ task automatic model_init();
     inits_sent[e] = 0;
     idles_sent[e] = 0;
     downs_sent[e] = 0;
+    retries_sent[e] = 0;
+    flit_gap_max[e] = 0;
     training_exits[e] = 0;
     up_lag_max[e] = 0;
     up_entries[e] = 0;
@@ -92,6 +94,8 @@ task automatic end_reset(input int e);
   training_since[e] = -1;
   last_up_exit[e] = -1000;
   last_rx_cycle[e] = cycle;
+  last_rx_flit[e] = cycle;
+  last_retry[e] = -1;
   silent_run[e] = 0;
   last_init_cycle[e] = -1;
   first_init_cycle[e] = -1;
@@ -208,7 +212,14 @@ task automatic monitor_step();
         fail($sformatf("%s returns credits %b while %s", here[e], out_credit[e], state[e].name()));
       end
     end
-    if (in_valid[e]) last_rx_cycle[e] = cycle;
+    // Credits alone count as a sign of life, and flit-free runs are kept
+    // for the paced PHY
+    if (in_valid[e] || in_credit[e] != 3'b000) last_rx_cycle[e] = cycle;
+    if (in_valid[e] || state[e] != LINK_UP) begin
+      last_rx_flit[e] = cycle;
+    end else if (cycle - last_rx_flit[e] > flit_gap_max[e]) begin
+      flit_gap_max[e] = cycle - last_rx_flit[e];
+    end
     if (in_valid[e] && in_class[e] == SCLASS_CTRL) begin
       in_ctrl = in_flit[e].payload;
       if (in_ctrl.kind == CTRL_DOWN || (in_ctrl.kind == CTRL_INIT && !in_ctrl.ack)) begin
@@ -466,9 +477,18 @@ task automatic send_step(input int e);
         cover_hit("link_idle_sent");
       end
       CTRL_DOWN: begin
-        // Leaving TRAINING sends nothing, only leaving UP sends a LinkDown
+        // Leaving TRAINING sends nothing. A LinkDown goes out as the end
+        // leaves UP, or every 64 cycles while it waits in DOWN.
         if (state[e] == LINK_UP || state_prev[e] == LINK_UP || cycle - last_up_exit[e] <= 2) begin
           downs_sent[e]++;
+        end else if (state_prev[e] == LINK_DOWN) begin
+          if (last_retry[e] >= 0 && cycle - last_retry[e] < 64) begin
+            fail($sformatf("%s repeated its LinkDown after %0d cycles", here[e],
+                           cycle - last_retry[e]));
+          end
+          retries_sent[e]++;
+          last_retry[e] = cycle;
+          cover_hit("link_down_repeated");
         end else begin
           fail($sformatf("%s sent LinkDown while %s", here[e], state[e].name()));
         end

@@ -8,9 +8,8 @@ package tb_sock_link_pkg;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int unsigned PHY_HOLD_MAX = 32;
 
-  // Two holds of the PHY are kept this far apart. Back-to-back holds of 32
-  // cycles would leave a receiver silent for longer than the 64-cycle
-  // time-out, which the specification does not exclude.
+  // Random holds of the PHY are kept this far apart. The paced mode gives
+  // the worst case the PHY may take, a hold of 32 cycles after every beat.
   localparam int unsigned PHY_HOLD_SPACING = 64;
 
   // Transmit streams of one end. Each one arrives at the other end on its
@@ -191,7 +190,8 @@ package tb_sock_link_pkg;
   endclass
 
   // One direction of the PHY: at least the link delay, holds of up to 32
-  // cycles, nothing lost or reordered
+  // cycles, nothing lost or reordered. A test may cut it, which loses every
+  // beat until it is joined again, or pace it to one beat every 33 cycles.
   class phy_channel;
     phy_beat_t beats[$];
     longint stamps[$];
@@ -201,6 +201,11 @@ package tb_sock_link_pkg;
     int unsigned since_hold;
     int unsigned holds;
     int unsigned longest_backlog;
+    bit cut;
+    bit paced;
+    int unsigned pace_count;
+    int unsigned lost_beats;
+    int unsigned lost_downs;
 
     function new(input int unsigned delay);
       this.delay = delay;
@@ -209,10 +214,22 @@ package tb_sock_link_pkg;
       since_hold = PHY_HOLD_SPACING;
       holds = 0;
       longest_backlog = 0;
+      cut = 1'b0;
+      paced = 1'b0;
+      pace_count = 0;
+      lost_beats = 0;
+      lost_downs = 0;
     endfunction
 
     // What the sender drove in cycle now
     function void push(input phy_beat_t beat, input longint now);
+      cz_sock_ctrl_t ctrl;
+      if (cut) begin
+        ctrl = beat.flit.payload;
+        if (beat.valid || beat.credit != 3'b000) lost_beats++;
+        if (beat.valid && beat.sclass == SCLASS_CTRL && ctrl.kind == CTRL_DOWN) lost_downs++;
+        return;
+      end
       if (beat.valid || beat.credit != 3'b000) begin
         beats.push_back(beat);
         stamps.push_back(now);
@@ -224,6 +241,18 @@ package tb_sock_link_pkg;
     function phy_beat_t pop(input longint now);
       phy_beat_t beat;
       beat = '0;
+      if (cut) begin
+        lost_beats += beats.size();
+        beats.delete();
+        stamps.delete();
+        return beat;
+      end
+      if (paced) begin
+        pace_count++;
+        if (pace_count % (PHY_HOLD_MAX + 1) != 0) return beat;
+      end else begin
+        pace_count = 0;
+      end
       if (hold_left == 0 && since_hold >= PHY_HOLD_SPACING && chance(hold_pct)) begin
         hold_left  = rand_range(1, PHY_HOLD_MAX);
         since_hold = 0;

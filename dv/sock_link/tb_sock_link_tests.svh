@@ -212,6 +212,8 @@ task automatic run_test();
     "drop": test_drop();
     "train_abort": test_train_abort(1);
     "train_abort_twice": test_train_abort(2);
+    "cut": test_cut();
+    "credit_hold": test_credit_hold();
     default: $fatal(1, "TEST FAILED: no test %s", test_name);
   endcase
   finish_test();
@@ -418,8 +420,8 @@ task automatic test_timeout();
   wait_left_up(0, 200, "B in reset");
   left = cycle;
   last_rx = last_rx_cycle[0];
-  $display("cycle %0d: A left UP %0d cycles after the last flit it received", left, left - last_rx);
-  check_figure("A leaving UP after its last flit", left - last_rx, 66);
+  $display("cycle %0d: A left UP %0d cycles after the last beat it received", left, left - last_rx);
+  check_figure("A leaving UP after its last beat", left - last_rx, 66);
   cover_hit("link_down_timeout");
   if (cycle - left < 150) step(150 - (cycle - left));
   rst_req[1] = 1'b1;
@@ -723,6 +725,89 @@ task automatic test_train_abort(input int unsigned aborts);
   cover_hit("link_training_aborted");
 endtask
 
+// A cut of the PHY in traffic loses both LinkDowns of the time-outs and the
+// repeated ones after them. Once the PHY is joined, the next repeated
+// LinkDown brings the far end to train, and the link comes up.
+task automatic test_cut();
+  longint start;
+  longint bound;
+  bring_up(0);
+  traffic(num_packets);
+  step(300);
+  hold_phy(1'b0);
+  step(PHY_HOLD_MAX + 2);
+  wait_both_up(100);
+  for (int e = 0; e < ENDS; e++) begin
+    phy[e].cut = 1'b1;
+    expect_down(e, LINKERR_TIMEOUT, 1'b0);
+  end
+  wait_left_up(0, 200, "PHY cut");
+  wait_left_up(1, 200, "PHY cut");
+  wait_state(0, LINK_DOWN, 2000, "A closing");
+  wait_state(1, LINK_DOWN, 2000, "B closing");
+  step(300);
+  for (int e = 0; e < ENDS; e++) begin
+    if (phy[e].lost_downs < 2) begin
+      fail($sformatf(
+           "the cut lost %0d LinkDowns of end %s, expected the time-out's and a repeated one",
+           phy[e].lost_downs,
+           end_names[e]
+           ));
+    end
+    if (state[e] != LINK_DOWN) fail($sformatf("end %s is %s in the cut", end_names[e], state[e].name()));
+  end
+  $display("cycle %0d: the cut lost %0d and %0d beats, %0d and %0d of them LinkDowns", cycle,
+           phy[0].lost_beats, phy[1].lost_beats, phy[0].lost_downs, phy[1].lost_downs);
+  phy[0].cut = 1'b0;
+  phy[1].cut = 1'b0;
+
+  // The next LinkDown leaves within 64 cycles and reaches the far end, whose
+  // LinkInit reaches this end, and one link-up follows. A LinkDown still on
+  // its way may restart one training.
+  start = cycle;
+  bound = 64 + 8 * (LINK_DELAY + phy_extra + 2) + 40;
+  wait_both_up(bound);
+  $display("cycle %0d: UP at both ends %0d cycles after the PHY was joined", cycle, cycle - start);
+  cover_hit("link_cut_recovered");
+  hold_phy(1'b1);
+  drain("after the cut");
+endtask
+
+// The PHY paces B's direction to one beat every 33 cycles while A sends
+// plain requests and B has only credits and LinkIdles to send. Runs of
+// credit-only beats leave A without a flit for far longer than 64 cycles,
+// and the link must stay UP.
+task automatic test_credit_hold();
+  int unsigned exits[ENDS];
+  bring_up(0);
+  hold_phy(1'b0);
+  step(PHY_HOLD_MAX + 2);
+  for (int e = 0; e < ENDS; e++) exits[e] = up_exits[e];
+  req_mode[0] = REQ_PLAIN;
+  for (int s = 0; s < STREAMS; s++) gen_left[0][s] = num_packets;
+  phy[1].paced = 1'b1;
+  step(4000);
+  phy[1].paced = 1'b0;
+  for (int e = 0; e < ENDS; e++) begin
+    if (up_exits[e] != exits[e] || state[e] != LINK_UP) begin
+      fail($sformatf("end %s left UP under the paced PHY", end_names[e]));
+    end
+  end
+  $display("cycle %0d: longest run without a flit at A while UP %0d cycles, %0d beats backlog",
+           cycle, flit_gap_max[0], phy[1].beats.size());
+  if (flit_gap_max[0] <= 64) begin
+    fail($sformatf(
+         "the paced PHY left A without a flit for at most %0d cycles, no credit-only run was made",
+         flit_gap_max[0]
+         ));
+  end else begin
+    cover_hit("link_credit_only_run");
+  end
+  hold_phy(1'b1);
+  drain("after the paced PHY");
+  req_mode[0] = REQ_ANY;
+endtask
+
 // Flits of every class dropped by an end in DOWN, TRAINING and CLOSING
 task automatic test_drop();
   rst_req[0] = 1'b0;
@@ -838,8 +923,9 @@ task automatic finish_test();
     end
   end
   for (int e = 0; e < ENDS; e++) begin
-    $display("end %s: %0d LinkInits, %0d LinkIdles, %0d LinkDowns sent, UP %0d times", end_names[e],
-             inits_sent[e], idles_sent[e], downs_sent[e], up_entries[e]);
+    $display("end %s: %0d LinkInits, %0d LinkIdles, %0d LinkDowns sent and %0d repeated, UP %0d times",
+             end_names[e], inits_sent[e], idles_sent[e], downs_sent[e], retries_sent[e],
+             up_entries[e]);
     $display("end %s: left TRAINING for DOWN %0d times, STATE up to %0d cycles late",
              end_names[e], training_exits[e], up_lag_max[e]);
     $display("end %s: peaks of %0d request trackers, %0d snoop trackers, %0d REQ packets with data",
