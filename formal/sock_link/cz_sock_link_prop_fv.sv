@@ -210,7 +210,7 @@ module cz_sock_link_prop_fv #(
     );
 
     assign up[e] = state[e] == LINK_UP;
-    assign times_out[e] = u_link.u_ctrl.silent_r == '1 && !u_link.u_rx.rx_valid_r;
+    assign times_out[e] = u_link.u_ctrl.timeout;
   end
 
   // PHY, direction d from end d to end 1-d
@@ -657,8 +657,10 @@ module cz_sock_link_prop_fv #(
         if (!up[E] && path_valid[d][k] && path_class[d][k] != SCLASS_CTRL) bad[5] = 1'b1;
       end
       if (state[d] == LINK_CLOSING) bad[6] = 1'b1;
-      // Both ends leave reset together and train at once
+      // Both ends leave reset together and train at once, so neither waits
+      // for the other in DOWN
       if (state[d] == LINK_DOWN && (state[E] != LINK_DOWN || g_end[d].u_link.u_ctrl.got_init_r
+                                    || !g_end[d].u_link.u_ctrl.far_down_r
                                     || fifo_n_r[d] != '0 || path_valid[d][0]
                                     || path_valid[d][POSITIONS-1])) begin
         bad[6] = 1'b1;

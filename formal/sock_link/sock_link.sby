@@ -6,7 +6,8 @@
 # Outside the default set, the _pdr tasks try the same without the
 # invariants by abc pdr, and the _bmc tasks check to depth 50 by abc bmc3,
 # both with the link going down and training again, and cover_long reaches
-# a marked flit after a link-down.
+# a marked flit after a link-down. The retry task proves the recovery rule
+# on one end's state machine alone, with every input free.
 [tasks]
 credits default
 req default
@@ -14,6 +15,7 @@ snp default
 rsph default
 rspa default
 cover default
+retry default
 credits_pdr
 req_pdr
 snp_pdr
@@ -47,6 +49,8 @@ cover: mode cover
 cover: depth 20
 cover_long: mode cover
 cover_long: depth 45
+retry: mode prove
+retry: depth 3
 
 [engines]
 credits: smtbmc bitwuzla
@@ -63,6 +67,7 @@ credits_bmc: abc bmc3
 req_bmc: abc bmc3
 cover: smtbmc bitwuzla
 cover_long: smtbmc bitwuzla
+retry: smtbmc bitwuzla
 
 [script]
 credits: read_slang --ignore-assertions -G ONE_SESSION=1 cz_pkg.sv cz_sock_pkg.sv cz_rr_arb.sv cz_sock_link_credit.sv cz_sock_link_ret.sv cz_sock_link_rsp_buf.sv cz_sock_link_rx.sv cz_sock_link_tx.sv cz_sock_link_ctrl.sv cz_sock_link.sv cz_sock_link_prop_fv.sv --top cz_sock_link_prop_fv
@@ -93,7 +98,10 @@ cover: read_slang cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
 credits_bmc: read_slang -G FLITS=0 cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
 req_bmc: read_slang -G CREDITS=0 cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
 cover_long: read_slang -G LONG_COVERS=1 cz_sock_link_prop_top.sv --top cz_sock_link_prop_top
-prep -top cz_sock_link_prop_top
+retry: read_slang --ignore-assertions cz_pkg.sv cz_sock_pkg.sv cz_sock_link_ctrl.sv cz_sock_link_retry_fv.sv --top cz_sock_link_retry_fv
+retry: read_slang cz_sock_link_retry_top.sv --top cz_sock_link_retry_top
+~retry: prep -top cz_sock_link_prop_top
+retry: prep -top cz_sock_link_retry_top
 flatten
 memory_map
 opt -full
@@ -115,3 +123,5 @@ setundef -anyseq
 ../../rtl/sock/cz_sock_link.sv
 cz_sock_link_prop_fv.sv
 cz_sock_link_prop_top.sv
+cz_sock_link_retry_fv.sv
+cz_sock_link_retry_top.sv
