@@ -1052,11 +1052,14 @@ The link port is a pair of one-way channels, all on ``i_clk``. The PHY
 carries every output of the port to the matching input of the other
 socket, so ``o_sock_tx_*`` of one socket drives ``i_sock_rx_*`` of the
 other, and ``o_sock_rx_credit`` drives the other socket's
-``i_sock_tx_credit``. Everything that one socket sends (its flits and its
-credits) arrives unchanged and in the order sent, at least ``LINK_DELAY``
-cycles later. The PHY may hold a whole direction back for up to 32 cycles
-at a time, for its own clock compensation for example, but it never
-drops, duplicates or reorders anything. The parameter ``LINK_DELAY``
+``i_sock_tx_credit``. What one socket sends in one cycle, its flit, its
+credits or both, is a beat. Every beat arrives unchanged and in the order
+sent, at least ``LINK_DELAY`` cycles later. The PHY may hold a whole
+direction back for up to 32 cycles at a time, for its own clock
+compensation for example, and after each hold it passes at least one
+waiting beat before it holds that direction again. It never drops,
+duplicates or reorders anything. A direction with beats waiting therefore
+delivers one at least every 33 cycles. The parameter ``LINK_DELAY``
 (default 8, at least 1) is the PHY's smallest one-way delay and must be
 the same in both sockets. The buffers are sized for it, so a longer delay
 lowers the link's throughput but never breaks it. There is no ready
@@ -1276,7 +1279,11 @@ not answered yet, it sends a LinkInit with ``ack`` set and that round in
 ``echo`` in the same cycle, without waiting for the 16 cycles. An end that
 leaves TRAINING because ENABLE or one of the other conditions has dropped
 moves to DOWN and sends nothing. If the other end went UP on its ``ack``,
-that end times out or restarts on the next LinkInit.
+that end times out, restarts on the next LinkInit or goes down on a
+LinkDown (see below). A LinkDown received in TRAINING also ends the
+training. The end moves to DOWN without sending anything and, because the
+LinkDown shows that the other end has left, trains again in the next
+cycle with a new round.
 
 An end goes UP in the cycle in which it sends a LinkInit with ``ack`` set
 after it has received one with ``ack`` set, or in the cycle in which it
@@ -1311,11 +1318,12 @@ While UP, an end sends a LinkIdle in every cycle that follows 15 cycles
 in which it sent nothing, so some flit leaves at least every 16 cycles.
 The link goes down at an end that is UP when
 
-* it receives no flit at all for 64 cycles (the other end stopped, for
-  example because its socket was reset),
+* it receives nothing for 64 cycles, neither a flit nor a credit (the
+  other end stopped, for example because its socket was reset),
 * it receives a LinkInit with ``ack`` clear or of another round (the
   other end restarted),
-* it receives a LinkDown (the other end was disabled),
+* it receives a LinkDown (the other end was disabled, or it has left the
+  training that this end paired with),
 * it receives a flit that breaks a rule of `Link port`_ or `Link
   packets`_ (a head without a credit, a data flit outside a packet, an
   unknown kind or a wrong flit count), or
@@ -1334,7 +1342,57 @@ so a late one cannot bring the next training UP against an end that is in
 another session or has left the training it answered. An end that is not
 UP drops every REQ, SNP and RSP flit it receives, returns no credit for
 them, and logs nothing, because such flits belong to an earlier session of
-the link. It ignores LinkIdle and LinkDown.
+the link. It ignores LinkIdle, and a LinkDown counts only as described
+here.
+
+A beat that carries credits alone counts as something received, because
+a held PHY can deliver a run of such beats 33 cycles apart, each after a
+hold of 32 cycles, and two of them in a row would otherwise leave the end
+66 cycles without a flit. With credits counted, an end that is UP waits
+at most about 48 cycles for a beat (up to 16 cycles until the other end
+sends its LinkIdle, then a hold of 32), so the time-out never fires while
+the PHY keeps its hold limit.
+
+Recovery
+~~~~~~~~
+
+The LinkDown that an end sends as it leaves UP can be lost, in a cut of
+the PHY for example, and an end that leaves TRAINING sends none. So an
+end that waits in DOWN for the other end (ENABLE is 1, the other
+conditions for training hold, and no LinkDown or LinkInit with ``ack``
+clear has come since it left TRAINING or UP) sends a LinkDown after
+every 64 cycles of waiting. The count starts at 0 when the end enters
+DOWN or starts to wait, and it starts again after each LinkDown. The
+LinkDown reaches the other end after every flit that the waiting end sent
+in its last session and before every LinkInit of its next one, so it is
+always true there:
+
+* an end in DOWN or CLOSING takes it as the sign that the other end has
+  left and trains once it may,
+* an end in TRAINING ends that training and trains again at once, and
+* an end that is UP goes down with ERR_LINK reason 2, because the training
+  it paired with has been left.
+
+Once both ends are enabled and the PHY passes beats again, the link
+therefore comes up. For example, after a cut of the PHY in which both ends
+timed out, both wait in DOWN and their LinkDowns are lost. When the PHY is
+joined, the next LinkDown of either end leaves within 64 cycles and
+reaches the other end LINK_DELAY + 2 cycles later at the earliest. That
+end trains and sends a LinkInit with ``ack`` clear, which lets the first
+end train too, and the link comes up as in the link-up example. With
+LINK_DELAY = 8 and no holds this takes at most about 100 cycles from the
+join. When the PHY holds, a later LinkDown of the second end can still be
+on its way and restart the first end's training once, which costs one
+more exchange of LinkInits.
+
+The same rule ends the wait after an end leaves two trainings in a row
+before it has heard the other end. The other end is then left in TRAINING
+with ``ack`` set in every LinkInit, and the first end waits in DOWN once
+it is enabled again. Its LinkDown restarts the other end's training, whose
+next LinkInit has ``ack`` clear.
+
+An end that waits while the other end stays disabled keeps sending a
+LinkDown every 64 cycles. The other end only notes it.
 
 Bridge registers
 ~~~~~~~~~~~~~~~~

@@ -173,8 +173,10 @@ with three small counters and three 8-bit training rounds: its own, the
 far end's round that it answered last, and the far round it went UP
 with. A 4-bit counter spaces the LinkInit flits of training and the
 LinkIdle flits of an idle link, both every 16 cycles, and a 6-bit counter
-of silent cycles takes the link down after 64. The
-state machine waits in CLOSING until the proxy agent and the proxy home
+of silent cycles takes the link down after 64. A cycle is silent when the
+receive register holds no flit and no credit arrives, and the credit
+modules pass their registered credit bits up for that. The state machine
+waits in CLOSING until the proxy agent and the proxy home
 both report that they have closed every transaction that waited on the
 link, and the proxy home has flushed its directory (see `Link down`_). It
 reads their closed signals from the second cycle of CLOSING on, so that
@@ -182,8 +184,12 @@ each part has seen the state before its answer counts. After TRAINING or
 UP it trains again only after the far end's LinkDown or LinkInit with
 ``ack`` clear, as the interface specification requires, and one flag
 remembers that. The flag is set after reset, so a restarted end trains at
-once. A second flag says that the end has sent a LinkInit in this
-training. A LinkInit counts only once it is set, and one with ``ack`` set
+once. While the flag is clear and the end is enabled and cleared to
+train, the silence counter counts in DOWN, and each time it wraps the
+end sends a LinkDown, so a LinkDown leaves after every 64 cycles of
+waiting. A LinkDown that arrives in TRAINING sends the end to DOWN with
+the flag set, and it trains again in the next cycle with a new round. A
+second flag says that the end has sent a LinkInit in this training. A LinkInit counts only once it is set, and one with ``ack`` set
 only when it echoes the end's own round.
 
 Note that this flag stops a late LinkInit only until the end's first

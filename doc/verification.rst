@@ -1289,7 +1289,9 @@ layer of "Multi-socket bridge microarchitecture", never from the RTL.
 model               what it does
 ==================  ==========================================================================
 PHY                 carries each direction's flits and credits at least ``LINK_DELAY`` cycles,
-                    in order, and holds a whole direction for 1 to 32 cycles at random
+                    in order, and holds a whole direction for 1 to 32 cycles at random. A
+                    test can cut it, which loses every beat of both directions, or pace one
+                    direction to one beat every 33 cycles
 corruptor           puts flits of its own into a direction behind what the end sent
 proxy home          drives REQ and RSP kinds 5 to 11, takes RSP kinds 0 to 4 with random
                     ready, holds 4 snoop trackers for a random time each and returns a line
@@ -1314,7 +1316,8 @@ delivered in a later session. The testbench also checks at the ports:
   LinkInit at least every 16 cycles in TRAINING, one round in all the
   LinkInits of a training, the first LinkInit with ``ack`` sent in the
   register cycle the first good LinkInit arrives, one LinkDown each time
-  the end leaves UP and none when it leaves TRAINING,
+  the end leaves UP and none when it leaves TRAINING, and in DOWN a
+  LinkDown at least 64 cycles after the last one,
 * every state change, CLOSING left only after both closed inputs were
   high, TRAINING entered again after TRAINING or UP only once a LinkDown
   or a LinkInit with ``ack`` clear came in since the end left, no credit
@@ -1339,9 +1342,11 @@ one with ``ack``. It counts the far end's credits from that cycle, and
 STATE must read UP in the next one.
 Reset of one end holds LINK_CTRL.ENABLE low until a few cycles after the
 reset, as the registers of that socket would, except in
-sock_link_restart_enabled. The PHY model keeps two holds at least 64
-cycles apart, because two holds of 32 cycles back to back could silence a
-direction for longer than the 64-cycle time-out. Each test prints the
+sock_link_restart_enabled. The PHY model keeps its random holds at least
+64 cycles apart, and the paced PHY of sock_link_credit_hold gives the
+worst case that the interface specification allows, a hold of 32 cycles
+after every beat. A cycle with credits alone counts as a beat received, so
+the time-out is measured from the last beat. Each test prints the
 PHY holds, lost and cut packets, peak tracker counts and how late STATE
 was.
 
@@ -1369,7 +1374,7 @@ sock_link_class_block            B's request trackers held, then its snoop track
                                  and its answers, so that REQ, SNP, RSP and the line credits of A run
                                  out in turn, while the other classes deliver 40 packets each
 sock_link_timeout                B held in reset in traffic. STATE at A leaves UP 66 cycles after the
-                                 last flit was on its receive port, with ERR_LINK reason 0, then both
+                                 last beat was on its receive port, with ERR_LINK reason 0, then both
                                  train again.
 sock_link_restart                6 resets of A and B in turn in traffic, each shorter than the time-out,
                                  with a flit in the first cycle after each. The other end goes down with
@@ -1401,7 +1406,19 @@ sock_link_train_abort            B disabled after its first LinkInit and before 
                                  answers and sets ``ack`` in every later LinkInit, then B enabled
                                  again 40 cycles later. The link must come up.
 sock_link_train_abort_twice      the same, but B trains again on A's first LinkInit, which reaches it
-                                 after the first abort, and is disabled again after its next LinkInit
+                                 after the first abort, and is disabled again after its next LinkInit.
+                                 Enabled again, B waits in DOWN and its repeated LinkDown restarts A's
+                                 training.
+sock_link_cut                    the PHY cut in traffic for 300 cycles after both ends time out, so both
+                                 LinkDowns of the time-outs and at least one repeated LinkDown of each
+                                 end are lost. Once it is joined, both ends must be UP within
+                                 64 + 8·(``LINK_DELAY`` + 2) + 40 cycles, with ERR_LINK reason 0 at
+                                 each end only, and the traffic drains.
+sock_link_cut_d1                 the same at ``LINK_DELAY`` 1
+sock_link_credit_hold            B's direction paced to one beat every 33 cycles for 4,000 cycles while A
+                                 sends plain requests, so B sends credits and LinkIdles only. A must
+                                 see more than 64 cycles without a flit while UP, and neither end may
+                                 leave UP.
 sock_link_random_d1              sock_link_random at ``LINK_DELAY`` 1, where RSP has 7 credits
 sock_link_rsp_rate_d1            sock_link_rsp_rate at ``LINK_DELAY`` 1
 sock_link_restart_d1             sock_link_restart at ``LINK_DELAY`` 1
@@ -1670,6 +1687,9 @@ link_mismatch_sock_bit,                    MISMATCH for another SOCK_BIT and for
 link_mismatch_socket                       same socket number
 link_drop_not_up                           flits dropped in DOWN, TRAINING and CLOSING      sock_link_drop
 link_phy_hold                              the PHY held a direction                         sock_link_random
+link_down_repeated                         a LinkDown repeated in DOWN                      sock_link_cut
+link_cut_recovered                         UP again after a cut lost every LinkDown         sock_link_cut
+link_credit_only_run                       over 64 cycles without a flit at an UP end       sock_link_credit_hold
 =========================================  ===============================================  ========================
 
 Entries marked "check" are also asserted directly by the test, which
@@ -2886,11 +2906,30 @@ signals change freely, so the link goes down and trains again, and
 faults of training that the rounds in LinkInit and the wait for the far
 end now prevent (see Results).
 
+The ``retry`` task proves the recovery rule on one end's state machine
+(``cz_sock_link_ctrl``) alone, with every input free, by k-induction of
+depth 3. A model beside it keeps whether the far end has shown that it
+left, from the CTRL flits received, and counts the cycles of waiting since
+the last LinkDown. The properties are:
+
+========================  ========================================================================
+property                  holds
+========================  ========================================================================
+``a_down_when``           a LinkDown leaves only as the end leaves UP or while it waits in DOWN
+``a_down_repeated``       a waiting end sends a LinkDown in its 64th cycle of waiting at the latest
+``a_run_max``             no end waits 64 cycles without a LinkDown
+``a_down_ends_training``  a LinkDown received in TRAINING sends the end to DOWN
+``a_waiting_quiet``       a waiting end stays in DOWN
+``a_far_left``,           the state machine's flag and silence counter agree with the model
+``a_run_counted``         (the invariants of the induction)
+========================  ========================================================================
+
 ``cz_sock_link_sva`` holds the same properties at one end (credit counts
 kept from the ports, every flit taken while UP on the link in the next
 cycle, every credited flit that arrives passed on unless the link goes
-down on it, and the RSP buffer's order) and runs in every simulation that
-contains the link.
+down on it, the RSP buffer's order, the time-out counted from the last
+beat with a flit or credits, and the LinkDown repeated in DOWN) and runs
+in every simulation that contains the link.
 
 Results
 ~~~~~~~
