@@ -222,11 +222,13 @@ specification does not reach inside the bridge:
   packet goes to, so the buffer's head needs no header decode.
 
 Synthesized alone at the slow corner with the project's constraints
-(``syn/cz_sock_link.f``), the link layer at the default delay has 3,145
+(``syn/cz_sock_link.f``), the link layer at the default delay has 3,146
 flip-flops, 2,751 of them in the RSP buffer, and meets the 2.5 ns clock
-with 242 ps to spare by the layout estimate (177 ps with ideal clocks). Its longest path runs from the
-receive register through the rule checks and the LinkDown that they cause
-to the transmit streams' ready.
+with 286 ps to spare by the layout estimate (263 ps with ideal clocks).
+Its longest path runs from the receive register through the rule checks
+and the LinkDown that they cause to the transmit streams' ready. The
+recovery rule added no register of its own, because the silence counter
+also paces the repeated LinkDown.
 
 A few cases are settled here because the interface specification does
 not reach them:
