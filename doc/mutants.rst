@@ -755,11 +755,11 @@ M42    sock_snoop  ``cz_sock_snoop.sv:239``           control  ``sock_agent_snoo
 M43    home_proxy  ``cz_home_proxy_action.sv:278``    data     ``sock_home_mix_bp``            survived, waived
 M44    sock_snoop  ``cz_sock_snoop.sv:135``           control  ``sock_agent_snoops``           killed
 M45    sock_agent  ``cz_sock_agent.sv:215``           control  ``sock_agent_random_1``         killed
-M46    sock_link   ``cz_sock_link_ctrl.sv:222``       data     ``sock_link_restart_enabled``   survived ``sock_link_random``
+M46    sock_link   ``cz_sock_link_ctrl.sv:249``       data     ``sock_link_restart_enabled``   survived ``sock_link_random``
 M47    sock_agent  ``cz_sock_agent_tx.sv:220``        data     ``sock_agent_random_1``         killed
 M48    sock_snoop  ``cz_sock_snoop.sv:151``           data     ``sock_agent_snoops``           killed
-M49    sock_link   ``cz_sock_link_tx.sv:155``         control  ``sock_link_random``            killed
-M50    sock_link   ``cz_sock_link_ctrl.sv:196``       control  ``sock_link_random``            killed
+M49    sock_link   ``cz_sock_link_tx.sv:157``         control  ``sock_link_random``            killed
+M50    sock_link   ``cz_sock_link_ctrl.sv:223``       control  ``sock_link_random``            killed
 =====  ==========  =================================  =======  ==============================  =============================
 
 Three rows survived the test the draw gave them. M40 turns off the

@@ -2880,6 +2880,9 @@ these invariants, which the tasks assert as well:
   round 1, and ``echo`` 1 when its ``ack`` is set. An end in TRAINING that
   has not yet sent its LinkInit has none on its path, and the other end
   is neither UP nor holding a good LinkInit from it.
+* An end in DOWN is there only after reset, with the flag that the far
+  end has left set, so it never waits for the far end and sends no
+  LinkDown.
 * Each direction is a path from the far end's receive register through the
   PHY to the sending end's transmit register. Nothing credited is on a path
   from an end that is not UP, and nothing credited goes to an end that is
@@ -3010,6 +3013,16 @@ LinkInit that arrives before its own first one of a training.
      - A and B through end 1
      - smtbmc with Bitwuzla, reached in step 16
      - 250 s (218 s)
+   * - ``sock_link.sby`` retry
+     - the recovery rule of one end's state machine, with its invariants
+     - smtbmc with Bitwuzla, induction of depth 3, proved
+     - 4 s (1 s)
+
+After the recovery rule was added, the link job ran again two tasks at a
+time, in 790 s of wall time at a load average of 30 to 65. All seven
+default tasks passed, with processor times of 45 s (credits), 78, 82, 82
+and 80 s (req, snp, rsph, rspa), 254 s (cover, reached in step 16) and
+1 s (retry), 622 s in all against 560 s for the six tasks before.
 
 These tasks are outside the default set:
 
