@@ -3037,9 +3037,11 @@ These tasks are outside the default set:
    * - ``sock_link.sby`` credits_bmc
      - the credit, buffer and rule properties with the link going down and
        training again
-     - abc bmc3, no failure up to step 22, stopped at the time limit, not
-       rerun since an end ignores late LinkInits
-     - 1,500 s (over 1,000 s)
+     - abc bmc3, no failure up to step 23 on the RTL with the recovery
+       rule, stopped at a 30-minute limit in step 24. The repeated LinkDown
+       needs 64 cycles of waiting and lies beyond that depth, but a
+       LinkDown that ends a training is within it.
+     - 1,800 s (engine 907 s to step 23)
    * - ``sock_link.sby`` req_bmc
      - A and B on the REQ stream with the link going down and training
        again
