@@ -246,7 +246,7 @@ after reset every line is served again.
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
 | multi-socket bridge | not complete. Built: the link layer, the proxy agent, the proxy home, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Missing: the proxy home answers ReadOnce, AMO, WriteLine and WritePartial for remote lines with an error and logs UNEXPECTED instead of sending them over the link; the fabric has no parameter for the proxy directory's size (`sock_small_dir_k2` cannot be built); the proxy home's flush walks about one set per 6 cycles, not one per cycle; no proof of the snoop queue's sinking; the bridge tile was not synthesized in `make synth` and not laid out. 20 two-socket tests pass (`sock_one_*`, `sock_link_up_k2`, `sock_tile_k1_k2`, `sock_tile_k1_k3`, `sock_victim_overtake_k2`, `sock_first_cycle_k2`, `sock_both_stream_k3` and the counterexample tests); the 18 that fail are in `dv/known_issues.list` with what each shows. The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing, and the one measurement so far (75% RSP busy at K = 8) falls short |
 | multi-socket bridge, reset of a home socket | found by reasoning while writing the two-socket model, and in no model run: after a reset of a line's home socket, or a link disable while both sockets run, the other socket's proxy home can still hold copies while the home socket grants the line afresh, and invalidating every proxy entry at link down still leaves a window ("Coherence protocol", Link down and reset). The planned test `sock_home_reset_stale_copy` is not written |
-| link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 22 and 27 in 25 and 22 minutes) and the PDR tasks were not finished; between sessions the link rests on its checker and on the planned testbench `dv/sock_link` |
+| link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 23 and 27 in 30 and 22 minutes, the first on the RTL with the recovery rule) and the PDR tasks were not finished; between sessions the link rests on its checker and on the planned testbench `dv/sock_link` |
 | link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. An end that waits in DOWN for the other end repeats its LinkDown every 64 cycles, and a LinkDown ends a training, so the link recovers from two trainings left in a row (`sock_link_train_abort_twice`) and from a PHY cut that loses every LinkDown (`sock_link_cut`, `sock_link_cut_k2`). Beats with credits alone count against the time-out, and the PHY passes a beat between two holds (`sock_link_credit_hold`, `sock_giveup_buffers_k2`) |
 | two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, and the pipeline model runs its request kinds in three separate configurations ("Coherence protocol", What the models leave out) |
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
