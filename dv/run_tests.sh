@@ -5,7 +5,8 @@
 # A test passes when the simulator exits 0 and its log ends with TEST PASSED.
 # Tests named in dv/known_issues.list still run; their failures are shown but
 # not counted as failures. KNOWN_TIMEOUT, when set, is their wall-clock limit
-# in seconds instead of TEST_TIMEOUT. Each test's wall time goes to NAME.seconds.
+# in seconds instead of TEST_TIMEOUT. Each test's wall time goes to NAME.seconds,
+# and its wall, user and system seconds to NAME.time.
 # SEEDS=N runs every selected line N more times as NAME.s1 to NAME.sN, with
 # the listed seed plus 1000 * i. With SEEDS_FROM=M only NAME.sM to NAME.sN
 # run, without the listed seed, to go on from an earlier sweep.
@@ -28,7 +29,7 @@ if [ -n "$names" ] && [ ! -r "$names" ]; then
   exit 1
 fi
 mkdir -p "$out"
-rm -f "$out"/*.result "$out"/*.seconds
+rm -f "$out"/*.result "$out"/*.seconds "$out"/*.time
 
 run_one() {
   local name=$1 builds=$2 top=$3 filelist=$4 seed=$5
@@ -38,8 +39,11 @@ run_one() {
   if [ -n "${KNOWN_TIMEOUT:-}" ] && grep -qx "$name" <<<"$known"; then
     limit=$KNOWN_TIMEOUT
   fi
-  if timeout "$limit" "$root/tools/sim.sh" "$filelist" "$top" "$seed" "$out/$name.build" ${SIM_DEFINES:-} "$@" >"$log" 2>&1 \
-      && grep -q '^TEST PASSED' "$log"; then
+  local status TIMEFORMAT='%R %U %S'
+  { time timeout "$limit" "$root/tools/sim.sh" "$filelist" "$top" "$seed" "$out/$name.build" ${SIM_DEFINES:-} "$@" >"$log" 2>&1; } \
+    2>"$out/$name.time"
+  status=$?
+  if [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$log"; then
     echo "PASS $name" >"$out/$name.result"
   else
     echo "FAIL $name" >"$out/$name.result"
