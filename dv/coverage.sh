@@ -29,6 +29,10 @@ options=(--main --exe --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wn
 compile=(OPT_FAST="${MODEL_OPT:--O0}" OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 optimized_tests=8
 
+# Testbenches of whole fabrics: the one-socket top level and the two-socket
+# testbenches, one for each mesh size
+fabric_tops='^tb_(top|sock_k[0-9])'
+
 # Compilers. An unoptimized top-level model is compiled by clang where it
 # is installed, which took 58% of g++'s processor time on the 2 by 2 model,
 # for tests that ran 15% slower. Every other model stays with g++, because
@@ -41,7 +45,7 @@ optimized_tests=8
 # points differed, all in the AMO unit's datapath, and none changed between
 # hit and missed.
 compiler_of() {
-  if [ "$1" = -O0 ] && [[ $2 == tb_top* ]] && [ -n "${COVERAGE_CLANG:-}" ]; then
+  if [ "$1" = -O0 ] && [[ $2 =~ $fabric_tops ]] && [ -n "${COVERAGE_CLANG:-}" ]; then
     echo clang
   else
     echo gcc
@@ -108,10 +112,14 @@ build_model() {
   fi
 }
 
-# One test; a test passes as in the simulator flow, by exit 0 and TEST PASSED
+# One test; a test passes as in the simulator flow, by exit 0 and TEST PASSED.
+# KNOWN_TIMEOUT, when set, limits a test listed as a known issue, as there.
 run_test() {
-  local build=$1 name=$2 top=$4 filelist=$5 seed=$6 key extra=()
+  local build=$1 name=$2 top=$4 filelist=$5 seed=$6 key extra=() limit=$limit
   shift 6
+  if [ -n "${KNOWN_TIMEOUT:-}" ] && sed -e 's/#.*//' dv/known_issues.list 2>/dev/null | awk 'NF {print $1}' | grep -qx "$name"; then
+    limit=$KNOWN_TIMEOUT
+  fi
   key=$(awk -v t="$top" -v f="$filelist" '$1 == t && $2 == f {print $3}' "$out/$build/models")
   for arg in "$@"; do
     [ "$arg" = +random_init ] && extra=(+verilator+rand+reset+2)
@@ -186,7 +194,7 @@ for build in full min; do
     source_key=$(verilator -E -f "$filelist" +incdir+rtl/common $(defines_of "$build") 2>&1 | sha1sum | cut -c1-16)
     awk -v f="$filelist" '$4 == f {print $3}' "$out/$build/tests" | sort -u | while read -r top; do
       opt=-O0
-      [[ $top == tb_top* ]] && [ "$(awk -v t="$top" '$3 == t' "$out/$build/tests" | wc -l)" -ge "$optimized_tests" ] && opt=-O1
+      [[ $top =~ $fabric_tops ]] && [ "$(awk -v t="$top" '$3 == t' "$out/$build/tests" | wc -l)" -ge "$optimized_tests" ] && opt=-O1
       echo "$top $filelist $(echo "$top $filelist $option_key $source_key $opt $(compiler_of "$opt" "$top")" | sha1sum | cut -c1-16) $build $opt"
     done
   done >"$out/$build/models"
@@ -205,16 +213,16 @@ self=$root/dv/coverage.sh
   echo "	@MODEL_COMPILER=gcc $self --runtime"
   echo "runtime.clang:"
   echo "	@MODEL_COMPILER=clang $self --runtime"
-  cat "$out"/full/models "$out"/min/models | awk '!seen[$3]++' | awk '{print ($1 ~ /^tb_top/ ? 0 : 1), $0}' \
+  cat "$out"/full/models "$out"/min/models | awk '!seen[$3]++' | awk -v fabric="$fabric_tops" '{print ($1 ~ fabric ? 0 : 1), $0}' \
     | sort -s -k1,1n | cut -d' ' -f2- | while read -r top filelist key build opt; do
     groups=1
-    [[ $top == tb_top* ]] && groups=8
+    [[ $top =~ $fabric_tops ]] && groups=8
     compiler=$(compiler_of "$opt" "$top")
     echo "model.$key: runtime.$compiler"
     echo "	+@MODEL_OPT=$opt MODEL_COMPILER=$compiler $self --model $key $top $filelist $groups $(defines_of "$build")"
   done
   for build in full min; do
-    awk '{print ($3 ~ /^tb_top/ ? 0 : 1), $0}' "$out/$build/tests" | sort -s -k1,1n | cut -d' ' -f2- \
+    awk -v fabric="$fabric_tops" '{print ($3 ~ fabric ? 0 : 1), $0}' "$out/$build/tests" | sort -s -k1,1n | cut -d' ' -f2- \
       | while read -r line; do
         read -r name _ top filelist _ <<<"$line"
         key=$(awk -v t="$top" -v f="$filelist" '$1 == t && $2 == f {print $3}' "$out/$build/models")
