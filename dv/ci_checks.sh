@@ -82,22 +82,22 @@ add_tally() {
 # (formal/) also run in the simulator, so that those checkers still run in
 # both. make test and make coverage outside CI run every test in both.
 #
-# A top-level testbench with fewer than eight tests in a build gets an
-# unoptimized Verilator model (see dv/coverage.sh), which takes longer to
-# build and run than those tests take in the simulator, so CI runs them
-# there only. The two-socket tests (dv/sock) also run in the simulator
-# only: a Verilator model of two fabrics takes minutes to build for each
-# mesh size, and the bridge's units have their own testbenches in Verilator.
+# A testbench of whole fabrics (dv/top, dv/sock) with fewer than eight tests
+# of one file list in a build gets an unoptimized Verilator model (see
+# dv/coverage.sh), which takes longer to build and run than those tests take
+# in the simulator, so CI runs them there only. With eight or more, one
+# optimized model per mesh size costs less than the simulator's runs: the
+# 28 two-socket tests of the 2 by 2 testbench took 805 s to build and 749 s
+# to run in Verilator.
 few_tests=8
 for build in full min; do
   sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/*/tests.list | awk -v b="$build" '$2 == "all" || $2 == b {print $1, $3, $4}' \
     | awk -v skip="$(sed -e 's/#.*//' dv/coverage_skip.list | awk 'NF {print $1}' | tr '\n' ' ')" -v few="$few_tests" '
       BEGIN {n = split(skip, word, " "); for (i = 1; i <= n; i++) left[word[i]]}
-      {name[NR] = $1; top[NR] = $2; list[NR] = $3; if (!($1 in left)) count[$2]++}
+      {name[NR] = $1; top[NR] = $2; list[NR] = $3; if (!($1 in left)) count[$2, $3]++}
       END {for (i = 1; i <= NR; i++) {
         if (name[i] in left) where = "simulator"
-        else if (list[i] ~ /^dv\/top\// && count[top[i]] < few) where = "simulator"
-        else if (list[i] ~ /^dv\/sock\//) where = "simulator"
+        else if (list[i] ~ /^dv\/(top|sock)\// && count[top[i], list[i]] < few) where = "simulator"
         else where = "verilator " list[i]
         print name[i], where}}' \
     | while read -r name where filelist; do
@@ -141,7 +141,8 @@ check plan_tests dv/plan_tests.sh
 # before the whole run's 120. The cover points are checked once the
 # simulator's tests and coverage are both done.
 check coverage timeout "${COVERAGE_LIMIT:-$((scale > 1 ? 6600 : 5400))}" nice -n 10 \
-  env JOBS=$coverage_jobs COVER_POINTS=0 COVERAGE_TESTS="$root/$out/verilator.list" make coverage &
+  env JOBS=$coverage_jobs COVER_POINTS=0 COVERAGE_TESTS="$root/$out/verilator.list" \
+  KNOWN_TIMEOUT="${KNOWN_TIMEOUT:-$((60 * scale))}" make coverage &
 coverage=$!
 check formal timeout "${FORMAL_LIMIT:-$((2400 * scale))}" \
   env FORMAL_TASK_LIMIT="${FORMAL_TASK_LIMIT:-$((2300 * scale))}" make formal &
