@@ -61,7 +61,9 @@ rspa: smtbmc bitwuzla
 rspa_pdr: abc pdr
 credits_bmc: abc bmc3
 req_bmc: abc bmc3
-cover: smtbmc bitwuzla
+# Yices reached the cover in 62 s of processor time where Bitwuzla took
+# 255 s. The proofs took the same time on either, most of it in Yosys.
+cover: smtbmc yices
 cover_long: smtbmc bitwuzla
 
 [script]
