@@ -157,8 +157,10 @@ background+=($!)
 
 # Tests listed as known issues fail on the design as it stands, and a
 # two-socket test that hangs runs until every request's time-out, so CI gives
-# them 1 minute each (2 on fewer cores). They still run, and their results
-# are shown.
+# them 1 minute each (2 on fewer cores) in either simulator. They still run,
+# and their results are shown. Note that the simulator goes on after a
+# failed check, so a known issue there mostly runs its whole minute, where
+# Verilator stops at the first error.
 #
 # Longest tests of the last measured run, longest first (NAME.seconds in
 # each build's test folder). Beside coverage and the proofs the 8 by 8
@@ -167,8 +169,7 @@ background+=($!)
 # fails sooner, by the testbench's cycle watchdog.
 slow_tests="top_hot_k8 top_die56_reset_k8 top_die56_k8 top_die56_errors_k8 top_chain_hops_k7 top_paths_k7
   mesh8_reset mesh8_stream mesh8_throughput top_smoke_k8 mesh8_random mesh8_unreach mesh8_transpose
-  mesh8_latency ft_random_k8 top_amo_contention_k8 top_dma_column0_k8 sock_link_down_open_snoop sock_one_k3
-  sock_both_stream_k3 sock_snoop_cuts_in sock_tile_k1_k3"
+  mesh8_latency ft_random_k8 top_amo_contention_k8 top_dma_column0_k8 sock_stream_read_k8 sock_one_k3"
 declare -A tests
 declare -A jobs=([full]=$full_jobs [min]=$min_jobs)
 for build in full min; do
