@@ -14,13 +14,13 @@ snp default
 rsph default
 rspa default
 cover default
-credits_pdr
-req_pdr
-snp_pdr
-rsph_pdr
-rspa_pdr
-credits_bmc
-req_bmc
+credits_pdr aig
+req_pdr aig
+snp_pdr aig
+rsph_pdr aig
+rspa_pdr aig
+credits_bmc aig
+req_bmc aig
 cover_long
 
 [options]
@@ -99,8 +99,11 @@ prep -top cz_sock_link_prop_top
 flatten
 memory_map
 opt -full
-techmap
-opt -full
+# Only abc's AIGER model needs the gate-level netlist. Without techmap the
+# req task took 16 s of processor time instead of 84 s, most of it saved in
+# Yosys, on a model with no cell that can make an x bit.
+aig: techmap
+aig: opt -full
 setundef -undriven -anyseq
 setundef -anyseq
 
