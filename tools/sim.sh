@@ -29,4 +29,11 @@ done
 cache=${SIM_CACHE:-$(dirname "$build_dir")/sim_cache}
 mkdir -p "$cache"
 
+# SIM_THREADS caps Poppy's threads (--threads). Side by side on a loaded
+# machine, sock_link_up_k2 took 16.0 s of processor time on the default
+# threads and 5.8 s on one, in about the same wall time.
+if [ -n "${SIM_THREADS:-}" ]; then
+  extra+=(--threads "$SIM_THREADS")
+fi
+
 exec poppy sim -f "$filelist" +incdir+rtl/common --top "$top" --seed "$seed" --cache "$cache" "${extra[@]}" "$@"
