@@ -85,19 +85,23 @@ add_tally() {
 # A testbench of whole fabrics (dv/top, dv/sock) with fewer than eight tests
 # of one file list in a build gets an unoptimized Verilator model (see
 # dv/coverage.sh), which takes longer to build and run than those tests take
-# in the simulator, so CI runs them there only. With eight or more, one
-# optimized model per mesh size costs less than the simulator's runs: the
-# 28 two-socket tests of the 2 by 2 testbench took 805 s to build and 749 s
-# to run in Verilator.
+# in the simulator, so CI runs them there only. A two-socket model holds two
+# fabrics and took 805 s (2 by 2) and 1,278 s (3 by 3) of processor time to
+# build at -O1, so a two-socket testbench needs twelve tests to run them in
+# Verilator. The 27 tests of the 2 by 2 one then took 749 s there, and a
+# passed test ran two to three times faster than in the simulator.
 few_tests=8
+few_sock_tests=12
 for build in full min; do
   sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/*/tests.list | awk -v b="$build" '$2 == "all" || $2 == b {print $1, $3, $4}' \
-    | awk -v skip="$(sed -e 's/#.*//' dv/coverage_skip.list | awk 'NF {print $1}' | tr '\n' ' ')" -v few="$few_tests" '
+    | awk -v skip="$(sed -e 's/#.*//' dv/coverage_skip.list | awk 'NF {print $1}' | tr '\n' ' ')" -v few="$few_tests" \
+      -v few_sock="$few_sock_tests" '
       BEGIN {n = split(skip, word, " "); for (i = 1; i <= n; i++) left[word[i]]}
       {name[NR] = $1; top[NR] = $2; list[NR] = $3; if (!($1 in left)) count[$2, $3]++}
       END {for (i = 1; i <= NR; i++) {
         if (name[i] in left) where = "simulator"
-        else if (list[i] ~ /^dv\/(top|sock)\// && count[top[i], list[i]] < few) where = "simulator"
+        else if (list[i] ~ /^dv\/top\// && count[top[i], list[i]] < few) where = "simulator"
+        else if (list[i] ~ /^dv\/sock\// && count[top[i], list[i]] < few_sock) where = "simulator"
         else where = "verilator " list[i]
         print name[i], where}}' \
     | while read -r name where filelist; do
@@ -129,6 +133,11 @@ min_jobs=$((cores > 4 ? cores / 4 : 1))
 mutant_jobs=$((full_jobs + min_jobs))
 scale=$((cores >= 8 ? 1 : 2))
 background=()
+
+# Every simulator run gets one thread, because CI keeps every core busy
+# with jobs of its own. The simulator's own threads took up to three times
+# the processor time for about the same wall time.
+export SIM_THREADS=${SIM_THREADS:-1}
 
 # Every listed test named in the verification plan
 check plan_tests dv/plan_tests.sh
@@ -169,7 +178,8 @@ background+=($!)
 # fails sooner, by the testbench's cycle watchdog.
 slow_tests="top_hot_k8 top_die56_reset_k8 top_die56_k8 top_die56_errors_k8 top_chain_hops_k7 top_paths_k7
   mesh8_reset mesh8_stream mesh8_throughput top_smoke_k8 mesh8_random mesh8_unreach mesh8_transpose
-  mesh8_latency ft_random_k8 top_amo_contention_k8 top_dma_column0_k8 sock_stream_read_k8 sock_one_k3"
+  mesh8_latency ft_random_k8 top_amo_contention_k8 top_dma_column0_k8 sock_stream_read_k8 sock_one_k3
+  sock_both_stream_k3 sock_tile_k1_k3"
 declare -A tests
 declare -A jobs=([full]=$full_jobs [min]=$min_jobs)
 for build in full min; do
