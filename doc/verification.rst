@@ -1718,8 +1718,9 @@ is named by a hash of its top module, the Verilator options and the
 preprocessed source (``verilator -E``), so a testbench whose source is the
 same in both builds (the memory bridge and NI tests) is built once, and a
 model is built again only when its source or options change. The C++ is
-compiled without optimization, except the per-cycle code of a top-level
-model that runs at least eight tests, which is compiled with -O1. On the
+compiled without optimization, except the per-cycle code of a model of
+whole fabrics (``tb_top*``, and ``tb_sock_k2`` and the other two-socket
+testbenches) that runs at least eight tests, which is compiled with -O1. On the
 agent's model -O1 doubled the compile time and ran a test 3.5 times faster,
 and a top-level test takes about a minute. Verilator's own library is
 compiled once for each compiler and copied into every model, because it
@@ -1750,7 +1751,9 @@ and no point changed between hit and missed.
 A test passes as in the simulator flow, by exit status 0 and ``TEST
 PASSED``. Only the points of passed tests are merged. The failure of a test
 in the known-issues list is shown but not counted as a failure, and any
-other failure fails the target.
+other failure fails the target. As in the simulator flow, ``KNOWN_TIMEOUT``
+sets the wall-clock limit of such a test in seconds, which CI sets to one
+minute.
 
 Verilator keys each point by the parameter set of its module and by one
 instance, so a router line run at K=2 and at K=4 would be two points. The
@@ -2946,9 +2949,21 @@ at a load average near 50, after the grant bound joined the proof.
      - 159 s (20 s)
 
 The link rows below are from one run of the link job alone
-(``FORMAL_JOBS=sock_link make formal``, three tasks at a time, 356 s of
-wall time) at a load average of about 20, after an end came to ignore a
-LinkInit that arrives before its own first one of a training.
+(``FORMAL_JOBS=sock_link FORMAL_PROCS=1 make formal``, one task at a time,
+156 s of wall time and 115 s of processor time) at a load average of 30 to
+50. The default tasks read the word-level model, and only the abc tasks
+outside the default set map it to gates (techmap), which their AIGER model
+needs. Most of a task's time was spent in Yosys, so the mapping had taken
+four fifths of it. Without it the req task took 16 s of processor time
+instead of 84 s. The model has no cell that can make an x bit, so both
+models hold the same behaviour, and a planted fault that kept a credit
+after it was spent still failed the credits task, in the induction step.
+
+On the gate-level model, in runs side by side on the same day, the
+engines compared as follows (processor time). The proofs took the same
+time on Bitwuzla and Yices, about 4 s of each in the solver, and Boolector
+took longer. The cover task took 255 s on Bitwuzla, 62 s on Yices and 75 s
+on Boolector, so it runs on Yices.
 
 .. list-table::
    :header-rows: 1
@@ -2962,15 +2977,15 @@ LinkInit that arrives before its own first one of a training.
      - the six credit, buffer and rule properties and the invariants, one
        session
      - smtbmc with Bitwuzla, induction of depth 2, proved
-     - 58 s (42 s)
+     - 36 s (17 s)
    * - ``sock_link.sby`` req, snp, rsph, rspa
      - A and B on one stream each, with the invariants, one session
      - smtbmc with Bitwuzla, induction of depth 2, all proved
-     - 106, 105, 115 and 104 s (77, 74, 74 and 75 s)
+     - 26, 25, 24 and 26 s (21, 19, 19 and 20 s)
    * - ``sock_link.sby`` cover
      - A and B through end 1
-     - smtbmc with Bitwuzla, reached in step 16
-     - 250 s (218 s)
+     - smtbmc with Yices, reached in step 16
+     - 18 s (14 s)
 
 These tasks are outside the default set:
 
@@ -3281,12 +3296,27 @@ in the simulator instead when Verilator cannot build its testbench (the
 skip list under Coverage). The unit testbenches that bind a checker of a
 proved property (``dv/sva``) or run a proof harness (``formal/``) run in
 both, so that those checkers keep running in the simulator. These are the
-router, mesh, home and reachability testbenches. A top-level testbench
-with fewer than eight tests in a build runs them in the simulator only,
-because Verilator would build it unoptimized (see Coverage) for one to
-four tests, which takes longer than running them in the simulator. These
-are ``tb_top_k2_d64`` and ``tb_top_k3_d64`` in both builds and
-``tb_top_k3`` in the minimal build. ``dv/ci_checks.sh`` sorts the tests of
+router, mesh, home, reachability and link layer testbenches.
+
+A testbench of whole fabrics, one-socket (``dv/top``) or two-socket
+(``dv/sock``), with fewer than eight tests of one file list in a build
+runs them in the simulator only, because Verilator would build it
+unoptimized (see Coverage) for one to four tests, which takes longer than
+running them in the simulator. These are ``tb_top_k2_d64`` and
+``tb_top_k3_d64`` in both builds, ``tb_top_k3``, ``tb_sock_k2`` and
+``tb_sock_k3`` in the minimal build, and ``sock_small_dir_k2``, the only
+test of its file list. A two-socket model holds two fabrics, so a
+two-socket testbench needs twelve tests, which leaves the nine of
+``tb_sock_k3`` in the simulator. Its model took 1,278 s of processor time
+to build at -O1, more than its tests take in the simulator while six of
+them are known issues. ``tb_sock_k2``'s model took 805 s, and its 27 tests
+of CI took 749 s in Verilator. Of these, 12 that we also ran in the
+simulator took 802 s there and 248 s in Verilator. A passed test ran two
+to three times faster in Verilator, and a known issue stopped at its first
+error, where the simulator runs out its minute. These tests also give
+coverage of the bridge in whole fabrics.
+
+``dv/ci_checks.sh`` sorts the tests of
 each build by these rules from the test lists at the start of every run
 and writes them to ``build/ci/simulator.list`` and
 ``build/ci/verilator.list``, so a new test is placed without any change to
@@ -3301,7 +3331,10 @@ on fewer than five cores) at a lower priority (nice 10), so it takes the
 processor time that the other checks leave and most of the machine once
 they are done. The simulator's tests get three jobs for the full build
 and two for the minimal build on 8 cores (two and one on 2 cores), with
-the 8 by 8 and 7 by 7 tests first. The proofs run beside them (up to
+the 8 by 8 and 7 by 7 tests first. Each simulator run gets one thread
+(``SIM_THREADS=1``), because CI keeps the cores busy with its own jobs and
+the simulator's extra threads cost processor time (see Measured time).
+The proofs run beside them (up to
 three solvers), each task in a folder of its own. The lints and
 structural checks of both builds run one after the other. The mutants
 run once the simulator's tests are done, with as many jobs as those
@@ -3340,26 +3373,29 @@ runs                                       reason                               
 the simulator runs of the tests of         the same test with the same seed passes  ``make test BUILD=full`` and
 ``tb_agent``, ``tb_amo``, ``tb_csr_k2``,   in Verilator in CI, with coverage        ``make test BUILD=min``
 ``tb_csr_k7``, ``tb_csr_k8``, ``tb_iop``,
-``tb_mem``, ``tb_ni`` and ``tb_top``, and
-of ``tb_top_k3`` in the full build
+``tb_mem``, ``tb_ni``, ``tb_ni_sock``,
+``tb_sock_agent``, the three testbenches
+of ``dv/sock_home`` and ``tb_top``, and
+in the full build of ``tb_top_k3``, and
+of ``tb_sock_k2`` but
+``sock_small_dir_k2``
 the Verilator runs of                      their models take longer to build than   ``make coverage``
 ``top_victims_bp_k2``,                     the tests take in the simulator, where
 ``top_victim_upgrade_k3``,                 they run in CI
 ``top_put_cross_recall_k3``,
-``top_put_cross_recall_k3_seed13022``
-and ``top_victims_bp_k3``, and in the
+``top_put_cross_recall_k3_seed13022``,
+``top_victims_bp_k3``,
+``sock_small_dir_k2`` and the tests of
+``tb_sock_k3``, and in the
 minimal build of ``top_coarse_k3``,
-``top_dr1_k3``, ``top_random_bp_k3`` and
-``top_dma_wrap_decerr_k3``
+``top_dr1_k3``, ``top_random_bp_k3``,
+``top_dma_wrap_decerr_k3``,
+``sock_one_k2`` and ``sock_one_k3``
 the 7 by 7 and 8 by 8 tests in Verilator   Verilator needs over 3 GB and minutes    none (see Coverage)
                                            to read one such testbench
-the Verilator runs of the two-socket       a Verilator model of two fabrics takes   ``make coverage``
-tests (``dv/sock``)                        minutes to build for each mesh size,
-                                           and the bridge's units are covered by
-                                           their own testbenches in Verilator
-the rest of a run of a test listed as a    the test fails on the design as it       ``make test BUILD=full``
-known issue beyond 1 minute (2 on fewer    stands, and a hanging two-socket test
-than 8 cores)                              runs until every request's time-out
+the rest of a run of a test listed as a    the test fails on the design as it       ``make test BUILD=full`` and
+known issue beyond 1 minute (2 on fewer    stands, and a hanging two-socket test    ``make coverage``
+than 8 cores), in either simulator         runs until every request's time-out
 ``bmc_long`` and ``cover_long`` of the     over 40 minutes each                     ``FORMAL_LONG=1 make formal``
 home, and ``rtr_mesh8_long``                                                        does the router's,
                                                                                     ``sby -f home.sby TASK`` the
@@ -3512,6 +3548,73 @@ elab (minimal)    48           12
 cover points      2            2
 plan's test list  1            1
 ================  ===========  ================
+
+After that run we measured the parts of CI that the bridge had grown, one
+at a time, on a machine that other jobs kept at a load average of 30 to
+80 on eight cores. Only processor time is compared, and every pair below
+ran on the same day. Three changes came of it:
+
+* The 27 tests of ``tb_sock_k2`` in the full build run in Verilator (see
+  CI above). The model took 805 s to build and the tests 749 s. In the
+  simulator, 12 of them took 802 s where Verilator took 248 s, and the
+  other 15 would take about 1,400 s at the ratio of the passed tests, so
+  this saves about 650 s and adds coverage of two whole fabrics.
+  ``tb_sock_k3`` stays in the simulator, because its model alone took
+  1,278 s.
+* The simulator runs on one thread in CI (``SIM_THREADS``). Side by side,
+  ``sock_link_up_k2`` took 16.0 s on the default threads and 5.8 s on
+  one, ``sock_one_k2`` 61.9 s and 56.2 s, and ``top_smoke_k8`` 166 s on
+  both, each pair in the same wall time within 8%. On the loaded machine
+  the simulator seldom found a core for a second thread, so the saving on
+  an idle machine is larger. The 2-core run before the bridge used 0.54
+  times the processor time of the 8-core run for the same tests in the
+  simulator, which we take as the saving on 8 cores.
+* The link proof's default tasks read the word-level model, and its
+  cover runs on Yices (see Formal proofs). Its six tasks took 115 s
+  where they had taken 618 s on the same day.
+
+Other engines were tried and not taken. On the router's ``rsp_ind``,
+Yices had not finished the induction after 170 s, where Bitwuzla's took
+127 s (156 s for the task). On the home's ``cover``, Yices reached
+``c_owner_moves`` after 303 s of solver time and Bitwuzla after 355 s,
+which is within the noise of a loaded machine, so it stays on Bitwuzla.
+
+The whole CI has not been run with these changes, so the figures after
+them are estimates. They take the 8-core run with the bridge and change
+only the measured parts. For the simulator's tests the 0.54 above applies
+to every test but the two-socket ones, whose processor time did not grow
+on free cores (the 8-core run's 3,200 s for them is close to what we
+measured under load).
+
+=================  ===============  ==========================================
+check              processor (s)    after the changes
+                   8 cores, before  (estimate, processor seconds)
+=================  ===============  ==========================================
+coverage           7,316            8,870: adds the 2 by 2 two-socket model
+                                    and its 27 tests (1,554)
+test (full)        7,116            3,050: the two-socket tests but those of
+                                    ``tb_sock_k2`` (850), and the others at
+                                    0.54 of their 4,070
+test (minimal)     1,518            920: at 0.56, as before the bridge, but
+                                    its two two-socket tests (150)
+formal             2,277            1,460: the link job at 115/618 of its
+                                    1,000
+mutants            341              205: at 0.6, as before the bridge
+lints, elab, rest  123              123
+all                18,691           14,630
+=================  ===============  ==========================================
+
+On 2 cores the run before the bridge kept 96.5% of both cores busy, and
+``.ci/run`` spent 203 s before ``make ci``. At that rate the processor time
+gives the wall time. On 2 cores we take the same figures, but coverage at
+0.96 and the proofs at 0.83 of their 8-core time, as before the bridge.
+That gives about 15,400 s of processor time and 136 minutes before the
+changes, and about 14,100 s and 125 minutes after them. CI therefore still
+misses both 90 minutes on 2 cores and 30 minutes on 8.
+Coverage is now the largest check. Its 39 models, eleven of them the
+bridge's unit testbenches (``tb_sock_link``, ``_d1`` and ``_d3``,
+``tb_sock_agent``, ``tb_ni_sock``, and ``tb_sock_home``, ``_small`` and
+``_many`` in each build), took 5,071 s to build in the 8-core run.
 
 Not run yet
 -----------
