@@ -29,9 +29,7 @@ done
 cache=${SIM_CACHE:-$(dirname "$build_dir")/sim_cache}
 mkdir -p "$cache"
 
-# SIM_THREADS caps Poppy's threads (--threads). Side by side on a loaded
-# machine, sock_link_up_k2 took 16.0 s of processor time on the default
-# threads and 5.8 s on one, in about the same wall time.
+# SIM_THREADS caps Poppy's threads (--threads)
 if [ -n "${SIM_THREADS:-}" ]; then
   extra+=(--threads "$SIM_THREADS")
 fi
