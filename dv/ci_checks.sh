@@ -134,11 +134,6 @@ mutant_jobs=$((full_jobs + min_jobs))
 scale=$((cores >= 8 ? 1 : 2))
 background=()
 
-# Every simulator run gets one thread, because CI keeps every core busy
-# with jobs of its own. The simulator's own threads took up to three times
-# the processor time for about the same wall time.
-export SIM_THREADS=${SIM_THREADS:-1}
-
 # Every listed test named in the verification plan
 check plan_tests dv/plan_tests.sh
 
