@@ -3331,10 +3331,7 @@ on fewer than five cores) at a lower priority (nice 10), so it takes the
 processor time that the other checks leave and most of the machine once
 they are done. The simulator's tests get three jobs for the full build
 and two for the minimal build on 8 cores (two and one on 2 cores), with
-the 8 by 8 and 7 by 7 tests first. Each simulator run gets one thread
-(``SIM_THREADS=1``), because CI keeps the cores busy with its own jobs and
-the simulator's extra threads cost processor time (see Measured time).
-The proofs run beside them (up to
+the 8 by 8 and 7 by 7 tests first. The proofs run beside them (up to
 three solvers), each task in a folder of its own. The lints and
 structural checks of both builds run one after the other. The mutants
 run once the simulator's tests are done, with as many jobs as those
@@ -3552,7 +3549,7 @@ plan's test list  1            1
 After that run we measured the parts of CI that the bridge had grown, one
 at a time, on a machine that other jobs kept at a load average of 30 to
 80 on eight cores. Only processor time is compared, and every pair below
-ran on the same day. Three changes came of it:
+ran on the same day. Two changes came of it:
 
 * The 27 tests of ``tb_sock_k2`` in the full build run in Verilator (see
   CI above). The model took 805 s to build and the tests 749 s. In the
@@ -3561,17 +3558,18 @@ ran on the same day. Three changes came of it:
   this saves about 650 s and adds coverage of two whole fabrics.
   ``tb_sock_k3`` stays in the simulator, because its model alone took
   1,278 s.
-* The simulator runs on one thread in CI (``SIM_THREADS``). Side by side,
-  ``sock_link_up_k2`` took 16.0 s on the default threads and 5.8 s on
-  one, ``sock_one_k2`` 61.9 s and 56.2 s, and ``top_smoke_k8`` 166 s on
-  both, each pair in the same wall time within 8%. On the loaded machine
-  the simulator seldom found a core for a second thread, so the saving on
-  an idle machine is larger. The 2-core run before the bridge used 0.54
-  times the processor time of the 8-core run for the same tests in the
-  simulator, which we take as the saving on 8 cores.
 * The link proof's default tasks read the word-level model, and its
   cover runs on Yices (see Formal proofs). Its six tasks took 115 s
   where they had taken 618 s on the same day.
+
+The simulator's threads were measured and left alone. ``SIM_THREADS``
+caps them, but one thread and the default gave about the same processor
+time side by side (``sock_one_k2`` 56.2 s and 61.9 s, ``top_smoke_k8``
+166 s on both), and a single pair on ``sock_link_up_k2`` (5.8 s and 16.0
+s) did not repeat when run again. On a loaded machine the simulator seldom
+finds a core for a second thread, so this says nothing of an idle 8-core
+machine, where the run before the bridge used 1.84 times the processor
+time of the 2-core run for the same tests.
 
 Other engines were tried and not taken. On the router's ``rsp_ind``,
 Yices had not finished the induction after 170 s, where Bitwuzla's took
@@ -3581,10 +3579,8 @@ which is within the noise of a loaded machine, so it stays on Bitwuzla.
 
 The whole CI has not been run with these changes, so the figures after
 them are estimates. They take the 8-core run with the bridge and change
-only the measured parts. For the simulator's tests the 0.54 above applies
-to every test but the two-socket ones, whose processor time did not grow
-on free cores (the 8-core run's 3,200 s for them is close to what we
-measured under load).
+only the measured parts. The 8-core run's 3,200 s for the two-socket
+tests is close to what we measured for them under load.
 
 =================  ===============  ==========================================
 check              processor (s)    after the changes
@@ -3592,25 +3588,27 @@ check              processor (s)    after the changes
 =================  ===============  ==========================================
 coverage           7,316            8,870: adds the 2 by 2 two-socket model
                                     and its 27 tests (1,554)
-test (full)        7,116            3,050: the two-socket tests but those of
-                                    ``tb_sock_k2`` (850), and the others at
-                                    0.54 of their 4,070
-test (minimal)     1,518            920: at 0.56, as before the bridge, but
-                                    its two two-socket tests (150)
+test (full)        7,116            4,920: the two-socket tests but those of
+                                    ``tb_sock_k2`` (850), and the others
+                                    (4,070)
+test (minimal)     1,518            1,518
 formal             2,277            1,460: the link job at 115/618 of its
                                     1,000
-mutants            341              205: at 0.6, as before the bridge
+mutants            341              341
 lints, elab, rest  123              123
-all                18,691           14,630
+all                18,691           17,230
 =================  ===============  ==========================================
 
 On 2 cores the run before the bridge kept 96.5% of both cores busy, and
-``.ci/run`` spent 203 s before ``make ci``. At that rate the processor time
-gives the wall time. On 2 cores we take the same figures, but coverage at
-0.96 and the proofs at 0.83 of their 8-core time, as before the bridge.
-That gives about 15,400 s of processor time and 136 minutes before the
-changes, and about 14,100 s and 125 minutes after them. CI therefore still
-misses both 90 minutes on 2 cores and 30 minutes on 8.
+``.ci/run`` spent 203 s before ``make ci``. At that rate the processor
+time gives the wall time. On 2 cores we take the same figures, but at the
+shares of their 8-core time that the runs before the bridge showed:
+coverage 0.96, the simulator's tests 0.54 (minimal build 0.56, two-socket
+tests 1), proofs 0.83 and mutants 0.6. That gives about 15,400 s of
+processor time and 136 minutes before the changes, and about 14,100 s and
+125 minutes after them. CI therefore still misses both 90 minutes on 2
+cores and 30 minutes on 8.
+
 Coverage is now the largest check. Its 39 models, eleven of them the
 bridge's unit testbenches (``tb_sock_link``, ``_d1`` and ``_d3``,
 ``tb_sock_agent``, ``tb_ni_sock``, and ``tb_sock_home``, ``_small`` and
