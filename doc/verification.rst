@@ -3307,9 +3307,9 @@ running them in the simulator. These are ``tb_top_k2_d64`` and
 ``tb_sock_k3`` in the minimal build, and ``sock_small_dir_k2``, the only
 test of its file list. A two-socket model holds two fabrics, so a
 two-socket testbench needs twelve tests, which leaves the nine of
-``tb_sock_k3`` in the simulator. Its model took 1,278 s of processor time
-to build at -O1, more than its tests take in the simulator while six of
-them are known issues. ``tb_sock_k2``'s model took 805 s, and its 27 tests
+``tb_sock_k3`` in the simulator. Its model took 1,279 s of processor time
+to build at -O1 and its tests 400 s, where we estimate 800 to 1,100 s for
+them in the simulator while six of them are known issues. ``tb_sock_k2``'s model took 805 s, and its 27 tests
 of CI took 749 s in Verilator. Of these, 12 that we also ran in the
 simulator took 802 s there and 248 s in Verilator. A passed test ran two
 to three times faster in Verilator, and a known issue stopped at its first
@@ -3557,7 +3557,7 @@ ran on the same day. Two changes came of it:
   other 15 would take about 1,400 s at the ratio of the passed tests, so
   this saves about 650 s and adds coverage of two whole fabrics.
   ``tb_sock_k3`` stays in the simulator, because its model alone took
-  1,278 s.
+  1,279 s.
 * The link proof's default tasks read the word-level model, and its
   cover runs on Yices (see Formal proofs). Its six tasks took 115 s
   where they had taken 618 s on the same day.

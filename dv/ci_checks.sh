@@ -86,7 +86,7 @@ add_tally() {
 # of one file list in a build gets an unoptimized Verilator model (see
 # dv/coverage.sh), which takes longer to build and run than those tests take
 # in the simulator, so CI runs them there only. A two-socket model holds two
-# fabrics and took 805 s (2 by 2) and 1,278 s (3 by 3) of processor time to
+# fabrics and took 805 s (2 by 2) and 1,279 s (3 by 3) of processor time to
 # build at -O1, so a two-socket testbench needs twelve tests to run them in
 # Verilator. The 27 tests of the 2 by 2 one then took 749 s there, and a
 # passed test ran two to three times faster than in the simulator.
