@@ -134,6 +134,12 @@ mutant_jobs=$((full_jobs + min_jobs))
 scale=$((cores >= 8 ? 1 : 2))
 background=()
 
+# One thread for every simulator run, because CI keeps every core busy with
+# jobs of its own. In six comparisons one thread took 4% more processor time
+# than the default once, the same once and less in the others, often under
+# half, in about the same wall time.
+export SIM_THREADS=${SIM_THREADS:-1}
+
 # Every listed test named in the verification plan
 check plan_tests dv/plan_tests.sh
 
