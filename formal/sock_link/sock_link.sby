@@ -61,8 +61,8 @@ rspa: smtbmc bitwuzla
 rspa_pdr: abc pdr
 credits_bmc: abc bmc3
 req_bmc: abc bmc3
-# Yices reached the cover in 62 s of processor time where Bitwuzla took
-# 255 s. The proofs took the same time on either, most of it in Yosys.
+# On the gate-level model Yices reached the cover in 62 s of processor time,
+# Bitwuzla in 255 s. The proofs took the same time on either.
 cover: smtbmc yices
 cover_long: smtbmc bitwuzla
 
