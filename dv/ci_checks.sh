@@ -82,22 +82,26 @@ add_tally() {
 # (formal/) also run in the simulator, so that those checkers still run in
 # both. make test and make coverage outside CI run every test in both.
 #
-# A top-level testbench with fewer than eight tests in a build gets an
-# unoptimized Verilator model (see dv/coverage.sh), which takes longer to
-# build and run than those tests take in the simulator, so CI runs them
-# there only. The two-socket tests (dv/sock) also run in the simulator
-# only: a Verilator model of two fabrics takes minutes to build for each
-# mesh size, and the bridge's units have their own testbenches in Verilator.
+# A testbench of whole fabrics (dv/top, dv/sock) with fewer than eight tests
+# of one file list in a build gets an unoptimized Verilator model (see
+# dv/coverage.sh), which takes longer to build and run than those tests take
+# in the simulator, so CI runs them there only. A two-socket model holds two
+# fabrics and took 805 s (2 by 2) and 1,279 s (3 by 3) of processor time to
+# build at -O1, so a two-socket testbench needs twelve tests to run them in
+# Verilator. The 27 tests of the 2 by 2 one then took 749 s there, and a
+# passed test ran two to three times faster than in the simulator.
 few_tests=8
+few_sock_tests=12
 for build in full min; do
   sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/*/tests.list | awk -v b="$build" '$2 == "all" || $2 == b {print $1, $3, $4}' \
-    | awk -v skip="$(sed -e 's/#.*//' dv/coverage_skip.list | awk 'NF {print $1}' | tr '\n' ' ')" -v few="$few_tests" '
+    | awk -v skip="$(sed -e 's/#.*//' dv/coverage_skip.list | awk 'NF {print $1}' | tr '\n' ' ')" -v few="$few_tests" \
+      -v few_sock="$few_sock_tests" '
       BEGIN {n = split(skip, word, " "); for (i = 1; i <= n; i++) left[word[i]]}
-      {name[NR] = $1; top[NR] = $2; list[NR] = $3; if (!($1 in left)) count[$2]++}
+      {name[NR] = $1; top[NR] = $2; list[NR] = $3; if (!($1 in left)) count[$2, $3]++}
       END {for (i = 1; i <= NR; i++) {
         if (name[i] in left) where = "simulator"
-        else if (list[i] ~ /^dv\/top\// && count[top[i]] < few) where = "simulator"
-        else if (list[i] ~ /^dv\/sock\//) where = "simulator"
+        else if (list[i] ~ /^dv\/top\// && count[top[i], list[i]] < few) where = "simulator"
+        else if (list[i] ~ /^dv\/sock\// && count[top[i], list[i]] < few_sock) where = "simulator"
         else where = "verilator " list[i]
         print name[i], where}}' \
     | while read -r name where filelist; do
@@ -130,6 +134,12 @@ mutant_jobs=$((full_jobs + min_jobs))
 scale=$((cores >= 8 ? 1 : 2))
 background=()
 
+# One thread for every simulator run, because CI keeps every core busy with
+# jobs of its own. In six comparisons one thread took 4% more processor time
+# than the default once, the same once and less in the others, often under
+# half, in about the same wall time.
+export SIM_THREADS=${SIM_THREADS:-1}
+
 # Every listed test named in the verification plan
 check plan_tests dv/plan_tests.sh
 
@@ -141,7 +151,8 @@ check plan_tests dv/plan_tests.sh
 # before the whole run's 120. The cover points are checked once the
 # simulator's tests and coverage are both done.
 check coverage timeout "${COVERAGE_LIMIT:-$((scale > 1 ? 6600 : 5400))}" nice -n 10 \
-  env JOBS=$coverage_jobs COVER_POINTS=0 COVERAGE_TESTS="$root/$out/verilator.list" make coverage &
+  env JOBS=$coverage_jobs COVER_POINTS=0 COVERAGE_TESTS="$root/$out/verilator.list" \
+  KNOWN_TIMEOUT="${KNOWN_TIMEOUT:-$((60 * scale))}" make coverage &
 coverage=$!
 check formal timeout "${FORMAL_LIMIT:-$((2400 * scale))}" \
   env FORMAL_TASK_LIMIT="${FORMAL_TASK_LIMIT:-$((2300 * scale))}" make formal &
@@ -156,8 +167,10 @@ background+=($!)
 
 # Tests listed as known issues fail on the design as it stands, and a
 # two-socket test that hangs runs until every request's time-out, so CI gives
-# them 1 minute each (2 on fewer cores). They still run, and their results
-# are shown.
+# them 1 minute each (2 on fewer cores) in either simulator. They still run,
+# and their results are shown. Note that the simulator goes on after a
+# failed check, so a known issue there mostly runs its whole minute, where
+# Verilator stops at the first error.
 #
 # Longest tests of the last measured run, longest first (NAME.seconds in
 # each build's test folder). Beside coverage and the proofs the 8 by 8
@@ -166,8 +179,8 @@ background+=($!)
 # fails sooner, by the testbench's cycle watchdog.
 slow_tests="top_hot_k8 top_die56_reset_k8 top_die56_k8 top_die56_errors_k8 top_chain_hops_k7 top_paths_k7
   mesh8_reset mesh8_stream mesh8_throughput top_smoke_k8 mesh8_random mesh8_unreach mesh8_transpose
-  mesh8_latency ft_random_k8 top_amo_contention_k8 top_dma_column0_k8 sock_link_down_open_snoop sock_one_k3
-  sock_both_stream_k3 sock_snoop_cuts_in sock_tile_k1_k3"
+  mesh8_latency ft_random_k8 top_amo_contention_k8 top_dma_column0_k8 sock_stream_read_k8 sock_one_k3
+  sock_both_stream_k3 sock_tile_k1_k3"
 declare -A tests
 declare -A jobs=([full]=$full_jobs [min]=$min_jobs)
 for build in full min; do

@@ -29,4 +29,9 @@ done
 cache=${SIM_CACHE:-$(dirname "$build_dir")/sim_cache}
 mkdir -p "$cache"
 
+# SIM_THREADS caps Poppy's threads (--threads)
+if [ -n "${SIM_THREADS:-}" ]; then
+  extra+=(--threads "$SIM_THREADS")
+fi
+
 exec poppy sim -f "$filelist" +incdir+rtl/common --top "$top" --seed "$seed" --cache "$cache" "${extra[@]}" "$@"

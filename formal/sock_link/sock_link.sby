@@ -16,13 +16,13 @@ rsph default
 rspa default
 cover default
 retry default
-credits_pdr
-req_pdr
-snp_pdr
-rsph_pdr
-rspa_pdr
-credits_bmc
-req_bmc
+credits_pdr aig
+req_pdr aig
+snp_pdr aig
+rsph_pdr aig
+rspa_pdr aig
+credits_bmc aig
+req_bmc aig
 cover_long
 
 [options]
@@ -65,7 +65,9 @@ rspa: smtbmc bitwuzla
 rspa_pdr: abc pdr
 credits_bmc: abc bmc3
 req_bmc: abc bmc3
-cover: smtbmc bitwuzla
+# On the gate-level model Yices reached the cover in 62 s of processor time,
+# Bitwuzla in 255 s. The proofs took the same time on either.
+cover: smtbmc yices
 cover_long: smtbmc bitwuzla
 retry: smtbmc bitwuzla
 
@@ -105,8 +107,11 @@ retry: prep -top cz_sock_link_retry_top
 flatten
 memory_map
 opt -full
-techmap
-opt -full
+# Only abc's AIGER model needs the gate-level netlist. Without techmap the
+# req task took 16 s of processor time instead of 84 s, most of it saved in
+# Yosys, on a model with no cell that can make an x bit.
+aig: techmap
+aig: opt -full
 setundef -undriven -anyseq
 setundef -anyseq
 
