@@ -182,6 +182,10 @@ module cz_home
   trk_idx_t                  rresp_trk;
   remote_t                   rresp;
   trk_mask_t                 wait_remote;
+  // Read only in proxy mode
+  // verilator lint_off UNUSEDSIGNAL
+  link_kind_t                wait_kind        [       TRK_MAX];
+  // verilator lint_on UNUSEDSIGNAL
   logic                      lreq_valid;
   trk_idx_t                  lreq_idx;
   logic                      lreq_taken;
@@ -213,6 +217,7 @@ module cz_home
   buf_idx_t                  lrd_buf;
   logic        [ BEAT_W-1:0] lrd_beat;
   cz_payload_t               lrd_data;
+  logic        [ SIDE_W-1:0] lrd_side;
   buf_idx_t                  srd_buf;
   logic        [ BEAT_W-1:0] srd_beat;
   cz_payload_t               srd_data;
@@ -559,6 +564,7 @@ module cz_home
       .i_rresp_trk       (rresp_trk),
       .i_rresp           (rresp),
       .o_wait_remote     (wait_remote),
+      .o_wait_kind       (wait_kind),
       .i_snp_new_valid   (snp_take),
       .i_snp_new_req     (snp_req),
       .o_snp_idx         (snp_idx),
@@ -649,6 +655,7 @@ module cz_home
       .i_lrd_buf     (lrd_buf),
       .i_lrd_beat    (lrd_beat),
       .o_lrd_data    (lrd_data),
+      .o_lrd_side    (lrd_side),
       .i_srd_buf     (srd_buf),
       .i_srd_beat    (srd_beat),
       .o_srd_data    (srd_data),
@@ -820,76 +827,88 @@ module cz_home
     giveup_t  gu_info;
     logic     gu_taken;
     logic     gu_line;
+    logic     rx_line_credit;
 
     cz_home_proxy_link u_link (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_up            (i_link.up),
-        .i_closing       (i_link.closing),
-        .i_rsp_rx_valid  (i_link.rsp_rx_valid),
-        .o_rsp_rx_ready  (o_link.rsp_rx_ready),
-        .i_rsp_rx_flit   (i_link.rsp_rx_flit),
-        .i_wait_remote   (wait_remote),
-        .o_rresp_valid   (rresp_valid),
-        .o_rresp_trk     (rresp_trk),
-        .o_rresp         (rresp),
-        .o_ack_valid     (ack_valid),
-        .o_ack_buf       (ack_buf),
-        .o_ack_line      (ack_line),
-        .i_ack_expected  (ack_expected),
-        .o_err_valid     (proxy_err),
-        .o_err_line      (proxy_err_line),
-        .i_fill_re       (fill_re),
-        .i_fill_trk      (fill_trk),
-        .i_fill_beat     (fill_beat),
-        .o_fill_data     (fill_data),
-        .i_fast_req_valid(fast_req_valid),
-        .i_fast_req_trk  (s5_req.trk),
-        .i_fast_req_kind (s5_act.req_kind),
-        .i_fast_req_line (s5_req.line),
-        .o_fast_req_taken(s5_req_taken),
-        .i_lreq_valid    (lreq_valid),
-        .i_lreq_idx      (lreq_idx),
-        .i_lreq_kind     (lreq_view.req_kind),
-        .i_lreq_line     (lreq_view.req.line),
-        .o_lreq_taken    (lreq_taken),
-        .i_lunb_valid    (lunb_valid),
-        .i_lunb_agent_trk(lunb_view.req.remote.agent_trk),
-        .i_lunb_line     (lunb_view.req.line),
-        .o_lunb_taken    (lunb_taken),
-        .i_gu_valid      (gu_valid),
-        .i_gu_buf        (gu_buf),
-        .i_gu_info       (gu_info),
-        .o_gu_taken      (gu_taken),
-        .i_fast_ans_valid(fast_ans_valid),
-        .i_fast_ans_kind (s5_act.ans_kind),
-        .i_fast_ans_line (s5_req.line),
-        .i_fast_ans_slot (NODE_W'(s5_req.txn)),
-        .i_fast_ans_dirty(s5_act.ans_dirty),
-        .i_fast_ans_data (s5_act.ans_data),
-        .i_fast_ans_buf  (s5_act.ans_buf),
-        .o_fast_ans_taken(s5_ans_taken),
-        .i_ans_valid     (lans_valid),
-        .i_ans_kind      (lans_view.ans_kind),
-        .i_ans_line      (lans_view.req.line),
-        .i_ans_slot      (NODE_W'(lans_view.req.txn)),
-        .i_ans_dirty     (lans_view.ans_giveup ? lans_view.ans_dirty : lans_view.giveup_dirty),
-        .i_ans_data      (lans_view.ans_data),
-        .i_ans_buf       (lans_view.ans_buf),
-        .o_ans_taken     (lans_taken),
-        .o_srd_buf       (srd_buf),
-        .o_srd_beat      (srd_beat),
-        .i_srd_data      (srd_data),
-        .o_link_busy     (link_busy),
-        .o_lrd_buf       (lrd_buf),
-        .o_lrd_beat      (lrd_beat),
-        .i_lrd_data      (lrd_data),
-        .o_req_valid     (o_link.req_valid),
-        .i_req_ready     (i_link.req_ready),
-        .o_req_flit      (o_link.req_flit),
-        .o_rsp_valid     (o_link.rsp_valid),
-        .i_rsp_ready     (i_link.rsp_ready),
-        .o_rsp_flit      (o_link.rsp_flit)
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_up             (i_link.up),
+        .i_closing        (i_link.closing),
+        .i_rsp_rx_valid   (i_link.rsp_rx_valid),
+        .o_rsp_rx_ready   (o_link.rsp_rx_ready),
+        .i_rsp_rx_flit    (i_link.rsp_rx_flit),
+        .i_wait_remote    (wait_remote),
+        .i_wait_kind      (wait_kind),
+        .o_rresp_valid    (rresp_valid),
+        .o_rresp_trk      (rresp_trk),
+        .o_rresp          (rresp),
+        .o_ack_valid      (ack_valid),
+        .o_ack_buf        (ack_buf),
+        .o_ack_line       (ack_line),
+        .i_ack_expected   (ack_expected),
+        .o_err_valid      (proxy_err),
+        .o_err_line       (proxy_err_line),
+        .o_line_credit    (rx_line_credit),
+        .i_fill_re        (fill_re),
+        .i_fill_trk       (fill_trk),
+        .i_fill_beat      (fill_beat),
+        .o_fill_data      (fill_data),
+        .i_fast_req_valid (fast_req_valid),
+        .i_fast_req_trk   (s5_req.trk),
+        .i_fast_req_kind  (s5_act.req_kind),
+        .i_fast_req_line  (s5_req.line),
+        .i_fast_req_buf   (s5_req.buf_idx),
+        .i_fast_req_amo_op(s5_req.amo_op),
+        .i_fast_req_amo_dw(s5_req.amo_dw),
+        .i_fast_req_offset(s5_req.offset),
+        .o_fast_req_taken (s5_req_taken),
+        .i_lreq_valid     (lreq_valid),
+        .i_lreq_idx       (lreq_idx),
+        .i_lreq_kind      (lreq_view.req_kind),
+        .i_lreq_line      (lreq_view.req.line),
+        .i_lreq_buf       (lreq_view.req.buf_idx),
+        .i_lreq_amo_op    (lreq_view.req.amo_op),
+        .i_lreq_amo_dw    (lreq_view.req.amo_dw),
+        .i_lreq_offset    (lreq_view.req.offset),
+        .o_lreq_taken     (lreq_taken),
+        .i_lunb_valid     (lunb_valid),
+        .i_lunb_agent_trk (lunb_view.req.remote.agent_trk),
+        .i_lunb_line      (lunb_view.req.line),
+        .o_lunb_taken     (lunb_taken),
+        .i_gu_valid       (gu_valid),
+        .i_gu_buf         (gu_buf),
+        .i_gu_info        (gu_info),
+        .o_gu_taken       (gu_taken),
+        .i_fast_ans_valid (fast_ans_valid),
+        .i_fast_ans_kind  (s5_act.ans_kind),
+        .i_fast_ans_line  (s5_req.line),
+        .i_fast_ans_slot  (NODE_W'(s5_req.txn)),
+        .i_fast_ans_dirty (s5_act.ans_dirty),
+        .i_fast_ans_data  (s5_act.ans_data),
+        .i_fast_ans_buf   (s5_act.ans_buf),
+        .o_fast_ans_taken (s5_ans_taken),
+        .i_ans_valid      (lans_valid),
+        .i_ans_kind       (lans_view.ans_kind),
+        .i_ans_line       (lans_view.req.line),
+        .i_ans_slot       (NODE_W'(lans_view.req.txn)),
+        .i_ans_dirty      (lans_view.ans_giveup ? lans_view.ans_dirty : lans_view.giveup_dirty),
+        .i_ans_data       (lans_view.ans_data),
+        .i_ans_buf        (lans_view.ans_buf),
+        .o_ans_taken      (lans_taken),
+        .o_srd_buf        (srd_buf),
+        .o_srd_beat       (srd_beat),
+        .i_srd_data       (srd_data),
+        .o_link_busy      (link_busy),
+        .o_lrd_buf        (lrd_buf),
+        .o_lrd_beat       (lrd_beat),
+        .i_lrd_data       (lrd_data),
+        .i_lrd_side       (lrd_side),
+        .o_req_valid      (o_link.req_valid),
+        .i_req_ready      (i_link.req_ready),
+        .o_req_flit       (o_link.req_flit),
+        .o_rsp_valid      (o_link.rsp_valid),
+        .i_rsp_ready      (i_link.rsp_ready),
+        .o_rsp_flit       (o_link.rsp_flit)
     );
 
     cz_home_proxy_giveup u_giveup (
@@ -922,7 +941,7 @@ module cz_home
 
     // A line credit comes back with the RemoteAck of a give-up with data,
     // and a give-up dropped while the link is not up loses its data
-    assign o_link.line_credit = gu_line && i_link.up;
+    assign o_link.line_credit = (gu_line || rx_line_credit) && i_link.up;
     assign o_link.lost_inc = gu_line && !i_link.up;
     assign lost_err = gu_line && !i_link.up;
     cz_home_proxy_ctl #(
@@ -965,6 +984,9 @@ module cz_home
     // verilator lint_on UNUSEDSIGNAL
 
     assign unused_proxy = |lans_idx;
+
+    a_one_line_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gu_line && rx_line_credit));
   end else begin : g_slice
     // A slice has no link.
     logic unused_link;
@@ -972,6 +994,7 @@ module cz_home
     assign unused_link = (|i_link) || fill_re || (|fill_trk) || (|fill_beat) || (|wait_remote)
         || lreq_valid || (|lreq_idx) || (|lreq_view) || lunb_valid || (|lunb_idx)
         || (|lunb_view) || fast_req_valid || (|lrd_buf) || (|lrd_beat) || (|lrd_data)
+        || (|lrd_side)
         || (|srd_data) || (|giveup_start) || (|snp_idx) || snp_avail || lans_valid
         || (|lans_idx) || (|lans_view) || (|snp_retired) || close_wake || snoop_busy
         || fast_ans_valid;
@@ -1006,7 +1029,10 @@ module cz_home
     end
   end
 
-  assign fast_req_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_req;
+  // A request with data waits in its tracker until all its flits are in
+  assign fast_req_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_req
+      && (!(s5_req.msg inside {MSG_AMO, MSG_WRITELINE, MSG_WRITEPARTIAL})
+      || buf_loaded[s5_req.buf_idx]);
 
   // A snoop answered from the entry or a give-up leaves from cycle 5
   assign fast_ans_valid = s5_valid && s5_act.kind == ACT_DO && s5_act.send_ans && !s5_act.recall

@@ -59,6 +59,7 @@ module cz_home_lbuf
     input  buf_idx_t                  i_lrd_buf,
     input  logic        [ BEAT_W-1:0] i_lrd_beat,
     output cz_payload_t               o_lrd_data,
+    output logic        [ SIDE_W-1:0] o_lrd_side,
     input  buf_idx_t                  i_srd_buf,
     input  logic        [ BEAT_W-1:0] i_srd_beat,
     output cz_payload_t               o_srd_data,
@@ -193,6 +194,7 @@ module cz_home_lbuf
   assign o_amo_rd_data = data_r[i_amo_rd_buf][i_amo_rd_beat];
   assign o_amo_rd_side = side_r[i_amo_rd_buf];
   assign o_lrd_data = PROXY ? data_r[i_lrd_buf][i_lrd_beat] : '0;
+  assign o_lrd_side = PROXY ? side_r[i_lrd_buf] : '0;
   assign o_srd_data = PROXY ? data_r[i_srd_buf][i_srd_beat] : '0;
   assign o_full = full_r;
   assign o_loaded = loaded_r;

@@ -43,6 +43,10 @@ module cz_home_proxy_action
   localparam logic [PROXY_KIND_W-1:0] KIND_GETS = 4'd0;
   localparam logic [PROXY_KIND_W-1:0] KIND_GETM = 4'd1;
   localparam logic [PROXY_KIND_W-1:0] KIND_UPGRADE = 4'd2;
+  localparam logic [PROXY_KIND_W-1:0] KIND_READONCE = 4'd3;
+  localparam logic [PROXY_KIND_W-1:0] KIND_AMO = 4'd4;
+  localparam logic [PROXY_KIND_W-1:0] KIND_WRITELINE = 4'd5;
+  localparam logic [PROXY_KIND_W-1:0] KIND_WRITEPARTIAL = 4'd6;
   localparam logic [PROXY_KIND_W-1:0] KIND_PUTE = 4'd7;
   localparam logic [PROXY_KIND_W-1:0] KIND_PUTM = 4'd8;
   localparam logic [PROXY_KIND_W-1:0] KIND_DOWNGRADE = 4'd9;
@@ -67,6 +71,9 @@ module cz_home_proxy_action
   logic                      pass2;
   logic                      other_req;
   logic                      snoop;
+  logic                      read_once;
+  link_kind_t                other_kind;
+  cz_msg_e                   other_answer;
   logic                      wants_data;
   link_kind_t                ans_data_kind;
   link_kind_t                ans_none_kind;
@@ -86,6 +93,29 @@ module cz_home_proxy_action
   assign pass2 = i_req.remote.pass2;
   assign other_req = !(i_req.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE, MSG_PUTE, MSG_PUTM});
   assign snoop = i_req.remote.snoop;
+  assign read_once = i_req.msg == MSG_READONCE;
+
+  // Remote kind and local answer of a DMA request or an AMO
+  always_comb begin
+    unique case (i_req.msg)
+      MSG_READONCE: begin
+        other_kind   = KIND_READONCE;
+        other_answer = MSG_DATA;
+      end
+      MSG_AMO: begin
+        other_kind   = KIND_AMO;
+        other_answer = MSG_AMORESULT;
+      end
+      MSG_WRITEPARTIAL: begin
+        other_kind   = KIND_WRITEPARTIAL;
+        other_answer = MSG_WRITEDONE;
+      end
+      default: begin
+        other_kind   = KIND_WRITELINE;
+        other_answer = MSG_WRITEDONE;
+      end
+    endcase
+  end
 
   // Answers of a snoop with the line, and of a socket that holds nothing
   assign wants_data = i_req.msg inside {MSG_FWDGETS, MSG_FWDGETM, MSG_FWDREADONCE}
@@ -245,6 +275,15 @@ module cz_home_proxy_action
         o_act.entry   = rec_none;
       end
 
+    end else if (pass2 && other_req) begin
+      // Second pass of a DMA request or an AMO. The entry is not read, and
+      // the answer's line or old value is in the fill line.
+      o_act.send_r       = 1'b1;
+      o_act.r_msg        = other_answer;
+      o_act.r_err        = i_req.remote.err;
+      o_act.r_fill       = !i_req.remote.err && other_answer != MSG_WRITEDONE;
+      o_act.wait_unblock = read_once;
+
     end else if (pass2) begin
       // Second pass on the way held since the first. An error completion
       // leaves the entry as it is.
@@ -305,14 +344,33 @@ module cz_home_proxy_action
         o_act.entry = rec_none;
       end
 
+    end else if (other_req && read_once && owned) begin
+      // The local owner sends the line to the I/O port and keeps its state
+      o_act.hold_way     = 1'b1;
+      o_act.wait_unblock = 1'b1;
+      o_act.send_f       = 1'b1;
+      o_act.f_msg        = MSG_FWDREADONCE;
+      o_act.r_msg        = MSG_DATA;
+
+    end else if (other_req && i_giveup_hit) begin
+      // Held like any remote request behind the line's give-up
+      o_act.kind    = ACT_SLEEP;
+      o_act.wait_on = WAIT_BUF;
+      o_act.held    = 1'b1;
+
+    end else if (other_req && (!i_link_up || (!i_hit && i_retired_any))) begin
+      o_act.link_err     = !i_link_up;
+      o_act.send_r       = 1'b1;
+      o_act.r_msg        = other_answer;
+      o_act.r_err        = 1'b1;
+      o_act.wait_unblock = read_once;
+
     end else if (other_req) begin
-      // ReadOnce, AMO and DMA writes are not served remotely yet
-      o_act.unexpected = 1'b1;
-      o_act.send_r = 1'b1;
-      o_act.r_err = 1'b1;
-      o_act.r_msg      = i_req.msg == MSG_AMO ? MSG_AMORESULT
-          : i_req.msg == MSG_READONCE ? MSG_DATA : MSG_WRITEDONE;
-      o_act.wait_unblock = i_req.msg == MSG_READONCE;
+      // First pass of a DMA request or an AMO: no way is taken and nothing
+      // local is done, even on a hit. The global home recalls the socket's
+      // copies for an AMO or a write, and that snoop is served meanwhile.
+      o_act.send_req = 1'b1;
+      o_act.req_kind = other_kind;
 
     end else if (req_owner) begin
       o_act.unexpected   = 1'b1;

@@ -7,81 +7,92 @@ module cz_home_proxy_link
   import cz_home_pkg::*;
   import cz_sock_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // RSP kinds 0 to 4 from the link
-    input  logic                     i_up,
-    input  logic                     i_closing,
-    input  logic                     i_rsp_rx_valid,
-    output logic                     o_rsp_rx_ready,
-    input  cz_flit_t                 i_rsp_rx_flit,
-    input  trk_mask_t                i_wait_remote,
-    output logic                     o_rresp_valid,
-    output trk_idx_t                 o_rresp_trk,
-    output remote_t                  o_rresp,
-    output logic                     o_ack_valid,
-    output buf_idx_t                 o_ack_buf,
-    output cz_line_t                 o_ack_line,
-    input  logic                     i_ack_expected,
-    output logic                     o_err_valid,
-    output cz_line_t                 o_err_line,
+    input  logic                       i_up,
+    input  logic                       i_closing,
+    input  logic                       i_rsp_rx_valid,
+    output logic                       o_rsp_rx_ready,
+    input  cz_flit_t                   i_rsp_rx_flit,
+    input  trk_mask_t                  i_wait_remote,
+    input  link_kind_t                 i_wait_kind      [TRK_MAX],
+    output logic                       o_rresp_valid,
+    output trk_idx_t                   o_rresp_trk,
+    output remote_t                    o_rresp,
+    output logic                       o_ack_valid,
+    output buf_idx_t                   o_ack_buf,
+    output cz_line_t                   o_ack_line,
+    input  logic                       i_ack_expected,
+    output logic                       o_err_valid,
+    output cz_line_t                   o_err_line,
+    output logic                       o_line_credit,
     // Fill RAM reads for class R
-    input  logic                     i_fill_re,
-    input  trk_idx_t                 i_fill_trk,
-    input  logic        [BEAT_W-1:0] i_fill_beat,
-    output cz_payload_t              o_fill_data,
+    input  logic                       i_fill_re,
+    input  trk_idx_t                   i_fill_trk,
+    input  logic        [  BEAT_W-1:0] i_fill_beat,
+    output cz_payload_t                o_fill_data,
     // Link REQ headers: cycle 5 of a first pass, or pending in a tracker
-    input  logic                     i_fast_req_valid,
-    input  trk_idx_t                 i_fast_req_trk,
-    input  link_kind_t               i_fast_req_kind,
-    input  cz_line_t                 i_fast_req_line,
-    output logic                     o_fast_req_taken,
-    input  logic                     i_lreq_valid,
-    input  trk_idx_t                 i_lreq_idx,
-    input  link_kind_t               i_lreq_kind,
-    input  cz_line_t                 i_lreq_line,
-    output logic                     o_lreq_taken,
+    input  logic                       i_fast_req_valid,
+    input  trk_idx_t                   i_fast_req_trk,
+    input  link_kind_t                 i_fast_req_kind,
+    input  cz_line_t                   i_fast_req_line,
+    input  buf_idx_t                   i_fast_req_buf,
+    input  cz_amo_e                    i_fast_req_amo_op,
+    input  logic                       i_fast_req_amo_dw,
+    input  logic        [OFFSET_W-1:0] i_fast_req_offset,
+    output logic                       o_fast_req_taken,
+    input  logic                       i_lreq_valid,
+    input  trk_idx_t                   i_lreq_idx,
+    input  link_kind_t                 i_lreq_kind,
+    input  cz_line_t                   i_lreq_line,
+    input  buf_idx_t                   i_lreq_buf,
+    input  cz_amo_e                    i_lreq_amo_op,
+    input  logic                       i_lreq_amo_dw,
+    input  logic        [OFFSET_W-1:0] i_lreq_offset,
+    output logic                       o_lreq_taken,
     // RemoteUnblock headers
-    input  logic                     i_lunb_valid,
-    input  agent_trk_t               i_lunb_agent_trk,
-    input  cz_line_t                 i_lunb_line,
-    output logic                     o_lunb_taken,
+    input  logic                       i_lunb_valid,
+    input  agent_trk_t                 i_lunb_agent_trk,
+    input  cz_line_t                   i_lunb_line,
+    output logic                       o_lunb_taken,
     // Snoop answers, with their data from a line buffer
-    input  logic                     i_fast_ans_valid,
-    input  link_kind_t               i_fast_ans_kind,
-    input  cz_line_t                 i_fast_ans_line,
-    input  logic        [NODE_W-1:0] i_fast_ans_slot,
-    input  logic                     i_fast_ans_dirty,
-    input  logic                     i_fast_ans_data,
-    input  buf_idx_t                 i_fast_ans_buf,
-    output logic                     o_fast_ans_taken,
-    input  logic                     i_ans_valid,
-    input  link_kind_t               i_ans_kind,
-    input  cz_line_t                 i_ans_line,
-    input  logic        [NODE_W-1:0] i_ans_slot,
-    input  logic                     i_ans_dirty,
-    input  logic                     i_ans_data,
-    input  buf_idx_t                 i_ans_buf,
-    output logic                     o_ans_taken,
-    output buf_idx_t                 o_srd_buf,
-    output logic        [BEAT_W-1:0] o_srd_beat,
-    input  cz_payload_t              i_srd_data,
-    output buf_mask_t                o_link_busy,
+    input  logic                       i_fast_ans_valid,
+    input  link_kind_t                 i_fast_ans_kind,
+    input  cz_line_t                   i_fast_ans_line,
+    input  logic        [  NODE_W-1:0] i_fast_ans_slot,
+    input  logic                       i_fast_ans_dirty,
+    input  logic                       i_fast_ans_data,
+    input  buf_idx_t                   i_fast_ans_buf,
+    output logic                       o_fast_ans_taken,
+    input  logic                       i_ans_valid,
+    input  link_kind_t                 i_ans_kind,
+    input  cz_line_t                   i_ans_line,
+    input  logic        [  NODE_W-1:0] i_ans_slot,
+    input  logic                       i_ans_dirty,
+    input  logic                       i_ans_data,
+    input  buf_idx_t                   i_ans_buf,
+    output logic                       o_ans_taken,
+    output buf_idx_t                   o_srd_buf,
+    output logic        [  BEAT_W-1:0] o_srd_beat,
+    input  cz_payload_t                i_srd_data,
+    output buf_mask_t                  o_link_busy,
     // Give-ups, with their data from the line buffer
-    input  logic                     i_gu_valid,
-    input  buf_idx_t                 i_gu_buf,
-    input  giveup_t                  i_gu_info,
-    output logic                     o_gu_taken,
-    output buf_idx_t                 o_lrd_buf,
-    output logic        [BEAT_W-1:0] o_lrd_beat,
-    input  cz_payload_t              i_lrd_data,
+    input  logic                       i_gu_valid,
+    input  buf_idx_t                   i_gu_buf,
+    input  giveup_t                    i_gu_info,
+    output logic                       o_gu_taken,
+    output buf_idx_t                   o_lrd_buf,
+    output logic        [  BEAT_W-1:0] o_lrd_beat,
+    input  cz_payload_t                i_lrd_data,
+    input  logic        [  SIDE_W-1:0] i_lrd_side,
     // Link streams
-    output logic                     o_req_valid,
-    input  logic                     i_req_ready,
-    output cz_flit_t                 o_req_flit,
-    output logic                     o_rsp_valid,
-    input  logic                     i_rsp_ready,
-    output cz_flit_t                 o_rsp_flit
+    output logic                       o_req_valid,
+    input  logic                       i_req_ready,
+    output cz_flit_t                   o_req_flit,
+    output logic                       o_rsp_valid,
+    input  logic                       i_rsp_ready,
+    output cz_flit_t                   o_rsp_flit
 );
 
   localparam int unsigned FILL_WORDS = SOCK_FILL_LINES * BEATS_PER_LINE;
@@ -105,6 +116,8 @@ module cz_home_proxy_link
   logic                           rx_take;
   logic                           rx_expected;
   logic                           rx_ack;
+  logic                           rx_kind_ok;
+  link_kind_t                     rx_wait_kind;
   flits_t                         rx_flits;
   trk_idx_t                       rx_trk;
   remote_t                        rx_info;
@@ -119,8 +132,20 @@ module cz_home_proxy_link
   assign rx_trk = trk_idx_t'(rx_hdr.home_trk);
   assign rx_flits = cz_sock_data_flits(SCLASS_RSP, rx_hdr.kind, rx_hdr.dirty);
   assign rx_ack = rx_hdr.kind == RSP_ACK && 32'(rx_hdr.home_trk) >= SOCK_HOME_TRACKERS;
-  assign rx_expected = rx_ack ? i_ack_expected : rx_hdr.kind inside {RSP_DATA, RSP_GRANT}
+  assign rx_wait_kind = i_wait_kind[rx_trk];
+  assign rx_expected = rx_ack ? i_ack_expected : rx_kind_ok
       && 32'(rx_hdr.home_trk) < SOCK_HOME_TRACKERS && i_wait_remote[rx_trk];
+
+  // Each answer kind fits the requests that can get it
+  always_comb begin
+    unique case (rx_hdr.kind)
+      RSP_DATA: rx_kind_ok = rx_wait_kind inside {REQ_GETS, REQ_GETM, REQ_UPGRADE, REQ_READONCE};
+      RSP_GRANT: rx_kind_ok = rx_wait_kind inside {REQ_GETS, REQ_GETM, REQ_UPGRADE};
+      RSP_AMORESULT: rx_kind_ok = rx_wait_kind == REQ_AMO;
+      RSP_WRITEDONE: rx_kind_ok = rx_wait_kind inside {REQ_WRITELINE, REQ_WRITEPARTIAL};
+      default: rx_kind_ok = 1'b0;
+    endcase
+  end
   assign o_rsp_rx_ready = i_rst_n;
 
   always_comb begin
@@ -182,10 +207,14 @@ module cz_home_proxy_link
 
   // A RemoteAck names the give-up's buffer after the trackers
   assign o_ack_valid = rx_take && rx_head_r && rx_ack;
-  assign o_ack_buf   = buf_idx_t'(32'(rx_hdr.home_trk) - SOCK_HOME_TRACKERS);
-  assign o_ack_line  = rx_hdr.line;
+  assign o_ack_buf = buf_idx_t'(32'(rx_hdr.home_trk) - SOCK_HOME_TRACKERS);
+  assign o_ack_line = rx_hdr.line;
   assign o_err_valid = rx_take && rx_head_r && !rx_expected;
-  assign o_err_line  = rx_hdr.line;
+  // The far proxy agent has emptied the line buffer of a REQ with data once
+  // its answer is sent
+  assign o_line_credit = rx_take && rx_head_r && rx_expected && !rx_ack
+      && rx_hdr.kind inside {RSP_AMORESULT, RSP_WRITEDONE};
+  assign o_err_line = rx_hdr.line;
 
   // Fill RAM, one line of four beats per request tracker
   cz_ram_1r1w #(
@@ -209,10 +238,12 @@ module cz_home_proxy_link
   flits_t                    req_left_r;
   buf_idx_t                  req_buf_r;
   logic         [BEAT_W-1:0] req_beat_r;
+  logic                      req_side_r;
   logic                      req_free;
   logic                      req_mid;
   logic                      req_start;
   flits_t                    req_flits;
+  buf_idx_t                  req_buf;
   cz_sock_hdr_t              req_hdr;
 
   // While the link is not up the registers drain without sending
@@ -229,6 +260,11 @@ module cz_home_proxy_link
       req_hdr.kind = i_fast_req_kind;
       req_hdr.line = i_fast_req_line;
       req_hdr.home_trk = SOCK_TRK_W'(i_fast_req_trk);
+      if (i_fast_req_kind == REQ_AMO) begin
+        req_hdr.amo_op = i_fast_req_amo_op;
+        req_hdr.amo_dw = i_fast_req_amo_dw;
+        req_hdr.offset = i_fast_req_offset;
+      end
     end else if (i_gu_valid) begin
       req_hdr.kind = i_gu_info.kind;
       req_hdr.line = i_gu_info.line;
@@ -238,11 +274,17 @@ module cz_home_proxy_link
       req_hdr.kind = i_lreq_kind;
       req_hdr.line = i_lreq_line;
       req_hdr.home_trk = SOCK_TRK_W'(i_lreq_idx);
+      if (i_lreq_kind == REQ_AMO) begin
+        req_hdr.amo_op = i_lreq_amo_op;
+        req_hdr.amo_dw = i_lreq_amo_dw;
+        req_hdr.offset = i_lreq_offset;
+      end
     end
   end
 
-  assign req_flits  = cz_sock_data_flits(SCLASS_REQ, req_hdr.kind, req_hdr.dirty);
-  assign o_lrd_buf  = req_buf_r;
+  assign req_flits = cz_sock_data_flits(SCLASS_REQ, req_hdr.kind, req_hdr.dirty);
+  assign req_buf = i_fast_req_valid ? i_fast_req_buf : i_gu_valid ? i_gu_buf : i_lreq_buf;
+  assign o_lrd_buf = req_buf_r;
   assign o_lrd_beat = req_beat_r;
 
   always_ff @(posedge i_clk) begin
@@ -251,24 +293,33 @@ module cz_home_proxy_link
       req_left_r  <= '0;
       req_buf_r   <= '0;
       req_beat_r  <= '0;
+      req_side_r  <= 1'b0;
     end else if (req_free) begin
       if (req_mid) begin
         req_valid_r <= i_up;
         req_left_r  <= i_up ? req_left_r - 1'b1 : '0;
-        req_beat_r  <= req_beat_r + 1'b1;
+        req_beat_r  <= req_beat_r + BEAT_W'(!req_side_r);
+        req_side_r  <= 1'b0;
       end else begin
         req_valid_r <= req_start && i_up;
         req_left_r  <= req_start ? req_flits : '0;
-        req_buf_r   <= i_gu_buf;
+        req_buf_r   <= req_buf;
         req_beat_r  <= '0;
+        req_side_r  <= req_start && req_hdr.kind inside {REQ_AMO, REQ_WRITEPARTIAL};
       end
     end
   end
 
+  // The mask of a partial write or the operand of an AMO is the first data
+  // flit, in its low doubleword
   always_ff @(posedge i_clk) begin
     if (req_free) begin
       if (req_mid) begin
-        req_flit_r <= '{head: 1'b0, tail: req_left_r == flits_t'(1), payload: i_lrd_data};
+        req_flit_r <= '{
+            head: 1'b0,
+            tail: req_left_r == flits_t'(1),
+            payload: req_side_r ? cz_payload_t'(i_lrd_side) : i_lrd_data
+        };
       end else begin
         req_flit_r <= '{head: 1'b1, tail: req_flits == '0, payload: cz_payload_t'(req_hdr)};
       end
@@ -393,9 +444,16 @@ module cz_home_proxy_link
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_up && o_req_valid && i_req_ready && !o_req_flit.tail |=> !i_up
           || (o_req_valid && !o_req_flit.head));
-  a_req_data_from_giveup :
+  a_req_data_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_start && req_flits != '0 |-> o_gu_taken);
+      req_start && req_flits != '0 |-> o_gu_taken
+          || req_hdr.kind inside {REQ_AMO, REQ_WRITELINE, REQ_WRITEPARTIAL});
+  a_req_side_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_side_r |-> req_mid && req_beat_r == '0);
+  a_line_credit_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_line_credit |-> rx_wait_kind inside {REQ_AMO, REQ_WRITELINE, REQ_WRITEPARTIAL});
   a_rx_home_kinds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rx_take && rx_head_r |-> rx_hdr.kind <= RSP_LAST_HOME_KIND);

@@ -18,124 +18,125 @@ module cz_home_trk
     // verilator lint_on VARHIDDEN
     parameter bit PROXY = 1'b0
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  cz_node_t                         i_node,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  cz_node_t                          i_node,
     // Intake (cycle 1)
-    input  logic                             i_new_valid,
-    input  pipe_req_t                        i_new_req,
-    output trk_idx_t                         o_new_idx,
-    output logic                             o_new_sleep,
-    output logic                             o_intake_ok,
+    input  logic                              i_new_valid,
+    input  pipe_req_t                         i_new_req,
+    output trk_idx_t                          o_new_idx,
+    output logic                              o_new_sleep,
+    output logic                              o_intake_ok,
     // Replays (cycle 1)
-    input  logic                             i_s2_valid,
-    input  logic      [$clog2(DIR_SETS)-1:0] i_s2_set,
-    input  logic                             i_wr_valid,
-    input  logic                             i_wr_bank,
-    input  logic                             i_fix_block,
-    input  logic      [$clog2(DIR_SETS)-1:0] i_fix_set,
-    output logic                             o_wake_valid,
-    output pipe_req_t                        o_wake_req,
-    input  logic                             i_wake_take,
+    input  logic                              i_s2_valid,
+    input  logic       [$clog2(DIR_SETS)-1:0] i_s2_set,
+    input  logic                              i_wr_valid,
+    input  logic                              i_wr_bank,
+    input  logic                              i_fix_block,
+    input  logic       [$clog2(DIR_SETS)-1:0] i_fix_set,
+    output logic                              o_wake_valid,
+    output pipe_req_t                         o_wake_req,
+    input  logic                              i_wake_take,
     // Busy ways (cycle 3) and victim trackers (cycle 4)
-    input  logic      [$clog2(DIR_SETS)-1:0] i_s3_set,
-    output way_mask_t                        o_s3_busy,
-    output logic                             o_victim_avail,
-    output logic                             o_remote_busy,
-    input  logic                             i_s4_reserve,
-    output trk_idx_t                         o_victim_idx,
+    input  logic       [$clog2(DIR_SETS)-1:0] i_s3_set,
+    output way_mask_t                         o_s3_busy,
+    output logic                              o_victim_avail,
+    output logic                              o_remote_busy,
+    input  logic                              i_s4_reserve,
+    output trk_idx_t                          o_victim_idx,
     // Result (cycle 5)
-    input  logic                             i_s5_valid,
+    input  logic                              i_s5_valid,
     // Cycle 5 fields that the tracker already holds are not read again.
     // verilator lint_off UNUSEDSIGNAL
-    input  pipe_req_t                        i_s5_req,
-    input  act_t                             i_s5_act,
+    input  pipe_req_t                         i_s5_req,
+    input  act_t                              i_s5_act,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic      [           ACK_W-1:0] i_s5_acks,
-    input  logic      [           ACK_W-1:0] i_s5_recalls,
-    input  logic                             i_s5_behind,
-    input  trk_idx_t                         i_s5_pred,
-    input  logic                             i_s5_f_taken,
-    input  logic                             i_s5_r_taken,
-    input  buf_idx_t                         i_s5_buf,
-    input  logic                             i_victim_tail,
+    input  logic       [           ACK_W-1:0] i_s5_acks,
+    input  logic       [           ACK_W-1:0] i_s5_recalls,
+    input  logic                              i_s5_behind,
+    input  trk_idx_t                          i_s5_pred,
+    input  logic                              i_s5_f_taken,
+    input  logic                              i_s5_r_taken,
+    input  buf_idx_t                          i_s5_buf,
+    input  logic                              i_victim_tail,
     // Responses
-    input  trk_idx_t                         i_view_idx,
-    output trk_t                             o_view,
-    input  resp_upd_t                        i_resp,
+    input  trk_idx_t                          i_view_idx,
+    output trk_t                              o_view,
+    input  resp_upd_t                         i_resp,
     // Pending messages
-    output logic                             o_pf_valid,
-    output cz_hdr_t                          o_pf_hdr,
-    input  logic                             i_pf_taken,
-    output logic                             o_pr_valid,
-    output cz_hdr_t                          o_pr_hdr,
-    input  logic                             i_pr_taken,
-    output logic                             o_mw_valid,
-    output cz_hdr_t                          o_mw_hdr,
-    output buf_idx_t                         o_mw_buf,
-    input  logic                             i_mw_taken,
-    output rdata_e                           o_pr_src,
-    output buf_idx_t                         o_pr_buf,
-    output logic                             o_seq_start,
-    output trk_idx_t                         o_seq_trk,
-    output trk_t                             o_seq_view,
-    input  logic                             i_seq_idle,
-    input  logic                             i_seq_done,
-    input  trk_idx_t                         i_seq_done_trk,
+    output logic                              o_pf_valid,
+    output cz_hdr_t                           o_pf_hdr,
+    input  logic                              i_pf_taken,
+    output logic                              o_pr_valid,
+    output cz_hdr_t                           o_pr_hdr,
+    input  logic                              i_pr_taken,
+    output logic                              o_mw_valid,
+    output cz_hdr_t                           o_mw_hdr,
+    output buf_idx_t                          o_mw_buf,
+    input  logic                              i_mw_taken,
+    output rdata_e                            o_pr_src,
+    output buf_idx_t                          o_pr_buf,
+    output logic                              o_seq_start,
+    output trk_idx_t                          o_seq_trk,
+    output trk_t                              o_seq_view,
+    input  logic                              i_seq_idle,
+    input  logic                              i_seq_done,
+    input  trk_idx_t                          i_seq_done_trk,
     // AMO unit
-    output logic                             o_amo_valid,
-    output pipe_req_t                        o_amo_req,
-    input  logic                             i_amo_take,
-    input  logic                             i_amo_done,
-    input  trk_idx_t                         i_amo_done_trk,
+    output logic                              o_amo_valid,
+    output pipe_req_t                         o_amo_req,
+    input  logic                              i_amo_take,
+    input  logic                              i_amo_done,
+    input  trk_idx_t                          i_amo_done_trk,
     // Line buffers
-    input  buf_mask_t                        i_buf_full,
-    input  buf_mask_t                        i_buf_loaded,
-    input  buf_mask_t                        i_buf_busy,
-    output buf_mask_t                        o_buf_release,
+    input  buf_mask_t                         i_buf_full,
+    input  buf_mask_t                         i_buf_loaded,
+    input  buf_mask_t                         i_buf_busy,
+    output buf_mask_t                         o_buf_release,
     // Proxy home: answers of remote requests, link REQ and RemoteUnblock
-    input  logic                             i_s5_req_taken,
-    input  logic                             i_rresp_valid,
-    input  trk_idx_t                         i_rresp_trk,
-    input  remote_t                          i_rresp,
-    output trk_mask_t                        o_wait_remote,
+    input  logic                              i_s5_req_taken,
+    input  logic                              i_rresp_valid,
+    input  trk_idx_t                          i_rresp_trk,
+    input  remote_t                           i_rresp,
+    output trk_mask_t                         o_wait_remote,
+    output link_kind_t                        o_wait_kind       [       TRK_MAX],
     // Proxy home: snoops, their trackers and answers
-    input  logic                             i_snp_new_valid,
-    input  pipe_req_t                        i_snp_new_req,
-    output trk_idx_t                         o_snp_idx,
-    output logic                             o_snp_avail,
-    input  cz_line_t                         i_s4_line,
-    input  trk_idx_t                         i_s4_trk,
-    output logic                             o_s4_running,
-    output logic                             o_s4_snoop_running,
-    output logic                             o_lans_valid,
-    output trk_idx_t                         o_lans_idx,
-    output trk_t                             o_lans_view,
-    input  logic                             i_lans_taken,
-    output logic      [                 2:0] o_snp_retired,
-    input  logic                             i_closing,
-    output logic                             o_close_wake,
-    output logic                             o_snoop_busy,
-    input  logic                             i_s5_ans_taken,
-    output buf_mask_t                        o_giveup_start,
-    output giveup_t                          o_giveup          [HOME_LINE_BUFS],
-    input  buf_mask_t                        i_giveup_release,
+    input  logic                              i_snp_new_valid,
+    input  pipe_req_t                         i_snp_new_req,
+    output trk_idx_t                          o_snp_idx,
+    output logic                              o_snp_avail,
+    input  cz_line_t                          i_s4_line,
+    input  trk_idx_t                          i_s4_trk,
+    output logic                              o_s4_running,
+    output logic                              o_s4_snoop_running,
+    output logic                              o_lans_valid,
+    output trk_idx_t                          o_lans_idx,
+    output trk_t                              o_lans_view,
+    input  logic                              i_lans_taken,
+    output logic       [                 2:0] o_snp_retired,
+    input  logic                              i_closing,
+    output logic                              o_close_wake,
+    output logic                              o_snoop_busy,
+    input  logic                              i_s5_ans_taken,
+    output buf_mask_t                         o_giveup_start,
+    output giveup_t                           o_giveup          [HOME_LINE_BUFS],
+    input  buf_mask_t                         i_giveup_release,
     // Only read by the assertions on held requests
     // verilator lint_off UNUSEDSIGNAL
-    input  buf_mask_t                        i_giveup_pending,
-    input  cz_line_t                         i_giveup_line     [HOME_LINE_BUFS],
+    input  buf_mask_t                         i_giveup_pending,
+    input  cz_line_t                          i_giveup_line     [HOME_LINE_BUFS],
     // verilator lint_on UNUSEDSIGNAL
-    output logic                             o_lreq_valid,
-    output trk_idx_t                         o_lreq_idx,
-    output trk_t                             o_lreq_view,
-    input  logic                             i_lreq_taken,
-    output logic                             o_lunb_valid,
-    output trk_idx_t                         o_lunb_idx,
-    output trk_t                             o_lunb_view,
-    input  logic                             i_lunb_taken,
+    output logic                              o_lreq_valid,
+    output trk_idx_t                          o_lreq_idx,
+    output trk_t                              o_lreq_view,
+    input  logic                              i_lreq_taken,
+    output logic                              o_lunb_valid,
+    output trk_idx_t                          o_lunb_idx,
+    output trk_t                              o_lunb_view,
+    input  logic                              i_lunb_taken,
     // Status
-    output logic      [         TRK_IDX_W:0] o_free_count,
-    output trk_mask_t                        o_active
+    output logic       [         TRK_IDX_W:0] o_free_count,
+    output trk_mask_t                         o_active
 );
 
   localparam int unsigned SET_W = $clog2(DIR_SETS);
@@ -376,7 +377,7 @@ module cz_home_trk
     for (int unsigned i = 0; i < TRK_MAX; i++) begin
       pf_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_f;
       // Data flits of the answer: the line, the AMO's old value, or zeros
-      if (PROXY && trk_r[i].r_msg == MSG_DATA && trk_r[i].r_fill) begin
+      if (PROXY && trk_r[i].r_fill) begin
         r_src[i] = RDATA_FILL;
       end else if (trk_r[i].r_msg == MSG_DATA && trk_r[i].req.has_buf) begin
         r_src[i] = RDATA_LINE;
@@ -565,7 +566,10 @@ module cz_home_trk
 
     always_comb begin
       for (int unsigned i = 0; i < TRK_MAX; i++) begin
-        lreq_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_req;
+        // A request with data goes once all its flits are in its buffer
+        lreq_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_req
+            && (!trk_r[i].q_data || i_buf_loaded[trk_r[i].req.buf_idx]);
+        o_wait_kind[i] = trk_r[i].req_kind;
         lunb_req[i] = trk_r[i].state == TRK_BUSY && trk_r[i].send_unblock;
         o_wait_remote[i] = trk_r[i].state == TRK_BUSY && trk_r[i].wait_remote && !trk_r[i].send_req;
       end
@@ -605,12 +609,15 @@ module cz_home_trk
 
     assign unused_proxy = i_s5_req_taken || i_rresp_valid || (|i_rresp_trk) || (|i_rresp) || i_lreq_taken || i_lunb_taken;
     assign o_wait_remote = '0;
+    for (genvar i = 0; i < TRK_MAX; i++) begin : g_no_kind
+      assign o_wait_kind[i] = '0;
+    end
     assign o_lreq_valid = 1'b0;
-    assign o_lreq_idx = '0;
-    assign o_lreq_view = '0;
+    assign o_lreq_idx   = '0;
+    assign o_lreq_view  = '0;
     assign o_lunb_valid = 1'b0;
-    assign o_lunb_idx = '0;
-    assign o_lunb_view = '0;
+    assign o_lunb_idx   = '0;
+    assign o_lunb_view  = '0;
   end
 
   always_comb begin
