@@ -276,8 +276,11 @@ module cz_home_proxy_action
       end
 
     end else if (pass2 && other_req) begin
-      // Second pass of a DMA request or an AMO. The entry is not read, and
-      // the answer's line or old value is in the fill line.
+      // Second pass of a DMA request or an AMO. The entry is left as it is,
+      // and the answer's line or old value is in the fill line. A hit keeps
+      // its way until the answer is out, so that no victim or flush meets
+      // the line meanwhile.
+      o_act.hold_way     = i_hit;
       o_act.send_r       = 1'b1;
       o_act.r_msg        = other_answer;
       o_act.r_err        = i_req.remote.err;
@@ -360,6 +363,7 @@ module cz_home_proxy_action
 
     end else if (other_req && (!i_link_up || (!i_hit && i_retired_any))) begin
       o_act.link_err     = !i_link_up;
+      o_act.hold_way     = i_hit;
       o_act.send_r       = 1'b1;
       o_act.r_msg        = other_answer;
       o_act.r_err        = 1'b1;
