@@ -42,7 +42,26 @@ module tb_sock_home_env #(
     line_data_t data;
     logic [5:0] trk;
     longint     since;
+    // AMO: the operation, and the old value once the far home has done it
+    cz_amo_e     amo_op;
+    logic        amo_dw;
+    logic [5:0]  amo_offset;
+    logic [63:0] operand;
+    logic        far_done;
+    logic [63:0] amo_old;
   } pending_t;
+
+  // The I/O port's one open request
+  typedef struct {
+    logic        valid;
+    int          line;
+    cz_msg_e     msg;
+    logic [5:0]  txn;
+    line_data_t  data;
+    logic [63:0] mask;
+    logic        far_done;
+    longint      since;
+  } iop_pending_t;
 
   // An answer of the far global home, due on the link's RSP class
   typedef struct packed {
@@ -57,7 +76,14 @@ module tb_sock_home_env #(
     cz_sock_hdr_t hdr;
     logic [2:0]   flits;
     line_data_t   data;
+    logic [63:0]  side;
   } deferred_t;
+
+  // Requests of the other kinds by entry at issue, for the kind cover
+  localparam int unsigned KINDS = 4;
+  localparam int unsigned KIND_MISS = 0;
+  localparam int unsigned KIND_SHARED = 1;
+  localparam int unsigned KIND_OWNED = 2;
 
   // Settings
   string       test_name;
@@ -72,6 +98,10 @@ module tb_sock_home_env #(
   int unsigned data_grant_pct;
   int unsigned put_pct;
   int unsigned snoop_pct;
+  int unsigned amo_pct;
+  int unsigned dma_pct;
+  logic        kind_cover;
+  int unsigned want_closes;
   longint      max_cycles;
   logic        link_up;
   logic        expect_err;
@@ -141,6 +171,10 @@ module tb_sock_home_env #(
     if (!$value$plusargs("DATA_GRANT_PCT=%d", data_grant_pct)) data_grant_pct = 25;
     if (!$value$plusargs("PUT_PCT=%d", put_pct)) put_pct = 0;
     if (!$value$plusargs("SNOOP_PCT=%d", snoop_pct)) snoop_pct = 0;
+    if (!$value$plusargs("AMO_PCT=%d", amo_pct)) amo_pct = 0;
+    if (!$value$plusargs("DMA_PCT=%d", dma_pct)) dma_pct = 0;
+    kind_cover = $test$plusargs("KIND_COVER");
+    want_closes = 1;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
     trace = $test$plusargs("TRACE");
     link_up = test_name != "link_not_up";
@@ -282,6 +316,11 @@ module tb_sock_home_env #(
   logic         far_id_used [FAR_IDS];
   int           far_id_line [FAR_IDS];
   pending_t     pend        [AGENTS];
+  iop_pending_t iop;
+  logic [5:0]   iop_txn;
+  int unsigned  kind_seen   [KINDS][3];
+  int unsigned  kind_errs   [KINDS];
+  int unsigned  data_reqs;
   logic [5:0]   txn_next    [AGENTS];
   int unsigned  ops_issued;
   int unsigned  ops_done;
@@ -368,6 +407,13 @@ module tb_sock_home_env #(
       clear_pending(a);
       txn_next[a] = '0;
     end
+    iop.valid = 1'b0;
+    iop_txn = '0;
+    data_reqs = 0;
+    for (int k = 0; k < KINDS; k++) begin
+      kind_errs[k] = 0;
+      for (int e = 0; e < 3; e++) kind_seen[k][e] = 0;
+    end
   end
 
   function automatic void clear_pending(input int a);
@@ -384,6 +430,67 @@ module tb_sock_home_env #(
     pend[a].data = '0;
     pend[a].trk = '0;
     pend[a].since = 0;
+    pend[a].amo_op = AMO_SWAP;
+    pend[a].amo_dw = 1'b0;
+    pend[a].amo_offset = '0;
+    pend[a].operand = '0;
+    pend[a].far_done = 1'b0;
+    pend[a].amo_old = '0;
+  endfunction
+
+  // The I/O port sits at agent 0's node, as in a tile with both
+  function automatic cz_node_t iop_node();
+    return agent_node(0);
+  endfunction
+
+  function automatic int kind_of(input cz_msg_e msg);
+    unique case (msg)
+      MSG_READONCE: return 0;
+      MSG_AMO: return 1;
+      MSG_WRITELINE: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  // What the socket's agents hold of a line, which the proxy entry follows
+  function automatic int entry_of(input int l);
+    int found;
+    found = KIND_MISS;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (l2_state[a][l] inside {L2_E, L2_M, L2_WB}) return KIND_OWNED;
+      if (l2_state[a][l] == L2_S) found = KIND_SHARED;
+    end
+    return found;
+  endfunction
+
+  // Reference AMO on a line: the old value, a word sign-extended, and the
+  // line with the result in place
+  function automatic logic [63:0] amo_apply(inout line_data_t line, input cz_amo_e op,
+                                            input logic dw, input logic [5:0] offset,
+                                            input logic [63:0] operand);
+    logic [63:0] old;
+    logic [63:0] arg;
+    logic [63:0] result;
+    int          bytes;
+    bytes = dw ? 8 : 4;
+    old = '0;
+    for (int b = 0; b < bytes; b++) old[b*8+:8] = line[(int'(offset)+b)*8+:8];
+    arg = operand;
+    if (!dw) begin
+      old = {{32{old[31]}}, old[31:0]};
+      arg = {{32{arg[31]}}, arg[31:0]};
+    end
+    if (op == AMO_SWAP) result = arg;
+    else if (op == AMO_ADD) result = old + arg;
+    else if (op == AMO_XOR) result = old ^ arg;
+    else if (op == AMO_AND) result = old & arg;
+    else if (op == AMO_OR) result = old | arg;
+    else if (op == AMO_MIN) result = $signed(old) <= $signed(arg) ? old : arg;
+    else if (op == AMO_MAX) result = $signed(old) >= $signed(arg) ? old : arg;
+    else if (op == AMO_MINU) result = (dw ? old <= arg : old[31:0] <= arg[31:0]) ? old : arg;
+    else result = (dw ? old >= arg : old[31:0] >= arg[31:0]) ? old : arg;
+    for (int b = 0; b < bytes; b++) line[(int'(offset)+b)*8+:8] = result[b*8+:8];
+    return old;
   endfunction
 
   // Packets into the streams
@@ -418,6 +525,10 @@ module tb_sock_home_env #(
     cz_msg_e   msg;
     l = $urandom_range(num_lines - 1);
     if (l2_state[a][l] == L2_WB) return;
+    if (amo_pct != 0 && l2_state[a][l] == L2_I && $urandom_range(99) < amo_pct) begin
+      issue_amo(a, l);
+      return;
+    end
     if (l2_state[a][l] inside {L2_E, L2_M}) begin
       if ($urandom_range(99) >= put_pct) return;
       msg = l2_state[a][l] == L2_M ? MSG_PUTM : MSG_PUTE;
@@ -445,6 +556,117 @@ module tb_sock_home_env #(
     txn_next[a] = txn_next[a] + 1'b1;
     ops_issued++;
     if (trace) $display("%0d: agent %0d %s line %0d", cycle, a, msg.name(), l);
+  endfunction
+
+  // Agents: an AMO of a random operation, size and place
+  function automatic void issue_amo(input int a, input int l);
+    cz_hdr_t h;
+    h = agent_hdr(a, MSG_AMO, l, '0);
+    h.txn = txn_next[a];
+    h.amo_op = cz_amo_e'($urandom_range(8));
+    h.amo_dw = $urandom_range(1);
+    h.offset = h.amo_dw ? {3'($urandom_range(7)), 3'b000} : {4'($urandom_range(15)), 2'b00};
+    clear_pending(a);
+    pend[a].operand = {$urandom(), $urandom()};
+    q_queue.push_back('{head: 1'b1, tail: 1'b0, payload: cz_payload_t'(h)});
+    q_queue.push_back('{head: 1'b0, tail: 1'b1, payload: cz_payload_t'(pend[a].operand)});
+    pend[a].valid = 1'b1;
+    pend[a].line = l;
+    pend[a].msg = MSG_AMO;
+    pend[a].txn = txn_next[a];
+    pend[a].since = cycle;
+    pend[a].amo_op = h.amo_op;
+    pend[a].amo_dw = h.amo_dw;
+    pend[a].amo_offset = h.offset;
+    kind_seen[kind_of(MSG_AMO)][entry_of(l)]++;
+    txn_next[a] = txn_next[a] + 1'b1;
+    ops_issued++;
+    if (trace) $display("%0d: agent %0d AMO %s line %0d", cycle, a, h.amo_op.name(), l);
+  endfunction
+
+  // I/O port: a ReadOnce, a WriteLine or a WritePartial
+  function automatic void iop_issue(input int l, input cz_msg_e msg);
+    cz_hdr_t h;
+    h = '0;
+    h.src = iop_node();
+    h.dst = home_node;
+    h.msg = msg;
+    h.dunit = UNIT_SOCK_HOME;
+    h.runit = UNIT_IOP;
+    h.line = line_addr(l);
+    h.txn = iop_txn;
+    h.partial = msg == MSG_WRITEPARTIAL;
+    iop.valid = 1'b1;
+    iop.line = l;
+    iop.msg = msg;
+    iop.txn = iop_txn;
+    iop.data = random_line();
+    iop.mask = {$urandom(), $urandom()} | 64'h1;
+    iop.far_done = 1'b0;
+    iop.since = cycle;
+    q_queue.push_back('{head: 1'b1, tail: msg == MSG_READONCE, payload: cz_payload_t'(h)});
+    if (msg == MSG_WRITEPARTIAL) begin
+      q_queue.push_back('{head: 1'b0, tail: 1'b0, payload: cz_payload_t'(iop.mask)});
+    end
+    if (msg != MSG_READONCE) begin
+      for (int b = 0; b < BEATS_PER_LINE; b++) begin
+        q_queue.push_back('{head: 1'b0, tail: b == BEATS_PER_LINE - 1,
+                            payload: iop.data[b*PAYLOAD_W+:PAYLOAD_W]});
+      end
+    end
+    kind_seen[kind_of(msg)][entry_of(l)]++;
+    iop_txn = iop_txn + 1'b1;
+    ops_issued++;
+    if (trace) $display("%0d: I/O port %s line %0d", cycle, msg.name(), l);
+  endfunction
+
+  function automatic void iop_issue_random();
+    unique case ($urandom_range(2))
+      0: iop_issue($urandom_range(num_lines - 1), MSG_READONCE);
+      1: iop_issue($urandom_range(num_lines - 1), MSG_WRITELINE);
+      default: iop_issue($urandom_range(num_lines - 1), MSG_WRITEPARTIAL);
+    endcase
+  endfunction
+
+  // An error completion is right only around a link down
+  function automatic logic err_allowed(input longint since);
+    return expect_err || (down_seen && (!link_up || since < up_time));
+  endfunction
+
+  // I/O port: Data or WriteDone, from the proxy home or a local owner
+  function automatic void iop_take(input cz_hdr_t h, input line_data_t data);
+    int l;
+    l = line_index(h.line);
+    if (!iop.valid || iop.line != l || h.txn != iop.txn || h.dst != iop_node()) begin
+      fail($sformatf("I/O port: unexpected %s for line %0d", h.msg.name(), l));
+      return;
+    end
+    if (h.msg != (iop.msg == MSG_READONCE ? MSG_DATA : MSG_WRITEDONE)) begin
+      fail($sformatf("I/O port: %s answered with %s", iop.msg.name(), h.msg.name()));
+    end
+    if (h.err) begin
+      err_fills++;
+      kind_errs[kind_of(iop.msg)]++;
+      if (!err_allowed(iop.since)) fail($sformatf("I/O port: error answer for line %0d", l));
+    end else begin
+      if (expect_err) fail($sformatf("I/O port: answer for line %0d with the link down", l));
+      if (iop.msg == MSG_READONCE && data !== golden[l]) begin
+        fail($sformatf("I/O port: ReadOnce of line %0d differs from the reference", l));
+      end
+      if (iop.msg != MSG_READONCE && !iop.far_done) begin
+        fail($sformatf("I/O port: WriteDone for line %0d before the write", l));
+      end
+    end
+    if (iop.msg == MSG_READONCE) begin
+      cz_hdr_t u;
+      u = agent_hdr(0, MSG_UNBLOCK, l, h.trk);
+      u.runit = UNIT_IOP;
+      push_packet(rin_queue, u, 1'b0, '0);
+    end
+    if (trace) $display("%0d: I/O port done %s line %0d err %0d", cycle, iop.msg.name(), l, h.err);
+    iop.valid = 1'b0;
+    inflight--;
+    ops_done++;
   endfunction
 
   // Agents: an answer with or without data for the pending request
@@ -477,8 +699,17 @@ module tb_sock_home_env #(
       l2_state[a][l] = L2_I;
     end else if (pend[a].err) begin
       err_fills++;
-      if (!expect_err && !(down_seen && (!link_up || pend[a].since < up_time))) begin
+      if (pend[a].msg == MSG_AMO) kind_errs[kind_of(MSG_AMO)]++;
+      if (!err_allowed(pend[a].since)) begin
         fail($sformatf("agent %0d: error fill for line %0d", a, l));
+      end
+    end else if (pend[a].msg == MSG_AMO) begin
+      if (expect_err) fail($sformatf("agent %0d: AmoResult for line %0d with the link down", a, l));
+      if (!pend[a].far_done) begin
+        fail($sformatf("agent %0d: AmoResult for line %0d before the far home did it", a, l));
+      end else if (pend[a].data[63:0] !== pend[a].amo_old) begin
+        fail($sformatf("agent %0d: AmoResult %h for line %0d, the reference has %h", a,
+                       pend[a].data[63:0], l, pend[a].amo_old));
       end
     end else begin
       if (expect_err) fail($sformatf("agent %0d: fill for line %0d with the link down", a, l));
@@ -512,7 +743,7 @@ module tb_sock_home_env #(
       end
       check_line(l);
     end
-    if (!put) begin
+    if (!put && pend[a].msg != MSG_AMO) begin
       push_packet(rin_queue, agent_hdr(a, MSG_UNBLOCK, l, pend[a].trk), 1'b0, '0);
     end
     if (trace) $display("%0d: agent %0d done line %0d grant %0d err %0d", cycle, a, l,
@@ -575,7 +806,21 @@ module tb_sock_home_env #(
         end
       end
       MSG_FWDREADONCE: begin
-        // The owner keeps its state and sends the line to the proxy home
+        // The owner keeps its state and sends the line to the I/O port, or
+        // for a snoop to the proxy home
+        if (h.runit == UNIT_IOP) begin
+          cz_hdr_t d;
+          local_fwds++;
+          if (!(l2_state[a][l] inside {L2_E, L2_M, L2_WB}) || h.req != iop_node()) begin
+            fail($sformatf("FwdReadOnce to agent %0d for the I/O port, line %0d", a, l));
+            return;
+          end
+          d = agent_hdr(a, MSG_DATA, l, h.trk);
+          d.dst = h.req;
+          d.txn = h.txn;
+          iop_take(d, l2_data[a][l]);
+          return;
+        end
         if (!(l2_state[a][l] inside {L2_E, L2_M, L2_WB}) || h.req != home_node) begin
           fail($sformatf("FwdReadOnce to agent %0d, which does not own line %0d", a, l));
           return;
@@ -625,6 +870,10 @@ module tb_sock_home_env #(
   function automatic void take_response(input cz_hdr_t h, input line_data_t data);
     int a;
     int l;
+    if (h.dunit == UNIT_IOP) begin
+      iop_take(h, data);
+      return;
+    end
     a = agent_of(h.dst);
     l = line_index(h.line);
     if (a < 0 || l < 0 || h.dunit != UNIT_AGENT) begin
@@ -640,13 +889,18 @@ module tb_sock_home_env #(
       MSG_DATA: take_answer(a, l, 1'b1, data, h.grant, int'(h.acks), h.trk, h.err);
       MSG_GRANT: take_answer(a, l, 1'b0, '0, h.grant, int'(h.acks), h.trk, h.err);
       MSG_PUTACK: take_answer(a, l, 1'b0, '0, GRANT_S, 0, h.trk, h.err);
+      MSG_AMORESULT: begin
+        if (pend[a].msg != MSG_AMO) fail($sformatf("agent %0d: AmoResult for a %s", a,
+                                                   pend[a].msg.name()));
+        take_answer(a, l, 1'b1, data, GRANT_S, 0, h.trk, h.err);
+      end
       default: fail($sformatf("unexpected R message %s", h.msg.name()));
     endcase
   endfunction
 
   // Far global home: a REQ from the proxy home
   function automatic void take_req(input cz_sock_hdr_t h, input int data_flits,
-                                   input line_data_t req_data);
+                                   input line_data_t req_data, input logic [63:0] side);
     int           l;
     int           id;
     far_rsp_t     rsp;
@@ -661,7 +915,13 @@ module tb_sock_home_env #(
     // The global home keeps the line busy until RemoteUnblock, and RSP and
     // REQ are not ordered on the link
     if (far_busy[l] || snp_out[l]) begin
-      deferred.push_back('{hdr: h, flits: 3'(data_flits), data: req_data});
+      deferred.push_back('{hdr: h, flits: 3'(data_flits), data: req_data, side: side});
+      return;
+    end
+    // An AMO or a DMA write recalls every copy of the socket first
+    if (h.kind inside {REQ_AMO, REQ_WRITELINE, REQ_WRITEPARTIAL} && perm[l] != PERM_NONE) begin
+      if (!forced_snoop && snp_credits != 0 && !line_deferred(l)) far_recall(l);
+      deferred.push_back('{hdr: h, flits: 3'(data_flits), data: req_data, side: side});
       return;
     end
     if (data_flits != int'(cz_sock_data_flits(SCLASS_REQ, h.kind, h.dirty))) begin
@@ -670,6 +930,10 @@ module tb_sock_home_env #(
     if (far_giveup[l]) fail($sformatf("REQ for line %0d ahead of its give-up's RemoteAck", l));
     if (h.kind inside {REQ_PUTE, REQ_PUTM, REQ_DOWNGRADE}) begin
       take_giveup(h, l, data_flits, req_data);
+      return;
+    end
+    if (h.kind inside {REQ_READONCE, REQ_AMO, REQ_WRITELINE, REQ_WRITEPARTIAL}) begin
+      take_other(h, l, req_data, side);
       return;
     end
     remote_reqs++;
@@ -721,6 +985,118 @@ module tb_sock_home_env #(
     far_list.push_back(rsp);
     if (trace) $display("%0d: far home kind %0d line %0d trk %0d grant %0d data %0d", cycle,
                         h.kind, l, h.home_trk, a.grant, data);
+  endfunction
+
+  // Far global home: a REQ of this line waits already
+  function automatic logic line_deferred(input int l);
+    for (int i = 0; i < deferred.size(); i++) begin
+      if (line_index(deferred[i].hdr.line) == l) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Far global home: the Recall of an AMO or a DMA write
+  function automatic void far_recall(input int l);
+    cz_sock_hdr_t s;
+    s = '0;
+    s.kind = SNP_RECALL;
+    s.line = line_addr(l);
+    s.slot = SLOT_W'(l);
+    s.owner = perm[l] == PERM_EM;
+    snp_msg[l] = MSG_RECALL;
+    snp_owner[l] = s.owner;
+    snp_out[l] = 1'b1;
+    snp_credits--;
+    snoops++;
+    forced_snoop = 1'b1;
+    forced_flit = '{head: 1'b1, tail: 1'b1, payload: cz_payload_t'(s)};
+    if (trace) $display("%0d: far recall line %0d owner %0d", cycle, l, s.owner);
+  endfunction
+
+  // Far global home: a ReadOnce, an AMO or a DMA write, done at once and
+  // answered after a delay
+  function automatic void take_other(input cz_sock_hdr_t h, input int l, input line_data_t req_data,
+                                     input logic [63:0] side);
+    far_rsp_t     rsp;
+    cz_sock_hdr_t a;
+    int           id;
+    int           who;
+    a = '0;
+    a.line = h.line;
+    a.home_trk = h.home_trk;
+    rsp = '0;
+    rsp.due = 64'(cycle) + 64'($urandom_range(delay_max, delay_min));
+    unique case (h.kind)
+      REQ_READONCE: begin
+        if (!iop.valid || iop.msg != MSG_READONCE || iop.line != l) begin
+          fail($sformatf("RemoteReadOnce of line %0d, which the I/O port does not read", l));
+        end
+        if (perm[l] == PERM_EM) fail($sformatf("RemoteReadOnce for line %0d held in E or M", l));
+        remote_reqs++;
+        id = -1;
+        for (int i = 0; i < FAR_IDS; i++) begin
+          if (id < 0 && !far_id_used[i]) id = i;
+        end
+        if (id < 0) begin
+          fail("far home out of trackers");
+          return;
+        end
+        far_id_used[id] = 1'b1;
+        far_id_line[id] = l;
+        far_busy[l] = 1'b1;
+        a.kind = RSP_DATA;
+        a.agent_trk = SOCK_TRK_W'(id);
+        a.grant = GRANT_S;
+        rsp.flits = 3'd5;
+        for (int b = 0; b < BEATS_PER_LINE; b++) begin
+          rsp.flit[b+1] = '{head: 1'b0, tail: b == BEATS_PER_LINE - 1,
+                            payload: golden[l][b*PAYLOAD_W+:PAYLOAD_W]};
+        end
+      end
+      REQ_AMO: begin
+        who = -1;
+        for (int r = 0; r < AGENTS; r++) begin
+          if (who < 0 && pend[r].valid && pend[r].msg == MSG_AMO && pend[r].line == l
+              && !pend[r].far_done && pend[r].amo_op == h.amo_op && pend[r].amo_dw == h.amo_dw
+              && pend[r].amo_offset == h.offset && pend[r].operand == side) begin
+            who = r;
+          end
+        end
+        if (who < 0) begin
+          fail($sformatf("RemoteAMO of line %0d matches no open AMO", l));
+          return;
+        end
+        pend[who].amo_old = amo_apply(golden[l], h.amo_op, h.amo_dw, h.offset, side);
+        pend[who].far_done = 1'b1;
+        data_reqs++;
+        a.kind = RSP_AMORESULT;
+        rsp.flits = 3'd2;
+        rsp.flit[1] = '{head: 1'b0, tail: 1'b1, payload: cz_payload_t'(pend[who].amo_old)};
+      end
+      default: begin
+        if (!iop.valid || iop.line != l || iop.msg != (h.kind == REQ_WRITELINE ? MSG_WRITELINE
+            : MSG_WRITEPARTIAL)) begin
+          fail($sformatf("DMA write kind %0d of line %0d, which the I/O port does not write",
+                         h.kind, l));
+        end else if (req_data !== iop.data) begin
+          fail($sformatf("DMA write of line %0d with other data than the I/O port's", l));
+        end else if (h.kind == REQ_WRITEPARTIAL && side !== iop.mask) begin
+          fail($sformatf("WritePartial of line %0d with mask %h, the I/O port sent %h", l, side,
+                         iop.mask));
+        end else begin
+          for (int b = 0; b < LINE_BITS / 8; b++) begin
+            if (h.kind == REQ_WRITELINE || iop.mask[b]) golden[l][b*8+:8] = req_data[b*8+:8];
+          end
+          iop.far_done = 1'b1;
+        end
+        data_reqs++;
+        a.kind = RSP_WRITEDONE;
+        rsp.flits = 3'd1;
+      end
+    endcase
+    rsp.flit[0] = '{head: 1'b1, tail: rsp.flits == 3'd1, payload: cz_payload_t'(a)};
+    far_list.push_back(rsp);
+    if (trace) $display("%0d: far home kind %0d line %0d trk %0d", cycle, h.kind, l, h.home_trk);
   endfunction
 
   // Far global home: a give-up, acknowledged after a delay
@@ -924,6 +1300,7 @@ module tb_sock_home_env #(
     for (int a = 0; a < AGENTS; a++) begin
       if (pend[a].valid) idle = 1'b0;
     end
+    if (iop.valid || forced_snoop) idle = 1'b0;
     for (int l = 0; l < MAX_LINES; l++) begin
       if (far_busy[l] || far_giveup[l] || snp_out[l]) idle = 1'b0;
     end
@@ -977,7 +1354,9 @@ module tb_sock_home_env #(
           r_beat++;
           if (r_flit.tail) begin
             r_in_packet = 1'b0;
-            if (r_beat != BEATS_PER_LINE) fail("R message with a short line");
+            if (r_beat != int'(cz_msg_data_flits(r_hdr.msg, r_hdr.partial))) begin
+              fail($sformatf("R message %s with %0d data flits", r_hdr.msg.name(), r_beat));
+            end
             take_response(r_hdr, r_data);
           end
         end
@@ -988,12 +1367,23 @@ module tb_sock_home_env #(
         if (req_flit.head != (req_packet.size() == 0)) fail("REQ flit out of its packet");
         req_packet.push_back(req_flit);
         if (req_flit.tail) begin
-          line_data_t d;
-          d = '0;
-          for (int b = 1; b < req_packet.size() && b <= BEATS_PER_LINE; b++) begin
-            d[(b-1)*PAYLOAD_W+:PAYLOAD_W] = req_packet[b].payload;
+          line_data_t   d;
+          cz_sock_hdr_t h;
+          logic [63:0]  side;
+          int           first;
+          // The mask of a partial write and the operand of an AMO come
+          // ahead of the line
+          h = cz_sock_hdr_t'(req_packet[0].payload);
+          first = h.kind == REQ_WRITEPARTIAL ? 2 : 1;
+          side = '0;
+          if (h.kind inside {REQ_AMO, REQ_WRITEPARTIAL} && req_packet.size() > 1) begin
+            side = req_packet[1].payload[63:0];
           end
-          take_req(cz_sock_hdr_t'(req_packet[0].payload), req_packet.size() - 1, d);
+          d = '0;
+          for (int b = first; b < req_packet.size() && b < first + BEATS_PER_LINE; b++) begin
+            d[(b-first)*PAYLOAD_W+:PAYLOAD_W] = req_packet[b].payload;
+          end
+          take_req(h, req_packet.size() - 1, d, side);
           req_packet.delete();
         end
       end
@@ -1051,7 +1441,7 @@ module tb_sock_home_env #(
       // Far snoops, against SNP credits, on lines that the socket holds and
       // the global home is not busy with
       snp_send = 1'b0;
-      if (link_up && snoop_pct != 0 && snp_credits != 0 && ops_issued < num_ops
+      if (link_up && snoop_pct != 0 && snp_credits != 0 && ops_issued < num_ops && !forced_snoop
           && $urandom_range(99) < snoop_pct) begin
         send_snoop($urandom_range(num_lines - 1));
       end
@@ -1069,7 +1459,7 @@ module tb_sock_home_env #(
           deferred_t d;
           d = deferred[i];
           deferred.delete(i);
-          take_req(d.hdr, int'(d.flits), d.data);
+          take_req(d.hdr, int'(d.flits), d.data, d.side);
           break;
         end
       end
@@ -1094,6 +1484,10 @@ module tb_sock_home_env #(
           if (!pend[a].valid && ops_issued < num_ops && $urandom_range(99) < issue_pct) begin
             issue(a);
           end
+        end
+        if (dma_pct != 0 && !iop.valid && ops_issued < num_ops && $urandom_range(99) < dma_pct)
+        begin
+          iop_issue_random();
         end
       end
 
@@ -1218,6 +1612,73 @@ module tb_sock_home_env #(
     measure_snoop(4, SNP_FWDGETS, "FwdGetS that finds no local copy, NoCopy", 6);
   endtask
 
+  // One request of the other kinds: 0 ReadOnce, 1 AMO (from agent 0), 2
+  // WriteLine, 3 WritePartial
+  function automatic void issue_kind(input int k, input int l);
+    num_ops++;
+    unique case (k)
+      0: iop_issue(l, MSG_READONCE);
+      1: issue_amo(0, l);
+      2: iop_issue(l, MSG_WRITELINE);
+      default: iop_issue(l, MSG_WRITEPARTIAL);
+    endcase
+  endfunction
+
+  // Puts line l in the entry state e: no copy, shared by agents 1 and 2, or
+  // owned by agent 1
+  task automatic prepare_entry(input int l, input int e);
+    wait_quiet();
+    if (e == KIND_SHARED) begin
+      num_ops += 2;
+      issue_op(1, l, MSG_GETS);
+      wait_quiet();
+      issue_op(2, l, MSG_GETS);
+    end else if (e == KIND_OWNED) begin
+      num_ops++;
+      issue_op(1, l, MSG_GETM);
+    end
+    wait_quiet();
+  endtask
+
+  // Each kind on a line with no copy, a shared line and an owned line
+  task automatic run_kinds();
+    int l;
+    l = 0;
+    for (int k = 0; k < KINDS; k++) begin
+      for (int e = 0; e < 3; e++) begin
+        prepare_entry(l, e);
+        issue_kind(k, l);
+        l = (l + 1) % int'(num_lines);
+      end
+    end
+  endtask
+
+  // Each kind open at the far home when the link goes down, on a shared
+  // line, so that its answer is the close's error completion
+  task automatic run_kinds_down();
+    int l;
+    int errs;
+    want_closes = KINDS;
+    l = 0;
+    for (int k = 0; k < KINDS; k++) begin
+      prepare_entry(l, k == 0 ? KIND_SHARED : KIND_MISS);
+      delay_min = 5000;
+      delay_max = 5000;
+      errs = int'(kind_errs[k]);
+      issue_kind(k, l);
+      while (far_list.size() == 0) @(posedge clk);
+      down_at = cycle + 2;
+      while (!(closes == k + 1 && link_up)) @(posedge clk);
+      delay_min = 4;
+      delay_max = 40;
+      wait_quiet();
+      if (int'(kind_errs[k]) != errs + 1) begin
+        fail($sformatf("kind %0d open at the link down got no error completion", k));
+      end
+      l = (l + 1) % int'(num_lines);
+    end
+  endtask
+
   // End of test
   initial begin
     while (rst_n !== 1'b1) @(posedge clk);
@@ -1225,6 +1686,10 @@ module tb_sock_home_env #(
     if (cycle > longint'(DIR_SETS / 2 + 4)) fail($sformatf("sweep took %0d cycles", cycle));
     if (test_name == "latency") begin
       run_latency();
+    end else if (test_name == "kinds") begin
+      run_kinds();
+    end else if (test_name == "kinds_down") begin
+      run_kinds_down();
     end
     while (!(ops_done == num_ops && model_idle())) @(posedge clk);
     repeat (50) @(posedge clk);
@@ -1239,11 +1704,12 @@ module tb_sock_home_env #(
       fail($sformatf("%0d of %0d SNP credits back at the end", snp_credits, SNP_CREDITS));
     end
     if (down_at >= 0) begin
-      if (closes != 1 || !link_up) fail("the link did not close and come back up");
+      if (closes != want_closes || !link_up) fail("the link did not close and come back up");
       $display("lost lines %0d, error completions %0d", lost_lines, err_compls);
     end
-    if (down_at < 0 && line_credits != giveup_lines) begin
-      fail($sformatf("%0d line credits for %0d give-ups with data", line_credits, giveup_lines));
+    if (down_at < 0 && line_credits != giveup_lines + data_reqs) begin
+      fail($sformatf("%0d line credits for %0d give-ups with data and %0d AMOs and DMA writes",
+                     line_credits, giveup_lines, data_reqs));
     end
     if (down_at < 0 && remote_unblocks != remote_reqs) begin
       fail($sformatf("%0d RemoteUnblocks for %0d REQs", remote_unblocks, remote_reqs));
@@ -1256,6 +1722,14 @@ module tb_sock_home_env #(
       fail($sformatf("at most %0d requests in the proxy home, not %0d", inflight_max, min_inflight));
     end
     if (expect_victims && victim_recalls == 0) fail("no directory victim was recalled");
+    for (int k = 0; k < KINDS; k++) begin
+      $display("kind %0d: %0d on no copy, %0d shared, %0d owned, %0d error answers", k,
+               kind_seen[k][KIND_MISS], kind_seen[k][KIND_SHARED], kind_seen[k][KIND_OWNED],
+               kind_errs[k]);
+      for (int e = 0; e < 3; e++) begin
+        if (kind_cover && kind_seen[k][e] == 0) fail($sformatf("kind %0d never met entry %0d", k, e));
+      end
+    end
     $display("snoops %0d answered %0d, error fills %0d, errors logged %0d, cycles %0d", snoops,
              snoop_answers, err_fills, errors_logged, cycle);
     if (error_count == 0) begin
