@@ -997,10 +997,8 @@ Two sockets
 
 This section says what two joined sockets show at their ports and
 registers. The bridge is built in the default build, and ``CZ_NO_SOCK``
-leaves it out. It is not complete yet. The proxy home does not yet send
-ReadOnce, AMO, WriteLine or WritePartial over the link, so DMA requests
-and AMOs on remote lines end with an error, and the two-socket tests that
-still fail are listed as known issues in the README.
+leaves it out. The two-socket tests that still fail are listed as known
+issues in the README.
 The bridge's inside is described in "Multi-socket bridge
 microarchitecture" and its messages in "Coherence protocol".
 

@@ -1002,8 +1002,7 @@ Two sockets
 -----------
 
 The multi-socket bridge (``cz_sock``) is specified, model-checked and
-built, but not complete: the proxy home does not yet send ReadOnce, AMO,
-WriteLine or WritePartial over the link.
+built.
 
 With two sockets (SOCKETS = 2) a line's home socket is ``A[SOCK_BIT]``. Inside
 its home socket the line keeps its slice, ``remap[cz_fold6(line)]``, and we

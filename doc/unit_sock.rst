@@ -9,10 +9,8 @@ this socket's homes. The proxy home is the home of every remote line used
 in this socket. The messages and the two-level protocol are in "Coherence
 protocol". This document shows how the parts are built and how big they
 are. ``cz_sock``, its place in the tile, the changes to other units and
-all three parts are built, but the proxy home does not yet send DMA
-requests or AMOs over the link, and the figures below that span both
-sockets are planned ones unless a test is named for them (see
-`Verification`_).
+all three parts are built. The figures below that span both sockets are
+planned ones unless a test is named for them (see `Verification`_).
 
 ::
 
@@ -681,6 +679,47 @@ copy cannot happen and is logged as unexpected. An owned entry cannot be
 found by a second pass, because owning needs a remote grant and the line is
 held until that grant is applied.
 
+DMA requests and AMOs
+^^^^^^^^^^^^^^^^^^^^^
+
+A ReadOnce, AMO, WriteLine or WritePartial runs through the same two
+passes as a GetS, but it never touches the entry. Only a ReadOnce that
+finds a local owner is served in this socket, by a FwdReadOnce to the
+owner as at a slice. Every other one sends its REQ in the first pass,
+with no way taken and no local message, even on a hit. For example, tile
+3's AMO on a line that tile 5 holds in M goes out as RemoteAMO at once.
+The global home then recalls the socket, the Recall reaches us as a snoop,
+tile 5 gives the line up through it, and only then does the global home
+run the AMO and answer.
+
+The AMO, WriteLine and WritePartial bind a line buffer at intake, like a
+PutM, and keep it until they retire. Their REQ carries the buffer's flits:
+the operand or the byte mask first, in ``payload[63:0]``, then the four
+line flits of a write. A first pass whose buffer is not yet full leaves its
+REQ pending in the tracker, which sends it through the round-robin choice
+once the last Q flit is in, so the link never waits on the request
+network inside a packet. Like every REQ with data, it also needs a line
+credit, and the proxy home returns that credit with the pulse on
+``o_line_credit`` as the RemoteAmoResult or RemoteWriteDone arrives.
+
+The answer wakes the second pass as for the other kinds. A RemoteData for
+a ReadOnce and the one beat of a RemoteAmoResult land in the tracker's
+fill line, and the second pass sends Data to the I/O port or AmoResult to
+the agent from there, or WriteDone with the answer's ``err``. The second
+pass holds the line's way on a hit until the tracker retires, which for
+a ReadOnce is at the I/O port's Unblock, so that no victim or flush takes
+the line meanwhile. The ReadOnce then sends RemoteUnblock, and the AMO and
+the writes retire without one. An answer whose kind does not fit its
+tracker's request (for example a RemoteWriteDone for a RemoteAMO) is
+logged as unexpected and dropped like any other stray RSP packet.
+
+A first pass that would go remote while the line has a give-up pending is
+held as a GetS is. While the link is not UP, or on a miss in a set with a
+retired way, the first pass answers at once with the slice's error answer
+(Data with ``err`` and Unblock for a ReadOnce, AmoResult or WriteDone with
+``err``), and a close completes an open one in the same way without a
+RemoteUnblock.
+
 Fill RAM
 ^^^^^^^^
 
@@ -941,6 +980,14 @@ them.
 
 * A RemoteAck names its give-up by ``home_trk`` = 56 plus the buffer
   number, and the line must match. The 56 tracker numbers come first.
+* A ReadOnce, AMO, WriteLine or WritePartial takes no way in its first
+  pass, as the table of `Two passes`_ says, but its second pass and its
+  error completion keep the way of a hit until the tracker retires, so
+  that a line never has a victim beside a running transaction.
+* An RSP answer is taken only by a tracker whose REQ kind can get it:
+  RemoteData by a RemoteGetS, RemoteGetM, RemoteUpgrade or RemoteReadOnce,
+  RemoteGrant by the first three, RemoteAmoResult by a RemoteAMO and
+  RemoteWriteDone by a DMA write.
 * The second pass is woken by the tail of the RSP packet, not its head, so
   the fill line is whole when the pass reads it. This costs no budget, as
   the latency figures show.
@@ -975,9 +1022,6 @@ The proxy home is built and passes its unit testbench with both
 simulators. Its tracker index is 6 bits wide in the home package, which
 the slice shares, so a slice carries one constant-zero bit in it and uses
 its first 32 trackers.
-
-ReadOnce, AMO, WriteLine and WritePartial are not sent remote yet. They get
-an error answer and are logged as unexpected.
 
 Sizing
 ------
@@ -1208,11 +1252,9 @@ direction of up to 32 cycles, and one reference model spans both sockets
 with one golden memory. Its tests are listed in ``dv/sock/tests.list``
 and in "Carrizozo-DIR verification plan", section Two sockets. Those that
 fail on the design as it stands are listed in ``dv/known_issues.list``
-with what each shows. The largest gaps are DMA requests and AMOs on
-remote lines, which the proxy home does not yet send over the link, the
-proxy directory's size, which the fabric cannot yet set
-(``sock_small_dir_k2``), and the 90% RSP target, which
-``sock_stream_read_k8`` measured at 75%.
+with what each shows. The largest gaps are the proxy directory's size,
+which the fabric cannot yet set (``sock_small_dir_k2``), and the 90% RSP
+target, which ``sock_stream_read_k8`` measured at 75%.
 
 Proxy home testbench
 ~~~~~~~~~~~~~~~~~~~~
@@ -1229,6 +1271,17 @@ its RemoteUnblock, and sends snoops against the 4 SNP credits. One golden
 copy per line checks every fill, give-up and snoop answer. Ready signals
 stall at random, a watchdog stops a hung run, and the checks at the end
 cover the single-writer rule, credits, RemoteUnblocks and line credits.
+
+With ``AMO_PCT`` and ``DMA_PCT`` set, the agents also send AMOs on lines
+they do not hold, and an I/O port at agent 0's node sends ReadOnce,
+WriteLine and WritePartial with random data and byte masks. The far home
+recalls the socket before it runs an AMO or a write, and it runs the AMO
+on the golden copy with the testbench's own reference of the nine
+operations. So the RemoteAMO's fields and operand, each DMA write's data
+and mask, the old value that reaches the agent and the line that reaches
+the I/O port are all checked against the model. ``KIND_COVER`` makes a
+test fail unless each of the four kinds met a line with no local copy, a
+shared line and an owned line.
 
 =============================  ===============================================================
 test                           case
@@ -1250,4 +1303,13 @@ test                           case
                                socket does not hold
 ``sock_home_trackers``         56 agents with long remote delays, so that 49 or more requests are
                                in the proxy home at once
+``sock_home_kinds``            ReadOnce, AMO, WriteLine and WritePartial, each on a line with no
+                               local copy, one shared by two tiles and one owned by a tile
+``sock_home_kinds_random``,    the four kinds in random traffic with Puts and snoops, with and
+``sock_home_kinds_bp``         without stalls, each kind seen on all three kinds of entry
+``sock_home_kinds_victims``    the four kinds with directory victims at 4 sets
+``sock_home_kinds_down``       each kind open at the far home when the link goes down, answered
+                               with the close's error completion
+``sock_home_kinds_link_down``  the four kinds in traffic across a link down and back up
+``sock_home_kinds_not_up``     error answers of the four kinds while the link is not up
 =============================  ===============================================================

@@ -1190,25 +1190,33 @@ The bridge's proxy home runs alone against agents and a far global home
 "Multi-socket bridge microarchitecture", Proxy home testbench, describes.
 All of them run in both builds.
 
-========================  ==================================================================
-test                      what it adds
-========================  ==================================================================
-sock_home_remote          two passes of GetS, GetM and Upgrade, local forwards, Downgrades
-sock_home_remote_bp       the same with outputs and the link ready 40 to 50% of cycles
-sock_home_remote_lines    24 lines over 4 sets
-sock_home_link_not_up     error completions while the link is not up
-sock_home_puts            owner Puts turned into RemotePutE and RemotePutM, held requests
-sock_home_puts_bp         the same with stalls
-sock_home_snoops          all five snoops on owned, shared, missing and given-up lines
-sock_home_snoops_bp       the same with stalls
-sock_home_mix_bp          Puts and snoops on 5 lines with stalls
-sock_home_victims         directory victims at 4 sets
-sock_home_victims_snoops  the same with snoops and stalls
-sock_home_link_down       a link down, the close and traffic after it comes back
-sock_home_link_down_dir4  the same at 4 sets with victims
-sock_home_latency         the zero-load latencies of the proxy home
-sock_home_trackers        56 agents, at least 49 requests in the proxy home at once
-========================  ==================================================================
+==========================  ==================================================================
+test                        what it adds
+==========================  ==================================================================
+sock_home_remote            two passes of GetS, GetM and Upgrade, local forwards, Downgrades
+sock_home_remote_bp         the same with outputs and the link ready 40 to 50% of cycles
+sock_home_remote_lines      24 lines over 4 sets
+sock_home_link_not_up       error completions while the link is not up
+sock_home_puts              owner Puts turned into RemotePutE and RemotePutM, held requests
+sock_home_puts_bp           the same with stalls
+sock_home_snoops            all five snoops on owned, shared, missing and given-up lines
+sock_home_snoops_bp         the same with stalls
+sock_home_mix_bp            Puts and snoops on 5 lines with stalls
+sock_home_victims           directory victims at 4 sets
+sock_home_victims_snoops    the same with snoops and stalls
+sock_home_link_down         a link down, the close and traffic after it comes back
+sock_home_link_down_dir4    the same at 4 sets with victims
+sock_home_latency           the zero-load latencies of the proxy home
+sock_home_trackers          56 agents, at least 49 requests in the proxy home at once
+sock_home_kinds             ReadOnce, AMO, WriteLine and WritePartial on lines with no copy,
+                            shared and owned
+sock_home_kinds_random      the four kinds in random traffic, each on all three kinds of entry
+sock_home_kinds_bp          the same with stalls
+sock_home_kinds_victims     the four kinds with directory victims at 4 sets
+sock_home_kinds_down        each kind open when the link goes down, with its error answer
+sock_home_kinds_link_down   the four kinds in traffic across a link down
+sock_home_kinds_not_up      error answers of the four kinds while the link is not up
+==========================  ==================================================================
 
 The network interface runs alone against modelled router ports
 (``tb_ni``, and ``tb_ni_sock`` for the bridge's node), and the meshes of 2 by 2 and 8 by 8 tiles with both routers and
