@@ -1166,6 +1166,22 @@ module cz_home_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rresp_valid |-> PROXY && trk_r[i_rresp_trk].state == TRK_BUSY
           && trk_r[i_rresp_trk].wait_remote && !trk_r[i_rresp_trk].send_req);
+
+  // A remote request with data keeps the buffer that its REQ reads
+  logic data_req_unbound;
+
+  always_comb begin
+    data_req_unbound = 1'b0;
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+      if (trk_r[i].wait_remote && trk_r[i].req.msg inside {MSG_AMO, MSG_WRITELINE, MSG_WRITEPARTIAL}
+          && !(trk_r[i].req.has_buf && trk_r[i].q_data)) begin
+        data_req_unbound = 1'b1;
+      end
+    end
+  end
+
+  a_data_req_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !data_req_unbound);
   a_resp_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_resp.valid |-> trk_r[i_resp.trk].state == TRK_BUSY);
