@@ -1188,7 +1188,8 @@ The bridge's proxy home runs alone against agents and a far global home
 (``tb_sock_home`` at 64 sets, ``tb_sock_home_small`` at 4,
 ``tb_sock_home_many`` with 56 agents), as
 "Multi-socket bridge microarchitecture", Proxy home testbench, describes.
-All of them run in both builds.
+All of them run in both builds, except the ``sock_home_kinds`` tests,
+which need AMOs and the I/O port and so run in the full build only.
 
 ==========================  ==================================================================
 test                        what it adds
