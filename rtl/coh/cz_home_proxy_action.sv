@@ -278,8 +278,7 @@ module cz_home_proxy_action
     end else if (pass2 && other_req) begin
       // Second pass of a DMA request or an AMO. The entry is left as it is,
       // and the answer's line or old value is in the fill line. A hit keeps
-      // its way until the answer is out, so that no victim or flush meets
-      // the line meanwhile.
+      // its way until the tracker retires.
       o_act.hold_way     = i_hit;
       o_act.send_r       = 1'b1;
       o_act.r_msg        = other_answer;
@@ -357,9 +356,11 @@ module cz_home_proxy_action
 
     end else if (other_req && i_giveup_hit) begin
       // Held like any remote request behind the line's give-up
-      o_act.kind    = ACT_SLEEP;
-      o_act.wait_on = WAIT_BUF;
-      o_act.held    = 1'b1;
+      o_act.kind     = ACT_SLEEP;
+      o_act.wait_on  = WAIT_BUF;
+      o_act.held     = 1'b1;
+      o_act.hold_way = i_hit;
+      o_act.way      = i_hit_way;
 
     end else if (other_req && (!i_link_up || (!i_hit && i_retired_any))) begin
       o_act.link_err     = !i_link_up;
@@ -370,9 +371,12 @@ module cz_home_proxy_action
       o_act.wait_unblock = read_once;
 
     end else if (other_req) begin
-      // First pass of a DMA request or an AMO: no way is taken and nothing
-      // local is done, even on a hit. The global home recalls the socket's
-      // copies for an AMO or a write, and that snoop is served meanwhile.
+      // First pass of a DMA request or an AMO: a miss takes no way and
+      // nothing local is done, even on a hit. A hit keeps its way, so that
+      // no victim starts on the line before the second pass. The global
+      // home recalls the socket's copies for an AMO or a write, and that
+      // snoop is served meanwhile.
+      o_act.hold_way = i_hit;
       o_act.send_req = 1'b1;
       o_act.req_kind = other_kind;
 
