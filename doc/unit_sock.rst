@@ -617,9 +617,10 @@ writes it invalid with its own tag. Its tracker holds that way, so no other
 request can take it as a victim, and a snoop that reads it finds no copy.
 The tracker then waits in the remote state.
 
-A ReadOnce, AMO, WriteLine or WritePartial never takes a proxy way, since
-its second pass writes no entry, and it takes no local action in its first
-pass, even on a hit. For an AMO or a DMA write the global home recalls
+A ReadOnce, AMO, WriteLine or WritePartial never takes a proxy way on a
+miss, since its second pass writes no entry, and it takes no local action
+in its first pass, even on a hit. On a hit it keeps the line's way as a
+GetS does, so that no victim starts on the line while it waits. For an AMO or a DMA write the global home recalls
 every copy, the socket's included, and that recall reaches the proxy home
 as a snoop that is served at once.
 
@@ -686,7 +687,7 @@ A ReadOnce, AMO, WriteLine or WritePartial runs through the same two
 passes as a GetS, but it never touches the entry. Only a ReadOnce that
 finds a local owner is served in this socket, by a FwdReadOnce to the
 owner as at a slice. Every other one sends its REQ in the first pass,
-with no way taken and no local message, even on a hit. For example, tile
+with no local message even on a hit. For example, tile
 3's AMO on a line that tile 5 holds in M goes out as RemoteAMO at once.
 The global home then recalls the socket, the Recall reaches us as a snoop,
 tile 5 gives the line up through it, and only then does the global home
@@ -705,11 +706,11 @@ credit, and the proxy home returns that credit with the pulse on
 The answer wakes the second pass as for the other kinds. A RemoteData for
 a ReadOnce and the one beat of a RemoteAmoResult land in the tracker's
 fill line, and the second pass sends Data to the I/O port or AmoResult to
-the agent from there, or WriteDone with the answer's ``err``. The second
-pass holds the line's way on a hit until the tracker retires, which for
-a ReadOnce is at the I/O port's Unblock, so that no victim or flush takes
-the line meanwhile. The ReadOnce then sends RemoteUnblock, and the AMO and
-the writes retire without one. An answer whose kind does not fit its
+the agent from there, or WriteDone with the answer's ``err``. A hit keeps
+the line's way from the first pass until the tracker retires, which for a
+ReadOnce is at the I/O port's Unblock, so that no victim or flush starts
+on the line while the request runs. The ReadOnce then sends
+RemoteUnblock, and the AMO and the writes retire without one. An answer whose kind does not fit its
 tracker's request (for example a RemoteWriteDone for a RemoteAMO) is
 logged as unexpected and dropped like any other stray RSP packet.
 
@@ -980,10 +981,12 @@ them.
 
 * A RemoteAck names its give-up by ``home_trk`` = 56 plus the buffer
   number, and the line must match. The 56 tracker numbers come first.
-* A ReadOnce, AMO, WriteLine or WritePartial takes no way in its first
-  pass, as the table of `Two passes`_ says, but its second pass and its
-  error completion keep the way of a hit until the tracker retires, so
-  that a line never has a victim beside a running transaction.
+* A ReadOnce, AMO, WriteLine or WritePartial takes no way on a miss, but
+  on a hit it keeps the line's way from its first pass, through its error
+  completion or second pass, until the tracker retires. Otherwise a victim
+  could start on the line while the request waits on the link and still
+  be recalling when the second pass runs, and the line would have two
+  transactions at once.
 * An RSP answer is taken only by a tracker whose REQ kind can get it:
   RemoteData by a RemoteGetS, RemoteGetM, RemoteUpgrade or RemoteReadOnce,
   RemoteGrant by the first three, RemoteAmoResult by a RemoteAMO and
