@@ -748,7 +748,7 @@ deliberate test bugs, committed before their first run.
 =====  ==========  =================================  =======  ==============================  =============================
 row    unit        line                               class    test                            first run
 =====  ==========  =================================  =======  ==============================  =============================
-M39    home_proxy  ``cz_home_proxy_link.sv:135``      control  ``sock_home_mix_bp``            killed
+M39    home_proxy  ``cz_home_proxy_link.sv:161``      control  ``sock_home_mix_bp``            killed
 M40    home_proxy  ``cz_home_proxy_ctl.sv:175``       data     ``sock_home_link_down_dir4``    survived ``sock_home_mix_bp``
 M41    sock_agent  ``cz_sock_agent_trk.sv:226``       data     ``sock_agent_random_1``         killed
 M42    sock_snoop  ``cz_sock_snoop.sv:263``           control  ``sock_agent_snoops``           killed
