@@ -11,6 +11,7 @@ class cz_sock_env;
   longint unsigned cycle;
   longint unsigned salt;
   int phy_errors_seen[2];
+  int hold_errors_seen[2];
 
   function new(int unsigned k, int unsigned link_delay, cz_sock_cfg cfg,
                virtual cz_sock_phy_if phy);
@@ -59,6 +60,14 @@ class cz_sock_env;
         if (phy.rule_errors[d] != phy_errors_seen[d]) begin
           phy_errors_seen[d] = phy.rule_errors[d];
           rm.error($sformatf("socket %0d broke a link rule (%0d so far)", d, phy.rule_errors[d]));
+        end
+        if (phy.hold_errors[d] != hold_errors_seen[d]) begin
+          hold_errors_seen[d] = phy.hold_errors[d];
+          rm.error($sformatf(
+                   "socket %0d sent a request ahead of its give-up's RemoteAck (%0d so far)",
+                   d,
+                   phy.hold_errors[d]
+                   ));
         end
       end
       if (cycle > cfg.max_cycles) begin
@@ -278,6 +287,16 @@ class cz_sock_env;
               phy.stalls[s],
               phy.held_cycles[s]
               ));
+      rm.note($sformatf(
+              "give-ups from socket %0d: PutE %0d PutM %0d Downgrade %0d, %0d acknowledged",
+              s,
+              phy.kind_heads[s][int'(SCLASS_REQ)][REQ_PUTE],
+              phy.kind_heads[s][int'(SCLASS_REQ)][REQ_PUTM],
+              phy.kind_heads[s][int'(SCLASS_REQ)][REQ_DOWNGRADE],
+              phy.giveups_acked[s]
+              ));
+      if (phy.stalls[s] > 0) rm.hit("sock_link_stalled");
+      if (phy.giveups_acked[s] > 0) rm.hit("sock_giveup_acked");
     end
     rm.report();
     rm.note($sformatf("%0d cycles, %0d errors", cycle, rm.errors));

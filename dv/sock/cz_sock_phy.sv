@@ -40,15 +40,41 @@ module cz_sock_phy #(
     logic [2:0]      credit;
   } beat_t;
 
-  beat_t           queue       [2] [$];
+  beat_t           queue       [2] [        $];
   longint unsigned now;
   int              stall_left  [2];
   int              hold_count  [2];
   bit              was_in_reset[2];
 
   // Framing of what each socket sends, per class
-  bit              open_packet [2] [4];
-  int              flits_left  [2] [4];
+  bit              open_packet [2] [        4];
+  int              flits_left  [2] [        4];
+
+  // Lines of each sender whose give-up waits for its RemoteAck
+  bit              giveup_open [2] [cz_line_t];
+
+  // No request for a line may leave a socket while a give-up of that line
+  // waits for its RemoteAck. A closing link frees every give-up, so the
+  // sender's LinkDown, LinkInit, reset or a cut ends the wait.
+  function automatic void hold_check(int dir, cz_sock_class_e sclass, cz_flit_t flit);
+    cz_sock_hdr_t  header;
+    cz_sock_ctrl_t ctrl;
+    if (sclass == SCLASS_CTRL) begin
+      ctrl = cz_sock_ctrl_t'(flit.payload);
+      if (ctrl.kind != CTRL_IDLE) giveup_open[dir].delete();
+      return;
+    end
+    if (sclass != SCLASS_REQ) return;
+    header = cz_sock_hdr_t'(flit.payload);
+    if (giveup_open[dir].exists(header.line)) begin
+      ctl.hold_errors[dir]++;
+      $error(
+          "link model: socket %0d sends REQ kind %0d for line %h before the RemoteAck of its give-up",
+          dir, header.kind, header.line);
+    end
+    if (header.kind == REQ_PUTE || header.kind == REQ_PUTM || header.kind == REQ_DOWNGRADE)
+      giveup_open[dir][header.line] = 1'b1;
+  endfunction
 
   function automatic void frame_check(int dir, cz_sock_class_e sclass, cz_flit_t flit);
     cz_sock_hdr_t header;
@@ -74,7 +100,14 @@ module cz_sock_phy #(
       end
       open_packet[dir][cls] = !flit.tail;
       flits_left[dir][cls]  = data;
-      if (sclass != SCLASS_CTRL) ctl.heads[dir][cls]++;
+      if (sclass != SCLASS_CTRL) begin
+        ctl.heads[dir][cls]++;
+        ctl.kind_heads[dir][cls][int'(header.kind)]++;
+        if (ctl.watch_on && header.line == ctl.watch_line &&
+            ctl.watch_sent[dir][cls][int'(header.kind)] == 0)
+          ctl.watch_sent[dir][cls][int'(header.kind)] = now;
+      end
+      hold_check(dir, sclass, flit);
     end else begin
       if (!open_packet[dir][cls]) begin
         ctl.rule_errors[dir]++;
@@ -87,6 +120,23 @@ module cz_sock_phy #(
       end
       if (flit.tail) open_packet[dir][cls] = 1'b0;
     end
+  endfunction
+
+  // A RemoteAck reaches the socket that gave the line up
+  function automatic void acked(int dir, cz_sock_hdr_t header);
+    if (header.kind != RSP_ACK) return;
+    if (giveup_open[dir].exists(header.line)) ctl.giveups_acked[dir]++;
+    giveup_open[dir].delete(header.line);
+  endfunction
+
+  // A head of the watched line reaches the other socket
+  function automatic void watch(int dir, beat_t beat);
+    cz_sock_hdr_t header;
+    header = cz_sock_hdr_t'(beat.flit.payload);
+    if (header.line != ctl.watch_line) return;
+    if (ctl.watch_arrived[dir][int'(beat.sclass)][int'(header.kind)] == 0)
+      ctl.watch_first_in[dir][int'(beat.sclass)][int'(header.kind)] = now;
+    ctl.watch_arrived[dir][int'(beat.sclass)][int'(header.kind)]++;
   endfunction
 
   // Sample both senders, then deliver the oldest beat of each direction. A
@@ -109,6 +159,7 @@ module cz_sock_phy #(
       // cycle of reset, which the PHY carries like any other
       if (sender_rst_n[dir] !== 1'b1) begin
         for (int c = 0; c < 4; c++) open_packet[dir][c] = 1'b0;
+        giveup_open[dir].delete();
         if (!was_in_reset[dir]) begin
           was_in_reset[dir] = 1'b1;
           if (!ctl.cut && (beat.valid === 1'b1 || beat.credit != 3'b000))
@@ -145,6 +196,8 @@ module cz_sock_phy #(
     if (ctl.cut) begin
       queue[0].delete();
       queue[1].delete();
+      giveup_open[0].delete();
+      giveup_open[1].delete();
     end
 
     for (int dir = 0; dir < 2; dir++) begin
@@ -199,8 +252,14 @@ module cz_sock_phy #(
         s0_rx_flit   <= beat.valid ? beat.flit : '0;
         s0_tx_credit <= beat.credit;
       end
-      if (deliver && beat.valid && beat.sclass == SCLASS_RSP) ctl.rsp_delivered[dir]++;
+      if (deliver && beat.valid && beat.sclass == SCLASS_RSP) begin
+        ctl.rsp_delivered[dir]++;
+        if (beat.flit.head) acked(1 - dir, cz_sock_hdr_t'(beat.flit.payload));
+      end
+      if (deliver && beat.valid && beat.flit.head && beat.sclass != SCLASS_CTRL && ctl.watch_on)
+        watch(dir, beat);
       ctl.backlog[dir] = queue[dir].size();
+      ctl.giveups_open[dir] = giveup_open[dir].size();
     end
   end
 

@@ -26,12 +26,28 @@ interface cz_sock_phy_if;
   int              backlog        [2];
   int              planted        [2];
 
+  // Heads sent by kind, and heads of one watched line as they arrive
+  longint unsigned kind_heads     [2] [3] [16];
+  bit              watch_on;
+  cz_line_t        watch_line;
+  int              watch_arrived  [2] [3] [16];
+  longint unsigned watch_sent     [2] [3] [16];
+  longint unsigned watch_first_in [2] [3] [16];
+
+  // Requests that left a socket while a give-up of their line waited for
+  // its RemoteAck, and give-ups still waiting
+  int              hold_errors    [2];
+  longint unsigned giveups_acked  [2];
+  int              giveups_open   [2];
+
   initial begin
     strap[0] = 1'b0;
     strap[1] = 1'b1;
     cut = 1'b0;
     stall_permille = 0;
     extra_delay = 0;
+    watch_on = 1'b0;
+    watch_line = '0;
     foreach (hold[d]) hold[d] = 1'b0;
     foreach (plant[d]) plant[d] = 1'b0;
   end
