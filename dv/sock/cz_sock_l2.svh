@@ -13,6 +13,10 @@ class cz_sock_l2 extends cz_tb_l2;
   int link_err_fills;
   int remote_fills;
 
+  // Fill kinds a race leaves open to an operation, by operation id, as a
+  // mask of cz_fill_e values
+  int unsigned fill_set[int];
+
   function new(int sock, int local_tile, int unsigned k, cz_sock_ref sref, cz_tb_cfg cfg);
     super.new(sock * int'(k * k) + local_tile, k, null, sref, cfg);
     this.sock = sock;
@@ -55,12 +59,30 @@ class cz_sock_l2 extends cz_tb_l2;
     end
   endfunction
 
+  function void allow_fills(cz_tb_op op, cz_fill_e first, cz_fill_e second);
+    op.has_expect   = 1'b0;
+    fill_set[op.id] = (1 << int'(first)) | (1 << int'(second));
+  endfunction
+
   virtual function void fill_done(cz_fill_e kind, cz_line_t line, line_data_t data, bit err);
     cz_sock_expect_e expect_err;
     junk.delete(line);
     if (!pend.exists(line)) begin
       super.fill_done(kind, line, data, err);
       return;
+    end
+    if (fill_set.exists(pend[line].op.id)) begin
+      if (!fill_set[pend[line].op.id][int'(kind)]) begin
+        rm.error($sformatf(
+                 "socket %0d tile %0d line %h: %s answered by %s, outside the kinds the race allows",
+                 sock,
+                 local_tile,
+                 line,
+                 pend[line].req.name(),
+                 kind.name()
+                 ));
+      end
+      fill_set.delete(pend[line].op.id);
     end
     expect_err = sref.expectation(sock, line, pend[line].op.req_cycle);
     if (sref.remote(sock, line)) begin

@@ -222,6 +222,75 @@ class cz_sock_tests;
     end
   endtask
 
+  // Watch one line's packets on the link from now on
+  function void watch(cz_line_t line);
+    env.phy.watch_line = line;
+    env.phy.watch_on   = 1'b1;
+    for (int d = 0; d < 2; d++) begin
+      for (int c = 0; c < 3; c++) begin
+        for (int kind = 0; kind < 16; kind++) begin
+          env.phy.watch_arrived[d][c][kind]  = 0;
+          env.phy.watch_sent[d][c][kind]     = 0;
+          env.phy.watch_first_in[d][c][kind] = 0;
+        end
+      end
+    end
+  endfunction
+
+  function int arrived(int from, cz_sock_class_e sclass, int kind);
+    return env.phy.watch_arrived[from][int'(sclass)][kind];
+  endfunction
+
+  // A GetS of the home socket right after the other socket gave the line
+  // up, with the line watched since before the give-up. When the give-up
+  // reaches the home first, the GetS finds no owner and gets FILL_E. When
+  // the GetS is first, the home snoops the giving socket, whose buffer
+  // answers with CopyBack, and the GetS gets FILL_S. The link shows which.
+  task gets_after_giveup(int h, int t, cz_line_t line, int giveup);
+    cz_tb_op op;
+    int r;
+    r  = 1 - h;
+    op = start(h, t, OP_LOAD, line);
+    env.side[h].l2[t].allow_fills(op, FILL_S, FILL_E);
+    env.wait_op(op);
+    case (op.fill_kind)
+      FILL_E: begin
+        if (arrived(r, SCLASS_REQ, giveup) == 0 || arrived(h, SCLASS_SNP, SNP_FWDGETS) != 0)
+          rm.error($sformatf(
+                   "socket %0d tile %0d line %h: FILL_E with give-up %0d and FwdGetS %0d arrived",
+                   h,
+                   t,
+                   line,
+                   arrived(
+                       r, SCLASS_REQ, giveup
+                   ),
+                   arrived(
+                       h, SCLASS_SNP, SNP_FWDGETS
+                   )
+                   ));
+        else rm.hit("sock_gets_after_giveup");
+      end
+      FILL_S: begin
+        if (arrived(h, SCLASS_SNP, SNP_FWDGETS) == 0 || arrived(r, SCLASS_RSP, RSP_COPYBACK) == 0)
+          rm.error($sformatf(
+                   "socket %0d tile %0d line %h: FILL_S with FwdGetS %0d and CopyBack %0d arrived",
+                   h,
+                   t,
+                   line,
+                   arrived(
+                       h, SCLASS_SNP, SNP_FWDGETS
+                   ),
+                   arrived(
+                       r, SCLASS_RSP, RSP_COPYBACK
+                   )
+                   ));
+        else rm.hit("sock_gets_meets_giveup");
+      end
+      default: ;
+    endcase
+    env.phy.watch_on = 1'b0;
+  endtask
+
   // Error records and counters
 
   task expect_link_err(int s, int downs, int link_errs, int err_compl, int lost, string step,

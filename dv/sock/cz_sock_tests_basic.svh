@@ -96,8 +96,9 @@ task t_remote_txn();
 
       // GetM from I, PutM, and the data back at home
       store(r, a, y, FILL_M);
+      watch(y);
       evict(r, a, y);
-      load(h, a, y, FILL_E);
+      gets_after_giveup(h, a, y, REQ_PUTM);
 
       // GetS to E, PutE, and home's GetM
       load(r, b, z, FILL_E);
