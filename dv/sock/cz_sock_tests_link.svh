@@ -76,6 +76,7 @@ task t_link();
   cz_line_t pool[$];
   logic [31:0] word;
   bit ok;
+  int dirty[2];
   env.boot(2);
   foreach (env.side[s]) env.side[s].irq_allowed = 1'b1;
   line_pool(cfg.lines, -1, pool);
@@ -102,12 +103,18 @@ task t_link();
   env.link_up();
   traffic_round(pool);
 
-  // Time-out: the PHY is cut, both ends go down after 64 silent cycles
+  // Time-out: the PHY is cut, both ends go down after 64 silent cycles.
+  // The traffic before leaves remote lines in M, whose data each end drops
+  // and counts in LOST as it flushes.
   clear_all_errors();
+  foreach (env.side[s]) dirty[s] = env.side[s].dirty_remote_lines();
+  rm.note($sformatf("cut with %0d and %0d remote lines in M", dirty[0], dirty[1]));
   link_off(0, 1'b1);
   foreach (env.side[s]) begin
-    expect_link_err(s, 1, 0, 0, 0, "time-out");
+    expect_link_err(s, 1, 0, 0, dirty[s], "time-out");
     expect_record(s, corner, ERR_LINK, int'(LINKERR_TIMEOUT), "time-out");
+    expect_cause(s, CAUSE_LINE_LOST, dirty[s] > 0, "time-out");
+    if (dirty[s] > 0) rm.hit("sock_timeout_lost");
   end
   env.phy.cut = 1'b0;
   env.link_up();
