@@ -50,6 +50,9 @@ class cz_sock_tests;
       "snoop_cuts_in": t_snoop_cuts_in();
       "snoop_behind_request_in_pipe": t_snoop_behind_request_in_pipe();
       "agent_tracker_per_line": t_agent_tracker_per_line();
+      "giveup_snoop": t_giveup_snoop();
+      "snoop_behind_local": t_snoop_behind_local();
+      "coarse_remote": t_coarse_remote();
       "home_reset_stale_copy": t_home_reset_stale_copy();
       default: $fatal(1, "unknown test %s", name);
     endcase
@@ -360,4 +363,5 @@ class cz_sock_tests;
   `include "cz_sock_tests_basic.svh"
   `include "cz_sock_tests_link.svh"
   `include "cz_sock_tests_cases.svh"
+  `include "cz_sock_tests_giveup.svh"
 endclass
