@@ -12,18 +12,23 @@ for name in $(grep -hvE '^[[:space:]]*(#|$)' "$root"/dv/*/tests.list | awk '{pri
 done
 
 # Every counterexample of the protocol that is not a modelling slip must be
-# a test in some tests.list
-rows=$(awk '/^Counterexamples$/ {on = 1; next}
-    on && /^\.\. list-table::/ {table = 1; next}
-    table && /^[^ ]/ {exit}
-    table && /^   \* - / {sub(/^   \* - /, ""); print}' "$root/doc/protocol.rst" \
-  | grep -v '(modelling slip)$' | grep -vx 'test name')
-[ -n "$rows" ] || { echo "no counterexamples in the protocol specification"; exit 1; }
+# a test in some tests.list. The first column of every table in the
+# section, up to the next heading, names the test.
+counterexamples() {
+  awk -v title="$1" '/^[-=~^]+$/ && NR > 1 && prev != "" {if (prev == title) on = 1; else if (on) exit}
+      on && /^   \* - / {sub(/^   \* - /, ""); print}
+      {prev = $0}' "$root/doc/protocol.rst" \
+    | grep -v '(modelling slip)$' | grep -vxE 'test( name)?'
+}
 listed=$(grep -hvE '^[[:space:]]*(#|$)' "$root"/dv/*/tests.list | awk '{print $1}')
-for name in $rows; do
-  if ! printf '%s\n' "$listed" | grep -qx -- "$name"; then
-    echo "counterexample without a test: $name"
-    status=1
-  fi
+for title in Counterexamples 'Two-socket counterexamples'; do
+  rows=$(counterexamples "$title")
+  [ -n "$rows" ] || { echo "no counterexamples under $title in the protocol specification"; status=1; continue; }
+  for name in $rows; do
+    if ! printf '%s\n' "$listed" | grep -qx -- "$name"; then
+      echo "counterexample without a test: $name"
+      status=1
+    fi
+  done
 done
 exit $status
