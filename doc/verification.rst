@@ -631,6 +631,15 @@ its own into one direction. The model also checks what each socket sends:
 packet framing per class and the flit count of every kind, known kinds, no
 unknown values, and quiet outputs from the second cycle of a reset on.
 
+The PHY model also checks the hold of design review 14 at the port, in
+every test. Once a socket has sent a RemotePutE, RemotePutM or Downgrade
+for a line, no REQ packet for that line may leave it until the RemoteAck
+has arrived. A LinkDown or LinkInit from that socket, its reset or a cut
+of the PHY ends the wait, because the closing link frees every give-up. A
+test can also watch one line, and the model then records, for each
+direction, class and kind, the first cycle in which a head for the line was
+sent and the first in which it arrived.
+
 One reference model spans both sockets. Socket s's L2 models are tiles
 ``s*K*K`` to ``s*K*K + K*K - 1`` of the one-socket model, so its golden
 memory, its AMO and DMA evidence search and its single-writer check cover
@@ -661,6 +670,18 @@ FILL_M for GetM and Upgrade, FILL_AMO for an AMO, SLVERR for a DMA read or
 write. Either answer is accepted across a change, and data without ``err``
 is checked as usual. LINK_ERR.ERR_COMPL must equal the error completions
 counted this way.
+
+Where a race leaves two grants open, the test gives the L2 model exactly
+those two and asks the link afterwards which way the race went. The home
+socket's GetS right after the other socket's PutM of the line is the case
+in point. When the RemotePutM reaches the home first, the entry is invalid
+and the GetS gets FILL_E. When the GetS is first, the home sends FwdGetS
+to the giving socket, its proxy home answers from the give-up buffer with
+CopyBack, and the GetS gets FILL_S ("Carrizozo-DIR interface
+specification", Where requests meet across sockets, give-up against a
+snoop). FILL_E is accepted only when the RemotePutM has arrived and no
+FwdGetS for the line has, and FILL_S only when a FwdGetS went out and its
+CopyBack came back. The data is checked in both cases.
 
 The specification does not say what an L2 does with a line it was given
 with ``err``. We decided that the L2 model drops it at once, an S line
@@ -730,7 +751,8 @@ sock_amo_dma_k3                    3      AMOs on remote lines from I, S and M a
 sock_small_dir_k2                  2      random traffic on 40 lines with a 4-set proxy directory, so that
                                           proxy victims are frequent
 sock_link_k2                       2      SOCKET refused while enabled and for SOCKETS 0 and 3 or SOCK_BIT 14
-                                          and 48, LinkDown (reason 2), a time-out (reason 0), another SOCK_BIT
+                                          and 48, LinkDown (reason 2), a time-out (reason 0) with LOST at each
+                                          end equal to its remote lines in M at the cut, another SOCK_BIT
                                           and equal straps (TRAINING with MISMATCH, reason 4), a data flit
                                           outside a packet and an unknown kind (reason 3), and REQ, RSP and
                                           CTRL flits through a reset and its first four cycles, which must be
@@ -749,6 +771,17 @@ sock_random_k2, sock_random_k3     2, 3   random traffic from both sockets on li
                                           DMA bursts, backpressure everywhere and link stalls
 sock_random_err_k2,                2, 3   the same in rounds, with the link disabled by one socket between
 sock_random_err_k3                        rounds and a half round of traffic with predicted error completions
+sock_giveup_snoop_k2               2      each give-up (PutE, PutM, and the Downgrade of a local GetS) against
+                                          a home load, store, AMO and full DMA write that snoop the giving
+                                          socket, with a request of that socket right behind the give-up, over
+                                          24 offsets and with 30 cycles of extra link delay
+sock_snoop_behind_local_k2         2      a GetM served by the local owner in one socket while the home
+                                          socket's load, store or AMO snoops it, over 12 offsets
+sock_coarse_remote_k3              3      seven tiles of the home socket, tile K-1 among them, and two of the
+                                          other share a line, so the entry is coarse with the remote-socket bit.
+                                          Then a remote Upgrade (FILL_UPGRADE), a home GetM, a remote GetM from
+                                          a tile without a copy, and a home GetS before a remote Upgrade
+sock_link_bp_l2_k2                 2      as sock_link_bp_k2 with L2 traffic only, no AMOs or DMA
 =================================  =====  ===================================================================
 
 The counterexamples of "Coherence protocol" (Two-socket counterexamples) run
@@ -783,6 +816,63 @@ sock_snoop_behind_request_in_pipe  two GetS at once on a shared line while socke
 sock_home_reset_stale_copy         the open issue: socket 0 disables the link while socket 1 reads its S
                                    copy and socket 0 stores. It is a known issue and fails
 =================================  ========================================================================
+
+Each requirement of the two-socket specification is met by the tests
+below. The design review rows are those of "Design review", and the
+sections are those of "Carrizozo-DIR interface specification" (interface)
+and "Coherence protocol" (protocol).
+
+==========================================================  ============================================================
+requirement                                                 tests
+==========================================================  ============================================================
+one socket, link quiet (interface, Two sockets)             sock_one_k2, sock_one_k3
+link-up, credits, LinkIdle (interface, Link-up and          sock_link_up_k2
+link-down)
+remote GetS, GetM, Upgrade, PutE and PutM (protocol,        sock_remote_txn_k2, sock_remote_txn_k3
+Proxy home)
+design review 13, tile K-1's own L2 on lines the other      sock_tile_k1_k2, sock_tile_k1_k3, sock_coarse_remote_k3
+socket requests
+design review 14, requests held behind a give-up            sock_victim_overtake_k2, sock_victim_then_remote_gets,
+                                                            sock_downgrade_then_remote_gets, sock_giveup_snoop_k2, and
+                                                            the PHY model's hold check in every test
+design review 15, line buffers and RSP throughput           sock_giveup_buffers_k2, sock_stream_read_k8
+design review 16, both sockets streaming                    sock_both_stream_k3
+design review 17, reset of one socket                       sock_reset_k2, sock_reset_k3, sock_link_down_open_snoop,
+                                                            sock_restart_snoop_nocopy, sock_restart_owner_request
+snoop against a request waiting on the link, and the        sock_snoop_meets_remote_wait, sock_snoop_passes_remote
+Upgrade that comes back as data (protocol, Snoops)
+snoop against a transaction inside the snooped socket       sock_snoop_behind_local_k2, sock_snoop_cuts_in,
+                                                            sock_snoop_behind_request_in_pipe, sock_races_k3
+the Downgrade after a local GetS                            sock_local_gets_downgrade, sock_remote_txn_k2,
+                                                            sock_remote_txn_k3
+each give-up against a snoop, and the request held          sock_giveup_snoop_k2, sock_pute_snoop_cross,
+behind it                                                   sock_remote_txn_k2, sock_remote_txn_k3,
+                                                            sock_downgrade_then_remote_gets
+proxy home victims                                          sock_small_dir_k2, sock_victim_then_remote_gets,
+                                                            sock_victim_overtake_k2
+coarse entries with the remote-socket bit (protocol,        sock_coarse_remote_k3, sock_amo_dma_k3
+Global home)
+AMOs, DMA reads, full and partial DMA writes on remote      sock_amo_dma_k3, sock_races_k3, sock_random_k2,
+lines                                                       sock_random_k3
+link backpressure and PHY stalls                            sock_link_bp_k2, sock_link_bp_l2_k2, sock_giveup_buffers_k2
+link down, cut and back up (interface, Link-up and          sock_link_down_k2, sock_link_cut_k2, sock_link_k2,
+link-down, Bridge errors)                                   sock_random_err_k2, sock_random_err_k3
+reset of one socket in traffic and the link coming back     sock_reset_k2, sock_reset_k3, sock_link_k2
+(interface, Reset of one socket)
+an access in the first cycle after each reset (interface,   sock_first_cycle_k2, sock_reset_k2, sock_reset_k3,
+First cycle after a reset)                                  sock_link_k2
+SOCKET, LINK_CTRL, LINK_STATUS, LINK_ERR and the bridge     sock_link_up_k2, sock_link_k2, sock_link_down_k2
+errors (interface, Bridge registers and Bridge errors)
+every two-socket counterexample (protocol, Two-socket       the test of the same name in the table above
+counterexamples)
+random traffic over both sockets at K = 2 and 3, with       sock_random_k2, sock_random_k3, sock_random_err_k2,
+backpressure and errors, on fixed seeds                     sock_random_err_k3, sock_link_bp_k2, sock_link_bp_l2_k2
+the open issue of a home socket's reset                     sock_home_reset_stale_copy
+==========================================================  ============================================================
+
+``dv/plan_tests.sh`` checks that every test of the counterexample tables of
+"Coherence protocol", the two-socket tables included, is in a
+``tests.list``, apart from the modelling slips.
 
 sock_one_k2 and sock_one_k3 run in both builds, and the build without the
 bridge answers AMOs and DMA bursts as its defines say. The other two-socket
