@@ -104,8 +104,9 @@ task t_link();
   traffic_round(pool);
 
   // Time-out: the PHY is cut, both ends go down after 64 silent cycles.
-  // The traffic before leaves remote lines in M, whose data each end drops
-  // and counts in LOST as it flushes.
+  // Each socket holds at least one remote line in M, whose data its end
+  // drops and counts in LOST as it flushes.
+  foreach (env.side[s]) store(s, 0, new_line(1 - s));
   clear_all_errors();
   foreach (env.side[s]) dirty[s] = env.side[s].dirty_remote_lines();
   rm.note($sformatf("cut with %0d and %0d remote lines in M", dirty[0], dirty[1]));
