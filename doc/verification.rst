@@ -782,6 +782,10 @@ sock_coarse_remote_k3              3      seven tiles of the home socket, tile K
                                           Then a remote Upgrade (FILL_UPGRADE), a home GetM, a remote GetM from
                                           a tile without a copy, and a home GetS before a remote Upgrade
 sock_link_bp_l2_k2                 2      as sock_link_bp_k2 with L2 traffic only, no AMOs or DMA
+sock_random_l2_k2,                 2, 3   as sock_random_k2 and sock_random_k3 with L2 traffic only
+sock_random_l2_k3
+sock_random_err_l2_k2,             2, 3   as sock_random_err_k2 and sock_random_err_k3 with L2 traffic only
+sock_random_err_l2_k3
 =================================  =====  ===================================================================
 
 The counterexamples of "Coherence protocol" (Two-socket counterexamples) run
@@ -866,7 +870,10 @@ errors (interface, Bridge registers and Bridge errors)
 every two-socket counterexample (protocol, Two-socket       the test of the same name in the table above
 counterexamples)
 random traffic over both sockets at K = 2 and 3, with       sock_random_k2, sock_random_k3, sock_random_err_k2,
-backpressure and errors, on fixed seeds                     sock_random_err_k3, sock_link_bp_k2, sock_link_bp_l2_k2
+backpressure and errors, on fixed seeds                     sock_random_err_k3, sock_link_bp_k2, and the same with L2
+                                                            traffic only (sock_random_l2_k2, sock_random_l2_k3,
+                                                            sock_random_err_l2_k2, sock_random_err_l2_k3,
+                                                            sock_link_bp_l2_k2)
 the open issue of a home socket's reset                     sock_home_reset_stale_copy
 ==========================================================  ============================================================
 
@@ -1760,6 +1767,24 @@ link_mismatch_sock_bit,                    MISMATCH for another SOCK_BIT and for
 link_mismatch_socket                       same socket number
 link_drop_not_up                           flits dropped in DOWN, TRAINING and CLOSING      sock_link_drop
 link_phy_hold                              the PHY held a direction                         sock_link_random
+sock_gets_meets_giveup                     the home socket's GetS served from the other     sock_remote_txn_k2
+                                           socket's give-up buffer (FILL_S)
+sock_giveup_7_met_snoop_0,                 a FwdGetS, FwdGetM or owner Recall for data      sock_giveup_snoop_k2
+sock_giveup_7_met_snoop_1,                 that only a PutE (7), PutM (8) or Downgrade
+sock_giveup_7_met_snoop_4,                 (9) in flight held
+sock_giveup_8_met_snoop_0,
+sock_giveup_8_met_snoop_1,
+sock_giveup_8_met_snoop_4,
+sock_giveup_9_met_snoop_0,
+sock_giveup_9_met_snoop_1
+sock_request_held_behind_giveup_7,         a request of the giving socket sent over the     sock_giveup_snoop_k2
+sock_request_held_behind_giveup_8,         link only after the RemoteAck of its PutE,
+sock_request_held_behind_giveup_9          PutM or Downgrade
+sock_snoop_during_local_getm               a snoop arrived while a GetM was served inside   sock_snoop_behind_local_k2
+                                           the snooped socket
+sock_coarse_remote_upgrade,                a remote Upgrade granted without data, a home    sock_coarse_remote_k3
+sock_coarse_home_getm,                     GetM and a remote GetM on a coarse entry with
+sock_coarse_remote_getm                    the remote-socket bit
 =========================================  ===============================================  ========================
 
 Entries marked "check" are also asserted directly by the test, which
