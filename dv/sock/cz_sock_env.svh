@@ -109,8 +109,9 @@ class cz_sock_env;
             "socket %0d link not UP after %0d cycles: LINK_STATUS %h", s, cfg.up_timeout, word[s]));
       end
     end
-    // Credits come back one per cycle per class after UP
-    wait_cycles(2 * int'(link_delay) + 80);
+    // Credits come back one per cycle per class after UP, later by the
+    // extra delay and the stalls of the link model
+    wait_cycles(2 * int'(link_delay) + 80 + 2 * cfg.link_extra + (cfg.link_stall > 0 ? 256 : 0));
     if (check_figures) begin
       fork
         side[0].check_up_figures(link_delay);
@@ -278,14 +279,15 @@ class cz_sock_env;
               side[s].resets
               ));
       rm.note($sformatf(
-              "link from socket %0d: flits REQ %0d SNP %0d RSP %0d CTRL %0d, %0d stalls, %0d held cycles",
+              "link from socket %0d: flits REQ %0d SNP %0d RSP %0d CTRL %0d, %0d stalls, %0d held cycles, flits withheld up to %0d cycles",
               s,
               phy.flits[s][0],
               phy.flits[s][1],
               phy.flits[s][2],
               phy.flits[s][3],
               phy.stalls[s],
-              phy.held_cycles[s]
+              phy.held_cycles[s],
+              phy.max_withheld[s]
               ));
       rm.note($sformatf(
               "give-ups from socket %0d: PutE %0d PutM %0d Downgrade %0d, %0d acknowledged",
@@ -295,6 +297,15 @@ class cz_sock_env;
               phy.kind_heads[s][int'(SCLASS_REQ)][REQ_DOWNGRADE],
               phy.giveups_acked[s]
               ));
+      // A stall or hold of the link model must never come near the far
+      // end's time-out
+      if (phy.max_withheld[s] > 40) begin
+        rm.error($sformatf(
+                 "the link model withheld flits of socket %0d for %0d cycles in a row",
+                 s,
+                 phy.max_withheld[s]
+                 ));
+      end
       if (phy.stalls[s] > 0) rm.hit("sock_link_stalled");
       if (phy.giveups_acked[s] > 0) rm.hit("sock_giveup_acked");
     end

@@ -44,6 +44,9 @@ module cz_sock_phy #(
   longint unsigned now;
   int              stall_left  [2];
   int              hold_count  [2];
+  bit              flit_owed   [2];
+  int              flits_queued[2];
+  int              withheld    [2];
   bit              was_in_reset[2];
 
   // Framing of what each socket sends, per class
@@ -162,8 +165,10 @@ module cz_sock_phy #(
         giveup_open[dir].delete();
         if (!was_in_reset[dir]) begin
           was_in_reset[dir] = 1'b1;
-          if (!ctl.cut && (beat.valid === 1'b1 || beat.credit != 3'b000))
+          if (!ctl.cut && (beat.valid === 1'b1 || beat.credit != 3'b000)) begin
             queue[dir].push_back(beat);
+            if (beat.valid === 1'b1) flits_queued[dir]++;
+          end
           continue;
         end
         if (beat.valid === 1'b1 || beat.credit !== 3'b000) begin
@@ -192,10 +197,13 @@ module cz_sock_phy #(
       for (int c = 0; c < 3; c++) if (beat.credit[c]) ctl.credits[dir][c]++;
       if (ctl.cut) continue;
       if (beat.valid || beat.credit != 3'b000) queue[dir].push_back(beat);
+      if (beat.valid) flits_queued[dir]++;
     end
     if (ctl.cut) begin
       queue[0].delete();
       queue[1].delete();
+      flits_queued[0] = 0;
+      flits_queued[1] = 0;
       giveup_open[0].delete();
       giveup_open[1].delete();
     end
@@ -203,19 +211,25 @@ module cz_sock_phy #(
     for (int dir = 0; dir < 2; dir++) begin
       bit blocked;
       bit deliver;
-      // Random stalls of a whole direction, and holds asked by a test. A
-      // hold lets one beat pass every 33 cycles, so that no stall is longer
-      // than the 32 cycles a PHY may take and the far end never times out.
+      // Random stalls of a whole direction, and holds asked by a test. No
+      // stall is longer than the 32 cycles a PHY may take. After a stall,
+      // and every 33 cycles of a hold, beats pass until one carries a flit,
+      // because beats of credits alone leave the far end's time-out running
+      // and two stalls in a row would silence the link past its 64 cycles.
       if (stall_left[dir] > 0) begin
         stall_left[dir]--;
         blocked = 1'b1;
+        flit_owed[dir] = 1'b1;
       end else if (ctl.hold[dir]) begin
         hold_count[dir]++;
-        blocked = hold_count[dir] % 33 != 0;
+        if (hold_count[dir] % 33 == 0) flit_owed[dir] = 1'b1;
+        blocked = !flit_owed[dir];
       end else begin
         hold_count[dir] = 0;
         blocked = 1'b0;
-        if (ctl.stall_permille > 0 && $urandom_range(999) < ctl.stall_permille) begin
+        if (!flit_owed[dir] && ctl.stall_permille > 0 && $urandom_range(
+                999
+            ) < ctl.stall_permille) begin
           stall_left[dir] = $urandom_range(32, 1) - 1;
           blocked = 1'b1;
           ctl.stalls[dir]++;
@@ -240,6 +254,19 @@ module cz_sock_phy #(
             now + 1 >= queue[dir][0].sent + LINK_DELAY + ctl.extra_delay;
         if (deliver) beat = queue[dir].pop_front();
         else beat = '{sent: 0, valid: 1'b0, sclass: SCLASS_REQ, flit: '0, credit: 3'b000};
+        if (deliver && beat.valid) flits_queued[dir]--;
+      end
+
+      // Cycles in which a flit waited that could have been delivered
+      if (deliver && beat.valid) begin
+        flit_owed[dir] = 1'b0;
+        withheld[dir]  = 0;
+      end else if (flits_queued[dir] > 0 &&
+                   now + 1 >= queue[dir][0].sent + LINK_DELAY + ctl.extra_delay) begin
+        withheld[dir]++;
+        if (withheld[dir] > ctl.max_withheld[dir]) ctl.max_withheld[dir] = withheld[dir];
+      end else begin
+        withheld[dir] = 0;
       end
       if (dir == 0) begin
         s1_rx_valid  <= beat.valid;
