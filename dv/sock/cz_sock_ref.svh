@@ -48,6 +48,9 @@ class cz_sock_ref extends cz_tb_ref;
   // A copy of a lost candidate resolves it
   virtual function void check_data(int tile, cz_line_t line, line_data_t data, string where);
     line_data_t in_memory;
+    // Only a fill shows what the line holds now. A hit or a probe reads an
+    // L2's own copy, which the closing link's flush may still drop.
+    if (lost_pending.exists(line) && where != "fill" && data === gold(line)) return;
     if (lost_pending.exists(line) && !poisoned.exists(line)) begin
       in_memory = home_mem[home_socket(line)].read(line);
       lost_pending.delete(line);

@@ -322,6 +322,8 @@ class cz_sock_side;
   // Lines of the other home whose newest value no L2 of that home holds
   // and memory lacks, so it lives in this socket or on the link
   function void mark_lost_candidates(cz_sock_side home);
+    int marked;
+    marked = 0;
     foreach (rm.golden[line]) begin
       bit held;
       if (rm.home_socket(line) != home.s || rm.poisoned.exists(line)) continue;
@@ -332,7 +334,11 @@ class cz_sock_side;
         state = home.l2[t].state_of(line);
         if (state == L2_STATE_E || state == L2_STATE_M) held = 1'b1;
       end
-      if (!held) rm.lost_pending[line] = 1'b1;
+      if (!held) begin
+        rm.lost_pending[line] = 1'b1;
+        marked++;
+      end
     end
+    rm.note($sformatf("%0d lines of socket %0d may be lost with the link", marked, home.s));
   endfunction
 endclass
