@@ -300,8 +300,7 @@ shows.
        ``sock_stream_read_k8`` (fails: 75% busy, then remote PutEs hang)
        streams remote reads from
        every tile of one socket and checks that RSP is at least 90% busy,
-       and ``sock_giveup_buffers_k2`` (fails: its PHY hold silences the
-       link past the time-out) binds the seven
+       and ``sock_giveup_buffers_k2`` (passes) binds the seven
        proxy line buffers that give-ups may take while remote reads return
        and a snoop needs the last.
    * - 16

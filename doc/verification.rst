@@ -624,12 +624,16 @@ bits). An entry reaches the other socket exactly ``LINK_DELAY`` cycles
 after it was sent, or later when a stall holds the direction. Nothing is
 dropped, duplicated or reordered. A test can turn on random stalls of a
 whole direction of 1 to 32 cycles, add a fixed extra delay, hold one
-direction for as long as it likes (one entry still passes every 33 cycles,
-so no stall is longer than the 32 cycles a PHY may take), cut the link,
+direction for as long as it likes (every 33 cycles beats pass until one
+carries a flit, so no stall is longer than the 32 cycles a PHY may take),
+cut the link,
 which drops everything in flight in both directions, and plant a flit of
 its own into one direction. The model also checks what each socket sends:
 packet framing per class and the flit count of every kind, known kinds, no
 unknown values, and quiet outputs from the second cycle of a reset on.
+After a stall no other starts until a flit has passed, because beats of
+credits alone leave the far end's time-out running, and a test fails when
+a flit that was due waited more than 40 cycles.
 
 The PHY model also checks the hold of design review 14 at the port, in
 every test. Once a socket has sent a RemotePutE, RemotePutM or Downgrade
@@ -692,10 +696,11 @@ is down). The model never checks or counts such a copy.
 A link that goes down takes with it the newest value of every line of the
 other home that this socket held dirty. When the link goes down, every
 line of a home whose golden value is neither in that home's memory nor in
-an E or M copy there becomes a candidate. The next copy of it that any L2
-sees must be the golden value or the home memory's value, and once the
-closing has ended and the models are quiet each remaining candidate takes
-the memory's value. A line that changes this way is lost, and its home must
+an E or M copy there becomes a candidate. The next fill of it must bring
+the golden value or the home memory's value, and once the closing has
+ended and the models are quiet each remaining candidate takes the memory's
+value. A hit or a probe of a candidate settles nothing, because it reads
+the dirty copy that the closing socket's flush is about to drop. A line that changes this way is lost, and its home must
 then show ERR_LINE_LOST. LINK_ERR.LOST must equal the M lines of remote
 homes that the socket's L2 models held when the link went down, plus the
 PutMs of dropped error-completion lines.
