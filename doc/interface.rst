@@ -1056,7 +1056,9 @@ other, and ``o_sock_rx_credit`` drives the other socket's
 credits) arrives unchanged and in the order sent, at least ``LINK_DELAY``
 cycles later. The PHY may hold a whole direction back for up to 32 cycles
 at a time, for its own clock compensation for example, but it never
-drops, duplicates or reorders anything. The parameter ``LINK_DELAY``
+drops, duplicates or reorders anything. Between two holds of a direction
+it passes at least one waiting flit, because beats of credits alone do
+not keep the far end's time-out from running. The parameter ``LINK_DELAY``
 (default 8, at least 1) is the PHY's smallest one-way delay and must be
 the same in both sockets. The buffers are sized for it, so a longer delay
 lowers the link's throughput but never breaks it. There is no ready
