@@ -632,8 +632,10 @@ its own into one direction. The model also checks what each socket sends:
 packet framing per class and the flit count of every kind, known kinds, no
 unknown values, and quiet outputs from the second cycle of a reset on.
 After a stall no other starts until a flit has passed, because beats of
-credits alone leave the far end's time-out running, and a test fails when
-a flit that was due waited more than 40 cycles.
+credits alone leave the far end's time-out running. A test fails when a
+flit that was due waited more than 48 cycles, the 32 of a stall and up to
+16 beats ahead of it, since a sender that is UP sends a flit at least
+every 16 cycles.
 
 The PHY model also checks the hold of design review 14 at the port, in
 every test. Once a socket has sent a RemotePutE, RemotePutM or Downgrade

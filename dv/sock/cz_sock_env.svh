@@ -298,8 +298,9 @@ class cz_sock_env;
               phy.giveups_acked[s]
               ));
       // A stall or hold of the link model must never come near the far
-      // end's time-out
-      if (phy.max_withheld[s] > 40) begin
+      // end's time-out. The 32 cycles of a stall and the 16 beats that
+      // may wait ahead of a flit are allowed.
+      if (phy.max_withheld[s] > 48) begin
         rm.error($sformatf(
                  "the link model withheld flits of socket %0d for %0d cycles in a row",
                  s,
