@@ -232,6 +232,21 @@ receives a bridge unit sends it to its agent, as it does with any unit it
 does not have. An assertion checks at node K-1 that exactly the heads
 whose ``runit`` is UNIT_SOCK_AGENT take VC 1 of the request link.
 
+Each class R VC at node K-1 also has a spill buffer of five flits, one whole
+Data packet, behind its three credited slots. A flit moves into it as soon
+as there is room, and its credit goes back to the router then, not when the
+consumer takes it. Consumers read the spill buffers as they read the
+credited slots elsewhere, one cycle later.
+
+We added them for streams of remote reads. Every read that this socket
+serves for the other one ends in a Data packet to the proxy agent, and its
+stream is bound to one VC while the packet on the other VC waits. With only
+the three slots that waiting packet kept its output VC in the router and
+stopped the packets behind it in the mesh. In ``sock_stream_read_k8`` with
+``+ops=8`` the RSP class out of the home socket then carried 1,477 flits in
+the test's 2,000 cycles, and with the spill buffers it carries 1,609. The
+two buffers hold 1,300 bits in flip-flops and exist only with ``SOCK``.
+
 Reset
 -----
 

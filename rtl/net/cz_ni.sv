@@ -410,7 +410,8 @@ module cz_ni
       .NUM_VC   (RSP_VCS),
       .CONSUMERS(RSP_CONS),
       .RESPONSE (1'b1),
-      .SOCK     (SOCK)
+      .SOCK     (SOCK),
+      .R_SPILL  (SOCK ? BEATS_PER_LINE + 1 : 0)
   ) u_rx_rsp (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),

@@ -10,7 +10,8 @@ module cz_ni_rx
     parameter int unsigned NUM_VC    = 2,
     parameter int unsigned CONSUMERS = 1,
     parameter bit          RESPONSE  = 1'b0,
-    parameter bit          SOCK      = 1'b0
+    parameter bit          SOCK      = 1'b0,
+    parameter int unsigned R_SPILL   = 0
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -27,6 +28,7 @@ module cz_ni_rx
   // VC buffers
   logic     [    NUM_VC-1:0] push;
   logic     [    NUM_VC-1:0] pop;
+  logic     [    NUM_VC-1:0] freed;
   logic     [    NUM_VC-1:0] buf_space;
   logic     [    NUM_VC-1:0] buf_valid;
   cz_flit_t                  buf_flit       [   NUM_VC];
@@ -58,20 +60,65 @@ module cz_ni_rx
   for (genvar v = 0; v < NUM_VC; v++) begin : g_vc
     assign push[v] = i_link.valid && i_link.vc == VC_W'(v);
 
-    cz_fifo #(
-        .WIDTH(FLIT_W),
-        .DEPTH(VC_DEPTH)
-    ) u_buf (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(push[v]),
-        .o_ready(buf_space[v]),
-        .i_data (i_link.flit),
-        .o_valid(buf_valid[v]),
-        .i_ready(pop[v]),
-        .o_data (buf_flit[v]),
-        .o_count(buf_count[v])
-    );
+    // A class R VC with a spill stage frees its credited slot as the flit
+    // moves on, so a packet that waits for its consumer does not hold the
+    // router's VC behind it
+    if (RESPONSE && v >= 2 && R_SPILL > 0) begin : g_spill
+      logic     move_valid;
+      logic     move_ready;
+      cz_flit_t move_flit;
+
+      cz_fifo #(
+          .WIDTH(FLIT_W),
+          .DEPTH(VC_DEPTH)
+      ) u_buf (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(push[v]),
+          .o_ready(buf_space[v]),
+          .i_data (i_link.flit),
+          .o_valid(move_valid),
+          .i_ready(move_ready),
+          .o_data (move_flit),
+          .o_count(buf_count[v])
+      );
+
+      // verilator lint_off PINCONNECTEMPTY
+      cz_fifo #(
+          .WIDTH(FLIT_W),
+          .DEPTH(R_SPILL)
+      ) u_spill (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(move_valid),
+          .o_ready(move_ready),
+          .i_data (move_flit),
+          .o_valid(buf_valid[v]),
+          .i_ready(pop[v]),
+          .o_data (buf_flit[v]),
+          .o_count()
+      );
+      // verilator lint_on PINCONNECTEMPTY
+
+      assign freed[v] = move_valid && move_ready;
+    end else begin : g_plain
+      cz_fifo #(
+          .WIDTH(FLIT_W),
+          .DEPTH(VC_DEPTH)
+      ) u_buf (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(push[v]),
+          .o_ready(buf_space[v]),
+          .i_data (i_link.flit),
+          .o_valid(buf_valid[v]),
+          .i_ready(pop[v]),
+          .o_data (buf_flit[v]),
+          .o_count(buf_count[v])
+      );
+
+      assign freed[v] = pop[v];
+    end
 
     // Consumer of the waiting head
     if (RESPONSE) begin : g_rsp_decode
@@ -160,7 +207,7 @@ module cz_ni_rx
 
   // Credit return, one per cycle in rotation
   for (genvar v = 0; v < NUM_VC; v++) begin : g_owed
-    assign owed_req[v] = owed_r[v] != '0 || pop[v];
+    assign owed_req[v] = owed_r[v] != '0 || freed[v];
   end
 
   cz_rr_arb #(
@@ -186,7 +233,7 @@ module cz_ni_rx
       credit_valid_r <= owed_any;
       credit_vc_r <= VC_W'(owed_idx);
       for (int v = 0; v < NUM_VC; v++) begin
-        owed_r[v] <= owed_r[v] + COUNT_W'(pop[v]) - COUNT_W'(owed_grant[v]);
+        owed_r[v] <= owed_r[v] + COUNT_W'(freed[v]) - COUNT_W'(owed_grant[v]);
       end
     end
   end
