@@ -796,6 +796,9 @@ about 120 cycles: about 50 from the intake to the RemotePutE and 65 more to
 the RemoteAck at the link port in ``sock_stream_read_k8``. That is 0.047
 PutEs a cycle, and the test's flush of 2,560 E lines, 1,024 of them in
 flight, then left PutEs waiting more than the testbench's 20,000 cycles.
+With the early start the RemotePutE leaves 7 cycles after the intake, a
+buffer is held about 80 cycles, and the same flush runs at 0.071 PutEs a
+cycle.
 
 The tracker that started a give-up retires as at a slice, so the give-up is
 not part of its line's chain. A line has at most one give-up. A shared
@@ -1056,8 +1059,26 @@ REQ credits                    one per far tracker     48
 SNP credits                    one per snoop tracker   4
 =============================  ======================  =========  ==========================================
 
-The planned streaming test (``sock_stream_read_k8``) measures the 90%
-figure, and these counts are the ones to revisit if it falls short.
+The streaming test (``sock_stream_read_k8``) measures 80% (1,601 RSP flits
+in its 2,000 cycles), and the counts are not what holds it back. About 45
+of the 48 proxy agent trackers are busy, and the other 3 are credits on
+their way back, but each tracker is held about 280 cycles instead of 240.
+Most of the difference lies between the GetS and its Data, although
+memory answers in 4 to 12 cycles in the test, because the Data packets
+queue in the home socket's response network on their way to node K-1.
+
+Node K-1 is at the north end of column K-1, which also holds two of the
+four memory bridges. Every north or south hop must use the VC of the
+packet's ``ybit``, and ``ybit`` is 0 for every packet bound east or along
+a column, so all the Data that comes up that column shares one VC. A
+stream of five-flit packets on one path carries 0.76 to 0.79 flits a cycle
+("Network interface microarchitecture", Results). In the test 0.63 flits a
+cycle arrive at node K-1 from the south and 0.20 from the west. The two
+bridges in column K-1 hold their next Data packet back in 46% to 81% of
+cycles, and the two in column 0 in 2% to 5%. More trackers would only
+lengthen the queue. Reaching 90% needs a change to the network, such as a
+second VC for these north hops, or a bridge node outside the memory
+bridges' columns.
 
 Header fields
 ~~~~~~~~~~~~~
@@ -1232,7 +1253,7 @@ with what each shows. The largest gaps are DMA requests and AMOs on
 remote lines, which the proxy home does not yet send over the link, the
 proxy directory's size, which the fabric cannot yet set
 (``sock_small_dir_k2``), and the 90% RSP target, which
-``sock_stream_read_k8`` measured at 75%.
+``sock_stream_read_k8`` measures at 80% (see `Sizing`_).
 
 Proxy home testbench
 ~~~~~~~~~~~~~~~~~~~~
