@@ -646,8 +646,8 @@ GetM, or Upgrade not named     miss, S1 to S4 or C     RemoteGetM
 Upgrade named by a pointer     S1 to S4                RemoteUpgrade
 PutM from the owner            owned by requester      PutAck, entry invalid, then
                                                        RemotePutM
-PutE from the owner            owned by requester      owner Recall and RemotePutE, entry
-                                                       invalid, then PutAck
+PutE from the owner            owned by requester      owner Recall, entry invalid, then
+                                                       PutAck and RemotePutE
 PutE or PutM from others       anything or miss        PutAck (local, one pass)
 ReadOnce                       owned                   FwdReadOnce (local, one pass)
 ReadOnce                       miss, S1 to S4 or C     RemoteReadOnce
@@ -778,27 +778,25 @@ starts in three ways:
   RemotePutE when the data is clean.
 
 A PutE carries no data, but a snoop that crosses the RemotePutE must be
-answered with the line. So the tracker of an owner's PutE sends an owner
-Recall to the tile, which answers RecallData from its writeback buffer into
-the bound line buffer, and the tracker sends PutAck once the data is in.
-The RemotePutE itself carries no data on the link, because the global home
-granted E from memory, which is still current.
+answered with the line. So the tracker of an owner's PutE first sends an
+owner Recall to the tile, which answers RecallData from its writeback
+buffer into the bound line buffer, and only then sends PutAck and the
+RemotePutE. The RemotePutE itself carries no data on the link, because the
+global home granted E from memory, which is still current.
 
-The give-up of an owner's PutE starts in cycle 5 of its pass, so the
-RemotePutE leaves while the RecallData is still on its way, and the tracker
-keeps the buffer until it retires. A snoop of the line meets the tracker
-running and sleeps behind it, so it reads the buffer only once the data is
-in. A RemoteAck that comes before the tracker retires is kept, and the
-buffer is released after the retirement. We start it early for the rate of
-a flush. Only 6 of the 8 buffers can hold give-ups of Puts (see `Line
-buffers`_), and with the RemotePutE sent after the data a buffer was held
-about 120 cycles: about 50 from the intake to the RemotePutE and 65 more to
-the RemoteAck at the link port in ``sock_stream_read_k8``. That is 0.047
-PutEs a cycle, and the test's flush of 2,560 E lines, 1,024 of them in
-flight, then left PutEs waiting more than the testbench's 20,000 cycles.
-With the early start the RemotePutE leaves 7 cycles after the intake, a
-buffer is held about 80 cycles, and the same flush runs at 0.071 PutEs a
-cycle.
+Give-ups of Puts can hold only 6 of the 8 buffers (see `Line buffers`_),
+so they set the rate of a flush. In ``sock_stream_read_k8`` a PutE's buffer
+is held about 120 cycles, about 50 from the intake to the RemotePutE and 65
+more to the RemoteAck at the link port, which is 0.047 PutEs a cycle. The
+test's flush of 2,560 E lines, 1,024 of them in flight, then fills the
+request network toward node K-1, where the rule for entry into the mesh
+holds back the tiles nearest to it, and their first PutEs wait more than
+the testbench's 20,000 cycles. Sending the RemotePutE beside the Recall
+cut the hold to about 80 cycles and raised the rate to 0.071 in a trial,
+but the same tiles still waited past 20,000 cycles. A flush of that size
+within that time needs about 0.13 PutEs a cycle, so a PutE's give-up
+would have to stop holding a line buffer, for example by leaving the data
+in the tile's writeback buffer until the RemoteAck.
 
 The tracker that started a give-up retires as at a slice, so the give-up is
 not part of its line's chain. A line has at most one give-up. A shared
@@ -864,8 +862,7 @@ CLOSING.
    AmoResult with ``err`` or WriteDone with ``err``) and leaves the entry
    as it is.
 #. Every give-up buffer is freed as if acknowledged, which wakes the held
-   requests. The give-up of an owner's PutE waits for its tracker to
-   retire first. The data of a RemotePutM or a dirty Downgrade is dropped,
+   requests. The data of a RemotePutM or a dirty Downgrade is dropped,
    counted in LINK_ERR.LOST and logged as ERR_LINE_LOST, since the global
    home may never have taken it.
 #. The directory is flushed. It is walked one set per cycle, alternating
@@ -979,10 +976,6 @@ them.
 * The flush walk issues one set at a time and issues it again until no
   valid way is left, so it takes about 6 cycles per set plus the recalls,
   not one cycle per set. Ways held by trackers are taken on a later pass.
-* The give-up of an owner's PutE starts in cycle 5 of its pass, before its
-  RecallData is in. Its buffer is released on the later of the RemoteAck
-  and the tracker's retirement, and a close drops it only after the
-  retirement.
 * While the link is not UP, the link output registers drain without
   sending, RSP flits are dropped, and every give-up is freed one a cycle.
   The home reports itself closed only when its snoop trackers and snoop

@@ -203,7 +203,6 @@ module cz_home
   logic                      proxy_err;
   cz_line_t                  proxy_err_line;
   buf_mask_t                 giveup_start;
-  buf_mask_t                 buf_held;
   // Read only in proxy mode
   // verilator lint_off UNUSEDSIGNAL
   giveup_t                   giveup_info      [HOME_LINE_BUFS];
@@ -579,7 +578,6 @@ module cz_home
       .i_s5_ans_taken    (s5_ans_taken),
       .o_giveup_start    (giveup_start),
       .o_giveup          (giveup_info),
-      .o_buf_held        (buf_held),
       .i_giveup_release  (giveup_release),
       .i_giveup_pending  (giveup_pending),
       .i_giveup_line     (buf_line),
@@ -906,7 +904,6 @@ module cz_home
         .o_buf_line    (buf_line),
         .i_start       (giveup_start),
         .i_start_info  (giveup_info),
-        .i_held        (buf_held),
         .o_pending     (giveup_pending),
         .o_data        (giveup_data),
         .o_send_valid  (gu_valid),
@@ -975,7 +972,7 @@ module cz_home
     assign unused_link = (|i_link) || fill_re || (|fill_trk) || (|fill_beat) || (|wait_remote)
         || lreq_valid || (|lreq_idx) || (|lreq_view) || lunb_valid || (|lunb_idx)
         || (|lunb_view) || fast_req_valid || (|lrd_buf) || (|lrd_beat) || (|lrd_data)
-        || (|srd_data) || (|giveup_start) || (|buf_held) || (|snp_idx) || snp_avail || lans_valid
+        || (|srd_data) || (|giveup_start) || (|snp_idx) || snp_avail || lans_valid
         || (|lans_idx) || (|lans_view) || (|snp_retired) || close_wake || snoop_busy
         || fast_ans_valid;
     assign o_link = '0;

@@ -1,8 +1,7 @@
 // Give-ups of the proxy home. A line buffer whose tracker retired as a
-// RemotePutM or Downgrade, or whose owner PutE passed cycle 5, stays bound
-// here until the global home's RemoteAck. Each buffer also keeps the line it
-// was bound for, so that the pipeline can hold a request behind a pending
-// give-up of its line.
+// RemotePutE, RemotePutM or Downgrade stays bound here until the global
+// home's RemoteAck. Each buffer also keeps the line it was bound for, so
+// that the pipeline can hold a request behind a pending give-up of its line.
 module cz_home_proxy_giveup
   import cz_pkg::*;
   import cz_home_pkg::*;
@@ -21,8 +20,6 @@ module cz_home_proxy_giveup
     // Start from a retiring tracker
     input  buf_mask_t i_start,
     input  giveup_t   i_start_info  [HOME_LINE_BUFS],
-    // Buffers that a tracker still fills
-    input  buf_mask_t i_held,
     output buf_mask_t o_pending,
     output buf_mask_t o_data,
     // REQ to send
@@ -47,9 +44,6 @@ module cz_home_proxy_giveup
   cz_line_t  line_r    [HOME_LINE_BUFS];
   buf_mask_t send_req;
   logic      ack_take;
-  buf_mask_t acked_r;
-  buf_mask_t ack_late;
-  buf_mask_t droppable;
 
   // Lines of bound buffers
   always_ff @(posedge i_clk) begin
@@ -83,42 +77,36 @@ module cz_home_proxy_giveup
   assign o_send_info = info_r[o_send_buf];
 
   // RemoteAck and release
-  assign o_ack_expected = pending_r[i_ack_buf] && sent_r[i_ack_buf] && !acked_r[i_ack_buf]
+  assign o_ack_expected = pending_r[i_ack_buf] && sent_r[i_ack_buf]
       && info_r[i_ack_buf].line == i_ack_line;
   assign ack_take = i_ack_valid && o_ack_expected;
-
-  // A RemoteAck for a buffer that its tracker still fills is kept, and the
-  // buffer is released once the tracker has retired
-  assign ack_late = acked_r & ~i_held;
 
   // A close of the link frees one give-up a cycle, as if acknowledged, so
   // that each lost line is counted on its own
   buf_idx_t drop_idx;
 
-  assign droppable = pending_r & ~i_held;
-
   always_comb begin
     drop_idx = '0;
     for (int b = HOME_LINE_BUFS - 1; b >= 0; b--) begin
-      if (droppable[b]) begin
+      if (pending_r[b]) begin
         drop_idx = buf_idx_t'(b);
       end
     end
   end
 
   always_comb begin
-    o_release = ack_late;
+    o_release = '0;
     if (ack_take) begin
-      o_release[i_ack_buf] = !i_held[i_ack_buf];
-    end else if (i_drop && droppable != '0) begin
+      o_release[i_ack_buf] = 1'b1;
+    end else if (i_drop && pending_r != '0) begin
       o_release[drop_idx] = 1'b1;
     end
   end
 
   assign o_drop_line = info_r[drop_idx].line;
-  assign o_release_line = ack_take ? !i_held[i_ack_buf] && cz_sock_req_has_line(
+  assign o_release_line = ack_take ? cz_sock_req_has_line(
       info_r[i_ack_buf].kind, info_r[i_ack_buf].dirty
-  ) : i_drop && droppable != '0 && cz_sock_req_has_line(
+  ) : i_drop && pending_r != '0 && cz_sock_req_has_line(
       info_r[drop_idx].kind, info_r[drop_idx].dirty
   );
 
@@ -126,13 +114,10 @@ module cz_home_proxy_giveup
     if (!i_rst_n) begin
       pending_r <= '0;
       sent_r <= '0;
-      acked_r <= '0;
     end else begin
       pending_r <= (pending_r & ~o_release) | i_start;
       sent_r <= (sent_r & ~o_release & ~i_start)
           | (i_send_taken ? buf_mask_t'(1) << o_send_buf : '0);
-      acked_r <= (acked_r & ~o_release)
-          | (ack_take && i_held[i_ack_buf] ? buf_mask_t'(1) << i_ack_buf : '0);
     end
   end
 
@@ -173,10 +158,6 @@ module cz_home_proxy_giveup
   a_send_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_send_taken |-> o_send_valid && pending_r[o_send_buf] && !sent_r[o_send_buf]);
-  a_late_ack_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (acked_r & o_data) == '0);
-  a_acked_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (acked_r & ~pending_r) == '0);
   a_start_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start != '0 |-> !(i_q_bind && i_start[i_q_idx]) && !(i_p_bind && i_start[i_p_idx]));

@@ -119,11 +119,10 @@ module cz_home_trk
     input  logic                             i_s5_ans_taken,
     output buf_mask_t                        o_giveup_start,
     output giveup_t                          o_giveup          [HOME_LINE_BUFS],
-    output buf_mask_t                        o_buf_held,
     input  buf_mask_t                        i_giveup_release,
-    input  buf_mask_t                        i_giveup_pending,
     // Only read by the assertions on held requests
     // verilator lint_off UNUSEDSIGNAL
+    input  buf_mask_t                        i_giveup_pending,
     input  cz_line_t                         i_giveup_line     [HOME_LINE_BUFS],
     // verilator lint_on UNUSEDSIGNAL
     output logic                             o_lreq_valid,
@@ -178,8 +177,6 @@ module cz_home_trk
   logic      remote_release;
   logic      giveup_release_r;
   cnt_t      req_free_count;
-  logic      s5_pute_giveup;
-  buf_mask_t buf_held_r;
 
   always_comb begin
     free_count = '0;
@@ -311,24 +308,12 @@ module cz_home_trk
     end
   end
 
-  // An owner's PutE starts its give-up in cycle 5, so the RemotePutE goes
-  // out while the owner's RecallData is still on its way. The tracker keeps
-  // the buffer until it retires, and the give-up then owns it.
-  assign s5_pute_giveup = PROXY && i_s5_valid && i_s5_act.kind == ACT_DO && i_s5_act.giveup
-      && i_s5_act.giveup_kind == KIND_PUTE && i_s5_act.wait_owner && !i_s5_act.victim
-      && i_s5_req.has_buf;
-
   always_comb begin
     o_buf_release = '0;
     way_release = 1'b0;
     o_giveup_start = '0;
     for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
       o_giveup[b] = '0;
-    end
-    if (s5_pute_giveup) begin
-      o_giveup_start[i_s5_req.buf_idx] = 1'b1;
-      o_giveup[i_s5_req.buf_idx].kind  = KIND_PUTE;
-      o_giveup[i_s5_req.buf_idx].line  = i_s5_req.line;
     end
     for (int unsigned i = 0; i < TRK_MAX; i++) begin
       // A proxy home's give-up keeps the buffer after its tracker retires
@@ -340,8 +325,7 @@ module cz_home_trk
         if (trk_r[i].victim && !trk_r[i].giveup_dirty) begin
           o_giveup[trk_r[i].req.buf_idx].kind = KIND_PUTE;
         end
-      end else if (retire[i] && trk_r[i].req.has_buf
-          && !(PROXY && i_giveup_pending[trk_r[i].req.buf_idx])) begin
+      end else if (retire[i] && trk_r[i].req.has_buf) begin
         o_buf_release[trk_r[i].req.buf_idx] = 1'b1;
       end
       if (retire[i] && trk_r[i].has_way) begin
@@ -846,7 +830,7 @@ module cz_home_trk
           t.send_req = PROXY && i_s5_act.send_req && !i_s5_req_taken;
           t.req_kind = i_s5_act.req_kind;
           t.r_fill = PROXY && i_s5_act.r_fill;
-          t.giveup = PROXY && i_s5_act.giveup && !s5_pute_giveup;
+          t.giveup = PROXY && i_s5_act.giveup;
           t.giveup_kind = i_s5_act.giveup_kind;
           t.snoop = PROXY && i_s5_req.remote.snoop;
           t.send_ans = PROXY && i_s5_act.send_ans && !i_s5_ans_taken;
@@ -1053,23 +1037,6 @@ module cz_home_trk
       giveup_release_r <= PROXY && |i_giveup_release;
     end
   end
-
-  // Buffers that a tracker still holds. The mask is registered, so it stays
-  // set for one cycle after the tracker retires, which only delays a release.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      buf_held_r <= '0;
-    end else begin
-      buf_held_r <= '0;
-      for (int unsigned i = 0; i < TRK_MAX; i++) begin
-        if (PROXY && trk_r[i].state != TRK_FREE && trk_r[i].req.has_buf) begin
-          buf_held_r[trk_r[i].req.buf_idx] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign o_buf_held = buf_held_r;
 
   // Victim reservations: taken in cycle 4 or by a woken waiter, used or
   // given back in cycle 5
