@@ -297,7 +297,7 @@ shows.
        configurations (``sock_line1``, ``sock_line1_home2``,
        ``sock_line1_reset``, ``sock_line2``, ``sock_amo`` and
        ``sock_amo_reset``). No model checks the throughput. The test
-       ``sock_stream_read_k8`` (fails: 75% busy, then remote PutEs hang)
+       ``sock_stream_read_k8`` (fails: 80% busy, then remote PutEs time out)
        streams remote reads from
        every tile of one socket and checks that RSP is at least 90% busy,
        and ``sock_giveup_buffers_k2`` (fails: its PHY hold silences the

@@ -130,7 +130,7 @@ has the details.
 | reachability against the paper's path count | nonzero count exactly where reachable | equal for every live pair | `make test` (`top_paths_k7`, `ft_paper_k7`) |
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
 | proxy home hit to first message | at most 8 cycles | 5 to the F or R output register, measured in the proxy home alone (the NI's 3 not included) | `make test` (`sock_home_latency`) |
-| RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 75% (1,500 of 2,000 cycles), and the test then hangs on remote PutEs | `make test` (`sock_stream_read_k8`, a known issue) |
+| RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 80% (1,601 of 2,000 cycles), held back by the Data packets' single VC up column K-1 of the home socket's response network, and the flush after it leaves remote PutEs waiting past 20,000 cycles ("Multi-socket bridge microarchitecture", Sizing and Give-ups and held requests) | `make test` (`sock_stream_read_k8`, a known issue) |
 | flip-flops of a tile's two routers | at most 14,000 | 13,619, +56 ps by the synthesis estimate | `make syn-routers` (as run by `make pnr-routers`) |
 | 2.5 ns, plain / bridge / I/O tile | met | +48 / +16 / +86 ps | `make synth` |
 | whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,667,177 flip-flops, 14.5 million cells, 3.54 mm2 (1.53 mm2 of RAM macros), worst slack +16 ps (bridge tile), +416 ps at the fabric level (+669 ps tile to tile) | `make synth` |
@@ -244,7 +244,7 @@ after reset every line is served again.
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| multi-socket bridge | not complete. Built: the link layer, the proxy agent, the proxy home, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Missing: the proxy home answers ReadOnce, AMO, WriteLine and WritePartial for remote lines with an error and logs UNEXPECTED instead of sending them over the link; the fabric has no parameter for the proxy directory's size (`sock_small_dir_k2` cannot be built); the proxy home's flush walks about one set per 6 cycles, not one per cycle; no proof of the snoop queue's sinking; the bridge tile was not synthesized in `make synth` and not laid out. 20 two-socket tests pass (`sock_one_*`, `sock_link_up_k2`, `sock_tile_k1_k2`, `sock_tile_k1_k3`, `sock_victim_overtake_k2`, `sock_first_cycle_k2`, `sock_both_stream_k3` and the counterexample tests); the 18 that fail are in `dv/known_issues.list` with what each shows. The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing, and the one measurement so far (75% RSP busy at K = 8) falls short |
+| multi-socket bridge | not complete. Built: the link layer, the proxy agent, the proxy home, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Missing: the proxy home answers ReadOnce, AMO, WriteLine and WritePartial for remote lines with an error and logs UNEXPECTED instead of sending them over the link; the fabric has no parameter for the proxy directory's size (`sock_small_dir_k2` cannot be built); the proxy home's flush walks about one set per 6 cycles, not one per cycle; no proof of the snoop queue's sinking; the bridge tile was not synthesized in `make synth` and not laid out. 20 two-socket tests pass (`sock_one_*`, `sock_link_up_k2`, `sock_tile_k1_k2`, `sock_tile_k1_k3`, `sock_victim_overtake_k2`, `sock_first_cycle_k2`, `sock_both_stream_k3` and the counterexample tests); the 18 that fail are in `dv/known_issues.list` with what each shows. The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing, and the one measurement so far (80% RSP busy at K = 8) falls short, held back by the response network into node K-1 rather than by the counts |
 | multi-socket bridge, reset of a home socket | found by reasoning while writing the two-socket model, and in no model run: after a reset of a line's home socket, or a link disable while both sockets run, the other socket's proxy home can still hold copies while the home socket grants the line afresh, and invalidating every proxy entry at link down still leaves a window ("Coherence protocol", Link down and reset). The planned test `sock_home_reset_stale_copy` is not written |
 | link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 22 and 27 in 25 and 22 minutes) and the PDR tasks were not finished; between sessions the link rests on its checker and on the planned testbench `dv/sock_link` |
 | link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. Two trainings that end in a row before an end has heard the other leave both ends waiting for good (`sock_link_train_abort_twice`), and after a PHY that loses the LinkDowns both ends wait in DOWN until a reset (`sock_link_cut_k2`): the specification has no way out of either yet. A PHY that holds a direction twice in a row can also silence the link past its 64-cycle time-out (`sock_giveup_buffers_k2`), so the PHY's hold limit and the time-out must be reconciled |
