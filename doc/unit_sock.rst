@@ -789,9 +789,9 @@ so they set the rate of a flush. In ``sock_stream_read_k8`` a PutE's buffer
 is held about 120 cycles, about 50 from the intake to the RemotePutE and 65
 more to the RemoteAck at the link port, which is 0.047 PutEs a cycle. The
 test's flush of 2,560 E lines, 1,024 of them in flight, then fills the
-request network toward node K-1, where the rule for entry into the mesh
-holds back the tiles nearest to it, and their first PutEs wait more than
-the testbench's 20,000 cycles. Sending the RemotePutE beside the Recall
+request network toward node K-1. The PutEs that wait more than the
+testbench's 20,000 cycles come from the rows nearest to it (tiles 4 to 31
+of the socket), which fits the router's rule for entry into the mesh. Sending the RemotePutE beside the Recall
 cut the hold to about 80 cycles and raised the rate to 0.071 in a trial,
 but the same tiles still waited past 20,000 cycles. A flush of that size
 within that time needs about 0.13 PutEs a cycle, so a PutE's give-up
@@ -1053,9 +1053,10 @@ SNP credits                    one per snoop tracker   4
 =============================  ======================  =========  ==========================================
 
 The streaming test (``sock_stream_read_k8``) measures 80% (1,601 RSP flits
-in its 2,000 cycles), and the counts are not what holds it back. About 45
-of the 48 proxy agent trackers are busy, and the other 3 are credits on
-their way back, but each tracker is held about 280 cycles instead of 240.
+in its 2,000 cycles), and the counts are not what holds it back. All 48
+proxy agent trackers are taken (at 75%, before the spill buffers of node
+K-1, about 45 were busy and 3 were credits on their way back), but each is
+held about 280 cycles instead of 240.
 Most of the difference lies between the GetS and its Data, although
 memory answers in 4 to 12 cycles in the test, because the Data packets
 queue in the home socket's response network on their way to node K-1.
