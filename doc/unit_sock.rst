@@ -790,8 +790,9 @@ is held about 120 cycles, about 50 from the intake to the RemotePutE and 65
 more to the RemoteAck at the link port, which is 0.047 PutEs a cycle. The
 test's flush of 2,560 E lines, 1,024 of them in flight, then fills the
 request network toward node K-1. The PutEs that wait more than the
-testbench's 20,000 cycles come from the rows nearest to it (tiles 4 to 31
-of the socket), which fits the router's rule for entry into the mesh. Sending the RemotePutE beside the Recall
+testbench's 20,000 cycles come from the quarter of the mesh nearest to it
+(columns 4 to 7 of rows 0 to 3), which fits the router's rule for entry
+into the mesh. Sending the RemotePutE beside the Recall
 cut the hold to about 80 cycles and raised the rate to 0.071 in a trial,
 but the same tiles still waited past 20,000 cycles. A flush of that size
 within that time needs about 0.13 PutEs a cycle, so a PutE's give-up
