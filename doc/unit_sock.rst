@@ -858,6 +858,21 @@ buffer into the bound line buffer, and only then sends PutAck and the
 RemotePutE. The RemotePutE itself carries no data on the link, because the
 global home granted E from memory, which is still current.
 
+Give-ups of Puts can hold only 6 of the 8 buffers (see `Line buffers`_),
+so they set the rate of a flush. In ``sock_stream_read_k8`` a PutE's buffer
+is held about 120 cycles, about 50 from the intake to the RemotePutE and 65
+more to the RemoteAck at the link port, which is 0.047 PutEs a cycle. The
+test's flush of 2,560 E lines, 1,024 of them in flight, then fills the
+request network toward node K-1. The PutEs that wait more than the
+testbench's 20,000 cycles come from the quarter of the mesh nearest to it
+(columns 4 to 7 of rows 0 to 3), which fits the router's rule for entry
+into the mesh. Sending the RemotePutE beside the Recall
+cut the hold to about 80 cycles and raised the rate to 0.071 in a trial,
+but the same tiles still waited past 20,000 cycles. A flush of that size
+within that time needs about 0.13 PutEs a cycle, so a PutE's give-up
+would have to stop holding a line buffer, for example by leaving the data
+in the tile's writeback buffer until the RemoteAck.
+
 The tracker that started a give-up retires as at a slice, so the give-up is
 not part of its line's chain. A line has at most one give-up. A shared
 victim gives up the socket's S silently.
@@ -1163,8 +1178,27 @@ REQ credits                    one per far tracker     48
 SNP credits                    one per snoop tracker   4
 =============================  ======================  =========  ==========================================
 
-The planned streaming test (``sock_stream_read_k8``) measures the 90%
-figure, and these counts are the ones to revisit if it falls short.
+The streaming test (``sock_stream_read_k8``) measures 80% (1,601 RSP flits
+in its 2,000 cycles), and the counts are not what holds it back. All 48
+proxy agent trackers are taken (at 75%, before the spill buffers of node
+K-1, about 45 were busy and 3 were credits on their way back), but each is
+held about 280 cycles instead of 240.
+Most of the difference lies between the GetS and its Data, although
+memory answers in 4 to 12 cycles in the test, because the Data packets
+queue in the home socket's response network on their way to node K-1.
+
+Node K-1 is at the north end of column K-1, which also holds two of the
+four memory bridges. Every north or south hop must use the VC of the
+packet's ``ybit``, and ``ybit`` is 0 for every packet bound east or along
+a column, so all the Data that comes up that column shares one VC. A
+stream of five-flit packets on one path carries 0.76 to 0.79 flits a cycle
+("Network interface microarchitecture", Results). In the test 0.63 flits a
+cycle arrive at node K-1 from the south and 0.20 from the west. The two
+bridges in column K-1 hold their next Data packet back in 46% to 81% of
+cycles, and the two in column 0 in 2% to 5%. More trackers would only
+lengthen the queue. Reaching 90% needs a change to the network, such as a
+second VC for these north hops, or a bridge node outside the memory
+bridges' columns.
 
 Header fields
 ~~~~~~~~~~~~~
@@ -1267,6 +1301,8 @@ protocol" gives the rules, and this is where they land.
   interface of node K-1 gains the streams of both bridge parts, sends F
   and R with unit ``UNIT_SOCK_AGENT`` or ``UNIT_SOCK_HOME`` to them, and
   keeps VC 1 of the request router's local input for the proxy agent.
+  Each of its class R VCs has a spill buffer of one Data packet (see
+  "Network interface microarchitecture", The bridge's node).
 * The register block holds SOCKET and LINK_CTRL. A commit sends SOCKETS
   and SOCK_BIT to every tile ahead of the remap table, and LINK_CTRL goes
   to node K-1 at once. LINK_STATUS and LINK_ERR come back over the
@@ -1335,7 +1371,7 @@ with one golden memory. Its tests are listed in ``dv/sock/tests.list``
 and in "Carrizozo-DIR verification plan", section Two sockets. Those that
 fail on the design as it stands are listed in ``dv/known_issues.list``
 with what each shows. The largest gap is the 90% RSP target, which
-``sock_stream_read_k8`` measured at 75%.
+``sock_stream_read_k8`` measures at 80% (see `Sizing`_).
 
 Proxy home testbench
 ~~~~~~~~~~~~~~~~~~~~
