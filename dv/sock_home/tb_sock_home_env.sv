@@ -899,6 +899,23 @@ module tb_sock_home_env #(
   endfunction
 
   // Far global home: a REQ from the proxy home
+  // Lowest free far tracker, taken for line l; -1 when none is free
+  function automatic int far_take_id(input int l);
+    int id;
+    id = -1;
+    for (int i = 0; i < FAR_IDS; i++) begin
+      if (id < 0 && !far_id_used[i]) id = i;
+    end
+    if (id < 0) begin
+      fail("far home out of trackers");
+      return -1;
+    end
+    far_id_used[id] = 1'b1;
+    far_id_line[id] = l;
+    far_busy[l] = 1'b1;
+    return id;
+  endfunction
+
   function automatic void take_req(input cz_sock_hdr_t h, input int data_flits,
                                    input line_data_t req_data, input logic [63:0] side);
     int           l;
@@ -937,17 +954,8 @@ module tb_sock_home_env #(
       return;
     end
     remote_reqs++;
-    id = -1;
-    for (int i = 0; i < FAR_IDS; i++) begin
-      if (id < 0 && !far_id_used[i]) id = i;
-    end
-    if (id < 0) begin
-      fail("far home out of trackers");
-      return;
-    end
-    far_id_used[id] = 1'b1;
-    far_id_line[id] = l;
-    far_busy[l] = 1'b1;
+    id = far_take_id(l);
+    if (id < 0) return;
     a = '0;
     a.line = h.line;
     a.home_trk = h.home_trk;
@@ -1033,17 +1041,8 @@ module tb_sock_home_env #(
         end
         if (perm[l] == PERM_EM) fail($sformatf("RemoteReadOnce for line %0d held in E or M", l));
         remote_reqs++;
-        id = -1;
-        for (int i = 0; i < FAR_IDS; i++) begin
-          if (id < 0 && !far_id_used[i]) id = i;
-        end
-        if (id < 0) begin
-          fail("far home out of trackers");
-          return;
-        end
-        far_id_used[id] = 1'b1;
-        far_id_line[id] = l;
-        far_busy[l] = 1'b1;
+        id = far_take_id(l);
+        if (id < 0) return;
         a.kind = RSP_DATA;
         a.agent_trk = SOCK_TRK_W'(id);
         a.grant = GRANT_S;
