@@ -319,7 +319,7 @@ or option of the product.
      - killed
    * - M11
      - ni
-     - ``cz_ni_rx.sv:181``
+     - ``cz_ni_rx.sv:228``
      - control
      - ``credit_vc_r <= '0;``
      - ``credit_vc_r <= credit_vc_r;``
@@ -455,7 +455,7 @@ the time only some of the top-level tests that cover it passed.
      - result
    * - M16
      - home
-     - ``cz_home_seq.sv:82``
+     - ``cz_home_seq.sv:98``
      - data
      - ``txn_r <= i_txn;``
      - ``txn_r <= txn_r;``
@@ -463,7 +463,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M17
      - home
-     - ``cz_home_pipe.sv:183``
+     - ``cz_home_pipe.sv:205``
      - control
      - ``assign s5_write = s5_valid_r && (s5_act_r.kind == ACT_FIX || (s5_act_r.kind == ACT_DO``
      - ``assign s5_write = s5_valid_r && (s5_act_r.kind != ACT_FIX || (s5_act_r.kind == ACT_DO``
@@ -487,7 +487,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M20
      - home
-     - ``cz_home_trk.sv:618``
+     - ``cz_home_trk.sv:1033``
      - control
      - ``if (i_pf_taken && pf_idx == trk_idx_t'(i)) begin``
      - ``if (i_pf_taken && pf_idx != trk_idx_t'(i)) begin``
@@ -511,7 +511,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M23
      - home
-     - ``cz_home.sv:205``
+     - ``cz_home.sv:311``
      - control
      - ``assign wake_take = wake_valid && !pipe_own;``
      - ``assign wake_take = wake_valid || !pipe_own;``
@@ -527,7 +527,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M25
      - home
-     - ``cz_home_resp.sv:51``
+     - ``cz_home_resp.sv:59``
      - data
      - ``o_expected = request && i_trk.wait_unblock && i_hdr.src == i_trk.req.req;``
      - ``o_expected = request && i_trk.wait_unblock && i_hdr.src != i_trk.req.req;``
@@ -535,7 +535,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M26
      - home
-     - ``cz_home_tx.sv:176``
+     - ``cz_home_tx.sv:184``
      - control
      - ``assign r_free = !r_valid_r || i_txr_ready;``
      - ``assign r_free = !r_valid_r && i_txr_ready;``
@@ -551,7 +551,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M28
      - home
-     - ``cz_home_trk.sv:569``
+     - ``cz_home_trk.sv:944``
      - data
      - ``t.filling = 1'b1;``
      - ``t.filling = 1'b0;``
@@ -559,7 +559,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M29
      - home
-     - ``cz_home_trk.sv:628``
+     - ``cz_home_trk.sv:1043``
      - data
      - ``t.send_seq = 1'b0;``
      - ``t.send_seq = 1'b1;``
@@ -752,7 +752,7 @@ M39    home_proxy  ``cz_home_proxy_link.sv:161``      control  ``sock_home_mix_b
 M40    home_proxy  ``cz_home_proxy_ctl.sv:175``       data     ``sock_home_link_down_dir4``    survived ``sock_home_mix_bp``
 M41    sock_agent  ``cz_sock_agent_trk.sv:226``       data     ``sock_agent_random_1``         killed
 M42    sock_snoop  ``cz_sock_snoop.sv:263``           control  ``sock_agent_snoops``           killed
-M43    home_proxy  ``cz_home_proxy_action.sv:278``    data     ``sock_home_mix_bp``            survived, waived
+M43    home_proxy  ``cz_home_proxy_action.sv:319``    data     ``sock_home_mix_bp``            survived, waived
 M44    sock_snoop  ``cz_sock_snoop.sv:159``           control  ``sock_agent_snoops``           killed
 M45    sock_agent  ``cz_sock_agent.sv:226``           control  ``sock_agent_random_1``         killed
 M46    sock_link   ``cz_sock_link_ctrl.sv:249``       data     ``sock_link_restart_enabled``   survived ``sock_link_random``
