@@ -980,6 +980,9 @@ module tb_sock_home_env #(
       end
       default: fail($sformatf("unexpected REQ kind %0d", h.kind));
     endcase
+    // A fresh grant starts from the far home's copy. A line that a tile
+    // wrote after a link down and then lost in the flush is clean again.
+    far_written[l] = 1'b0;
     a.kind = data ? RSP_DATA : RSP_GRANT;
     far_snooped[l] = 1'b0;
     rsp = '0;
