@@ -338,13 +338,17 @@ shows.
        the surviving proxy home flushes its copies of remote lines, and the
        link trains again only after both have closed. A reset of the
        line's home socket, or a link disable while both sockets run, is
-       still not coherent. This is an open issue of the specification, and
-       its test ``sock_home_reset_stale_copy`` is a known issue.
+       coherent only under the firmware rules for two sockets (remote lines
+       are used only while the link is UP). The test
+       ``sock_home_reset_stale_copy`` breaks those rules and is a known
+       issue. A proxy agent tracker closed at the link-down with a grant it
+       never sent hands the line back with PutE or PutM.
      - The two-socket message model covers the reset of the socket that
        holds copies in ``sock_line1_reset`` and ``sock_amo_reset``, where
-       socket 1 resets and restarts. No model covers the flush or the open
-       issue. The tests ``sock_reset_k2`` and
-       ``sock_reset_k3`` (both fail: after a second reset a fill returns
-       data other than the line's value) reset one socket in mid-traffic,
+       socket 1 resets and restarts. No model covers the flush, the
+       hand-back or a reset of the home socket. The tests ``sock_reset_k2`` (passes in the simulator on its
+       seed, fails in Verilator and on two other seeds) and
+       ``sock_reset_k3`` (fails on the PHY model's framing check after the
+       reset) reset one socket in mid-traffic,
        check the other socket's loads and read its error log, and send
        traffic across the link again once it is back up.
