@@ -150,12 +150,12 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_reach``             197         952         130         0           1,227
 ``syn-unit UNIT=cz_mem``               4,407       16,677      2,975       550         570
 ``syn-unit UNIT=cz_csr``               1,303       6,049       883         0           390
-``syn-unit UNIT=cz_home``              17,344      132,970     40,816      23,391      19
+``syn-unit UNIT=cz_home``              17,344      133,742     40,902      23,391      12
 ``syn-unit UNIT=cz_agent``             6,672       30,257      4,810       459         12
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,588      45,607      6,529       0           420
-``syn-unit UNIT=cz_sock_agent``        9,041       40,145      7,197       1,559       0
-``syn-unit UNIT=cz_sock_home``         24,433      232,655     54,056      24,492      30
+``syn-unit UNIT=cz_sock_agent``        9,156       44,814      7,719       1,559       10
+``syn-unit UNIT=cz_sock_home``         24,573      236,246     54,434      24,492      36
 ``syn-unit UNIT=cz_tile`` (bridge)     46,296      263,303     60,178      24,400      95
 ``synth``, plain tile (58)             41,755      238,870     56,568      23,850      9
 ``synth``, bridge tile (4)             46,296      263,303     60,178      24,400      95
@@ -165,12 +165,21 @@ make target                            flip-flops  cells       area (um2)  of it
 ``synth``, whole 8 by 8 design         2,740,833   15,738,147  3,707,143   1,554,633   9
 =====================================  ==========  ==========  ==========  ==========  ============
 
-The proxy agent meets the clock by less than a picosecond (0.3 ps in
-``estimate.rpt``). That path runs from ``i_link_up``, after the port's
-500 ps budget, into the count of owed REQ credits. In the tile the link
+The rows of ``cz_ni``, ``cz_home``, ``cz_sock_agent`` and
+``cz_sock_home`` were taken again on the RTL of the landing that gave the
+proxy home its remote DMA requests and AMOs, the flush at one set a
+cycle, the proxy agent's hand-back and the NI's spill buffer at node K-1.
+The tile rows and ``synth`` are from the RTL before those changes. On the
+RTL before them the proxy agent met the clock by less than a picosecond
+(0.3 ps in ``estimate.rpt``), on a path from ``i_link_up``, after the
+port's 500 ps budget, into the count of owed REQ credits. With the
+hand-back its worst path still starts at ``i_link_up`` and ends in a
+tracker's kept-line flag, with 10 ps. In the tile the link
 layer drives that input, and tile K-1 meets the clock with 63 ps. With
-ideal clocks its worst path has 26 ps of slack and runs from a tracker's
-state through the pick of a waiting request into the request register.
+ideal clocks and unrepaired nets its worst path had 26 ps of slack before
+the hand-back, from a tracker's state through the pick of a waiting
+request into the request register, and has -131.5 ps with it. The table
+gives the layout estimate, as for every unit.
 An earlier run of nearly the same RTL gave 61 ps and 76 ps. Its macros
 are the data RAM's four register files and the snoop queue's two.
 
