@@ -3901,6 +3901,42 @@ bridge's unit testbenches (``tb_sock_link``, ``_d1`` and ``_d3``,
 ``tb_sock_agent``, ``tb_ni_sock``, and ``tb_sock_home``, ``_small`` and
 ``_many`` in each build), took 5,071 s to build in the 8-core run.
 
+The whole CI then ran with these changes and the bridge work that came
+with them (the proxy home's remote ReadOnce, AMO, WriteLine and
+WritePartial, its flush at one set a cycle, the link's recovery rule, the
+snoop queue proof, and nine more two-socket and nine more proxy home
+tests), on 8 cores of an otherwise idle machine on 21 December 2026.
+``tb_sock_k3`` had reached twelve tests by then, so it ran in Verilator
+too. The run took 58 minutes and 58 seconds (``make ci`` 3,538 s) and
+about 23,300 s of processor time, and ended with 765 passed and 4
+failed: 145 tests of the full build and 81 of the minimal build in the
+simulator, 497 Verilator runs, 48 mutant rows and 17 proof tasks. The
+failures were ``sock_home_link_down_dir4`` in both builds, a fault of the
+proxy home testbench's far home that was then fixed, and
+``sock_reset_k2``, which fails in Verilator and is now a known issue,
+plus the coverage check that counts them. The four optimized top-level
+models (``tb_top``, ``tb_top_k3``, ``tb_sock_k2`` and ``tb_sock_k3``)
+built side by side in 1,561 to 1,860 s of wall time each, and no
+coverage test finished in the first 30 minutes. At 96.5% of two cores
+this processor time would take over three hours on 2 cores, so both
+limits are still missed.
+
+================  ===========  ================
+check (8 cores)   wall (s)     processor (s)
+================  ===========  ================
+coverage          3,529        13,476
+test (full)       1,294        5,493
+test (minimal)    835          1,869
+formal            1,600        2,010
+mutants           67           334
+lint (full)       81           66
+lint (minimal)    62           49
+elab (full)       75           21
+elab (minimal)    48           13
+cover points      3            3
+plan's test list  4            3
+================  ===========  ================
+
 Not run yet
 -----------
 

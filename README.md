@@ -71,10 +71,9 @@ microarchitecture" with a document per unit, "Carrizozo-DIR verification
 plan", "Design review", "Planted faults (mutants)" and "Synthesis and
 timing". "Multi-socket bridge microarchitecture" and the sections on two
 sockets in the interface specification and the protocol describe the
-next feature. It is built in the default build and its parts pass their
-own tests, but it is not complete: the proxy home does not yet send DMA
-requests or AMOs over the link, and 17 of the 38 two-socket tests fail
-(see Known issues).
+next feature. It is built in the default build, but it is not complete:
+10 of the 47 two-socket tests fail, the streaming target of the
+link is not met, and tile K-1 is not laid out (see Known issues).
 
 ## Build and test
 
@@ -105,11 +104,12 @@ synthesized with the tiles as black boxes, and the whole is timed with
 the tiles as cells of timing models written from their netlists.
 
 The 2 by 2 mesh is laid out by hierarchy too, from one config
-(`syn/mesh2/config.mk`) and the one SDC (`syn/cz.sdc`). At K = 2 there
-are two kinds of tile, a memory bridge tile and a memory bridge tile with
-the I/O port. Each kind is laid out once as a block with its RAM macros,
-and the mesh top (the register block and the wiring) is
-then laid out with the four routed tiles as macros. The flat mesh
+(`syn/mesh2/config.mk`) and the one SDC (`syn/cz.sdc`). Each kind of tile
+is laid out once as a block with its RAM macros, and the mesh top (the
+register block and the wiring) is then laid out with the four routed
+tiles as macros. At K = 2 every tile is a memory bridge tile, tile 0 also
+holds the I/O port, and the multi-socket bridge makes node 1 a third kind;
+the layouts so far had the first two kinds only (see Known issues). The flat mesh
 (893,798 cells) would need about 16 GB in one layout job, more than the
 build machine gives a job.
 
@@ -132,8 +132,8 @@ has the details.
 | proxy home hit to first message | at most 8 cycles | 5 to the F or R output register, measured in the proxy home alone (the NI's 3 not included) | `make test` (`sock_home_latency`) |
 | RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 80% (1,601 of 2,000 cycles), held back by the Data packets' single VC up column K-1 of the home socket's response network, and the flush after it leaves remote PutEs waiting past 20,000 cycles ("Multi-socket bridge microarchitecture", Sizing and Give-ups and held requests) | `make test` (`sock_stream_read_k8`, a known issue) |
 | flip-flops of a tile's two routers | at most 14,000 | 13,619, +56 ps by the synthesis estimate, on the RTL with the multi-socket bridge. Tile K-1 has the same routers; in the tile netlists of `make synth` they hold 13,619 (plain, bridge tile) and 13,623 (I/O tile, tile K-1), where synthesis does not merge one router's phase counters into the other's | `make syn-routers` (as run by `make pnr-routers`), `make synth` |
-| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | +9 / +95 / +58 / +63 ps | `make synth` |
-| proxy home alone at 2.5 ns | met | 24,433 flip-flops, 232,655 cells, 54,056 um2 (24,492 um2 of RAM macros), +30 ps | `make syn-unit UNIT=cz_sock_home` |
+| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | +9 / +95 / +58 / +63 ps, on the RTL before this landing's changes to the proxy home, the proxy agent, the link layer and node K-1's network interface; those units alone meet it on this landing's RTL ("Synthesis and timing") | `make synth` |
+| proxy home alone at 2.5 ns | met | 24,573 flip-flops, 236,246 cells, 54,434 um2 (24,492 um2 of RAM macros), +36 ps on this landing's RTL | `make syn-unit UNIT=cz_sock_home` |
 | whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,740,833 flip-flops, 15.7 million cells, 3.71 mm2 (1.55 mm2 of RAM macros), worst slack +9 ps (plain tile), +95.7 ps at the fabric level (tile to output port; +647 ps tile to tile) | `make synth` |
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met: 9,163 um2 of cells at 49% utilization, 7 hold buffers; setup and hold +236.3 and +55.3 ps slow, +1,111.6 and +12.1 ps fast; routed netlist proved equal in 251 s | `make pnr-routers` |
 | layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met: with the units' ports kept, 457 DRC violations at one fakeregfile_128x64 pin column, 5,732 hold buffers; setup and hold +204.9 and +36.0 ps slow, +1,014.4 and +9.7 ps fast; the agent, memory bridge, reachability unit and both routers proved equal, the home gave no answer in 1,200 s, and the configuration receiver, the network interface and the tile's own wiring could not be checked. The run before, without the ports kept, routed with no DRC violation and 2,546 hold buffers (+210.9 and +39.8 ps slow, +973.4 and +7.5 ps fast). A fourth run on this landing's RTL stopped in detailed routing with 344 violations, 301 of them at one fakeregfile_128x64 pin column. On its netlist after global routing the configuration receiver was proved equal with its undriven output left out, and the NI gave no answer in 913 s | `make pnr-tile` |
@@ -144,27 +144,29 @@ Planted faults (`make mutants`, run in CI): of 48 one-line RTL faults, 45
 are caught by their tests, one is proved equivalent and two are waived
 with their reasons.
 
-CI (`bash .ci/run` on a clean clone of this landing's RTL but for its last
-fix, 8 cores, `CI=true`, an empty `HOME`, 2026-12-21): 728 passed, 2 failed
-in 44 minutes 49 seconds and about 18,700 processor-seconds. The two
-failures were the coverage check and its count of Verilator runs, both from
-`top_random_init_k2`, whose random start state drove a bridge RAM's write
-address out of range in the first reset cycle. The fix holds the bridge's
-RAM enables off in reset; that test then passed in Verilator and seven
-bridge and top-level tests in the simulator, and the coverage step over
-CI's Verilator list passed in a run of its own (436 passed, 0 failed, one
-known issue); the whole CI was not run again. CI runs each test once where one run is enough: 177 tests of the
-full build and 81 of the minimal build in the simulator, 437 runs in
-Verilator with coverage, then 48 mutant rows, the proofs, the lints and
-structural checks of both builds, the coverage figures, the cover points
-(224, all hit) and the plan's test list. The two-socket tests run in the
-simulator only, and a test listed as a known issue gets one minute there.
-`make test` and `make coverage` still run every test in both simulators,
-and the verification plan lists what CI leaves to them. On 2 cores CI was
-not measured with the bridge; from its processor time it would take about
-two and a half hours (see Known issues).
+CI (`bash .ci/run` on a clean clone, 8 cores, `CI=true`, an empty `HOME`,
+2026-12-21, on this landing but for its last fixes): 765 passed, 4 failed
+in 58 minutes 58 seconds and about 23,300 processor-seconds. The failures
+were the coverage check and three of its Verilator runs: `sock_reset_k2`,
+which passes in the simulator on its seed and fails in Verilator (now
+listed as a known issue), and `sock_home_link_down_dir4` in both builds,
+where the proxy home testbench's far home kept a line's written mark
+across a link close and a fresh grant. The fix of that model then passed
+every proxy home test in both simulators (24 and 41 runs), `sock_link_k2`
+passed in the simulator as it had in Verilator and left the known
+issues, and the mutant table was run again; the whole CI was not run
+again. CI runs each test once where one run is enough: 145 tests of the
+full build and 81 of the minimal build in the simulator, 497 runs in
+Verilator with coverage, among them the two-socket tests at K = 2 and
+K = 3, then 48 mutant rows, 17 proof tasks, the lints and structural
+checks of both builds, the coverage figures, the cover points (246, all
+hit) and the plan's test list. A test listed as a known issue gets one
+minute in CI. `make test` and `make coverage` still run every test in
+both simulators, and the verification plan lists what CI leaves to them.
+On 2 cores CI was not measured with the bridge; from its processor time
+it would take over three hours (see Known issues).
 
-Proofs (`make formal`, run in CI, 1,121 s in the last 8-core CI run): the
+Proofs (`make formal`, run in CI, 17 tasks in 1,594 s in the last 8-core CI run): the
 router's eleven properties (no flit lost or duplicated, packet order per
 VC, productive hops, the Y-hop VC, credits and buffers, and the grant
 bound) are proved for all time by induction on the request and the
@@ -181,7 +183,9 @@ the invalidation of a coarse entry with a dead node. The bridge's link
 layer keeps its credit counts, loses, duplicates and reorders no flit and
 breaks no link rule between two ends joined by a stalling PHY model, for
 all time over one session (k-induction with its invariants, six tasks,
-634 s of wall time one at a time). The proxy agent's snoop queue sinks:
+239 s of wall time beside the other checks in the last CI run), and an
+end that waits in DOWN repeats its LinkDown every 64 cycles, proved on
+one end's state machine with every input free (k-induction, 1 s). The proxy agent's snoop queue sinks:
 its head leaves, a captured answer is relayed and the answer engine
 finishes within 14, 14 and 12 cycles of ready outputs, and a link-down
 answer follows within 12, for all time (abc pdr, four tasks, 44 s of wall
@@ -192,20 +196,20 @@ shared with other jobs: the 8 of the one-socket message and home
 pipeline models, and the 9 of the multi-socket bridge's two-socket
 message model and proxy home pipeline model.
 
-Line and branch coverage (`make coverage` as CI runs it, over the 437
-Verilator runs of the last CI run, Verilator's counts, the 7 by 7, 8 by 8
-and two-socket tests left out, run again alone on the final RTL): full
-build 98.2% of lines and 98.6% of branches with the bridge in, minimal
-build 96.3% and 95.4%, with all 436 runs passing but the one known
-issue. Before the bridge the figures were 98.9% and
+Line and branch coverage (`make coverage` as CI runs it, over the 497
+Verilator runs of the CI run above, Verilator's counts, the 7 by 7 and 8
+by 8 tests left out): full build 98.6% of lines and 98.7% of branches,
+minimal build 95.8% and 95.3%, with 486 runs passing, the known issues
+and the three failures named above left out. Before the bridge the figures were 98.9% and
 99.5% in the full build and 97.0% and 93.9% in the minimal build. Every
-unit of the full build is at 95.8% or more in both; in the minimal build
-the home unit is at 93.3% of lines and 90.3% of branches, because its AMO
+unit of the full build is at 95.9% of lines and 96.5% of branches or more;
+in the minimal build the home unit is at 91.7% of lines and 90.3% of
+branches, because its AMO
 and DMA branches cannot be reached there. The plan lists the two exclusions, each with its
 reason beside it in the RTL: the RAM's testbench backdoor and three
 functions that run only at elaboration.
 
-Cover points (`dv/cover_points.sh`, run in CI): all 150 points of the plan hit in at least
+Cover points (`dv/cover_points.sh`, run in CI): all 246 points of the plan hit in at least
 one simulator.
 
 Seed sweep (outside CI, `make test SEEDS=N SEEDS_FROM=M` and
@@ -243,14 +247,16 @@ after reset every line is served again.
 
 | item | reason |
 |---|---|
-| CI time | not met on 2 cores. With the bridge CI used about 18,700 processor-seconds and took 44 minutes 49 seconds on 8 cores (over the 30-minute aim); on 2 cores that is about two and a half hours, past both the 90-minute target and the 120-minute limit (estimated from processor time, not measured). The growth is the bridge's own tests: 39 coverage models take 5,071 processor-seconds to build, the two-socket tests add about 3,200 in the simulator and the link proof about 1,000. Before the bridge, CI took 81 minutes 13 seconds on 2 cores |
-| minimal build, home branches | 90.3% of the home unit's branches and 93.3% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.4% of branches |
+| CI time | not met, after two attempts. The last CI run took 58 minutes 58 seconds on 8 cores (past the 30-minute aim) and about 23,300 processor-seconds, which on 2 cores comes to over three hours by estimate (about 23,300 / (2 x 0.965) s), past both the 90-minute target and the 120-minute limit; it was not measured there. The second attempt moved the two-socket tests into Verilator with one optimized model per mesh size, ran the link cover on Yices with the gate mapping left to the abc tasks (the link proof from 618 to 115 processor-seconds) and gave the simulator one thread in CI, but the bridge's tests grew faster: the four optimized top-level models (two of them two-socket models) took 26 to 31 minutes each to build side by side, and coverage alone took 13,476 processor-seconds. Before the bridge, CI took 81 minutes 13 seconds on 2 cores. The verification plan ("Measured time") has the figures per step |
+| minimal build, home branches | 90.3% of the home unit's branches and 91.7% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.3% of branches |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| multi-socket bridge | not complete. Built: the link layer, the proxy agent, the proxy home, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Missing: the proxy home answers ReadOnce, AMO, WriteLine and WritePartial for remote lines with an error and logs UNEXPECTED instead of sending them over the link; the bridge tile was not synthesized in `make synth` and not laid out. 22 two-socket tests pass (`sock_one_*`, `sock_link_up_k2`, `sock_tile_k1_k2`, `sock_tile_k1_k3`, `sock_victim_overtake_k2`, `sock_small_dir_k2`, `sock_small_dir_victims_k2`, `sock_first_cycle_k2`, `sock_both_stream_k3` and the counterexample tests); the 17 that fail are in `dv/known_issues.list` with what each shows. The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing, and the one measurement so far (75% RSP busy at K = 8) falls short |
-| multi-socket bridge, reset of a home socket | found by reasoning while writing the two-socket model, and in no model run: after a reset of a line's home socket, or a link disable while both sockets run, the other socket's proxy home can still hold copies while the home socket grants the line afresh, and invalidating every proxy entry at link down still leaves a window ("Coherence protocol", Link down and reset). The planned test `sock_home_reset_stale_copy` is not written |
+| multi-socket bridge | not complete. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 is synthesized by `make synth`, on the RTL before this landing's changes to the proxy home, the proxy agent, the link layer and node K-1's network interface, and is not laid out. 37 of the 47 two-socket tests pass; the 10 that fail are in `dv/known_issues.list` with what each shows: remote AMOs whose old value the reference model cannot place (`sock_link_bp_k2`, `sock_link_cut_k2`), LOST counts and data after a link disable or cut (`sock_link_down_k2`, `sock_link_cut_k2`), data mismatches in random traffic with remote AMOs and DMA whose cause was not found (`sock_random_k2`, `sock_random_err_k2`, `sock_random_err_k3`), a reset of one socket in mid-traffic (`sock_reset_k2` in Verilator, `sock_reset_k3` on the PHY model's framing check), the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
+| multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
+| reset of one socket in mid-traffic | `sock_reset_k2` passes on its listed seed and fails on seeds 1212 and 2212 (run outside CI): the home socket served the restarted socket's GetM while its own link was still up, the data crossed to a socket that had just reset, and the home then got NoCopy, logged ERR_LINE_LOST and served memory's older value. The specification lets that line be lost, and the reference model expects the write kept. Handing such grants back as well, with the home logging the loss, needs a flag in the home pipeline's request and was not built |
+| streaming remote reads | RSP busy 80% of cycles against the 90% target (`sock_stream_read_k8`). The Data packets to node K-1 all climb column K-1, which also holds two memory bridges, on the one VC that their Y bit picks, and more proxy agent trackers would only lengthen the queue. Reaching 90% needs a second VC for those north hops or the bridge at a node outside the memory bridges' columns, both changes of the architecture. The link flush after the stream gives up 2,560 E lines at about 0.047 PutEs a cycle, since each PutE holds a proxy home line buffer until its RemoteAck, and PutEs of the quarter of the mesh nearest node K-1 wait past the test's 20,000-cycle limit. Faster needs give-ups that hold no line buffer, a protocol change |
 | link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 23 and 27 in 30 and 22 minutes, the first on the RTL with the recovery rule) and the PDR tasks were not finished; between sessions the link rests on its checker and on the planned testbench `dv/sock_link` |
 | link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. An end that waits in DOWN for the other end repeats its LinkDown every 64 cycles, and a LinkDown ends a training, so the link recovers from two trainings left in a row (`sock_link_train_abort_twice`) and from a PHY cut that loses every LinkDown (`sock_link_cut`, `sock_link_cut_k2`). Beats with credits alone count against the time-out, and the PHY passes a beat between two holds (`sock_link_credit_hold`, `sock_giveup_buffers_k2`) |
 | two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, and the pipeline model runs its request kinds in three separate configurations ("Coherence protocol", What the models leave out) |
