@@ -264,7 +264,7 @@ after reset every line is served again.
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
 | layout of the bridge tile | `make pnr-tile` fails after two real attempts. Macro pin columns now sit between the M5 straps, and a regfile whose pins face another is mirrored, but where the flow places the two fakeregfile_128x64 macros decides the result: one run routed with no DRC violation, and the current one, which keeps the units' ports for the check unit by unit, left 457 violations at one regfile's pin column. A fix at the macro edge that does not depend on placement is still to be made. Of the unit-by-unit equivalence checks, the home gave no answer in 1,200 s, and the configuration receiver and the network interface were refused because outputs that nothing in the tile reads lost their drivers in layout; the tile's wiring was refused over a net into the request router's output credit input that has no driver, which was not traced further |
-| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails. The mesh top misses setup by 715.9 ps at the slow corner and hold by 183.3 ps (slow) and 124.1 ps (fast). The response credits between tiles miss by 322 ps, and by about 33 ps even without their wire, so layout settings cannot close them; the reset input takes 587 ps of buffering, and sign-off's port clock window does not yet count each tile's own clock tree. The tiles' flat equivalence checks gave no answer (out of 4 and 5 GB, and no register pairing within 1,800 s at 7 GB), and the mesh's tiles were not checked unit by unit. In the second run (this landing's RTL, sign-off counting each tile's own clock tree, 64 um channels) the tiles met every item and the top routed cleanly, met hold at both corners and was proved equal, but missed setup at the slow corner by 323.0 ps, worst from tile 0 to tile 1. That is the best figure after two real attempts at the top. The credit path needs an RTL change of the router's cycle behaviour, and the reset path runs through the units' reset-gated outputs, which only an RTL change moves (both proposed, not made) |
+| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails. The mesh top misses setup by 715.9 ps at the slow corner and hold by 183.3 ps (slow) and 124.1 ps (fast). The response credits between tiles miss by 322 ps, and by about 33 ps even without their wire, so layout settings cannot close them; the reset input takes 587 ps of buffering, and sign-off's port clock window does not yet count each tile's own clock tree. The tiles' flat equivalence checks gave no answer (out of 4 and 5 GB, and no register pairing within 1,800 s at 7 GB), and the mesh's tiles were not checked unit by unit. In the second run (this landing's RTL, sign-off counting each tile's own clock tree, 64 um channels) the tiles met every item and the top routed cleanly, met hold at both corners and was proved equal, but missed setup at the slow corner by 323.0 ps, worst from tile 0 to tile 1. That is the best figure after two real attempts at the top. The credit path needs an RTL change of the router's cycle behaviour, and the reset path runs through the units' reset-gated outputs, which only an RTL change moves (both proposed, not made). Node 1 with the multi-socket bridge is a third kind of tile, with 20 more RAM macros, and no layout has run with it; tile K-1 of the 8 by 8 design (2.1 times a plain tile's area) is not laid out either |
 | hold buffers | the layout flow now times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree. The router pair went from 13,385 hold buffers to 7 and the bridge tile from 32,638 to 2,546 (5,732 with the units' ports kept). The tiles of the 2 by 2 mesh do not use this yet and took 29,804 and 41,039, and the router's padding of endpoints that meet hold narrowly was not turned off |
 | netlist test | only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
