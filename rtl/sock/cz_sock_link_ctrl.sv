@@ -236,7 +236,7 @@ module cz_sock_link_ctrl
         quiet_nxt = quiet_r + 1'b1;
       end
     end
-    if (up && state_nxt == LINK_UP && !rx_heard || waiting) begin
+    if ((up && state_nxt == LINK_UP && !rx_heard) || waiting) begin
       silent_nxt = silent_r + 1'b1;
     end
   end
