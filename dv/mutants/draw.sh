@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Draw COUNT mutant rows per unit and append them to the table.
-# usage: dv/mutants/draw.sh SEED COUNT UNIT[=TEST]...  |  --list UNIT...
+# usage: dv/mutants/draw.sh [--since REV] SEED COUNT UNIT[=TEST]...  |  [--since REV] --list UNIT...
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
@@ -9,7 +9,8 @@ cd "$root"
 # Candidate lines of rtl/*/cz_UNIT.sv and cz_UNIT_*.sv with their class and
 # operator: UNIT FILE LINE CLASS OPERATOR OLD NEW
 candidates() {
-  find rtl \( -name "cz_$1.sv" -o -name "cz_$1_*.sv" \) ! -name '*_pkg.sv' | sort | xargs -r gawk -v unit="$1" '
+  find rtl \( -name "cz_$1.sv" -o -name "cz_$1_*.sv" \) ! -name '*_pkg.sv' | sort | xargs -r gawk -v unit="$1" -v fresh="$fresh" '
+  BEGIN { if (fresh != "") while ((getline place < fresh) > 0) changed[place] }
   function put(name, pattern, to) {
     if (op != "" || !match(t, pattern)) return
     op = name
@@ -37,23 +38,39 @@ candidates() {
       lhs = t; sub(/ *<= .*/, "", lhs); new = lhs " <= " lhs ";"
       if (new != t) op = "stuck-register"
     }
-    if (op == "") next
+    if (op == "" || (fresh != "" && !((FILENAME ":" FNR) in changed))) next
     lhs = t; sub(/^assign +/, "", lhs); sub(/ *<?= .*/, "", lhs); gsub(/\[[^]]*\]/, "", lhs)
     control = t ~ /^(end )?(else )?if\>/ || t ~ / \? / || lhs ~ /(^|[_.])(valid|ready|state|en|enable|count|ptr|credit|grant|busy|full|empty|pend|pending|head|tail|last|alloc|free|stall|hold|take|sel|done|ack|lock|req|fire|push|pop|issue|wait|idle|start|mask|inject|irq|write|read|beat|sent)([_.[]|$)/
     printf "%s\t%s\t%d\t%s\t%s\t%s\t%s\n", unit, FILENAME, FNR, control ? "control" : "data", op, t, new
   }'
 }
 
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# With --since, only lines that the checkout adds or changes against REV are
+# candidates. The list holds FILE:LINE of every added line of git diff -U0.
+fresh=""
+since=""
+if [ "${1:-}" = --since ]; then
+  since=${2:?draw: --since needs a revision}
+  shift 2
+  git rev-parse -q --verify "$since^{commit}" >/dev/null || { echo "draw: $since is not a commit" >&2; exit 1; }
+  fresh=$work/changed
+  git diff -U0 "$since" -- rtl | gawk '
+    /^\+\+\+ / { file = substr($2, 3); next }
+    /^@@ / { split($3, range, ","); line = substr(range[1], 2); next }
+    /^\+/ { print file ":" line++ }' >"$fresh"
+fi
+
 [ "${1:-}" = --list ] && { shift; for unit; do candidates "$unit"; done; exit 0; }
-[ $# -ge 3 ] || { echo "usage: $0 SEED COUNT UNIT[=TEST]... | --list UNIT..." >&2; exit 2; }
+[ $# -ge 3 ] || { echo "usage: $0 [--since REV] SEED COUNT UNIT[=TEST]... | [--since REV] --list UNIT..." >&2; exit 2; }
 seed=$1 count=$2
 shift 2
 grep -q "^# draw $seed:" "$table" && { echo "draw: seed $seed was used already" >&2; exit 1; }
 
 # Test and quotas of each unit. An odd count gives its extra row to control
 # and data in turn, so that the draw stays half control.
-work=$(mktemp -d)
-trap 'rm -rf "$work"' EXIT
 turn=0
 units=()
 for spec in "$@"; do
@@ -81,5 +98,8 @@ gawk -F'\t' '
     printf "M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\tyes\t-\n", id++, $1, $2, $3, $4, $5, $6, $7, test[$1] }
   END { for (k in quota) if (quota[k] > 0) { print "draw: no line left for " k > "/dev/stderr"; bad = 1 }; exit bad }
 ' "$table" "$work/quotas" "$work/shuffled" >"$work/rows"
-{ echo "# draw $seed: $count rows each over ${units[*]}"; cat "$work/rows"; } >>"$table"
+{
+  echo "# draw $seed: $count rows each over ${units[*]}${since:+, lines added or changed since $(git rev-parse --short=12 "$since")}"
+  cat "$work/rows"
+} >>"$table"
 cat "$work/rows"
