@@ -1021,6 +1021,10 @@ sock_agent_hand_back       ten GetMs granted M whose answers wait at the link wh
                            down, each handed back with PutM, and before the PutAck a snoop of
                            each kind for its line, the forwards and the owner Recall answered
                            from the tracker's data
+sock_agent_hand_back_two   eight rounds of the same hand-back with two snoops for the line
+                           before the PutAck. After a FwdReadOnce the next snoop is again
+                           served from the tracker's data, after any other forward or owner
+                           Recall it gets NoCopy
 =========================  ==================================================================
 
 The AMO datapath runs against the testbench's own AMO model (``tb_amo``,

@@ -554,26 +554,64 @@ task automatic run_error_burst();
   drain();
 endtask
 
-// A GetM granted M whose answer is held at the link when the link goes
-// down is handed back with PutM. Before its PutAck a snoop of each kind for
-// the line comes in, and the forwards and the owner Recall are answered
-// from the tracker's data.
-task automatic run_hand_back();
-  int idx;
-  int unsigned txn;
+// A snoop of kind msg for a line from a random home, while the link is not
+// UP, and its answer
+task automatic line_snoop(input cz_line_t line, input cz_msg_e msg);
   int h;
   cz_hdr_t hdr;
   pkt_t pkt;
+  h = int'(rand_home());
+  hdr = '0;
+  hdr.dst = DUT_NODE;
+  hdr.src = cz_node_t'(h);
+  hdr.dunit = UNIT_SOCK_AGENT;
+  hdr.msg = msg;
+  hdr.runit = hdr.msg == MSG_FWDREADONCE ? UNIT_IOP : UNIT_AGENT;
+  hdr.line = line;
+  hdr.req = rand_home();
+  hdr.txn = TXN_W'($urandom);
+  hdr.trk = TRK_W'($urandom);
+  hdr.owner = hdr.msg == MSG_RECALL;
+  snoop[h] = snoop_empty();
+  snoop[h].live = 1;
+  snoop[h].f = hdr;
+  pkt.hdr = cz_payload_t'(hdr);
+  pkt.data = '0;
+  pkt.flits = 0;
+  pkt.due = cycle;
+  f_q.push_back(pkt);
+  snoops_made++;
+  while (snoop[h].live && !timed_out()) @(posedge clk);
+endtask
+
+// A GetM granted M whose answer is held at the link when the link goes
+// down is handed back with PutM. Before its PutAck a snoop of each kind for
+// the line comes in, and the forwards and the owner Recall are answered
+// from the tracker's data. With second set, each round sends two forwards
+// or owner Recalls for the line. A FwdReadOnce leaves the line with the
+// tracker, so the next snoop is served from its data again, and any other
+// ends the claim, so the next one gets NoCopy.
+task automatic run_hand_back(input bit second);
+  int idx;
+  int unsigned txn;
   int unsigned saved_rspa;
   int unsigned saved_err;
   int unsigned served;
+  int unsigned rounds;
+  int unsigned want_served;
   cz_msg_e kinds[5];
+  cz_msg_e firsts[4];
+  cz_msg_e seconds[4];
   kinds = '{MSG_FWDGETS, MSG_FWDGETM, MSG_FWDREADONCE, MSG_RECALL, MSG_INV};
+  firsts = '{MSG_FWDREADONCE, MSG_FWDGETS, MSG_FWDGETM, MSG_RECALL};
+  seconds = '{MSG_FWDGETM, MSG_FWDREADONCE, MSG_FWDGETS, MSG_RECALL};
+  rounds = second ? 8 : 10;
+  want_served = second ? 10 : 8;
   drain();
   saved_err = err_pct;
   err_pct = 0;
   served = cover_hand_back_snoop;
-  for (int unsigned round = 0; round < 10; round++) begin
+  for (int unsigned round = 0; round < rounds; round++) begin
     saved_rspa = rspa_ready_pct;
     rspa_ready_pct = 0;
     hold_put_acks = 1;
@@ -590,28 +628,12 @@ task automatic run_hand_back();
     repeat (4) @(posedge clk);
     #1 link_down_req = 1;
     while (!(home_txn[txn].give && home_txn[txn].give_sent) && !timed_out()) @(posedge clk);
-    h = int'(rand_home());
-    hdr = '0;
-    hdr.dst = DUT_NODE;
-    hdr.src = cz_node_t'(h);
-    hdr.dunit = UNIT_SOCK_AGENT;
-    hdr.msg = kinds[round % 5];
-    hdr.runit = hdr.msg == MSG_FWDREADONCE ? UNIT_IOP : UNIT_AGENT;
-    hdr.line = home_txn[txn].line;
-    hdr.req = rand_home();
-    hdr.txn = TXN_W'($urandom);
-    hdr.trk = TRK_W'($urandom);
-    hdr.owner = hdr.msg == MSG_RECALL;
-    snoop[h] = snoop_empty();
-    snoop[h].live = 1;
-    snoop[h].f = hdr;
-    pkt.hdr = cz_payload_t'(hdr);
-    pkt.data = '0;
-    pkt.flits = 0;
-    pkt.due = cycle;
-    f_q.push_back(pkt);
-    snoops_made++;
-    while (snoop[h].live && !timed_out()) @(posedge clk);
+    if (second) begin
+      line_snoop(home_txn[txn].line, firsts[round%4]);
+      line_snoop(home_txn[txn].line, seconds[round%4]);
+    end else begin
+      line_snoop(home_txn[txn].line, kinds[round%5]);
+    end
     hold_put_acks = 0;
     foreach (held_put_ack_q[i]) begin
       held_put_ack_q[i].due = cycle;
@@ -625,9 +647,12 @@ task automatic run_hand_back();
     drain();
   end
   err_pct = saved_err;
-  if (cover_hand_back_snoop - served != 8) begin
-    fail($sformatf("%0d snoops answered from handed-back data, not 8",
-                   cover_hand_back_snoop - served));
+  if (cover_hand_back_snoop - served != want_served) begin
+    fail($sformatf(
+         "%0d snoops answered from handed-back data, not %0d",
+         cover_hand_back_snoop - served,
+         want_served
+         ));
   end
 endtask
 
@@ -639,7 +664,8 @@ task automatic run_scenario(input string name);
     "lowest_free": run_lowest_free();
     "second_snoop": run_second_snoop();
     "error_burst": run_error_burst();
-    "hand_back": run_hand_back();
+    "hand_back": run_hand_back(1'b0);
+    "hand_back_two": run_hand_back(1'b1);
     default: fail($sformatf("unknown scenario %s", name));
   endcase
 endtask
