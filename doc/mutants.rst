@@ -8,8 +8,8 @@ unit's chosen test is run on that copy. If the test fails, the mutant is
 killed. If it passes, the mutant survived, and we have found behaviour that
 no test looks at.
 
-The rows live in ``dv/mutants/mutants.tsv``. There are 48 rows in all, drawn
-over the units in six parts. ``make mutants`` runs every active row.
+The rows live in ``dv/mutants/mutants.tsv``. There are 60 rows in all, drawn
+over the units in seven parts. ``make mutants`` runs every active row.
 
 Drawing the rows
 ----------------
@@ -59,6 +59,14 @@ listed in the script). Every other line is data. Each unit gets half of
 its rows in control and half in data. When ``COUNT`` is odd, the extra row
 goes to control in the first unit, to data in the second, and so on, so
 that the draw stays half control.
+
+A later draw over new code uses ``--since REV`` before the seed. Only
+lines that the checkout adds or changes against the commit ``REV`` are then
+candidates, as ``git diff -U0 REV -- rtl`` lists them, and the rules above
+pick among them as usual. Lines that earlier draws sampled already are
+left alone, so the new code gets every row of the draw. The table's
+comment line of such a draw names the commit. ``--since`` works with
+``--list`` as well.
 
 The candidates of all listed units are shuffled once with ``shuf``, which
 takes its random bytes from an AES stream keyed by the seed. The script
@@ -776,3 +784,76 @@ injects one, so M43 is waived, the second waiver of the table. A test
 that injects this protocol error at the proxy home would remove the
 waiver.
 
+Seventh draw
+------------
+
+The bridge then gained the proxy home's remote ReadOnce, AMO, WriteLine
+and WritePartial, the flush walk at one set a cycle, the link's recovery
+rule, the proxy agent's hand-back of grants made after a link-down, a new
+snoop queue and the NI's class R spill buffer at node K-1. We drew 12 rows
+over the lines added or changed since the sixth draw's commit::
+
+   dv/mutants/draw.sh --since 690a552 part7 2 home_proxy=sock_home_kinds_link_down
+       home=sock_home_kinds_link_down sock_link=sock_link_cut
+       sock_agent=sock_agent_down_and_reset sock_snoop=sock_agent_snoops ni=ni_sock_s1
+
+Each unit got one control row and one data row. The new lines gave 67
+candidates in the proxy home's own files, 22 more in the home slice's
+files, 14 in the link layer, 33 in the proxy agent, 26 in the snoop queue
+and 4 in the NI. The home unit takes every ``cz_home_*.sv`` file, so it
+shares the proxy home's candidates, and both of its rows landed in
+``cz_home_proxy_ctl.sv``. As always, the rows are deliberate test bugs,
+and the table was committed before their first run. They were drawn on
+the RTL of commit 0aed8a5. A later change to those lines makes the runner
+report a row as moved or gone until the row names its line again.
+
+=====  ==========  =================================  =======  ================================  ==================================
+row    unit        line                               class    test                              first run
+=====  ==========  =================================  =======  ================================  ==================================
+M51    sock_snoop  ``cz_sock_snoop.sv:419``           data     ``sock_agent_hand_back_two``      survived ``sock_agent_snoops``
+M52    home_proxy  ``cz_home_proxy_ctl.sv:184``       control  ``sock_home_kinds_link_down``     killed
+M53    sock_agent  ``cz_sock_agent.sv:303``           control  ``sock_agent_down_and_reset``     killed
+M54    sock_snoop  ``cz_sock_snoop.sv:465``           control  ``sock_agent_unexpected``         survived ``sock_agent_snoops``
+M55    ni          ``cz_ni_rx.sv:210``                control  ``ni_sock_s1``                    killed
+M56    sock_agent  ``cz_sock_agent_trk.sv:244``       data     ``sock_agent_down_and_reset``     killed
+M57    home_proxy  ``cz_home_proxy_link.sv:144``      data     ``sock_home_kinds_link_down``     killed
+M58    home        ``cz_home_proxy_ctl.sv:206``       control  ``sock_home_flush``               survived ``sock_home_kinds_link_down``
+M59    sock_link   ``cz_sock_link_ctrl.sv:171``       data     ``sock_link_cut``                 killed
+M60    home        ``cz_home_proxy_ctl.sv:211``       data     ``sock_home_flush``               survived ``sock_home_kinds_link_down``
+M61    sock_link   ``cz_sock_link_tx.sv:212``         control  ``sock_link_cut``                 killed
+M62    ni          ``cz_ni_rx.sv:236``                data     ``ni_sock_s1``                    killed
+=====  ==========  =================================  =======  ================================  ==================================
+
+Eight rows were killed in their first run and four survived.
+
+M58 and M60 break the queue of sets that go round the flush walk again.
+M58 counts a queued set as one less instead of one more, so the count
+wraps, and M60 never advances the queue's read pointer, so only its first
+entry is ever issued again. The random link-down test passed with both.
+``sock_home_flush`` closes the link on a directory loaded over 16 sets and
+kills both in a few seconds, M58 by the assertion that the queue and the
+passes in flight fit the queue, and M60 because an agent still holds a
+line after the close. It is now their test.
+
+M54 keeps the answer engine of the snoop queue in its entry state when the
+answer does not fit its snoop, so the engine stops for good. Only
+``sock_agent_unexpected`` sends such an answer, and it kills the row, so
+it is now the row's test.
+
+M51 swaps the snoops that end a handed-back tracker's claim on its line.
+With the fault a FwdReadOnce ends it and every other forward or owner
+Recall leaves it. The unit's description says that every match but
+FwdReadOnce ends the claim, but ``sock_agent_hand_back`` sends a single
+snoop in each round, so the end of the claim was never seen. The new test
+``sock_agent_hand_back_two`` sends two snoops for the handed-back line
+in each of its eight rounds. After a FwdReadOnce the second one must still
+be served from the tracker's data, and after any other it must get NoCopy,
+so 10 of the 16 snoops are served from data. It passes on the RTL and
+kills M51 in about two seconds.
+
+With these tests all 12 rows are killed. ``make mutants`` then ran all 60
+rows with two jobs in 1,061 s, on a machine that other work kept at a load
+average of about 50 on eight cores. It gave 56 killed, M06 equivalent, M11
+and M43 waived, and M23 timed out. Run alone, M23 was killed in 61 s. Its
+test logs failed assertions until the home testbench's watchdog stops it,
+so on a loaded machine it can come close to the 180 s limit.

@@ -3941,6 +3941,11 @@ cover points      3            3
 plan's test list  4            3
 ================  ===========  ================
 
+The mutant table has since grown from 48 to 60 rows (see "Planted faults
+(mutants)", section Seventh draw). CI has not run the new rows. ``make
+mutants`` ran all 60 rows with two jobs in 1,061 s of wall time and 567 s
+of processor time, on a machine shared with other work.
+
 Not run yet
 -----------
 

@@ -140,9 +140,10 @@ has the details.
 | layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met: both kinds of tile route with no DRC violation and meet setup and hold at both corners, and the mesh top with the four tiles as macros routes with none and is proved equal to its RTL, but it misses setup by 715.9 ps at the slow corner and hold by 183.3 and 124.1 ps; the tiles' equivalence checks gave no answer. Second run, on this landing's RTL: the bridge tile and the bridge and I/O tile again route with no DRC violation and meet setup and hold at both corners (+166.8 and +94.0 ps setup slow, +14.1 and +12.7 ps hold fast); its mesh top, in the third try with 64 um channels, routes with no DRC violation, meets hold at both corners (+82.5 and +32.5 ps) and is proved equal to its RTL, but misses setup at the slow corner by 323.0 ps (best figure of two real attempts) | `make pnr-mesh2` |
 | netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | met: its netlist (893,798 cells) passed 14,081 cycles with no X on 144 control signals after reset, ending in the same cycle as the RTL run of the same sequence and seed | `make gls` |
 
-Planted faults (`make mutants`, run in CI): of 48 one-line RTL faults, 45
+Planted faults (`make mutants`, run in CI): of 60 one-line RTL faults, 57
 are caught by their tests, one is proved equivalent and two are waived
-with their reasons.
+with their reasons. The 12 newest rows cover the bridge's latest lines and
+have not yet run in CI.
 
 CI (`bash .ci/run` on a clean clone, 8 cores, `CI=true`, an empty `HOME`,
 2026-12-21, on this landing but for its last fixes): 765 passed, 4 failed
