@@ -157,29 +157,31 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_sock_agent``        9,156       44,814      7,719       1,559       10
 ``syn-unit UNIT=cz_sock_home``         24,573      236,246     54,434      24,492      36
 ``syn-unit UNIT=cz_tile`` (bridge)     46,296      263,303     60,178      24,400      95
-``synth``, plain tile (58)             41,755      238,870     56,568      23,850      9
-``synth``, bridge tile (4)             46,296      263,303     60,178      24,400      95
-``synth``, I/O tile (1)                53,549      287,674     63,467      23,850      58
-``synth``, tile K-1 (1)                79,007      536,723     121,150     49,901      63
-``synth``, fabric without tiles        1,303       6,078       881         0           212
-``synth``, whole 8 by 8 design         2,740,833   15,738,147  3,707,143   1,554,633   9
+``synth``, plain tile (58)             41,759      241,017     56,789      23,850      22
+``synth``, bridge tile (4)             46,296      260,904     60,020      24,400      15
+``synth``, I/O tile (1)                53,529      283,276     63,298      23,850      33
+``synth``, tile K-1 (1)                80,502      534,953     121,368     49,901      -210
+``synth``, fabric without tiles        1,303       6,069       880         0           214
+``synth``, whole 8 by 8 design         2,742,540   15,846,900  3,719,402   1,554,633   -210
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The rows of ``cz_ni``, ``cz_home``, ``cz_sock_agent`` and
 ``cz_sock_home`` were taken again on the RTL of the landing that gave the
 proxy home its remote DMA requests and AMOs, the flush at one set a
 cycle, the proxy agent's hand-back and the NI's spill buffer at node K-1.
-The tile rows and ``synth`` are from the RTL before those changes. On the
-RTL before them the proxy agent met the clock by less than a picosecond
-(0.3 ps in ``estimate.rpt``), on a path from ``i_link_up``, after the
-port's 500 ps budget, into the count of owed REQ credits. With the
-hand-back its worst path still starts at ``i_link_up`` and ends in a
-tracker's kept-line flag, with 10 ps. In the tile the link
-layer drives that input, and tile K-1 meets the clock with 63 ps. With
-ideal clocks and unrepaired nets its worst path had 26 ps of slack before
-the hand-back, from a tracker's state through the pick of a waiting
-request into the request register, and has -131.5 ps with it. The table
-gives the layout estimate, as for every unit.
+The ``synth`` rows were taken by ``make synth`` on the RTL of that landing
+as merged (commit 0aed8a5), which also holds the link's recovery rule.
+The other rows, ``syn-unit UNIT=cz_tile`` among them, are from the RTL
+before those changes. On the RTL before them the proxy agent met the clock
+by less than a picosecond (0.3 ps in ``estimate.rpt``), on a path from
+``i_link_up``, after the port's 500 ps budget, into the count of owed REQ
+credits. With the hand-back its worst path still starts at ``i_link_up``
+and ends in a tracker's kept-line flag, with 10 ps. In the tile the link
+layer drives that input, and no path of the proxy agent is among the worst
+of tile K-1. With ideal clocks and unrepaired nets its worst path had 26
+ps of slack before the hand-back, from a tracker's state through the pick
+of a waiting request into the request register, and has -131.5 ps with
+it. The table gives the layout estimate, as for every unit.
 An earlier run of nearly the same RTL gave 61 ps and 76 ps. Its macros
 are the data RAM's four register files and the snoop queue's two.
 
@@ -200,25 +202,29 @@ Tile K-1 has the same two routers (its request router keeps VC 1 of the
 local input for the proxy agent through the NI, not through a router
 parameter), so ``make syn-routers`` measures them as well. In the netlists
 of ``make synth`` the routers hold 13,619 flip-flops in the plain and
-bridge tiles and 13,623 in the I/O tile and tile K-1. Each router has a
-free-running port phase counter (3 bits) and VC phase counter, and
-synthesis merges registers that always hold the same value. In the router
-pair and the first two tiles the two routers share one set of counters,
-in the other two they do not. The budget holds
-either way, with 377 flip-flops to spare.
+bridge tiles and 13,623 in the I/O tile and tile K-1 in the run before
+this landing's changes, and 13,623 in the plain tile and 13,619 in the
+other three in the latest run. Each router has a free-running port phase
+counter (3 bits) and VC phase counter, and synthesis merges registers
+that always hold the same value, in some netlists across the two routers
+and in others not. The budget holds either way, with 377 flip-flops to
+spare.
 
-``make synth`` timed the fabric netlist with the tile models at 95.7 ps of
-slack, on the paths from the tiles to the fabric's output ports. The worst
-of them runs from a plain tile's probe issue queue in the agent to
+``make synth`` timed the fabric netlist with the tile models at 119.8 ps
+of slack, on the paths from the tiles to the fabric's output ports. The
+worst of them runs from a plain tile's probe issue queue in the agent to
 ``o_l2_probe_valid``, inside the tile and then straight out through the
-500 ps output budget. The other groups have 647.3 ps between tiles,
-1,167.9 ps from the register block into the tiles and 1,545.5 ps from the
+500 ps output budget. The other groups have 578.9 ps between tiles,
+1,074.5 ps from the register block into the tiles and 1,584.3 ps from the
 tiles into the register block. These paths have no wires between tiles,
-because nothing is placed. The whole design meets the clock, with its
-worst path (9 ps) inside a plain tile. The run took 26.3 minutes of wall
-time on two threads, of which tile K-1 took 7.9, on a machine shared with
-other jobs (a load average of 30 to 50 on eight cores), and its largest
-job, the synthesis of tile K-1, held 5.4 GB. The fabric gives the tiles
+because nothing is placed. The whole design misses the clock by 210 ps,
+inside tile K-1 (see below), so ``make synth`` fails. Every other tile
+meets it, the plain tile with 22 ps, the bridge tile with 15 ps and the
+I/O tile with 33 ps. The run took 31.0 minutes of wall time on two
+threads, of which tile K-1 took 10.5, on a machine shared with other jobs
+(a load average of 35 to 50 on eight cores). Its largest job, the
+synthesis of tile K-1, held 5.8 GB. The run before this landing's changes
+took 26.3 minutes, and its tile K-1 held 5.4 GB. The fabric gives the tiles
 zeros on the memory, DMA and link ports that they do not use, so that
 those ports reach only the tiles that read them.
 
@@ -231,23 +237,25 @@ output ports are a group of their own.
 
 In the ``make synth`` run of release 1.0 a plain tile had 41,194
 flip-flops, a bridge tile 45,619 and the I/O tile 52,965, and the whole
-design 2,667,177 with 59 plain tiles. The plain tile has since gained 561
-flip-flops, the bridge tile 677 and the I/O tile 584, and the whole design
-73,656 with tile K-1.
+design 2,667,177 with 59 plain tiles. The plain tile has since gained 565
+flip-flops, the bridge tile 677 and the I/O tile 564, and the whole design
+75,363 with tile K-1.
 Most of the growth is in the home (17,345 flip-flops in the plain tile),
 which gained the two-socket rules and the wider header fields. Tile K-1
-holds 37,252 more flip-flops than a plain tile: 24,469 in the proxy
-home, 9,042 in the proxy agent, 3,149 in the link layer and 548 more in
-the NI. Its own worst path (63 ps) runs through the proxy home's tracker
-file into its class F flit register, the same shape as the home's worst
-path in the other tiles.
+holds 38,743 more flip-flops than a plain tile: 24,583 in the proxy
+home, 9,157 in the proxy agent, 3,149 in the link layer and 1,866 more in
+the NI, up from 548 before this landing's changes, which added the NI's
+class R spill buffers.
 
-The plain tile's slack fell from 48 to 9 ps. Its worst path now starts at
-the read pointer of the NI's class Q ejection buffer and runs through
-home's request intake into the tracker file, one cycle across two units.
-Tile K-1 has the same path into the proxy home's tracker file at 77 ps.
-The bridge tile rose from 16 to 95 ps and the I/O tile fell from 86 to 58
-ps, and both keep their worst paths inside the home.
+In the run before this landing's changes the plain tile had 9 ps, on a
+path from the read pointer of the NI's class Q ejection buffer through
+the home's request intake into the tracker file, and tile K-1 had the
+same path into the proxy home's tracker file at 77 ps. In the latest run
+the plain tile's worst path runs from the tracker file's pick of a class
+R message (``u_pr_arb``) into the class R flit register, the bridge
+tile's from the pick of a class F message into the class F flit register,
+and the I/O tile's from the pipeline's victim pointer into the count of
+reserved trackers. All three stay inside the home.
 
 Synthesis builds each top just fast enough for the clock and spends the
 spare time on area, so a few tens of picoseconds of slack is the normal
@@ -264,25 +272,52 @@ fails when a report is missing, when a figure does not parse, when two
 reports disagree on the register count, when a latch is found, when the
 flip-flops exceed the budget, or when the slack is negative.
 
+Tile K-1 misses the clock
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the latest ``make synth`` run tile K-1 misses 2.5 ns by 210 ps at the
+slow corner, by the layout estimate. Its five worst paths are below. The
+first two end in the same bits of the proxy home's tracker file. The
+first has the shape of the path from the NI into the tracker file that
+had 77 ps before this landing's changes. The proxy home alone met the
+clock with 36 ps on this landing's RTL (table above).
+
+=========================================================  ===================================================================  ==========
+start                                                      end                                                                  slack (ps)
+=========================================================  ===================================================================  ==========
+``u_ni.u_rx_req.g_vc[1].g_plain.u_buf.rd_ptr_r[0]``        ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[12][123]``                 -210.2
+``g_sock.u_sock.u_home.u_home.u_pipe.s2_req_r[56]``        ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[42][123]``                 -208.6
+``i_rst_n``                                                ``g_sock.u_sock.u_home.u_home.g_proxy.u_link.rsp_flit_r[42]``        -188.8
+``i_rsp_credit[2]``                                        ``u_rsp_rtr.g_output[1].u_output.credits_r[3][1]``                   -188.2
+``i_socket``                                               ``g_sock.u_sock.u_home.u_home.g_proxy.u_link.req_flit_r[74]``        -171.4
+=========================================================  ===================================================================  ==========
+
+The router's credit path has the same RTL in every tile, and in the plain
+tile of the same run it has 48.8 ps, so synthesis built some paths of
+this large tile slower than the same logic elsewhere. We did not find
+why. Note that the socket number ``i_socket`` is a strap like ``i_node``
+but is not among the false paths of the constraints. We have not yet
+tried to shorten these paths, and tile K-1 is not laid out.
+
 Worst paths
 -----------
 
-===========  ===================================================  ==============================================================  =====
-top          start                                                end                                                             slack
-===========  ===================================================  ==============================================================  =====
-router pair  ``i_rsp_out_credit[7]``                              ``u_rsp_rtr.g_input[0].u_input.out_port_r[1][2]``               56
-NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``                     ``o_agent_q_ready``                                             53
-agent        ``u_mshr.u_q_arb.ptr_r[0]``                          ``u_mshr.u_request_fifo.mem_r[1][0]``                           12
-AMO unit     ``s1_old_r[32]``                                     ``s2_sum_high_carry_r[31]``                                     356
-home         ``u_trk.u_pf_arb.ptr_r[4]``                          ``u_tx.f_flit_r[101]``                                          19
-I/O port     ``i_rst_n``                                          ``u_wr.mask_r[3][18]``                                          420
-proxy agent  ``i_link_up``                                        ``owed_r[5]``                                                   0
-proxy home   ``u_home.u_trk.g_proxy.u_lunb_arb.ptr_r[0]``         ``u_home.g_proxy.u_link.rsp_flit_r[38]``                        30
-plain tile   ``u_ni.u_rx_req.g_vc[0].u_buf.rd_ptr_r[1]``          ``u_home.u_trk.trk_r[10][110]``                                 9
-bridge tile  ``u_home.u_pipe.s4_req_r[50]``                       ``addr_in[0]`` of a directory macro of ``u_home.u_pipe.u_dir``  95
-I/O tile     ``u_home.u_trk.u_pf_arb.ptr_r[4]``                   ``u_home.u_tx.f_flit_r[99]``                                    58
-tile K-1     ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[2][133]``  ``g_sock.u_sock.u_home.u_home.u_tx.f_flit_r[124]``              63
-===========  ===================================================  ==============================================================  =====
+===========  ===================================================  ====================================================  =====
+top          start                                                end                                                   slack
+===========  ===================================================  ====================================================  =====
+router pair  ``i_rsp_out_credit[7]``                              ``u_rsp_rtr.g_input[0].u_input.out_port_r[1][2]``     56
+NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``                     ``o_agent_q_ready``                                   53
+agent        ``u_mshr.u_q_arb.ptr_r[0]``                          ``u_mshr.u_request_fifo.mem_r[1][0]``                 12
+AMO unit     ``s1_old_r[32]``                                     ``s2_sum_high_carry_r[31]``                           356
+home         ``u_trk.u_pf_arb.ptr_r[4]``                          ``u_tx.f_flit_r[101]``                                19
+I/O port     ``i_rst_n``                                          ``u_wr.mask_r[3][18]``                                420
+proxy agent  ``i_link_up``                                        ``owed_r[5]``                                         0
+proxy home   ``u_home.u_trk.g_proxy.u_lunb_arb.ptr_r[0]``         ``u_home.g_proxy.u_link.rsp_flit_r[38]``              30
+plain tile   ``u_home.u_trk.u_pr_arb.ptr_r[1]``                   ``u_home.u_tx.r_flit_r[128]``                         22
+bridge tile  ``u_home.u_trk.u_pf_arb.ptr_r[5]``                   ``u_home.u_tx.f_flit_r[98]``                          15
+I/O tile     ``u_home.u_pipe.victim_ptr_r[2]``                    ``u_home.u_trk.resv_r[6]``                            33
+tile K-1     ``u_ni.u_rx_req.g_vc[1].g_plain.u_buf.rd_ptr_r[0]``  ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[12][123]``  -210
+===========  ===================================================  ====================================================  =====
 
 The bridge tile used to miss by 4 ps on a path from the bridge's line
 buffer read data, through the NI's reachability lookup and source
