@@ -793,8 +793,8 @@ rule, the proxy agent's hand-back of grants made after a link-down, a new
 snoop queue and the NI's class R spill buffer at node K-1. We drew 12 rows
 over the lines added or changed since the sixth draw's commit::
 
-   dv/mutants/draw.sh --since 690a552 part7 2 home_proxy=sock_home_kinds_link_down
-       home=sock_home_kinds_link_down sock_link=sock_link_cut
+   dv/mutants/draw.sh --since 690a552 part7 2 home_proxy=sock_home_kinds_link_down \
+       home=sock_home_kinds_link_down sock_link=sock_link_cut \
        sock_agent=sock_agent_down_and_reset sock_snoop=sock_agent_snoops ni=ni_sock_s1
 
 Each unit got one control row and one data row. The new lines gave 67
