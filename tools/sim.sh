@@ -29,9 +29,13 @@ done
 cache=${SIM_CACHE:-$(dirname "$build_dir")/sim_cache}
 mkdir -p "$cache"
 
-# SIM_THREADS caps Poppy's threads (--threads)
+# SIM_THREADS caps Poppy's threads, both those that simulate (--threads)
+# and those that build code while the test runs (--build-threads). Even
+# from a warm cache every run links its code again, on five build threads
+# by default. With one of each, ten tests took 47 and 63 s of processor
+# time in two runs where the default took 102 and 103 s.
 if [ -n "${SIM_THREADS:-}" ]; then
-  extra+=(--threads "$SIM_THREADS")
+  extra+=(--threads "$SIM_THREADS" --build-threads "$SIM_THREADS")
 fi
 
 exec poppy sim -f "$filelist" +incdir+rtl/common --top "$top" --seed "$seed" --cache "$cache" "${extra[@]}" "$@"
