@@ -24,9 +24,14 @@ mkdir -p "$out/models"
 # twice as fast as -O1. A top-level model that runs many tests compiles its
 # per-cycle code with -O1 (MODEL_OPT below), because its tests then run
 # about three times faster.
+#
+# Verilator's own library (OPT_GLOBAL) is compiled at -O2 in every model.
+# It is built once, in 30 processor-seconds, and two tests of the 3 by 3
+# top-level model then took 23% less processor time, with the same counts.
 options=(--main --exe --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique +incdir+rtl/common)
-compile=(OPT_FAST="${MODEL_OPT:--O0}" OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+library_opt=-O2
+compile=(OPT_FAST="${MODEL_OPT:--O0}" OPT_SLOW=-O0 OPT_GLOBAL=$library_opt)
 optimized_tests=8
 
 # Testbenches of whole fabrics: the one-socket top level and the two-socket
@@ -188,7 +193,8 @@ export COVERAGE_CLANG
 echo "compilers: top-level models at -O0 by ${COVERAGE_CLANG:-g++ (no clang)}, the others by g++"
 
 # Model of each testbench of each build, one line each: TOP FILELIST KEY
-option_key=$( (printf '%s\n' "${options[@]}" | grep -vxF "$testbench_vlt"; cat "$testbench_vlt") | sha1sum | cut -c1-16)
+option_key=$( (printf '%s\n' "${options[@]}" | grep -vxF "$testbench_vlt"; cat "$testbench_vlt"; echo "$library_opt") \
+  | sha1sum | cut -c1-16)
 for build in full min; do
   awk '{print $4}' "$out/$build/tests" | sort -u | while read -r filelist; do
     source_key=$(verilator -E -f "$filelist" +incdir+rtl/common $(defines_of "$build") 2>&1 | sha1sum | cut -c1-16)
