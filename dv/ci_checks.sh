@@ -89,7 +89,10 @@ add_tally() {
 # fabrics and took 805 s (2 by 2) and 1,279 s (3 by 3) of processor time to
 # build at -O1, so a two-socket testbench needs twelve tests to run them in
 # Verilator. The 27 tests of the 2 by 2 one then took 749 s there, and a
-# passed test ran two to three times faster than in the simulator.
+# passed test ran two to three times faster than in the simulator. Those
+# simulator figures were taken before its build threads were capped (see
+# SIM_THREADS below), which took a third to a half off the processor time
+# of the smaller tests, so the balance may have moved.
 few_tests=8
 few_sock_tests=12
 for build in full min; do
@@ -137,7 +140,11 @@ background=()
 # One thread for every simulator run, because CI keeps every core busy with
 # jobs of its own. In six comparisons one thread took 4% more processor time
 # than the default once, the same once and less in the others, often under
-# half, in about the same wall time.
+# half, in about the same wall time. Below the 7 by 7 and 8 by 8 fabrics
+# the same cap holds the threads that build a test's code while it runs,
+# which the simulator does again on every run: ten tests then took 110
+# processor-seconds over two runs on 6 busy cores, where one simulating
+# thread alone took 205. The large fabrics ran slower with it.
 export SIM_THREADS=${SIM_THREADS:-1}
 
 # Every listed test named in the verification plan
