@@ -23,7 +23,10 @@ mkdir -p "$out/models"
 # coverage. The C++ is compiled without optimization, which builds about
 # twice as fast as -O1. A top-level model that runs many tests compiles its
 # per-cycle code with -O1 (MODEL_OPT below), because its tests then run
-# about three times faster.
+# about three times faster. On the 3 by 3 model, -O0 by clang took 459
+# processor-seconds to build where -O1 by g++ took 893, but its tests ran
+# four to five times slower (top_coarse_k3 82 s instead of 16 s), so its
+# eleven tests would have taken about 1,500 s instead of 330.
 #
 # Verilator's own library (OPT_GLOBAL) is compiled at -O2 in every model.
 # It is built once, in 30 processor-seconds, and two tests of the 3 by 3
