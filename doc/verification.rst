@@ -3937,6 +3937,31 @@ cover points      3            3
 plan's test list  4            3
 ================  ===========  ================
 
+We then measured three more changes on a machine that other jobs kept at
+a load average of 30 to 50, comparing processor time only:
+
+* The simulator links each test's code again on every run, even from a
+  warm cache, on five build threads beside the one that simulates. CI now
+  caps those threads too (``SIM_THREADS``), except for the whole 7 by 7
+  and 8 by 8 fabrics. Ten smaller tests took 110 s over two runs where
+  they had taken 205 s, and ``mesh8_reset`` 18 s instead of 25 s. The
+  large fabrics keep the default, because ``top_smoke_k8`` took 57 and
+  87 s with one build thread and 24 and 28 s without the cap.
+* Verilator's own library is compiled at -O2 for the coverage models.
+  Two tests of ``tb_top_k3`` took 23% less processor time, with the same
+  counts, and the library takes 30 s to build once.
+* ``tb_top_k3`` at -O0 by clang was tried and not taken. Its model took
+  459 s to build instead of 893 s at -O1 by g++, but its tests ran four to
+  five times slower, so its eleven tests would take about 1,500 s instead
+  of 330 s.
+
+The unit testbenches with several tops cannot share a model, because what
+tells their tops apart (the mesh size, the link delay, the directory sets
+and the agent count) is a parameter of the RTL. The whole CI has not been
+run with these changes. By estimate from the figures above they save
+about 1,800 s of the 19,000 s that a 2-core run would take, so such a run
+would still take about two and a half hours.
+
 Not run yet
 -----------
 
