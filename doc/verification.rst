@@ -3948,8 +3948,9 @@ a load average of 30 to 50, comparing processor time only:
   large fabrics keep the default, because ``top_smoke_k8`` took 57 and
   87 s with one build thread and 24 and 28 s without the cap.
 * Verilator's own library is compiled at -O2 for the coverage models.
-  Two tests of ``tb_top_k3`` took 23% less processor time, with the same
-  counts, and the library takes 30 s to build once.
+  Two tests of ``tb_top_k3`` (at -O1) took 23% less processor time and
+  three of ``tb_sock_link`` (at -O0) 32% less, with the same counts, and
+  the library takes 30 s to build once.
 * ``tb_top_k3`` at -O0 by clang was tried and not taken. Its model took
   459 s to build instead of 893 s at -O1 by g++, but its tests ran four to
   five times slower, so its eleven tests would take about 1,500 s instead

@@ -29,8 +29,9 @@ mkdir -p "$out/models"
 # eleven tests would have taken about 1,500 s instead of 330.
 #
 # Verilator's own library (OPT_GLOBAL) is compiled at -O2 in every model.
-# It is built once, in 30 processor-seconds, and two tests of the 3 by 3
-# top-level model then took 23% less processor time, with the same counts.
+# It is built once, in 30 processor-seconds, and with it two tests of the
+# 3 by 3 top-level model took 23% less processor time and three tests of
+# the unoptimized link layer model 32% less, with the same counts.
 options=(--main --exe --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique +incdir+rtl/common)
 library_opt=-O2
