@@ -3960,7 +3960,7 @@ The unit testbenches with several tops cannot share a model, because what
 tells their tops apart (the mesh size, the link delay, the directory sets
 and the agent count) is a parameter of the RTL. The whole CI has not been
 run with these changes. By estimate from the figures above they save
-about 1,800 s of the 19,000 s that a 2-core run would take, so such a run
+about 2,000 s of the 19,000 s that a 2-core run would take, so such a run
 would still take about two and a half hours.
 
 Not run yet
