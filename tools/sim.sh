@@ -35,7 +35,8 @@ mkdir -p "$cache"
 # test runs (--build-threads), five by default, because even from a warm
 # cache every run links its code again. With one of each, ten smaller tests
 # took 47 and 63 s of processor time in two runs where the default took 102
-# and 103 s, and mesh8_reset 18 s instead of 25 s. The large fabrics link
+# and 103 s, two 3 by 3 top-level tests 67 s instead of 107 s over two
+# runs, and mesh8_reset 18 s instead of 25 s. The large fabrics link
 # far more code before they run at speed: top_smoke_k8 took 57 and 87 s
 # with one build thread, 46 s with two and 24 and 28 s with the default.
 if [ -n "${SIM_THREADS:-}" ]; then
