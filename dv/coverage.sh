@@ -23,10 +23,19 @@ mkdir -p "$out/models"
 # coverage. The C++ is compiled without optimization, which builds about
 # twice as fast as -O1. A top-level model that runs many tests compiles its
 # per-cycle code with -O1 (MODEL_OPT below), because its tests then run
-# about three times faster.
+# about three times faster. On the 3 by 3 model, -O0 by clang took 459
+# processor-seconds to build where -O1 by g++ took 893, but its tests ran
+# four to five times slower (top_coarse_k3 82 s instead of 16 s), so its
+# eleven tests would have taken about 1,500 s instead of 330.
+#
+# Verilator's own library (OPT_GLOBAL) is compiled at -O2 in every model.
+# It is built once, in 30 processor-seconds, and with it two tests of the
+# 3 by 3 top-level model took 23% less processor time and three tests of
+# the unoptimized link layer model 32% less, with the same counts.
 options=(--main --exe --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique +incdir+rtl/common)
-compile=(OPT_FAST="${MODEL_OPT:--O0}" OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+library_opt=-O2
+compile=(OPT_FAST="${MODEL_OPT:--O0}" OPT_SLOW=-O0 OPT_GLOBAL=$library_opt)
 optimized_tests=8
 
 # Testbenches of whole fabrics: the one-socket top level and the two-socket
@@ -188,7 +197,8 @@ export COVERAGE_CLANG
 echo "compilers: top-level models at -O0 by ${COVERAGE_CLANG:-g++ (no clang)}, the others by g++"
 
 # Model of each testbench of each build, one line each: TOP FILELIST KEY
-option_key=$( (printf '%s\n' "${options[@]}" | grep -vxF "$testbench_vlt"; cat "$testbench_vlt") | sha1sum | cut -c1-16)
+option_key=$( (printf '%s\n' "${options[@]}" | grep -vxF "$testbench_vlt"; cat "$testbench_vlt"; echo "$library_opt") \
+  | sha1sum | cut -c1-16)
 for build in full min; do
   awk '{print $4}' "$out/$build/tests" | sort -u | while read -r filelist; do
     source_key=$(verilator -E -f "$filelist" +incdir+rtl/common $(defines_of "$build") 2>&1 | sha1sum | cut -c1-16)
