@@ -181,11 +181,25 @@ already in the mesh is waiting for. When the output VC it would use has only
 one credit left, counting a credit that arrives in the same cycle, the head
 bids for the switch only in a cycle in which no other input bids for that
 output. A single-flit packet from the local port picks a VC with two or more
-credits when its port has one. The local output is exempt. A local VC that
-has bid for 15 cycles without winning the switch bids like any other input
-until it wins, so injection can be slowed but never shut out. The count is
-kept per VC. With one count for the port, a VC that is held off in each of
-its turns could see the other local VCs win and restart the count forever.
+credits when its port has one. The local output is exempt. A local VC whose
+head has bid for 15 cycles without winning the switch bids like any other
+input until it wins, so injection can be slowed but never shut out. The
+count is kept per VC. With one count for the port, a VC that is held off in
+each of its turns could see the other local VCs win and restart the count
+forever.
+
+The count starts when a head reaches the front of the VC and is cleared
+only when that head wins the switch. A cycle in which the head cannot bid,
+because no usable VC at its port is free with a credit, leaves the count
+as it is. Next to a hot spot the output toward it gets its credits back one
+at a time, and the through inputs take each one in the cycle it arrives, so
+a count of unbroken bids never ran out there. For example, in
+``sock_stream_read_k8`` a local head of the request router at node 34 could
+bid in only 50 of the 1,083 cycles it waited, and it was never allowed to
+request. In ``rtr_req_entry`` and ``rtr_rsp_entry`` the west input and the
+local input send to one east output whose credits come back after up to 32
+cycles. The local input must get at least one packet in 25. It gets about
+one in 16, and with the count of unbroken bids it got 2 of 1,306.
 
 At zero load every output VC holds three credits, so the rule changes
 neither latency nor the one-flit-per-cycle stream from a single source. It
@@ -306,11 +320,14 @@ turn, whichever output it asks for. It therefore waits at most
 ``5 * NUM_VC - 1`` cycles, under the bound of ``5 * NUM_VC``.
 
 On the local input the switch allocator may hold a head off the last credit
-of a mesh output (see Entry into the mesh) until its VC has bid for 15
+of a mesh output (see Entry into the mesh) until it has bid for 15
 cycles. From then on it bids in every cycle and wins at its next turn, so it
 waits at most ``15 + 5 * NUM_VC - 1`` cycles, 24 on the request router and
-34 on the response router. A local multi-flit head waiting for its VC is
-not held off and waits as on a mesh input.
+34 on the response router. The bound counts ready cycles in a row. Because
+the entry count keeps the bids from before a cycle in which the head was not
+ready, a head that is ready only now and then also reaches its turn. A
+local multi-flit head waiting for its VC is not held off and waits as on a
+mesh input.
 
 The bound is proved for all time on both routers (see the verification
 plan, section Formal proofs), and ``cz_rtr_sva`` asserts it wherever a
@@ -346,9 +363,11 @@ route           lone packets at random nodes and tables, checked against the
                 MinFT rules and for alternating ties
 tie             lone heads at zero load from every input of a random node,
                 ties leaving X, Y, X counted from the last reset
+entry           west and local packets for one east output with slow
+                credits, at least one packet in 25 from the local input
 ==============  =============================================================
 
-The eighteen tests of the full build and the sixteen that apply to the
+The twenty tests of the full build and the eighteen that apply to the
 build without fault tolerance pass in the simulator, and they passed in
 Verilator in the last CI run. Run them with ``TESTS=rtr_ dv/run_tests.sh``.
 

@@ -1416,6 +1416,10 @@ on both, with ``req`` or ``rsp`` in its name.
    * - rtr_req_tie, rtr_rsp_tie
      - 8 rounds of lone heads with ties, which must take X, Y, X in turn
        from each reset, with resets while a tie is pending
+   * - rtr_req_entry, rtr_rsp_entry
+     - 4,000 cycles of west and local single-flit packets to one east
+       output with slow credits, where the local input must get at least
+       one packet in 25 (Entry into the mesh in the router document)
 
 The link layer of the multi-socket bridge runs as two ``cz_sock_link``
 ends, socket 0 (A) and socket 1 (B), joined by a PHY model

@@ -60,6 +60,7 @@ module tb_rtr_env #(
   int unsigned                      tie_count         [NUM_PORTS];
   int unsigned                      first_ties;
   int unsigned                      delivered;
+  int unsigned                      delivered_from    [NUM_PORTS];
   int unsigned                      heads_out         [NUM_PORTS]                 [NUM_VC];
   int unsigned                      ties;
   int unsigned                      fallbacks;
@@ -389,6 +390,7 @@ module tb_rtr_env #(
       inflight.delete(pkt.id);
       out_pkt[port][vc] = null;
       delivered++;
+      delivered_from[pkt.in_port]++;
       last_tail_cycle = cycle;
     end
   endfunction
@@ -592,6 +594,32 @@ module tb_rtr_env #(
     $display("latency: zero-load hops checked, %0d-flit stream without bubbles", out_cycles.size());
   endtask
 
+  // Through traffic from the west input and the local input's packets
+  // compete for one east output whose credits come back slowly, so the
+  // output mostly has one credit left. The local input must still get its
+  // share once its head has waited out the entry count.
+  task automatic run_entry(int unsigned cycles);
+    cz_node_t    dst;
+    int unsigned total;
+    max_delay = 30;
+    inject_pct = 100;
+    dst.y = node.y;
+    dst.x = COORD_W'(K - 1);
+    foreach (delivered_from[p]) delivered_from[p] = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (pend[PORT_WEST][0].size() < 2) send_to(PORT_WEST, 0, dst, 1'b0, 1);
+      if (pend[PORT_LOCAL][0].size() < 2) send_to(PORT_LOCAL, 0, dst, 1'b0, 1);
+    end
+    total = delivered_from[PORT_WEST] + delivered_from[PORT_LOCAL];
+    $display("entry: %0d packets from the west input and %0d from the local input",
+             delivered_from[PORT_WEST], delivered_from[PORT_LOCAL]);
+    if (delivered_from[PORT_LOCAL] * 25 < total) begin
+      fail($sformatf("local input got %0d of %0d packets", delivered_from[PORT_LOCAL], total));
+    end
+    drain(2000);
+  endtask
+
   function automatic bit after_reset_done();
     foreach (after_reset_ids[i]) begin
       if (inflight.exists(after_reset_ids[i])) return 1'b0;
@@ -759,6 +787,7 @@ module tb_rtr_env #(
       "deadlink": run_deadlink(cycles);
       "route": run_route(cycles);
       "tie": run_tie(cycles);
+      "entry": run_entry(cycles);
       default: fail($sformatf("no test %s", test_name));
     endcase
 

@@ -525,21 +525,44 @@ module cz_rtr_prop_fv #(
 
       if (cz_port_e'(p) == PORT_LOCAL) begin : g_local
         int unsigned entry_wait;
+        logic        entry_due;
+        logic        ready;
+        logic        granted;
+        int unsigned due_wait_r;
 
         assign entry_wait = 32'(u_dut.g_request[p].g_vc[v].g_entry.entry_wait_r);
+        assign entry_due = entry_wait == ENTRY_WAIT;
+        assign ready = u_dut.status[p][v].active
+            ? u_dut.status[p][v].has_flit && u_dut.g_request[p].g_vc[v].held_credit
+            : u_dut.g_request[p].g_vc[v].waiting;
+        assign granted = u_dut.sa_in_grant[p] && u_dut.sa_in_vc[p] == VC_IDX_W'(v)
+            || u_dut.va_grant[p] && u_dut.va_vc[p] == VC_IDX_W'(v);
+
+        // Ready cycles in a row since the entry counter ran out. The router's
+        // counter also counts bids from before the last cycle the VC was not
+        // ready, so only this count gives the VC's place in its turns.
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n || !ready || granted) begin
+            due_wait_r <= 0;
+          end else if (entry_due && due_wait_r < TURN) begin
+            due_wait_r <= due_wait_r + 1;
+          end
+        end
 
         always_comb begin
           grant_inv[p][v] = 1'b1;
-          if (waited == 0 || !switch_mode) begin
-            if (entry_wait != 0) grant_inv[p][v] = 1'b0;
-          end
-          if (waited != 0 && !u_dut.status[p][v].has_flit) grant_inv[p][v] = 1'b0;
-          if (waited != 0 && !switch_mode && waited + distance >= TURN) grant_inv[p][v] = 1'b0;
-          if (waited != 0 && switch_mode) begin
-            if (entry_wait != (waited < ENTRY_WAIT ? waited : ENTRY_WAIT)) grant_inv[p][v] = 1'b0;
-            if (waited >= ENTRY_WAIT && waited - ENTRY_WAIT + distance >= TURN) begin
+          if (entry_wait != 0) begin
+            if (!switch_mode || !u_dut.status[p][v].has_flit || !u_dut.status[p][v].head) begin
               grant_inv[p][v] = 1'b0;
             end
+          end
+          if (waited != 0 && !u_dut.status[p][v].has_flit) grant_inv[p][v] = 1'b0;
+          if (due_wait_r > waited || due_wait_r != 0 && !entry_due) grant_inv[p][v] = 1'b0;
+          if (switch_mode && u_dut.status[p][v].head) begin
+            if (waited > due_wait_r + entry_wait) grant_inv[p][v] = 1'b0;
+            if (due_wait_r + distance >= TURN) grant_inv[p][v] = 1'b0;
+          end else if (waited != 0 && waited + distance >= TURN) begin
+            grant_inv[p][v] = 1'b0;
           end
         end
       end else begin : g_mesh

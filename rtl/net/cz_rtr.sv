@@ -185,15 +185,19 @@ module cz_rtr #(
         assign last_credit   = s.head && (s.active ? !held_spare : pick_spare == '0);
         assign sa_subs[p][v] = pick_spare != '0 ? pick_spare : pick[p][v].subs;
 
-        // Cycles this VC has bid without winning the switch
+        // Cycles the waiting head has bid without winning the switch
+        // The count is kept through cycles in which the head cannot bid. Next
+        // to a hot spot a credit comes back only now and then, so a count of
+        // unbroken bids never ran out there and the local head starved.
         assign entry_due[v]  = entry_wait_r == '1;
 
         always_ff @(posedge i_clk) begin
           if (!i_rst_n) begin
             entry_wait_r <= '0;
-          end else if (!sa_bid[p][v] || sa_in_grant[p] && sa_in_vc[p] == VC_IDX_W'(v)) begin
+          end else if (!(s.has_flit && s.head)
+              || sa_in_grant[p] && sa_in_vc[p] == VC_IDX_W'(v)) begin
             entry_wait_r <= '0;
-          end else if (!entry_due[v]) begin
+          end else if (sa_bid[p][v] && !entry_due[v]) begin
             entry_wait_r <= entry_wait_r + 1'b1;
           end
         end
