@@ -145,7 +145,7 @@ share is given beside it.
 make target                            flip-flops  cells       area (um2)  of it,      worst setup
                                                                            macros      slack (ps)
 =====================================  ==========  ==========  ==========  ==========  ============
-``syn-routers``                        13,619      60,377      8,493       0           56
+``syn-routers``                        13,619      60,319      8,504       0           59
 ``syn-unit UNIT=cz_ni``                3,685       14,778      2,116       0           53
 ``syn-unit UNIT=cz_reach``             197         952         130         0           1,227
 ``syn-unit UNIT=cz_mem``               4,407       16,677      2,975       550         570

@@ -324,9 +324,8 @@ hop latency, single-flit packet            2 cycles, both networks
 NI to NI through one router (0 hops)       6 cycles multi-flit, 5 single-flit
 single-flit stream, one source             1.00 flit per cycle
 five-flit stream over 14 hops              0.76 to 0.79 flit per cycle
-8 by 8 uniform random single-flit class R  0.346 flits per node per cycle
-                                           (0.349 without fault tolerance,
-                                           target 0.30)
+8 by 8 uniform random single-flit class R  0.335 flits per node per cycle
+                                           in both builds (target 0.30)
 synthesis, one NI, slow corner             3,685 flip-flops, 2.5 ns met by 20 ps
                                            (``make syn-unit UNIT=cz_ni``)
 =========================================  ==================================
@@ -335,7 +334,10 @@ The throughput figure is set by the routers, which hold back an injected
 head while a packet already in the mesh needs the last buffer slot of its
 output VC (see the router document, section Allocation). An offered load of
 0.28 flits per node per cycle is accepted in full, and past saturation the
-accepted rate keeps rising to the figure above instead of falling. The links
+accepted rate keeps rising to the figure above instead of falling. It was
+0.346 (0.349 without fault tolerance) before a held-back head kept its
+entry count through cycles in which it cannot bid, which lets injected
+heads in more often at saturation. The links
 through the middle of the mesh then run at about two thirds of their
 capacity, equally in both directions. Synthesis used 0.5 ns input and output
 delays on every port. Its longest path runs from the class R source

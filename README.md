@@ -125,7 +125,7 @@ has the details.
 | zero-load hop, multi-flit head | 3 cycles | 3 cycles | `make test` (`mesh8_latency`, `rtr_*_latency`) |
 | zero-load hop, single-flit packet | 2 cycles | 2 cycles | `make test` (`mesh8_latency`) |
 | directory hit to first message | at most 8 cycles | 8: 5 in home, measured, and the NI's 3 | `make test` (`home_latency`) |
-| 8x8 response network, uniform random single-flit | 0.30 flits/node/cycle | 0.346 (0.349 in the build without options) | `make test` (`mesh8_throughput`) |
+| 8x8 response network, uniform random single-flit | 0.30 flits/node/cycle | 0.335 in both builds | `make test` (`mesh8_throughput`) |
 | 7x7, paper's 14 failed links and failed node 24 | every minimally connected pair in its Manhattan distance, no hang | met, random and transpose, both networks, and coherent traffic at the top level | `make test` (`ft_paper_k7`, `ft_paper_bp_k7`, `top_chain_hops_k7`) |
 | reachability against the paper's path count | nonzero count exactly where reachable | equal for every live pair | `make test` (`top_paths_k7`, `ft_paper_k7`) |
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
