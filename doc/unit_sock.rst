@@ -862,16 +862,30 @@ Give-ups of Puts can hold only 6 of the 8 buffers (see `Line buffers`_),
 so they set the rate of a flush. In ``sock_stream_read_k8`` a PutE's buffer
 is held about 120 cycles, about 50 from the intake to the RemotePutE and 65
 more to the RemoteAck at the link port, which is 0.047 PutEs a cycle. The
-test's flush of 2,560 E lines, 1,024 of them in flight, then fills the
-request network toward node K-1. The PutEs that wait more than the
-testbench's 20,000 cycles come from the quarter of the mesh nearest to it
-(columns 4 to 7 of rows 0 to 3), which fits the router's rule for entry
-into the mesh. Sending the RemotePutE beside the Recall
-cut the hold to about 80 cycles and raised the rate to 0.071 in a trial,
-but the same tiles still waited past 20,000 cycles. A flush of that size
-within that time needs about 0.13 PutEs a cycle, so a PutE's give-up
-would have to stop holding a line buffer, for example by leaving the data
-in the tile's writeback buffer until the RemoteAck.
+proxy home takes a PutE from the network only when it can bind a buffer,
+so the test's flush of 2,560 E lines, 1,024 of them in flight, waits in the
+request network toward node K-1, and the routers decide which tile is
+served next.
+
+The flush misses the testbench's limit of 20,000 cycles a request for two
+reasons. The first is the rate. With 1,024 PutEs in flight at 0.047 a
+cycle, a PutE takes 1,024 / 0.047, or about 21,800 cycles, on average, so
+even a perfectly fair network would miss the limit. More than 0.051 PutEs a
+cycle are needed, and more to leave room for unfair service. The second is
+the order of service at the hot spot. The router's entry count used to
+restart whenever a local head could not bid, so the tiles whose routers
+carry the most traffic toward node K-1 (columns 4 to 7 of rows 0 to 3)
+could not inject at all until the traffic behind them drained. With the
+count kept (see "Router microarchitecture", Entry into the mesh), those
+tiles are served, and the PutEs that time out now come from the far ends
+of row 0 and of column K-1. Their requests share the output of every
+router on the way with the traffic that joins there, so their share
+shrinks with each hop. Sending the RemotePutE beside the Recall cut the
+hold to about 80 cycles and raised the rate to 0.071 in a trial on the old
+entry count. That rate would do for fair service, but not for this order
+of service. A give-up of a PutE that holds no line buffer, for example one that
+leaves the data in the tile's writeback buffer until the RemoteAck, would
+raise the rate further.
 
 The tracker that started a give-up retires as at a slice, so the give-up is
 not part of its line's chain. A line has at most one give-up. A shared
