@@ -875,7 +875,7 @@ cycle are needed, and more to leave room for unfair service. The second is
 the order of service at the hot spot. The router's entry count used to
 restart whenever a local head could not bid, so the tiles whose routers
 carry the most traffic toward node K-1 (columns 4 to 7 of rows 0 to 3)
-could not inject at all until the traffic behind them drained. With the
+could inject only when the traffic behind them paused. With the
 count kept (see "Router microarchitecture", Entry into the mesh), those
 tiles are served, and the PutEs that time out now come from the far ends
 of row 0 and of column K-1. Their requests share the output of every
@@ -883,9 +883,9 @@ router on the way with the traffic that joins there, so their share
 shrinks with each hop. Sending the RemotePutE beside the Recall cut the
 hold to about 80 cycles and raised the rate to 0.071 in a trial on the old
 entry count. That rate would do for fair service, but not for this order
-of service. A give-up of a PutE that holds no line buffer, for example one that
-leaves the data in the tile's writeback buffer until the RemoteAck, would
-raise the rate further.
+of service. A give-up of a PutE that holds no line buffer, for example one
+that leaves the data in the tile's writeback buffer until the RemoteAck,
+would raise the rate further.
 
 The tracker that started a give-up retires as at a slice, so the give-up is
 not part of its line's chain. A line has at most one give-up. A shared
