@@ -131,7 +131,7 @@ has the details.
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
 | proxy home hit to first message | at most 8 cycles | 5 to the F or R output register, measured in the proxy home alone (the NI's 3 not included) | `make test` (`sock_home_latency`) |
 | RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 80% (1,601 of 2,000 cycles), held back by the Data packets' single VC up column K-1 of the home socket's response network, and the flush after it leaves remote PutEs waiting past 20,000 cycles ("Multi-socket bridge microarchitecture", Sizing and Give-ups and held requests) | `make test` (`sock_stream_read_k8`, a known issue) |
-| flip-flops of a tile's two routers | at most 14,000 | 13,619, +56 ps by the synthesis estimate, on the RTL with the multi-socket bridge. Tile K-1 has the same routers; in the tile netlists of `make synth` they hold 13,619 (plain, bridge tile) and 13,623 (I/O tile, tile K-1), where synthesis does not merge one router's phase counters into the other's | `make syn-routers` (as run by `make pnr-routers`), `make synth` |
+| flip-flops of a tile's two routers | at most 14,000 | 13,619, +59 ps by the synthesis estimate, on the RTL with the multi-socket bridge. Tile K-1 has the same routers; in the tile netlists of `make synth` they hold 13,619 (plain, bridge tile) and 13,623 (I/O tile, tile K-1), where synthesis does not merge one router's phase counters into the other's | `make syn-routers` (as run by `make pnr-routers`), `make synth` |
 | 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | +9 / +95 / +58 / +63 ps, on the RTL before this landing's changes to the proxy home, the proxy agent, the link layer and node K-1's network interface; those units alone meet it on this landing's RTL ("Synthesis and timing") | `make synth` |
 | proxy home alone at 2.5 ns | met | 24,573 flip-flops, 236,246 cells, 54,434 um2 (24,492 um2 of RAM macros), +36 ps on this landing's RTL | `make syn-unit UNIT=cz_sock_home` |
 | whole 8 by 8 design | synthesized and timed at 2.5 ns | 2,740,833 flip-flops, 15.7 million cells, 3.71 mm2 (1.55 mm2 of RAM macros), worst slack +9 ps (plain tile), +95.7 ps at the fabric level (tile to output port; +647 ps tile to tile) | `make synth` |
