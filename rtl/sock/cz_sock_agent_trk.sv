@@ -237,10 +237,12 @@ module cz_sock_agent_trk
       || (state_r[close_id] == TRK_WAIT && !sa_needs_unblock(
       kind_r[close_id]
   )));
-  // A request granted E or M whose answer never left is handed back, since
-  // the other socket never saw the line. The data of a Grant is in memory
-  // already, so only a Data keeps its line for snoops.
-  assign close_give = close_any && !close_free && state_r[close_id] == TRK_WAIT
+  // A grant of E or M without its RemoteUnblock is handed back, whether or
+  // not its answer left. A socket that has just restarted drops the answer,
+  // and a far end that took it drops its copy in its own flush. The data of
+  // a Grant is in memory already, so only a Data keeps its line for snoops.
+  assign close_give = close_any && !close_free
+      && (state_r[close_id] == TRK_WAIT || state_r[close_id] == TRK_UNBLOCK_WAIT)
       && kind_r[close_id] != REQ_READONCE && !err_r[close_id]
       && (granted_r[close_id] || grant_r[close_id] != GRANT_S);
   assign close_keep = close_give && !granted_r[close_id];
