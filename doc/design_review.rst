@@ -341,9 +341,8 @@ shows.
        coherent only under the firmware rules for two sockets (remote lines
        are used only while the link is UP). The test
        ``sock_home_reset_stale_copy`` breaks those rules and is a known
-       issue. A proxy agent tracker closed at the link-down with a grant
-       that no RemoteUnblock confirmed hands the line back with PutE or
-       PutM, whether or not the grant was sent.
+       issue. A proxy agent tracker closed at the link-down with a grant it
+       never sent hands the line back with PutE or PutM.
      - The two-socket message model covers the reset of the socket that
        holds copies in ``sock_line1_reset`` and ``sock_amo_reset``, where
        socket 1 resets and restarts. No model covers the flush, the

@@ -1547,15 +1547,11 @@ the closing has these effects at the ports:
   which a later invalidation clears at no cost.
 * Transactions of the other socket that were running at this socket's
   homes finish without it, and the homes keep the lines coherent for the
-  local L2s. A line that such a transaction was granted in E or M is
-  handed back to its home with the granted data unless the other socket
-  confirmed the grant (RemoteUnblock) before the link went down, so a
-  value that a local L2 wrote before the grant is kept and nothing is
-  logged. This covers a grant sent in the cycles before this socket
-  noticed a reset of the other one. A line whose grant was confirmed is
-  taken back as in the previous item. Where the other socket stays up and
-  wrote a line whose grant it could not confirm, its own proxy home drops
-  that write in its flush and logs it there.
+  local L2s. A line that such a transaction was granted in E or M after
+  the link went down is handed back to its home with its data, so a value
+  that a local L2 wrote before the grant is kept and nothing is logged. A
+  line whose grant reached the other socket before the link went down is
+  taken back as in the previous item.
 
 A restarted socket has an empty proxy directory. When the link is UP again,
 its proxy home answers NoCopy to every forward and owner Recall for a line

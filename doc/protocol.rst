@@ -1430,29 +1430,17 @@ closes what waits on the link.
   responses for it are in, and drops the combined response. A tracker that
   waits for RemoteUnblock sends its Unblock at once. A give-up tracker
   closes on its PutAck.
-* A tracker granted E or M that has no RemoteUnblock for its grant hands
-  the line back after its Unblock, with PutM and the line for grant M and
-  with PutE for grant E or a Grant, and closes on the PutAck. The tracker
-  keeps the granted data until the RemoteUnblock frees it, so this works
-  whether or not its combined response crossed the link. Where the
-  response never left, the tracker holds the line's newest value, which
-  can be a local tile's write. Take a GetM of socket 1 that waits at
-  socket 0's home behind a local GetM when socket 1 resets. The home
-  forwards it to the local owner, and the owner's data reaches the proxy
-  agent after the link went down. Where the response did leave, the other
-  socket may have restarted and dropped it, because socket 0 notices the
-  reset only after 64 silent cycles or the first LinkInit. Without the
-  hand-back the home would later get NoCopy and serve memory's older
-  value, losing the local write. Until the PutAck, a forward or an owner
-  Recall for the line is answered from the tracker's data, as an agent
-  answers from its writeback buffer, and the hand-back then reaches the
-  home as a stale give-up.
-* If the other socket did take a grant whose RemoteUnblock was lost, and
-  it stays up, its copy goes in its own flush. A store it made to that
-  copy is dropped there and logged as ERR_LINE_LOST by its proxy home,
-  while the home keeps the value it granted and logs nothing. Only a
-  line whose grant a RemoteUnblock confirmed is taken back with NoCopy,
-  as in the next item.
+* A tracker granted E or M whose combined response never crossed the link
+  hands the line back after its Unblock, with PutM and the line for grant
+  M and with PutE for grant E or a Grant, and closes on the PutAck. The
+  other socket never saw that grant, so the tracker holds the line's
+  newest value, which can be a local tile's write. Take a GetM of socket 1
+  that waits at socket 0's home behind a local GetM when socket 1 resets.
+  The home forwards it to the local owner, and the owner's data reaches
+  the proxy agent after the link went down. Until the PutAck, a forward or
+  an owner Recall for the line is answered from the tracker's data, as an
+  agent answers from its writeback buffer, and the hand-back then reaches
+  the home as a stale give-up.
 * The proxy agent answers each open snoop queue entry itself. Inv gets
   InvAck, a Recall without ``owner`` gets RecallAck, and a forward or an
   owner Recall gets NoCopy.
@@ -1501,8 +1489,8 @@ a LinkInit, which it does only after its own flush. But a far end that
 stays disabled, or a cut PHY, would then hold the home socket's own lines
 forever, and the socket that stays up must close and keep serving its own
 lines without the other one. Neither case is in the models, and nor is
-the hand-back of a grant that was not confirmed when the link went down
-(see `What the models leave out`_).
+the hand-back of a grant made after the link went down (see `What the
+models leave out`_).
 
 Deadlock freedom across sockets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -508,15 +508,13 @@ answered in the same way at once, so no home waits on the link.
 
 A tracker that closes with its responses in and a grant of E or M (a
 Data with grant E or M and ``err`` clear, or a Grant) hands the line back,
-because the home may have taken the line from a local owner for it. This
-includes a tracker that still waits for RemoteUnblock. Its combined
-response may have reached a socket that had just restarted, which drops
-it, and the data RAM still holds the line, because nothing writes a
-tracker's line before the tracker frees. A tracker that has its
-RemoteUnblock (state UNBLOCK) only sends its Unblock, and a ReadOnce
-never hands back. After its Unblock the tracker becomes a give-up of its
-own, PutM for a Data with grant M and PutE otherwise, and the request
-register sends it with ``txn`` the tracker while the link is down. The data of a PutM comes from the tracker's line of the data RAM,
+because its combined response never left and the home may have taken the
+line from a local owner for it. A ReadOnce never does, and neither does a
+tracker that waited for RemoteUnblock, since the other socket may have
+written the line it received. After its Unblock the tracker becomes a
+give-up of its own, PutM for a Data with grant M and PutE otherwise, and
+the request register sends it with ``txn`` the tracker while the link is
+down. The data of a PutM comes from the tracker's line of the data RAM,
 whose read port the RSP sender leaves free while the link is down. The
 tracker then waits for the PutAck and frees like any give-up, so the proxy
 agent reports itself closed only after that.

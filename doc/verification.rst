@@ -1021,10 +1021,6 @@ sock_agent_hand_back       ten GetMs granted M whose answers wait at the link wh
                            down, each handed back with PutM, and before the PutAck a snoop of
                            each kind for its line, the forwards and the owner Recall answered
                            from the tracker's data
-sock_agent_hand_back_sent  eight GetMs whose answers crossed the link but whose RemoteUnblocks
-                           are held when it goes down, each handed back with PutM and its
-                           data, and a forward or owner Recall for the line before the PutAck
-                           answered from the tracker's data
 =========================  ==================================================================
 
 The AMO datapath runs against the testbench's own AMO model (``tb_amo``,

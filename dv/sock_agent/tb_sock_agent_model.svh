@@ -651,11 +651,11 @@ task automatic on_request(input cz_hdr_t hdr, input pkt_data_t data);
   end
 endtask
 
-// A read granted E or M whose RemoteUnblock never came back is handed back
-// to its home after the Unblock, whether or not its answer crossed the
-// link: PutM with the home's data for grant M, PutE for grant E or a Grant
+// A read granted E or M whose answer never crossed the link is handed back
+// to its home after the Unblock: PutM with the home's data for grant M,
+// PutE for grant E or a Grant
 function automatic bit hand_back_due(input home_txn_t t);
-  return t.closing && !t.unblock_due && !t.err && t.kind != REQ_READONCE
+  return t.closing && !t.answered && !t.err && t.kind != REQ_READONCE
       && (t.granted || t.grant != GRANT_S);
 endfunction
 

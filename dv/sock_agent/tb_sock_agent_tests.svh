@@ -631,88 +631,6 @@ task automatic run_hand_back();
   end
 endtask
 
-// A GetM whose answer crossed the link but whose RemoteUnblock never came
-// back is handed back with PutM when the link goes down, as after a reset
-// of the far socket. A forward or an owner Recall for the line before the
-// PutAck is answered from the tracker's data.
-task automatic run_hand_back_sent();
-  int idx;
-  int unsigned txn;
-  int h;
-  cz_hdr_t hdr;
-  pkt_t pkt;
-  int unsigned saved_err;
-  int unsigned served;
-  int unsigned given;
-  cz_msg_e kinds[4];
-  kinds = '{MSG_FWDGETS, MSG_FWDGETM, MSG_RECALL, MSG_FWDREADONCE};
-  drain();
-  saved_err = err_pct;
-  err_pct = 0;
-  served = cover_hand_back_snoop;
-  given = cover_hand_back[1];
-  for (int unsigned round = 0; round < 8; round++) begin
-    hold_put_acks = 1;
-    hold_answers = 1;
-    #1 gen_request(1'b0, REQ_GETM);
-    idx = -1;
-    for (int i = 0; i < FAR_TRACKERS; i++) if (far[i].live) idx = i;
-    if (idx < 0) begin
-      fail("hand-back after the answer: no GetM made");
-      break;
-    end
-    while (!far[idx].issued && !timed_out()) @(posedge clk);
-    txn = far[idx].txn;
-    while (!home_txn[txn].answered && !timed_out()) @(posedge clk);
-    repeat (round * 3) @(posedge clk);
-    #1 link_down_req = 1;
-    while (!(home_txn[txn].give && home_txn[txn].give_sent) && !timed_out()) @(posedge clk);
-    hold_answers = 0;
-
-    h = int'(rand_home());
-    hdr = '0;
-    hdr.dst = DUT_NODE;
-    hdr.src = cz_node_t'(h);
-    hdr.dunit = UNIT_SOCK_AGENT;
-    hdr.msg = kinds[round % 4];
-    hdr.runit = hdr.msg == MSG_FWDREADONCE ? UNIT_IOP : UNIT_AGENT;
-    hdr.line = home_txn[txn].line;
-    hdr.req = rand_home();
-    hdr.txn = TXN_W'($urandom);
-    hdr.trk = TRK_W'($urandom);
-    hdr.owner = hdr.msg == MSG_RECALL;
-    snoop[h] = snoop_empty();
-    snoop[h].live = 1;
-    snoop[h].f = hdr;
-    pkt.hdr = cz_payload_t'(hdr);
-    pkt.data = '0;
-    pkt.flits = 0;
-    pkt.due = cycle;
-    f_q.push_back(pkt);
-    snoops_made++;
-    while (snoop[h].live && !timed_out()) @(posedge clk);
-
-    hold_put_acks = 0;
-    foreach (held_put_ack_q[i]) begin
-      held_put_ack_q[i].due = cycle;
-      resp_in_q.push_back(held_put_ack_q[i]);
-    end
-    held_put_ack_q.delete();
-    while (closed_since < 3 && !timed_out()) @(posedge clk);
-    #1 link_up_req = 1;
-    @(posedge clk);
-    drain();
-  end
-  err_pct = saved_err;
-  if (cover_hand_back[1] - given != 8) begin
-    fail($sformatf("%0d PutM hand-backs of answered GetMs, not 8", cover_hand_back[1] - given));
-  end
-  if (cover_hand_back_snoop - served != 8) begin
-    fail($sformatf("%0d snoops answered from handed-back data, not 8",
-                   cover_hand_back_snoop - served));
-  end
-endtask
-
 task automatic run_scenario(input string name);
   case (name)
     "random": run_random();
@@ -722,7 +640,6 @@ task automatic run_scenario(input string name);
     "second_snoop": run_second_snoop();
     "error_burst": run_error_burst();
     "hand_back": run_hand_back();
-    "hand_back_sent": run_hand_back_sent();
     default: fail($sformatf("unknown scenario %s", name));
   endcase
 endtask

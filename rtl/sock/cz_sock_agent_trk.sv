@@ -107,7 +107,6 @@ module cz_sock_agent_trk
   // Hand-back after a close
   logic      [         N-1:0] give_r;
   logic      [         N-1:0] keep_r;
-  logic      [         N-1:0] give_ok;
   logic                       close_give;
   logic                       close_keep;
 
@@ -238,21 +237,12 @@ module cz_sock_agent_trk
       || (state_r[close_id] == TRK_WAIT && !sa_needs_unblock(
       kind_r[close_id]
   )));
-  // A grant of E or M without its RemoteUnblock is handed back, whether or
-  // not its answer left. A socket that has just restarted drops the answer,
-  // and a far end that took it drops its copy in its own flush. The data of
-  // a Grant is in memory already, so only a Data keeps its line for snoops.
-  // The test is made per tracker from flops only, because the pick of
-  // close_id already follows i_link_up on the unit's worst path.
-  always_comb begin
-    for (int unsigned i = 0; i < N; i++) begin
-      give_ok[i] = (state_r[i] == TRK_WAIT || state_r[i] == TRK_UNBLOCK_WAIT)
-          && kind_r[i] inside {REQ_GETS, REQ_GETM, REQ_UPGRADE} && !err_r[i]
-          && (granted_r[i] || grant_r[i] != GRANT_S);
-    end
-  end
-
-  assign close_give = close_any && give_ok[close_id];
+  // A request granted E or M whose answer never left is handed back, since
+  // the other socket never saw the line. The data of a Grant is in memory
+  // already, so only a Data keeps its line for snoops.
+  assign close_give = close_any && !close_free && state_r[close_id] == TRK_WAIT
+      && kind_r[close_id] != REQ_READONCE && !err_r[close_id]
+      && (granted_r[close_id] || grant_r[close_id] != GRANT_S);
   assign close_keep = close_give && !granted_r[close_id];
 
   assign o_buf_release = close_any && has_buf_r[close_id]
