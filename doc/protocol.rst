@@ -1441,6 +1441,19 @@ closes what waits on the link.
   an owner Recall for the line is answered from the tracker's data, as an
   agent answers from its writeback buffer, and the hand-back then reaches
   the home as a stale give-up.
+* A tracker whose combined response left but whose RemoteUnblock never
+  came does not hand the line back, because the proxy agent cannot tell
+  whether the other socket took the grant. Socket 0 notices a reset of
+  socket 1 only after 64 silent cycles or the first LinkInit, so a
+  response sent in that window reaches a restarted socket, which drops
+  it. The home then gets NoCopy later and logs ERR_LINE_LOST, and a local
+  write that the response carried is lost. A hand-back would keep that
+  write, but where socket 1 did take the grant and stored to the line
+  before its reset, it would also replace that store by the granted value
+  with nothing logged, since the restarted socket logs nothing. We keep
+  the log and leave this window open. Closing it needs a test of whether
+  the other end consumed the response, for example by the RSP credits
+  that came back for its flits.
 * The proxy agent answers each open snoop queue entry itself. Inv gets
   InvAck, a Recall without ``owner`` gets RecallAck, and a forward or an
   owner Recall gets NoCopy.
