@@ -1302,27 +1302,6 @@ The bridge's proxy home runs alone against agents and a far global home
 All of them run in both builds, except the ``sock_home_kinds`` tests,
 which need AMOs and the I/O port and so run in the full build only.
 
-test                      what it adds
-========================  ==================================================================
-sock_home_remote          two passes of GetS, GetM and Upgrade, local forwards, Downgrades
-sock_home_remote_bp       the same with outputs and the link ready 40 to 50% of cycles
-sock_home_remote_lines    24 lines over 4 sets
-sock_home_link_not_up     error completions while the link is not up
-sock_home_puts            owner Puts turned into RemotePutE and RemotePutM, held requests
-sock_home_puts_bp         the same with stalls
-sock_home_snoops          all five snoops on owned, shared, missing and given-up lines
-sock_home_snoops_bp       the same with stalls
-sock_home_mix_bp          Puts and snoops on 5 lines with stalls
-sock_home_victims         directory victims at 4 sets
-sock_home_victims_snoops  the same with snoops and stalls
-sock_home_link_down       a link down, the close and traffic after it comes back
-sock_home_link_down_dir4  the same at 4 sets with victims
-sock_home_latency         the zero-load latencies of the proxy home
-sock_home_flush           the close's walk at 512 sets, empty and with 48 lines held
-sock_home_flush_dir4      the same at 4 sets with 24 lines
-sock_home_trackers        56 agents, at least 49 requests in the proxy home at once
-========================  ==================================================================
-=======
 ==========================  ==================================================================
 test                        what it adds
 ==========================  ==================================================================
