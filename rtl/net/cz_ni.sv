@@ -338,7 +338,8 @@ module cz_ni
   );
 
   cz_ni_src #(
-      .SOURCES(R_SRCS)
+      .SOURCES    (R_SRCS),
+      .SPLIT_CLIMB(1'b1)
   ) u_src_r (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

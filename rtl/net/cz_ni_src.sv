@@ -2,11 +2,14 @@
 // packet boundaries and a granted source keeps the path until its tail moves.
 // The head gets this node as its source and its Y-channel bit here. A head
 // whose destination is unreachable is dropped together with its body, once
-// the error report has been granted to this class.
+// the error report has been granted to this class. With SPLIT_CLIMB, heads
+// for the proxy agent that climb their own column spread over both Y
+// channels.
 module cz_ni_src
   import cz_pkg::*;
 #(
-    parameter int unsigned SOURCES = 2
+    parameter int unsigned SOURCES = 2,
+    parameter bit SPLIT_CLIMB = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -41,6 +44,8 @@ module cz_ni_src
   logic                   unreachable;
   logic                   take;
   logic                   sel_ready;
+  logic                   climb;
+  logic                   climb_ybit;
 
   // Packet-boundary arbitration
   if (SOURCES > 1) begin : g_arb
@@ -84,11 +89,36 @@ module cz_ni_src
   assign sel_hdr = cz_hdr_t'(sel_flit.payload);
   assign unreachable = !i_reach[sel_hdr.dst];
 
+  // Y channel of a climb to the proxy agent
+  // The Data for the proxy agent from the memory bridges in column K-1 would
+  // otherwise all share the Y0 VC up that column, and one VC carries a stream
+  // of five-flit packets at under 0.8 flits a cycle. A same-column packet may
+  // take either Y channel, so the low bit of the proxy agent's tracker (txn)
+  // picks it. The test is made per source, ahead of the source mux, to keep
+  // it off the path from the arbiter through the reachability lookup.
+  if (SPLIT_CLIMB) begin : g_climb
+    logic [SOURCES-1:0] src_climb;
+
+    for (genvar s = 0; s < SOURCES; s++) begin : g_src_climb
+      cz_hdr_t src_hdr;
+
+      assign src_hdr = cz_hdr_t'(i_flit[s].payload);
+      assign src_climb[s] = src_hdr.dunit == UNIT_SOCK_AGENT && src_hdr.dst.x == i_node.x
+          && src_hdr.dst.y != i_node.y;
+    end
+
+    assign climb = |(sel & src_climb);
+    assign climb_ybit = sel_hdr.txn[0];
+  end else begin : g_no_climb
+    assign climb = 1'b0;
+    assign climb_ybit = 1'b0;
+  end
+
   // Header fill
   always_comb begin
     fill_hdr = sel_hdr;
     fill_hdr.src = i_node;
-    fill_hdr.ybit = cz_ybit(i_node.x, sel_hdr.dst.x);
+    fill_hdr.ybit = climb ? climb_ybit : cz_ybit(i_node.x, sel_hdr.dst.x);
   end
 
   always_comb begin
@@ -174,5 +204,11 @@ module cz_ni_src
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> $onehot(owner_r));
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_ready == '0);
+  a_ybit_off_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_flit.head && fill_hdr.dst.x != i_node.x |->
+      fill_hdr.ybit == cz_ybit(
+      i_node.x, fill_hdr.dst.x
+  ));
 
 endmodule
