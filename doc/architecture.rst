@@ -93,8 +93,9 @@ always sunk because every R message lands in a tracker or buffer that was
 reserved before the message that caused it. Inside a class, minimal
 routing with the double-Y rule keeps the channel graph acyclic. The NI
 sets the header's Y-channel bit once at injection (0 toward the east, 1
-toward the west, 0 inside a column), and every Y hop uses the VC of the
-class that matches it. The full argument is in "Coherence protocol".
+toward the west, 0 inside a column but for the proxy agent's Data in column
+K-1), and every Y hop uses the VC of the class that matches it. The full
+argument is in "Coherence protocol".
 
 A router has two stages. VC allocation is stage 1, and switch allocation
 with crossbar traversal into the output link register is stage 2. Link

@@ -974,6 +974,16 @@ class drains as long as its ejection channels drain. A ``ybit`` recomputed
 per hop would let a same-column packet change VCs and join the two graphs
 into a cycle.
 
+The NI makes use of its choice within a column for one kind of packet. A
+class R head for the proxy agent whose destination is in its own column,
+which means the Data that the memory bridges of column K-1 send up to node
+K-1, takes the low bit of its ``txn`` (the proxy agent's tracker) as
+``ybit``. Such a packet has no X hop, so with ``ybit`` 1 it adds only
+northbound Y1 edges in column K-1 to the westbound graph, which the
+numbering above already orders. Both graphs stay acyclic. The consumption
+argument below is unchanged too, because the proxy agent takes every class
+R flit as it arrives, into the tracker that sent the request.
+
 Across classes the argument is the consumption assumption: each consumer
 sinks a class while waiting only on the injection of later classes.
 

@@ -118,6 +118,16 @@ through, ``src`` is set to ``i_node`` and ``ybit`` to ``cz_ybit(src.x,
 dst.x)``, which is 0 toward the east and within a column and 1 toward the
 west. The bit is never changed after this point.
 
+Class R makes one exception. A head for the proxy agent (``dunit``
+UNIT_SOCK_AGENT) whose destination is in its own column but another row
+takes ``txn[0]``, the low bit of the proxy agent's tracker, as its
+``ybit``. These are the Data packets that the memory bridges of column K-1
+send up to node K-1, and this way they climb the column on both R VCs
+instead of one (see `The bridge's node`_). The test is made on each source
+ahead of the class R source mux, to keep it off the path from the source
+arbiter through the reachability lookup to the streams' readies. With one
+socket no packet carries UNIT_SOCK_AGENT, so every ``ybit`` is as before.
+
 ``cz_ni_tx`` keeps one credit counter per VC of its router's local input,
 reset to ``VC_DEPTH`` (3). A credit that arrives in a cycle can be spent in
 the same cycle. A head may take any VC of its class that has a credit, and

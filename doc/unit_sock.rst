@@ -1303,6 +1303,10 @@ protocol" gives the rules, and this is where they land.
   keeps VC 1 of the request router's local input for the proxy agent.
   Each of its class R VCs has a spill buffer of one Data packet (see
   "Network interface microarchitecture", The bridge's node).
+* The network interface of every node gives a class R head for the proxy
+  agent that stays in its column the low bit of its ``txn`` as ``ybit``,
+  so the Data from the memory bridges of column K-1 climb that column on
+  both R VCs ("Network interface microarchitecture", Injection).
 * The register block holds SOCKET and LINK_CTRL. A commit sends SOCKETS
   and SOCK_BIT to every tile ahead of the remap table, and LINK_CTRL goes
   to node K-1 at once. LINK_STATUS and LINK_ERR come back over the
