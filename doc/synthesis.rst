@@ -146,7 +146,7 @@ make target                            flip-flops  cells       area (um2)  of it
                                                                            macros      slack (ps)
 =====================================  ==========  ==========  ==========  ==========  ============
 ``syn-routers``                        13,619      60,377      8,493       0           56
-``syn-unit UNIT=cz_ni``                3,685       14,778      2,116       0           53
+``syn-unit UNIT=cz_ni``                3,685       15,099      2,152       0           61
 ``syn-unit UNIT=cz_reach``             197         952         130         0           1,227
 ``syn-unit UNIT=cz_mem``               4,407       16,677      2,975       550         570
 ``syn-unit UNIT=cz_csr``               1,303       6,049       883         0           390
@@ -182,6 +182,11 @@ request into the request register, and has -131.5 ps with it. The table
 gives the layout estimate, as for every unit.
 An earlier run of nearly the same RTL gave 61 ps and 76 ps. Its macros
 are the data RAM's four register files and the snoop queue's two.
+
+The row of ``cz_ni`` was taken once more after the NI began to give the
+proxy agent's Data in column K-1 ``txn[0]`` as ``ybit``. Its worst path
+still runs from the class R source arbiter to a stream's ready, with 61 ps
+against 53 ps before (+13.6 and -45.1 ps with ideal clocks).
 
 The proxy home is a home and directory in proxy mode with the link's
 fill lines and output registers. Its worst path runs from the pick of a

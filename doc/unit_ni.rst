@@ -256,6 +256,9 @@ stopped the packets behind it in the mesh. In ``sock_stream_read_k8`` with
 ``+ops=8`` the RSP class out of the home socket then carried 1,477 flits in
 the test's 2,000 cycles, and with the spill buffers it carries 1,609. The
 two buffers hold 1,300 bits in flip-flops and exist only with ``SOCK``.
+Spreading that Data over both R VCs of column K-1 (see `Injection`_) left
+the test's figure where it was, because the proxy agent's trackers set
+the rate then ("Multi-socket bridge microarchitecture", Sizing).
 
 Reset
 -----
@@ -337,7 +340,7 @@ five-flit stream over 14 hops              0.76 to 0.79 flit per cycle
 8 by 8 uniform random single-flit class R  0.346 flits per node per cycle
                                            (0.349 without fault tolerance,
                                            target 0.30)
-synthesis, one NI, slow corner             3,685 flip-flops, 2.5 ns met by 20 ps
+synthesis, one NI, slow corner             3,685 flip-flops, 2.5 ns met by 61 ps
                                            (``make syn-unit UNIT=cz_ni``)
 =========================================  ==================================
 

@@ -130,7 +130,7 @@ has the details.
 | reachability against the paper's path count | nonzero count exactly where reachable | equal for every live pair | `make test` (`top_paths_k7`, `ft_paper_k7`) |
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
 | proxy home hit to first message | at most 8 cycles | 5 to the F or R output register, measured in the proxy home alone (the NI's 3 not included) | `make test` (`sock_home_latency`) |
-| RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 80% (1,601 of 2,000 cycles), held back by the Data packets' single VC up column K-1 of the home socket's response network, and the flush after it leaves remote PutEs waiting past 20,000 cycles ("Multi-socket bridge microarchitecture", Sizing and Give-ups and held requests) | `make test` (`sock_stream_read_k8`, a known issue) |
+| RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 80% (1,605 of 2,000 cycles), held back by the proxy agent's 48 trackers, each held 270 to 300 cycles of which 160 to 190 wait for the far socket's RemoteUnblock. The Data now climbs column K-1 of the home socket on both R VCs, which no longer holds it back but did not raise the figure. The flush after the stream leaves remote PutEs waiting past 20,000 cycles ("Multi-socket bridge microarchitecture", Sizing and Give-ups and held requests) | `make test` (`sock_stream_read_k8`, a known issue) |
 | flip-flops of a tile's two routers | at most 14,000 | 13,619, +56 ps by the synthesis estimate, on the RTL with the multi-socket bridge. Tile K-1 has the same routers; in the tile netlists of `make synth` they hold 13,619 (plain, bridge tile) and 13,623 (I/O tile, tile K-1), where synthesis does not merge one router's phase counters into the other's | `make syn-routers` (as run by `make pnr-routers`), `make synth` |
 | 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | +9 / +95 / +58 / +63 ps, on the RTL before this landing's changes to the proxy home, the proxy agent, the link layer and node K-1's network interface; those units alone meet it on this landing's RTL ("Synthesis and timing") | `make synth` |
 | proxy home alone at 2.5 ns | met | 24,573 flip-flops, 236,246 cells, 54,434 um2 (24,492 um2 of RAM macros), +36 ps on this landing's RTL | `make syn-unit UNIT=cz_sock_home` |
@@ -256,7 +256,7 @@ after reset every line is served again.
 | multi-socket bridge | not complete. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 is synthesized by `make synth`, on the RTL before this landing's changes to the proxy home, the proxy agent, the link layer and node K-1's network interface, and is not laid out. 37 of the 47 two-socket tests pass; the 10 that fail are in `dv/known_issues.list` with what each shows: remote AMOs whose old value the reference model cannot place (`sock_link_bp_k2`, `sock_link_cut_k2`), LOST counts and data after a link disable or cut (`sock_link_down_k2`, `sock_link_cut_k2`), data mismatches in random traffic with remote AMOs and DMA whose cause was not found (`sock_random_k2`, `sock_random_err_k2`, `sock_random_err_k3`), a reset of one socket in mid-traffic (`sock_reset_k2` in Verilator, `sock_reset_k3` on the PHY model's framing check), the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
 | reset of one socket in mid-traffic | `sock_reset_k2` passes on its listed seed and fails on seeds 1212 and 2212 (run outside CI): the home socket served the restarted socket's GetM while its own link was still up, the data crossed to a socket that had just reset, and the home then got NoCopy, logged ERR_LINE_LOST and served memory's older value. The specification lets that line be lost, and the reference model expects the write kept. Handing such grants back as well, with the home logging the loss, needs a flag in the home pipeline's request and was not built |
-| streaming remote reads | RSP busy 80% of cycles against the 90% target (`sock_stream_read_k8`). The Data packets to node K-1 all climb column K-1, which also holds two memory bridges, on the one VC that their Y bit picks, and more proxy agent trackers would only lengthen the queue. Reaching 90% needs a second VC for those north hops or the bridge at a node outside the memory bridges' columns, both changes of the architecture. The link flush after the stream gives up 2,560 E lines at about 0.047 PutEs a cycle, since each PutE holds a proxy home line buffer until its RemoteAck, and PutEs of the quarter of the mesh nearest node K-1 wait past the test's 20,000-cycle limit. Faster needs give-ups that hold no line buffer, a protocol change |
+| streaming remote reads | RSP busy 80% of cycles against the 90% target (`sock_stream_read_k8`). About 45 of the proxy agent's 48 trackers are busy, and each waits 160 to 190 cycles for the far socket's RemoteUnblock, about twice the zero-load figure, so they bring in 0.15 to 0.16 lines a cycle. Where that time goes in the far socket is not yet measured. The Data from the two memory bridges in column K-1 now climbs it on both R VCs, which took the queue out of that column but left the figure where it was. The link flush after the stream gives up 2,560 E lines at about 0.047 PutEs a cycle, since each PutE holds a proxy home line buffer until its RemoteAck, and PutEs of the quarter of the mesh nearest node K-1 wait past the test's 20,000-cycle limit. Faster needs give-ups that hold no line buffer, a protocol change |
 | link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 23 and 27 in 30 and 22 minutes, the first on the RTL with the recovery rule) and the PDR tasks were not finished; between sessions the link rests on its checker and on the planned testbench `dv/sock_link` |
 | link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. An end that waits in DOWN for the other end repeats its LinkDown every 64 cycles, and a LinkDown ends a training, so the link recovers from two trainings left in a row (`sock_link_train_abort_twice`) and from a PHY cut that loses every LinkDown (`sock_link_cut`, `sock_link_cut_k2`). Beats with credits alone count against the time-out, and the PHY passes a beat between two holds (`sock_link_credit_hold`, `sock_giveup_buffers_k2`) |
 | two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, and the pipeline model runs its request kinds in three separate configurations ("Coherence protocol", What the models leave out) |
