@@ -100,7 +100,10 @@ module cz_ni_src
     logic [SOURCES-1:0] src_climb;
 
     for (genvar s = 0; s < SOURCES; s++) begin : g_src_climb
+      // Only the destination and unit fields are read here.
+      /* verilator lint_off UNUSEDSIGNAL */
       cz_hdr_t src_hdr;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign src_hdr = cz_hdr_t'(i_flit[s].payload);
       assign src_climb[s] = src_hdr.dunit == UNIT_SOCK_AGENT && src_hdr.dst.x == i_node.x
