@@ -1180,35 +1180,37 @@ SNP credits                    one per snoop tracker   4
 
 The streaming test (``sock_stream_read_k8``) measures 80% (1,605 of 2,000
 cycles), and the counts are not what holds it back. About 45 of the 48
-proxy agent trackers are busy at any time, and each is held 270 to 300 cycles instead of 240, so
-they bring in only 0.15 to 0.16 lines a cycle. A tracker spends 105 to 115
-of those cycles from the REQ to its Data and 160 to 190 waiting for the
-RemoteUnblock, which is far more than the 86 that the table above gives
-for the RemoteData, the far socket's second pass, its local Data and
-Unblock, and the RemoteUnblock. That loop runs through the far socket's
-proxy home and response network, and we have not yet measured where in it
-the extra 70 to 100 cycles go. Reaching 90% needs the trackers back sooner
-there, or more trackers and REQ credits if that wait does not grow with
-them.
+proxy agent trackers are busy at any time, and each is held 270 to 300
+cycles instead of 240, so they bring in only 0.15 to 0.16 lines a cycle. A
+tracker spends 105 to 115 of those cycles from the REQ to its Data and 160
+to 190 waiting for the RemoteUnblock, which is far more than the 86 that
+the table above gives for the RemoteData, the far socket's second pass,
+its local Data and Unblock, and the RemoteUnblock. That loop runs through
+the far socket's proxy home and response network. There node K-1 sends the
+local Data at 0.83 flits a cycle, and the proxy home's class R stream is
+held back at the network interface in 17% of cycles, but we have not yet
+measured where in the loop the extra 70 to 100 cycles go. Reaching 90%
+needs the trackers back sooner there, or more trackers and REQ credits if
+that wait does not grow with them.
 
 The Data packets used to queue in the home socket's response network as
 well. The figures here were counted at the routers over 500-cycle spans of
 the stream. Node K-1 is at the north end of column K-1, which also holds
-two of the four memory bridges. Every north or south hop must use the VC of the
-packet's ``ybit``, and ``ybit`` is 0 for every packet bound along a
+two of the four memory bridges. Every north or south hop must use the VC
+of the packet's ``ybit``, and ``ybit`` is 0 for every packet bound along a
 column, so all the Data that came up that column shared one VC. A stream
 of five-flit packets on one path carries 0.76 to 0.79 flits a cycle
 ("Network interface microarchitecture", Results). The link into node K-1
 from the south carried 0.64 flits a cycle, with its VC held in 83% of
 cycles, the VCs further down the column were held in 52% to 95%, and the
 two bridges in column K-1 held their next Data back in 38% to 76% of
-cycles. The NI now gives that Data ``txn[0]`` as its ``ybit``
-("Network interface microarchitecture", Injection), so it climbs on both R
-VCs. The VCs below row 2 are then held in 7% to 18% of cycles and the
-bridges hold their Data back in 4% to 24%, but the rate into node K-1 is
-the same 0.75 to 0.82 flits a cycle, set by the trackers as above. We keep
-the change because the column carries about three quarters of the Data
-and would limit the stream again short of 90% on one VC.
+cycles. The NI now gives that Data ``txn[0]`` as its ``ybit`` ("Network
+interface microarchitecture", Injection), so it climbs on both R VCs. The
+VCs below row 2 are then held in 7% to 18% of cycles and the bridges hold
+their Data back in 4% to 24%, but the rate into node K-1 is the same 0.75
+to 0.82 flits a cycle, set by the trackers as above. We keep the change
+because the column carries about three quarters of the Data and would
+limit the stream again short of 90% on one VC.
 
 Header fields
 ~~~~~~~~~~~~~
