@@ -118,6 +118,16 @@ through, ``src`` is set to ``i_node`` and ``ybit`` to ``cz_ybit(src.x,
 dst.x)``, which is 0 toward the east and within a column and 1 toward the
 west. The bit is never changed after this point.
 
+Class R makes one exception. A head for the proxy agent (``dunit``
+UNIT_SOCK_AGENT) whose destination is in its own column but another row
+takes ``txn[0]``, the low bit of the proxy agent's tracker, as its
+``ybit``. These are the Data packets that the memory bridges of column K-1
+send up to node K-1, and this way they climb the column on both R VCs
+instead of one (see `The bridge's node`_). The test is made on each source
+ahead of the class R source mux, to keep it off the path from the source
+arbiter through the reachability lookup to the streams' readies. With one
+socket no packet carries UNIT_SOCK_AGENT, so every ``ybit`` is as before.
+
 ``cz_ni_tx`` keeps one credit counter per VC of its router's local input,
 reset to ``VC_DEPTH`` (3). A credit that arrives in a cycle can be spent in
 the same cycle. A head may take any VC of its class that has a credit, and
@@ -246,6 +256,9 @@ stopped the packets behind it in the mesh. In ``sock_stream_read_k8`` with
 ``+ops=8`` the RSP class out of the home socket then carried 1,477 flits in
 the test's 2,000 cycles, and with the spill buffers it carries 1,609. The
 two buffers hold 1,300 bits in flip-flops and exist only with ``SOCK``.
+Spreading that Data over both R VCs of column K-1 (see `Injection`_) left
+the test's figure where it was, because the proxy agent's trackers set
+the rate then ("Multi-socket bridge microarchitecture", Sizing).
 
 Reset
 -----
@@ -326,7 +339,7 @@ single-flit stream, one source             1.00 flit per cycle
 five-flit stream over 14 hops              0.76 to 0.79 flit per cycle
 8 by 8 uniform random single-flit class R  0.335 flits per node per cycle
                                            in both builds (target 0.30)
-synthesis, one NI, slow corner             3,685 flip-flops, 2.5 ns met by 20 ps
+synthesis, one NI, slow corner             3,685 flip-flops, 2.5 ns met by 61 ps
                                            (``make syn-unit UNIT=cz_ni``)
 =========================================  ==================================
 
