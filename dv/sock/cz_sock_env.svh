@@ -279,12 +279,13 @@ class cz_sock_env;
               side[s].resets
               ));
       rm.note($sformatf(
-              "link from socket %0d: flits REQ %0d SNP %0d RSP %0d CTRL %0d, %0d stalls, %0d held cycles, flits withheld up to %0d cycles",
+              "link from socket %0d: flits REQ %0d SNP %0d RSP %0d CTRL %0d, %0d packets cut by a LinkDown, %0d stalls, %0d held cycles, flits withheld up to %0d cycles",
               s,
               phy.flits[s][0],
               phy.flits[s][1],
               phy.flits[s][2],
               phy.flits[s][3],
+              phy.cut_packets[s],
               phy.stalls[s],
               phy.held_cycles[s],
               phy.max_withheld[s]
@@ -308,6 +309,7 @@ class cz_sock_env;
                  ));
       end
       if (phy.stalls[s] > 0) rm.hit("sock_link_stalled");
+      if (phy.cut_packets[s] > 0) rm.hit("sock_packet_cut_by_link_down");
       if (phy.giveups_acked[s] > 0) rm.hit("sock_giveup_acked");
     end
     rm.report();

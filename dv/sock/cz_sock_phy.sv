@@ -80,10 +80,25 @@ module cz_sock_phy #(
   endfunction
 
   function automatic void frame_check(int dir, cz_sock_class_e sclass, cz_flit_t flit);
-    cz_sock_hdr_t header;
-    int           cls;
-    int           data;
+    cz_sock_hdr_t  header;
+    cz_sock_ctrl_t ctrl;
+    int            cls;
+    int            data;
     cls = int'(sclass);
+
+    // An end that leaves UP sends a LinkDown and nothing more of the
+    // packets it was sending. The far end is no longer UP and drops their
+    // flits, so the next session starts every class afresh.
+    if (sclass == SCLASS_CTRL && flit.head) begin
+      ctrl = cz_sock_ctrl_t'(flit.payload);
+      if (ctrl.kind == CTRL_DOWN) begin
+        for (int c = 0; c < 3; c++) begin
+          if (open_packet[dir][c]) ctl.cut_packets[dir]++;
+          open_packet[dir][c] = 1'b0;
+        end
+      end
+    end
+
     if (flit.head) begin
       if (open_packet[dir][cls]) begin
         ctl.rule_errors[dir]++;

@@ -26,6 +26,7 @@ interface cz_sock_phy_if;
   int              backlog        [2];
   int              planted        [2];
   int              max_withheld   [2];
+  int              cut_packets    [2];
 
   // Heads sent by kind, and heads of one watched line as they arrive
   longint unsigned kind_heads     [2] [3] [16];
