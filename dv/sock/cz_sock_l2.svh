@@ -100,6 +100,7 @@ class cz_sock_l2 extends cz_tb_l2;
                  pend[line].op.req_cycle
                  ));
       end
+      if (kind == FILL_AMO) sref.place_amo_answer(tile, line, data[63:0], pend[line].op.req_cycle);
       super.fill_done(kind, line, data, err);
       return;
     end

@@ -17,6 +17,17 @@ class cz_sock_ref extends cz_tb_ref;
   // Lines that random traffic leaves alone for now
   bit frozen[cz_line_t];
 
+  // Values a line held between home transactions while an AMO of it was
+  // open: each fill's data, and the line before another AMO's answer is
+  // placed. An AMO that leaves its line unchanged shows no trace until its
+  // answer, which a remote requester gets long after the home performed
+  // it, so it may be placed at any of these points after its issue.
+  typedef struct {
+    longint unsigned cycle;
+    line_data_t data;
+  } home_point_t;
+  home_point_t home_points[cz_line_t][$];
+
   function new(int unsigned k, cz_tb_cfg cfg, cz_tb_memory initial_values);
     super.new(k, cfg, initial_values);
     per_socket = k * k;
@@ -79,6 +90,70 @@ class cz_sock_ref extends cz_tb_ref;
       return;
     end
     super.check_data(tile, line, data, where);
+    if (where == "fill" && data === gold(line)) add_home_point(line);
+  endfunction
+
+  function void add_home_point(cz_line_t line);
+    home_point_t point;
+    if (!amo_busy(line)) begin
+      home_points.delete(line);
+      return;
+    end
+    point.cycle = cycle;
+    point.data  = gold(line);
+    home_points[line].push_back(point);
+    if (home_points[line].size() > 64) void'(home_points[line].pop_front());
+  endfunction
+
+  // An AMO answer that fits no later value of the line may belong to an
+  // earlier point, but only if the AMO left the line as it found it there.
+  // Such an AMO is placed there as already applied, so the answer checks
+  // against that point and the golden copy stays as it is.
+  function void place_amo_answer(int tile, cz_line_t line, logic [63:0] old_value,
+                                 longint unsigned issued);
+    int index;
+    amo_t amo;
+    line_data_t current;
+    int pieces;
+    index = -1;
+    if (!amo_pend.exists(line) || poisoned.exists(line)) return;
+    for (int i = 0; i < amo_pend[line].size(); i++) if (amo_pend[line][i].tile == tile) index = i;
+    if (index < 0) return;
+    amo = amo_pend[line][index];
+    if (amo.bad || amo.applied || amo.arrived || cfg.amo_expect_err) return;
+
+    // Placing it now, after some of the line's DMA writes, is the usual case
+    current = gold(line);
+    pieces  = dma_pend.exists(line) ? dma_pend[line].size() : 0;
+    for (int p = 0; p <= pieces; p++) begin
+      if (p > 0) current = merge(current, dma_pend[line][p-1].data, dma_pend[line][p-1].strb);
+      if (amo_old(current, amo) === old_value) begin
+        add_home_point(line);
+        return;
+      end
+    end
+
+    if (home_points.exists(line)) begin
+      for (int i = 0; i < home_points[line].size(); i++) begin
+        home_point_t point;
+        point = home_points[line][i];
+        if (point.cycle <= issued) continue;
+        if (amo_old(point.data, amo) !== old_value || amo_apply(point.data, amo) !== point.data)
+          continue;
+        amo_pend[line][index].applied = 1'b1;
+        amo_pend[line][index].old = old_value;
+        note($sformatf(
+             "tile %0d line %h: AMO %s left the line unchanged, placed at cycle %0d",
+             tile,
+             line,
+             amo.op.name(),
+             point.cycle
+             ));
+        hit("sock_amo_unchanged_placed_earlier");
+        break;
+      end
+    end
+    add_home_point(line);
   endfunction
 
   // Settle every candidate from memory once nothing can still write it
