@@ -55,11 +55,14 @@ task t_link_down(bit cut);
       wait_all(ops);
     end
     env.wait_idle();
+
+    // A line given with an error has no owner in the proxy directory, so
+    // its PutM is a stale one, acknowledged with nothing counted in LOST
     foreach (env.side[s]) begin
+      if (env.side[s].junk_putms > junk_before[s]) rm.hit("sock_err_fill_putm_not_lost");
       expect_link_err(s, cut || s != off, 0,
                       env.side[s].err_completions + env.side[s].err_dma - errors_before[s],
-                      dirty[s] + env.side[s].junk_putms - junk_before[s],
-                      "after error completions");
+                      dirty[s], "after error completions");
     end
     if (cut) env.phy.cut = 1'b0;
     env.link_up();
