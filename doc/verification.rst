@@ -629,6 +629,10 @@ which drops everything in flight in both directions, and plant a flit of
 its own into one direction. The model also checks what each socket sends:
 packet framing per class and the flit count of every kind, known kinds, no
 unknown values, and quiet outputs from the second cycle of a reset on.
+An end that leaves UP sends its LinkDown and nothing more of the packets it
+had started, and the far end, which is no longer UP, drops their flits. A
+LinkDown therefore ends every packet that its sender had open, and the
+model counts these cut packets and prints them at the end of the test.
 After a stall no other starts until a flit has passed, because beats of
 credits alone leave the far end's time-out running. A test fails when a
 flit that was due waited more than 48 cycles, the 32 of a stall and up to
@@ -652,7 +656,25 @@ memory model may only see reads and writes of lines it homes. Both memories
 start from one pattern, and at the end every touched line in the memory of
 its home socket must equal the golden memory. Tests with one socket give
 each socket the lines with its own value of ``A[47]``, so the same check
-holds. The model applies the DMA writes of one line in AXI order, so each
+holds.
+
+The reference places every AMO and DMA write in one order per line,
+where the evidence puts it: an AMO's old value, a copy that an L2 or the
+DMA port sees, or a BRESP. A DMA line write takes effect at the line's
+home socket once every copy in both sockets is gone, after every earlier
+line write of its AWID has completed and before its BRESP. A write seen
+performed therefore places the earlier writes of its AWID too. An AMO is performed at the home socket at some moment between its
+issue and its FILL_AMO, and a remote requester may get FILL_AMO long after
+tiles of the home socket have taken the line again. An AMO that changes
+its line shows up in the next copy anyone sees. One that leaves the line
+unchanged (an AMO_MAX whose operand is below the old value, for example)
+shows nothing, so when its old value fits no later value of the line, it
+is placed at an earlier point after its issue where the home could have
+performed it. These points are the data of every fill of the line and the
+line as another AMO's answer is placed, and the AMO must leave the value
+of the point it takes unchanged.
+
+The model applies the DMA writes of one line in AXI order, so each
 socket's DMA port writes with one AWID of its own, and a DMA write waits
 until no other DMA write to its line is pending. Two DMA writes of
 different AWIDs therefore never overlap on one line in these tests.
@@ -690,8 +712,10 @@ CopyBack came back. The data is checked in both cases.
 The specification does not say what an L2 does with a line it was given
 with ``err``. We decided that the L2 model drops it at once, an S line
 silently and an M line with a PutM of the undefined data, which the proxy
-home must acknowledge and drop (and count in LINK_ERR.LOST while the link
-is down). The model never checks or counts such a copy.
+home must acknowledge. An error completion takes no proxy way, so the
+proxy directory never names that tile as owner and the PutM is a stale
+one. It is not counted in LINK_ERR.LOST and not logged. The model never
+checks or counts such a copy.
 
 A link that goes down takes with it the newest value of every line of the
 other home that this socket held dirty. When the link goes down, every
@@ -701,9 +725,23 @@ the golden value or the home memory's value, and once the closing has
 ended and the models are quiet each remaining candidate takes the memory's
 value. A hit or a probe of a candidate settles nothing, because it reads
 the dirty copy that the closing socket's flush is about to drop. A line that changes this way is lost, and its home must
-then show ERR_LINE_LOST. LINK_ERR.LOST must equal the M lines of remote
-homes that the socket's L2 models held when the link went down, plus the
-PutMs of dropped error-completion lines.
+then show ERR_LINE_LOST.
+
+LINK_ERR.LOST counts the lines whose dirty data the proxy home dropped
+because the link was down. With traffic stopped before the link goes
+down, that is exactly the M lines of remote homes that the socket's L2
+models held then, and the count must not change while remote requests get
+error completions afterwards.
+
+======================================================  ===============
+event while the link is not UP                          counted in LOST
+======================================================  ===============
+M copy of a remote line recalled by the flush           yes
+RemotePutM or dirty Downgrade awaiting RemoteAck        yes
+PutM from the tile that the proxy entry names as owner  yes
+E or S copy recalled, or a PutE                         no
+PutM of a line that was given with ``err``              no
+======================================================  ===============
 
 A reset of one socket rebases the golden copy of every line that socket
 homes onto its memory, since writebacks in flight may or may not have
