@@ -179,6 +179,25 @@ class cz_sock_ref extends cz_tb_ref;
       foreach (x.lines[i]) void'(gold(x.lines[i]));
       return;
     end
+
+    // Writes of two AWIDs to one line may be performed in either order,
+    // which the model cannot follow, so the tests must never overlap them
+    foreach (x.lines[i]) begin
+      cz_line_t line;
+      line = x.lines[i];
+      if (!dma_pend.exists(line)) continue;
+      for (int p = 0; p < dma_pend[line].size(); p++) begin
+        if (dma_pend[line][p].id != int'(x.ax.id)) begin
+          error($sformatf(
+                "DMA %s overlaps a write of AWID %0d on line %h",
+                x.describe(),
+                dma_pend[line][p].id,
+                line
+                ));
+          break;
+        end
+      end
+    end
     super.dma_write_accepted(x);
   endfunction
 

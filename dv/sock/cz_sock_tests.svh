@@ -179,6 +179,19 @@ class cz_sock_tests;
       rm.error($sformatf("%s: %0d, expected %0d", what, seen, expect_value));
   endfunction
 
+  // DMA writes started and not yet answered, by line
+  cz_tb_dma_xfer dma_writes[cz_line_t][$];
+
+  function bit dma_write_open(cz_line_t line);
+    if (!dma_writes.exists(line)) return 1'b0;
+    for (int i = dma_writes[line].size() - 1; i >= 0; i--) begin
+      if (dma_writes[line][i].done) dma_writes[line].delete(i);
+    end
+    if (dma_writes[line].size() > 0) return 1'b1;
+    dma_writes.delete(line);
+    return 1'b0;
+  endfunction
+
   // DMA bursts of one line each, so that a link error ends exactly one
   // line access; the answer the link state calls for is demanded. Each
   // socket writes with an AWID of its own. Writes of different AWIDs to one
@@ -195,10 +208,17 @@ class cz_sock_tests;
       addr += PADDR_W'(16 * $urandom_range(2));
       len = $urandom_range(1, 0);
     end
-    while (write && rm.dma_pend.exists(line)) env.wait_cycles(4);
-    if (write) x = env.side[s].dma.write_start(5'(8 * s), addr, len, AXI_BURST_INCR, 4, full);
-    else
+
+    // The reference sees a write only once its AW is taken, so the line is
+    // held from the start of the burst. Otherwise the other socket's write
+    // could start in the cycles before that.
+    while (write && (rm.dma_pend.exists(line) || dma_write_open(line))) env.wait_cycles(4);
+    if (write) begin
+      x = env.side[s].dma.write_start(5'(8 * s), addr, len, AXI_BURST_INCR, 4, full);
+      dma_writes[line].push_back(x);
+    end else begin
       x = env.side[s].dma.read_start(5'(8 * s + 4 + $urandom_range(3)), addr, len, AXI_BURST_INCR);
+    end
     case (rm.expectation(
         s, line, env.cycle
     ))
