@@ -676,8 +676,11 @@ of the point it takes unchanged.
 
 The model applies the DMA writes of one line in AXI order, so each
 socket's DMA port writes with one AWID of its own, and a DMA write waits
-until no other DMA write to its line is pending. Two DMA writes of
-different AWIDs therefore never overlap on one line in these tests.
+until no other DMA write to its line is pending. A write holds its line
+from the start of its burst, before its AW is accepted, until its BRESP
+has come and the reference has placed it. Two DMA writes of different
+AWIDs therefore never overlap on one line in these tests, and the
+reference fails a test in which they do.
 
 Boot follows the firmware rules for two sockets: SOCKET, a remap table that
 maps index ``i`` to the ``i``-th live tile other than tile K-1, IRQ_ENABLE
