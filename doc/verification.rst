@@ -752,6 +752,16 @@ reached it. Tests that reset a socket in traffic keep the other socket off
 the reset socket's lines, which lets the reset socket use its own lines at
 once under the firmware rules for two sockets.
 
+The lines of the other home become lost candidates as for a link that goes
+down, and so do those that the reset socket's L2s had asked for with GetM
+or Upgrade when the reset came. Until the other end notices the reset, its
+home can still grant such a request that crossed the link before. The
+local owner's data then goes to the restarted socket, which drops it, and
+the home later serves memory's value and logs the line ("Carrizozo-DIR
+interface specification", Reset of one socket). A candidate that a tile
+of its home socket still holds in E or M once the closing has ended is
+kept.
+
 =================================  =====  ===================================================================
 test                               K      stimulus
 =================================  =====  ===================================================================

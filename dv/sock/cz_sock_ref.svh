@@ -156,6 +156,17 @@ class cz_sock_ref extends cz_tb_ref;
     add_home_point(line);
   endfunction
 
+  function bit owned_at_home(cz_line_t line);
+    cz_sock_side home;
+    home = side[home_socket(line)];
+    foreach (home.l2[t]) begin
+      cz_l2_state_e state;
+      state = home.l2[t].state_of(line);
+      if (state == L2_STATE_E || state == L2_STATE_M) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Settle every candidate from memory once nothing can still write it
   function void settle_lost();
     cz_line_t lines[$];
@@ -164,6 +175,12 @@ class cz_sock_ref extends cz_tb_ref;
       line_data_t in_memory;
       in_memory = home_mem[home_socket(lines[i])].read(lines[i]);
       lost_pending.delete(lines[i]);
+
+      // An E or M copy in the home socket was checked when it was filled
+      if (owned_at_home(lines[i])) begin
+        hit("sock_lost_candidate_kept");
+        continue;
+      end
       if (in_memory !== gold(lines[i])) begin
         note($sformatf("line %h lost with the link, memory's value taken", lines[i]));
         set_gold(lines[i], in_memory);

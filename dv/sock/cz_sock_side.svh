@@ -38,6 +38,10 @@ class cz_sock_side;
   // Memory masters may only see lines of this socket's home
   int foreign_lines;
 
+  // Lines this socket's L2s had asked for with GetM or Upgrade when its last
+  // reset came
+  cz_line_t owned_asks_at_reset[$];
+
   function new(int s, int unsigned k, cz_sock_cfg cfg, cz_sock_ref rm, cz_tb_memory mem,
                virtual cz_tb_ctl_if ctl, virtual cz_tb_axi_if #(1'b1) mem_vif[NUM_BRIDGES],
                virtual cz_tb_axi_if #(1'b0) dma_vif, virtual cz_tb_apb_if apb_vif);
@@ -147,6 +151,13 @@ class cz_sock_side;
   function void enter_reset();
     in_reset = 1'b1;
     resets++;
+    owned_asks_at_reset.delete();
+    foreach (l2[t]) begin
+      foreach (l2[t].pend[line]) begin
+        if (l2[t].pend[line].req == L2_GETM || l2[t].pend[line].req == L2_UPGRADE)
+          owned_asks_at_reset.push_back(line);
+      end
+    end
     foreach (l2[t]) begin
       l2[t].in_reset = 1'b1;
       l2[t].reset_state();
@@ -340,5 +351,23 @@ class cz_sock_side;
       end
     end
     rm.note($sformatf("%0d lines of socket %0d may be lost with the link", marked, home.s));
+  endfunction
+
+  // After this socket's reset, the other home may still grant a request
+  // that crossed the link before it, while its own end is UP. The owner's
+  // data then goes to the restarted socket, which drops it, and the home
+  // later serves memory's value and logs the line.
+  function void mark_asked_candidates(cz_sock_side home);
+    int marked;
+    marked = 0;
+    foreach (owned_asks_at_reset[i]) begin
+      cz_line_t line;
+      line = owned_asks_at_reset[i];
+      if (rm.home_socket(line) != home.s || rm.poisoned.exists(line)) continue;
+      if (rm.lost_pending.exists(line)) continue;
+      rm.lost_pending[line] = 1'b1;
+      marked++;
+    end
+    rm.note($sformatf("%0d more lines of socket %0d were asked for across the link", marked, home.s));
   endfunction
 endclass

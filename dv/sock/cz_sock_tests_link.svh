@@ -326,6 +326,7 @@ task t_reset();
     env.wait_cycles(2);
     env.side[r].rebase_home_lines();
     env.side[r].mark_lost_candidates(env.side[h]);
+    env.side[r].mark_asked_candidates(env.side[h]);
     foreach (rm.lost_pending[line]) rm.frozen[line] = 1'b1;
     rm.note($sformatf(
             "socket %0d reset, %0d lines of socket %0d may be lost", r, rm.lost_pending.size(), h));
