@@ -39,17 +39,19 @@ task t_link_down(bit cut);
     end
 
     // Every remote request now ends in an error completion, local ones
-    // are served
+    // are served. The pool alternates homes, so each kind takes a pair of
+    // lines, one of each home, and a DMA pair reads one line and writes the
+    // other, the other way round in the next round.
     foreach (env.side[s]) begin
       cz_tb_op ops[$];
       foreach (pool[i]) begin
         int t;
         t = (i + round) % tiles;
-        case ((i + s) % 4)
+        case ((i / 2 + s + round) % 4)
           0: ops.push_back(start(s, t, OP_LOAD, pool[i]));
           1: ops.push_back(start(s, t, OP_STORE, pool[i]));
           2: ops.push_back(start_amo(s, t, pool[i]));
-          default: dma_burst(s, pool[i], (i / 4) % 2, (i / 8) % 2);
+          default: dma_burst(s, pool[i], (i + round) % 2, (i / 8) % 2);
         endcase
       end
       wait_all(ops);
