@@ -1534,9 +1534,11 @@ the closing has these effects at the ports:
 * Every copy of a remote line in the socket is invalidated (PROBE_INV).
   Dirty data that comes back is dropped, counted in LINK_ERR.LOST and
   logged as ERR_LINE_LOST. A PutM of a remote line is acknowledged and its
-  data dropped in the same way. The link trains again only after this
-  flush has ended, so no copy from the old session survives into the new
-  one.
+  data dropped in the same way. A PutM of a line that the L2 was given with
+  an error completion is only acknowledged, and neither counted nor
+  logged, because its data is not defined. The link trains again only
+  after this flush has ended, so no copy from the old session survives
+  into the new one.
 * A line homed in this socket that the other socket held is taken back
   when it is next needed. A home that must snoop the other socket gets
   its answer at once from the bridge, as an acknowledgement where no data
