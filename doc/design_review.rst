@@ -348,7 +348,6 @@ shows.
        socket 1 resets and restarts. No model covers the flush, the
        hand-back or a reset of the home socket. The tests ``sock_reset_k2`` (passes in the simulator on its
        seed, fails in Verilator and on two other seeds) and
-       ``sock_reset_k3`` (fails on the PHY model's framing check after the
-       reset) reset one socket in mid-traffic,
+       ``sock_reset_k3`` (passes) reset one socket in mid-traffic,
        check the other socket's loads and read its error log, and send
        traffic across the link again once it is back up.

@@ -253,7 +253,7 @@ after reset every line is served again.
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| multi-socket bridge | not complete. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 is synthesized by `make synth`, on the RTL before this landing's changes to the proxy home, the proxy agent, the link layer and node K-1's network interface, and is not laid out. 37 of the 47 two-socket tests pass; the 10 that fail are in `dv/known_issues.list` with what each shows: remote AMOs whose old value the reference model cannot place (`sock_link_bp_k2`, `sock_link_cut_k2`), LOST counts and data after a link disable or cut (`sock_link_down_k2`, `sock_link_cut_k2`), data mismatches in random traffic with remote AMOs and DMA whose cause was not found (`sock_random_k2`, `sock_random_err_k2`, `sock_random_err_k3`), a reset of one socket in mid-traffic (`sock_reset_k2` in Verilator, `sock_reset_k3` on the PHY model's framing check), the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
+| multi-socket bridge | not complete. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 is synthesized by `make synth`, on the RTL before this landing's changes to the proxy home, the proxy agent, the link layer and node K-1's network interface, and is not laid out. 44 of the 47 two-socket tests pass in the simulator; the 3 in `dv/known_issues.list` are a reset of one socket in mid-traffic (`sock_reset_k2`, which passes in the simulator on its seed and was last seen failing in Verilator), the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
 | reset of one socket in mid-traffic | `sock_reset_k2` passes on its listed seed and fails on seeds 1212 and 2212 (run outside CI): the home socket served the restarted socket's GetM while its own link was still up, the data crossed to a socket that had just reset, and the home then got NoCopy, logged ERR_LINE_LOST and served memory's older value. The specification lets that line be lost, and the reference model expects the write kept. Handing such grants back as well, with the home logging the loss, needs a flag in the home pipeline's request and was not built |
 | streaming remote reads | RSP busy 80% of cycles against the 90% target (`sock_stream_read_k8`). The Data packets to node K-1 all climb column K-1, which also holds two memory bridges, on the one VC that their Y bit picks, and more proxy agent trackers would only lengthen the queue. Reaching 90% needs a second VC for those north hops or the bridge at a node outside the memory bridges' columns, both changes of the architecture. The link flush after the stream gives up 2,560 E lines at about 0.047 PutEs a cycle, since each PutE holds a proxy home line buffer until its RemoteAck, and PutEs of the quarter of the mesh nearest node K-1 wait past the test's 20,000-cycle limit. Faster needs give-ups that hold no line buffer, a protocol change |
