@@ -39,27 +39,32 @@ task t_link_down(bit cut);
     end
 
     // Every remote request now ends in an error completion, local ones
-    // are served
+    // are served. The pool alternates homes, so each kind takes a pair of
+    // lines, one of each home, and a DMA pair reads one line and writes the
+    // other, the other way round in the next round.
     foreach (env.side[s]) begin
       cz_tb_op ops[$];
       foreach (pool[i]) begin
         int t;
         t = (i + round) % tiles;
-        case ((i + s) % 4)
+        case ((i / 2 + s + round) % 4)
           0: ops.push_back(start(s, t, OP_LOAD, pool[i]));
           1: ops.push_back(start(s, t, OP_STORE, pool[i]));
           2: ops.push_back(start_amo(s, t, pool[i]));
-          default: dma_burst(s, pool[i], (i / 4) % 2, (i / 8) % 2);
+          default: dma_burst(s, pool[i], (i + round) % 2, (i / 8) % 2);
         endcase
       end
       wait_all(ops);
     end
     env.wait_idle();
+
+    // A line given with an error has no owner in the proxy directory, so
+    // its PutM is a stale one, acknowledged with nothing counted in LOST
     foreach (env.side[s]) begin
+      if (env.side[s].junk_putms > junk_before[s]) rm.hit("sock_err_fill_putm_not_lost");
       expect_link_err(s, cut || s != off, 0,
                       env.side[s].err_completions + env.side[s].err_dma - errors_before[s],
-                      dirty[s] + env.side[s].junk_putms - junk_before[s],
-                      "after error completions");
+                      dirty[s], "after error completions");
     end
     if (cut) env.phy.cut = 1'b0;
     env.link_up();
@@ -323,6 +328,7 @@ task t_reset();
     env.wait_cycles(2);
     env.side[r].rebase_home_lines();
     env.side[r].mark_lost_candidates(env.side[h]);
+    env.side[r].mark_asked_candidates(env.side[h]);
     foreach (rm.lost_pending[line]) rm.frozen[line] = 1'b1;
     rm.note($sformatf(
             "socket %0d reset, %0d lines of socket %0d may be lost", r, rm.lost_pending.size(), h));
