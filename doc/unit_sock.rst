@@ -966,23 +966,11 @@ it made has retired and no tracker waits on the link. Waiting for the
 victims keeps a give-up of a recalled owner from starting after the close,
 when the link may already be training again. Until the link is UP again,
 a first pass that would go remote gets its error completion at once, takes
-no way and sends no REQ, and every PutM is acknowledged with its data
-dropped, counted and logged. The flush alone does not keep the other
-socket coherent after a reset of the home socket or a disable while both
-sockets run. The firmware rules that cover those cases are in "Coherence
+no way and sends no REQ, and an owner's PutM is acknowledged with its data
+dropped and logged. The flush alone does not keep the other socket
+coherent after a reset of the home socket or a disable while both sockets
+run. The firmware rules that cover those cases are in "Coherence
 protocol", Link down and reset.
-
-A PutM from an L2 that the directory does not name as owner counts as
-well. An L2 that got an error fill for a GetM installs the line in M and
-may store to it, and its PutM then carries the only copy of that store.
-Such a PutM goes through a give-up buffer like the owner's, which the
-close drops one a cycle, and it sleeps as a held request while a give-up
-of its line is pending, so a line never has two give-ups. Note that a
-PutM that crossed a Recall of the flush is counted twice (once for the
-RecallData and once for the PutM), because the proxy home cannot tell it
-from the PutM of an error fill. For example, a store of socket 0 to a
-remote line while the link is down, followed by the L2's eviction,
-raises LINK_ERR.LOST by one and logs ERR_LINE_LOST with MSG PutM.
 
 Flush walk
 ^^^^^^^^^^

@@ -1381,9 +1381,6 @@ sock_home_kinds_victims     the four kinds with directory victims at 4 sets
 sock_home_kinds_down        each kind open when the link goes down, with its error answer
 sock_home_kinds_link_down   the four kinds in traffic across a link down
 sock_home_kinds_not_up      error answers of the four kinds while the link is not up
-sock_home_junk_puts         two GetMs a line with error fills while the link is not up, then
-                            a PutM from each L2, every one acknowledged, counted in LOST and
-                            logged as ERR_LINE_LOST
 ==========================  ==================================================================
 
 The network interface runs alone against modelled router ports

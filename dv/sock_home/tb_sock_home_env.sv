@@ -113,8 +113,6 @@ module tb_sock_home_env #(
   logic        down_seen;
   int unsigned closes;
   int unsigned lost_lines;
-  int unsigned lost_logged;
-  int unsigned junk_puts;
   int unsigned err_compls;
   logic        trace;
 
@@ -179,7 +177,7 @@ module tb_sock_home_env #(
     want_closes = 1;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
     trace = $test$plusargs("TRACE");
-    link_up = test_name != "link_not_up" && test_name != "junk_puts";
+    link_up = test_name != "link_not_up";
     expect_err = !link_up;
     expect_victims = $test$plusargs("VICTIMS");
     if (!$value$plusargs("DOWN_AT=%d", down_at)) down_at = -1;
@@ -188,8 +186,6 @@ module tb_sock_home_env #(
     up_time = 0;
     closes = 0;
     lost_lines = 0;
-    lost_logged = 0;
-    junk_puts = 0;
     err_compls = 0;
     closing = 1'b0;
     if (num_lines > MAX_LINES) num_lines = MAX_LINES;
@@ -1472,7 +1468,6 @@ module tb_sock_home_env #(
 
       if (err_valid) begin
         errors_logged++;
-        if (err.code == ERR_LINE_LOST && err.msg == MSG_PUTM) lost_logged++;
         if (!expect_err && !(err.code == ERR_LINE_LOST && !link_up)) begin
           fail($sformatf("error logged: code %0d line %h", err.code, err.line));
         end
@@ -1726,41 +1721,6 @@ module tb_sock_home_env #(
     end
   endtask
 
-  // While the link is not up, two agents at a time get error fills for
-  // GetMs of one line and then give the undefined line back with PutM, as
-  // an L2 that installed it in M would. Neither is the directory's owner,
-  // and every such PutM is acknowledged, counted as lost and logged.
-  task automatic run_junk_puts();
-    for (int l = 0; l < int'(num_lines); l++) begin
-      for (int i = 0; i < 2; i++) begin
-        int a;
-        a = (l + i) % int'(AGENTS);
-        while (pend[a].valid) @(posedge clk);
-        num_ops++;
-        issue_op(a, l, MSG_GETM);
-      end
-      wait_quiet();
-
-      for (int i = 0; i < 2; i++) begin
-        int a;
-        a = (l + i) % int'(AGENTS);
-        l2_data[a][l] = random_line();
-        l2_state[a][l] = L2_WB;
-        num_ops++;
-        junk_puts++;
-        issue_op(a, l, MSG_PUTM);
-      end
-      wait_quiet();
-    end
-    if (lost_lines != junk_puts) begin
-      fail($sformatf("%0d lines counted as lost for %0d PutMs of error fills", lost_lines,
-                     junk_puts));
-    end
-    if (lost_logged != junk_puts) begin
-      fail($sformatf("%0d PutMs logged as LINE_LOST, not %0d", lost_logged, junk_puts));
-    end
-  endtask
-
   // End of test
   initial begin
     while (rst_n !== 1'b1) @(posedge clk);
@@ -1772,8 +1732,6 @@ module tb_sock_home_env #(
       run_kinds();
     end else if (test_name == "kinds_down") begin
       run_kinds_down();
-    end else if (test_name == "junk_puts") begin
-      run_junk_puts();
     end
     if (test_name == "flush") begin
       run_flush();
@@ -1783,8 +1741,8 @@ module tb_sock_home_env #(
     if (!model_idle()) fail("traffic after the last request");
     if (f_valid || r_valid || req_valid || rsph_valid) fail("output still valid at the end");
     for (int l = 0; l < int'(num_lines); l++) check_line(l);
-    if (expect_err && err_fills != num_ops - junk_puts) begin
-      fail($sformatf("%0d of %0d requests got an error fill", err_fills, num_ops - junk_puts));
+    if (expect_err && err_fills != num_ops) begin
+      fail($sformatf("%0d of %0d requests got an error fill", err_fills, num_ops));
     end
     if (!expect_err && remote_reqs == 0) fail("no remote request was made");
     if (snp_credits != SNP_CREDITS) begin

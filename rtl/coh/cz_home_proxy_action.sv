@@ -64,7 +64,6 @@ module cz_home_proxy_action
   dir_rec_t                  cur;
   cz_node_t                  owner;
   logic                      put;
-  logic                      lost_put;
   logic                      shared;
   logic                      owned;
   logic                      req_owner;
@@ -88,7 +87,6 @@ module cz_home_proxy_action
   assign cur = i_hit ? i_hit_rec : '{state: DIR_I, sharers: '0};
   assign owner = cz_ptr(cur.sharers, 0);
   assign put = i_req.msg == MSG_PUTE || i_req.msg == MSG_PUTM;
-  assign lost_put = i_req.msg == MSG_PUTM && !req_owner && !i_link_up;
   assign shared = cur.state inside {DIR_S1, DIR_S2, DIR_S3, DIR_S4};
   assign owned = cur.state == DIR_O;
   assign req_owner = owned && owner == i_req.req;
@@ -335,22 +333,13 @@ module cz_home_proxy_action
       o_act.giveup      = 1'b1;
       o_act.giveup_kind = KIND_PUTE;
 
-    end else if (put && lost_put && i_giveup_hit) begin
-      o_act.kind     = ACT_SLEEP;
-      o_act.wait_on  = WAIT_BUF;
-      o_act.held     = 1'b1;
-      o_act.hold_way = i_hit;
-      o_act.way      = i_hit_way;
-
     end else if (put) begin
       // Only the owner's Put changes the entry, and its buffer becomes a
-      // RemotePutM once the data is in. While the link is down any other
-      // PutM also becomes a give-up, which the close drops and counts as
-      // lost, because it can hold a store to a line given with an error.
+      // RemotePutM once the data is in
       o_act.send_r      = 1'b1;
       o_act.r_msg       = MSG_PUTACK;
       o_act.hold_way    = i_hit && !req_owner;
-      o_act.giveup      = req_owner || lost_put;
+      o_act.giveup      = req_owner;
       o_act.giveup_kind = KIND_PUTM;
       if (req_owner) begin
         o_act.write = 1'b1;
