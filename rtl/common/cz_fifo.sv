@@ -1,7 +1,8 @@
 // Flop FIFO with valid/ready on both sides.
 module cz_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 2
+    parameter int unsigned WIDTH    = 8,
+    parameter int unsigned DEPTH    = 2,
+    parameter bit          HEAD_REG = 1'b0
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -26,7 +27,6 @@ module cz_fifo #(
 
   assign o_ready = count_r != CNT_W'(DEPTH);
   assign o_valid = count_r != '0;
-  assign o_data = mem_r[rd_ptr_r];
   assign o_count = count_r;
   assign push = i_valid && o_ready;
   assign pop = o_valid && i_ready;
@@ -52,6 +52,40 @@ module cz_fifo #(
     if (push) begin
       mem_r[wr_ptr_r] <= i_data;
     end
+  end
+
+  // Head of the queue
+  // With HEAD_REG the head comes from a copy of mem_r[rd_ptr_r] that is
+  // loaded one cycle ahead, so no read mux stands behind o_data. Both
+  // candidates are built from registers and the write alone, which leaves
+  // pop as the last select.
+  if (HEAD_REG) begin : g_head_reg
+    logic [WIDTH-1:0] head_r;
+    logic [WIDTH-1:0] head_nxt;
+    logic [PTR_W-1:0] rd_next;
+
+    assign rd_next = (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
+
+    always_comb begin
+      if (!i_rst_n) begin
+        head_nxt = (push && wr_ptr_r == '0) ? i_data : mem_r[0];
+      end else if (pop) begin
+        head_nxt = (push && wr_ptr_r == rd_next) ? i_data : mem_r[rd_next];
+      end else begin
+        head_nxt = (push && wr_ptr_r == rd_ptr_r) ? i_data : head_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      head_r <= head_nxt;
+    end
+
+    assign o_data = head_r;
+
+    a_head_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_r === mem_r[rd_ptr_r]);
+  end else begin : g_head_mux
+    assign o_data = mem_r[rd_ptr_r];
   end
 
   // The count can exceed DEPTH only when its width has room above it

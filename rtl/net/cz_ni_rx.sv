@@ -102,9 +102,13 @@ module cz_ni_rx
 
       assign freed[v] = move_valid && move_ready;
     end else begin : g_plain
+      // Tile K-1 hands its class Q heads to both homes, and the read mux
+      // of the buffer stood at the start of its slowest path, so there the
+      // head is held in a register of its own
       cz_fifo #(
-          .WIDTH(FLIT_W),
-          .DEPTH(VC_DEPTH)
+          .WIDTH   (FLIT_W),
+          .DEPTH   (VC_DEPTH),
+          .HEAD_REG(SOCK && !RESPONSE)
       ) u_buf (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
