@@ -311,23 +311,59 @@ module cz_home_trk
     end
   end
 
+  // Give-up of each retiring tracker
+  localparam int unsigned PICK_N = 1 << $clog2(TRK_MAX);
+
+  logic    [TRK_MAX-1:0] gu_retire;
+  giveup_t               gu_info   [TRK_MAX];
+  logic    [ PICK_N-1:0] pick_hit;
+  giveup_t               pick_info [ PICK_N];
+
+  always_comb begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+      gu_retire[i] = retire[i] && trk_r[i].req.has_buf && PROXY && trk_r[i].giveup;
+      gu_info[i] = '0;
+      gu_info[i].kind = trk_r[i].victim && !trk_r[i].giveup_dirty ? KIND_PUTE : trk_r[i].giveup_kind;
+      gu_info[i].dirty = trk_r[i].giveup_dirty;
+      gu_info[i].line = trk_r[i].req.line;
+    end
+  end
+
+  // The highest retiring tracker on a buffer gives its record, as a loop
+  // over the trackers would, but through a tree of TRK_IDX_W levels. A
+  // chain of 56 selects was the slowest path of tile K-1.
+  always_comb begin
+    for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
+      pick_hit = '0;
+      for (int unsigned i = 0; i < PICK_N; i++) begin
+        pick_info[i] = '0;
+      end
+      for (int unsigned i = 0; i < TRK_MAX; i++) begin
+        pick_hit[i] = gu_retire[i] && trk_r[i].req.buf_idx == buf_idx_t'(b);
+        if (pick_hit[i]) begin
+          pick_info[i] = gu_info[i];
+        end
+      end
+      for (int unsigned step = 1; step < PICK_N; step *= 2) begin
+        for (int unsigned i = 0; i + step < PICK_N; i += 2 * step) begin
+          if (pick_hit[i+step]) begin
+            pick_info[i] = pick_info[i+step];
+          end
+          pick_hit[i] = pick_hit[i] || pick_hit[i+step];
+        end
+      end
+      o_giveup[b] = pick_info[0];
+    end
+  end
+
   always_comb begin
     o_buf_release = '0;
     way_release = 1'b0;
     o_giveup_start = '0;
-    for (int unsigned b = 0; b < HOME_LINE_BUFS; b++) begin
-      o_giveup[b] = '0;
-    end
     for (int unsigned i = 0; i < TRK_MAX; i++) begin
       // A proxy home's give-up keeps the buffer after its tracker retires
-      if (retire[i] && trk_r[i].req.has_buf && PROXY && trk_r[i].giveup) begin
+      if (gu_retire[i]) begin
         o_giveup_start[trk_r[i].req.buf_idx] = 1'b1;
-        o_giveup[trk_r[i].req.buf_idx].kind  = trk_r[i].giveup_kind;
-        o_giveup[trk_r[i].req.buf_idx].dirty = trk_r[i].giveup_dirty;
-        o_giveup[trk_r[i].req.buf_idx].line  = trk_r[i].req.line;
-        if (trk_r[i].victim && !trk_r[i].giveup_dirty) begin
-          o_giveup[trk_r[i].req.buf_idx].kind = KIND_PUTE;
-        end
       end else if (retire[i] && trk_r[i].req.has_buf) begin
         o_buf_release[trk_r[i].req.buf_idx] = 1'b1;
       end
