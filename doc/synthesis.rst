@@ -92,8 +92,10 @@ synchronous reset ``i_rst_n`` is timed like any other input.
 
 The static configuration inputs are false paths. They hold still while
 traffic runs. The node number is a strap that the fabric ties to
-constants at each tile, and boot firmware writes the rest before any
-traffic and leaves it alone after it.
+constants at each tile. The socket number is a strap of the chip, which
+must not change while ``i_rst_n`` is high ("Carrizozo-DIR interface
+specification", section Sockets and addresses). Boot firmware writes the rest
+before any traffic and leaves it alone after it.
 
 ===================  ========================  ===============================
 port                 top                       what it holds
@@ -101,6 +103,8 @@ port                 top                       what it holds
 ``i_node``           tile, router pair, NI,    node number strap
                      reach, bridge, home,
                      agent
+``i_socket``         tile, bridge, home,       socket number strap
+                     link layer
 ``i_link_good``      router pair               live links
 ``i_nbr_pf``         router pair               potentially faulty neighbours
 ``i_links``          reach                     link configuration
@@ -272,15 +276,29 @@ fails when a report is missing, when a figure does not parse, when two
 reports disagree on the register count, when a latch is found, when the
 flip-flops exceed the budget, or when the slack is negative.
 
-Tile K-1 misses the clock
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Timing of tile K-1
+~~~~~~~~~~~~~~~~~~
 
-In the latest ``make synth`` run tile K-1 misses 2.5 ns by 210 ps at the
-slow corner, by the layout estimate. Its five worst paths are below. The
-first two end in the same bits of the proxy home's tracker file. The
-first has the shape of the path from the NI into the tracker file that
-had 77 ps before this landing's changes. The proxy home alone met the
-clock with 36 ps on this landing's RTL (table above).
+Tile K-1 is twice the size of a plain tile, and synthesis built some of
+its paths slower than the same logic in the smaller tiles. A synthesis of
+tile K-1 alone runs with the tile's parameters given on the command line::
+
+   make syn-unit UNIT=cz_tile SYN_PARAMS_cz_tile="IS_BRIDGE=0 IS_IO=0 IS_SOCK=1" SYN_THREADS=2
+
+It gives the same netlist as the tile K-1 step of ``make synth``. The
+first ``make synth`` run on the RTL with the whole bridge missed the clock
+by 210 ps in tile K-1, and we closed it in two steps. Each row below is a
+synthesis of tile K-1 alone after the step.
+
+============================================  ==========  ==========  ==========  ==========
+step                                          flip-flops  cells       area (um2)  slack (ps)
+============================================  ==========  ==========  ==========  ==========
+before (tile K-1 of ``make synth``)           80,502      534,953     121,368     -210.2
+``i_socket`` a false path                     80,588      536,557     121,496     -116.9
+head registers and the give-up tree           80,800      538,822     121,736     30.7
+============================================  ==========  ==========  ==========  ==========
+
+Before the first step the five worst paths were these:
 
 =========================================================  ===================================================================  ==========
 start                                                      end                                                                  slack (ps)
@@ -292,12 +310,38 @@ start                                                      end                  
 ``i_socket``                                               ``g_sock.u_sock.u_home.u_home.g_proxy.u_link.req_flit_r[74]``        -171.4
 =========================================================  ===================================================================  ==========
 
-The router's credit path has the same RTL in every tile, and in the plain
-tile of the same run it has 48.8 ps, so synthesis built some paths of
-this large tile slower than the same logic elsewhere. We did not find
-why. Note that the socket number ``i_socket`` is a strap like ``i_node``
-but is not among the false paths of the constraints. We have not yet
-tried to shorten these paths, and tile K-1 is not laid out.
+The socket number ``i_socket`` is a strap like ``i_node``, but it was
+timed from the port's 500 ps budget. It is now a false path (see
+`Constraints`_). With only that change the netlist came out at -116.9 ps,
+and not only the strap's path moved. The router's credit path rose to
+-78.0 ps and the path from the reset port left the worst ones. The NI's
+path into the proxy home's tracker file stood at -98.2 ps, and a new worst
+path ran from the link layer's RSP buffer pointer (``rsp_buf_r``) into the
+give-up records (``u_giveup.info_r[3][43]``). That path ended in a chain
+of about 30 single-fanout gates, the loop over 56 trackers that writes each
+buffer's give-up record, where the last tracker in the loop wins.
+
+The second step changed the RTL in two places without changing the
+behaviour at any port.
+
+* The class Q ejection buffers of tile K-1 hold their oldest flit in a
+  register ("Network interface microarchitecture", section The bridge's
+  node). The flit that both homes decode no longer comes through the
+  buffer's read mux.
+* The tracker file picks each buffer's give-up record through a tree of
+  six levels that keeps the loop's rule (the highest retiring tracker on
+  the buffer wins). The tree is built in every home, and a home outside
+  the proxy has no give-ups, so synthesis removes it there.
+
+The registers cost 298 flip-flops. No cycle of latency was added, so the
+latency budgets of the bridge and the NI are unchanged. After the second
+step the worst path of tile K-1 runs from a tracker of the proxy home
+(``u_trk.trk_r[4][226]``) into its class R flit register
+(``u_tx.r_flit_r[128]``) with 30.7 ps. This is the shape of the plain
+tile's worst path. The proxy home's pipeline follows with 39.8 ps
+(``u_pipe.s4_req_r[55]`` to ``u_pipe.s2_req_r[87]``) and the router's
+credit path with 84.7 ps. The run took 9.8 minutes of wall time, with
+simulations beside it on the same two cores, and held 5.7 GB.
 
 Worst paths
 -----------

@@ -247,6 +247,14 @@ stopped the packets behind it in the mesh. In ``sock_stream_read_k8`` with
 the test's 2,000 cycles, and with the spill buffers it carries 1,609. The
 two buffers hold 1,300 bits in flip-flops and exist only with ``SOCK``.
 
+The request buffers at node K-1 keep a copy of their oldest flit in a
+register of its own, loaded in the cycle before it becomes the oldest, from
+the incoming flit or from the next slot. The consumers read that register
+instead of a mux over the slots. Timing and contents are the same as
+elsewhere, and an assertion checks that the copy equals the slot it stands
+for. We did this for timing, because the head goes to both the home and the
+proxy home, and the read mux started the slowest path of tile K-1.
+
 Reset
 -----
 
