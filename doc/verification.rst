@@ -2996,6 +2996,22 @@ Reachability wave
 ``formal/reach/reach.sby`` is described in "Reachability wave", section
 Proof. Both of its tasks are in the default set.
 
+FIFO head register
+~~~~~~~~~~~~~~~~~~
+
+``formal/fifo/fifo_head.sby`` drives a ``cz_fifo`` with ``HEAD_REG`` set
+and one without it (4 bits wide, 3 deep) from the same inputs after a
+reset cycle. Ready, valid and the count must match in every cycle, and the
+flit must match while it is offered, since the slots of the two copies
+start with values of their own. The ``bmc`` task checks this to depth 16
+(36 s of wall time beside a synthesis run). Induction does not close,
+because the top cannot see the pointers to exclude the states that reset
+never reaches, so the check is bounded. A planted fault that took the
+next slot instead of the incoming flit when the buffer held one flit
+failed at step 3. The ``cover`` task reaches a full buffer that takes and
+gives a flit in the same cycle. In simulation the assertion
+``a_head_copy`` checks that the copy equals the slot it stands for.
+
 Link layer
 ~~~~~~~~~~
 
