@@ -161,22 +161,25 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_sock_agent``        9,156       44,814      7,719       1,559       10
 ``syn-unit UNIT=cz_sock_home``         24,573      236,246     54,434      24,492      36
 ``syn-unit UNIT=cz_tile`` (bridge)     46,296      263,303     60,178      24,400      95
-``synth``, plain tile (58)             41,759      241,017     56,789      23,850      22
-``synth``, bridge tile (4)             46,296      260,904     60,020      24,400      15
-``synth``, I/O tile (1)                53,529      283,276     63,298      23,850      33
-``synth``, tile K-1 (1)                80,502      534,953     121,368     49,901      -210
-``synth``, fabric without tiles        1,303       6,069       880         0           214
-``synth``, whole 8 by 8 design         2,742,540   15,846,900  3,719,402   1,554,633   -210
+``syn-unit UNIT=cz_tile`` (tile K-1)   80,800      538,822     121,736     49,901      31
+``synth``, plain tile (58)             41,759      241,384     56,767      23,850      51
+``synth``, bridge tile (4)             46,296      258,721     59,840      24,400      13
+``synth``, I/O tile (1)                53,529      284,548     63,370      23,850      60
+``synth``, tile K-1 (1)                80,800      538,822     121,736     49,901      31
+``synth``, fabric without tiles        1,303       6,079       881         0           201
+``synth``, whole 8 by 8 design         2,742,838   15,864,605  3,717,853   1,554,633   13
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The rows of ``cz_ni``, ``cz_home``, ``cz_sock_agent`` and
 ``cz_sock_home`` were taken again on the RTL of the landing that gave the
 proxy home its remote DMA requests and AMOs, the flush at one set a
 cycle, the proxy agent's hand-back and the NI's spill buffer at node K-1.
-The ``synth`` rows were taken by ``make synth`` on the RTL of that landing
-as merged (commit 0aed8a5), which also holds the link's recovery rule.
-The other rows, ``syn-unit UNIT=cz_tile`` among them, are from the RTL
-before those changes. On the RTL before them the proxy agent met the clock
+The ``synth`` rows and the row of tile K-1 alone were taken on that
+landing's RTL with the changes that brought tile K-1 within the clock
+(commit 306dbce, see `Timing of tile K-1`_). That RTL also holds the
+link's recovery rule. Tile K-1 alone gave the same netlist as in ``make
+synth``. The other rows, ``syn-unit UNIT=cz_tile`` for the bridge tile
+among them, are from the RTL before those changes. On the RTL before them the proxy agent met the clock
 by less than a picosecond (0.3 ps in ``estimate.rpt``), on a path from
 ``i_link_up``, after the port's 500 ps budget, into the count of owed REQ
 credits. With the hand-back its worst path still starts at ``i_link_up``
@@ -214,21 +217,20 @@ that always hold the same value, in some netlists across the two routers
 and in others not. The budget holds either way, with 377 flip-flops to
 spare.
 
-``make synth`` timed the fabric netlist with the tile models at 119.8 ps
+``make synth`` timed the fabric netlist with the tile models at 140.5 ps
 of slack, on the paths from the tiles to the fabric's output ports. The
-worst of them runs from a plain tile's probe issue queue in the agent to
-``o_l2_probe_valid``, inside the tile and then straight out through the
-500 ps output budget. The other groups have 578.9 ps between tiles,
-1,074.5 ps from the register block into the tiles and 1,584.3 ps from the
-tiles into the register block. These paths have no wires between tiles,
-because nothing is placed. The whole design misses the clock by 210 ps,
-inside tile K-1 (see below), so ``make synth`` fails. Every other tile
-meets it, the plain tile with 22 ps, the bridge tile with 15 ps and the
-I/O tile with 33 ps. The run took 31.0 minutes of wall time on two
-threads, of which tile K-1 took 10.5, on a machine shared with other jobs
-(a load average of 35 to 50 on eight cores). Its largest job, the
-synthesis of tile K-1, held 5.8 GB. The run before this landing's changes
-took 26.3 minutes, and its tile K-1 held 5.4 GB. The fabric gives the tiles
+worst of them runs from the I/O tile's ``o_l2_probe_valid``, which leaves
+through the 500 ps output budget. The other groups have 625.5 ps between
+tiles, 1,086.4 ps from the register block into the tiles and 1,550.5 ps
+from the tiles into the register block. These paths have no wires between
+tiles, because nothing is placed. The whole design meets the clock with
+13 ps, inside the bridge tile, so ``make synth`` passes. The plain tile
+has 51 ps, the I/O tile 60 ps and tile K-1 31 ps. The run took 17.6
+minutes of wall time on two threads, of which tile K-1 took 3.9, and its
+largest job, the synthesis of tile K-1, held 5.6 GB. The run before, on
+the same landing's RTL without the changes to tile K-1, took 31.0 minutes
+at a load average of 35 to 50 on eight cores, and its tile K-1 held 5.8
+GB. The run before this landing's changes took 26.3 minutes. The fabric gives the tiles
 zeros on the memory, DMA and link ports that they do not use, so that
 those ports reach only the tiles that read them.
 
@@ -246,20 +248,21 @@ flip-flops, the bridge tile 677 and the I/O tile 564, and the whole design
 75,363 with tile K-1.
 Most of the growth is in the home (17,345 flip-flops in the plain tile),
 which gained the two-socket rules and the wider header fields. Tile K-1
-holds 38,743 more flip-flops than a plain tile: 24,583 in the proxy
-home, 9,157 in the proxy agent, 3,149 in the link layer and 1,866 more in
-the NI, up from 548 before this landing's changes, which added the NI's
-class R spill buffers.
+held 38,743 more flip-flops than a plain tile before the changes that
+brought it within the clock: 24,583 in the proxy home, 9,157 in the proxy
+agent, 3,149 in the link layer and 1,866 more in the NI, up from 548
+before this landing's changes, which added the NI's class R spill buffers.
+With the head registers of its class Q ejection buffers it holds 39,041
+more.
 
 In the run before this landing's changes the plain tile had 9 ps, on a
 path from the read pointer of the NI's class Q ejection buffer through
 the home's request intake into the tracker file, and tile K-1 had the
 same path into the proxy home's tracker file at 77 ps. In the latest run
-the plain tile's worst path runs from the tracker file's pick of a class
-R message (``u_pr_arb``) into the class R flit register, the bridge
-tile's from the pick of a class F message into the class F flit register,
-and the I/O tile's from the pipeline's victim pointer into the count of
-reserved trackers. All three stay inside the home.
+the worst path of each tile runs from a tracker of its home to the home's
+transmit side. In the plain and bridge tiles it ends in the class F flit
+register, in the I/O tile in the count of class R flits still to send,
+and in tile K-1 it is the proxy home's, into its class R flit register.
 
 Synthesis builds each top just fast enough for the clock and spends the
 spare time on area, so a few tens of picoseconds of slack is the normal
@@ -333,15 +336,18 @@ behaviour at any port.
   the buffer wins). The tree is built in every home, and a home outside
   the proxy has no give-ups, so synthesis removes it there.
 
-The registers cost 298 flip-flops. No cycle of latency was added, so the
+Tile K-1 came out with 298 more flip-flops than before the first step,
+most of them the head registers. No cycle of latency was added, so the
 latency budgets of the bridge and the NI are unchanged. After the second
 step the worst path of tile K-1 runs from a tracker of the proxy home
 (``u_trk.trk_r[4][226]``) into its class R flit register
-(``u_tx.r_flit_r[128]``) with 30.7 ps. This is the shape of the plain
-tile's worst path. The proxy home's pipeline follows with 39.8 ps
+(``u_tx.r_flit_r[128]``) with 30.7 ps, the same kind of path as the
+worst ones of the other tiles. The proxy home's pipeline follows with 39.8 ps
 (``u_pipe.s4_req_r[55]`` to ``u_pipe.s2_req_r[87]``) and the router's
 credit path with 84.7 ps. The run took 9.8 minutes of wall time, with
-simulations beside it on the same two cores, and held 5.7 GB.
+simulations beside it on the same two cores, and held 5.7 GB. The
+``make synth`` run that followed on the same RTL gave tile K-1 the same
+figures.
 
 Worst paths
 -----------
@@ -357,10 +363,10 @@ home         ``u_trk.u_pf_arb.ptr_r[4]``                          ``u_tx.f_flit_
 I/O port     ``i_rst_n``                                          ``u_wr.mask_r[3][18]``                                420
 proxy agent  ``i_link_up``                                        ``owed_r[5]``                                         0
 proxy home   ``u_home.u_trk.g_proxy.u_lunb_arb.ptr_r[0]``         ``u_home.g_proxy.u_link.rsp_flit_r[38]``              30
-plain tile   ``u_home.u_trk.u_pr_arb.ptr_r[1]``                   ``u_home.u_tx.r_flit_r[128]``                         22
-bridge tile  ``u_home.u_trk.u_pf_arb.ptr_r[5]``                   ``u_home.u_tx.f_flit_r[98]``                          15
-I/O tile     ``u_home.u_pipe.victim_ptr_r[2]``                    ``u_home.u_trk.resv_r[6]``                            33
-tile K-1     ``u_ni.u_rx_req.g_vc[1].g_plain.u_buf.rd_ptr_r[0]``  ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[12][123]``  -210
+plain tile   ``u_home.u_trk.trk_r[31][133]``                      ``u_home.u_tx.f_flit_r[122]``                         51
+bridge tile  ``u_home.u_trk.trk_r[13][133]``                      ``u_home.u_tx.f_flit_r[124]``                         13
+I/O tile     ``u_home.u_trk.trk_r[8][133]``                       ``u_home.u_tx.r_left_r[2]``                           60
+tile K-1     ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[4][226]``  ``g_sock.u_sock.u_home.u_home.u_tx.r_flit_r[128]``    31
 ===========  ===================================================  ====================================================  =====
 
 The bridge tile used to miss by 4 ps on a path from the bridge's line
