@@ -23,10 +23,10 @@ set_output_delay -min -20 -clock clk_ports [all_outputs]
 # These hold still while traffic runs, so no path from them is timed. The
 # node number (i_node) is a strap that the fabric ties to constants at each
 # tile, so it never toggles. The socket number (i_socket) is a strap of the
-# chip and must not change while i_rst_n is high. Boot firmware writes the link configuration
-# (link-good and potentially-faulty bits), the live-tile mask and the remap
-# table before any traffic and leaves them alone after it. A top that lacks
-# one of these ports skips it.
+# chip and must not change while i_rst_n is high. Boot firmware writes the
+# link configuration (link-good and potentially-faulty bits), the live-tile
+# mask and the remap table before any traffic and leaves them alone after
+# it. A top that lacks one of these ports skips it.
 foreach port {i_node i_socket i_link_good i_nbr_pf i_links i_live i_remap} {
   set static [get_ports -quiet $port]
   if {[llength $static] > 0} {
