@@ -92,8 +92,10 @@ synchronous reset ``i_rst_n`` is timed like any other input.
 
 The static configuration inputs are false paths. They hold still while
 traffic runs. The node number is a strap that the fabric ties to
-constants at each tile, and boot firmware writes the rest before any
-traffic and leaves it alone after it.
+constants at each tile. The socket number is a strap of the chip, which
+must not change while ``i_rst_n`` is high ("Carrizozo-DIR interface
+specification", section Sockets and addresses). Boot firmware writes the rest
+before any traffic and leaves it alone after it.
 
 ===================  ========================  ===============================
 port                 top                       what it holds
@@ -101,6 +103,8 @@ port                 top                       what it holds
 ``i_node``           tile, router pair, NI,    node number strap
                      reach, bridge, home,
                      agent
+``i_socket``         tile, bridge, home,       socket number strap
+                     link layer
 ``i_link_good``      router pair               live links
 ``i_nbr_pf``         router pair               potentially faulty neighbours
 ``i_links``          reach                     link configuration
@@ -157,22 +161,25 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_sock_agent``        9,156       44,814      7,719       1,559       10
 ``syn-unit UNIT=cz_sock_home``         24,573      236,246     54,434      24,492      36
 ``syn-unit UNIT=cz_tile`` (bridge)     46,296      263,303     60,178      24,400      95
-``synth``, plain tile (58)             41,759      241,017     56,789      23,850      22
-``synth``, bridge tile (4)             46,296      260,904     60,020      24,400      15
-``synth``, I/O tile (1)                53,529      283,276     63,298      23,850      33
-``synth``, tile K-1 (1)                80,502      534,953     121,368     49,901      -210
-``synth``, fabric without tiles        1,303       6,069       880         0           214
-``synth``, whole 8 by 8 design         2,742,540   15,846,900  3,719,402   1,554,633   -210
+``syn-unit UNIT=cz_tile`` (tile K-1)   80,800      538,822     121,736     49,901      31
+``synth``, plain tile (58)             41,759      241,384     56,767      23,850      51
+``synth``, bridge tile (4)             46,296      258,721     59,840      24,400      13
+``synth``, I/O tile (1)                53,529      284,548     63,370      23,850      60
+``synth``, tile K-1 (1)                80,800      538,822     121,736     49,901      31
+``synth``, fabric without tiles        1,303       6,079       881         0           201
+``synth``, whole 8 by 8 design         2,742,838   15,864,605  3,717,853   1,554,633   13
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The rows of ``cz_ni``, ``cz_home``, ``cz_sock_agent`` and
 ``cz_sock_home`` were taken again on the RTL of the landing that gave the
 proxy home its remote DMA requests and AMOs, the flush at one set a
 cycle, the proxy agent's hand-back and the NI's spill buffer at node K-1.
-The ``synth`` rows were taken by ``make synth`` on the RTL of that landing
-as merged (commit 0aed8a5), which also holds the link's recovery rule.
-The other rows, ``syn-unit UNIT=cz_tile`` among them, are from the RTL
-before those changes. On the RTL before them the proxy agent met the clock
+The ``synth`` rows and the row of tile K-1 alone were taken on that
+landing's RTL with the changes that brought tile K-1 within the clock
+(commit 306dbce, see `Timing of tile K-1`_). That RTL also holds the
+link's recovery rule. Tile K-1 alone gave the same netlist as in ``make
+synth``. The other rows, ``syn-unit UNIT=cz_tile`` for the bridge tile
+among them, are from the RTL before those changes. On the RTL before them the proxy agent met the clock
 by less than a picosecond (0.3 ps in ``estimate.rpt``), on a path from
 ``i_link_up``, after the port's 500 ps budget, into the count of owed REQ
 credits. With the hand-back its worst path still starts at ``i_link_up``
@@ -215,21 +222,20 @@ that always hold the same value, in some netlists across the two routers
 and in others not. The budget holds either way, with 377 flip-flops to
 spare.
 
-``make synth`` timed the fabric netlist with the tile models at 119.8 ps
+``make synth`` timed the fabric netlist with the tile models at 140.5 ps
 of slack, on the paths from the tiles to the fabric's output ports. The
-worst of them runs from a plain tile's probe issue queue in the agent to
-``o_l2_probe_valid``, inside the tile and then straight out through the
-500 ps output budget. The other groups have 578.9 ps between tiles,
-1,074.5 ps from the register block into the tiles and 1,584.3 ps from the
-tiles into the register block. These paths have no wires between tiles,
-because nothing is placed. The whole design misses the clock by 210 ps,
-inside tile K-1 (see below), so ``make synth`` fails. Every other tile
-meets it, the plain tile with 22 ps, the bridge tile with 15 ps and the
-I/O tile with 33 ps. The run took 31.0 minutes of wall time on two
-threads, of which tile K-1 took 10.5, on a machine shared with other jobs
-(a load average of 35 to 50 on eight cores). Its largest job, the
-synthesis of tile K-1, held 5.8 GB. The run before this landing's changes
-took 26.3 minutes, and its tile K-1 held 5.4 GB. The fabric gives the tiles
+worst of them runs from the I/O tile's ``o_l2_probe_valid``, which leaves
+through the 500 ps output budget. The other groups have 625.5 ps between
+tiles, 1,086.4 ps from the register block into the tiles and 1,550.5 ps
+from the tiles into the register block. These paths have no wires between
+tiles, because nothing is placed. The whole design meets the clock with
+13 ps, inside the bridge tile, so ``make synth`` passes. The plain tile
+has 51 ps, the I/O tile 60 ps and tile K-1 31 ps. The run took 17.6
+minutes of wall time on two threads, of which tile K-1 took 3.9, and its
+largest job, the synthesis of tile K-1, held 5.6 GB. The run before, on
+the same landing's RTL without the changes to tile K-1, took 31.0 minutes
+at a load average of 35 to 50 on eight cores, and its tile K-1 held 5.8
+GB. The run before this landing's changes took 26.3 minutes. The fabric gives the tiles
 zeros on the memory, DMA and link ports that they do not use, so that
 those ports reach only the tiles that read them.
 
@@ -247,20 +253,21 @@ flip-flops, the bridge tile 677 and the I/O tile 564, and the whole design
 75,363 with tile K-1.
 Most of the growth is in the home (17,345 flip-flops in the plain tile),
 which gained the two-socket rules and the wider header fields. Tile K-1
-holds 38,743 more flip-flops than a plain tile: 24,583 in the proxy
-home, 9,157 in the proxy agent, 3,149 in the link layer and 1,866 more in
-the NI, up from 548 before this landing's changes, which added the NI's
-class R spill buffers.
+held 38,743 more flip-flops than a plain tile before the changes that
+brought it within the clock: 24,583 in the proxy home, 9,157 in the proxy
+agent, 3,149 in the link layer and 1,866 more in the NI, up from 548
+before this landing's changes, which added the NI's class R spill buffers.
+With the head registers of its class Q ejection buffers it holds 39,041
+more.
 
 In the run before this landing's changes the plain tile had 9 ps, on a
 path from the read pointer of the NI's class Q ejection buffer through
 the home's request intake into the tracker file, and tile K-1 had the
 same path into the proxy home's tracker file at 77 ps. In the latest run
-the plain tile's worst path runs from the tracker file's pick of a class
-R message (``u_pr_arb``) into the class R flit register, the bridge
-tile's from the pick of a class F message into the class F flit register,
-and the I/O tile's from the pipeline's victim pointer into the count of
-reserved trackers. All three stay inside the home.
+the worst path of each tile runs from a tracker of its home to the home's
+transmit side. In the plain and bridge tiles it ends in the class F flit
+register, in the I/O tile in the count of class R flits still to send,
+and in tile K-1 it is the proxy home's, into its class R flit register.
 
 Synthesis builds each top just fast enough for the clock and spends the
 spare time on area, so a few tens of picoseconds of slack is the normal
@@ -277,15 +284,29 @@ fails when a report is missing, when a figure does not parse, when two
 reports disagree on the register count, when a latch is found, when the
 flip-flops exceed the budget, or when the slack is negative.
 
-Tile K-1 misses the clock
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Timing of tile K-1
+~~~~~~~~~~~~~~~~~~
 
-In the latest ``make synth`` run tile K-1 misses 2.5 ns by 210 ps at the
-slow corner, by the layout estimate. Its five worst paths are below. The
-first two end in the same bits of the proxy home's tracker file. The
-first has the shape of the path from the NI into the tracker file that
-had 77 ps before this landing's changes. The proxy home alone met the
-clock with 36 ps on this landing's RTL (table above).
+Tile K-1 is twice the size of a plain tile, and synthesis built some of
+its paths slower than the same logic in the smaller tiles. A synthesis of
+tile K-1 alone runs with the tile's parameters given on the command line::
+
+   make syn-unit UNIT=cz_tile SYN_PARAMS_cz_tile="IS_BRIDGE=0 IS_IO=0 IS_SOCK=1" SYN_THREADS=2
+
+It gives the same netlist as the tile K-1 step of ``make synth``. The
+first ``make synth`` run on the RTL with the whole bridge missed the clock
+by 210 ps in tile K-1, and we closed it in two steps. Each row below is a
+synthesis of tile K-1 alone after the step.
+
+============================================  ==========  ==========  ==========  ==========
+step                                          flip-flops  cells       area (um2)  slack (ps)
+============================================  ==========  ==========  ==========  ==========
+before (tile K-1 of ``make synth``)           80,502      534,953     121,368     -210.2
+``i_socket`` a false path                     80,588      536,557     121,496     -116.9
+head registers and the give-up tree           80,800      538,822     121,736     30.7
+============================================  ==========  ==========  ==========  ==========
+
+Before the first step the five worst paths were these:
 
 =========================================================  ===================================================================  ==========
 start                                                      end                                                                  slack (ps)
@@ -297,12 +318,41 @@ start                                                      end                  
 ``i_socket``                                               ``g_sock.u_sock.u_home.u_home.g_proxy.u_link.req_flit_r[74]``        -171.4
 =========================================================  ===================================================================  ==========
 
-The router's credit path has the same RTL in every tile, and in the plain
-tile of the same run it has 48.8 ps, so synthesis built some paths of
-this large tile slower than the same logic elsewhere. We did not find
-why. Note that the socket number ``i_socket`` is a strap like ``i_node``
-but is not among the false paths of the constraints. We have not yet
-tried to shorten these paths, and tile K-1 is not laid out.
+The socket number ``i_socket`` is a strap like ``i_node``, but it was
+timed from the port's 500 ps budget. It is now a false path (see
+`Constraints`_). With only that change the netlist came out at -116.9 ps,
+and not only the strap's path moved. The router's credit path rose to
+-78.0 ps and the path from the reset port left the worst ones. The NI's
+path into the proxy home's tracker file stood at -98.2 ps, and a new worst
+path ran from the link layer's RSP buffer pointer (``rsp_buf_r``) into the
+give-up records (``u_giveup.info_r[3][43]``). That path ended in a chain
+of about 30 single-fanout gates, the loop over 56 trackers that writes each
+buffer's give-up record, where the last tracker in the loop wins.
+
+The second step changed the RTL in two places without changing the
+behaviour at any port.
+
+* The class Q ejection buffers of tile K-1 hold their oldest flit in a
+  register ("Network interface microarchitecture", section The bridge's
+  node). The flit that both homes decode no longer comes through the
+  buffer's read mux.
+* The tracker file picks each buffer's give-up record through a tree of
+  six levels that keeps the loop's rule (the highest retiring tracker on
+  the buffer wins). The tree is built in every home, and a home outside
+  the proxy has no give-ups, so synthesis removes it there.
+
+Tile K-1 came out with 298 more flip-flops than before the first step,
+most of them the head registers. No cycle of latency was added, so the
+latency budgets of the bridge and the NI are unchanged. After the second
+step the worst path of tile K-1 runs from a tracker of the proxy home
+(``u_trk.trk_r[4][226]``) into its class R flit register
+(``u_tx.r_flit_r[128]``) with 30.7 ps, the same kind of path as the
+worst ones of the other tiles. The proxy home's pipeline follows with 39.8 ps
+(``u_pipe.s4_req_r[55]`` to ``u_pipe.s2_req_r[87]``) and the router's
+credit path with 84.7 ps. The run took 9.8 minutes of wall time, with
+simulations beside it on the same two cores, and held 5.7 GB. The
+``make synth`` run that followed on the same RTL gave tile K-1 the same
+figures.
 
 Worst paths
 -----------
@@ -318,10 +368,10 @@ home         ``u_trk.u_pf_arb.ptr_r[4]``                          ``u_tx.f_flit_
 I/O port     ``i_rst_n``                                          ``u_wr.mask_r[3][18]``                                420
 proxy agent  ``i_link_up``                                        ``owed_r[5]``                                         0
 proxy home   ``u_home.u_trk.g_proxy.u_lunb_arb.ptr_r[0]``         ``u_home.g_proxy.u_link.rsp_flit_r[38]``              30
-plain tile   ``u_home.u_trk.u_pr_arb.ptr_r[1]``                   ``u_home.u_tx.r_flit_r[128]``                         22
-bridge tile  ``u_home.u_trk.u_pf_arb.ptr_r[5]``                   ``u_home.u_tx.f_flit_r[98]``                          15
-I/O tile     ``u_home.u_pipe.victim_ptr_r[2]``                    ``u_home.u_trk.resv_r[6]``                            33
-tile K-1     ``u_ni.u_rx_req.g_vc[1].g_plain.u_buf.rd_ptr_r[0]``  ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[12][123]``  -210
+plain tile   ``u_home.u_trk.trk_r[31][133]``                      ``u_home.u_tx.f_flit_r[122]``                         51
+bridge tile  ``u_home.u_trk.trk_r[13][133]``                      ``u_home.u_tx.f_flit_r[124]``                         13
+I/O tile     ``u_home.u_trk.trk_r[8][133]``                       ``u_home.u_tx.r_left_r[2]``                           60
+tile K-1     ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[4][226]``  ``g_sock.u_sock.u_home.u_home.u_tx.r_flit_r[128]``    31
 ===========  ===================================================  ====================================================  =====
 
 The bridge tile used to miss by 4 ps on a path from the bridge's line

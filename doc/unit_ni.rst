@@ -260,6 +260,14 @@ Spreading that Data over both R VCs of column K-1 (see `Injection`_) left
 the test's figure where it was, because the proxy agent's trackers set
 the rate then ("Multi-socket bridge microarchitecture", Sizing).
 
+The request buffers at node K-1 keep a copy of their oldest flit in a
+register of its own, loaded in the cycle before it becomes the oldest, from
+the incoming flit or from the next slot. The consumers read that register
+instead of a mux over the slots. Timing and contents are the same as
+elsewhere, and an assertion checks that the copy equals the slot it stands
+for. We did this for timing, because the head goes to both the home and the
+proxy home, and the read mux started the slowest path of tile K-1.
+
 Reset
 -----
 
