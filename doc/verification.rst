@@ -3645,7 +3645,7 @@ test of its file list. A two-socket model holds two fabrics, so a
 two-socket testbench needs twelve tests, which leaves the nine of
 ``tb_sock_k3`` in the simulator. Its model took 1,279 s of processor time
 to build at -O1 and its tests 400 s, where we estimate 800 to 1,100 s for
-them in the simulator while six of them are known issues. ``tb_sock_k2``'s model took 805 s, and its 27 tests
+them in the simulator, when six of them were known issues. ``tb_sock_k2``'s model took 805 s, and its 27 tests
 of CI took 749 s in Verilator. Of these, 12 that we also ran in the
 simulator took 802 s there and 248 s in Verilator. A passed test ran two
 to three times faster in Verilator, and a known issue stopped at its first
