@@ -162,12 +162,12 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_sock_home``         24,573      236,246     54,434      24,492      36
 ``syn-unit UNIT=cz_tile`` (bridge)     46,296      263,303     60,178      24,400      95
 ``syn-unit UNIT=cz_tile`` (tile K-1)   80,800      538,822     121,736     49,901      31
-``synth``, plain tile (58)             41,759      241,384     56,767      23,850      51
-``synth``, bridge tile (4)             46,296      258,721     59,840      24,400      13
-``synth``, I/O tile (1)                53,529      284,548     63,370      23,850      60
-``synth``, tile K-1 (1)                80,800      538,822     121,736     49,901      31
+``synth``, plain tile (58)             41,755      239,736     56,601      23,850      32
+``synth``, bridge tile (4)             46,296      260,699     60,006      24,400      44
+``synth``, I/O tile (1)                53,529      283,212     63,237      23,850      69
+``synth``, tile K-1 (1)                80,762      537,618     121,371     49,901      77
 ``synth``, fabric without tiles        1,303       6,079       881         0           201
-``synth``, whole 8 by 8 design         2,742,838   15,864,605  3,717,853   1,554,633   13
+``synth``, whole 8 by 8 design         2,742,568   15,774,393  3,708,352   1,554,633   -10.2
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The rows of ``cz_ni``, ``cz_home``, ``cz_sock_agent`` and
@@ -222,20 +222,31 @@ that always hold the same value, in some netlists across the two routers
 and in others not. The budget holds either way, with 377 flip-flops to
 spare.
 
-``make synth`` timed the fabric netlist with the tile models at 140.5 ps
-of slack, on the paths from the tiles to the fabric's output ports. The
-worst of them runs from the I/O tile's ``o_l2_probe_valid``, which leaves
-through the 500 ps output budget. The other groups have 625.5 ps between
-tiles, 1,086.4 ps from the register block into the tiles and 1,550.5 ps
-from the tiles into the register block. These paths have no wires between
-tiles, because nothing is placed. The whole design meets the clock with
-13 ps, inside the bridge tile, so ``make synth`` passes. The plain tile
-has 51 ps, the I/O tile 60 ps and tile K-1 31 ps. The run took 17.6
-minutes of wall time on two threads, of which tile K-1 took 3.9, and its
-largest job, the synthesis of tile K-1, held 5.6 GB. The run before, on
-the same landing's RTL without the changes to tile K-1, took 31.0 minutes
-at a load average of 35 to 50 on eight cores, and its tile K-1 held 5.8
-GB. The run before this landing's changes took 26.3 minutes. The fabric gives the tiles
+The last ``make synth`` run, on this landing's final RTL, met the clock
+in every tile: the plain tile has 32 ps, the bridge tile 44 ps, the I/O
+tile 69 ps and tile K-1 77 ps. It timed the fabric netlist with the tile
+models at -10.2 ps, so ``make synth`` fails. The miss lies on the paths
+from the tiles to the fabric's output ports: a plain tile's
+``o_l2_probe_valid`` leaves the tile 1,960 ps after the clock, from the
+agent's probe issue queue, and then meets the 500 ps output budget. The
+other groups have 609.8 ps between tiles, 1,091.3 ps from the register
+block into the tiles and 1,588.9 ps from the tiles into the register
+block. These paths have no wires between tiles, because nothing is
+placed. The RTL of that path did not change in this landing, and the
+same group gave 95.7, 119.8 and 140.5 ps in the three runs before, so
+the estimate of the plain tile's output moves by about 150 ps between
+netlists. The run took 12.9 minutes of wall time on two threads.
+
+The run before it, on this landing's RTL without the router's entry count
+change and the NI's Y channel for the proxy agent's Data, passed: the
+whole design met the clock with 13 ps, inside the bridge tile, with 51 ps
+in the plain tile, 60 ps in the I/O tile, 31 ps in tile K-1 and 140.5 ps
+at the fabric level (from the I/O tile's ``o_l2_probe_valid``). It took
+17.6 minutes, and its largest job, the synthesis of tile K-1, held
+5.6 GB. The first run on this landing's RTL, before the changes to tile
+K-1, took 31.0 minutes at a load average of 35 to 50 on eight cores, and
+its tile K-1 held 5.8 GB. The run before this landing's changes took
+26.3 minutes. The fabric gives the tiles
 zeros on the memory, DMA and link ports that they do not use, so that
 those ports reach only the tiles that read them.
 

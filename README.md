@@ -132,9 +132,9 @@ has the details.
 | proxy home hit to first message | at most 8 cycles | 5 to the F or R output register, measured in the proxy home alone (the NI's 3 not included) | `make test` (`sock_home_latency`) |
 | RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 81% (1,616 of 2,000 cycles), held back by the proxy agent's 48 trackers, each held 270 to 300 cycles of which 160 to 190 wait for the far socket's RemoteUnblock. The Data now climbs column K-1 of the home socket on both R VCs, which no longer holds it back but did not raise the figure. The flush after the stream leaves remote PutEs waiting past 20,000 cycles ("Multi-socket bridge microarchitecture", Sizing and Give-ups and held requests) | `make test` (`sock_stream_read_k8`, a known issue) |
 | flip-flops of a tile's two routers | at most 14,000 | 13,619, +59 ps by the synthesis estimate, on the RTL with the multi-socket bridge and the router's entry count kept while a local head cannot bid. Tile K-1 has the same routers; in the tile netlists of the latest `make synth`, on the router before that change, they hold 13,623 (plain tile) and 13,619 (bridge tile, I/O tile, tile K-1), as synthesis merges the two routers' phase counters in some netlists and not in others | `make syn-routers` (as run by `make pnr-routers`), `make synth` |
-| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | met: +51 / +13 / +60 / +31 ps, on this landing's RTL with the socket strap as a false path, head registers in node K-1's request ejection buffers and a tree for the proxy home's give-up records (commit 306dbce). On this landing's RTL as merged tile K-1 missed by 210 ps, with +22 / +15 / +33 ps in the other tiles ("Synthesis and timing", section Timing of tile K-1) | `make synth`, and tile K-1 alone by `make syn-unit UNIT=cz_tile` with its parameters |
+| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | met: +32 / +44 / +69 / +77 ps on this landing's final RTL, with the socket strap as a false path, head registers in node K-1's request ejection buffers and a tree for the proxy home's give-up records. Before those three changes tile K-1 missed by 210 ps ("Synthesis and timing", section Timing of tile K-1) | `make synth`, and tile K-1 alone by `make syn-unit UNIT=cz_tile` with its parameters |
 | proxy home alone at 2.5 ns | met | 24,573 flip-flops, 236,246 cells, 54,434 um2 (24,492 um2 of RAM macros), +36 ps on this landing's RTL | `make syn-unit UNIT=cz_sock_home` |
-| whole 8 by 8 design | synthesized and timed at 2.5 ns | met: 2,742,838 flip-flops, 15.9 million cells, 3.72 mm2 (1.55 mm2 of RAM macros), worst slack +13 ps (bridge tile), +140.5 ps at the fabric level (tile to output port; +625.5 ps tile to tile), on the RTL of commit 306dbce | `make synth` |
+| whole 8 by 8 design | synthesized and timed at 2.5 ns | not met, by 10.2 ps at the fabric level: 2,742,568 flip-flops, 15.8 million cells, 3.71 mm2 (1.55 mm2 of RAM macros) on this landing's final RTL. Every tile meets the clock, and the fabric's paths from the tiles to its output ports miss by 10.2 ps (a plain tile's `o_l2_probe_valid` into the 500 ps output budget; +609.8 ps tile to tile). That path's RTL did not change, and it had +95.7 to +140.5 ps in the three runs before; the run before the router's and the NI's last changes met with +13 ps | `make synth` |
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met: 9,163 um2 of cells at 49% utilization, 7 hold buffers; setup and hold +236.3 and +55.3 ps slow, +1,111.6 and +12.1 ps fast; routed netlist proved equal in 251 s | `make pnr-routers` |
 | layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met: with the units' ports kept, 457 DRC violations at one fakeregfile_128x64 pin column, 5,732 hold buffers; setup and hold +204.9 and +36.0 ps slow, +1,014.4 and +9.7 ps fast; the agent, memory bridge, reachability unit and both routers proved equal, the home gave no answer in 1,200 s, and the configuration receiver, the network interface and the tile's own wiring could not be checked. The run before, without the ports kept, routed with no DRC violation and 2,546 hold buffers (+210.9 and +39.8 ps slow, +973.4 and +7.5 ps fast). A fourth run on this landing's RTL stopped in detailed routing with 344 violations, 301 of them at one fakeregfile_128x64 pin column. On its netlist after global routing the configuration receiver was proved equal with its undriven output left out, and the NI gave no answer in 913 s | `make pnr-tile` |
 | layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met: both kinds of tile route with no DRC violation and meet setup and hold at both corners, and the mesh top with the four tiles as macros routes with none and is proved equal to its RTL, but it misses setup by 715.9 ps at the slow corner and hold by 183.3 and 124.1 ps; the tiles' equivalence checks gave no answer. Second run, on this landing's RTL: the bridge tile and the bridge and I/O tile again route with no DRC violation and meet setup and hold at both corners (+166.8 and +94.0 ps setup slow, +14.1 and +12.7 ps hold fast); its mesh top, in the third try with 64 um channels, routes with no DRC violation, meets hold at both corners (+82.5 and +32.5 ps) and is proved equal to its RTL, but misses setup at the slow corner by 323.0 ps (best figure of two real attempts) | `make pnr-mesh2` |
@@ -255,7 +255,7 @@ after reset every line is served again.
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
 | multi-socket bridge | not complete. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 meets 2.5 ns in `make synth` with 31 ps, and it is not laid out. 44 of the 47 two-socket tests pass in the simulator; the 3 in `dv/known_issues.list` are a reset of one socket in mid-traffic (`sock_reset_k2`, which passes in the simulator on its seed and was last seen failing in Verilator), the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
-| clock of tile K-1 | met, with little margin: `make synth` on the RTL of commit 306dbce gives tile K-1 +31 ps and the bridge tile +13 ps by the synthesis estimate. On this landing's RTL as merged tile K-1 missed by 210 ps. The socket strap `i_socket` is now a false path, node K-1's request ejection buffers hold their head in a register, and the proxy home picks its give-up records through a tree ("Synthesis and timing", section Timing of tile K-1). The unit rows of the NI, the home and the proxy home were not taken again on this RTL, and no layout has run with tile K-1 |
+| clock of the whole design | `make synth` fails on this landing's final RTL by 10.2 ps at the fabric level, on the paths from a plain tile's `o_l2_probe_valid` to the output port, while every tile meets 2.5 ns (tile K-1 with 77 ps). The same path had +95.7 to +140.5 ps in earlier runs with no change to its RTL, so the synthesis estimate of the plain tile's outputs moves by about 150 ps between netlists, and the margins are thin. The unit rows of the NI, the home and the proxy home were not taken again on the final RTL, and no layout has run with tile K-1 ("Synthesis and timing", section Timing of tile K-1) |
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
 | reset of one socket in mid-traffic | `sock_reset_k2` passes on its listed seed and fails on seeds 1212 and 2212 (run outside CI): the home socket served the restarted socket's GetM while its own link was still up, the data crossed to a socket that had just reset, and the home then got NoCopy, logged ERR_LINE_LOST and served memory's older value. The specification lets that line be lost, and the reference model expects the write kept. Handing such grants back as well, with the home logging the loss, needs a flag in the home pipeline's request and was not built |
 | streaming remote reads | RSP busy 80% of cycles against the 90% target (`sock_stream_read_k8`). About 45 of the proxy agent's 48 trackers are busy, and each waits 160 to 190 cycles for the far socket's RemoteUnblock, about twice the zero-load figure, so they bring in 0.15 to 0.16 lines a cycle. Where that time goes in the far socket is not yet measured. The Data from the two memory bridges in column K-1 now climbs it on both R VCs, which took the queue out of that column but left the figure where it was. The link flush after the stream gives up 2,560 E lines at about 0.047 PutEs a cycle, since each PutE holds a proxy home line buffer until its RemoteAck,. With 1,024 PutEs in flight that averages about 21,800 cycles a PutE even with fair service, past the test's 20,000-cycle limit. With the router's entry count kept while a local head cannot bid, the tiles near node K-1 are served and the tiles at the far ends of row 0 and column K-1 wait longest. Faster needs give-ups that hold no line buffer, a protocol change |
