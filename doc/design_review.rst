@@ -114,7 +114,10 @@ Where the covering test does not exist yet, or fails, the row says so.
      - ``mesh8_latency`` (3 and 2 cycles per hop) and ``mesh8_throughput``
        (0.346 flits per node per cycle). The first fix alone gave 0.246.
        Local heads are now also held off the last credit of a mesh
-       output, so that injection cannot choke through traffic.
+       output, so that injection cannot choke through traffic. That hold
+       now counts a head's bids until the head wins, so a head next to a
+       hot spot is not shut out, which took the figure to 0.335
+       (``rtr_req_entry``, ``rtr_rsp_entry``).
    * - 9
      - Cycle 4 of the directory pipeline chained way select, next state,
        SECDED encode and row merge, about 3.2 ns against 2.5 ns.
