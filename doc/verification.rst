@@ -3992,9 +3992,18 @@ plan's test list  4            3
 ================  ===========  ================
 
 The mutant table has since grown from 48 to 60 rows (see "Planted faults
-(mutants)", section Seventh draw). CI has not run the new rows. ``make
-mutants`` ran all 60 rows with two jobs in 1,061 s of wall time and 567 s
-of processor time, on a machine shared with other work.
+(mutants)", section Seventh draw). ``make mutants`` ran all 60 rows with
+two jobs in 1,061 s of wall time and 567 s of processor time, on a machine
+shared with other work, and in the CI run below in 51 s and 245 s.
+
+The CI run with all of these changes and the bridge's third round (8
+cores, a clean clone) passed 797 checks and failed none in 2,456 s of wall
+time and about 17,900 processor-seconds: coverage 2,451 s and 11,247 s
+(43 models in 6,704 processor-seconds, 503 test runs in 4,469), the
+proofs 994 s and 1,606 s (19 tasks), the simulator's tests 830 s and
+3,715 s (full build) and 582 s and 903 s (minimal build), the mutants
+51 s and 245 s. On 2 cores that comes to about 9,300 s (17,900 / (2 x
+0.965) s), so CI there still misses its limit.
 
 We then measured three more changes on a machine that other jobs kept at
 a load average of 30 to 50, comparing processor time only:

@@ -142,32 +142,27 @@ has the details.
 
 Planted faults (`make mutants`, run in CI): of 60 one-line RTL faults, 57
 are caught by their tests, one is proved equivalent and two are waived
-with their reasons. The 12 newest rows cover the bridge's latest lines and
-have not yet run in CI.
+with their reasons. The 12 newest rows cover the bridge's latest lines,
+and all 60 ran in the last CI run.
 
 CI (`bash .ci/run` on a clean clone, 8 cores, `CI=true`, an empty `HOME`,
-2026-12-21, on this landing but for its last fixes): 765 passed, 4 failed
-in 58 minutes 58 seconds and about 23,300 processor-seconds. The failures
-were the coverage check and three of its Verilator runs: `sock_reset_k2`,
-which passes in the simulator on its seed and fails in Verilator (now
-listed as a known issue), and `sock_home_link_down_dir4` in both builds,
-where the proxy home testbench's far home kept a line's written mark
-across a link close and a fresh grant. The fix of that model then passed
-every proxy home test in both simulators (24 and 41 runs), `sock_link_k2`
-passed in the simulator as it had in Verilator and left the known
-issues, and the mutant table was run again; the whole CI was not run
-again. CI runs each test once where one run is enough: 145 tests of the
-full build and 81 of the minimal build in the simulator, 497 runs in
-Verilator with coverage, among them the two-socket tests at K = 2 and
-K = 3, then 48 mutant rows, 17 proof tasks, the lints and structural
-checks of both builds, the coverage figures, the cover points (246, all
-hit) and the plan's test list. A test listed as a known issue gets one
-minute in CI. `make test` and `make coverage` still run every test in
-both simulators, and the verification plan lists what CI leaves to them.
-On 2 cores CI was not measured with the bridge; from its processor time
-it would take over three hours (see Known issues).
+2026-12-22, on this landing but for its last README and issue figures):
+797 passed, 0 failed in 40 minutes 56 seconds and about 17,900
+processor-seconds (coverage 11,247, the simulator's tests 3,715 and 903,
+the proofs 1,606). CI runs each test once where one run is enough: 147
+tests of the full build and 83 of the minimal build in the simulator, 503
+runs in Verilator with coverage, among them the two-socket tests at K = 2
+and K = 3, then 60 mutant rows, 19 proof tasks, the lints and structural
+checks of both builds, the coverage figures (full build 98.7% of lines
+and 98.7% of branches, minimal build 95.9% and 95.3%), the cover points
+(246, all hit) and the plan's test list. A test listed as a known issue
+gets one minute in CI. `make test` and `make coverage` still run every
+test in both simulators, and the verification plan lists what CI leaves
+to them. On 2 cores CI was not measured with the bridge; from its
+processor time it would take about two and a half hours (see Known
+issues).
 
-Proofs (`make formal`, run in CI, 17 tasks in 1,594 s in the last 8-core CI run): the
+Proofs (`make formal`, run in CI, 19 tasks in 994 s in the last 8-core CI run): the
 router's eleven properties (no flit lost or duplicated, packet order per
 VC, productive hops, the Y-hop VC, credits and buffers, and the grant
 bound) are proved for all time by induction on the request and the
@@ -248,7 +243,7 @@ after reset every line is served again.
 
 | item | reason |
 |---|---|
-| CI time | not met, after two attempts. The last CI run took 58 minutes 58 seconds on 8 cores (past the 30-minute aim) and about 23,300 processor-seconds, which on 2 cores comes to over three hours by estimate (about 23,300 / (2 x 0.965) s), past both the 90-minute target and the 120-minute limit; it was not measured there. The second attempt moved the two-socket tests into Verilator with one optimized model per mesh size, ran the link cover on Yices with the gate mapping left to the abc tasks (the link proof from 618 to 115 processor-seconds) and gave the simulator one thread in CI, but the bridge's tests grew faster: the four optimized top-level models (two of them two-socket models) took 26 to 31 minutes each to build side by side, and coverage alone took 13,476 processor-seconds. Before the bridge, CI took 81 minutes 13 seconds on 2 cores. The verification plan ("Measured time") has the figures per step |
+| CI time | not met, after three attempts. The last CI run took 40 minutes 56 seconds on 8 cores (past the 30-minute aim) and about 17,900 processor-seconds, which on 2 cores comes to about 2 hours 35 minutes by estimate (17,900 / (2 x 0.965) s), past both the 90-minute target and the 120-minute limit. A 2-core run of the landing before was stopped after 45 minutes, with only the lints, the structural checks and the plan check done, to free the machine. The third attempt capped the simulator's build threads and compiled Verilator's library at -O2; unit testbenches with several tops cannot share a Verilator model, because their tops differ by RTL parameters, and the 3 by 3 top-level model at -O0 would cost more than it saves. The 43 Verilator models take 6,704 processor-seconds to build, the largest share. Before the bridge, CI took 81 minutes 13 seconds on 2 cores. The verification plan ("Measured time") has the figures per step |
 | minimal build, home branches | 90.3% of the home unit's branches and 91.7% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.3% of branches |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
