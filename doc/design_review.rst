@@ -349,8 +349,7 @@ shows.
      - The two-socket message model covers the reset of the socket that
        holds copies in ``sock_line1_reset`` and ``sock_amo_reset``, where
        socket 1 resets and restarts. No model covers the flush, the
-       hand-back or a reset of the home socket. The tests ``sock_reset_k2`` (passes in the simulator on its
-       seed, fails in Verilator and on two other seeds) and
-       ``sock_reset_k3`` (passes) reset one socket in mid-traffic,
+       hand-back or a reset of the home socket. The tests ``sock_reset_k2`` and
+       ``sock_reset_k3`` (both pass) reset one socket in mid-traffic,
        check the other socket's loads and read its error log, and send
        traffic across the link again once it is back up.

@@ -3967,7 +3967,8 @@ failed: 145 tests of the full build and 81 of the minimal build in the
 simulator, 497 Verilator runs, 48 mutant rows and 17 proof tasks. The
 failures were ``sock_home_link_down_dir4`` in both builds, a fault of the
 proxy home testbench's far home that was then fixed, and
-``sock_reset_k2``, which fails in Verilator and is now a known issue,
+``sock_reset_k2``, which failed in Verilator and was a known issue until
+the reference model took the lines a reset may lose as lost candidates,
 plus the coverage check that counts them. The four optimized top-level
 models (``tb_top``, ``tb_top_k3``, ``tb_sock_k2`` and ``tb_sock_k3``)
 built side by side in 1,561 to 1,860 s of wall time each, and no
