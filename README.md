@@ -146,8 +146,9 @@ with their reasons. The 12 newest rows cover the bridge's latest lines,
 and all 60 ran in the last CI run.
 
 CI (`bash .ci/run` on a clean clone, 8 cores, `CI=true`, an empty `HOME`,
-2026-12-22, on this landing but for its last README and issue figures):
-797 passed, 0 failed in 40 minutes 56 seconds and about 17,900
+2026-12-22, on this landing before its last README figures and before
+`sock_reset_k2` left the known issues, which then passed on that run's
+Verilator model and in the simulator): 797 passed, 0 failed in 40 minutes 56 seconds and about 17,900
 processor-seconds (coverage 11,247, the simulator's tests 3,715 and 903,
 the proofs 1,606). CI runs each test once where one run is enough: 147
 tests of the full build and 83 of the minimal build in the simulator, 503
