@@ -71,9 +71,11 @@ microarchitecture" with a document per unit, "Carrizozo-DIR verification
 plan", "Design review", "Planted faults (mutants)" and "Synthesis and
 timing". "Multi-socket bridge microarchitecture" and the sections on two
 sockets in the interface specification and the protocol describe the
-next feature. It is built in the default build, but it is not complete:
-10 of the 47 two-socket tests fail, the streaming target of the
-link is not met, and tile K-1 is not laid out (see Known issues).
+multi-socket bridge, which is built in the default build and left out by
+`CZ_NO_SOCK`. It misses three figures: the link's streaming target (81%
+of cycles against 90%), the test limit on the PutEs of the flush after
+the stream, and the clock at the fabric level by 10.2 ps in `make synth`,
+where every tile meets it. Tile K-1 is not laid out (see Known issues).
 
 ## Build and test
 
@@ -250,7 +252,7 @@ after reset every line is served again.
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| multi-socket bridge | not complete. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 meets 2.5 ns in `make synth` with 77 ps, and it is not laid out. 45 of the 47 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
+| multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 meets 2.5 ns in `make synth` with 77 ps, and it is not laid out. 45 of the 47 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
 | clock of the whole design | `make synth` fails on this landing's final RTL by 10.2 ps at the fabric level, on the paths from a plain tile's `o_l2_probe_valid` to the output port, while every tile meets 2.5 ns (tile K-1 with 77 ps). The same path had +95.7 to +140.5 ps in earlier runs with no change to its RTL, so the synthesis estimate of the plain tile's outputs moves by about 150 ps between netlists, and the margins are thin. The unit rows of the NI, the home and the proxy home were not taken again on the final RTL, and no layout has run with tile K-1 ("Synthesis and timing", section Timing of tile K-1) |
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
 | reset of one socket in mid-traffic | a line that the reset socket had asked for with GetM or Upgrade can be lost, because the other socket's home may grant the request before its end of the link notices the reset, and the data then crosses to a socket that has just reset. The home logs ERR_LINE_LOST when it next needs the line. The specification allows this loss and the reference model now accepts it. Handing such grants back at the link-down was tried and not built: a grant that the far socket had taken and stored to before its reset would come back without that store ("Coherence protocol", Link down and reset). `sock_reset_k2` passes on its listed seed and on seeds 1212 and 2212, in the simulator and in Verilator, and has left the known issues |
