@@ -168,8 +168,9 @@ things then hold traffic back:
   until the sweep ends.
 
 Neither drops anything. An L2 may send requests from the first cycle after
-reset. The fabric accepts them while it has room (up to 16 misses and 4
-evictions per tile) and holds the rest with ready low. All of them complete after the commit. A
+reset. The fabric accepts them while it has room (16 misses and 4
+evictions in flight per tile, and two more requests of either kind queued
+in front of them) and holds the rest with ready low. All of them complete after the commit. A
 testbench or the boot firmware must therefore write any fault map it needs
 and then CONTROL.COMMIT before it can expect a completion. With the reset
 values, writing CONTROL.COMMIT = 1 alone is enough.
@@ -241,16 +242,17 @@ FILL_AMO         1      AMO completion, old value in ``data[63:0]``
 A fill carries the ``line`` of the request it completes, which identifies
 that request because a line has at most one outstanding request. Four-beat
 fills carry the line in order (beat 0 holds bytes 0 to 15) with ``last`` on
-the fourth beat. ``err`` has the same value on every beat of a fill. It is
-set in three cases:
+the fourth beat. ``err`` has the same value on every beat of a fill. A
+four-beat fill with ``err`` is installed in its granted state like any other,
+and its data is not to be trusted. ``err`` is set in four cases:
 
-* the memory read behind the data ended with SLVERR or DECERR on some beat.
-  The L2 installs the line in the granted state as usual, and the data is
-  not to be trusted;
+* the memory read behind the data ended with SLVERR or DECERR on some beat;
 * an AMO that fails (see AMOs). ``data`` must then be ignored;
 * a request that home cannot serve because its directory set holds a
   retired way (see Errors). GetS then completes with FILL_S, GetM and
-  Upgrade with FILL_M, and the data is not defined.
+  Upgrade with FILL_M, and the data is not defined;
+* a request for a remote line that the link could not carry (see Reset of
+  one socket), which completes as in the previous case.
 
 An Upgrade can complete with FILL_M instead of FILL_UPGRADE, for instance
 when a probe invalidated the L2's copy while the Upgrade waited, or when the
@@ -566,15 +568,15 @@ The register block is an APB3 slave on the fabric clock. Registers are 32
 bits wide and word aligned. PREADY is a registered output, so every access
 has wait states:
 
-=================================================  ============
-access                                             wait states
-=================================================  ============
-register held in the register block                1
-per-tile register (ERR_INFO to UNREACH_HI)         4
-read of IRQ_STATUS                                 4
-read of LINK_STATUS or LINK_ERR                    4
-write while STATUS.BUSY is set                     held until BUSY clears, then 1
-=================================================  ============
+====================================================  ==============================
+access                                                wait states
+====================================================  ==============================
+read of a per-tile register (ERR_INFO to UNREACH_HI)  4
+read of IRQ_STATUS                                    4
+read of LINK_STATUS or LINK_ERR                       4
+write while STATUS.BUSY is set                        held until BUSY clears, then 1
+any other access                                      1
+====================================================  ==============================
 
 A read or write of an address that holds no register (including any address
 that is not a multiple of 4) completes with PSLVERR set and has no effect.
@@ -761,9 +763,16 @@ bits     field     meaning
 0        VALID     the tile holds an error record
 1        LOST      COUNT is 2 or more, so an error was counted but not recorded
 7:4      CODE      ``cz_err_e`` code of the first error since the last clear
-12:8     MSG       ``cz_msg_e`` type of the message that was being handled
+12:8     MSG       type of the message that was being handled (codes below)
 31:16    COUNT     errors reported since the last clear, first included, saturating
 =======  ========  ===============================================================
+
+MSG codes are GetS 0, GetM 1, Upgrade 2, PutE 3, PutM 4, AMO 5, ReadOnce 6,
+WriteLine 7, WritePartial 8, FwdGetS 9, FwdGetM 10, FwdReadOnce 11, Inv 12,
+Recall 13, MemRead 14, MemWrite 15, Data 16, Grant 17, InvAck 18,
+RecallAck 19, RecallData 20, CopyBack 21, PutAck 22, Unblock 23,
+MemWriteAck 24, AmoResult 25, WriteDone 26, Downgrade 27 and NoCopy 28.
+ERR_LINK uses the field for its reason instead (see Bridge errors).
 
 ERR_LINE_LO (0x024) holds bits [31:0] of the recorded line (address bits
 [37:6]) and ERR_LINE_HI (0x028) bits [41:32] in its bits 9:0. SBE_COUNT
@@ -1494,7 +1503,7 @@ For ERR_LINK the MSG field of ERR_INFO holds the reason (0 time-out, 1
 LinkInit with ``ack`` clear, 2 LinkDown, 3 rule violation, 4 mismatch) and the
 line words hold zero. ERR_LINE_LOST is logged at the tile that found the loss,
 with the line and MSG NoCopy or the request's message at a home, or MSG PutM
-or RecallData at the proxy home. ERR_CONFIG holds the remap index in the low
+at the proxy home. ERR_CONFIG holds the remap index in the low
 line word and MSG 0. The configuration check at node K-1 logs every offending
 entry of a commit, one a cycle as the table arrives, so ERR_INFO.COUNT gives
 their number and the record holds the lowest index.
@@ -1687,9 +1696,6 @@ Latency and throughput with two sockets
 * When every tile of one socket streams reads of lines homed in the other
   socket, the RSP class of the link out of the home socket carries a flit
   in at least 90% of the cycles.
-
-These figures are targets for the planned two-socket tests, and none has
-been measured yet.
 
 Build options
 -------------

@@ -120,6 +120,37 @@
 #define CZ_ERR_LINE_LOST        8u
 #define CZ_ERR_CONFIG           9u
 
+/* Message types in ERR_INFO.MSG, except for ERR_LINK */
+#define CZ_MSG_GETS             0u
+#define CZ_MSG_GETM             1u
+#define CZ_MSG_UPGRADE          2u
+#define CZ_MSG_PUTE             3u
+#define CZ_MSG_PUTM             4u
+#define CZ_MSG_AMO              5u
+#define CZ_MSG_READONCE         6u
+#define CZ_MSG_WRITELINE        7u
+#define CZ_MSG_WRITEPARTIAL     8u
+#define CZ_MSG_FWDGETS          9u
+#define CZ_MSG_FWDGETM          10u
+#define CZ_MSG_FWDREADONCE      11u
+#define CZ_MSG_INV              12u
+#define CZ_MSG_RECALL           13u
+#define CZ_MSG_MEMREAD          14u
+#define CZ_MSG_MEMWRITE         15u
+#define CZ_MSG_DATA             16u
+#define CZ_MSG_GRANT            17u
+#define CZ_MSG_INVACK           18u
+#define CZ_MSG_RECALLACK        19u
+#define CZ_MSG_RECALLDATA       20u
+#define CZ_MSG_COPYBACK         21u
+#define CZ_MSG_PUTACK           22u
+#define CZ_MSG_UNBLOCK          23u
+#define CZ_MSG_MEMWRITEACK      24u
+#define CZ_MSG_AMORESULT        25u
+#define CZ_MSG_WRITEDONE        26u
+#define CZ_MSG_DOWNGRADE        27u
+#define CZ_MSG_NOCOPY           28u
+
 /* ERR_INFO.MSG of ERR_LINK: the reason the link went down */
 #define CZ_LINK_ERR_TIMEOUT     0u
 #define CZ_LINK_ERR_RESTART     1u
