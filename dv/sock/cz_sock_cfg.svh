@@ -8,6 +8,10 @@ class cz_sock_cfg extends cz_tb_cfg;
   int rounds = 3;
   longint unsigned up_timeout = 5000;
 
+  // Install a line given with an error completion as the fill grants it and
+  // keep it until a probe takes it, instead of dropping it at once
+  bit keep_error_fills;
+
   function void load();
     super.load();
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
@@ -18,5 +22,6 @@ class cz_sock_cfg extends cz_tb_cfg;
     void'($value$plusargs("link_extra=%d", link_extra));
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("up_timeout=%d", up_timeout));
+    keep_error_fills = $test$plusargs("keep_error_fills");
   endfunction
 endclass

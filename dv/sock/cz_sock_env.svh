@@ -107,6 +107,8 @@ class cz_sock_env;
         rm.error(
             $sformatf(
             "socket %0d link not UP after %0d cycles: LINK_STATUS %h", s, cfg.up_timeout, word[s]));
+      end else begin
+        rm.check_no_error_copies(s, "LINK_STATUS reads UP again");
       end
     end
     // Credits come back one per cycle per class after UP, later by the

@@ -9,6 +9,8 @@ class cz_sock_l2 extends cz_tb_l2;
   // A line filled with err whose PutM or PutE is still to be taken. The
   // data is not defined, so it is neither checked nor counted as a copy.
   bit junk[cz_line_t];
+  longint unsigned error_fill_cycle[cz_line_t];
+  bit keep_error_fills;
 
   int link_err_fills;
   int remote_fills;
@@ -17,16 +19,27 @@ class cz_sock_l2 extends cz_tb_l2;
   // mask of cz_fill_e values
   int unsigned fill_set[int];
 
-  function new(int sock, int local_tile, int unsigned k, cz_sock_ref sref, cz_tb_cfg cfg);
+  function new(int sock, int local_tile, int unsigned k, cz_sock_ref sref, cz_sock_cfg cfg);
     super.new(sock * int'(k * k) + local_tile, k, null, sref, cfg);
     this.sock = sock;
     this.local_tile = local_tile;
     this.sref = sref;
+    this.keep_error_fills = cfg.keep_error_fills;
   endfunction
 
   virtual function cz_l2_state_e state_of(cz_line_t line);
     if (junk.exists(line)) return L2_STATE_I;
     return super.state_of(line);
+  endfunction
+
+  // A copy that an error completion gave and no probe has taken yet
+  function bit holds_error_copy(cz_line_t line);
+    return junk.exists(line) && st.exists(line);
+  endfunction
+
+  function string error_copy_text(cz_line_t line);
+    return $sformatf("%s copy of its error completion in cycle %0d", st[line].name(),
+                     error_fill_cycle[line]);
   endfunction
 
   // Random operations, leaving frozen lines alone
@@ -101,6 +114,7 @@ class cz_sock_l2 extends cz_tb_l2;
                  ));
       end
       if (kind == FILL_AMO) sref.place_amo_answer(tile, line, data[63:0], pend[line].op.req_cycle);
+      else sref.check_error_copies(sock, local_tile, line, kind);
       super.fill_done(kind, line, data, err);
       return;
     end
@@ -144,7 +158,17 @@ class cz_sock_l2 extends cz_tb_l2;
     op.fill_err  = 1'b1;
     pend.delete(line);
 
-    // The L2 drops the undefined line at once: S silently, M with a PutM
+    // The L2 drops the undefined line at once, S silently and M with a
+    // PutM, unless the test keeps it for the flush to take
+    if (keep_error_fills && kind != FILL_AMO) begin
+      st[line] = kind == FILL_M ? L2_STATE_M : L2_STATE_S;
+      dat[line] = data;
+      junk[line] = 1'b1;
+      error_fill_cycle[line] = cycle;
+      rm.hit("sock_err_fill_kept");
+      finish_op(op);
+      return;
+    end
     case (kind)
       FILL_M: begin
         cz_tb_op put;
@@ -170,6 +194,7 @@ class cz_sock_l2 extends cz_tb_l2;
   virtual function void on_probe(cz_l2_probe_t probe, bit fill_waiting, cz_line_t fill_line);
     presp_t resp;
     cz_l2_state_e pre;
+    probe_rec_t rec;
     if (!junk.exists(probe.line) || super.state_of(probe.line) == L2_STATE_I) begin
       super.on_probe(probe, fill_waiting, fill_line);
       return;
@@ -190,6 +215,14 @@ class cz_sock_l2 extends cz_tb_l2;
       st[probe.line] = L2_STATE_S;
     end
     rm.hit("sock_probe_on_dropped_line");
+    if (keep_error_fills) begin
+      if (probe.kind == PROBE_INV) rm.hit("sock_error_copy_probed");
+      rec.line  = probe.line;
+      rec.kind  = probe.kind;
+      rec.pre   = pre;
+      rec.cycle = cycle;
+      probe_log.push_back(rec);
+    end
     probe_id_busy[probe.id] = 1'b1;
     presp_q.push_back(resp);
   endfunction

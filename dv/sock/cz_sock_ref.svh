@@ -167,6 +167,44 @@ class cz_sock_ref extends cz_tb_ref;
     return 1'b0;
   endfunction
 
+  // A grant in a socket must find no copy there that an error completion
+  // gave another tile, because the flush takes every such copy before the
+  // link comes up again
+  function void check_error_copies(int s, int tile, cz_line_t line, cz_fill_e kind);
+    foreach (side[s].l2[t]) begin
+      if (t == tile || !side[s].l2[t].holds_error_copy(line)) continue;
+      error($sformatf(
+            "socket %0d tile %0d line %h: %s granted while tile %0d still holds the %s",
+            s,
+            tile,
+            line,
+            kind.name(),
+            t,
+            side[s].l2[t].error_copy_text(
+                line
+            )
+            ));
+    end
+  endfunction
+
+  function void check_no_error_copies(int s, string when);
+    foreach (side[s].l2[t]) begin
+      foreach (side[s].l2[t].junk[line]) begin
+        if (!side[s].l2[t].holds_error_copy(line)) continue;
+        error($sformatf(
+              "socket %0d tile %0d line %h: %s, the tile still holds the %s, expected a PROBE_INV before the end left CLOSING",
+              s,
+              t,
+              line,
+              when,
+              side[s].l2[t].error_copy_text(
+                  line
+              )
+              ));
+      end
+    end
+  endfunction
+
   // Settle every candidate from memory once nothing can still write it
   function void settle_lost();
     cz_line_t lines[$];
