@@ -54,6 +54,9 @@ class cz_sock_tests;
       "snoop_behind_local": t_snoop_behind_local();
       "coarse_remote": t_coarse_remote();
       "home_reset_stale_copy": t_home_reset_stale_copy();
+      "amo_rejected": t_amo_rejected();
+      "error_copies_flushed": t_error_copies_flushed();
+      "error_upgrade_flushed": t_error_upgrade_flushed();
       default: $fatal(1, "unknown test %s", name);
     endcase
     check_covers();
@@ -384,4 +387,5 @@ class cz_sock_tests;
   `include "cz_sock_tests_link.svh"
   `include "cz_sock_tests_cases.svh"
   `include "cz_sock_tests_giveup.svh"
+  `include "cz_sock_tests_errors.svh"
 endclass
