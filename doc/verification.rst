@@ -712,13 +712,25 @@ snoop). FILL_E is accepted only when the RemotePutM has arrived and no
 FwdGetS for the line has, and FILL_S only when a FwdGetS went out and its
 CopyBack came back. The data is checked in both cases.
 
-The specification does not say what an L2 does with a line it was given
-with ``err``. We decided that the L2 model drops it at once, an S line
-silently and an M line with a PutM of the undefined data, which the proxy
-home must acknowledge. An error completion takes no proxy way, so the
-proxy directory never names that tile as owner and the PutM is a stale
-one. It is not counted in LINK_ERR.LOST and not logged. The model never
-checks or counts such a copy.
+By default the L2 model drops a line it was given with ``err`` at once, an
+S line silently and an M line with a PutM of the undefined data, which the
+proxy home must acknowledge without counting it in LINK_ERR.LOST or
+logging it. The model never checks the data of such a copy.
+
+An L2 may also keep the line in the state the fill grants, and the
+closing link must then take it. Every copy that an error completion of
+the link-down gives out is invalidated (PROBE_INV after the fill) before
+the link can come up again, whether it was given during the close or
+while the link was DOWN or TRAINING. A copy held in M answers that probe
+with its data, which is no error at the agent, and the proxy home neither
+counts nor logs it. With ``+keep_error_fills`` the L2 model keeps such
+copies until a probe takes them. Two checks of the reference model apply
+in every test, whichever way the L2 model goes:
+
+* once LINK_STATUS of a socket reads UP again, no L2 of that socket may
+  hold a copy from an error completion, and
+* a fill without ``err`` fails when another tile of the same socket still
+  holds a copy of the line from an error completion.
 
 A link that goes down takes with it the newest value of every line of the
 other home that this socket held dirty. When the link goes down, every
@@ -744,6 +756,7 @@ RemotePutM or dirty Downgrade awaiting RemoteAck        yes
 PutM from the tile that the proxy entry names as owner  yes
 E or S copy recalled, or a PutE                         no
 PutM of a line that was given with ``err``              no
+probe answer of a line that was given with ``err``      no
 ======================================================  ===============
 
 A reset of one socket rebases the golden copy of every line that socket
@@ -844,6 +857,23 @@ sock_random_l2_k2,                 2, 3   as sock_random_k2 and sock_random_k3 w
 sock_random_l2_k3
 sock_random_err_l2_k2,             2, 3   as sock_random_err_k2 and sock_random_err_k3 with L2 traffic only
 sock_random_err_l2_k3
+sock_amo_rejected_k2,              2, 8   with the link UP and nothing else running, a tile sends a doubleword
+sock_amo_rejected_k8                      AMOADD at offset 4 and then an AMO of operation 13 to lines of the
+                                          other home. Both get FILL_AMO with ``err``, no REQ packet leaves the
+                                          socket, node K-1 holds one UNEXPECTED record with MSG AMO, the first
+                                          line and COUNT 2, its ERR_CAUSE and IRQ_STATUS read 0x4, and the
+                                          other socket logs nothing
+sock_error_copies_flushed_k2,      2, 8   tiles 0 and 28 (0 and 2 at K = 2) send GetS and GetM of two remote
+sock_error_copies_flushed_k8              lines, the far socket disables its link while their REQ heads are held
+                                          in the PHY and then resets. Both tiles keep their error completions.
+                                          When STATE leaves CLOSING both copies must be gone by PROBE_INV, with
+                                          DOWNS 1, ERR_COMPL 2 and LOST 0. Once the link is UP again tile 45
+                                          (tile 3) takes both lines in M with no other copy in the socket
+sock_error_upgrade_flushed_k2,     2, 8   two tiles share a remote line, one's Upgrade goes over REQ and the far
+sock_error_upgrade_flushed_k8             socket disables its link before it arrives. The FILL_M with ``err`` is
+                                          kept in M and the flush's PROBE_INV takes both copies. IRQ_STATUS
+                                          must read 0x40, the upgrading tile's node must hold no record, and
+                                          LINK_ERR must show DOWNS 1, ERR_COMPL 1 and LOST 0
 =================================  =====  ===================================================================
 
 The counterexamples of "Coherence protocol" (Two-socket counterexamples) run
@@ -932,6 +962,10 @@ backpressure and errors, on fixed seeds                     sock_random_err_k3, 
                                                             traffic only (sock_random_l2_k2, sock_random_l2_k3,
                                                             sock_random_err_l2_k2, sock_random_err_l2_k3,
                                                             sock_link_bp_l2_k2)
+a misaligned or unknown AMO rejected at the proxy home      sock_amo_rejected_k2, sock_amo_rejected_k8
+(protocol, Proxy home)
+copies of error completions taken before the link comes     sock_error_copies_flushed_k2, sock_error_copies_flushed_k8,
+up again, and not logged (interface, Reset of one socket)   sock_error_upgrade_flushed_k2, sock_error_upgrade_flushed_k8
 the open issue of a home socket's reset                     sock_home_reset_stale_copy
 ==========================================================  ============================================================
 
@@ -945,8 +979,8 @@ tests run in the full build only. Those that fail on the design as it
 stands are listed in ``dv/known_issues.list`` with the failure seen. The
 cover points named in their
 ``+cover=`` lists join the Cover points table once they pass.
-``sock_stream_read_k8`` runs in the simulator only, like the other 8 by 8
-tests.
+``sock_stream_read_k8`` and the other two-socket tests at K = 8 run in the
+simulator only, like the other 8 by 8 tests.
 
 Unit tests
 ~~~~~~~~~~
