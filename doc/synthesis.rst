@@ -508,10 +508,16 @@ fast corner every port path then looked about 200 ps short of hold, and
 hold repair buffered every port bit: 32,638 hold buffers on the tile of
 release 1.0 and 13,385 on the router pair. So in layout the port delays now
 count from our own registers. Once the tree is built, ``syn/pnr_ports.tcl``
-finds the register clock pins with the earliest and the latest arrival and
-declares the same port budgets again on ``i_clk`` with those pins as
-reference. Inputs launch at the earliest register for hold and at the
-latest for setup, and outputs are captured the other way round. A reference
+finds the register clock pins with the earliest and the latest arrival.
+It then runs ``syn/cz.sdc`` once more in a Tcl interpreter of its own, in
+which the port queries answer from the design and only the two delay
+commands take effect, and so gets every group of ports with its budgets.
+Each group is declared again on ``i_clk`` with those pins as reference.
+Inputs launch at the earliest register for hold and at the latest for
+setup, and outputs are captured the other way round. The hook fails when a
+group lacks its maximum or its minimum, when a data port falls in two
+groups or in none, or when the constraints hold a command or a form of the
+delay commands that it does not know. A reference
 pin is timed at each corner with that corner's own tree, so every corner
 sees a window close to its sign-off window. The flow's repair right after
 the clock tree is skipped (``SKIP_CTS_REPAIR_TIMING``), so setup and hold are

@@ -1,5 +1,51 @@
 # Layout hook after the clock tree: port delays follow each corner's tree
 
+# One port budget of the constraints, as the delay commands give it
+proc cz_record_budget {direction args} {
+  global cz_budgets
+  if {[llength $args] != 5 || [lindex $args 0] ni {-max -min} || [lindex $args 2] ne "-clock"} {
+    error "pnr_ports.tcl: set_${direction}_delay [lrange $args 0 end-1] on\
+      [llength [lindex $args end]] ports is not of the form -max|-min DELAY -clock CLOCK PORTS"
+  }
+  lassign $args option delay - clock ports
+  set check [string range $option 1 end]
+  set group [list $direction $ports]
+  if {[dict exists $cz_budgets $group $check]} {
+    error "pnr_ports.tcl: two -$check $direction delays on the same ports"
+  }
+  dict set cz_budgets $group $check $delay
+  dict set cz_budgets $group clock $clock
+}
+
+proc cz_ignore {args} {}
+
+# Port budgets of the constraints, one entry per group of ports
+# The constraints run in an interpreter of their own, so that each group
+# keeps the ports that the constraints chose for it. There the port and clock
+# queries answer from the design, the two delay commands only record what
+# they are given, and the other commands do nothing. A command in neither
+# list stops the hook.
+proc cz_read_budgets {sdc} {
+  global cz_budgets
+  set cz_budgets {}
+  set reader [interp create]
+  foreach command {get_ports get_clocks all_inputs all_outputs delete_from_list
+      get_full_name get_name get_property} {
+    interp alias $reader $command {} $command
+  }
+  foreach command {create_clock set_clock_uncertainty set_false_path set_driving_cell set_load} {
+    interp alias $reader $command {} cz_ignore
+  }
+  interp alias $reader set_input_delay {} cz_record_budget input
+  interp alias $reader set_output_delay {} cz_record_budget output
+  try {
+    $reader eval [list source $sdc]
+  } finally {
+    interp delete $reader
+  }
+  return $cz_budgets
+}
+
 proc cz_rebase_port_delays {sdc} {
   # Real and virtual clock
   set real {}
@@ -17,21 +63,33 @@ proc cz_rebase_port_delays {sdc} {
   set port_clock [lindex $virtual 0]
   set_propagated_clock [get_clocks $real]
 
-  # Port budgets of the constraints
-  set channel [open $sdc r]
-  set text [read $channel]
-  close $channel
-  set budgets {}
-  foreach line [split $text "\n"] {
-    if {[regexp "^set_(input|output)_delay\\s+-(max|min)\\s+(-?\[0-9.\]+)\\s+-clock\\s+$port_clock\\s" \
-           $line -> direction check delay]} {
-      dict set budgets $direction $check $delay
+  # Every data port in exactly one group, with both budgets on the port clock
+  set budgets [cz_read_budgets $sdc]
+  set grouped {}
+  dict for {group budget} $budgets {
+    lassign $group direction ports
+    foreach check {max min} {
+      if {![dict exists $budget $check]} {
+        error "pnr_ports.tcl: a group of [llength $ports] ${direction}s has no -$check delay in $sdc"
+      }
+    }
+    if {[dict get $budget clock] ne $port_clock} {
+      error "pnr_ports.tcl: a group of [llength $ports] ${direction}s counts from\
+        [dict get $budget clock], not from $port_clock"
+    }
+    foreach port $ports {
+      set name [get_full_name $port]
+      if {[dict exists $grouped $name]} {
+        error "pnr_ports.tcl: port $name is in two groups of $sdc"
+      }
+      dict set grouped $name $direction
     }
   }
-  foreach direction {input output} {
-    foreach check {max min} {
-      if {![dict exists $budgets $direction $check]} {
-        error "pnr_ports.tcl: no -$check $direction delay on $port_clock in $sdc"
+  foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+    foreach port $ports {
+      set name [get_full_name $port]
+      if {![dict exists $grouped $name] || [dict get $grouped $name] ne $direction} {
+        error "pnr_ports.tcl: $direction $name has no budget in $sdc"
       }
     }
   }
@@ -65,18 +123,22 @@ proc cz_rebase_port_delays {sdc} {
   # clock pin follows that pin at each corner, as sign-off's window per
   # corner does. Inputs launch at the earliest register for hold and at the
   # latest for setup, and outputs are captured the other way round.
-  set inputs [all_inputs -no_clocks]
-  set outputs [all_outputs]
-  unset_input_delay -clock $port_clock $inputs
-  unset_output_delay -clock $port_clock $outputs
+  unset_input_delay -clock $port_clock [all_inputs -no_clocks]
+  unset_output_delay -clock $port_clock [all_outputs]
   set clock [get_clocks $real]
-  set_input_delay -max [dict get $budgets input max] -clock $clock -reference_pin $late_pin $inputs
-  set_input_delay -min [dict get $budgets input min] -clock $clock -reference_pin $early_pin \
-    -add_delay $inputs
-  set_output_delay -max [dict get $budgets output max] -clock $clock -reference_pin $early_pin \
-    $outputs
-  set_output_delay -min [dict get $budgets output min] -clock $clock -reference_pin $late_pin \
-    -add_delay $outputs
+  dict for {group budget} $budgets {
+    lassign $group direction ports
+    set max [dict get $budget max]
+    set min [dict get $budget min]
+    if {$direction eq "input"} {
+      set_input_delay -max $max -clock $clock -reference_pin $late_pin $ports
+      set_input_delay -min $min -clock $clock -reference_pin $early_pin -add_delay $ports
+    } else {
+      set_output_delay -max $max -clock $clock -reference_pin $early_pin $ports
+      set_output_delay -min $min -clock $clock -reference_pin $late_pin -add_delay $ports
+    }
+    puts "pnr_ports: [llength $ports] ${direction}s at $max ps maximum, $min ps minimum"
+  }
 }
 
 # The flow drops SDC_FILE before the clock tree, so the constraints are
