@@ -75,20 +75,98 @@ Constraints
 
 One file, ``syn/cz.sdc``, serves every top and the layout.
 
-==============================  ==============================================
-constraint                      value
-==============================  ==============================================
-clock ``i_clk``                 2,500 ps
-clock uncertainty               50 ps for setup, 10 ps for hold
-input delay, every data input   500 ps maximum, 50 ps minimum
-output delay, every output      500 ps maximum, -20 ps minimum
-==============================  ==============================================
+===================================  ==============================================
+constraint                           value
+===================================  ==============================================
+clock ``i_clk``                      2,500 ps
+clock uncertainty                    50 ps for setup, 10 ps for hold
+input delay, mesh ports              550 ps maximum, 30 ps minimum
+output delay, mesh ports             2,000 ps maximum, -20 ps minimum
+input delay, other data inputs       500 ps maximum, 50 ps minimum
+output delay, other outputs          500 ps maximum, -20 ps minimum
+driving cell, every data input       ``BUFx2_ASAP7_75t_R``
+load, every output                   12.5 fF
+===================================  ==============================================
 
 Port delays count from a virtual clock of the same period. The neighbouring
 block's registers sit behind a clock tree as deep as our own, so layout
-aligns that virtual clock with the end of the tree. The negative minimum
-output delay stands for the hold time of the receiving register. The
-synchronous reset ``i_rst_n`` is timed like any other input.
+aligns that virtual clock with the end of the tree. The synchronous reset
+``i_rst_n`` is timed like any other input.
+
+Every data input is driven by ``BUFx2_ASAP7_75t_R``, and every output
+drives 12.5 fF, which stands for the channel's 69.3 um of wire (0.173 fF/um)
+and the port buffer of the next tile. The constraints do not name the
+buffer's library, so that each corner of the layout and of sign-off takes
+the cell from its own libraries.
+
+Mesh ports
+~~~~~~~~~~
+
+A mesh port of a tile is wired across the channel to the facing port of
+the next tile, and that tile is signed off with the same constraints. So
+the budgets of the two ends must add up to one cycle. We split the cycle
+like this, for a credit from tile 0's ``o_rsp_credit`` to tile 1's
+``i_rsp_credit`` and for every other mesh port alike.
+
+=================  ==========  ====================================================
+part               setup       what it covers
+=================  ==========  ====================================================
+sending tile       450 ps      clock to output of the register, the tile's own
+                               clock skew and about 250 um of buffered wire to
+                               the pin
+channel            100 ps      the 69.3 um of wire between facing tiles and one
+                               repeater
+receiving tile     1,900 ps    from the pin to the register, with its setup time
+uncertainty        50 ps       counted once
+=================  ==========  ====================================================
+
+The receiving tile gets the largest share, because a returned credit is
+spent by the allocators in the cycle it arrives ("Router
+microarchitecture", section Credits). Each tile's own timing takes the
+uncertainty off again, so the output delay is the channel and the receiver
+(2,000 ps) and the input delay is the sender and the channel (550 ps). In
+the example tile 0 must have the credit at its pin 450 ps after its clock
+(2,500 - 50 - 2,000), and tile 1 must bring it from its pin into the
+allocators' registers within 1,900 ps (2,500 - 50 - 550).
+
+Hold adds up the same way. The sending tile must keep its old value at the
+pin until 30 ps after the edge, which is the output minimum of -20 ps with
+the 10 ps hold uncertainty. The channel is counted as no delay, so the
+receiving tile counts on those 30 ps as its input minimum and carries the
+uncertainty once.
+
+===================  ============================================================
+top                  mesh ports
+===================  ============================================================
+tile, every kind     ``i_req_link``, ``o_req_link``, ``i_rsp_link``,
+                     ``o_rsp_link``, ``i_req_credit``, ``o_req_credit``,
+                     ``i_rsp_credit``, ``o_rsp_credit``, ``i_nbr_reach`` and
+                     ``o_reach``
+reach unit           ``i_nbr_reach`` and ``o_reach``
+router pair          entries 1 to 4 (north to west) of ``i_req_in_link``,
+                     ``o_req_in_credit``, ``o_req_out_link`` and
+                     ``i_req_out_credit``, and of the same four ports of the
+                     response router
+===================  ============================================================
+
+The constraints take a top with an ``i_nbr_reach`` port for one that faces
+the mesh. The NI also has ports named ``o_req_link``, ``i_req_credit``,
+``o_rsp_link`` and ``i_rsp_credit``, but they go to its own routers and keep
+the default budget. Entry 0 of each array of the router pair is the local
+port, which synthesis packs into the top fifth of the bus. It meets the NI
+inside the tile and keeps the default budget as well.
+
+Other ports
+~~~~~~~~~~~
+
+Every other port is taken to meet a register of the neighbouring block
+500 ps from the edge. The minimum figures stand for the earliest
+clock-to-output of that register (50 ps) and the hold time of the one that
+receives (20 ps). In the fabric these ports meet the register block, which
+is laid out in the mesh top against the tiles' timing models, or the
+fabric's own pins. Note that the fabric's pins carry the same 500 ps, so a
+path between a tile and a pin of the fabric leaves no time for the wire of
+the top (see `Reset into the tiles`_).
 
 The static configuration inputs are false paths. They hold still while
 traffic runs. The node number is a strap that the fabric ties to
@@ -1095,6 +1173,8 @@ Not run
 * Hold repair with the layout tool's padding turned off
   (``HOLD_SLACK_MARGIN`` just under zero), and the port hook on the 2 by 2
   mesh.
+* A layout or sign-off under the mesh port budgets, the driving cell and
+  the load of `Constraints`_.
 * The timing of the full design has no wires between the tiles, because
   nothing is placed between them. The bridge tile was laid out 347 um on
   a side, so the links cross about that distance. In the laid-out 2 by 2
