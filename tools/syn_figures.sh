@@ -22,6 +22,11 @@ for report in synth.log results.rpt cells.rpt; do
 done
 [ -f "$out/boxes.txt" ] || fail "report $out/boxes.txt is missing"
 
+# gatesyn only warns (SDC-002) on a constraint that it could not run, and the
+# ports behind it then go untimed or keep another budget
+sdc_failures=$(grep -E '\[SDC-002\]' "$out/synth.log")
+[ -z "$sdc_failures" ] || fail "constraints not applied: $(head -n 1 <<<"$sdc_failures")"
+
 # One figure from a file: the first line that matches, or a failure
 pick() {
   local file=$1 pattern=$2 what=$3 value
