@@ -79,9 +79,7 @@ module cz_home_action
   assign partial = HAS_IOP && i_req.msg == MSG_WRITEPARTIAL;
   assign recaller = amo || dma_write;
 
-  // A word needs offset[1:0] = 0 and a doubleword offset[2:0] = 0
-  assign amo_bad = amo && (i_req.amo_op > AMO_MAXU || i_req.offset[1:0] != '0
-      || (i_req.amo_dw && i_req.offset[2]));
+  assign amo_bad = amo && cz_amo_bad(i_req.amo_op, i_req.amo_dw, i_req.offset[2:0]);
   assign shared = i_hit_rec.state inside {DIR_S1, DIR_S2, DIR_S3, DIR_S4};
   assign owned = i_hit_rec.state == DIR_O;
   assign remote = i_hit && i_hit_remote;

@@ -301,6 +301,13 @@ package cz_home_pkg;
     return msg inside {MSG_READONCE, MSG_WRITELINE, MSG_WRITEPARTIAL};
   endfunction
 
+  // An AMO that home refuses: an operation outside the nine, or an offset
+  // that is not a multiple of its size. A word needs offset[1:0] = 0 and a
+  // doubleword offset[2:0] = 0.
+  function automatic logic cz_amo_bad(input cz_amo_e op, input logic dw, input logic [2:0] offset);
+    return op > AMO_MAXU || offset[1:0] != '0 || (dw && offset[2]);
+  endfunction
+
   // Unit at the requester's node that takes home's answers
   function automatic cz_unit_e cz_req_unit(input logic remote, input cz_msg_e msg);
     if (remote) begin

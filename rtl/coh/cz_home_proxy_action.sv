@@ -72,6 +72,7 @@ module cz_home_proxy_action
   logic                      other_req;
   logic                      snoop;
   logic                      read_once;
+  logic                      amo_bad;
   link_kind_t                other_kind;
   cz_msg_e                   other_answer;
   logic                      wants_data;
@@ -94,6 +95,9 @@ module cz_home_proxy_action
   assign other_req = !(i_req.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE, MSG_PUTE, MSG_PUTM});
   assign snoop = i_req.remote.snoop;
   assign read_once = i_req.msg == MSG_READONCE;
+  assign amo_bad = i_req.msg == MSG_AMO && cz_amo_bad(
+      i_req.amo_op, i_req.amo_dw, i_req.offset[2:0]
+  );
 
   // Remote kind and local answer of a DMA request or an AMO
   always_comb begin
@@ -345,6 +349,14 @@ module cz_home_proxy_action
         o_act.write = 1'b1;
         o_act.entry = rec_none;
       end
+
+    end else if (amo_bad) begin
+      // Refused as at a slice, before anything goes over the link
+      o_act.unexpected = 1'b1;
+      o_act.hold_way   = i_hit;
+      o_act.send_r     = 1'b1;
+      o_act.r_msg      = MSG_AMORESULT;
+      o_act.r_err      = 1'b1;
 
     end else if (other_req && read_once && owned) begin
       // The local owner sends the line to the I/O port and keeps its state
