@@ -49,6 +49,8 @@ module tb_sock_home_env #(
     logic [63:0] operand;
     logic        far_done;
     logic [63:0] amo_old;
+    // An AMO that home must refuse with AmoResult err and no REQ
+    logic        reject;
   } pending_t;
 
   // The I/O port's one open request
@@ -356,6 +358,7 @@ module tb_sock_home_env #(
   cz_flit_t     rsp_packet  [$];
   cz_flit_t     req_packet  [$];
   deferred_t    deferred    [$];
+  cz_err_rec_t  err_want    [$];
 
   cz_flit_t     q_queue     [$];
   cz_flit_t     rin_queue   [$];
@@ -436,6 +439,7 @@ module tb_sock_home_env #(
     pend[a].operand = '0;
     pend[a].far_done = 1'b0;
     pend[a].amo_old = '0;
+    pend[a].reject = 1'b0;
   endfunction
 
   // The I/O port sits at agent 0's node, as in a tile with both
@@ -560,12 +564,22 @@ module tb_sock_home_env #(
 
   // Agents: an AMO of a random operation, size and place
   function automatic void issue_amo(input int a, input int l);
+    cz_amo_e op;
+    logic    dw;
+    op = cz_amo_e'($urandom_range(8));
+    dw = $urandom_range(1);
+    issue_amo_at(a, l, op, dw,
+                 dw ? {3'($urandom_range(7)), 3'b000} : {4'($urandom_range(15)), 2'b00});
+  endfunction
+
+  function automatic void issue_amo_at(input int a, input int l, input cz_amo_e op,
+                                       input logic dw, input logic [5:0] offset);
     cz_hdr_t h;
     h = agent_hdr(a, MSG_AMO, l, '0);
     h.txn = txn_next[a];
-    h.amo_op = cz_amo_e'($urandom_range(8));
-    h.amo_dw = $urandom_range(1);
-    h.offset = h.amo_dw ? {3'($urandom_range(7)), 3'b000} : {4'($urandom_range(15)), 2'b00};
+    h.amo_op = op;
+    h.amo_dw = dw;
+    h.offset = offset;
     clear_pending(a);
     pend[a].operand = {$urandom(), $urandom()};
     q_queue.push_back('{head: 1'b1, tail: 1'b0, payload: cz_payload_t'(h)});
@@ -581,7 +595,8 @@ module tb_sock_home_env #(
     kind_seen[kind_of(MSG_AMO)][entry_of(l)]++;
     txn_next[a] = txn_next[a] + 1'b1;
     ops_issued++;
-    if (trace) $display("%0d: agent %0d AMO %s line %0d", cycle, a, h.amo_op.name(), l);
+    if (trace) $display("%0d: agent %0d AMO %0d dw %0d offset %0d line %0d", cycle, a, h.amo_op,
+                        h.amo_dw, h.offset, l);
   endfunction
 
   // I/O port: a ReadOnce, a WriteLine or a WritePartial
@@ -697,6 +712,9 @@ module tb_sock_home_env #(
       // The writeback buffer empties with PutAck
       if (pend[a].err) fail($sformatf("agent %0d: PutAck with an error", a));
       l2_state[a][l] = L2_I;
+    end else if (pend[a].reject) begin
+      if (pend[a].err) err_fills++;
+      else fail($sformatf("agent %0d: AmoResult without err for refused line %0d", a, l));
     end else if (pend[a].err) begin
       err_fills++;
       if (pend[a].msg == MSG_AMO) kind_errs[kind_of(MSG_AMO)]++;
@@ -928,6 +946,11 @@ module tb_sock_home_env #(
     if (l < 0) begin
       fail("REQ for an unknown line");
       return;
+    end
+    for (int r = 0; r < AGENTS; r++) begin
+      if (pend[r].valid && pend[r].reject && pend[r].line == l) begin
+        fail($sformatf("REQ kind %0d for line %0d, whose AMO home must refuse", h.kind, l));
+      end
     end
     // The global home keeps the line busy until RemoteUnblock, and RSP and
     // REQ are not ordered on the link
@@ -1468,8 +1491,10 @@ module tb_sock_home_env #(
 
       if (err_valid) begin
         errors_logged++;
-        if (!expect_err && !(err.code == ERR_LINE_LOST && !link_up)) begin
-          fail($sformatf("error logged: code %0d line %h", err.code, err.line));
+        if (err_want.size() != 0 && err == err_want[0]) begin
+          void'(err_want.pop_front());
+        end else if (!expect_err && !(err.code == ERR_LINE_LOST && !link_up)) begin
+          fail($sformatf("error logged: code %0d msg %0d line %h", err.code, err.msg, err.line));
         end
       end
 
@@ -1721,6 +1746,35 @@ module tb_sock_home_env #(
     end
   endtask
 
+  // One AMO that home must refuse, and the record it must report
+  task automatic refuse_amo(input int l, input cz_amo_e op, input logic dw,
+                            input logic [5:0] offset);
+    cz_err_rec_t want;
+    wait_quiet();
+    want = '{code: ERR_UNEXPECTED, msg: MSG_AMO, line: line_addr(l)};
+    err_want.push_back(want);
+    num_ops++;
+    issue_amo_at(0, l, op, dw, offset);
+    pend[0].reject = 1'b1;
+    wait_quiet();
+    if (err_want.size() != 0) begin
+      fail($sformatf("no UNEXPECTED record for the refused AMO of line %0d", l));
+      err_want.delete();
+    end
+  endtask
+
+  // A doubleword AMOADD at offset 4 and an AMO with operation 13, each on a
+  // line with no local copy. An aligned AMO and a GetS then show that both
+  // lines are free again.
+  task automatic run_amo_reject();
+    refuse_amo(0, AMO_ADD, 1'b1, 6'd4);
+    refuse_amo(1, cz_amo_e'(4'd13), 1'b0, 6'd0);
+    num_ops += 2;
+    issue_amo_at(0, 0, AMO_ADD, 1'b1, 6'd8);
+    wait_quiet();
+    issue_op(1, 1, MSG_GETS);
+  endtask
+
   // End of test
   initial begin
     while (rst_n !== 1'b1) @(posedge clk);
@@ -1732,6 +1786,8 @@ module tb_sock_home_env #(
       run_kinds();
     end else if (test_name == "kinds_down") begin
       run_kinds_down();
+    end else if (test_name == "amo_reject") begin
+      run_amo_reject();
     end
     if (test_name == "flush") begin
       run_flush();
