@@ -685,6 +685,8 @@ PutE or PutM from others       anything or miss        PutAck (local, one pass)
 ReadOnce                       owned                   FwdReadOnce (local, one pass)
 ReadOnce                       miss, S1 to S4 or C     RemoteReadOnce
 AMO                            anything or miss        RemoteAMO
+Misaligned or unknown AMO      anything or miss        AmoResult with ``err``, logged as
+                                                       unexpected (local, one pass)
 WriteLine or WritePartial      anything or miss        RemoteWriteLine or
                                                        RemoteWritePartial
 =============================  ======================  =================================
@@ -754,6 +756,20 @@ retired way, the first pass answers at once with the slice's error answer
 (Data with ``err`` and Unblock for a ReadOnce, AmoResult or WriteDone with
 ``err``), and a close completes an open one in the same way without a
 RemoteUnblock.
+
+An AMO that a slice would refuse is refused here too, so the global home
+never sees it. That is an AMO whose ``offset`` is not a multiple of its
+size (``offset[1:0]`` of a word, ``offset[2:0]`` of a doubleword) or whose
+``amo_op`` is not one of the nine operations. Both action steps use the
+same check (``cz_amo_bad`` in ``cz_home_pkg``), and here it comes ahead of
+the give-up hold and the link state. The AMO gets AmoResult with ``err`` in
+one pass, no cache or memory is touched, and no REQ or line credit is
+used. The pass is marked unexpected, so the proxy home reports
+ERR_UNEXPECTED with message type AMO and the line, and node K-1 records,
+counts and flags it in ERR_CAUSE bit 2 as it does any error of its home.
+For example, two such AMOs from one tile for lines of the other socket end
+with FILL_AMO ``err`` each, and node K-1 holds the first one's record with
+COUNT 2.
 
 Fill RAM
 ^^^^^^^^
@@ -1463,4 +1479,8 @@ test                           case
                                with the close's error completion
 ``sock_home_kinds_link_down``  the four kinds in traffic across a link down and back up
 ``sock_home_kinds_not_up``     error answers of the four kinds while the link is not up
+``sock_home_amo_reject``       a doubleword AMOADD at offset 4 and an AMO with operation 13,
+                               each refused with AmoResult ``err``, an UNEXPECTED record with
+                               message type AMO and the line, and no REQ. An aligned AMO and a
+                               GetS then find both lines free.
 =============================  ===============================================================

@@ -1350,8 +1350,9 @@ The bridge's proxy home runs alone against agents and a far global home
 (``tb_sock_home`` at 64 sets, ``tb_sock_home_small`` at 4,
 ``tb_sock_home_big`` at 512, ``tb_sock_home_many`` with 56 agents), as
 "Multi-socket bridge microarchitecture", Proxy home testbench, describes.
-All of them run in both builds, except the ``sock_home_kinds`` tests,
-which need AMOs and the I/O port and so run in the full build only.
+All of them run in both builds, except those that need AMOs or the I/O
+port (the ``sock_home_kinds`` tests and ``sock_home_amo_reject``), which
+run in the full build only.
 
 ==========================  ==================================================================
 test                        what it adds
@@ -1381,6 +1382,8 @@ sock_home_kinds_victims     the four kinds with directory victims at 4 sets
 sock_home_kinds_down        each kind open when the link goes down, with its error answer
 sock_home_kinds_link_down   the four kinds in traffic across a link down
 sock_home_kinds_not_up      error answers of the four kinds while the link is not up
+sock_home_amo_reject        a doubleword AMOADD at offset 4 and an AMO with operation 13, each
+                            refused with AmoResult ``err``, one UNEXPECTED record and no REQ
 ==========================  ==================================================================
 
 The network interface runs alone against modelled router ports
