@@ -238,6 +238,7 @@ module cz_home
   logic                      q_wait;
   logic                      pass2_open;
   logic                      victim_busy;
+  logic                      revoke_busy;
   logic                      lost_err;
   cz_line_t                  lost_line;
   cz_line_t                  s4_line;
@@ -589,6 +590,7 @@ module cz_home
       .o_snoop_busy      (snoop_busy),
       .o_pass2_open      (pass2_open),
       .o_victim_busy     (victim_busy),
+      .o_revoke_busy     (revoke_busy),
       .i_s5_ans_taken    (s5_ans_taken),
       .o_giveup_start    (giveup_start),
       .o_giveup          (giveup_info),
@@ -971,6 +973,7 @@ module cz_home
         .i_q_wait        (q_wait),
         .i_pass2_open    (pass2_open),
         .i_victim_busy   (victim_busy),
+        .i_revoke_busy   (revoke_busy),
         .i_snp_idx       (snp_idx),
         .i_snp_avail     (snp_avail),
         .o_snp_take      (snp_take),
@@ -1008,7 +1011,7 @@ module cz_home
         || (|lrd_side)
         || (|srd_data) || (|giveup_start) || (|snp_idx) || snp_avail || lans_valid
         || (|lans_idx) || (|lans_view) || (|snp_retired) || close_wake || snoop_busy
-        || fast_ans_valid || q_wait || pass2_open || victim_busy;
+        || fast_ans_valid || q_wait || pass2_open || victim_busy || revoke_busy;
     assign o_link = '0;
     assign snp_take = 1'b0;
     assign snp_req = '0;

@@ -275,6 +275,19 @@ module cz_home_proxy_action
         o_act.entry   = rec_none;
       end
 
+    end else if (i_req.remote.revoke) begin
+      // After its Unblock, the requester's copy from an error completion
+      // is recalled (plain for FILL_S, owner for FILL_M) and the answer
+      // dropped. A hit keeps its way, so the flush cannot send a plain
+      // Recall to an L2 that the fill left in M.
+      o_act.hold_way   = i_hit;
+      o_act.recall     = 1'b1;
+      o_act.inv_rec    = rec_owner;
+      o_act.wait_owner = i_req.msg != MSG_GETS;
+      if (i_req.msg == MSG_GETS) begin
+        o_act.inv_rec = '{state: DIR_S1, sharers: SHARER_W'(i_req.req)};
+      end
+
     end else if (pass2 && other_req) begin
       // Second pass of a DMA request or an AMO. The entry is left as it is,
       // and the answer's line or old value is in the fill line. A hit keeps
@@ -288,14 +301,16 @@ module cz_home_proxy_action
 
     end else if (pass2) begin
       // Second pass on the way held since the first. An error completion
-      // leaves the entry as it is.
+      // leaves the entry as it is, and the close's own recalls the copy
+      // after the Unblock.
       o_act.way          = i_req.remote.way;
       o_act.hold_way     = 1'b1;
       o_act.send_r       = 1'b1;
       o_act.r_msg        = MSG_DATA;
       o_act.wait_unblock = 1'b1;
       if (i_req.remote.err) begin
-        o_act.r_err = 1'b1;
+        o_act.r_err  = 1'b1;
+        o_act.revoke = i_req.remote.nolink;
       end else if (i_req.remote.data) begin
         o_act.r_fill = 1'b1;
         o_act.write  = 1'b1;
@@ -429,6 +444,7 @@ module cz_home_proxy_action
       // A hit keeps its way until the requester's Unblock, so that the
       // line cannot become a victim meanwhile
       o_act.link_err     = !i_link_up;
+      o_act.revoke       = !i_link_up;
       o_act.hold_way     = i_hit;
       // No remote request while the link is not up, and none for a line
       // that a retired way may have held

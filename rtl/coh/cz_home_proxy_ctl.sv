@@ -33,6 +33,7 @@ module cz_home_proxy_ctl
     input  logic                             i_q_wait,
     input  logic                             i_pass2_open,
     input  logic                             i_victim_busy,
+    input  logic                             i_revoke_busy,
     input  trk_idx_t                         i_snp_idx,
     input  logic                             i_snp_avail,
     output logic                             o_snp_take,
@@ -268,9 +269,10 @@ module cz_home_proxy_ctl
 
   // Snoops of the closed link finish here, so no answer of theirs can
   // reach the link once it is up again. The flush's victims must have
-  // recalled every copy and started their give-ups.
+  // recalled every copy and started their give-ups, and every error
+  // completion of the close must have recalled the copy it gave.
   assign o_closed = i_link.closing && flush_done && i_giveup_pending == '0 && !i_close_wake
-      && !i_snoop_busy && !i_victim_busy && snp_count_r == '0;
+      && !i_snoop_busy && !i_victim_busy && !i_revoke_busy && snp_count_r == '0;
 
   // Error completions: a close wakes one remote request a cycle, and a
   // first pass while the link is down answers at once

@@ -119,6 +119,7 @@ module cz_home_trk
     output logic                              o_snoop_busy,
     output logic                              o_pass2_open,
     output logic                              o_victim_busy,
+    output logic                              o_revoke_busy,
     input  logic                              i_s5_ans_taken,
     output buf_mask_t                         o_giveup_start,
     output giveup_t                           o_giveup          [HOME_LINE_BUFS],
@@ -562,17 +563,22 @@ module cz_home_trk
   assign o_close_wake = |close_req;
 
   // Second passes with an answer's grant that have yet to write their
-  // entry, and victims whose copies are not yet all gone
+  // entry, victims whose copies are not yet all gone, and the link's error
+  // completions until they retire
   always_comb begin
     o_pass2_open  = 1'b0;
     o_victim_busy = 1'b0;
+    o_revoke_busy = 1'b0;
     for (int unsigned i = 0; i < TRK_MAX; i++) begin
       if (PROXY && trk_r[i].state inside {TRK_READY, TRK_PIPE, TRK_SLEEP}
-          && trk_r[i].req.remote.pass2 && !trk_r[i].req.remote.err) begin
+          && trk_r[i].req.remote.pass2 && !trk_r[i].req.remote.nolink) begin
         o_pass2_open = 1'b1;
       end
       if (PROXY && !free[i] && trk_r[i].victim) begin
         o_victim_busy = 1'b1;
+      end
+      if (PROXY && !free[i] && (trk_r[i].revoke || trk_r[i].req.remote.nolink)) begin
+        o_revoke_busy = 1'b1;
       end
     end
   end
@@ -894,6 +900,7 @@ module cz_home_trk
           t.r_fill = PROXY && i_s5_act.r_fill;
           t.giveup = PROXY && i_s5_act.giveup;
           t.giveup_kind = i_s5_act.giveup_kind;
+          t.revoke = PROXY && i_s5_act.revoke;
           t.snoop = PROXY && i_s5_req.remote.snoop;
           t.send_ans = PROXY && i_s5_act.send_ans && !i_s5_ans_taken;
           t.ans_kind = i_s5_act.ans_kind;
@@ -953,6 +960,15 @@ module cz_home_trk
           t.wait_unblock = 1'b0;
           // The far proxy agent holds its tracker until RemoteUnblock
           t.send_unblock = PROXY && t.req.remote.pass2 && !t.req.remote.nolink;
+          // An error completion of the link replays to recall the copy
+          // that the requester has now installed
+          if (PROXY && t.revoke) begin
+            t.state = TRK_READY;
+            t.revoke = 1'b0;
+            t.req.remote.pass2 = 1'b1;
+            t.req.remote.nolink = 1'b1;
+            t.req.remote.revoke = 1'b1;
+          end
         end
         if (i_resp.clear_copyback) begin
           t.wait_copyback = 1'b0;
