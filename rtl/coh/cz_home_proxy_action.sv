@@ -300,19 +300,21 @@ module cz_home_proxy_action
       o_act.wait_unblock = read_once;
 
     end else if (pass2) begin
-      // Second pass on the way held since the first. An error completion
-      // leaves the entry as it is, and the close's own recalls the copy
-      // after the Unblock.
+      // Second pass on the way held since the first. The close's error
+      // completion leaves the entry as it is and recalls the copy after
+      // the Unblock. RemoteData with err still carries the global home's
+      // grant, which is recorded as any other.
       o_act.way          = i_req.remote.way;
       o_act.hold_way     = 1'b1;
       o_act.send_r       = 1'b1;
       o_act.r_msg        = MSG_DATA;
       o_act.wait_unblock = 1'b1;
-      if (i_req.remote.err) begin
+      if (i_req.remote.nolink) begin
         o_act.r_err  = 1'b1;
-        o_act.revoke = i_req.remote.nolink;
+        o_act.revoke = 1'b1;
       end else if (i_req.remote.data) begin
         o_act.r_fill = 1'b1;
+        o_act.r_err  = i_req.remote.err;
         o_act.write  = 1'b1;
         o_act.grant  = i_req.remote.grant;
         if (i_req.remote.grant == GRANT_S) begin
