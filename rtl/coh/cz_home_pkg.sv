@@ -91,7 +91,6 @@ package cz_home_pkg;
     logic       owner;
     logic       nolink;
     logic       flush;
-    logic       revoke;
   } remote_t;
 
   // A request as it moves down the pipeline. Replays come from the
@@ -191,7 +190,6 @@ package cz_home_pkg;
     link_kind_t giveup_kind;
     logic       held;
     logic       link_err;
-    logic       revoke;
     logic       flush_again;
     // Snoop: sleep behind the running transaction, and the answer on RSP
     logic       send_ans;
@@ -263,7 +261,6 @@ package cz_home_pkg;
     link_kind_t giveup_kind;
     logic       giveup_dirty;
     logic       held;
-    logic       revoke;
     logic       snoop;
     logic       send_ans;
     link_kind_t ans_kind;

@@ -69,6 +69,7 @@ module cz_home_proxy_action
   logic                      req_owner;
   logic                      req_named;
   logic                      pass2;
+  logic                      revoke;
   logic                      other_req;
   logic                      snoop;
   logic                      read_once;
@@ -91,6 +92,10 @@ module cz_home_proxy_action
   assign owned = cur.state == DIR_O;
   assign req_owner = owned && owner == i_req.req;
   assign pass2 = i_req.remote.pass2;
+  // The replay that recalls an error completion's copy is the one pass
+  // with nolink but no err. A bit of its own would widen the request and
+  // tracker fields, which a slice carries too.
+  assign revoke = pass2 && i_req.remote.nolink && !i_req.remote.err;
   assign other_req = !(i_req.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE, MSG_PUTE, MSG_PUTM});
   assign snoop = i_req.remote.snoop;
   assign read_once = i_req.msg == MSG_READONCE;
@@ -275,7 +280,7 @@ module cz_home_proxy_action
         o_act.entry   = rec_none;
       end
 
-    end else if (i_req.remote.revoke) begin
+    end else if (revoke) begin
       // After its Unblock, the requester's copy from an error completion
       // is recalled (plain for FILL_S, owner for FILL_M) and the answer
       // dropped. A hit keeps its way, so the flush cannot send a plain
@@ -310,8 +315,7 @@ module cz_home_proxy_action
       o_act.r_msg        = MSG_DATA;
       o_act.wait_unblock = 1'b1;
       if (i_req.remote.nolink) begin
-        o_act.r_err  = 1'b1;
-        o_act.revoke = 1'b1;
+        o_act.r_err = 1'b1;
       end else if (i_req.remote.data) begin
         o_act.r_fill = 1'b1;
         o_act.r_err  = i_req.remote.err;
@@ -446,7 +450,6 @@ module cz_home_proxy_action
       // A hit keeps its way until the requester's Unblock, so that the
       // line cannot become a victim meanwhile
       o_act.link_err     = !i_link_up;
-      o_act.revoke       = !i_link_up;
       o_act.hold_way     = i_hit;
       // No remote request while the link is not up, and none for a line
       // that a retired way may have held

@@ -577,7 +577,7 @@ module cz_home_trk
       if (PROXY && !free[i] && trk_r[i].victim) begin
         o_victim_busy = 1'b1;
       end
-      if (PROXY && !free[i] && (trk_r[i].revoke || trk_r[i].req.remote.nolink)) begin
+      if (PROXY && !free[i] && trk_r[i].req.remote.nolink) begin
         o_revoke_busy = 1'b1;
       end
     end
@@ -900,7 +900,12 @@ module cz_home_trk
           t.r_fill = PROXY && i_s5_act.r_fill;
           t.giveup = PROXY && i_s5_act.giveup;
           t.giveup_kind = i_s5_act.giveup_kind;
-          t.revoke = PROXY && i_s5_act.revoke;
+          // A first pass that the link completes with an error is marked
+          // as the close marks the requests it completes
+          if (PROXY && i_s5_act.link_err) begin
+            t.req.remote.nolink = 1'b1;
+            t.req.remote.err = 1'b1;
+          end
           t.snoop = PROXY && i_s5_req.remote.snoop;
           t.send_ans = PROXY && i_s5_act.send_ans && !i_s5_ans_taken;
           t.ans_kind = i_s5_act.ans_kind;
@@ -962,12 +967,11 @@ module cz_home_trk
           t.send_unblock = PROXY && t.req.remote.pass2 && !t.req.remote.nolink;
           // An error completion of the link replays to recall the copy
           // that the requester has now installed
-          if (PROXY && t.revoke) begin
+          if (PROXY && t.req.remote.nolink && t.req.remote.err
+              && t.req.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE}) begin
             t.state = TRK_READY;
-            t.revoke = 1'b0;
             t.req.remote.pass2 = 1'b1;
-            t.req.remote.nolink = 1'b1;
-            t.req.remote.revoke = 1'b1;
+            t.req.remote.err = 1'b0;
           end
         end
         if (i_resp.clear_copyback) begin
