@@ -1381,6 +1381,13 @@ sock_home_kinds_victims     the four kinds with directory victims at 4 sets
 sock_home_kinds_down        each kind open when the link goes down, with its error answer
 sock_home_kinds_link_down   the four kinds in traffic across a link down
 sock_home_kinds_not_up      error answers of the four kinds while the link is not up
+sock_home_err_copies        copies of error fills recalled before the close ends, a PutM that
+                            crosses such a Recall, nothing counted or logged
+sock_home_err_copies_bp     the same with stalls
+sock_home_err_copies_dir4   the same at 4 sets
+sock_home_link_down_err     a link down in traffic, error copies evicted at once and their
+                            Recall answers held
+sock_home_remote_err        grants whose data carries err, recorded as any grant
 ==========================  ==================================================================
 
 The network interface runs alone against modelled router ports

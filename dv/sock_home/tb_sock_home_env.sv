@@ -100,6 +100,10 @@ module tb_sock_home_env #(
   int unsigned snoop_pct;
   int unsigned amo_pct;
   int unsigned dma_pct;
+  int unsigned data_err_pct;
+  int unsigned recall_hold;
+  logic        err_put;
+  logic        no_loss;
   logic        kind_cover;
   int unsigned want_closes;
   longint      max_cycles;
@@ -173,6 +177,10 @@ module tb_sock_home_env #(
     if (!$value$plusargs("SNOOP_PCT=%d", snoop_pct)) snoop_pct = 0;
     if (!$value$plusargs("AMO_PCT=%d", amo_pct)) amo_pct = 0;
     if (!$value$plusargs("DMA_PCT=%d", dma_pct)) dma_pct = 0;
+    if (!$value$plusargs("DATA_ERR_PCT=%d", data_err_pct)) data_err_pct = 0;
+    if (!$value$plusargs("RECALL_HOLD=%d", recall_hold)) recall_hold = 0;
+    err_put = $test$plusargs("ERR_PUT");
+    no_loss = $test$plusargs("NO_LOSS");
     kind_cover = $test$plusargs("KIND_COVER");
     want_closes = 1;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
@@ -310,6 +318,8 @@ module tb_sock_home_env #(
   // Model state
   l2_state_e    l2_state    [AGENTS][MAX_LINES];
   line_data_t   l2_data     [AGENTS][MAX_LINES];
+  // The copy came from an error completion of the link and must be recalled
+  logic         l2_err      [AGENTS][MAX_LINES];
   line_data_t   golden      [MAX_LINES];
   perm_e        perm        [MAX_LINES];
   logic         far_busy    [MAX_LINES];
@@ -338,7 +348,13 @@ module tb_sock_home_env #(
   int unsigned  min_inflight;
   int unsigned  recalls;
   int unsigned  victim_recalls;
+  int unsigned  err_copies;
+  int unsigned  err_recalls;
+  int unsigned  err_wb_recalls;
+  int unsigned  err_grants;
   logic         far_giveup  [MAX_LINES];
+  // The far home's open answer for the line is a grant with err set
+  logic         far_err     [MAX_LINES];
   logic         far_written [MAX_LINES];
   logic         far_snooped [MAX_LINES];
   logic         snp_out     [MAX_LINES];
@@ -361,6 +377,14 @@ module tb_sock_home_env #(
   cz_flit_t     rin_queue   [$];
   cz_flit_t     rsp_queue   [$];
   far_rsp_t     far_list    [$];
+
+  // Recalls whose answer an agent holds back, with the cycle it answers
+  typedef struct {
+    longint  due;
+    cz_hdr_t hdr;
+  } held_recall_t;
+
+  held_recall_t held_recalls[$];
 
   initial begin
     error_count = 0;
@@ -385,11 +409,16 @@ module tb_sock_home_env #(
     if (!$value$plusargs("MIN_INFLIGHT=%d", min_inflight)) min_inflight = 0;
     recalls = 0;
     victim_recalls = 0;
+    err_copies = 0;
+    err_recalls = 0;
+    err_wb_recalls = 0;
+    err_grants = 0;
     for (int l = 0; l < MAX_LINES; l++) begin
       golden[l] = random_line();
       perm[l] = PERM_NONE;
       far_busy[l] = 1'b0;
       far_giveup[l] = 1'b0;
+      far_err[l] = 1'b0;
       far_written[l] = 1'b0;
       far_snooped[l] = 1'b0;
       snp_out[l] = 1'b0;
@@ -397,6 +426,7 @@ module tb_sock_home_env #(
       for (int a = 0; a < AGENTS; a++) begin
         l2_state[a][l] = L2_I;
         l2_data[a][l] = '0;
+        l2_err[a][l] = 1'b0;
       end
     end
     for (int i = 0; i < FAR_IDS; i++) begin
@@ -697,11 +727,31 @@ module tb_sock_home_env #(
       // The writeback buffer empties with PutAck
       if (pend[a].err) fail($sformatf("agent %0d: PutAck with an error", a));
       l2_state[a][l] = L2_I;
-    end else if (pend[a].err) begin
+      l2_err[a][l] = 1'b0;
+    end else if (pend[a].err && !(pend[a].msg != MSG_AMO && far_err[l])) begin
       err_fills++;
       if (pend[a].msg == MSG_AMO) kind_errs[kind_of(MSG_AMO)]++;
       if (!err_allowed(pend[a].since)) begin
         fail($sformatf("agent %0d: error fill for line %0d", a, l));
+      end
+      // The L2 installs an error fill as it would any other, GetS in S and
+      // GetM or Upgrade in M, with data that is not defined
+      if (pend[a].msg != MSG_AMO) begin
+        if (pend[a].grant != (pend[a].msg == MSG_GETS ? GRANT_S : GRANT_M)) begin
+          fail($sformatf("agent %0d: error fill of a %s with grant %s", a, pend[a].msg.name(),
+                         pend[a].grant.name()));
+        end
+        // Copies of the old session may still be there until the flush,
+        // but the copy of an earlier error fill must be gone
+        for (int o = 0; o < AGENTS; o++) begin
+          if (o != a && l2_err[o][l] && l2_state[o][l] != L2_I) begin
+            fail($sformatf("agent %0d: error fill of line %0d while agent %0d holds one", a, l, o));
+          end
+        end
+        l2_state[a][l] = pend[a].msg == MSG_GETS ? L2_S : L2_M;
+        l2_data[a][l] = pend[a].data;
+        l2_err[a][l] = 1'b1;
+        err_copies++;
       end
     end else if (pend[a].msg == MSG_AMO) begin
       if (expect_err) fail($sformatf("agent %0d: AmoResult for line %0d with the link down", a, l));
@@ -713,6 +763,14 @@ module tb_sock_home_env #(
       end
     end else begin
       if (expect_err) fail($sformatf("agent %0d: fill for line %0d with the link down", a, l));
+      // A grant whose data the far home marked bad is installed as usual,
+      // and its data becomes the line's reference
+      if (pend[a].err) begin
+        err_fills++;
+        err_grants++;
+        far_err[l] = 1'b0;
+        golden[l] = pend[a].data;
+      end
       if (pend[a].got_data) begin
         value = pend[a].data;
       end else begin
@@ -731,6 +789,7 @@ module tb_sock_home_env #(
         fail($sformatf("agent %0d: %s granted %s", a, pend[a].msg.name(), pend[a].grant.name()));
       end
       l2_data[a][l] = value;
+      l2_err[a][l] = 1'b0;
       unique case (pend[a].grant)
         GRANT_S: l2_state[a][l] = L2_S;
         GRANT_E: l2_state[a][l] = $urandom_range(1) ? L2_M : L2_E;
@@ -751,6 +810,14 @@ module tb_sock_home_env #(
     pend[a].valid = 1'b0;
     inflight--;
     ops_done++;
+    // The L2 evicts an M line from an error fill at once, so that its PutM
+    // crosses the Recall of that copy
+    if (err_put && l2_err[a][l] && l2_state[a][l] == L2_M) begin
+      num_ops++;
+      l2_state[a][l] = L2_WB;
+      puts++;
+      issue_op(a, l, MSG_PUTM);
+    end
   endfunction
 
   // Single writer across the socket's agents
@@ -803,6 +870,7 @@ module tb_sock_home_env #(
         end else begin
           take_answer(r, l, 1'b1, l2_data[a][l], GRANT_M, int'(h.acks), h.trk, 1'b0);
           if (l2_state[a][l] != L2_WB) l2_state[a][l] = L2_I;
+          l2_err[a][l] = 1'b0;
         end
       end
       MSG_FWDREADONCE: begin
@@ -830,6 +898,7 @@ module tb_sock_home_env #(
       MSG_INV: begin
         if (l2_state[a][l] inside {L2_E, L2_M}) fail($sformatf("Inv to owner %0d", a));
         l2_state[a][l] = L2_I;
+        l2_err[a][l] = 1'b0;
         if (r < 0 || !pend[r].valid || pend[r].line != l) begin
           fail($sformatf("Inv for line %0d names no waiting requester", l));
         end else begin
@@ -837,25 +906,54 @@ module tb_sock_home_env #(
         end
       end
       MSG_RECALL: begin
-        cz_hdr_t ra;
-        recalls++;
-        // No snoop and no PutE of this agent explains it, so a directory
-        // victim does
-        if (!snp_out[l] && !(pend[a].valid && pend[a].line == l && pend[a].msg == MSG_PUTE)) begin
-          victim_recalls++;
+        if (recall_hold != 0 && l2_err[a][l] && l2_state[a][l] != L2_I) begin
+          held_recalls.push_back('{due: cycle + longint'(recall_hold), hdr: h});
+          return;
         end
-        // An owner Recall takes the line, from the writeback buffer too
-        if (h.owner && l2_state[a][l] inside {L2_E, L2_M, L2_WB}) begin
-          ra = agent_hdr(a, MSG_RECALLDATA, l, h.trk);
-          ra.dirty = l2_state[a][l] == L2_M || (l2_state[a][l] == L2_WB && pend[a].msg == MSG_PUTM);
-          push_packet(rin_queue, ra, 1'b1, l2_data[a][l]);
-        end else begin
-          push_packet(rin_queue, agent_hdr(a, MSG_RECALLACK, l, h.trk), 1'b0, '0);
-        end
-        if (l2_state[a][l] != L2_WB) l2_state[a][l] = L2_I;
+        answer_recall(h);
       end
       default: fail($sformatf("unexpected F message %s", h.msg.name()));
     endcase
+  endfunction
+
+  // Agents: the answer to a Recall
+  function automatic void answer_recall(input cz_hdr_t h);
+    int      a;
+    int      l;
+    cz_hdr_t ra;
+    a = agent_of(h.dst);
+    l = line_index(h.line);
+    recalls++;
+    // An agent reports an owned line that a plain Recall meets
+    if (!h.owner && l2_state[a][l] inside {L2_E, L2_M}) begin
+      fail($sformatf("Recall without owner to agent %0d, which holds line %0d in %s", a, l,
+                     l2_state[a][l].name()));
+    end
+    // The copy of an error fill goes by a plain Recall from S and an owner
+    // Recall from M, the writeback buffer included
+    if (l2_err[a][l] && l2_state[a][l] != L2_I) begin
+      err_recalls++;
+      if (l2_state[a][l] == L2_WB) err_wb_recalls++;
+      if (h.owner != (l2_state[a][l] != L2_S)) begin
+        fail($sformatf("Recall with owner %0d of line %0d, which agent %0d holds in %s from an error fill",
+                       h.owner, l, a, l2_state[a][l].name()));
+      end
+    end else if (!snp_out[l] && !(pend[a].valid && pend[a].line == l && pend[a].msg == MSG_PUTE))
+    begin
+      // No snoop and no PutE of this agent explains it, so a directory
+      // victim does
+      victim_recalls++;
+    end
+    l2_err[a][l] = 1'b0;
+    // An owner Recall takes the line, from the writeback buffer too
+    if (h.owner && l2_state[a][l] inside {L2_E, L2_M, L2_WB}) begin
+      ra = agent_hdr(a, MSG_RECALLDATA, l, h.trk);
+      ra.dirty = l2_state[a][l] == L2_M || (l2_state[a][l] == L2_WB && pend[a].msg == MSG_PUTM);
+      push_packet(rin_queue, ra, 1'b1, l2_data[a][l]);
+    end else begin
+      push_packet(rin_queue, agent_hdr(a, MSG_RECALLACK, l, h.trk), 1'b0, '0);
+    end
+    if (l2_state[a][l] != L2_WB) l2_state[a][l] = L2_I;
   endfunction
 
   // Agents: the owner's Data for a snoop of the proxy home
@@ -984,6 +1082,11 @@ module tb_sock_home_env #(
     // wrote after a link down and then lost in the flush is clean again.
     far_written[l] = 1'b0;
     a.kind = data ? RSP_DATA : RSP_GRANT;
+    // A memory error behind the far home marks the data of a grant
+    if (data && data_err_pct != 0 && $urandom_range(99) < data_err_pct) begin
+      a.err = 1'b1;
+      far_err[l] = 1'b1;
+    end
     far_snooped[l] = 1'b0;
     rsp = '0;
     rsp.due = 64'(cycle) + 64'($urandom_range(delay_max, delay_min));
@@ -1244,6 +1347,7 @@ module tb_sock_home_env #(
       perm[l] = PERM_NONE;
       far_busy[l] = 1'b0;
       far_giveup[l] = 1'b0;
+      far_err[l] = 1'b0;
       far_written[l] = 1'b0;
       far_snooped[l] = 1'b0;
       snp_out[l] = 1'b0;
@@ -1302,7 +1406,7 @@ module tb_sock_home_env #(
     for (int a = 0; a < AGENTS; a++) begin
       if (pend[a].valid) idle = 1'b0;
     end
-    if (iop.valid || forced_snoop) idle = 1'b0;
+    if (iop.valid || forced_snoop || held_recalls.size() != 0) idle = 1'b0;
     for (int l = 0; l < MAX_LINES; l++) begin
       if (far_busy[l] || far_giveup[l] || snp_out[l]) idle = 1'b0;
     end
@@ -1393,6 +1497,18 @@ module tb_sock_home_env #(
       if (line_credit) line_credits++;
       if (lost_inc) lost_lines++;
       if (err_compl_inc) err_compls++;
+      if (no_loss && lost_inc) fail("a line was counted as lost");
+
+      // Held Recall answers that are due
+      for (int i = 0; i < held_recalls.size(); i++) begin
+        if (held_recalls[i].due <= cycle) begin
+          cz_hdr_t h;
+          h = held_recalls[i].hdr;
+          held_recalls.delete(i);
+          answer_recall(h);
+          break;
+        end
+      end
 
       // The link goes down, closes, stays down a while and comes back
       if (down_at >= 0 && cycle == down_at) begin
@@ -1468,7 +1584,7 @@ module tb_sock_home_env #(
 
       if (err_valid) begin
         errors_logged++;
-        if (!expect_err && !(err.code == ERR_LINE_LOST && !link_up)) begin
+        if (no_loss || (!expect_err && !(err.code == ERR_LINE_LOST && !link_up))) begin
           fail($sformatf("error logged: code %0d line %h", err.code, err.line));
         end
       end
@@ -1721,6 +1837,117 @@ module tb_sock_home_env #(
     end
   endtask
 
+  // The link goes down at once, and the task returns when it is up again
+  // and the model is quiet. Requests still open at the far home get the
+  // close's error completion.
+  task automatic link_cycle();
+    int unsigned want;
+    want = closes + 1;
+    down_at = cycle + 2;
+    while (!(closes == want && link_up)) @(posedge clk);
+    delay_min = 4;
+    delay_max = 40;
+    wait_quiet();
+  endtask
+
+  task automatic wait_far(input int n);
+    while (far_list.size() < n) @(posedge clk);
+  endtask
+
+  // Copies that error completions give, and their recall before the close
+  // ends. Every answer is dropped, so nothing is logged or counted.
+  task automatic run_err_copies();
+    longint start;
+    want_closes = 4;
+    no_loss = 1'b1;
+
+    // A GetS and a GetM open at the far home when the link goes down. The
+    // agents hold their Recall answers, and the close must wait for them.
+    // While the link is down, a GetM and then a GetS of another line get
+    // error completions, and the GetS may be served only once the GetM's
+    // copy is gone. Once the link is up, GetMs of the first two lines find
+    // no other copy.
+    wait_quiet();
+    delay_min = 5000;
+    delay_max = 5000;
+    num_ops += 2;
+    issue_op(0, 0, MSG_GETS);
+    issue_op(1, 1, MSG_GETM);
+    wait_far(2);
+    recall_hold = 300;
+    down_at = cycle + 2;
+    while (!closing) @(posedge clk);
+    start = cycle;
+    while (closing) @(posedge clk);
+    $display("close with held Recall answers: %0d cycles", cycle - start);
+    if (cycle - start < 300) fail("the close ended before the held Recall answers");
+    recall_hold = 0;
+    num_ops += 2;
+    issue_op(1, 5, MSG_GETM);
+    issue_op(2, 5, MSG_GETS);
+    while (!(closes == 1 && link_up)) @(posedge clk);
+    delay_min = 4;
+    delay_max = 40;
+    wait_quiet();
+    num_ops += 2;
+    issue_op(2, 0, MSG_GETM);
+    wait_quiet();
+    issue_op(2, 1, MSG_GETM);
+    wait_quiet();
+    for (int l = 0; l < 2; l++) begin
+      num_ops++;
+      l2_state[2][l] = L2_WB;
+      puts++;
+      issue_op(2, l, MSG_PUTM);
+      wait_quiet();
+    end
+
+    // Two sharers, and an Upgrade of one of them open at the far home
+    num_ops += 2;
+    issue_op(1, 2, MSG_GETS);
+    wait_quiet();
+    issue_op(2, 2, MSG_GETS);
+    wait_quiet();
+    delay_min = 5000;
+    delay_max = 5000;
+    num_ops++;
+    issue_op(1, 2, MSG_UPGRADE);
+    wait_far(1);
+    link_cycle();
+
+    // A PutM of the M copy crosses its Recall
+    err_put = 1'b1;
+    delay_min = 5000;
+    delay_max = 5000;
+    num_ops++;
+    issue_op(1, 3, MSG_GETM);
+    wait_far(1);
+    link_cycle();
+    err_put = 1'b0;
+
+    // An Upgrade of a named sharer that arrives while the link closes. Its
+    // Recall answer is held, and the walk must not meet the M copy first.
+    num_ops += 2;
+    issue_op(0, 4, MSG_GETS);
+    wait_quiet();
+    issue_op(1, 4, MSG_GETS);
+    wait_quiet();
+    recall_hold = 300;
+    down_at = cycle + 2;
+    while (!closing) @(posedge clk);
+    num_ops++;
+    issue_op(0, 4, MSG_UPGRADE);
+    while (closing) @(posedge clk);
+    recall_hold = 0;
+    while (!(closes == 4 && link_up)) @(posedge clk);
+    wait_quiet();
+
+    if (err_copies != 7 || err_wb_recalls != 1) begin
+      fail($sformatf("%0d copies from error fills and %0d Recalls that met a PutM, not 7 and 1",
+                     err_copies, err_wb_recalls));
+    end
+  endtask
+
   // End of test
   initial begin
     while (rst_n !== 1'b1) @(posedge clk);
@@ -1732,6 +1959,8 @@ module tb_sock_home_env #(
       run_kinds();
     end else if (test_name == "kinds_down") begin
       run_kinds_down();
+    end else if (test_name == "err_copies") begin
+      run_err_copies();
     end
     if (test_name == "flush") begin
       run_flush();
@@ -1740,7 +1969,19 @@ module tb_sock_home_env #(
     repeat (50) @(posedge clk);
     if (!model_idle()) fail("traffic after the last request");
     if (f_valid || r_valid || req_valid || rsph_valid) fail("output still valid at the end");
-    for (int l = 0; l < int'(num_lines); l++) check_line(l);
+    for (int l = 0; l < int'(num_lines); l++) begin
+      check_line(l);
+      for (int a = 0; a < AGENTS; a++) begin
+        if (l2_err[a][l] && l2_state[a][l] != L2_I) begin
+          fail($sformatf("agent %0d still holds line %0d from an error fill", a, l));
+        end
+      end
+    end
+    if (err_recalls != err_copies) begin
+      fail($sformatf("%0d Recalls for %0d copies from error fills", err_recalls, err_copies));
+    end
+    if (err_put && err_wb_recalls == 0) fail("no PutM crossed the Recall of an error fill's copy");
+    if (data_err_pct != 0 && err_grants == 0) fail("no grant came with err set");
     if (expect_err && err_fills != num_ops) begin
       fail($sformatf("%0d of %0d requests got an error fill", err_fills, num_ops));
     end
@@ -1777,6 +2018,8 @@ module tb_sock_home_env #(
     end
     $display("snoops %0d answered %0d, error fills %0d, errors logged %0d, cycles %0d", snoops,
              snoop_answers, err_fills, errors_logged, cycle);
+    $display("copies from error fills %0d, their Recalls %0d (%0d met a PutM), grants with err %0d",
+             err_copies, err_recalls, err_wb_recalls, err_grants);
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
