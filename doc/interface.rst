@@ -1534,11 +1534,19 @@ the closing has these effects at the ports:
 * Every copy of a remote line in the socket is invalidated (PROBE_INV).
   Dirty data that comes back is dropped, counted in LINK_ERR.LOST and
   logged as ERR_LINE_LOST. A PutM of a remote line is acknowledged and its
-  data dropped in the same way. A PutM of a line that the L2 was given with
-  an error completion is only acknowledged, and neither counted nor
-  logged, because its data is not defined. The link trains again only
-  after this flush has ended, so no copy from the old session survives
-  into the new one.
+  data dropped in the same way. The link trains again only after this
+  flush has ended, so no copy from the old session survives into the new
+  one.
+* An L2 installs the line of an error completion as it would any fill.
+  Once the L2 has taken the fill, the bridge invalidates that copy
+  (PROBE_INV) before it serves any other request or snoop for the line.
+  The probe response, which carries the line after FILL_M, is dropped and
+  a PutM of such a line is only acknowledged. Neither is counted or
+  logged, because the data is not defined. Every copy that an error
+  completion gives out during the closing is gone before the closing
+  ends, so before the link can come up again. A copy given while the link
+  is DOWN or TRAINING goes in the same way, and it can still be on its way
+  out when the link reaches UP.
 * A line homed in this socket that the other socket held is taken back
   when it is next needed. A home that must snoop the other socket gets
   its answer at once from the bridge, as an acknowledgement where no data
@@ -1672,9 +1680,12 @@ Firmware rules for two sockets
   no copy, for example because it was reset too or its own STATE reads
   DOWN or TRAINING.
 * An end whose STATE reads DOWN or TRAINING holds no copy of a line homed
-  in the other socket, because it leaves CLOSING only after its proxy home
-  has flushed them. Without these rules a tile could read a stale S copy
-  of a line that its home socket has granted afresh in M (see "Coherence
+  in the other socket from before the link went down, because it leaves
+  CLOSING only after its proxy home has flushed them. The only copies it
+  can hold are those of error completions of requests made since, which
+  are invalidated as soon as the L2 has taken the fill (see `Reset of one
+  socket`_). Without these rules a tile could read a stale S copy of a
+  line that its home socket has granted afresh in M (see "Coherence
   protocol", Link down and reset).
 
 Latency and throughput with two sockets

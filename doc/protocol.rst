@@ -1245,7 +1245,9 @@ a way there (recalling a victim if needed), which stays invalid until the
 second pass, and its tracker keeps it from being chosen as a victim. A
 ReadOnce, AMO, WriteLine or WritePartial never takes a proxy way. The
 second pass runs on the combined response, reads the entry again, and only
-then sends the local invalidations, the fill and the grant. The passes are
+then sends the local invalidations, the fill and the grant. A RemoteData
+with ``err`` is applied like any other, because the global home records
+its grant even when the memory read behind the data failed. The passes are
 described cycle by cycle in "Multi-socket bridge microarchitecture",
 section Proxy home pipeline.
 
@@ -1473,6 +1475,16 @@ closes what waits on the link.
   victim path, and drops dirty data with an ERR_LINE_LOST log, because the
   global home no longer counts on this socket's copies. New remote
   requests get error completions until the link is up again.
+* An error completion of a GetS, GetM or Upgrade gives the requester a
+  copy that the entry does not describe, in S or in M. The transaction
+  leaves the entry as it is and does not retire at the requester's
+  Unblock. It then recalls that copy, with a plain Recall for S and an
+  owner Recall for M, drops the answer without a count or a log, and only
+  then retires. The line stays busy meanwhile, so a later request or
+  snoop for it, a PutM of that copy included, and the walk's Recall of the
+  entry's own copies all wait behind the transaction. A PutM that
+  crossed the Recall then finds an entry that does not name it as owner
+  and is acknowledged with its data dropped.
 * A proxy home after its reset answers NoCopy to any forward or owner
   Recall for a line that it holds no entry or buffer for, so global home
   entries that still name a restarted socket clean themselves up. A
@@ -1480,7 +1492,8 @@ closes what waits on the link.
   served from memory, as in the global home table.
 * The link comes up again only after the proxy agent has closed every
   tracker and snoop queue entry of the old link and the proxy home has
-  ended its flush, so no request of a restarted socket meets a tracker of
+  ended its flush and retired every transaction that the close completed
+  with an error, so no request of a restarted socket meets a tracker of
   its earlier life and no copy of the old session survives.
 
 The steps at each unit are in "Multi-socket bridge microarchitecture".
@@ -1503,8 +1516,10 @@ the flush removes it. A restarted socket leaves the lines that the other
 socket may have cached alone until its link is UP again, and the link
 comes up only after both ends have closed, so the other proxy home has
 flushed by then. An end whose LINK_STATUS.STATE reads DOWN or TRAINING
-holds no copy of a line homed in the other socket, which is the status
-firmware needs where the link stays down.
+holds no copy of a line homed in the other socket from before the link
+went down, and the copy of an error completion since then lasts only until
+its transaction has recalled it. That is the status firmware needs where
+the link stays down.
 
 We did not close the window in hardware. The home socket's proxy agent
 could hold the snoops it would answer as empty until the other end sends
@@ -1557,8 +1572,10 @@ reserved before the message that causes it was sent.
   release with the help of later classes only.
 
 The proxy home and the proxy agent also inject after they sink. A second
-pass sends local F and R after its combined response has been sunk, and a
-give-up sends REQ after its CopyBack or RecallData has been sunk. As with
+pass sends local F and R after its combined response has been sunk, an
+error completion sends the Recall of its requester's copy after the
+Unblock has been sunk, and a give-up sends REQ after its CopyBack or
+RecallData has been sunk. As with
 the MemWrite that follows a CopyBack at a slice, the message waits in its
 tracker and is injected later, so the sink never waits on that injection.
 

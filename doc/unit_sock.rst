@@ -593,7 +593,7 @@ module                      change in proxy mode (``PROXY`` = 1)
 ``cz_home_resp``            the owner's RecallData of a PutE or a snoop, the owner's Data of a
                             snoop
 ``cz_home_trk``             the remote, held and snoop states, snoop cut-in, snoop trackers,
-                            the close's error completions
+                            the close's error completions and the recall of their copies
 ``cz_home_lbuf``            the intake tier of 3 free buffers, two link read ports
 ``cz_home_tx``              Data from the fill RAM
 ``cz_home_proxy_link``      RSP intake, fill RAM, link REQ and RSP output registers
@@ -702,8 +702,10 @@ RemoteData for ReadOnce        any                 unchanged, Data from the fill
                                                    I/O port
 RemoteAmoResult                any                 unchanged, AmoResult from the fill line
 RemoteWriteDone                any                 unchanged, WriteDone
-error completion               any                 unchanged, the error answer of a slice's
-                                                   retired-way miss
+RemoteData with ``err``        as for its grant    as for its grant, and the Data keeps ``err``
+the close's error completion   any                 unchanged, the error answer of a slice's
+                                                   retired-way miss, then the recall of the
+                                                   requester's copy (see `Link down`_)
 =============================  ==================  =============================================
 
 An Upgrade that a snoop overtook finds its entry invalid in the second pass.
@@ -949,7 +951,8 @@ CLOSING.
    arrived. Its second pass answers the requester with the slice's
    retired-way error answer (Data with ``err`` and four zero flits,
    AmoResult with ``err`` or WriteDone with ``err``) and leaves the entry
-   as it is.
+   as it is. A GetS, GetM or Upgrade then recalls the copy that this
+   answer gave, as described below.
 #. Every give-up buffer is freed as if acknowledged, which wakes the held
    requests. The data of a RemotePutM or a dirty Downgrade is dropped,
    counted in LINK_ERR.LOST and logged as ERR_LINE_LOST, since the global
@@ -962,15 +965,63 @@ CLOSING.
    describes.
 
 The proxy home reports itself closed when the walk has ended, every victim
-it made has retired and no tracker waits on the link. Waiting for the
-victims keeps a give-up of a recalled owner from starting after the close,
-when the link may already be training again. Until the link is UP again,
-a first pass that would go remote gets its error completion at once, takes
-no way and sends no REQ, and an owner's PutM is acknowledged with its data
-dropped and logged. The flush alone does not keep the other socket
-coherent after a reset of the home socket or a disable while both sockets
-run. The firmware rules that cover those cases are in "Coherence
-protocol", Link down and reset.
+it made has retired, no tracker waits on the link and every tracker that
+the link completed with an error has retired. Waiting for the victims
+keeps a give-up of a recalled owner from starting after the close, when
+the link may already be training again, and waiting for the error
+completions keeps their copies from outliving the old session. Until the
+link is UP again, a first pass that would go remote gets its error
+completion at once, takes no way and sends no REQ, and an owner's PutM is
+acknowledged with its data dropped and logged. The flush alone does not
+keep the other socket coherent after a reset of the home socket or a
+disable while both sockets run. The firmware rules that cover those cases
+are in "Coherence protocol", Link down and reset.
+
+Error completions
+^^^^^^^^^^^^^^^^^
+
+The agent installs the Data of an error completion as it would any fill,
+GetS in S and GetM or Upgrade in M, but the entry does not name that copy.
+Left alone, the walk would miss it, or meet an L2 in M with a plain Recall
+because the entry still names it as a sharer. So a GetS, GetM or Upgrade
+that the link completes with an error does not retire at the requester's
+Unblock but replays. The close marks its trackers with ``nolink`` and
+``err``, and a first pass while the link is not UP marks its own in the
+same way. At the Unblock the tracker sets ``pass2`` and clears ``err``,
+and ``nolink`` without ``err`` is the mark of this replay, which no other
+pass carries. We use these fields rather than a new one because a new bit
+would widen the request registers of the pipeline, which a slice carries
+too. The Unblock means the L2 has taken the fill, so a probe sent after it
+sees the line. The replay does not touch the entry. It hands the sequencer
+a record that names only the requester, S1 for a GetS and O for a GetM or
+Upgrade, so the requester gets a plain Recall for its S copy or an owner
+Recall for its M copy. The answer (RecallAck, or RecallData from the L2 or
+its writeback buffer) lands in the tracker as a recall answer, its data is
+dropped, and nothing is counted or logged. The tracker then retires.
+
+The tracker stays on its line the whole time, and the replay counts as a
+running second pass, so later requests and snoops for the line sleep
+behind it. A hit keeps its way until the recall is in, which keeps the walk
+off the entry's own copies meanwhile. The walk's Recalls come afterwards
+and find the requester invalid.
+
+Take two tiles A and B that share X, so the entry is S2 (A, B), and A's
+Upgrade waits at the far home when the link goes down. The close answers A
+with Data (grant M, ``err``), and A installs X in M. At A's Unblock the
+tracker replays and sends A an owner Recall, which A answers with
+RecallData. The data is dropped and the tracker retires. The walk then
+reaches X's set and sends plain Recalls to A, which answers RecallAck from
+I, and to B, which answers from S. Nothing is logged. If A evicts X before
+the owner Recall arrives, its PutM sleeps behind the tracker, the Recall
+takes the line from A's writeback buffer, and the PutM then finds an
+entry that does not name A as owner, so it gets PutAck and its data is
+dropped without a count or a log.
+
+The same holds while the link is DOWN or TRAINING, when the directory is
+already empty. A copy given then is gone before its tracker retires, and
+so before the proxy home serves anything else for the line, but it can
+still be on its way out when the link reaches UP. A snoop of the new
+session for that line waits behind the tracker like any request.
 
 Flush walk
 ^^^^^^^^^^
@@ -1103,6 +1154,16 @@ them.
 * A RemoteData or RemoteGrant with ``err`` set is still followed by
   RemoteUnblock, because the far tracker waits for one. Only the error
   completions that a close makes send none.
+* A RemoteData with ``err`` is applied as the grant it carries. The global
+  home sends that grant with ``err`` after a failed memory read, and it
+  records the socket, so the local copy must be in the entry for its
+  snoops to find it. The global home sends the same header, with the grant
+  asked for, for a miss in a set with a retired way, where it records
+  nothing, and the link format has no field that tells the two apart. The
+  proxy entry then claims a permission the socket does not have at the
+  global home. That costs nothing, because the global home grants the line
+  to no one until its reset, and a give-up of it reaches the global home as
+  a stale one.
 * A held request sleeps like a request that waits for a buffer, and wakes
   on any release. A RemoteAck that lands in cycle 4 or 5 of a hold check
   makes the request replay at once, because no later release may come.
@@ -1420,6 +1481,18 @@ copy per line checks every fill, give-up and snoop answer. Ready signals
 stall at random, a watchdog stops a hung run, and the checks at the end
 cover the single-writer rule, credits, RemoteUnblocks and line credits.
 
+The agents install an error fill as the interface specification says, and
+mark the copy. Such a copy must get exactly one Recall, plain from S and
+with ``owner`` from M, and no earlier copy of that kind may be left when
+the next error fill of the line arrives, nor any at the close or at the
+end. A plain Recall that finds an agent in E or M fails the test, since
+the agent would log it. ``RECALL_HOLD`` makes an agent hold its answer to
+such a Recall for that many cycles, ``ERR_PUT`` makes it evict an M line
+from an error fill at once so that the PutM crosses the Recall,
+``NO_LOSS`` fails a test on any error log or LOST pulse, and
+``DATA_ERR_PCT`` makes the far home set ``err`` on that share of its
+grants with data, which the agents then install as normal copies.
+
 With ``AMO_PCT`` and ``DMA_PCT`` set, the agents also send AMOs on lines
 they do not hold, and an I/O port at agent 0's node sends ReadOnce,
 WriteLine and WritePartial with random data and byte masks. The far home
@@ -1463,4 +1536,14 @@ test                           case
                                with the close's error completion
 ``sock_home_kinds_link_down``  the four kinds in traffic across a link down and back up
 ``sock_home_kinds_not_up``     error answers of the four kinds while the link is not up
+``sock_home_err_copies``,      error fills at four link downs: a GetS and a GetM open at the far
+``sock_home_err_copies_bp``,   home with their Recall answers held 300 cycles, which the close
+``sock_home_err_copies_dir4``  must outlast, a GetM and a GetS of one line while the link is
+                               down, an Upgrade of a named sharer, a PutM that crosses its
+                               Recall, and an Upgrade that arrives while the link closes, with
+                               7 error copies and one crossing PutM, at 64 sets, with stalls
+                               and at 4 sets
+``sock_home_link_down_err``    ``sock_home_link_down`` traffic with error copies evicted at once
+                               and their Recall answers held 40 cycles
+``sock_home_remote_err``       grants with ``err`` on 20% of RemoteData, then snoops and Puts
 =============================  ===============================================================
