@@ -69,6 +69,7 @@ module cz_home_proxy_action
   logic                      req_owner;
   logic                      req_named;
   logic                      pass2;
+  logic                      revoke;
   logic                      other_req;
   logic                      snoop;
   logic                      read_once;
@@ -92,6 +93,10 @@ module cz_home_proxy_action
   assign owned = cur.state == DIR_O;
   assign req_owner = owned && owner == i_req.req;
   assign pass2 = i_req.remote.pass2;
+  // The replay that recalls an error completion's copy is the one pass
+  // with nolink but no err. A bit of its own would widen the request and
+  // tracker fields, which a slice carries too.
+  assign revoke = pass2 && i_req.remote.nolink && !i_req.remote.err;
   assign other_req = !(i_req.msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE, MSG_PUTE, MSG_PUTM});
   assign snoop = i_req.remote.snoop;
   assign read_once = i_req.msg == MSG_READONCE;
@@ -279,6 +284,19 @@ module cz_home_proxy_action
         o_act.entry   = rec_none;
       end
 
+    end else if (revoke) begin
+      // After its Unblock, the requester's copy from an error completion
+      // is recalled (plain for FILL_S, owner for FILL_M) and the answer
+      // dropped. A hit keeps its way, so the flush cannot send a plain
+      // Recall to an L2 that the fill left in M.
+      o_act.hold_way   = i_hit;
+      o_act.recall     = 1'b1;
+      o_act.inv_rec    = rec_owner;
+      o_act.wait_owner = i_req.msg != MSG_GETS;
+      if (i_req.msg == MSG_GETS) begin
+        o_act.inv_rec = '{state: DIR_S1, sharers: SHARER_W'(i_req.req)};
+      end
+
     end else if (pass2 && other_req) begin
       // Second pass of a DMA request or an AMO. The entry is left as it is,
       // and the answer's line or old value is in the fill line. A hit keeps
@@ -291,17 +309,20 @@ module cz_home_proxy_action
       o_act.wait_unblock = read_once;
 
     end else if (pass2) begin
-      // Second pass on the way held since the first. An error completion
-      // leaves the entry as it is.
+      // Second pass on the way held since the first. The close's error
+      // completion leaves the entry as it is and recalls the copy after
+      // the Unblock. RemoteData with err still carries the global home's
+      // grant, which is recorded as any other.
       o_act.way          = i_req.remote.way;
       o_act.hold_way     = 1'b1;
       o_act.send_r       = 1'b1;
       o_act.r_msg        = MSG_DATA;
       o_act.wait_unblock = 1'b1;
-      if (i_req.remote.err) begin
+      if (i_req.remote.nolink) begin
         o_act.r_err = 1'b1;
       end else if (i_req.remote.data) begin
         o_act.r_fill = 1'b1;
+        o_act.r_err  = i_req.remote.err;
         o_act.write  = 1'b1;
         o_act.grant  = i_req.remote.grant;
         if (i_req.remote.grant == GRANT_S) begin
