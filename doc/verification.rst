@@ -874,6 +874,10 @@ sock_error_upgrade_flushed_k8             socket disables its link before it arr
                                           kept in M and the flush's PROBE_INV takes both copies. IRQ_STATUS
                                           must read 0x40, the upgrading tile's node must hold no record, and
                                           LINK_ERR must show DOWNS 1, ERR_COMPL 1 and LOST 0
+sock_keep_link_down_k2,            2      as sock_link_down_k2, sock_link_cut_k2 and sock_random_err_k2 with the
+sock_keep_link_cut_k2,                    L2s keeping every error-completion copy until a probe takes it, so
+sock_keep_random_err_k2                   that the checks of kept copies run in traffic (12, 12 and 1,360
+                                          copies kept and probed on the listed seeds in the simulator)
 =================================  =====  ===================================================================
 
 The counterexamples of "Coherence protocol" (Two-socket counterexamples) run
