@@ -78,5 +78,6 @@ check sock_line1_reset sock.m LINE1_USED=0 USERS0=1 USERS1=2 STORERS1=2 RESETS=t
 check sock_line2 sock.m USERS0=1 USERS1=1 LINE1_CACHE0=2 LINE1_CACHE1=0
 check sock_amo sock.m LINE1_USED=0 USERS0=1 USERS1=2 STORERS1=2 AMO_CACHES1=2
 check sock_amo_reset sock.m LINE1_USED=0 USERS0=1 USERS1=2 AMO_CACHES1=1 RESETS=true
+check sock_line1_drop sock.m LINE1_USED=0 USERS0=1 USERS1=2 STORERS1=1 DROPS=true DOWN_REQUESTS=false
 
 exit $status

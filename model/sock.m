@@ -14,6 +14,8 @@ const
   STORERS1: 1;               -- the same for socket 1
   AMO_CACHES1: 0;            -- caches 0 to AMO_CACHES1-1 of socket 1 send AMOs on line 0
   RESETS: false;             -- socket 1 may reset and restart
+  DROPS: false;              -- the link may go down with both sockets running
+  DOWN_REQUESTS: true;       -- the L2s send new requests while the link is down
 
 type
   -- Socket 0 homes both lines. Socket 1 reaches them through its proxy home.
@@ -56,6 +58,7 @@ type
     val: Value;
     err: boolean;
     home: boolean;       -- a MemRead whose Data goes to home
+    by_snoop: boolean;   -- a proxy home Recall of the snoop tracker, and its answer
     line: Line;          -- snoops and their answers only
   end;
 
@@ -66,6 +69,8 @@ type
   AgentLine: record
     copy: CopyState;
     val: Value;
+    poisoned: boolean;     -- installed by an error fill, val undefined
+    stale: boolean;        -- socket 1 held it across a link drop
     pend: Pending;
     have: boolean;
     granted: boolean;
@@ -120,7 +125,7 @@ type
     KindSecond,    -- second pass done, waiting for the requester's Unblock
     KindRecall,    -- victim or PutE, recalling the local copies
     KindGiveUp,    -- RemotePutE, RemotePutM or Downgrade waiting for RemoteAck
-    KindError      -- error completion waiting for the requester's Unblock
+    KindError      -- error completion, waiting for the Unblock and the take-back
   };
 
   ProxyTracker: record
@@ -192,7 +197,7 @@ var
   pa_unblock: array [Line] of boolean;   -- a tracker waits for RemoteUnblock
   mem: array [Line] of Value;
   last_write: array [Line] of Value;
-  restarted: boolean;  -- socket 1 has been reset at least once
+  link_lost: boolean;  -- the link has gone down at least once
   draining: boolean;   -- no new L2 activity until every transaction ends
 
 -- Helpers
@@ -257,11 +262,12 @@ begin
   Post(f[s][dst][l], m);
 end;
 
-procedure SendLocalRecall(s: Socket; dst: Cache; l: Line; own: boolean);
+procedure SendLocalRecall(s: Socket; dst: Cache; l: Line; own: boolean; by_snoop: boolean);
 var m: Msg;
 begin
   m := NewMsg(Recall);
   m.owner := own;
+  m.by_snoop := by_snoop;
   Post(f[s][dst][l], m);
 end;
 
@@ -301,6 +307,18 @@ procedure DropCopy(s: Socket; c: Cache; l: Line);
 begin
   agent[s][c][l].copy := CopyI;
   undefine agent[s][c][l].val;
+  agent[s][c][l].poisoned := false;
+  agent[s][c][l].stale := false;
+end;
+
+-- Copies a value that an error fill may have left undefined
+procedure CopyValue(var dst: Value; var src: Value);
+begin
+  if isundefined(src) then
+    undefine dst;
+  else
+    dst := src;
+  endif;
 end;
 
 procedure StartPending(s: Socket; c: Cache; l: Line; p: Pending);
@@ -314,22 +332,33 @@ procedure ResetAgent(s: Socket; c: Cache; l: Line);
 begin
   undefine agent[s][c][l];
   agent[s][c][l].copy := CopyI;
+  agent[s][c][l].poisoned := false;
+  agent[s][c][l].stale := false;
   agent[s][c][l].pend := PendNone;
   agent[s][c][l].wb := WbNone;
 end;
 
 -- A forward or an owner Recall is served from the L2 copy, or from a
--- writeback buffer that has not yet given its data away.
+-- writeback buffer that has not yet given its data away. The data of an
+-- error fill, and socket 1's data from before a link drop, are undefined,
+-- so any use of them fails the check.
 procedure AgentForward(s: Socket; c: Cache; l: Line; m: Msg);
-var v: Value; d: boolean; owned: boolean; from_wb: boolean; a: Msg;
+var d: boolean; owned: boolean; from_wb: boolean; a: Msg; b: Msg;
 begin
   assert agent[s][c][l].pend = PendNone | !agent[s][c][l].have "probe after data";
   owned := agent[s][c][l].copy = CopyE | agent[s][c][l].copy = CopyM;
   from_wb := !owned & (agent[s][c][l].wb = WbE | agent[s][c][l].wb = WbM);
 
   if m.mtype = FwdGetS | m.mtype = FwdGetM | (m.mtype = Recall & m.owner) then
+    if m.mtype = FwdGetS then
+      a := NewMsg(CopyBack);
+    elsif m.mtype = FwdGetM then
+      a := NewMsg(Data);
+    else
+      a := NewMsg(RecallData);
+    endif;
     if owned then
-      v := agent[s][c][l].val;
+      CopyValue(a.val, agent[s][c][l].val);
       d := agent[s][c][l].copy = CopyM;
       if m.mtype = FwdGetS then
         agent[s][c][l].copy := CopyS;
@@ -337,7 +366,7 @@ begin
         DropCopy(s, c, l);
       endif;
     elsif from_wb then
-      v := agent[s][c][l].wbval;
+      CopyValue(a.val, agent[s][c][l].wbval);
       d := agent[s][c][l].wb = WbM;
       agent[s][c][l].wb := WbServed;
       undefine agent[s][c][l].wbval;
@@ -345,17 +374,22 @@ begin
       error "forward or owner Recall without an owned copy";
     endif;
     if m.mtype = FwdGetS then
-      SendData(s, m.req, l, GrantS, 0, v);
-      a := NewMsg(CopyBack);
+      b := NewMsg(Data);
+      b.grant := GrantS;
+      b.acks := 0;
+      b.err := false;
+      CopyValue(b.val, a.val);
+      Post(r[s][m.req][l], b);
       a.dirty := d;
-      a.val := v;
       Post(copyback[s][l], a);
     elsif m.mtype = FwdGetM then
-      SendData(s, m.req, l, GrantM, 0, v);
+      a.grant := GrantM;
+      a.acks := 0;
+      a.err := false;
+      Post(r[s][m.req][l], a);
     else
-      a := NewMsg(RecallData);
       a.dirty := d;
-      a.val := v;
+      a.by_snoop := m.by_snoop;
       Post(hr[s][c][l], a);
     endif;
 
@@ -368,7 +402,9 @@ begin
     -- a writeback buffer never answers a Recall without the owner bit
     assert !owned "non-owner Recall to an owner";
     DropCopy(s, c, l);
-    Post(hr[s][c][l], NewMsg(RecallAck));
+    a := NewMsg(RecallAck);
+    a.by_snoop := m.by_snoop;
+    Post(hr[s][c][l], a);
 
   else
     error "unexpected F message at agent";
@@ -391,7 +427,9 @@ begin
         assert m.grant = GrantM "GetM or Upgrade not granted M";
       endif;
       agent[s][c][l].grant := m.grant;
-      agent[s][c][l].dval := m.val;
+      if !isundefined(m.val) then
+        agent[s][c][l].dval := m.val;
+      endif;
       agent[s][c][l].acks := agent[s][c][l].acks + m.acks;
     endif;
   elsif m.mtype = Grant then
@@ -453,6 +491,7 @@ begin
   m := NewMsg(t);
   if t = Recall then
     m.owner := own;
+    m.by_snoop := false;
   else
     m.req := req;
   endif;
@@ -671,9 +710,9 @@ begin
   endif;
 
   -- a request of the remote socket that finds the entry naming it as
-  -- owner: the remote socket lost the line in a reset
+  -- owner: the remote socket lost the line in a reset or a link drop
   if hit & gdir.state = HomeO & gdir.owner = req then
-    assert req = CACHES & restarted "request from the owner";
+    assert req = CACHES & link_lost "request from the owner";
     last_write[l] := mem[l];
     undefine gdir;
     gdir.valid := false;
@@ -756,10 +795,10 @@ begin
       gtrk[l].wait_memack := true;
     endif;
   elsif m.mtype = NoCopy then
-    -- The remote socket lost the line in a reset. Home logs the line and
-    -- reads memory where data was needed, and the model takes memory's
-    -- value as the line's from here on.
-    assert n = CACHES & restarted "unexpected NoCopy";
+    -- The remote socket lost the line in a reset or a link drop. Home
+    -- logs the line and reads memory where data was needed, and the model
+    -- takes memory's value as the line's from here on.
+    assert n = CACHES & link_lost "unexpected NoCopy";
     last_write[l] := mem[l];
     if gtrk[l].busy & gtrk[l].victim then
       assert gtrk[l].recalls > 0 "unexpected NoCopy";
@@ -923,6 +962,35 @@ begin
   Post(r[1][c][l], m);
 end;
 
+-- The L2 installs an error fill in the state it grants, and the entry
+-- does not name it. So after the Unblock the line stays busy while the
+-- requester's copy is invalidated, and the answer is dropped.
+procedure ProxyTakeBackErrorFill(l: Line);
+begin
+  if ptrk[l].rtype = GetS then
+    SendLocalFwd(1, Inv, ptrk[l].req, l, CACHES);
+  else
+    SendLocalRecall(1, ptrk[l].req, l, true, false);
+  endif;
+  ptrk[l].recalls := 1;
+end;
+
+-- A remote transaction closed by the link drop ends with an error
+procedure ProxyCloseRemote(l: Line);
+var a: Msg;
+begin
+  if ptrk[l].rtype = AMO then
+    a := NewMsg(AmoResult);
+    a.err := true;
+    Post(r[1][ptrk[l].req][l], a);
+    FreeProxyTracker(l);
+  else
+    ptrk[l].kind := KindError;
+    ptrk[l].wait_unblock := true;
+    ProxyErrorData(ptrk[l].req, l);
+  endif;
+end;
+
 -- RemotePutE, RemotePutM and Downgrade keep the line in the buffer until
 -- RemoteAck, and every request for the line waits until then.
 procedure ProxyGiveUp(l: Line; t: MsgType);
@@ -943,7 +1011,7 @@ procedure ProxyStep(l: Line);
 begin
   if ptrk[l].kind = KindLocal then
     if !ptrk[l].wait_unblock & !ptrk[l].wait_copyback then
-      if ptrk[l].downgrade then
+      if ptrk[l].downgrade & link_up then
         ProxyGiveUp(l, Downgrade);
       else
         FreeProxyTracker(l);
@@ -951,13 +1019,15 @@ begin
     endif;
   elsif ptrk[l].kind = KindSecond then
     if !ptrk[l].wait_unblock then
-      assert pa_unblock[l] "RemoteUnblock without a waiting tracker";
-      pa_unblock[l] := false;
-      Post(hr[0][CACHES][l], NewMsg(Unblock));
+      if link_up then
+        assert pa_unblock[l] "RemoteUnblock without a waiting tracker";
+        pa_unblock[l] := false;
+        Post(hr[0][CACHES][l], NewMsg(Unblock));
+      endif;
       FreeProxyTracker(l);
     endif;
   elsif ptrk[l].kind = KindError then
-    if !ptrk[l].wait_unblock then
+    if !ptrk[l].wait_unblock & ptrk[l].recalls = 0 then
       FreeProxyTracker(l);
     endif;
   elsif ptrk[l].kind = KindRecall then
@@ -966,7 +1036,11 @@ begin
         if ptrk[l].put_ack then
           Post(r[1][ptrk[l].req][l], NewMsg(PutAck));
         endif;
-        ProxyGiveUp(l, ptrk[l].dirty ? RemotePutM : RemotePutE);
+        if link_up then
+          ProxyGiveUp(l, ptrk[l].dirty ? RemotePutM : RemotePutE);
+        else
+          FreeProxyTracker(l);
+        endif;
       else
         FreeProxyTracker(l);
       endif;
@@ -981,12 +1055,12 @@ begin
   StartProxyTracker(v, KindRecall, 0);
   count := 0;
   if pdir.state = ProxyO then
-    SendLocalRecall(1, pdir.owner, v, true);
+    SendLocalRecall(1, pdir.owner, v, true, false);
     count := 1;
   elsif pdir.state = ProxyS then
     for k: Cache do
       if pdir.sh[k] then
-        SendLocalRecall(1, k, v, false);
+        SendLocalRecall(1, k, v, false, false);
         count := count + 1;
       endif;
     end;
@@ -1009,7 +1083,9 @@ begin
   if t = PutE | t = PutM | t = AMO then
     return true;
   endif;
-  if pdir.valid & pdir.line != l
+  -- a miss that goes remote needs a way whose line has no tracker, and
+  -- with the link down it takes none
+  if link_up & pdir.valid & pdir.line != l
      & (ptrk[pdir.line].busy | psnoop.state != SnoopNone & psnoop.m.line = pdir.line) then
     return false;
   endif;
@@ -1026,7 +1102,9 @@ begin
     if hit & pdir.state = ProxyO & pdir.owner = c then
       undefine pdir;
       pdir.valid := false;
-      if t = PutM then
+      if t = PutM & !link_up then
+        Post(r[1][c][l], NewMsg(PutAck));
+      elsif t = PutM then
         StartProxyTracker(l, KindGiveUp, c);
         ptrk[l].buf := true;
         ptrk[l].dirty := true;
@@ -1038,7 +1116,7 @@ begin
         StartProxyTracker(l, KindRecall, c);
         ptrk[l].put_ack := true;
         ptrk[l].recalls := 1;
-        SendLocalRecall(1, c, l, true);
+        SendLocalRecall(1, c, l, true, false);
       endif;
     else
       Post(r[1][c][l], NewMsg(PutAck));
@@ -1083,6 +1161,7 @@ begin
   -- anything else goes to the global home
   if !link_up then
     StartProxyTracker(l, KindError, c);
+    ptrk[l].rtype := (t = GetS ? GetS : GetM);
     ptrk[l].wait_unblock := true;
     ProxyErrorData(c, l);
     return;
@@ -1188,19 +1267,23 @@ begin
     elsif m.mtype = FwdGetS then
       a := NewMsg(CopyBack);
       a.dirty := psnoop.dirty;
-      a.val := psnoop.val;
+      CopyValue(a.val, psnoop.val);
     elsif m.mtype = FwdGetM then
       a := NewMsg(Data);
-      a.val := psnoop.val;
+      CopyValue(a.val, psnoop.val);
     else
       a := NewMsg(RecallData);
       a.dirty := psnoop.dirty;
-      a.val := psnoop.val;
+      CopyValue(a.val, psnoop.val);
     endif;
     a.line := l;
     undefine psnoop;
     psnoop.state := SnoopNone;
-    RelaySnoopAnswer(a);
+    if link_up then
+      RelaySnoopAnswer(a);
+    elsif ptrk[l].busy & ptrk[l].kind = KindRemote then
+      ProxyCloseRemote(l);
+    endif;
   endif;
 end;
 
@@ -1227,7 +1310,7 @@ begin
       ProxySetShared(l);
       pdir.sh[o] := true;
     else
-      SendLocalRecall(1, o, l, true);
+      SendLocalRecall(1, o, l, true, true);
       psnoop.recalls := 1;
       ProxyClearEntry(l);
     endif;
@@ -1239,14 +1322,15 @@ begin
         psnoop.val := ptrk[l].val;
         ptrk[l].served := true;
       else
-        -- after a reset the socket may be named for a line it never had
-        assert restarted "snoop for data the socket does not hold";
+        -- after a reset or a link drop the socket may be named for a line
+        -- it does not hold
+        assert link_lost "snoop for data the socket does not hold";
       endif;
     endif;
     if hit & pdir.state = ProxyS & m.mtype != FwdGetS then
       for k: Cache do
         if pdir.sh[k] then
-          SendLocalRecall(1, k, l, false);
+          SendLocalRecall(1, k, l, false, true);
           psnoop.recalls := psnoop.recalls + 1;
         endif;
       end;
@@ -1262,16 +1346,28 @@ begin
   if m.mtype = Unblock then
     assert ptrk[l].busy & ptrk[l].wait_unblock & ptrk[l].req = c "unexpected Unblock";
     ptrk[l].wait_unblock := false;
+    if ptrk[l].kind = KindError then
+      ProxyTakeBackErrorFill(l);
+    endif;
     ProxyStep(l);
   elsif m.mtype = RecallAck | m.mtype = RecallData then
-    if psnoop.state = SnoopActive & psnoop.m.line = l & psnoop.recalls > 0 then
+    if m.by_snoop then
+      assert psnoop.state = SnoopActive & psnoop.m.line = l & psnoop.recalls > 0
+        "unexpected recall answer at the proxy home";
       psnoop.recalls := psnoop.recalls - 1;
       if m.mtype = RecallData then
         psnoop.have := true;
         psnoop.dirty := m.dirty;
-        psnoop.val := m.val;
+        if !isundefined(m.val) then
+          psnoop.val := m.val;
+        endif;
       endif;
       ProxySnoopFinish();
+    elsif ptrk[l].busy & ptrk[l].kind = KindError then
+      assert ptrk[l].recalls > 0 & ptrk[l].rtype != GetS & !ptrk[l].wait_unblock
+        "unexpected recall answer at the proxy home";
+      ptrk[l].recalls := 0;
+      ProxyStep(l);
     else
       assert ptrk[l].busy & ptrk[l].kind = KindRecall & ptrk[l].recalls > 0
         "unexpected recall answer at the proxy home";
@@ -1279,7 +1375,9 @@ begin
       if m.mtype = RecallData then
         ptrk[l].buf := true;
         ptrk[l].dirty := m.dirty;
-        ptrk[l].val := m.val;
+        if !isundefined(m.val) then
+          ptrk[l].val := m.val;
+        endif;
       endif;
       ProxyStep(l);
     endif;
@@ -1300,7 +1398,9 @@ begin
     ptrk[l].wait_copyback := false;
     ptrk[l].buf := true;
     ptrk[l].dirty := m.dirty;
-    ptrk[l].val := m.val;
+    if !isundefined(m.val) then
+      ptrk[l].val := m.val;
+    endif;
     ProxyStep(l);
   endif;
 end;
@@ -1418,7 +1518,61 @@ begin
   psnoop.state := SnoopNone;
   snoop_sent := false;
   link_up := false;
-  restarted := true;
+  link_lost := true;
+end;
+
+-- The link goes down with both sockets running. Socket 1 keeps its
+-- copies until the flush, but they no longer count at the global home.
+-- Every give-up is freed as if acknowledged, and every remote transaction
+-- gets its error completion. One whose line has a snoop still recalling
+-- local copies waits until the snoop ends, because the snoop's Recall
+-- could otherwise reach the requester after the error fill.
+procedure DropLink();
+begin
+  -- socket 1's data of the old session is never checked again, so the
+  -- model forgets it
+  for c: Cache do
+    for l: Line do
+      if agent[1][c][l].copy != CopyI then
+        agent[1][c][l].stale := true;
+        undefine agent[1][c][l].val;
+      endif;
+      undefine agent[1][c][l].wbval;
+      undefine agent[1][c][l].dval;
+    end;
+  end;
+  for n: Node do
+    for l: Line do
+      undefine q[1][n][l].val;
+      undefine r[1][n][l].val;
+      undefine hr[1][n][l].val;
+    end;
+  end;
+  for l: Line do
+    undefine copyback[1][l].val;
+    undefine ptrk[l].val;
+  end;
+  undefine psnoop.val;
+
+  -- close the proxy home's trackers
+  for l: Line do
+    if ptrk[l].busy & ptrk[l].kind = KindRemote
+       & !(psnoop.state = SnoopActive & psnoop.m.line = l) then
+      ProxyCloseRemote(l);
+    elsif ptrk[l].busy & ptrk[l].kind = KindGiveUp then
+      FreeProxyTracker(l);
+    endif;
+  end;
+
+  link_up := false;
+  link_lost := true;
+end;
+
+-- flushed, with no tracker or snoop open
+function ProxyClosed(): boolean;
+begin
+  return !pdir.valid & psnoop.state = SnoopNone
+         & forall l: Line do !ptrk[l].busy end;
 end;
 
 function Quiet(): boolean;
@@ -1476,7 +1630,7 @@ begin
   psnoop.state := SnoopNone;
   snoop_sent := false;
   link_up := true;
-  restarted := false;
+  link_lost := false;
   draining := false;
 end;
 
@@ -1485,7 +1639,7 @@ end;
 ruleset s: Socket; c: Cache; l: Line do
 
   rule "load miss"
-    Uses(s, c, l) & !draining & agent[s][c][l].copy = CopyI
+    (DOWN_REQUESTS | link_up) & Uses(s, c, l) & !draining & agent[s][c][l].copy = CopyI
     & agent[s][c][l].pend = PendNone & agent[s][c][l].wb = WbNone
   ==>
   begin
@@ -1494,7 +1648,7 @@ ruleset s: Socket; c: Cache; l: Line do
   end;
 
   rule "store miss"
-    Stores(s, c, l) & !draining & agent[s][c][l].copy = CopyI
+    (DOWN_REQUESTS | link_up) & Stores(s, c, l) & !draining & agent[s][c][l].copy = CopyI
     & agent[s][c][l].pend = PendNone & agent[s][c][l].wb = WbNone
   ==>
   begin
@@ -1503,7 +1657,7 @@ ruleset s: Socket; c: Cache; l: Line do
   end;
 
   rule "store to shared"
-    Stores(s, c, l) & !draining & agent[s][c][l].copy = CopyS
+    (DOWN_REQUESTS | link_up) & Stores(s, c, l) & !draining & agent[s][c][l].copy = CopyS
     & agent[s][c][l].pend = PendNone
   ==>
   begin
@@ -1517,12 +1671,14 @@ ruleset s: Socket; c: Cache; l: Line do
   ==>
   begin
     agent[s][c][l].copy := CopyM;
-    agent[s][c][l].val := (agent[s][c][l].val + 1) % VALUES;
-    last_write[l] := agent[s][c][l].val;
+    if !agent[s][c][l].poisoned & !agent[s][c][l].stale then
+      agent[s][c][l].val := (agent[s][c][l].val + 1) % VALUES;
+      last_write[l] := agent[s][c][l].val;
+    endif;
   end;
 
   rule "AMO"
-    SendsAmo(s, c, l) & !draining & agent[s][c][l].pend = PendNone
+    (DOWN_REQUESTS | link_up) & SendsAmo(s, c, l) & !draining & agent[s][c][l].pend = PendNone
     & agent[s][c][l].wb = WbNone
   ==>
   begin
@@ -1545,7 +1701,7 @@ ruleset s: Socket; c: Cache; l: Line do
   ==>
   begin
     agent[s][c][l].wb := WbE;
-    agent[s][c][l].wbval := agent[s][c][l].val;
+    CopyValue(agent[s][c][l].wbval, agent[s][c][l].val);
     DropCopy(s, c, l);
     Post(q[s][c][l], NewMsg(PutE));
   end;
@@ -1557,31 +1713,45 @@ ruleset s: Socket; c: Cache; l: Line do
   var m: Msg;
   begin
     agent[s][c][l].wb := WbM;
-    agent[s][c][l].wbval := agent[s][c][l].val;
+    CopyValue(agent[s][c][l].wbval, agent[s][c][l].val);
     m := NewMsg(PutM);
-    m.val := agent[s][c][l].val;
+    CopyValue(m.val, agent[s][c][l].val);
     Post(q[s][c][l], m);
     DropCopy(s, c, l);
   end;
 
-  -- Unblock follows the L2's acceptance of the fill
+  -- Unblock follows the L2's acceptance of the fill. An error fill is
+  -- installed in the state it grants, S for a GetS and M otherwise, as the
+  -- L2 does, with its data undefined.
   rule "fill"
     agent[s][c][l].pend != PendNone & agent[s][c][l].have & agent[s][c][l].acks = 0
   ==>
   begin
     if agent[s][c][l].err then
-      DropCopy(s, c, l);
+      agent[s][c][l].copy := (agent[s][c][l].pend = PendGetS ? CopyS : CopyM);
+      undefine agent[s][c][l].val;
+      agent[s][c][l].poisoned := true;
     else
       if agent[s][c][l].pend = PendGetS then
         agent[s][c][l].copy := (agent[s][c][l].grant = GrantE ? CopyE : CopyS);
-        agent[s][c][l].val := agent[s][c][l].dval;
+        CopyValue(agent[s][c][l].val, agent[s][c][l].dval);
+        agent[s][c][l].poisoned := false;
+        agent[s][c][l].stale := false;
       elsif !agent[s][c][l].granted then
         agent[s][c][l].copy := CopyM;
-        agent[s][c][l].val := agent[s][c][l].dval;
+        CopyValue(agent[s][c][l].val, agent[s][c][l].dval);
+        agent[s][c][l].poisoned := false;
+        agent[s][c][l].stale := false;
       else
         agent[s][c][l].copy := CopyM;
       endif;
-      assert agent[s][c][l].val = last_write[l] "fill with stale data";
+      -- a fill of socket 1 after a link drop comes from the old session
+      if s = 1 & !link_up then
+        agent[s][c][l].stale := true;
+        undefine agent[s][c][l].val;
+      else
+        assert agent[s][c][l].val = last_write[l] "fill with stale data";
+      endif;
     endif;
     ClearPending(s, c, l);
     Post(hr[s][c][l], NewMsg(Unblock));
@@ -1776,6 +1946,17 @@ ruleset l: Line do
     pa_unblock[l] := false;
   end;
 
+  rule "proxy home takes InvAck"
+    acks_in[1][CACHES][l] > 0
+  ==>
+  begin
+    assert ptrk[l].busy & ptrk[l].kind = KindError & ptrk[l].rtype = GetS
+      & ptrk[l].recalls > 0 "unexpected InvAck at the proxy home";
+    acks_in[1][CACHES][l] := 0;
+    ptrk[l].recalls := 0;
+    ProxyStep(l);
+  end;
+
   rule "proxy home takes local Data"
     !Empty(r[1][CACHES][l])
   ==>
@@ -1787,7 +1968,7 @@ ruleset l: Line do
       "unexpected Data at the proxy home";
     psnoop.wait_data := false;
     psnoop.have := true;
-    psnoop.val := m.val;
+    CopyValue(psnoop.val, m.val);
     ProxySnoopFinish();
   end;
 
@@ -1840,9 +2021,29 @@ begin
   ResetSocket1();
 end;
 
--- the link comes up once every transaction of the old link has closed
+rule "link drops"
+  DROPS & !draining & link_up
+==>
+begin
+  DropLink();
+end;
+
+-- The flush sends every proxy entry through the victim path once its line
+-- is free
+rule "proxy home flushes"
+  !link_up & pdir.valid & !ptrk[pdir.line].busy
+  & !(psnoop.state != SnoopNone & psnoop.m.line = pdir.line)
+==>
+begin
+  ProxyStartVictim(pdir.line);
+end;
+
+-- The link comes up once every transaction of the old link has closed and
+-- the flush has ended. It also waits for the error completions of requests
+-- that came after that, because a load that hits an error fill while the
+-- link is up would read undefined data.
 rule "link comes up"
-  !link_up & Empty(snoop)
+  !link_up & Empty(snoop) & ProxyClosed()
   & forall l: Line do pa[l].kind = PaNone & !pa_unblock[l] end
 ==>
 begin
@@ -1868,25 +2069,66 @@ end;
 
 -- Properties
 
+function Owns(s: Socket; c: Cache; l: Line): boolean;
+begin
+  return agent[s][c][l].copy = CopyE | agent[s][c][l].copy = CopyM;
+end;
+
+-- a copy that belongs to the line's coherent value
+function Coherent(s: Socket; c: Cache; l: Line): boolean;
+begin
+  return agent[s][c][l].copy != CopyI & !agent[s][c][l].poisoned
+         & !agent[s][c][l].stale;
+end;
+
+-- an error fill whose transaction is still open at the proxy home
+function ErrorFillOpen(s: Socket; c: Cache; l: Line): boolean;
+begin
+  return s = 1 & agent[s][c][l].poisoned & ptrk[l].busy & ptrk[l].kind = KindError
+         & ptrk[l].req = c;
+end;
+
 invariant "single writer across both sockets"
   forall l: Line do
     forall s: Socket do
       forall c: Cache do
-        (agent[s][c][l].copy = CopyE | agent[s][c][l].copy = CopyM) ->
+        (Coherent(s, c, l) & Owns(s, c, l)) ->
           forall t: Socket do
             forall d: Cache do
-              (t != s | d != c) -> agent[t][d][l].copy = CopyI
+              (t != s | d != c) -> !Coherent(t, d, l)
             end
           end
       end
     end
   end;
 
+-- Every copy counts here, an error fill's too, once its transaction is
+-- over.
+invariant "single writer in each socket"
+  forall l: Line do
+    forall s: Socket do
+      forall c: Cache do
+        (Owns(s, c, l) & !ErrorFillOpen(s, c, l)) ->
+          forall d: Cache do
+            d != c -> agent[s][d][l].copy = CopyI | ErrorFillOpen(s, d, l)
+          end
+      end
+    end
+  end;
+
+invariant "no copy of the old link or of an error fill once the link is up"
+  link_up ->
+    forall l: Line do
+      forall c: Cache do
+        agent[1][c][l].copy = CopyI | Coherent(1, c, l)
+      end
+    end;
+
 invariant "every copy holds the last write"
   forall l: Line do
     forall s: Socket do
       forall c: Cache do
-        agent[s][c][l].copy != CopyI -> agent[s][c][l].val = last_write[l]
+        Coherent(s, c, l) -> agent[s][c][l].val = last_write[l]
       end
     end
   end;
@@ -1897,7 +2139,7 @@ invariant "memory is current when no socket owns the line"
      & !(gdir.valid & gdir.line = l & gdir.state = HomeO)
      & forall s: Socket do
          forall c: Cache do
-           agent[s][c][l].copy != CopyM & agent[s][c][l].wb != WbM
+           !(Coherent(s, c, l) & agent[s][c][l].copy = CopyM) & agent[s][c][l].wb != WbM
            & agent[s][c][l].pend = PendNone
          end
        end)
