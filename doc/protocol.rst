@@ -1666,11 +1666,34 @@ When the global home gets NoCopy, the model takes memory's value as the
 line's value from then on, which stands for the logged loss of a dirty
 line.
 
-It checks single writer across both sockets, that every valid copy holds
-the last value written, that memory holds the last write whenever no socket
-owns the line and no transaction is open on it, and that every message is
-expected by its receiver (the "x" cells are assertions, and NoCopy is one
-before the first reset). The drain rule of the message model also lets the
+With ``DROPS`` set, the link can go down at any step while both sockets
+run. Socket 1 keeps its copies until the flush, but they no longer count
+at the global home, so the model marks them as copies of the old link and
+forgets their data. The proxy home gives each waiting remote transaction
+its error completion, frees each give-up and flushes its directory through
+the victim path. In both cases an error fill is installed in the state it
+grants (S for a GetS, M otherwise) with undefined data, as the L2 does. The
+proxy home keeps the line busy after the Unblock, takes the copy back with
+Inv or an owner Recall, drops the answer and only then retires, and a PutM
+of that copy waits behind it and is taken as stale.
+
+The model also needs two rules that go beyond this. The link comes up
+only when the proxy home has no transaction open, which includes the
+error completion of a request that arrived after the close had ended. A
+load that hits that error fill once the link is up would otherwise read
+undefined data. And a remote transaction whose line has a snoop still
+recalling local copies gets its error completion only after the snoop has
+ended, because the snoop's Recall could otherwise reach the requester after
+its error fill.
+
+It checks single writer across both sockets among the copies that count,
+single writer inside each socket among all copies (an error fill counts
+once its transaction has ended), that no copy of the old link and no error
+fill is left once the link is up, that every valid copy holds the last
+value written, that memory holds the last write whenever no socket owns the
+line and no transaction is open on it, and that every message is expected
+by its receiver (the "x" cells are assertions, and NoCopy is one before the
+first reset or drop). The drain rule of the message model also lets the
 link come back up, so a transaction that a lost link leaves open shows as a
 deadlock.
 
@@ -1685,7 +1708,12 @@ socket, a request from a restarted socket named as owner, an error
 completion, a tracker closed by the link going down, the PutE recall, a
 FwdGetS snoop served by a local forward, a remote AMO whose Recall snoop
 emptied the proxy entry while the AMO waited, and NoCopy for an AMO's owner
-Recall.
+Recall. For the error fills and the link drop, 19 more points were checked
+in the same way in the reset and drop configurations, and every one was
+reached. Among them are the take-back of an error fill by Inv and by owner
+Recall, a PutM of an error fill, the close's error completion of a waiting
+GetS, GetM and Upgrade and of one that waited for a snoop, and the flush of
+an owned and of a shared entry.
 
 The proxy home pipeline model (``model/sock_pipe.m``) runs the proxy home
 of one socket cycle by cycle. It is written beside the home pipeline model
@@ -1786,8 +1814,8 @@ proxy home pipeline model's, which follow in a table of their own.
      - 1,060,408
      - 27
    * - as ``sock_line1``, with resets of socket 1 (``sock_line1_reset``)
-     - 2,645,812
-     - 78
+     - 6,237,764
+     - 151
    * - two-socket model, two lines, one storing cache per socket on line 0,
        line 1 loaded by socket 1 (``sock_line2``)
      - 2,549,924
@@ -1798,19 +1826,28 @@ proxy home pipeline model's, which follow in a table of their own.
      - 51
    * - one line, resets of socket 1, cache 0 of socket 1 stores and sends
        AMOs, cache 1 loads (``sock_amo_reset``)
-     - 1,887,784
-     - 53
+     - 3,680,452
+     - 97
+   * - one line, link drops, cache 0 of socket 1 and the cache of socket 0
+       store, cache 1 of socket 1 loads, no new requests while the link is
+       down (``sock_line1_drop``)
+     - 4,974,676
+     - 118
 
 The times are for the check alone, from one run of ``MODEL_THREADS=3
 make model`` under ``taskset -c 2-7``, with the checker held to three threads
 on six cores of a machine that other jobs kept at a load average of 5 to
 13 on its eight cores. Every configuration passed, and the whole run took
-25 minutes, generating and compiling included. An earlier run of the first
-eight rows with two threads, at a load average of 34 to 50, took 88 to 258
-seconds for each and 29 minutes in all, inside the script's limit of five
-minutes but without much margin. With all eight cores on a quiet machine,
-the first two rows and the pipeline model took earlier between 23 and 36
-seconds.
+25 minutes, generating and compiling included. The rows of
+``sock_line1_reset``, ``sock_amo_reset`` and ``sock_line1_drop`` come from a
+later run of the two-socket configurations alone (``MODEL_THREADS=3`` and
+``MODEL_CONFIGS=^sock``, at a load average of 12 to 19), in which all ten
+passed in 14 minutes, and the other two-socket rows gave the same state
+counts there. An earlier run of the first eight rows with two threads, at a
+load average of 34 to 50, took 88 to 258 seconds for each and 29 minutes in
+all, inside the script's limit of five minutes but without much margin.
+With all eight cores on a quiet machine, the first two rows and the
+pipeline model took earlier between 23 and 36 seconds.
 
 The proxy home pipeline model was timed in a separate run, below, also
 with ``MODEL_THREADS=3 make model``, the checker held to three threads on
@@ -1906,14 +1943,24 @@ give-up would therefore fail the assertion "second remote request for one
 line" instead of showing the stale Put of design review row 14, and the
 model checks the hold rule in that form.
 
-Only socket 1 resets, and only while the link is up. A reset of the home
-socket and a link disable with both sockets running are not modelled, and
-`Link down and reset`_ explains why the rules do not keep a line coherent
-across them. The proxy home's error completion of a transaction that waits
-on the link is therefore never reached. Error completions of new requests
-while the link is down are. The proxy home's flush at link down is not reached either,
-because both lines are homed in socket 0 and socket 0's proxy home never
-holds one.
+Only socket 1 resets, and the link drops only while it is up. A reset of
+the home socket is not modelled, but to socket 1 it looks like a link drop.
+Across a drop the model checks the copies of socket 1 only inside their
+socket until the link is up again, because `Link down and reset`_ explains
+why the rules do not keep them coherent with socket 0 meanwhile. The proxy
+agent does not hand back a grant made after the link went down, and its
+tracker closes with Unblock as after a reset. Socket 0's proxy home never
+holds a line, so its own close and flush are not reached.
+
+``sock_line1_drop`` lets only cache 0 of socket 1 store, and no L2 sends a
+new request while the link is down. Requests sent before the drop still
+arrive during it and get their error completions. With both caches of
+socket 1 storing, the model passed 11.7 million states in 297 seconds
+without finishing (three threads), and with new requests while the link
+was down it took 10.1 million states and 215 seconds (four threads), both
+outside ``make model``. Error completions of new requests while the link is
+down are checked in the reset configurations, where the proxy home holds
+no entry of the old link. AMOs never meet a link drop.
 
 Each configuration limits which caches use each line. With all four caches
 on line 0 and one storer per socket, the model passed 4.49 million states
