@@ -198,6 +198,7 @@ var
   mem: array [Line] of Value;
   last_write: array [Line] of Value;
   link_lost: boolean;  -- the link has gone down at least once
+  closing: boolean;    -- the proxy home's close of a dropped link is running
   draining: boolean;   -- no new L2 activity until every transaction ends
 
 -- Helpers
@@ -962,6 +963,12 @@ begin
   Post(r[1][c][l], m);
 end;
 
+-- an error fill of socket 1 is still installed
+function ErrorFillHeld(l: Line): boolean;
+begin
+  return exists c: Cache do agent[1][c][l].poisoned end;
+end;
+
 -- The L2 installs an error fill in the state it grants, and the entry
 -- does not name it. So after the Unblock the line stays busy while the
 -- requester's copy is invalidated, and the answer is dropped.
@@ -1097,6 +1104,7 @@ var t: MsgType; hit: boolean; o: Cache; a: Msg;
 begin
   t := m.mtype;
   hit := pdir.valid & pdir.line = l;
+  assert !ErrorFillHeld(l) "request served beside an error fill";
 
   if t = PutE | t = PutM then
     if hit & pdir.state = ProxyO & pdir.owner = c then
@@ -1298,6 +1306,7 @@ begin
   psnoop.wait_copyback := false;
   psnoop.have := false;
   hit := pdir.valid & pdir.line = l;
+  assert !ErrorFillHeld(l) "snoop served beside an error fill";
 
   if hit & pdir.state = ProxyO then
     assert NeedsData(m) "non-owner snoop to a line the socket owns";
@@ -1519,6 +1528,7 @@ begin
   snoop_sent := false;
   link_up := false;
   link_lost := true;
+  closing := false;
 end;
 
 -- The link goes down with both sockets running. Socket 1 keeps its
@@ -1566,6 +1576,7 @@ begin
 
   link_up := false;
   link_lost := true;
+  closing := true;
 end;
 
 -- flushed, with no tracker or snoop open
@@ -1631,6 +1642,7 @@ begin
   snoop_sent := false;
   link_up := true;
   link_lost := false;
+  closing := false;
   draining := false;
 end;
 
@@ -2031,19 +2043,28 @@ end;
 -- The flush sends every proxy entry through the victim path once its line
 -- is free
 rule "proxy home flushes"
-  !link_up & pdir.valid & !ptrk[pdir.line].busy
+  closing & pdir.valid & !ptrk[pdir.line].busy
   & !(psnoop.state != SnoopNone & psnoop.m.line = pdir.line)
 ==>
 begin
   ProxyStartVictim(pdir.line);
 end;
 
--- The link comes up once every transaction of the old link has closed and
--- the flush has ended. It also waits for the error completions of requests
--- that came after that, because a load that hits an error fill while the
--- link is up would read undefined data.
+-- The close waits for every error completion given during it, the
+-- take-back of the copy included, so none of those copies is left once the
+-- link is down.
+rule "proxy home ends the close"
+  closing & ProxyClosed()
+==>
+begin
+  closing := false;
+end;
+
+-- An error completion of a request that came after the close may still be
+-- open here. Its line stays busy until the copy is taken back, so nothing
+-- else for the line is served beside it.
 rule "link comes up"
-  !link_up & Empty(snoop) & ProxyClosed()
+  !link_up & !closing & Empty(snoop)
   & forall l: Line do pa[l].kind = PaNone & !pa_unblock[l] end
 ==>
 begin
@@ -2102,8 +2123,8 @@ invariant "single writer across both sockets"
     end
   end;
 
--- Every copy counts here, an error fill's too, once its transaction is
--- over.
+-- An error fill counts here once its transaction is over, and by then the
+-- proxy home must have taken it back.
 invariant "single writer in each socket"
   forall l: Line do
     forall s: Socket do
@@ -2116,11 +2137,19 @@ invariant "single writer in each socket"
     end
   end;
 
-invariant "no copy of the old link or of an error fill once the link is up"
+invariant "no copy of the old link once the link is up"
   link_up ->
     forall l: Line do
       forall c: Cache do
-        agent[1][c][l].copy = CopyI | Coherent(1, c, l)
+        !agent[1][c][l].stale
+      end
+    end;
+
+invariant "an error fill at link up belongs to an open transaction"
+  link_up ->
+    forall l: Line do
+      forall c: Cache do
+        agent[1][c][l].poisoned -> ErrorFillOpen(1, c, l)
       end
     end;
 
