@@ -1677,25 +1677,40 @@ proxy home keeps the line busy after the Unblock, takes the copy back with
 Inv or an owner Recall, drops the answer and only then retires, and a PutM
 of that copy waits behind it and is taken as stale.
 
-The model also needs two rules that go beyond this. The link comes up
-only when the proxy home has no transaction open, which includes the
-error completion of a request that arrived after the close had ended. A
-load that hits that error fill once the link is up would otherwise read
-undefined data. And a remote transaction whose line has a snoop still
-recalling local copies gets its error completion only after the snoop has
-ended, because the snoop's Recall could otherwise reach the requester after
-its error fill.
+The close ends only when the flush is done, no snoop, victim or give-up
+is left, and every error completion given during the close has taken its
+copy back and retired. A request that arrives after that still gets its
+error completion at once, but the link does not wait for it and can come
+up while the copy is on its way out. Its line stays busy until the
+transaction retires, so every later request and snoop for the line waits
+behind it. A remote transaction whose line has a snoop still recalling
+local copies gets its error completion only after the snoop has ended,
+because the close's completion is a replay and a replay that finds a snoop
+running on its line sleeps until the snoop ends.
 
-It checks single writer across both sockets among the copies that count,
-single writer inside each socket among all copies (an error fill counts
-once its transaction has ended), that no copy of the old link and no error
-fill is left once the link is up, that every valid copy holds the last
-value written, that memory holds the last write whenever no socket owns the
-line and no transaction is open on it, and that every message is expected
-by its receiver (the "x" cells are assertions, and NoCopy is one before the
-first reset or drop). The drain rule of the message model also lets the
-link come back up, so a transaction that a lost link leaves open shows as a
-deadlock.
+It checks single writer across both sockets among the copies that count
+(no error fill and no copy of the old link), single writer inside each
+socket among all copies but an error fill whose transaction is still open,
+that no copy of the old link is left once the link is up, that an error
+fill is left at link up only while its own transaction is open, and that
+the proxy home serves no request or snoop for a line while an error fill of
+it is installed. It also checks that every valid copy holds the last value
+written (the data of an error fill is never compared), that memory holds
+the last write whenever no socket owns the line and no transaction is open
+on it, and that every message is expected by its receiver (the "x" cells
+are assertions, and NoCopy is one before the first reset or drop). The
+drain rule of the message model also lets the link come back up, so a
+transaction that a lost link leaves open shows as a deadlock.
+
+With the take-back taken out, the model finds both faults that the error
+fills caused. In ``sock_line1_drop`` a GetS sent just before the drop gets
+its error completion during the close, its S fill outlives the retired
+transaction, and the invariant on error fills at link up fails. With the
+take-back left out for Upgrade alone, an Upgrade of a sharer closed by the
+drop installs M, and the flush's Recall without the ``owner`` bit reaches
+that copy and fails the agent's assertion "non-owner Recall to an owner"
+(with the check on requests served beside an error fill removed, which
+otherwise stops the run first).
 
 To see that the model reaches its new paths, each of 17 points was made
 an error in a copy of the model and checked with one storing cache per
@@ -1713,7 +1728,11 @@ in the same way in the reset and drop configurations, and every one was
 reached. Among them are the take-back of an error fill by Inv and by owner
 Recall, a PutM of an error fill, the close's error completion of a waiting
 GetS, GetM and Upgrade and of one that waited for a snoop, and the flush of
-an owned and of a shared entry.
+an owned and of a shared entry. Three more points were reached for the
+close's end: the link coming up with an error completion open (in the reset
+and the drop configurations), a snoop taken with the link up that waits
+behind such a transaction (in both), and an owner take-back that ends with
+the link up (reset).
 
 The proxy home pipeline model (``model/sock_pipe.m``) runs the proxy home
 of one socket cycle by cycle. It is written beside the home pipeline model
@@ -1808,44 +1827,45 @@ proxy home pipeline model's, which follow in a table of their own.
    * - two-socket model, one line, both caches of socket 1 and one of
        socket 0 store (``sock_line1``)
      - 988,508
-     - 27
+     - 25
    * - the same the other way round, two caches of socket 0 against one of
        socket 1 (``sock_line1_home2``)
      - 1,060,408
      - 27
    * - as ``sock_line1``, with resets of socket 1 (``sock_line1_reset``)
-     - 6,237,764
-     - 151
+     - 6,800,172
+     - 177
    * - two-socket model, two lines, one storing cache per socket on line 0,
        line 1 loaded by socket 1 (``sock_line2``)
      - 2,549,924
-     - 80
+     - 66
    * - as ``sock_line1``, both caches of socket 1 also send AMOs
        (``sock_amo``)
      - 1,914,576
-     - 51
+     - 45
    * - one line, resets of socket 1, cache 0 of socket 1 stores and sends
        AMOs, cache 1 loads (``sock_amo_reset``)
-     - 3,680,452
-     - 97
+     - 3,956,772
+     - 101
    * - one line, link drops, cache 0 of socket 1 and the cache of socket 0
        store, cache 1 of socket 1 loads, no new requests while the link is
        down (``sock_line1_drop``)
-     - 4,974,676
-     - 118
+     - 6,422,428
+     - 137
 
-The times are for the check alone, from one run of ``MODEL_THREADS=3
-make model`` under ``taskset -c 2-7``, with the checker held to three threads
-on six cores of a machine that other jobs kept at a load average of 5 to
-13 on its eight cores. Every configuration passed, and the whole run took
-25 minutes, generating and compiling included. The rows of
-``sock_line1_reset``, ``sock_amo_reset`` and ``sock_line1_drop`` come from a
-later run of the two-socket configurations alone (``MODEL_THREADS=3`` and
-``MODEL_CONFIGS=^sock``, at a load average of 12 to 19), in which all ten
-passed in 14 minutes, and the other two-socket rows gave the same state
-counts there. An earlier run of the first eight rows with two threads, at a
-load average of 34 to 50, took 88 to 258 seconds for each and 29 minutes in
-all, inside the script's limit of five minutes but without much margin.
+The times are for the check alone. The one-socket rows come from one run
+of ``MODEL_THREADS=3 make model`` under ``taskset -c 2-7``, with the
+checker held to three threads on six cores of a machine that other jobs
+kept at a load average of 5 to 13 on its eight cores. Every configuration
+passed, and the whole run took 25 minutes, generating and compiling
+included. The two-socket rows come from a later run of the two-socket
+configurations alone (``MODEL_THREADS=3`` and ``MODEL_CONFIGS=^sock``,
+without ``taskset``, at a load average of 7 to 31), in which all ten passed
+in 16 minutes. The three proxy home pipeline configurations gave the state
+counts of their own table there, in 61 to 72 seconds. An earlier run of
+the first eight rows with two threads, at a load average of 34 to 50, took
+88 to 258 seconds for each and 29 minutes in all, inside the script's limit
+of five minutes but without much margin.
 With all eight cores on a quiet machine, the first two rows and the
 pipeline model took earlier between 23 and 36 seconds.
 
@@ -1954,13 +1974,15 @@ holds a line, so its own close and flush are not reached.
 
 ``sock_line1_drop`` lets only cache 0 of socket 1 store, and no L2 sends a
 new request while the link is down. Requests sent before the drop still
-arrive during it and get their error completions. With both caches of
-socket 1 storing, the model passed 11.7 million states in 297 seconds
-without finishing (three threads), and with new requests while the link
-was down it took 10.1 million states and 215 seconds (four threads), both
-outside ``make model``. Error completions of new requests while the link is
-down are checked in the reset configurations, where the proxy home holds
-no entry of the old link. AMOs never meet a link drop.
+arrive during it, some of them after the close has ended, and get their
+error completions. With both caches of socket 1 storing, the model passed
+6.06 million states in 300 seconds without finishing, and with new
+requests while the link was down it passed 5.66 million states in 300
+seconds without finishing (both outside ``make model``, run side by side
+with two threads each). Error completions of new requests while the link
+is down are checked in the reset configurations, where the proxy home holds
+no entry of the old link, and there the link also comes up while one of
+them is open. AMOs never meet a link drop.
 
 Each configuration limits which caches use each line. With all four caches
 on line 0 and one storer per socket, the model passed 4.49 million states
