@@ -1683,13 +1683,51 @@ When the global home gets NoCopy, the model takes memory's value as the
 line's value from then on, which stands for the logged loss of a dirty
 line.
 
-It checks single writer across both sockets, that every valid copy holds
-the last value written, that memory holds the last write whenever no socket
-owns the line and no transaction is open on it, and that every message is
-expected by its receiver (the "x" cells are assertions, and NoCopy is one
-before the first reset). The drain rule of the message model also lets the
-link come back up, so a transaction that a lost link leaves open shows as a
-deadlock.
+With ``DROPS`` set, the link can go down at any step while both sockets
+run. Socket 1 keeps its copies until the flush, but they no longer count
+at the global home, so the model marks them as copies of the old link and
+forgets their data. The proxy home gives each waiting remote transaction
+its error completion, frees each give-up and flushes its directory through
+the victim path. In both cases an error fill is installed in the state it
+grants (S for a GetS, M otherwise) with undefined data, as the L2 does. The
+proxy home keeps the line busy after the Unblock, takes the copy back with
+Inv or an owner Recall, drops the answer and only then retires, and a PutM
+of that copy waits behind it and is taken as stale.
+
+The close ends only when the flush is done, no snoop, victim or give-up
+is left, and every error completion given during the close has taken its
+copy back and retired. A request that arrives after that still gets its
+error completion at once, but the link does not wait for it and can come
+up while the copy is on its way out. Its line stays busy until the
+transaction retires, so every later request and snoop for the line waits
+behind it. A remote transaction whose line has a snoop still recalling
+local copies gets its error completion only after the snoop has ended,
+because the close's completion is a replay and a replay that finds a snoop
+running on its line sleeps until the snoop ends.
+
+It checks single writer across both sockets among the copies that count
+(no error fill and no copy of the old link), single writer inside each
+socket among all copies but an error fill whose transaction is still open,
+that no copy of the old link is left once the link is up, that an error
+fill is left at link up only while its own transaction is open, and that
+the proxy home serves no request or snoop for a line while an error fill of
+it is installed. It also checks that every valid copy holds the last value
+written (the data of an error fill is never compared), that memory holds
+the last write whenever no socket owns the line and no transaction is open
+on it, and that every message is expected by its receiver (the "x" cells
+are assertions, and NoCopy is one before the first reset or drop). The
+drain rule of the message model also lets the link come back up, so a
+transaction that a lost link leaves open shows as a deadlock.
+
+With the take-back taken out, the model finds both faults that the error
+fills caused. In ``sock_line1_drop`` a GetS sent just before the drop gets
+its error completion during the close, its S fill outlives the retired
+transaction, and the invariant on error fills at link up fails. With the
+take-back left out for Upgrade alone, an Upgrade of a sharer closed by the
+drop installs M, and the flush's Recall without the ``owner`` bit reaches
+that copy and fails the agent's assertion "non-owner Recall to an owner"
+(with the check on requests served beside an error fill removed, which
+otherwise stops the run first).
 
 To see that the model reaches its new paths, each of 17 points was made
 an error in a copy of the model and checked with one storing cache per
@@ -1702,7 +1740,16 @@ socket, a request from a restarted socket named as owner, an error
 completion, a tracker closed by the link going down, the PutE recall, a
 FwdGetS snoop served by a local forward, a remote AMO whose Recall snoop
 emptied the proxy entry while the AMO waited, and NoCopy for an AMO's owner
-Recall.
+Recall. For the error fills and the link drop, 19 more points were checked
+in the same way in the reset and drop configurations, and every one was
+reached. Among them are the take-back of an error fill by Inv and by owner
+Recall, a PutM of an error fill, the close's error completion of a waiting
+GetS, GetM and Upgrade and of one that waited for a snoop, and the flush of
+an owned and of a shared entry. Three more points were reached for the
+close's end: the link coming up with an error completion open (in the reset
+and the drop configurations), a snoop taken with the link up that waits
+behind such a transaction (in both), and an owner take-back that ends with
+the link up (reset).
 
 The proxy home pipeline model (``model/sock_pipe.m``) runs the proxy home
 of one socket cycle by cycle. It is written beside the home pipeline model
@@ -1797,37 +1844,47 @@ proxy home pipeline model's, which follow in a table of their own.
    * - two-socket model, one line, both caches of socket 1 and one of
        socket 0 store (``sock_line1``)
      - 988,508
-     - 27
+     - 25
    * - the same the other way round, two caches of socket 0 against one of
        socket 1 (``sock_line1_home2``)
      - 1,060,408
      - 27
    * - as ``sock_line1``, with resets of socket 1 (``sock_line1_reset``)
-     - 2,645,812
-     - 78
+     - 6,800,172
+     - 177
    * - two-socket model, two lines, one storing cache per socket on line 0,
        line 1 loaded by socket 1 (``sock_line2``)
      - 2,549,924
-     - 80
+     - 66
    * - as ``sock_line1``, both caches of socket 1 also send AMOs
        (``sock_amo``)
      - 1,914,576
-     - 51
+     - 45
    * - one line, resets of socket 1, cache 0 of socket 1 stores and sends
        AMOs, cache 1 loads (``sock_amo_reset``)
-     - 1,887,784
-     - 53
+     - 3,956,772
+     - 101
+   * - one line, link drops, cache 0 of socket 1 and the cache of socket 0
+       store, cache 1 of socket 1 loads, no new requests while the link is
+       down (``sock_line1_drop``)
+     - 6,422,428
+     - 137
 
-The times are for the check alone, from one run of ``MODEL_THREADS=3
-make model`` under ``taskset -c 2-7``, with the checker held to three threads
-on six cores of a machine that other jobs kept at a load average of 5 to
-13 on its eight cores. Every configuration passed, and the whole run took
-25 minutes, generating and compiling included. An earlier run of the first
-eight rows with two threads, at a load average of 34 to 50, took 88 to 258
-seconds for each and 29 minutes in all, inside the script's limit of five
-minutes but without much margin. With all eight cores on a quiet machine,
-the first two rows and the pipeline model took earlier between 23 and 36
-seconds.
+The times are for the check alone. The one-socket rows come from one run
+of ``MODEL_THREADS=3 make model`` under ``taskset -c 2-7``, with the
+checker held to three threads on six cores of a machine that other jobs
+kept at a load average of 5 to 13 on its eight cores. Every configuration
+passed, and the whole run took 25 minutes, generating and compiling
+included. The two-socket rows come from a later run of the two-socket
+configurations alone (``MODEL_THREADS=3`` and ``MODEL_CONFIGS=^sock``,
+without ``taskset``, at a load average of 7 to 31), in which all ten passed
+in 16 minutes. The three proxy home pipeline configurations gave the state
+counts of their own table there, in 61 to 72 seconds. An earlier run of
+the first eight rows with two threads, at a load average of 34 to 50, took
+88 to 258 seconds for each and 29 minutes in all, inside the script's limit
+of five minutes but without much margin.
+With all eight cores on a quiet machine, the first two rows and the
+pipeline model took earlier between 23 and 36 seconds.
 
 The proxy home pipeline model was timed in a separate run, below, also
 with ``MODEL_THREADS=3 make model``, the checker held to three threads on
@@ -1923,14 +1980,26 @@ give-up would therefore fail the assertion "second remote request for one
 line" instead of showing the stale Put of design review row 14, and the
 model checks the hold rule in that form.
 
-Only socket 1 resets, and only while the link is up. A reset of the home
-socket and a link disable with both sockets running are not modelled, and
-`Link down and reset`_ explains why the rules do not keep a line coherent
-across them. The proxy home's error completion of a transaction that waits
-on the link is therefore never reached. Error completions of new requests
-while the link is down are. The proxy home's flush at link down is not reached either,
-because both lines are homed in socket 0 and socket 0's proxy home never
-holds one.
+Only socket 1 resets, and the link drops only while it is up. A reset of
+the home socket is not modelled, but to socket 1 it looks like a link drop.
+Across a drop the model checks the copies of socket 1 only inside their
+socket until the link is up again, because `Link down and reset`_ explains
+why the rules do not keep them coherent with socket 0 meanwhile. The proxy
+agent does not hand back a grant made after the link went down, and its
+tracker closes with Unblock as after a reset. Socket 0's proxy home never
+holds a line, so its own close and flush are not reached.
+
+``sock_line1_drop`` lets only cache 0 of socket 1 store, and no L2 sends a
+new request while the link is down. Requests sent before the drop still
+arrive during it, some of them after the close has ended, and get their
+error completions. With both caches of socket 1 storing, the model passed
+6.06 million states in 300 seconds without finishing, and with new
+requests while the link was down it passed 5.66 million states in 300
+seconds without finishing (both outside ``make model``, run side by side
+with two threads each). Error completions of new requests while the link
+is down are checked in the reset configurations, where the proxy home holds
+no entry of the old link, and there the link also comes up while one of
+them is open. AMOs never meet a link drop.
 
 Each configuration limits which caches use each line. With all four caches
 on line 0 and one storer per socket, the model passed 4.49 million states
