@@ -72,10 +72,9 @@ plan", "Design review", "Planted faults (mutants)" and "Synthesis and
 timing". "Multi-socket bridge microarchitecture" and the sections on two
 sockets in the interface specification and the protocol describe the
 multi-socket bridge, which is built in the default build and left out by
-`CZ_NO_SOCK`. It misses three figures: the link's streaming target (81%
-of cycles against 90%), the test limit on the PutEs of the flush after
-the stream, and the clock at the fabric level by 10.2 ps in `make synth`,
-where every tile meets it. Tile K-1 is not laid out (see Known issues).
+`CZ_NO_SOCK`. It misses two figures: the link's streaming target (81%
+of cycles against 90%) and the test limit on the PutEs of the flush after
+the stream (see Known issues).
 
 ## Build and test
 
@@ -89,7 +88,7 @@ where every tile meets it. Tile K-1 is not laid out (see Known issues).
 | `make coverage` | line and branch coverage of the RTL of both builds from the tests run in Verilator, per file, per unit and in all; fails under 90% of lines or branches |
 | `dv/cover_points.sh` | the verification plan's cover points against the logs of `make test` and `make coverage` of both builds; fails on a point hit in neither simulator |
 | `make formal` | the default SymbiYosys proof tasks; fails on a failed or undecided task |
-| `make model` | the protocol's Murphi models in 17 configurations, 8 of the one-socket protocol and 9 of the multi-socket bridge (outside CI; needs Debian's rumur) |
+| `make model` | the protocol's Murphi models in 18 configurations, 8 of the one-socket protocol and 10 of the multi-socket bridge (outside CI; needs Debian's rumur) |
 | `make syn-routers`, `make syn-unit UNIT=...` | synthesis and timing of one tile's routers or of one unit |
 | `make synth` | synthesis and timing of the full 8 by 8 design |
 | `make pnr` | release step: layout, sign-off timing at both corners and equivalence of the memory bridge tile (`make pnr-tile`), the 2 by 2 mesh by hierarchy (`make pnr-mesh2`) and one tile's router pair (`make pnr-routers`), then the netlist test (`make gls`) |
@@ -133,10 +132,10 @@ has the details.
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
 | proxy home hit to first message | at most 8 cycles | 5 to the F or R output register, measured in the proxy home alone (the NI's 3 not included) | `make test` (`sock_home_latency`) |
 | RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 81% (1,616 of 2,000 cycles), held back by the proxy agent's 48 trackers, each held 270 to 300 cycles of which 160 to 190 wait for the far socket's RemoteUnblock. The Data now climbs column K-1 of the home socket on both R VCs, which no longer holds it back but did not raise the figure. The flush after the stream leaves remote PutEs waiting past 20,000 cycles ("Multi-socket bridge microarchitecture", Sizing and Give-ups and held requests) | `make test` (`sock_stream_read_k8`, a known issue) |
-| flip-flops of a tile's two routers | at most 14,000 | 13,619, +59 ps by the synthesis estimate, on the RTL with the multi-socket bridge and the router's entry count kept while a local head cannot bid. Tile K-1 has the same routers; in the tile netlists of the latest `make synth`, on the router before that change, they hold 13,623 (plain tile) and 13,619 (bridge tile, I/O tile, tile K-1), as synthesis merges the two routers' phase counters in some netlists and not in others | `make syn-routers` (as run by `make pnr-routers`), `make synth` |
-| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | met: +32 / +44 / +69 / +77 ps on this landing's final RTL, with the socket strap as a false path, head registers in node K-1's request ejection buffers and a tree for the proxy home's give-up records. Before those three changes tile K-1 missed by 210 ps ("Synthesis and timing", section Timing of tile K-1) | `make synth`, and tile K-1 alone by `make syn-unit UNIT=cz_tile` with its parameters |
-| proxy home alone at 2.5 ns | met | 24,573 flip-flops, 236,246 cells, 54,434 um2 (24,492 um2 of RAM macros), +36 ps on this landing's RTL | `make syn-unit UNIT=cz_sock_home` |
-| whole 8 by 8 design | synthesized and timed at 2.5 ns | not met, by 10.2 ps at the fabric level: 2,742,568 flip-flops, 15.8 million cells, 3.71 mm2 (1.55 mm2 of RAM macros) on this landing's final RTL. Every tile meets the clock, and the fabric's paths from the tiles to its output ports miss by 10.2 ps (a plain tile's `o_l2_probe_valid` into the 500 ps output budget; +609.8 ps tile to tile). That path's RTL did not change, and it had +95.7 to +140.5 ps in the three runs before; the run before the router's and the NI's last changes met with +13 ps | `make synth` |
+| flip-flops of a tile's two routers | at most 14,000 | 13,619, +78 ps by the synthesis estimate with the mesh port budgets of "Synthesis and timing", section Constraints, the worst path from a returned credit (`i_rsp_out_credit[2]`) into a credit counter | `make syn-routers` (as run by `make pnr-routers`) |
+| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | met: +38 / +26 / +31 / +67 ps on this landing's final RTL, with the mesh port budgets, a driving cell on every input and a load on every output. | `make synth` |
+| proxy home alone at 2.5 ns | met | 24,582 flip-flops, 236,615 cells, 54,429 um2 (24,492 um2 of RAM macros), +57 ps on this landing's final RTL | `make syn-unit UNIT=cz_sock_home` |
+| whole 8 by 8 design | synthesized and timed at 2.5 ns | met: 2,742,563 flip-flops, 15.9 million cells, 3.73 mm2 (1.55 mm2 of RAM macros) on this landing's final RTL, +26 ps worst (inside the bridge tile). At the fabric level the tiles' paths to its output ports have +37.8 ps and tile to tile +726.6 ps | `make synth` |
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met: 9,163 um2 of cells at 49% utilization, 7 hold buffers; setup and hold +236.3 and +55.3 ps slow, +1,111.6 and +12.1 ps fast; routed netlist proved equal in 251 s | `make pnr-routers` |
 | layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met: with the units' ports kept, 457 DRC violations at one fakeregfile_128x64 pin column, 5,732 hold buffers; setup and hold +204.9 and +36.0 ps slow, +1,014.4 and +9.7 ps fast; the agent, memory bridge, reachability unit and both routers proved equal, the home gave no answer in 1,200 s, and the configuration receiver, the network interface and the tile's own wiring could not be checked. The run before, without the ports kept, routed with no DRC violation and 2,546 hold buffers (+210.9 and +39.8 ps slow, +973.4 and +7.5 ps fast). A fourth run on this landing's RTL stopped in detailed routing with 344 violations, 301 of them at one fakeregfile_128x64 pin column. On its netlist after global routing the configuration receiver was proved equal with its undriven output left out, and the NI gave no answer in 913 s | `make pnr-tile` |
 | layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met: both kinds of tile route with no DRC violation and meet setup and hold at both corners, and the mesh top with the four tiles as macros routes with none and is proved equal to its RTL, but it misses setup by 715.9 ps at the slow corner and hold by 183.3 and 124.1 ps; the tiles' equivalence checks gave no answer. Second run, on this landing's RTL: the bridge tile and the bridge and I/O tile again route with no DRC violation and meet setup and hold at both corners (+166.8 and +94.0 ps setup slow, +14.1 and +12.7 ps hold fast); its mesh top, in the third try with 64 um channels, routes with no DRC violation, meets hold at both corners (+82.5 and +32.5 ps) and is proved equal to its RTL, but misses setup at the slow corner by 323.0 ps (best figure of two real attempts) | `make pnr-mesh2` |
@@ -189,11 +188,13 @@ its head leaves, a captured answer is relayed and the answer engine
 finishes within 14, 14 and 12 cycles of ready outputs, and a link-down
 answer follows within 12, for all time (abc pdr, four tasks, 44 s of wall
 time one at a time), and each bound is the smallest that holds. The protocol's Murphi
-models (`MODEL_THREADS=2 make model`) pass in all 17 configurations, in
-34 to 127 s of checking each (32 minutes in all) on six cores
-shared with other jobs: the 8 of the one-socket message and home
-pipeline models, and the 9 of the multi-socket bridge's two-socket
-message model and proxy home pipeline model.
+models pass in all 18 configurations. The 10 of the multi-socket bridge's
+two-socket message model and proxy home pipeline model, among them a link
+that drops with both sockets running, ran on this landing's model
+(`MODEL_THREADS=3 MODEL_CONFIGS=^sock make model`, 25 to 177 s of
+checking each, 16 minutes in all on a machine shared with other jobs).
+The 8 of the one-socket message and home pipeline models, which this
+landing did not change, passed in the run before (34 to 127 s each).
 
 Line and branch coverage (`make coverage` as CI runs it, over the 497
 Verilator runs of the CI run above, Verilator's counts, the 7 by 7 and 8
@@ -252,14 +253,17 @@ after reset every line is served again.
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 meets 2.5 ns in `make synth` with 77 ps, and it is not laid out. 45 of the 47 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
-| clock of the whole design | `make synth` fails on this landing's final RTL by 10.2 ps at the fabric level, on the paths from a plain tile's `o_l2_probe_valid` to the output port, while every tile meets 2.5 ns (tile K-1 with 77 ps). The same path had +95.7 to +140.5 ps in earlier runs with no change to its RTL, so the synthesis estimate of the plain tile's outputs moves by about 150 ps between netlists, and the margins are thin. The unit rows of the NI, the home and the proxy home were not taken again on the final RTL, and no layout has run with tile K-1 ("Synthesis and timing", section Timing of tile K-1) |
+| multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 meets 2.5 ns in `make synth` with 67 ps. 54 of the 56 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
+| clock of the whole design | `make synth` meets 2.5 ns on this landing's final RTL, with +26 ps worst and +37.8 ps on the fabric's paths from the tiles to its output ports. The margins are thin: the same output paths went from +95.7 to +140.5 ps to -10.2 ps between earlier runs with no change to their RTL, because the synthesis estimate of a tile's outputs moves by about 150 ps between netlists. The unit rows of the NI and the home were not taken again on the final RTL |
+| port budgets outside the mesh | the link, credit and reach ports of a tile have budgets that add up to one cycle between two tiles ("Synthesis and timing", section Constraints). Every other port still assumes a register of the neighbouring block 500 ps from the edge, and the fabric's own ports carry 500 ps too, so a path from a fabric input through the mesh top into a tile, or from a tile to a fabric output (the synchronous reset, `o_l2_probe_valid`), leaves nothing for the top's wire. The pin placement of the fabric that such budgets need does not exist yet |
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
 | reset of one socket in mid-traffic | a line that the reset socket had asked for with GetM or Upgrade can be lost, because the other socket's home may grant the request before its end of the link notices the reset, and the data then crosses to a socket that has just reset. The home logs ERR_LINE_LOST when it next needs the line. The specification allows this loss and the reference model now accepts it. Handing such grants back at the link-down was tried and not built: a grant that the far socket had taken and stored to before its reset would come back without that store ("Coherence protocol", Link down and reset). `sock_reset_k2` passes on its listed seed and on seeds 1212 and 2212, in the simulator and in Verilator, and has left the known issues |
 | streaming remote reads | RSP busy 81% of cycles (1,616 of 2,000) against the 90% target, after two attempts (`sock_stream_read_k8`). About 45 of the proxy agent's 48 trackers are busy, and each waits 160 to 190 cycles for the far socket's RemoteUnblock, about twice the zero-load figure, so they bring in 0.15 to 0.16 lines a cycle. Where that time goes in the far socket is not yet measured. The Data from the two memory bridges in column K-1 now climbs it on both R VCs, which took the queue out of that column but left the figure where it was. The link flush after the stream gives up 2,560 E lines at about 0.047 PutEs a cycle, since each PutE holds a proxy home line buffer until its RemoteAck. With 1,024 PutEs in flight that averages about 21,800 cycles a PutE even with fair service, past the test's 20,000-cycle limit. With the router's entry count kept while a local head cannot bid, the tiles near node K-1 are served and the tiles at the far ends of row 0 and column K-1 wait longest; every PutE completes, and 10 wait past the limit. Faster needs give-ups that hold no line buffer, a protocol change |
 | link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 23 and 27 in 30 and 22 minutes, the first on the RTL with the recovery rule) and the PDR tasks were not finished; between sessions the link rests on its checker and on the planned testbench `dv/sock_link` |
 | link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. An end that waits in DOWN for the other end repeats its LinkDown every 64 cycles, and a LinkDown ends a training, so the link recovers from two trainings left in a row (`sock_link_train_abort_twice`) and from a PHY cut that loses every LinkDown (`sock_link_cut`, `sock_link_cut_k2`). Beats with credits alone count against the time-out, and the PHY passes a beat between two holds (`sock_link_credit_hold`, `sock_giveup_buffers_k2`) |
-| two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, and the pipeline model runs its request kinds in three separate configurations ("Coherence protocol", What the models leave out) |
+| two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, the pipeline model runs its request kinds in three separate configurations, and in the configuration where the link drops with both sockets running only one cache of socket 1 stores and no L2 sends a request while the link is down ("Coherence protocol", What the models leave out) |
+| copies of error completions | a request for a remote line that reaches the proxy home while the link is DOWN or TRAINING gets its error completion, and the L2 installs the line. The proxy home recalls that copy once the L2 has taken the fill and serves nothing else for the line until then, but the link may reach UP before the recall is done (interface specification, Reset of one socket). Its data is not defined, so a load that hits on it in that window reads undefined data without `err`. Found by the protocol model; holding training off instead would need a change to the link layer. Two error completions at the proxy home still give a copy that no entry names: a miss in a set with a retired way while the link is UP (as at a slice, where every later request for the line fails too) and a remote Grant for a requester that the entry does not name, which is logged as unexpected. The two-socket tests other than the `sock_keep_*` and `sock_error_*` tests run with an L2 model that drops the line of an error completion at once |
+| mutants on this landing's lines | the proxy home's new lines (the AMO check and the recall of error-completion copies) have no mutant rows. A draw over the AMO check's lines (`dv/mutants/draw.sh --since`) found only data-class lines, and every draw needs a control row; no draw was made over the recall's lines. The table keeps its 60 rows |
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
