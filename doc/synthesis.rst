@@ -219,6 +219,10 @@ Results
 Each figure names the make target in its first column. Every row was
 taken on the RTL with the multi-socket bridge, by ``make syn-routers``,
 ``make syn-units`` and ``make synth``, each with ``SYN_THREADS=2``. The
+rows of ``syn-routers``, ``cz_sock_home`` and ``synth`` were taken on
+this landing's final RTL with the mesh port budgets, the driving cell and
+the load of `Constraints`_. The other rows are from earlier RTL under the
+budgets before them. The
 slack is the synthesis tool's estimate of the layout, with wires, the
 clock tree and port buffers. The area includes the RAM macros, whose
 share is given beside it.
@@ -227,7 +231,7 @@ share is given beside it.
 make target                            flip-flops  cells       area (um2)  of it,      worst setup
                                                                            macros      slack (ps)
 =====================================  ==========  ==========  ==========  ==========  ============
-``syn-routers``                        13,619      60,319      8,504       0           59
+``syn-routers``                        13,619      60,368      8,511       0           78
 ``syn-unit UNIT=cz_ni``                3,685       15,099      2,152       0           61
 ``syn-unit UNIT=cz_reach``             197         952         130         0           1,227
 ``syn-unit UNIT=cz_mem``               4,407       16,677      2,975       550         570
@@ -237,19 +241,19 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,588      45,607      6,529       0           420
 ``syn-unit UNIT=cz_sock_agent``        9,156       44,814      7,719       1,559       10
-``syn-unit UNIT=cz_sock_home``         24,573      236,246     54,434      24,492      36
+``syn-unit UNIT=cz_sock_home``         24,582      236,615     54,429      24,492      57
 ``syn-unit UNIT=cz_tile`` (bridge)     46,296      263,303     60,178      24,400      95
 ``syn-unit UNIT=cz_tile`` (tile K-1)   80,800      538,822     121,736     49,901      31
-``synth``, plain tile (58)             41,755      239,736     56,601      23,850      32
-``synth``, bridge tile (4)             46,296      260,699     60,006      24,400      44
-``synth``, I/O tile (1)                53,529      283,212     63,237      23,850      69
-``synth``, tile K-1 (1)                80,762      537,618     121,371     49,901      77
-``synth``, fabric without tiles        1,303       6,079       881         0           201
-``synth``, whole 8 by 8 design         2,742,568   15,774,393  3,708,352   1,554,633   -10.2
+``synth``, plain tile (58)             41,755      242,869     56,897      23,850      38
+``synth``, bridge tile (4)             46,296      258,828     59,874      24,400      26
+``synth``, I/O tile (1)                53,529      283,716     63,311      23,850      31
+``synth``, tile K-1 (1)                80,757      536,015     121,419     49,901      67
+``synth``, fabric without tiles        1,303       6,082       881         0           196
+``synth``, whole 8 by 8 design         2,742,563   15,947,527  3,725,115   1,554,633   26
 =====================================  ==========  ==========  ==========  ==========  ============
 
-The rows of ``cz_ni``, ``cz_home``, ``cz_sock_agent`` and
-``cz_sock_home`` were taken again on the RTL of the landing that gave the
+The rows of ``cz_ni``, ``cz_home`` and ``cz_sock_agent`` were taken
+again on the RTL of the landing that gave the
 proxy home its remote DMA requests and AMOs, the flush at one set a
 cycle, the proxy agent's hand-back and the NI's spill buffer at node K-1.
 The ``synth`` rows and the row of tile K-1 alone were taken on that
@@ -291,40 +295,26 @@ there.
 Tile K-1 has the same two routers (its request router keeps VC 1 of the
 local input for the proxy agent through the NI, not through a router
 parameter), so ``make syn-routers`` measures them as well. In the netlists
-of ``make synth`` the routers hold 13,619 flip-flops in the plain and
-bridge tiles and 13,623 in the I/O tile and tile K-1 in the run before
-this landing's changes, and 13,623 in the plain tile and 13,619 in the
-other three in the latest run. Each router has a free-running port phase
+of ``make synth`` the routers have held 13,619 or 13,623 flip-flops,
+depending on the tile and the run. Each router has a free-running port phase
 counter (3 bits) and VC phase counter, and synthesis merges registers
 that always hold the same value, in some netlists across the two routers
 and in others not. The budget holds either way, with 377 flip-flops to
 spare.
 
 The last ``make synth`` run, on this landing's final RTL, met the clock
-in every tile: the plain tile has 32 ps, the bridge tile 44 ps, the I/O
-tile 69 ps and tile K-1 77 ps. It timed the fabric netlist with the tile
-models at -10.2 ps, so ``make synth`` fails. The miss lies on the paths
-from the tiles to the fabric's output ports: a plain tile's
-``o_l2_probe_valid`` leaves the tile 1,960 ps after the clock, from the
-agent's probe issue queue, and then meets the 500 ps output budget. The
-other groups have 609.8 ps between tiles, 1,091.3 ps from the register
-block into the tiles and 1,588.9 ps from the tiles into the register
-block. These paths have no wires between tiles, because nothing is
-placed. The RTL of that path did not change in this landing, and the
-same group gave 95.7, 119.8 and 140.5 ps in the three runs before, so
-the estimate of the plain tile's output moves by about 150 ps between
-netlists. The run took 12.9 minutes of wall time on two threads.
+in every tile: the plain tile has 38 ps, the bridge tile 26 ps, the I/O
+tile 31 ps and tile K-1 67 ps. It timed the fabric netlist with the tile
+models at 37.8 ps, on the paths from the tiles to the fabric's output
+ports, with 726.6 ps between tiles, 1,112.8 ps from the register block
+into the tiles and 1,554.3 ps from the tiles into the register block.
+These paths have no wires between tiles, because nothing is placed. The
+tiles' output paths moved by about 150 ps between netlists in earlier
+runs with no change to their RTL (from +140.5 to -10.2 ps), so the margin
+there is thin. The run took about 15 minutes of wall time on two threads
+beside other jobs.
 
-The run before it, on this landing's RTL without the router's entry count
-change and the NI's Y channel for the proxy agent's Data, passed: the
-whole design met the clock with 13 ps, inside the bridge tile, with 51 ps
-in the plain tile, 60 ps in the I/O tile, 31 ps in tile K-1 and 140.5 ps
-at the fabric level (from the I/O tile's ``o_l2_probe_valid``). It took
-17.6 minutes, and its largest job, the synthesis of tile K-1, held
-5.6 GB. The first run on this landing's RTL, before the changes to tile
-K-1, took 31.0 minutes at a load average of 35 to 50 on eight cores, and
-its tile K-1 held 5.8 GB. The run before this landing's changes took
-26.3 minutes. The fabric gives the tiles
+The fabric gives the tiles
 zeros on the memory, DMA and link ports that they do not use, so that
 those ports reach only the tiles that read them.
 
