@@ -760,7 +760,7 @@ M39    home_proxy  ``cz_home_proxy_link.sv:161``      control  ``sock_home_mix_b
 M40    home_proxy  ``cz_home_proxy_ctl.sv:175``       data     ``sock_home_link_down_dir4``    survived ``sock_home_mix_bp``
 M41    sock_agent  ``cz_sock_agent_trk.sv:226``       data     ``sock_agent_random_1``         killed
 M42    sock_snoop  ``cz_sock_snoop.sv:263``           control  ``sock_agent_snoops``           killed
-M43    home_proxy  ``cz_home_proxy_action.sv:319``    data     ``sock_home_mix_bp``            survived, waived
+M43    home_proxy  ``cz_home_proxy_action.sv:344``    data     ``sock_home_mix_bp``            survived, waived
 M44    sock_snoop  ``cz_sock_snoop.sv:159``           control  ``sock_agent_snoops``           killed
 M45    sock_agent  ``cz_sock_agent.sv:226``           control  ``sock_agent_random_1``         killed
 M46    sock_link   ``cz_sock_link_ctrl.sv:249``       data     ``sock_link_restart_enabled``   survived ``sock_link_random``
