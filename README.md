@@ -146,23 +146,21 @@ are caught by their tests, one is proved equivalent and two are waived
 with their reasons. The 12 newest rows cover the bridge's latest lines,
 and all 60 ran in the last CI run.
 
-CI (`bash .ci/run` on a clean clone, 8 cores, `CI=true`, an empty `HOME`,
-2026-12-22, on this landing before its last README figures and before
-`sock_reset_k2` left the known issues, which then passed on that run's
-Verilator model and in the simulator): 797 passed, 0 failed in 40 minutes 56 seconds and about 17,900
-processor-seconds (coverage 11,247, the simulator's tests 3,715 and 903,
-the proofs 1,606). CI runs each test once where one run is enough: 147
-tests of the full build and 83 of the minimal build in the simulator, 503
-runs in Verilator with coverage, among them the two-socket tests at K = 2
-and K = 3, then 60 mutant rows, 19 proof tasks, the lints and structural
-checks of both builds, the coverage figures (full build 98.7% of lines
-and 98.7% of branches, minimal build 95.9% and 95.3%), the cover points
-(246, all hit) and the plan's test list. A test listed as a known issue
-gets one minute in CI. `make test` and `make coverage` still run every
-test in both simulators, and the verification plan lists what CI leaves
-to them. On 2 cores CI was not measured with the bridge; from its
-processor time it would take about two and a half hours (see Known
-issues).
+CI (`bash .ci/run` on a clean clone, 8 cores shared with one layout job,
+`CI=true`, an empty `HOME`, 2026-12-23, on this landing before its last
+README and layout figures): 818 passed, 0 failed in 24 minutes 54 seconds
+and 9,282 processor-seconds as the CI script counts them (coverage 5,853,
+the simulator's tests 1,923 and 391, the proofs 892). CI runs each test
+once where one run is enough: 150 tests of the full build and 83 of the
+minimal build in the simulator, 520 runs in Verilator with coverage,
+among them the two-socket tests at K = 2 and K = 3, then 60 mutant rows,
+19 proof tasks, the lints and structural checks of both builds, the
+coverage figures (full build 98.8% of lines and 98.9% of branches,
+minimal build 95.8% and 95.5%), the cover points (246, all hit) and the
+plan's test list. A test listed as a known issue gets one minute in CI.
+`make test` and `make coverage` still run every test in both simulators,
+and the verification plan lists what CI leaves to them. On 2 cores CI was
+not measured (see Known issues).
 
 Proofs (`make formal`, run in CI, 19 tasks in 994 s in the last 8-core CI run): the
 router's eleven properties (no flit lost or duplicated, packet order per
@@ -196,14 +194,14 @@ checking each, 16 minutes in all on a machine shared with other jobs).
 The 8 of the one-socket message and home pipeline models, which this
 landing did not change, passed in the run before (34 to 127 s each).
 
-Line and branch coverage (`make coverage` as CI runs it, over the 497
+Line and branch coverage (`make coverage` as CI runs it, over the 520
 Verilator runs of the CI run above, Verilator's counts, the 7 by 7 and 8
-by 8 tests left out): full build 98.6% of lines and 98.7% of branches,
-minimal build 95.8% and 95.3%, with 486 runs passing, the known issues
-and the three failures named above left out. Before the bridge the figures were 98.9% and
+by 8 tests left out): full build 98.8% of lines and 98.9% of branches,
+minimal build 95.8% and 95.5%, with 519 runs passing and the known issue
+left out. Before the bridge the figures were 98.9% and
 99.5% in the full build and 97.0% and 93.9% in the minimal build. Every
-unit of the full build is at 95.9% of lines and 96.5% of branches or more;
-in the minimal build the home unit is at 91.7% of lines and 90.3% of
+unit of the full build is at 95.9% of lines and 97.1% of branches or more;
+in the minimal build the home unit is at 91.9% of lines and 91.1% of
 branches, because its AMO
 and DMA branches cannot be reached there. The plan lists the two exclusions, each with its
 reason beside it in the RTL: the RAM's testbench backdoor and three
@@ -247,8 +245,8 @@ after reset every line is served again.
 
 | item | reason |
 |---|---|
-| CI time | not met, after three attempts. The last CI run took 40 minutes 56 seconds on 8 cores (past the 30-minute aim) and about 17,900 processor-seconds, which on 2 cores comes to about 2 hours 35 minutes by estimate (17,900 / (2 x 0.965) s), past both the 90-minute target and the 120-minute limit. A 2-core run of the landing before was stopped after 45 minutes, with only the lints, the structural checks and the plan check done, to free the machine. The third attempt capped the simulator's build threads and compiled Verilator's library at -O2; unit testbenches with several tops cannot share a Verilator model, because their tops differ by RTL parameters, and the 3 by 3 top-level model at -O0 would cost more than it saves. The 43 Verilator models take 6,704 processor-seconds to build, the largest share. Before the bridge, CI took 81 minutes 13 seconds on 2 cores. The verification plan ("Measured time") has the figures per step |
-| minimal build, home branches | 90.3% of the home unit's branches and 91.7% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.3% of branches |
+| CI time | the last CI run took 24 minutes 54 seconds on 8 cores, within the 30-minute aim, while a layout job shared the machine, and 9,282 processor-seconds as the CI script counts them. The run before, on the previous landing, took 40 minutes 56 seconds and counted 17,900 processor-seconds; why the count fell by half with little change to the checks was not traced. CI has not been measured on 2 cores since the bridge: from this count it would take about 80 minutes, and from the one before about two and a half hours, against the 90-minute target. Before the bridge, CI took 81 minutes 13 seconds on 2 cores. The 43 Verilator models took 3,363 processor-seconds to build. The verification plan ("Measured time") has the figures per step of the run before |
+| minimal build, home branches | 91.1% of the home unit's branches and 91.9% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.5% of branches |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
