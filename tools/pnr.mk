@@ -58,9 +58,17 @@ MESH2_KINDS := bridge:IS_BRIDGE=1,IS_IO=0,IS_SOCK=0 bridge_io:IS_BRIDGE=1,IS_IO=
 	bridge_sock:IS_BRIDGE=1,IS_IO=0,IS_SOCK=1
 MESH2_STEPS ?=
 pnr-mesh2: PNR_EQ_RESET := i_rst_n
+# The flat tiles gave no answer, so each kind keeps its units through
+# synthesis and layout and is proved one unit at a time, as pnr-tile is.
+# A unit of MESH2_KIND_UNITS (PARAM=VALUE:MODULE) is kept only in the kinds
+# with that parameter value, because gatesyn refuses to keep a module that
+# is not built.
+MESH2_UNITS := cz_cfg_rx cz_reach cz_rtr cz_ni cz_agent cz_home cz_mem
+MESH2_KIND_UNITS := IS_IO=1:cz_iop IS_SOCK=1:cz_sock
 
 pnr-mesh2:
 	@$(SYN_ENV) $(PNR_ENV) MESH2_PARAMS='$(MESH2_PARAMS)' MESH2_KINDS='$(MESH2_KINDS)' \
+	  MESH2_UNITS='$(MESH2_UNITS)' MESH2_KIND_UNITS='$(MESH2_KIND_UNITS)' \
 	  nice -n 5 tools/pnr_mesh2.sh $(SYN_OUT)/cz_mesh2_hier $(PNR_OUT) $(MESH2_STEPS)
 
 # Both designs, the router pair and the netlist test of the mesh; one that

@@ -8,10 +8,12 @@
 #                 its abstract LEF and Liberty models (PNR_REUSE=1 keeps a
 #                 finished layout, and its abstract when that is newer)
 #   top           laypnr: the mesh top with the tile abstracts, all checks
-#   check KIND    eqcheck on a laid-out kind
+#   check KIND    eqcheck on a laid-out kind, unit by unit where the
+#                 kind keeps its units
 #   tally         one line for each design, from the verdicts of the steps
 # Settings come from tools/pnr.mk through the environment, as for
-# pnr_run.sh, and MESH2_PARAMS and MESH2_KINDS (KIND:PARAM=VALUE[,..]).
+# pnr_run.sh, and MESH2_PARAMS, MESH2_KINDS (KIND:PARAM=VALUE[,..]),
+# MESH2_UNITS and MESH2_KIND_UNITS (PARAM=VALUE:MODULE).
 # Exit 0 pass, 1 fail.
 set -uo pipefail
 set -f
@@ -81,6 +83,16 @@ params_of() {
   fail "unknown kind of tile $kind"
 }
 
+# Units kept apart in one kind of tile: MESH2_UNITS, and each module of
+# MESH2_KIND_UNITS whose PARAM=VALUE the kind sets
+units_of() {
+  local kind=$1 spec units=${MESH2_UNITS:-}
+  for spec in ${MESH2_KIND_UNITS:-}; do
+    [[ " $(params_of "$kind") " == *" ${spec%%:*} "* ]] && units+=" ${spec#*:}"
+  done
+  echo "$units"
+}
+
 # Verdicts of the steps, one line each, for the tally
 verdict() {
   mkdir -p "$pnr"
@@ -92,13 +104,13 @@ step_synth() {
   local kind status
   rm -rf "$syn"
   for kind in "${kinds[@]}"; do
-    SYN_PARAMS=$(params_of "$kind") SYN_BOXES='' SYN_STAGES=1 \
+    SYN_PARAMS=$(params_of "$kind") SYN_BOXES='' SYN_KEEP=$(units_of "$kind") SYN_STAGES=1 \
       tools/syn_run.sh cz_tile syn/cz_tile.f "$syn/tile_$kind"
     status=$?
     [ -s "$syn/tile_$kind/netlist.v" ] || fail "synthesis of the $kind tile failed"
     [ "$status" -eq 0 ] || echo "synthesis of the $kind tile misses its figures; laying it out anyway"
   done
-  SYN_PARAMS=$params SYN_BOXES=cz_tile SYN_STAGES=1 \
+  SYN_PARAMS=$params SYN_BOXES=cz_tile SYN_KEEP='' SYN_STAGES=1 \
     tools/syn_run.sh cz_fabric rtl/cz_fabric.f "$syn/fabric"
   [ -s "$syn/fabric/netlist.v" ] || fail "synthesis of the mesh top failed"
 }
@@ -132,7 +144,7 @@ step_block() {
 
   # Equivalence is left to the check step, so that it can run beside the
   # next layout. Every other item has passed when it is the only failure.
-  MESH2_TILE=$box MESH2_KIND=$kind PNR_EQUIV=0 \
+  MESH2_TILE=$box MESH2_KIND=$kind PNR_EQUIV=0 PNR_EQ_UNITS=$(units_of "$kind") \
     tools/pnr_run.sh mesh2 "$box" "$dir" "$out" 2>&1 | tee "$pnr/mesh2_$kind.txt"
   [ -d "$out/results" ] || fail "no layout of the $kind tile"
   if [ "$(tail -n 1 "$pnr/mesh2_$kind.txt")" = "PNR FAIL mesh2: equivalence not run" ]; then
@@ -174,20 +186,30 @@ step_top() {
   echo "laying out the mesh top with the tiles as macros"
   MESH2_TILE='' MESH2_TILE_LEFS=$lefs MESH2_TILE_WC_LIBS=$wc MESH2_TILE_BC_LIBS=$bc MESH2_TILE_GDS=$gds \
     PNR_WC_LIBS="$PNR_WC_LIBS$wc" PNR_BC_LIBS="$PNR_BC_LIBS$bc" \
-    PNR_PARAMS=$params PNR_FILELIST=rtl/cz_fabric.f PNR_REF_BOXES=cz_tile PNR_EQ_RESET='' \
+    PNR_PARAMS=$params PNR_FILELIST=rtl/cz_fabric.f PNR_REF_BOXES=cz_tile PNR_EQ_RESET='' PNR_EQ_UNITS='' \
     tools/pnr_run.sh mesh2 cz_fabric "$syn/fabric" "$out"
   status=$?
   verdict top "$([ "$status" -eq 0 ] && echo pass || echo fail)"
 }
 
+# The routed tile is proved unit by unit with pnr_equiv_units.sh, which
+# wants the top under its RTL name, so a copy of the netlist takes it back.
 step_check() {
-  local kind=$1 box dir results status
+  local kind=$1 box dir results status netlist
   box=$(box_of "$kind") || fail "${box#PNR FAIL mesh2: }"
   dir=$(block_dir "$kind" "$box") || fail "${dir#PNR FAIL mesh2: }"
   results=$(find "$pnr/mesh2_$kind/results" -mindepth 3 -maxdepth 3 -type d -name base 2>/dev/null | head -n 1)
   [ -n "$results" ] || fail "the $kind tile is not laid out (run its block step)"
-  PNR_TOP=cz_tile PNR_NET_TOP=$box PNR_PARAMS=$(params_of "$kind") PNR_FILELIST=syn/cz_tile.f \
-    tools/pnr_equiv.sh "$results/6_final.v" "$dir/stages" "$pnr/mesh2_$kind/equiv"
+  netlist=$pnr/mesh2_$kind/routed_cz_tile.v
+  sed -e "s/^module $box(/module cz_tile(/" "$results/6_final.v" >"$netlist"
+  grep -q '^module cz_tile(' "$netlist" || fail "the routed $kind tile has no module $box"
+  if [ -n "$(units_of "$kind")" ]; then
+    PNR_TOP=cz_tile PNR_PARAMS=$(params_of "$kind") PNR_FILELIST=syn/cz_tile.f PNR_EQ_UNITS=$(units_of "$kind") \
+      tools/pnr_equiv_units.sh "$netlist" "$dir/stages" "$pnr/mesh2_$kind/equiv"
+  else
+    PNR_TOP=cz_tile PNR_PARAMS=$(params_of "$kind") PNR_FILELIST=syn/cz_tile.f \
+      tools/pnr_equiv.sh "$netlist" "$dir/stages" "$pnr/mesh2_$kind/equiv"
+  fi
   status=$?
   verdict "equiv_$kind" "$([ "$status" -eq 0 ] && echo pass || echo fail)"
 }
