@@ -53,6 +53,15 @@ def main():
         figures["cells"] = metric(finish, "finish__design__instance__count__stdcell")
         figures["macros"] = metric(finish, "finish__design__instance__count__macros")
 
+        # Hold buffers of every repair, after the clock tree where it ran and
+        # after global routing
+        grt = metrics(run_dir, "5_1_grt")
+        buffers = metric(grt, "globalroute__design__instance__count__hold_buffer")
+        cts = metrics(run_dir, "4_1_cts")
+        if "cts__design__instance__count__hold_buffer" in cts:
+            buffers += metric(cts, "cts__design__instance__count__hold_buffer")
+        figures["hold_buffers"] = buffers
+
         # Routing
         route = metrics(run_dir, "5_2_route")
         figures["drc_errors"] = metric(route, "detailedroute__route__drc_errors")
@@ -66,6 +75,12 @@ def main():
         # Timing, one log per corner
         for corner in ("WC", "BC"):
             text = lines_of(f"{run_dir}/corner_{corner}.log")
+            pattern = rf"corner {corner} latency: port clock from (-?[0-9.]+) to (-?[0-9.]+) ps"
+            found = [re.fullmatch(pattern, line) for line in text]
+            found = [item for item in found if item]
+            if len(found) != 1:
+                raise Missing(f"no port clock latency at {corner} in corner_{corner}.log")
+            figures[f"port_latency_{corner}"] = f"{found[0].group(1)}-{found[0].group(2)}"
             for check, name in (("max", "setup"), ("min", "hold")):
                 pattern = rf"corner {corner} {check}: worst slack (-?[0-9.]+) ps"
                 found = [re.fullmatch(pattern, line) for line in text]
