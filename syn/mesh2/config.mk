@@ -6,11 +6,11 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))../cz.sdc
 
 include $(dir $(DESIGN_CONFIG))../macros.mk
 
-# Both kinds of tile get the same outline, so the top is a regular grid.
-# The two kinds place their link pins apart along the facing edges, so
-# links jog along the channels. With 40 um channels global routing of the
-# top overflowed there (156% at worst), so they are 64 um.
-MESH2_TILE_SIZE = 380
+# Every kind of tile gets the same outline, so the top is a regular grid.
+# The size holds the node K-1 tile at about 50% before repair. Channels of
+# 64 um leave 69.5 um between facing pins once the tiles snap to the grid
+# of the top.
+MESH2_TILE_SIZE = 518
 MESH2_CHANNEL = 64
 
 # One kind of tile, under the cell name (MESH2_TILE) of the mesh top's netlist
@@ -27,8 +27,14 @@ export CORE_AREA = 2 2 $(shell echo $$(($(MESH2_TILE_SIZE) - 2))) $(shell echo $
 # straps on M7 across the tiles.
 export MAX_ROUTING_LAYER = M6
 
-# Links, credits and reach vectors sit on the edge of their direction
+# Mesh pins face their partners in the neighbouring tile, and the other
+# pins keep off their stretches of edge
 export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))tile_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))tile_pin_room.tcl
+
+# The units stay modules of their own through layout, so that each can be
+# checked alone against its RTL
+export OPENROAD_HIERARCHICAL = 1
 
 # Mesh top, with the routed tiles from MESH2_TILE_LEFS, MESH2_TILE_WC_LIBS,
 # MESH2_TILE_BC_LIBS and MESH2_TILE_GDS
@@ -54,3 +60,9 @@ export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))tile_place.tcl
 export PDN_TCL = $(dir $(DESIGN_CONFIG))top_pdn.tcl
 
 endif
+
+# Hold is repaired after the port delays follow the tree at each corner. In
+# the top the register block's tree is balanced against the tiles' own
+# trees, so its registers stand for the tiles' registers there.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))../pnr_ports.tcl
