@@ -36,6 +36,10 @@ export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))tile_pin_room.tcl
 # checked alone against its RTL
 export OPENROAD_HIERARCHICAL = 1
 
+# Pin edges of the macros go between the M5 straps, and a fakeregfile_128x64
+# whose pins face another column is mirrored
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))../pnr_macros.tcl
+
 # Mesh top, with the routed tiles from MESH2_TILE_LEFS, MESH2_TILE_WC_LIBS,
 # MESH2_TILE_BC_LIBS and MESH2_TILE_GDS
 else
