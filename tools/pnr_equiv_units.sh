@@ -76,7 +76,9 @@ check() {
   fi
   # A unit with outputs that layout left undriven is checked inside the
   # wrappers of pnr_units.py, which pass on every other output bit
-  local golden_files="'in/ref.v', 'in/ref.v.boxes'" netlist_files="'in/net.v', 'in/ref.v.boxes'"
+  local boxes=in/ref.v.boxes
+  [ -f "$dir/in/check_boxes.v" ] && boxes=in/check_boxes.v
+  local golden_files="'in/ref.v', '$boxes'" netlist_files="'in/net.v', '$boxes'"
   if [ -f "$dir/in/check_ref.v" ]; then
     golden_files+=", 'in/check_ref.v'"
     netlist_files+=", 'in/check_net.v'"
@@ -132,8 +134,13 @@ failed=()
 while read -r -u 3 box module instance base parameters; do
   [ -n "$box" ] || continue
 
-  # The top's own logic and wiring, with the units as boxes on both sides
+  # The top's own logic and wiring, with the units as boxes on both sides.
+  # A box output that its routed unit leaves undriven is 0 on both sides,
+  # and a net of the routed top that nothing drives is tied to 0 where only
+  # unread unit inputs take it (check_boxes.v and tied.txt of pnr_units.py).
   if [ "$box" = @top ]; then
+    echo "top: $(grep -c . "$out/top/tied.txt") nets with no driver reach only unread unit inputs and are tied to 0 in its check (top/tied.txt)" |
+      tee -a "$out/summary.txt"
     check top "$top" "$top" "$stages" || failed+=("the top")
     continue
   fi

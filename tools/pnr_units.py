@@ -93,6 +93,108 @@ def undriven_bits(module_text, ports):
     return missing
 
 
+IDENT = r"(?:\\\S+\s|[A-Za-z_][\w$]*)"
+ITEM = re.compile(r"^(\\\S+|[A-Za-z_][\w$]*)\s*(?:\[(\d+)\])?$")
+CONSTANT = re.compile(r"^(\d+)'[bhd][0-9a-fA-FxXzZ_]+$")
+
+
+def connections_of(module_text, kind, name):
+    """Port -> connected expression of one instance in a module's text."""
+    match = re.search(rf"^\s*{re.escape(kind)}\s+{re.escape(name)}\s*\(", module_text, re.M)
+    if not match:
+        return {}
+    depth, index = 1, match.end()
+    while depth:
+        char = module_text[index]
+        depth += {"(": 1, ")": -1}.get(char, 0)
+        index += 1
+    text = module_text[match.end():index - 1]
+    ports = {}
+    for port in re.finditer(r"\.(\w+)\s*\(", text):
+        depth, end = 1, port.end()
+        while depth:
+            depth += {"(": 1, ")": -1}.get(text[end], 0)
+            end += 1
+        ports[port.group(1)] = text[port.end():end - 1].strip()
+    return ports
+
+
+def items_of(expression):
+    """The parts of a connection, most significant first."""
+    expression = expression.strip()
+    if expression.startswith("{") and expression.endswith("}"):
+        expression = expression[1:-1]
+    return [item.strip() for item in expression.split(",") if item.strip()]
+
+
+def widths_of(module_text):
+    """Declared width of every port and wire of a netlist module."""
+    widths = {}
+    for match in re.finditer(rf"^\s*(?:input|output|inout|wire)\s+(?:\[(\d+):(\d+)\]\s*)?({IDENT})\s*;",
+                             module_text, re.M):
+        msb, lsb, name = match.groups()
+        widths[name.strip()] = 1 if msb is None else abs(int(msb) - int(lsb)) + 1
+    return widths
+
+
+def names_in_body(module_text):
+    """Identifier -> bit indices that the body of a module names (None: whole)."""
+    body = DECLARATION.sub("", module_text.split(";", 1)[1])
+    body = re.sub(r"^\s*wire\b[^;]*;", "", body, flags=re.M)
+    names = {}
+    for match in re.finditer(r"(\\\S+\s|[A-Za-z_][\w$]*)(\s*\[(\d+)\])?", body):
+        names.setdefault(match.group(1).strip(), set()).add(
+            None if match.group(3) is None else int(match.group(3)))
+    return names
+
+
+def floating_unit_inputs(top_text, net_units, modules):
+    """Scalar nets of the top that nothing drives and that only unit inputs
+    read, each with the unit input bits it reaches.
+
+    Layout leaves such a net where it removed the logic behind a unit
+    output that the reading unit does not use. A net that also meets a
+    cell pin, a port or an assign is taken as driven.
+    """
+    widths = widths_of(top_text)
+    body = DECLARATION.sub("", top_text.split(";", 1)[1])
+    body = re.sub(r"^\s*wire\b[^;]*;", "", body, flags=re.M)
+    counts = {}
+    for match in re.finditer(r"(\\\S+\s|[A-Za-z_][\w$]*)", body):
+        counts[match.group(1).strip()] = counts.get(match.group(1).strip(), 0) + 1
+    declared = re.findall(rf"^\s*wire\s+({IDENT})\s*;", top_text, re.M)
+    scalars = {name.strip() for name in declared}
+    reached = {}
+    for name, kind in net_units.items():
+        ports = {port[1]: port for port in ports_of(modules[kind])}
+        for port, expression in connections_of(top_text, kind, name).items():
+            if port not in ports or ports[port][0] != "input":
+                continue
+            _, _, msb, lsb = ports[port]
+            position = 0
+            for item in items_of(expression):
+                constant = CONSTANT.match(item)
+                match = ITEM.match(item)
+                if constant:
+                    width = int(constant.group(1))
+                elif match and match.group(2) is not None:
+                    width = 1
+                elif match:
+                    width = widths.get(match.group(1).strip(), 1)
+                else:
+                    raise ValueError(f"pnr_units: cannot read the connection {item!r} of {name}.{port}")
+                if match and match.group(2) is None and match.group(1).strip() in scalars:
+                    if msb is None:
+                        bit = None
+                    elif msb >= lsb:
+                        bit = msb - position
+                    else:
+                        bit = msb + position
+                    reached.setdefault(match.group(1).strip(), []).append((name, kind, port, bit))
+                position += width
+    return {net: readers for net, readers in reached.items() if counts.get(net, 0) == len(readers)}
+
+
 def wrapper(module, ports, dropped, removed):
     """A top with the ports of MODULE that holds it and passes on every
     output bit but those dropped, which it ties to 0.
@@ -132,6 +234,21 @@ def wrapper(module, ports, dropped, removed):
     lines.append("  );")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
+
+
+def box_wrappers(boxes_text, dropped_by_box):
+    """The boxes file with every box whose unit leaves outputs undriven
+    turned into a module that holds the box and ties those bits to 0."""
+    text = boxes_text
+    for box, (ports, dropped) in sorted(dropped_by_box.items()):
+        inner = f"{box}__unit"
+        start = re.search(rf"^module\s+{re.escape(box)}\s*\(", text, re.M)
+        if not start:
+            raise ValueError(f"pnr_units: no box {box} in the boxes file")
+        text = text[:start.start()] + re.sub(rf"^module\s+{re.escape(box)}\b", f"module {inner}",
+                                              text[start.start():], count=1, flags=re.M)
+        text += "\n" + wrapper(inner, ports, dropped, set()).replace(f"module {CHECK_TOP}(", f"module {box}(")
+    return text
 
 
 def main():
@@ -187,12 +304,32 @@ def main():
         if count != 1:
             print(f"pnr_units: instance {name} of {kind} found {count} times in {top}")
             return 1
+    # Nets that only feed unit inputs and that nothing drives are tied to 0
+    # in the top's check, when the unit that reads them leaves those bits
+    # unread, so the value cannot matter
+    floating = floating_unit_inputs(modules[top], net_units, modules)
+    ties = []
+    for net, readers in sorted(floating.items()):
+        for name, kind, port, bit in readers:
+            seen = names_in_body(modules[kind]).get(port, set())
+            if None in seen or bit in seen or bit is None:
+                print(f"pnr_units: net {net} has no driver and {name}.{port} bit {bit} reads it")
+                return 1
+        ties.append(net)
+        shown = ", ".join(f"{name}.{port}[{bit}]" for name, _, port, bit in readers)
+        print(f"top: net {net} has no driver and reaches only unread unit inputs ({shown}); tied to 0 in its check")
+    if ties:
+        end = top_text.rstrip().rfind("endmodule")
+        top_text = top_text[:end] + "".join(f"  assign {net} = 1'b0;\n" for net in ties) + top_text[end:]
     os.makedirs(os.path.join(out_dir, "top", "in"), exist_ok=True)
     with open(os.path.join(out_dir, "top", "in", "net.v"), "w") as handle:
         handle.write(top_text)
+    with open(os.path.join(out_dir, "top", "tied.txt"), "w") as handle:
+        handle.write("".join(f"{net}\n" for net in ties))
 
     # One input per unit
     lines = []
+    dropped_by_box = {}
     for name in sorted(net_units):
         kind = net_units[name]
         box = ref_units[name]
@@ -216,6 +353,7 @@ def main():
                 handle.write(f"{port} {shown}\n")
                 print(f"unit {name}: output {port} bits {shown} have no driver in the routed unit")
         if missing:
+            dropped_by_box[box] = (ports, missing)
             removed = {line.split()[0] for line in open(os.path.join(out_dir, box, "dropped.txt"))
                        if line.split()[1] == "all"}
             with open(os.path.join(folder, "check_net.v"), "w") as handle:
@@ -225,6 +363,11 @@ def main():
         lines.append(" ".join([box, kind, name, base] + parameters))
     with open(os.path.join(out_dir, "units.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
+
+    # The top's check sees the outputs that a unit leaves undriven as 0 on
+    # both sides, as the unit's own check does
+    with open(os.path.join(out_dir, "top", "in", "check_boxes.v"), "w") as handle:
+        handle.write(box_wrappers(boxes_text, dropped_by_box))
     for line in lines:
         print(f"unit {line}")
     return 0
