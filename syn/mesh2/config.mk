@@ -40,6 +40,11 @@ export OPENROAD_HIERARCHICAL = 1
 # whose pins face another column is mirrored
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))../pnr_macros.tcl
 
+# Repair aims past zero, because sign-off found the port paths up to 35 ps
+# slower and the hold paths up to 12 ps faster than the layout's own timing
+export SETUP_SLACK_MARGIN = 40
+export HOLD_SLACK_MARGIN = 10
+
 # Mesh top, with the routed tiles from MESH2_TILE_LEFS, MESH2_TILE_WC_LIBS,
 # MESH2_TILE_BC_LIBS and MESH2_TILE_GDS
 else
