@@ -602,6 +602,71 @@ A hold margin just under zero (``HOLD_SLACK_MARGIN``) turns that padding
 off, at the risk of a hold miss of that size at sign-off. We have not tried
 it.
 
+Layouts on the mesh port budgets
+--------------------------------
+
+The layouts below were taken on this landing's RTL with the mesh port
+budgets, the driving cell and the load of `Constraints`_, by ``make
+pnr-routers``, ``make pnr-tile`` and the block steps of ``make pnr-mesh2``
+(``MESH2_STEPS``), each with ``SYN_THREADS=2`` on a machine shared with
+other jobs. They replace the figures of the sections that follow, which
+were taken on earlier RTL under the old budgets. The mesh tiles now keep
+their units apart, use the port hook and the macro pin hook, and place
+every mesh port bit at a fixed point of its edge that faces its partner
+bit on the neighbour (``syn/mesh2/tile_pins.tcl``). Every kind of mesh
+tile has the outline that tile K-1 needs, 518 um square, so the top stays
+a regular grid. The two mesh tiles below were laid out before the repair
+margins of ``syn/mesh2/config.mk`` (40 ps for setup, 10 ps for hold) were
+set.
+
+==============================  ==================  ==================  ==================  ==================
+figure                          router pair         bridge tile         mesh bridge tile    mesh bridge and
+                                (``pnr-routers``)   (``pnr-tile``)      (``pnr-mesh2``)     I/O tile
+                                                                                            (``pnr-mesh2``)
+==============================  ==================  ==================  ==================  ==================
+die                             20,029 um2          123,896 um2         518 um square       518 um square
+cell area, utilization          9,173 um2, 49%      63,706 um2, 53%     69,243 um2, 26%     76,218 um2, 29%
+standard cells, macros          69,346, 0           306,934, 14         329,779, 14         379,832, 14
+hold buffers added in layout    117                 4,286               5,235               2,068
+detailed route                  68,621 nets, none   299,643 nets, none  310,633 nets, none  360,388 nets, none
+                                unrouted, no DRC    unrouted, no DRC    unrouted, no DRC    unrouted, no DRC
+                                violation           violation           violation           violation
+port clock latency, slow        211.3 to 241.1 ps   379.2 to 439.6 ps   510.5 to 595.5 ps   462.2 to 542.8 ps
+port clock latency, fast        120.7 to 141.6 ps   218.0 to 260.9 ps   298.2 to 370.3 ps   279.5 to 329.9 ps
+setup, slow corner              met, 168.8 ps       met, 124.7 ps       met, 10.1 ps        missed, -17.8 ps
+hold, slow corner               met, 31.5 ps        met, 39.5 ps        met, 32.8 ps        met, 24.7 ps
+setup, fast corner              met, 341.1 ps       met, 309.9 ps       met, 185.7 ps       met, 173.1 ps
+hold, fast corner               met, 21.2 ps        met, 11.0 ps        met, 11.2 ps        missed, -0.4 ps
+equivalence with the RTL        proved equal in     7 units equal, the  7 units and the     8 units and the
+                                44 s                home no answer in   tile's wiring       tile's wiring
+                                                    2,115 s, the        equal, the home no  equal, the home not
+                                                    tile's wiring       answer in 466 s     finished
+                                                    refused (an
+                                                    undriven net)
+layout, then checks             3, then 3 minutes   11, then 52         22, then 10         25, then 9 minutes
+                                                    minutes             minutes
+peak memory of a step           1.2 GB              4.7 GB              4.6 GB              5.3 GB
+==============================  ==================  ==================  ==================  ==================
+
+A returned credit meets its share in every block: in the mesh bridge and
+I/O tile the path from ``i_rsp_credit[0]`` into the router's allocation
+state has 44.1 ps. The mesh bridge and I/O tile misses setup on the other
+side of a link. Its response router's output register drives
+``o_rsp_link[87]`` to the pin 17.8 ps later than the sending tile's
+450 ps share allows, because the larger outline puts the routers further
+from the edges. Its hold miss at the fast corner is an input of the
+agent's miss RAM macro, whose one timing table serves both corners. The
+equivalence check of the tile's wiring in ``make pnr-tile`` ran before the
+check learned to tie the undriven nets that reach only unread unit
+inputs, which the mesh tiles' checks do.
+
+Node 1 of the mesh (memory bridge and multi-socket bridge) has not been
+laid out: its first layout was stopped in global routing when the machine
+ran out of memory beside the CI run, and a second one was still running
+when these figures were written. So the mesh top, its sign-off across the
+tile boundaries with these budgets, and the netlist test (``make gls``)
+were not run on this landing's RTL.
+
 Layout of the memory bridge tile
 --------------------------------
 
@@ -1163,8 +1228,9 @@ Not run
 * Hold repair with the layout tool's padding turned off
   (``HOLD_SLACK_MARGIN`` just under zero), and the port hook on the 2 by 2
   mesh.
-* A layout or sign-off under the mesh port budgets, the driving cell and
-  the load of `Constraints`_.
+* A layout of node 1 of the 2 by 2 mesh (memory bridge and multi-socket
+  bridge), and so the mesh top and ``make gls``, on this landing's RTL
+  (see `Layouts on the mesh port budgets`_).
 * The timing of the full design has no wires between the tiles, because
   nothing is placed between them. The bridge tile was laid out 347 um on
   a side, so the links cross about that distance. In the laid-out 2 by 2

@@ -136,10 +136,10 @@ has the details.
 | 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | met: +38 / +26 / +31 / +67 ps on this landing's final RTL, with the mesh port budgets, a driving cell on every input and a load on every output. | `make synth` |
 | proxy home alone at 2.5 ns | met | 24,582 flip-flops, 236,615 cells, 54,429 um2 (24,492 um2 of RAM macros), +57 ps on this landing's final RTL | `make syn-unit UNIT=cz_sock_home` |
 | whole 8 by 8 design | synthesized and timed at 2.5 ns | met: 2,742,563 flip-flops, 15.9 million cells, 3.73 mm2 (1.55 mm2 of RAM macros) on this landing's final RTL, +26 ps worst (inside the bridge tile). At the fabric level the tiles' paths to its output ports have +37.8 ps and tile to tile +726.6 ps | `make synth` |
-| layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met: 9,163 um2 of cells at 49% utilization, 7 hold buffers; setup and hold +236.3 and +55.3 ps slow, +1,111.6 and +12.1 ps fast; routed netlist proved equal in 251 s | `make pnr-routers` |
-| layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met: with the units' ports kept, 457 DRC violations at one fakeregfile_128x64 pin column, 5,732 hold buffers; setup and hold +204.9 and +36.0 ps slow, +1,014.4 and +9.7 ps fast; the agent, memory bridge, reachability unit and both routers proved equal, the home gave no answer in 1,200 s, and the configuration receiver, the network interface and the tile's own wiring could not be checked. The run before, without the ports kept, routed with no DRC violation and 2,546 hold buffers (+210.9 and +39.8 ps slow, +973.4 and +7.5 ps fast). A fourth run on this landing's RTL stopped in detailed routing with 344 violations, 301 of them at one fakeregfile_128x64 pin column. On its netlist after global routing the configuration receiver was proved equal with its undriven output left out, and the NI gave no answer in 913 s | `make pnr-tile` |
-| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met: both kinds of tile route with no DRC violation and meet setup and hold at both corners, and the mesh top with the four tiles as macros routes with none and is proved equal to its RTL, but it misses setup by 715.9 ps at the slow corner and hold by 183.3 and 124.1 ps; the tiles' equivalence checks gave no answer. Second run, on this landing's RTL: the bridge tile and the bridge and I/O tile again route with no DRC violation and meet setup and hold at both corners (+166.8 and +94.0 ps setup slow, +14.1 and +12.7 ps hold fast); its mesh top, in the third try with 64 um channels, routes with no DRC violation, meets hold at both corners (+82.5 and +32.5 ps) and is proved equal to its RTL, but misses setup at the slow corner by 323.0 ps (best figure of two real attempts) | `make pnr-mesh2` |
-| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | met: its netlist (893,798 cells) passed 14,081 cycles with no X on 144 control signals after reset, ending in the same cycle as the RTL run of the same sequence and seed | `make gls` |
+| layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on this landing's RTL and mesh port budgets: 9,173 um2 of cells at 49% utilization, 117 hold buffers; setup and hold +168.8 and +31.5 ps slow, +341.1 and +21.2 ps fast; routed netlist proved equal in 44 s | `make pnr-routers` |
+| layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met on this landing's RTL and mesh port budgets: routed with no DRC violation and 4,286 hold buffers, setup and hold +124.7 and +39.5 ps slow, +309.9 and +11.0 ps fast; seven of the eight units proved equal, the home gave no answer in 2,115 s, and the check of the tile's own wiring refused an undriven net (it ran before the check learned to tie such nets) | `make pnr-tile` |
+| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL: with facing pins and a 518 um outline for every kind, the bridge tile routes with no DRC violation and meets setup and hold at both corners (+10.1 ps setup slow), and the bridge and I/O tile routes cleanly but misses setup by 17.8 ps at the slow corner (a response link output against its 450 ps share) and hold by 0.4 ps at the fast corner (a RAM macro input). In both every unit and the tile's wiring was proved equal but the home, which gave no answer. Node 1 with the multi-socket bridge was not laid out (the first try was stopped in global routing when the machine ran out of memory), so the mesh top did not run. In the run before, on the old budgets, the top missed setup by 323.0 ps on the response credit from tile 0 to tile 1 | `make pnr-mesh2` |
+| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | not run on this landing's RTL. On earlier RTL its netlist (893,798 cells) passed 14,081 cycles with no X on 144 control signals after reset, ending in the same cycle as the RTL run of the same sequence and seed | `make gls` |
 
 Planted faults (`make mutants`, run in CI): of 60 one-line RTL faults, 57
 are caught by their tests, one is proved equivalent and two are waived
@@ -265,10 +265,10 @@ after reset every line is served again.
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
-| layout of the bridge tile | `make pnr-tile` fails after two real attempts. Macro pin columns now sit between the M5 straps, and a regfile whose pins face another is mirrored, but where the flow places the two fakeregfile_128x64 macros decides the result: one run routed with no DRC violation, and the current one, which keeps the units' ports for the check unit by unit, left 457 violations at one regfile's pin column. A fix at the macro edge that does not depend on placement is still to be made. Of the unit-by-unit equivalence checks, the home gave no answer in 1,200 s, and the configuration receiver and the network interface were refused because outputs that nothing in the tile reads lost their drivers in layout; the tile's wiring was refused over a net into the request router's output credit input that has no driver, which was not traced further |
-| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails. The mesh top misses setup by 715.9 ps at the slow corner and hold by 183.3 ps (slow) and 124.1 ps (fast). The response credits between tiles miss by 322 ps, and by about 33 ps even without their wire, so layout settings cannot close them; the reset input takes 587 ps of buffering, and sign-off's port clock window does not yet count each tile's own clock tree. The tiles' flat equivalence checks gave no answer (out of 4 and 5 GB, and no register pairing within 1,800 s at 7 GB), and the mesh's tiles were not checked unit by unit. In the second run (this landing's RTL, sign-off counting each tile's own clock tree, 64 um channels) the tiles met every item and the top routed cleanly, met hold at both corners and was proved equal, but missed setup at the slow corner by 323.0 ps, worst from tile 0 to tile 1. That is the best figure after two real attempts at the top. The credit path needs an RTL change of the router's cycle behaviour, and the reset path runs through the units' reset-gated outputs, which only an RTL change moves (both proposed, not made). Node 1 with the multi-socket bridge is a third kind of tile, with 20 more RAM macros, and no layout has run with it; tile K-1 of the 8 by 8 design (2.1 times a plain tile's area) is not laid out either |
-| hold buffers | the layout flow now times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree. The router pair went from 13,385 hold buffers to 7 and the bridge tile from 32,638 to 2,546 (5,732 with the units' ports kept). The tiles of the 2 by 2 mesh do not use this yet and took 29,804 and 41,039, and the router's padding of endpoints that meet hold narrowly was not turned off |
-| netlist test | only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
+| layout of the bridge tile | `make pnr-tile` fails on equivalence only. On this landing's RTL and mesh port budgets the tile routes with no DRC violation and meets setup and hold at both corners, and seven of its eight units are proved equal, but the home gave no answer in 2,115 s, as in every run before, and the check of the tile's own wiring refused an undriven net that reaches only an unread unit input. The mesh tiles' checks now tie such nets and pass on the wiring, and that check was not run again on this tile. The macro pin column that left DRC violations in two earlier runs gave none in this one, and a fix at the macro edge that does not depend on placement is still to be made |
+| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails. The mesh port budgets make a tile's own run fail where a tile-to-tile path cannot meet its share: the bridge and I/O tile, in the 518 um outline that node 1 needs, misses by 17.8 ps on a response link output (sender share 450 ps) and by 0.4 ps of hold at a RAM macro input; the bridge tile meets with 10.1 ps. The returned credit meets its 1,900 ps share into the allocators (+44.1 ps). Node 1 with the multi-socket bridge (20 more RAM macros) has not been laid out: its first try on this landing's RTL was stopped in global routing when the machine ran out of memory beside the CI run, and the second was still running at landing. So the mesh top and its sign-off across the tile boundaries with the new budgets have not run; with the old budgets its best figure was -323.0 ps at the slow corner on the response credit from tile 0 to tile 1. The home unit's equivalence check gives no answer in any tile. The repair margins now in the mesh config (40 ps setup, 10 ps hold) have not been used by a finished layout. The tile K-1 of the 8 by 8 design (2.1 times a plain tile's area) is not laid out either |
+| hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree, now in the mesh tiles too: the router pair took 117 hold buffers, the bridge tile 4,286, and the mesh tiles 5,235 and 2,068, where the mesh tiles took 21,000 to 46,000 before. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
+| netlist test | not run on this landing's RTL, because the mesh was not laid out with node 1 (see the layout rows). Before, only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: in the simulator the full build's top-level tests at K = 2 and K = 3 have 16 further seeds (17 and 18 in part) of the 20 asked for, the minimal build's top-level and unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
 | `top_put_cross_recall_k3` stimulus | with seed 13022, on the testbench before the directory error planting was added, the test missed the cover point `pute_crossing_fwdgetm_with_recall` with every data check passing: no recall followed any of its six PutE crossings of a forwarded GetM. The testbench change altered the random stream, and the same seed now passes (`top_put_cross_recall_k3_seed13022`, kept as a test). The cause was not traced; the home's victim choice ties on a rotating pointer that the test does not steer, so the miss may recall another line of the set each time, which is read from the design document and not confirmed by a run |
