@@ -1552,9 +1552,9 @@ the closing has these effects at the ports:
   The probe response, which carries the line after FILL_M, is dropped and
   a PutM of such a line is only acknowledged. Neither is counted or
   logged, because the data is not defined. Every copy that an error
-  completion gives out during the closing is gone before the closing
-  ends, so before the link can come up again. A copy given while the link
-  is DOWN or TRAINING goes in the same way, and it can still be on its way
+  completion gives out during the closing is gone before the closing ends,
+  so before the link can come up again. A copy given while the link is
+  DOWN or TRAINING goes in the same way, and it can still be on its way
   out when the link reaches UP.
 * A line homed in this socket that the other socket held is taken back
   when it is next needed. A home that must snoop the other socket gets
