@@ -221,7 +221,7 @@ The multi-socket bridge was worked through in the same way before its
 specification was written, with concrete sequences across both sockets,
 and the five cases below are what that found. Each row names the ``make
 model`` configurations that cover it, where any do, and the two-socket
-tests (``dv/sock``). The bridge is built with three misses of its figures, and a test
+tests (``dv/sock``). The bridge is built with two misses of its figures, and a test
 marked as failing is listed in ``dv/known_issues.list`` with what it
 shows.
 
