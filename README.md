@@ -148,7 +148,8 @@ and all 60 ran in the last CI run.
 
 CI (`bash .ci/run` on a clean clone, 8 cores shared with one layout job,
 `CI=true`, an empty `HOME`, 2026-12-23, on this landing before its last
-README and layout figures): 818 passed, 0 failed in 24 minutes 54 seconds
+README and document commits and the layout flow's changes, none of which
+CI runs): 818 passed, 0 failed in 24 minutes 54 seconds
 and 9,282 processor-seconds as the CI script counts them (coverage 5,853,
 the simulator's tests 1,923 and 391, the proofs 892). CI runs each test
 once where one run is enough: 150 tests of the full build and 83 of the
