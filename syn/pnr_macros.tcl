@@ -222,4 +222,36 @@ proc cz_place_macro_pins {} {
   }
 }
 
+# Cells keep off a strip in front of each crowded pin column, as deep as
+# MACRO_PIN_KEEPOUT (um) where a design sets it, so that wires can reach
+# the pins straight on M4
+proc cz_keep_pins_clear {} {
+  if {![info exists ::env(MACRO_PIN_KEEPOUT)] || $::env(MACRO_PIN_KEEPOUT) eq ""} {
+    return
+  }
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  set core [$block getCoreArea]
+  set depth [expr {round($::env(MACRO_PIN_KEEPOUT) * $dbu)}]
+  foreach inst [$block getInsts] {
+    if {[[$inst getMaster] getName] ne "fakeregfile_128x64"} {
+      continue
+    }
+    set column [cz_pin_column $inst $dbu]
+    if {$column eq ""} {
+      continue
+    }
+    lassign [cz_corridor $inst [cz_pin_side $inst $column] $depth] x0 y0 x1 y1
+    set x0 [expr {max($x0, [$core xMin])}]
+    set x1 [expr {min($x1, [$core xMax])}]
+    if {$x1 <= $x0} {
+      continue
+    }
+    create_blockage -region [list [expr {double($x0) / $dbu}] [expr {double($y0) / $dbu}] \
+      [expr {double($x1) / $dbu}] [expr {double($y1) / $dbu}]]
+    puts [format "pnr_macros: cells keep %.1f um off the pins of %s" [expr {double($x1 - $x0) / $dbu}] [$inst getName]]
+  }
+}
+
 cz_place_macro_pins
+cz_keep_pins_clear

@@ -40,6 +40,21 @@ export OPENROAD_HIERARCHICAL = 1
 # whose pins face another column is mirrored
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))../pnr_macros.tcl
 
+# Macros keep off a ring along the die edge, where the ports come in, and
+# 10 um apart, and cells keep 4 um off the pin columns of the
+# fakeregfile_128x64 macros. In the node K-1 tile the flow put the proxy
+# agent's four such macros against the south edge among the L2 and link
+# pins, and detailed routing left 1,081 violations at their pin columns.
+# With the ring alone the flow packed the macros 2 um apart, pins facing
+# the back of the next one.
+export MACRO_PLACE_HALO = 5 5
+MESH2_MACRO_RING = 25
+export RTLMP_FENCE_LX = $(MESH2_MACRO_RING)
+export RTLMP_FENCE_LY = $(MESH2_MACRO_RING)
+export RTLMP_FENCE_UX = $(shell echo $$(($(MESH2_TILE_SIZE) - $(MESH2_MACRO_RING))))
+export RTLMP_FENCE_UY = $(shell echo $$(($(MESH2_TILE_SIZE) - $(MESH2_MACRO_RING))))
+export MACRO_PIN_KEEPOUT = 4
+
 # Repair aims past zero, because sign-off found the port paths up to 35 ps
 # slower and the hold paths up to 12 ps faster than the layout's own timing
 export SETUP_SLACK_MARGIN = 40
