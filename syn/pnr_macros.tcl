@@ -224,7 +224,9 @@ proc cz_place_macro_pins {} {
 
 # Cells keep off a strip in front of each crowded pin column, as deep as
 # MACRO_PIN_KEEPOUT (um) where a design sets it, so that wires can reach
-# the pins straight on M4
+# the pins straight on M4. The blockage is soft because the end caps of the
+# rows beside the macro, placed later, fall inside it and a hard one fails
+# detailed placement.
 proc cz_keep_pins_clear {} {
   if {![info exists ::env(MACRO_PIN_KEEPOUT)] || $::env(MACRO_PIN_KEEPOUT) eq ""} {
     return
@@ -247,7 +249,7 @@ proc cz_keep_pins_clear {} {
     if {$x1 <= $x0} {
       continue
     }
-    create_blockage -region [list [expr {double($x0) / $dbu}] [expr {double($y0) / $dbu}] \
+    create_blockage -soft -region [list [expr {double($x0) / $dbu}] [expr {double($y0) / $dbu}] \
       [expr {double($x1) / $dbu}] [expr {double($y1) / $dbu}]]
     puts [format "pnr_macros: cells keep %.1f um off the pins of %s" [expr {double($x1 - $x0) / $dbu}] [$inst getName]]
   }
