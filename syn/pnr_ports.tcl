@@ -95,9 +95,28 @@ proc cz_rebase_port_delays {sdc} {
   }
 
   # Earliest and latest clock arrival among the registers
+  # A laid-out block of the design (PORT_REF_SKIP_CELLS, master name
+  # patterns) counts as a register here, but its clock pin sits ahead of
+  # the block's own tree, so it is left out. In the mesh top it would put
+  # the early end of the window at a tile's pin, about 500 ps before any
+  # register that it stands for.
+  set skip {}
+  if {[info exists ::env(PORT_REF_SKIP_CELLS)]} {
+    set skip $::env(PORT_REF_SKIP_CELLS)
+  }
   set early_pin ""
   set late_pin ""
   foreach pin [all_registers -clock_pins] {
+    set cell [get_property [get_property $pin instance] ref_name]
+    set skipped 0
+    foreach pattern $skip {
+      if {[string match $pattern $cell]} {
+        set skipped 1
+      }
+    }
+    if {$skipped} {
+      continue
+    }
     set early [get_property $pin arrival_min_rise]
     set late [get_property $pin arrival_max_rise]
     if {$early_pin eq "" || $early < $early_time} {

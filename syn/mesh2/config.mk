@@ -96,6 +96,7 @@ export CORE_UTILIZATION =
 export DIE_AREA = 0 0 $(MESH2_DIE) $(MESH2_DIE)
 export CORE_AREA = 2 2 $(shell echo $$(($(MESH2_DIE) - 2))) $(shell echo $$(($(MESH2_DIE) - 2)))
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))tile_place.tcl
+export PORT_REF_SKIP_CELLS = cz_tile__*
 export PDN_TCL = $(dir $(DESIGN_CONFIG))top_pdn.tcl
 
 endif
