@@ -236,6 +236,59 @@ def wrapper(module, ports, dropped, removed):
     return "\n".join(lines) + "\n"
 
 
+def reads_bit(modules, kind, port, bit, depth=0):
+    """Whether module KIND reads bit BIT of its input PORT.
+
+    A bit that the body names, or the whole port named outside the
+    connections of the module's own submodules, counts as read. Where the
+    port only passes into a submodule, the bit is followed into it.
+    """
+    if bit is None or depth > 16:
+        return True
+    text = modules[kind]
+    body = text.split(";", 1)[1]
+    passed = []
+    for sub_kind, sub_name in instances_of(body):
+        if sub_kind not in modules:
+            continue
+        sub_ports = {entry[1]: entry for entry in ports_of(modules[sub_kind])}
+        for sub_port, expression in connections_of(text, sub_kind, sub_name).items():
+            items = items_of(expression)
+            if not any(ITEM.match(item) and ITEM.match(item).group(1).strip() == port for item in items):
+                continue
+            body = body.replace(expression, "", 1)
+            if sub_port not in sub_ports or sub_ports[sub_port][2] is None:
+                return True
+            _, _, msb, lsb = sub_ports[sub_port]
+            width = abs(msb - lsb) + 1
+            position = 0
+            for item in reversed(items):
+                match = ITEM.match(item)
+                item_width = 1
+                if match and match.group(1).strip() == port and match.group(2) is None:
+                    own = [entry for entry in ports_of(text) if entry[1] == port]
+                    if not own or own[0][2] is None:
+                        return True
+                    item_width = abs(own[0][2] - own[0][3]) + 1
+                    if min(own[0][2], own[0][3]) <= bit < min(own[0][2], own[0][3]) + item_width:
+                        offset = bit - min(own[0][2], own[0][3])
+                        passed.append((sub_kind, sub_port, min(msb, lsb) + position + offset))
+                elif match and match.group(1).strip() == port and int(match.group(2)) == bit:
+                    passed.append((sub_kind, sub_port, min(msb, lsb) + position))
+                elif CONSTANT.match(item):
+                    item_width = int(CONSTANT.match(item).group(1))
+                elif match and match.group(2) is None:
+                    item_width = widths_of(text).get(match.group(1).strip(), 1)
+                position += item_width
+            if position != width:
+                return True
+    seen = names_in_body("x;" + DECLARATION.sub("", body)).get(port, set())
+    if None in seen or bit in seen:
+        return True
+    return any(reads_bit(modules, sub_kind, sub_port, sub_bit, depth + 1)
+               for sub_kind, sub_port, sub_bit in passed)
+
+
 def box_wrappers(boxes_text, dropped_by_box):
     """The boxes file with every box whose unit leaves outputs undriven
     turned into a module that holds the box and ties those bits to 0."""
@@ -311,8 +364,7 @@ def main():
     ties = []
     for net, readers in sorted(floating.items()):
         for name, kind, port, bit in readers:
-            seen = names_in_body(modules[kind]).get(port, set())
-            if None in seen or bit in seen or bit is None:
+            if reads_bit(modules, kind, port, bit):
                 print(f"pnr_units: net {net} has no driver and {name}.{port} bit {bit} reads it")
                 return 1
         ties.append(net)
