@@ -3577,29 +3577,36 @@ the golden memory.
 Results
 ~~~~~~~
 
-``make gls SYN_THREADS=2`` passed on the RTL of release 1.0, which has the
-routers' phase counters of the grant bound. It ran on a machine shared
-with other jobs (a load average near 30 on eight cores), so the times are
-wall times and above what an idle machine needs.
+``make gls SYN_THREADS=2`` was run on the final RTL of the landing that
+laid out the mesh with the multi-socket bridge at node 1, on a machine
+shared with other work. Its synthesis step failed: the flat netlist of the
+mesh misses the clock by 195 ps by the synthesis estimate, on a path in
+tile 1 from the head register of the NI's class Q ejection buffer
+(``u_ni.u_rx_req``) into the proxy home's tracker file. Synthesis had
+written the netlist before it checked its figures, so a second
+``make gls`` found it newer than the RTL and ran the test on it.
 
 ===========================  ===================================================================
 item                         result
 ===========================  ===================================================================
-netlist                      893,798 cells, 172,377 flip-flops, 40 ``fakeram7_256x256``,
-                             8 ``fakeregfile_128x64`` and 8 ``fakeregfile_64x64``,
-                             238,788 um2, 51 ps of setup slack by the synthesis estimate
+netlist                      1,266,732 cells, 213,967 flip-flops, 50 ``fakeram7_256x256``,
+                             16 ``fakeregfile_128x64`` and 10 ``fakeregfile_64x64``,
+                             316,271 um2, -195 ps of setup slack by the synthesis estimate
 probes                       all 100 link valid and credit flip-flops found
-test                         passed with no error in 14,081 cycles, every cover point hit,
-                             memory equal to the golden memory
+test                         passed with no error in 14,162 cycles, every cover point hit,
+                             memory equal to the golden memory (20 lines)
 X check                      all 144 signals X before the first edge, none X or Z in the
-                             14,070 cycles after reset
-time, with synthesis         544 s, of which synthesis took about 5.5 minutes on 2 threads,
-                             2.7 GB for the largest job
+                             14,151 cycles after reset
+time                         synthesis 3.8 minutes on 2 threads (3.8 GB), then the test
+                             1.1 minutes (2.6 GB)
 ===========================  ===================================================================
 
-The RTL run of the same sequence and seed (``tb_top_k2_d64``, run once
-in the simulator with the plusargs of ``make gls``) also ended in
-cycle 14,081, with the same count on each of its 79 cover points.
+So the test passes on that netlist and ``make gls`` fails at synthesis.
+On the RTL of release 1.0 the RTL run of the same sequence and seed
+(``tb_top_k2_d64``, run once in the simulator with the plusargs of
+``make gls``) ended in cycle 14,081, as that netlist did, with the same
+count on each of its 79 cover points. It has not been repeated on this
+RTL.
 
 The run before, on the RTL after the bridge split, the I/O port's WRAP
 change and the agent's error sources but before the phase counters,
