@@ -201,8 +201,8 @@ step_check() {
   results=$(find "$pnr/mesh2_$kind/results" -mindepth 3 -maxdepth 3 -type d -name base 2>/dev/null | head -n 1)
   [ -n "$results" ] || fail "the $kind tile is not laid out (run its block step)"
   netlist=$pnr/mesh2_$kind/routed_cz_tile.v
-  sed -e "s/^module $box(/module cz_tile(/" "$results/6_final.v" >"$netlist"
-  grep -q '^module cz_tile(' "$netlist" || fail "the routed $kind tile has no module $box"
+  sed -E -e "s/^module $box ?\(/module cz_tile (/" "$results/6_final.v" >"$netlist"
+  grep -qE '^module cz_tile ?\(' "$netlist" || fail "the routed $kind tile has no module $box"
   if [ -n "$(units_of "$kind")" ]; then
     PNR_TOP=cz_tile PNR_PARAMS=$(params_of "$kind") PNR_FILELIST=syn/cz_tile.f PNR_EQ_UNITS=$(units_of "$kind") \
       tools/pnr_equiv_units.sh "$netlist" "$dir/stages" "$pnr/mesh2_$kind/equiv"
