@@ -8,7 +8,8 @@ import sys
 MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)\s*[(;#]", re.M)
 INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+\s|[A-Za-z_][\w$]*)\s*\(", re.M)
 BOX_NOTE = re.compile(r"^//\s*(\S+):\s*(\w+)\s*(?:#\((.*)\))?\s*$", re.M)
-PARAMETER = re.compile(r"\.(\w+)\((\d+)'h([0-9a-fA-F]+)\)")
+PARAMETER = re.compile(r"\.(\w+)\((\d+)'([bdh])([0-9a-fA-F]+)\)")
+BASES = {"b": 2, "d": 10, "h": 16}
 KEYWORDS = {"module", "input", "output", "inout", "wire", "assign", "reg", "endmodule"}
 DECLARATION = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\\\S+|[A-Za-z_][\w$]*)\s*;", re.M)
 CHECK_TOP = "cz_unit_check"
@@ -289,18 +290,67 @@ def reads_bit(modules, kind, port, bit, depth=0):
                for sub_kind, sub_port, sub_bit in passed)
 
 
-def box_wrappers(boxes_text, dropped_by_box):
-    """The boxes file with every box whose unit leaves outputs undriven
+def box_wrapper(box, inner, ports, dropped, unread):
+    """A module named BOX that holds INNER with the same ports, ties the
+    dropped output bits to 0 towards the top and the unread input bits to 0
+    towards INNER."""
+    header = []
+    body = []
+    connections = []
+    for direction, name, msb, lsb in ports:
+        width = "" if msb is None else f"[{msb}:{lsb}] "
+        header.append(f"  {direction} {width}{name};")
+        if direction == "input" and name in unread and msb is not None:
+            low, high = min(msb, lsb), max(msb, lsb)
+            wire = f"{name}_read"
+            parts = ["1'b0" if bit in unread[name] else f"{name}[{bit}]" for bit in range(high, low - 1, -1)]
+            body.append(f"  wire [{high}:{low}] {wire};")
+            body.append(f"  assign {wire} = {{{', '.join(parts)}}};")
+            connections.append(f"    .{name}({wire})")
+            continue
+        bits = dropped.get(name, []) if direction == "output" else []
+        if not bits:
+            connections.append(f"    .{name}({name})")
+            continue
+        if bits == [None] or len(bits) == abs(msb - lsb) + 1:
+            zeros = "1'b0" if msb is None else f"{{{abs(msb - lsb) + 1}{{1'b0}}}}"
+            body.append(f"  assign {name} = {zeros};")
+            connections.append(f"    .{name}()")
+            continue
+        low, high = min(msb, lsb), max(msb, lsb)
+        wire = f"{name}_all"
+        body.append(f"  wire [{high}:{low}] {wire};")
+        parts = ["1'b0" if bit in bits else f"{wire}[{bit}]" for bit in range(high, low - 1, -1)]
+        body.append(f"  assign {name} = {{{', '.join(parts)}}};")
+        connections.append(f"    .{name}({wire})")
+    names = [line.split()[-1].rstrip(";") for line in header]
+    lines = [f"module {box}({', '.join(names)});"]
+    lines.extend(header)
+    lines.extend(body)
+    lines.append(f"  {inner} u_unit (")
+    lines.append(",\n".join(connections))
+    lines.append("  );")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def box_wrappers(boxes_text, dropped_by_box, unread_by_box):
+    """The boxes file with every box whose unit leaves outputs undriven, or
+    whose unit leaves inputs unread that the routed top does not drive,
     turned into a module that holds the box and ties those bits to 0."""
     text = boxes_text
-    for box, (ports, dropped) in sorted(dropped_by_box.items()):
+    boxes = {match.group(1): match.start() for match in MODULE.finditer(boxes_text)}
+    for box in sorted(set(dropped_by_box) | set(unread_by_box)):
+        if box not in boxes:
+            raise ValueError(f"pnr_units: no box {box} in the boxes file")
+        module_text = modules_of(boxes_text)[box]
+        ports = ports_of(module_text)
         inner = f"{box}__unit"
         start = re.search(rf"^module\s+{re.escape(box)}\s*\(", text, re.M)
-        if not start:
-            raise ValueError(f"pnr_units: no box {box} in the boxes file")
         text = text[:start.start()] + re.sub(rf"^module\s+{re.escape(box)}\b", f"module {inner}",
                                               text[start.start():], count=1, flags=re.M)
-        text += "\n" + wrapper(inner, ports, dropped, set()).replace(f"module {CHECK_TOP}(", f"module {box}(")
+        dropped = dropped_by_box.get(box, (None, {}))[1]
+        text += "\n" + box_wrapper(box, inner, ports, dropped, unread_by_box.get(box, {}))
     return text
 
 
@@ -323,7 +373,7 @@ def main():
         boxes[match.group(1)] = (match.group(1), [])
     for match in BOX_NOTE.finditer(boxes_text):
         box, base, parameters = match.group(1), match.group(2), match.group(3) or ""
-        values = [f"{key}={int(value, 16)}" for key, _, value in PARAMETER.findall(parameters)]
+        values = [f"{key}={int(value, BASES[base])}" for key, _, base, value in PARAMETER.findall(parameters)]
         boxes[box] = (base, values)
 
     # Unit instances, matched by instance name
@@ -362,11 +412,13 @@ def main():
     # unread, so the value cannot matter
     floating = floating_unit_inputs(modules[top], net_units, modules)
     ties = []
+    unread_by_box = {}
     for net, readers in sorted(floating.items()):
         for name, kind, port, bit in readers:
             if reads_bit(modules, kind, port, bit):
                 print(f"pnr_units: net {net} has no driver and {name}.{port} bit {bit} reads it")
                 return 1
+            unread_by_box.setdefault(ref_units[name], {}).setdefault(port, set()).add(bit)
         ties.append(net)
         shown = ", ".join(f"{name}.{port}[{bit}]" for name, _, port, bit in readers)
         print(f"top: net {net} has no driver and reaches only unread unit inputs ({shown}); tied to 0 in its check")
@@ -417,9 +469,10 @@ def main():
         handle.write("\n".join(lines) + "\n")
 
     # The top's check sees the outputs that a unit leaves undriven as 0 on
-    # both sides, as the unit's own check does
+    # both sides, as the unit's own check does, and the unit inputs that the
+    # tied nets reach as 0 on both sides too
     with open(os.path.join(out_dir, "top", "in", "check_boxes.v"), "w") as handle:
-        handle.write(box_wrappers(boxes_text, dropped_by_box))
+        handle.write(box_wrappers(boxes_text, dropped_by_box, unread_by_box))
     for line in lines:
         print(f"unit {line}")
     return 0
