@@ -8,8 +8,8 @@ unit's chosen test is run on that copy. If the test fails, the mutant is
 killed. If it passes, the mutant survived, and we have found behaviour that
 no test looks at.
 
-The rows live in ``dv/mutants/mutants.tsv``. There are 60 rows in all, drawn
-over the units in seven parts. ``make mutants`` runs every active row.
+The rows live in ``dv/mutants/mutants.tsv``. There are 66 rows in all, drawn
+over the units in eight parts. ``make mutants`` runs every active row.
 
 Drawing the rows
 ----------------
@@ -67,6 +67,17 @@ pick among them as usual. Lines that earlier draws sampled already are
 left alone, so the new code gets every row of the draw. The table's
 comment line of such a draw names the commit. ``--since`` works with
 ``--list`` as well.
+
+When only some of the new lines should be drawn, ``--lines FILE`` gives
+them as a list, one ``FILE:LINE TEST`` a line, with ``#`` comments. Only
+the listed lines are then candidates, and each row that the draw takes
+from the list names the test given there instead of the unit's test. A
+listed line may be in a package of the unit (``cz_home_pkg.sv`` for
+``home``), which the draw otherwise leaves out. The draw fails when a
+listed line is not a candidate of the listed units or names a test that
+is not in the full build, so that a slip in the list cannot shrink the
+draw unnoticed. The comment line of such a draw names the list and the
+commit whose RTL the line numbers refer to.
 
 The candidates of all listed units are shuffled once with ``shuf``, which
 takes its random bytes from an AES stream keyed by the seed. The script
@@ -857,3 +868,58 @@ average of about 50 on eight cores. It gave 56 killed, M06 equivalent, M11
 and M43 waived, and M23 timed out. Run alone, M23 was killed in 61 s. Its
 test logs failed assertions until the home testbench's watchdog stops it,
 so on a loaded machine it can come close to the 180 s limit.
+
+Eighth draw
+-----------
+
+The proxy home then gained two features. It refuses a misaligned or
+unknown AMO itself, through ``cz_amo_bad`` in the home package, which the
+slice's action step calls too. And it recalls the copy that each of the
+link's error completions gives: the tracker replays the request after its
+Unblock, ``o_revoke_busy`` stays set until every such tracker retires, and
+the close waits for it. Along with these, the second pass now records the
+grant of a RemoteData that carries ``err``.
+
+A draw with ``--since`` over those commits would also take the slice's own
+call of the AMO check and the unread sum of the home's stub outputs, and
+it would miss the check itself, which is in a package. So the lines were
+listed in ``dv/mutants/part8.lines``, 5 of the AMO check with
+``sock_home_amo_reject`` and 15 of the recall with
+``sock_home_err_copies``, and drawn with::
+
+   dv/mutants/draw.sh --lines dv/mutants/part8.lines part8 6 home=sock_home_err_copies
+
+The list holds 13 control and 7 data lines. One of the data lines, the
+``r_err`` of the refused AMO, has the same text in its file as M43 and is
+skipped. The two lines that record the grant of RemoteData with ``err``
+(the ``nolink`` test of the second pass and its copy of ``err``) are no
+candidates, because no operator fits them, so they have no row. As
+always, the rows are deliberate test bugs, and the table was committed
+before their first run.
+
+=====  ====  ==================================  =======  ==========================  ==========
+row    unit  line                                class    test                        first run
+=====  ====  ==================================  =======  ==========================  ==========
+M63    home  ``cz_home_trk.sv:580``              control  ``sock_home_err_copies``    killed
+M64    home  ``cz_home_proxy_action.sv:295``     control  ``sock_home_err_copies``    killed
+M65    home  ``cz_home_trk.sv:970``              control  ``sock_home_err_copies``    killed
+M66    home  ``cz_home_proxy_action.sv:378``     data     ``sock_home_amo_reject``    killed
+M67    home  ``cz_home_pkg.sv:308``              data     ``sock_home_amo_reject``    killed
+M68    home  ``cz_home_proxy_action.sv:103``     data     ``sock_home_amo_reject``    killed
+=====  ====  ==================================  =======  ==========================  ==========
+
+``dv/mutants/run.sh M63 M64 M65 M66 M67 M68`` with two jobs killed all six
+in 10 s, so no new test was needed. M63 and M65 turn ``PROXY && ...`` into
+``PROXY || ...``, which is always true in the proxy home. With M63
+``o_revoke_busy`` never clears and the close never ends, and with M65
+every request replays after its Unblock, so its agent gets a second
+answer. M64 swaps the replay's wait for the owner's line between GetS and
+GetM. The RecallData of a GetM copy then comes to a tracker that does not
+wait for it and is logged as unexpected, and the replay of a GetS waits
+for a line that never comes. In these three
+and in M66, which never answers the refused AMO, the test stops at the
+testbench's watchdog. M67 refuses every word-aligned AMO, so the aligned
+AMOADD after the two refused ones gets an error. M68 checks every
+request but the AMOs, so the misaligned AMO crosses the link. Note that
+M67 changes the home slice too, because both action steps call the
+package's check, but its test sees only the proxy home.
