@@ -141,10 +141,11 @@ has the details.
 | layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL: with facing pins and a 518 um outline for every kind, the bridge tile routes with no DRC violation and meets setup and hold at both corners (+10.1 ps setup slow), and the bridge and I/O tile routes cleanly but misses setup by 17.8 ps at the slow corner (a response link output against its 450 ps share) and hold by 0.4 ps at the fast corner (a RAM macro input). In both every unit and the tile's wiring was proved equal but the home, which gave no answer. Node 1 with the multi-socket bridge was not laid out (the first try was stopped in global routing when the machine ran out of memory), so the mesh top did not run. In the run before, on the old budgets, the top missed setup by 323.0 ps on the response credit from tile 0 to tile 1 | `make pnr-mesh2` |
 | netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | not run on this landing's RTL. On earlier RTL its netlist (893,798 cells) passed 14,081 cycles with no X on 144 control signals after reset, ending in the same cycle as the RTL run of the same sequence and seed | `make gls` |
 
-Planted faults (`make mutants`, run in CI): of 60 one-line RTL faults, 57
+Planted faults (`make mutants`, run in CI): of 66 one-line RTL faults, 63
 are caught by their tests, one is proved equivalent and two are waived
-with their reasons. The 12 newest rows cover the bridge's latest lines,
-and all 60 ran in the last CI run.
+with their reasons. The 6 newest rows cover the proxy home's AMO check
+and its recall of error-completion copies, and were run on their own. The
+other 60 ran in the last CI run.
 
 CI (`bash .ci/run` on a clean clone, 8 cores shared with one layout job,
 `CI=true`, an empty `HOME`, 2026-12-23, on this landing before its last
@@ -262,7 +263,7 @@ after reset every line is served again.
 | link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. An end that waits in DOWN for the other end repeats its LinkDown every 64 cycles, and a LinkDown ends a training, so the link recovers from two trainings left in a row (`sock_link_train_abort_twice`) and from a PHY cut that loses every LinkDown (`sock_link_cut`, `sock_link_cut_k2`). Beats with credits alone count against the time-out, and the PHY passes a beat between two holds (`sock_link_credit_hold`, `sock_giveup_buffers_k2`) |
 | two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, the pipeline model runs its request kinds in three separate configurations, and in the configuration where the link drops with both sockets running only one cache of socket 1 stores and no L2 sends a request while the link is down ("Coherence protocol", What the models leave out) |
 | copies of error completions | a request for a remote line that reaches the proxy home while the link is DOWN or TRAINING gets its error completion, and the L2 installs the line. The proxy home recalls that copy once the L2 has taken the fill and serves nothing else for the line until then, but the link may reach UP before the recall is done (interface specification, Reset of one socket). Its data is not defined, so a load that hits on it in that window reads undefined data without `err`. Found by the protocol model; holding training off instead would need a change to the link layer. Two error completions at the proxy home still give a copy that no entry names: a miss in a set with a retired way while the link is UP (as at a slice, where every later request for the line fails too) and a remote Grant for a requester that the entry does not name, which is logged as unexpected. The two-socket tests other than the `sock_keep_*` and `sock_error_*` tests run with an L2 model that drops the line of an error completion at once |
-| mutants on this landing's lines | the proxy home's new lines (the AMO check and the recall of error-completion copies) have no mutant rows. A draw over the AMO check's lines (`dv/mutants/draw.sh --since`) found only data-class lines, and every draw needs a control row; no draw was made over the recall's lines. The table keeps its 60 rows |
+| mutants on this landing's lines | the six rows over the proxy home's AMO check and recall of error-completion copies cover 6 of their 20 candidate lines. The two lines that record the grant of a RemoteData with `err` have no row, because none of the draw's operators fits them ("Planted faults (mutants)", Eighth draw) |
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
