@@ -1,8 +1,8 @@
 # Sign-off timing of one routed design at one corner, run as
 #   sta -no_splash -exit syn/corners.tcl
 # with CORNER, LIBS, DESIGN, LAYOUT_DIR (the flow's results), SDC and
-# REPORT_DIR in the environment. Exits 1 when a slack is negative or a
-# report gives none.
+# REPORT_DIR in the environment, and optionally REPORT_SCRIPTS. Exits 1 when
+# a slack is negative or a report gives none.
 
 foreach name {CORNER LIBS DESIGN LAYOUT_DIR SDC REPORT_DIR} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
@@ -78,6 +78,19 @@ foreach check {max min} {
   } else {
     puts "corner $corner $check: worst slack $worst ps"
     if {$worst < 0} {
+      set failed 1
+    }
+  }
+}
+
+# Further reports
+# Each script named in REPORT_SCRIPTS reads the design as timed above and
+# writes a report of its own. The verdict stays on the checks above, but a
+# script that stops fails the corner, because its report is then missing.
+if {[info exists ::env(REPORT_SCRIPTS)]} {
+  foreach script $::env(REPORT_SCRIPTS) {
+    if {[catch {source $script} message]} {
+      puts "corner $corner: [file tail $script] stopped: $message"
       set failed 1
     }
   }
