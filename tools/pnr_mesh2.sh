@@ -7,7 +7,8 @@
 #   block KIND    laypnr: one kind of tile and its checks but eqcheck, then
 #                 its abstract LEF and Liberty models (PNR_REUSE=1 keeps a
 #                 finished layout, and its abstract when that is newer)
-#   top           laypnr: the mesh top with the tile abstracts, all checks
+#   top           laypnr: the mesh top with the tile abstracts, all checks,
+#                 and the report of the paths between tiles at each corner
 #   check KIND    eqcheck on a laid-out kind, unit by unit where the
 #                 kind keeps its units
 #   tally         one line for each design, from the verdicts of the steps
@@ -187,6 +188,7 @@ step_top() {
   MESH2_TILE='' MESH2_TILE_LEFS=$lefs MESH2_TILE_WC_LIBS=$wc MESH2_TILE_BC_LIBS=$bc MESH2_TILE_GDS=$gds \
     PNR_WC_LIBS="$PNR_WC_LIBS$wc" PNR_BC_LIBS="$PNR_BC_LIBS$bc" \
     PNR_PARAMS=$params PNR_FILELIST=rtl/cz_fabric.f PNR_REF_BOXES=cz_tile PNR_EQ_RESET='' PNR_EQ_UNITS='' \
+    PNR_REPORT_SCRIPTS="$root/syn/mesh2/top_paths.tcl" \
     tools/pnr_run.sh mesh2 cz_fabric "$syn/fabric" "$out"
   status=$?
   verdict top "$([ "$status" -eq 0 ] && echo pass || echo fail)"

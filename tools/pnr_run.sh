@@ -11,6 +11,8 @@
 # PNR_EQ_UNITS names the modules that synthesis kept apart: layout keeps
 # their ports (pnr_modules.tcl), and each is proved alone with
 # pnr_equiv_units.sh.
+# PNR_REPORT_SCRIPTS names Tcl scripts that sign-off timing runs at each
+# corner after its checks (REPORT_SCRIPTS of syn/corners.tcl).
 # Exit 0 pass, 1 fail.
 set -uo pipefail
 set -f
@@ -67,7 +69,7 @@ failed=()
 for corner in WC BC; do
   libs_var=PNR_${corner}_LIBS
   CORNER=$corner LIBS="${!libs_var}" DESIGN=$top LAYOUT_DIR=$layout_dir \
-    SDC=$root/${PNR_SDC:-syn/cz.sdc} REPORT_DIR=$out \
+    SDC=$root/${PNR_SDC:-syn/cz.sdc} REPORT_DIR=$out REPORT_SCRIPTS="${PNR_REPORT_SCRIPTS:-}" \
     sta -no_splash -exit syn/corners.tcl >"$out/corner_$corner.log" 2>&1
   status=$?
   grep '^corner' "$out/corner_$corner.log"
