@@ -90,11 +90,10 @@ Where the covering test does not exist yet, or fails, the row says so.
        ``csr_commit_k7`` and ``csr_errors_k7`` (a dead tile driving junk
        on its readback and summary bits), and at the top level
        ``top_die56_errors_k8`` and ``top_die56_k8`` (three dead routers
-       driving junk on every output). ``top_die56_k8`` first found
-       ``o_irq`` rising from that junk while IRQ_ENABLE still held zero,
-       because the enable was applied only in the tiles. The register block
-       now also gates ERR_PENDING and the interrupt with a zero enable, and
-       the test passes.
+       driving junk on every output). The register block also gates
+       ERR_PENDING and the interrupt with IRQ_ENABLE, so junk from a dead
+       tile cannot raise ``o_irq`` while the enable is zero, which
+       ``top_die56_k8`` checks.
    * - 7
      - A clean eviction (PutE) waits at home for a memory write
        acknowledgement that never comes, so a tracker leaks per eviction.
@@ -112,11 +111,10 @@ Where the covering test does not exist yet, or fails, the row says so.
        rotates, and the fault-tolerant ranking yields to the other usable
        port when the preferred one has no free VC or credit.
      - ``mesh8_latency`` (3 and 2 cycles per hop) and ``mesh8_throughput``
-       (0.346 flits per node per cycle). The first fix alone gave 0.246.
-       Local heads are now also held off the last credit of a mesh
-       output, so that injection cannot choke through traffic. That hold
-       now counts a head's bids until the head wins, so a head next to a
-       hot spot is not shut out, which took the figure to 0.335
+       (0.335 flits per node per cycle). Local heads are also held off
+       the last credit of a mesh output, so that injection cannot choke
+       through traffic, and a held head keeps its count of bids until it
+       wins, so a head next to a hot spot is not shut out
        (``rtr_req_entry``, ``rtr_rsp_entry``).
    * - 9
      - Cycle 4 of the directory pipeline chained way select, next state,
@@ -126,8 +124,8 @@ Where the covering test does not exist yet, or fails, the row says so.
        syndromes, cycle 4 selects and computes the next state, and cycle 5
        encodes and builds the header.
      - ``home_latency`` (at most 5 cycles inside home) and
-       ``make syn-unit UNIT=cz_home`` (met at 2.5 ns). The tile misses by
-       4 ps in a path through the bridge (known issues).
+       ``make syn-unit UNIT=cz_home`` (met at 2.5 ns), and ``make synth``,
+       in which every kind of tile meets 2.5 ns.
    * - 10
      - One read and one whole-row write per request make a single-port
        array take a request only every other cycle.
@@ -296,11 +294,12 @@ shows.
      - The proxy home pipeline model (``sock_pipe_puts``,
        ``sock_pipe_upgrades`` and ``sock_pipe_snoops``) checks the buffer
        tiers and buffer conservation with a fill line per tracker, and the
-       two-socket message model checks deadlock in all six of its
+       two-socket message model checks deadlock in all seven of its
        configurations (``sock_line1``, ``sock_line1_home2``,
-       ``sock_line1_reset``, ``sock_line2``, ``sock_amo`` and
-       ``sock_amo_reset``). No model checks the throughput. The test
-       ``sock_stream_read_k8`` (fails: 80% busy, then remote PutEs time out)
+       ``sock_line1_reset``, ``sock_line2``, ``sock_amo``,
+       ``sock_amo_reset`` and ``sock_line1_drop``). No model checks the
+       throughput. The test ``sock_stream_read_k8`` (fails: 81% busy, and
+       remote PutEs of the flush after the stream wait past its limit)
        streams remote reads from
        every tile of one socket and checks that RSP is at least 90% busy,
        and ``sock_giveup_buffers_k2`` (passes) binds the seven
@@ -348,8 +347,10 @@ shows.
        never sent hands the line back with PutE or PutM.
      - The two-socket message model covers the reset of the socket that
        holds copies in ``sock_line1_reset`` and ``sock_amo_reset``, where
-       socket 1 resets and restarts. No model covers the flush, the
-       hand-back or a reset of the home socket. The tests ``sock_reset_k2`` and
+       socket 1 resets and restarts, and the close and flush of socket 1's
+       proxy home in ``sock_line1_drop``, where the link drops with both
+       sockets running. No model covers the hand-back or a reset of the
+       home socket. The tests ``sock_reset_k2`` and
        ``sock_reset_k3`` (both pass) reset one socket in mid-traffic,
        check the other socket's loads and read its error log, and send
        traffic across the link again once it is back up.
