@@ -1269,7 +1269,7 @@ REQ credits                    one per far tracker     48
 SNP credits                    one per snoop tracker   4
 =============================  ======================  =========  ==========================================
 
-The streaming test (``sock_stream_read_k8``) measures 80% (1,605 of 2,000
+The streaming test (``sock_stream_read_k8``) measures 81% (1,616 of 2,000
 cycles), and the counts are not what holds it back. About 45 of the 48
 proxy agent trackers are busy at any time, and each is held 270 to 300
 cycles instead of 240, so they bring in only 0.15 to 0.16 lines a cycle. A
@@ -1320,9 +1320,9 @@ field        release 1   now         why
 ``trk``      5 bits      6 bits      the proxy home's 56 trackers
 ===========  ==========  ==========  ====================================================
 
-The plan said only that a home tells the proxy agent from tile K-1's own
-agent "by the unit field", but ``dunit`` names the consumer, which for a
-request is always the home. So every class Q message now carries
+A home must tell the proxy agent from tile K-1's own agent by the unit
+field, but ``dunit`` names the consumer, which for a request is always the
+home. So every class Q message now carries
 ``runit``, the unit that sent it (``UNIT_AGENT``, ``UNIT_IOP`` or
 ``UNIT_SOCK_AGENT``), and a home copies it into every forward and Inv it
 sends for that request. The owner or sharer then sends its Data or InvAck
@@ -1419,8 +1419,9 @@ protocol" gives the rules, and this is where they land.
   with SOCKETS = 2 names its own node.
 
 All of these are built, and the tile drives the home's socket inputs from
-the committed SOCKETS and SOCK_BIT and the strap. We settled the points
-below where the plan left them open.
+the committed SOCKETS and SOCK_BIT and the strap. The points below are
+left open by the protocol and the interface specification, and we settled
+them as follows.
 
 * SOCKETS and SOCK_BIT ride in the upper data bits of each node's link
   record message (bit 32 for two sockets, bits 38:33 for SOCK_BIT), which
@@ -1478,7 +1479,7 @@ with one golden memory. Its tests are listed in ``dv/sock/tests.list``
 and in "Carrizozo-DIR verification plan", section Two sockets. Those that
 fail on the design as it stands are listed in ``dv/known_issues.list``
 with what each shows. The largest gap is the 90% RSP target, which
-``sock_stream_read_k8`` measures at 80% (see `Sizing`_).
+``sock_stream_read_k8`` measures at 81% (see `Sizing`_).
 
 Proxy home testbench
 ~~~~~~~~~~~~~~~~~~~~
