@@ -5,8 +5,7 @@ The fabric is a K by K mesh of identical tiles (K = 8 in the product, 2
 and 7 in tests) plus a register block beside the mesh. Every tile holds a
 request router, a response router, a network interface, a coherence agent
 for its L2 and one home slice of the directory. Four tiles on the west and
-east edges also hold a memory bridge, and node 0 is meant to hold the I/O
-port. There is one clock with a 2.5 ns target at ASAP7's slow corner and
+east edges also hold a memory bridge, and node 0 holds the I/O port. There is one clock with a 2.5 ns target at ASAP7's slow corner and
 one synchronous, active-low reset. What the ports and registers do is
 specified in "Carrizozo-DIR interface specification", and the coherence
 messages and their races in "Coherence protocol". This document shows how
@@ -237,9 +236,9 @@ I/O port W fill order              16 x 18              flip-flops      up to tw
 register block readback            1 word per tile      flip-flops      registered readback bus
 =================================  ===================  ==============  =======================================================
 
-The bridge's AR, AW and B queues held two entries before. A queue of one
-entry takes a new entry every other cycle, which is twice the rate these
-channels need, so the second entry was removed. The router buffers are
+The bridge's AR, AW and B queues have one entry each. Such a queue takes
+a new entry every other cycle, which is twice the rate these channels
+need. The router buffers are
 the largest item. The routers' flip-flop count is checked against the
 budget by ``make syn-routers``.
 
@@ -315,8 +314,9 @@ last clear, a 16-bit saturating count of all errors, a separate 16-bit
 count of corrected directory errors (which never take the record) and a
 sticky bit per cause. ``o_err_sum`` is the registered OR of the causes
 that are enabled. The units' error pulses arrive as a vector, one entry
-per source (home, the agent's four sources, NI, bridge, and the I/O port
-at node 0, eight in all), and several can arrive in one cycle. All of them are counted and set their
+per source (home, the agent's four sources, NI, bridge and I/O port, eight
+in all), and several can arrive in one cycle. At node K-1 the multi-socket
+bridge adds its three sources and its configuration check, twelve in all. All of them are counted and set their
 causes. The lowest-numbered one becomes the record if none is held, and
 ``o_err_lost`` is set once the count is past one, which means that some
 report is counted but not recorded. A unit that reports an error is added
@@ -418,7 +418,7 @@ address bit ``A[SOCK_BIT]`` names. Its place in the fabric is built: the
 link port, its registers, the bridge's streams at the network interface
 of node K-1, the routing of remote lines by the agents and the I/O port,
 and ``cz_sock``, which wires the three parts below. All three parts are
-built, and no test joins two sockets yet.
+built, and the two-socket testbench joins two fabrics at K = 2, 3 and 8.
 What the link port and the new registers do is in "Carrizozo-DIR
 interface specification" (section Two sockets), the two-level protocol
 in "Coherence protocol", and the unit itself in "Multi-socket bridge
@@ -448,4 +448,4 @@ proxy home. The header's unit field has grown to
 the requester's unit, so that a home can tell the proxy agent from tile
 K-1's own agent. The bridge adds 20
 RAM macros to node K-1. The define ``CZ_NO_SOCK`` leaves the bridge out,
-and ``BUILD=min`` includes it with the other three.
+and ``BUILD=min`` sets it with the other three.
