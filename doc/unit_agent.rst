@@ -378,16 +378,14 @@ the handshake property declaration. This figure is not checked in CI.
 Synthesis
 ---------
 
-``make syn-unit UNIT=cz_agent`` gives 6,616 flip-flops, 29,840 cells and
-4,295 um2 with the miss data RAM as a black box (its two register file
-macros add 459 um2), and a worst setup slack of 9 ps by the layout
-estimate. With a line stored in every probe slot it had 7,893 flip-flops
+``make syn-unit UNIT=cz_agent`` gives 6,672 flip-flops, 30,257 cells and
+4,810 um2, of which the miss data RAM's two register file macros take
+459 um2, and a worst setup slack of 12 ps by the layout estimate
+("Synthesis and timing", Results). With a line stored in every probe slot it had 7,893 flip-flops
 and 5,033 um2. The slowest paths are the allocation of a tracker from the head
 of the request FIFO, where the line is compared with every tracker and
 writeback buffer, and the 16-way round-robin searches of the tracker
 arbiters (``cz_rr_arb``), from the pointer through the search into the
 register loaded with the picked tracker. None of them crosses a unit
-boundary. The Unblock arbiter's pointer used to depend on the class R
-multiplexer's ready and on the tracker number held in the Unblock register,
-and the request arbiter's on the class Q multiplexer's ready. The two FIFOs
-of tracker numbers now cut both.
+boundary. Two FIFOs of tracker numbers keep the class R and class Q
+multiplexers' ready out of the Unblock and request arbiters' pointers.

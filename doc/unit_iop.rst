@@ -311,12 +311,10 @@ UNIT=cz_iop`` reports:
 =========================================  ==========================================
 figure                                     result
 =========================================  ==========================================
-flip-flops                                 11,560
-cells                                      45,286
-area                                       6,494 um2
-worst setup slack at 2,500 ps (estimate)   278 ps, reset to the write fill queue count
-worst internal path (estimate)             413 ps, write issue choice
-worst setup slack (ideal clocks)           414 ps, ReadOnce header
+flip-flops                                 11,588
+cells                                      45,607
+area                                       6,529 um2
+worst setup slack at 2,500 ps (estimate)   420 ps, reset to a write entry's byte mask
 =========================================  ==========================================
 
 Verification

@@ -229,12 +229,12 @@ R input register  137          flops
 
 Synthesis of the bridge alone at 2.5 ns on ASAP7's slow corner (``make
 syn-unit UNIT=cz_mem``), with the line buffer in two fakeregfile_128x64
-macros and their Liberty timing, meets the clock by 673 ps by the
-synthesis layout estimate, with 4,291 flip-flops, of which the read
-metadata takes 2,208. Note that the W queue's push is decoded from the
-input state and the queue's ready alone. Taken through the general input
-handshake, it put the same-line search of the write slots on the path into
-the W queue, and the slack fell to 288 ps.
+macros and their Liberty timing, meets the clock by 570 ps by the
+synthesis layout estimate, with 4,407 flip-flops, of which the read
+metadata takes 2,208 ("Synthesis and timing", Results). Note that the W
+queue's push is decoded from the input state and the queue's ready alone.
+Taken through the general input handshake, it put the same-line search of
+the write slots on the path into the W queue, and the slack fell to 288 ps.
 
 Verification
 ------------
