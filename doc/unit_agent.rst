@@ -364,15 +364,17 @@ agent_err_same_cycle   an unserved class F message taken in every cycle
 Three more tests (agent_inv_to_acked_wb, agent_upgrade_after_silent_evict
 and agent_inv_keeps_upgrade_copy) replay counterexamples of the protocol
 models and are listed with their sequences in the Counterexamples table of
-"Coherence protocol". All 20 tests pass in the default and the minimum
+"Coherence protocol". These 20 tests pass in the default and the minimum
 build (``make test TESTS=agent_`` with ``BUILD=full`` and ``BUILD=min``).
-Before the error sources were split, an earlier form of
-agent_err_same_cycle lost 7 of its 117 reports. The testbench also runs in
-Verilator through ``dv/coverage.sh '^agent_'``, which builds it with
+The three two-socket tests (agent_sock_remote_0, agent_sock_remote_1 and
+agent_sock_units) are described in "Carrizozo-DIR verification plan",
+section Unit tests, and passed in the last CI run. The testbench also runs
+in Verilator through ``dv/coverage.sh '^agent_'``, which builds it with
 ``--coverage-line`` in both builds. The 17 tests of the table passed there
 in both, and merged over both builds they reach every line and branch
 point of ``cz_agent_mshr``, ``cz_agent_probe``, ``cz_agent_wb``,
-``cz_agent_fill``, ``cz_agent_rx`` and ``cz_agent_tx``. In ``cz_agent`` the only point missed is the body of
+``cz_agent_fill``, ``cz_agent_rx`` and ``cz_agent_tx``. In ``cz_agent``
+the only point missed is the body of
 the handshake property declaration. This figure is not checked in CI.
 
 Synthesis
@@ -381,9 +383,9 @@ Synthesis
 ``make syn-unit UNIT=cz_agent`` gives 6,672 flip-flops, 30,257 cells and
 4,810 um2, of which the miss data RAM's two register file macros take
 459 um2, and a worst setup slack of 12 ps by the layout estimate
-("Synthesis and timing", Results). With a line stored in every probe slot it had 7,893 flip-flops
-and 5,033 um2. The slowest paths are the allocation of a tracker from the head
-of the request FIFO, where the line is compared with every tracker and
+("Synthesis and timing", Results). With a line stored in every probe slot
+it had 7,893 flip-flops and 5,033 um2. The slowest paths are the
+allocation of a tracker from the head of the request FIFO, where the line is compared with every tracker and
 writeback buffer, and the 16-way round-robin searches of the tracker
 arbiters (``cz_rr_arb``), from the pointer through the search into the
 register loaded with the picked tracker. None of them crosses a unit
