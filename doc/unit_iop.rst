@@ -395,15 +395,18 @@ line, and the 8- and 16-beat tests cover reads that come back to their
 first line.
 
 ``iop_many_ids_seed2003`` runs ``iop_many_ids`` again at seed 2003, the
-seed whose peak of 7 writes at home is described in the verification plan
-(Writes at home in iop_many_ids). All eighteen tests pass in the simulator
-(``make test TESTS=iop_``). The same testbench runs under Verilator in
-``make coverage``, which builds every testbench there. When the seventeen
-tests of the table were added, their runs together reached all 274 line
-and branch points of ``rtl/io`` (104 lines and 170 branches) in Verilator.
-Four faults planted in copies of the RTL (write order per ID ignored, read
-order per ID ignored, in-line WRAP treated as INCR, burst error not
-collected) were each caught by a mixed run.
+seed whose peak of 7 writes at home is described in "Carrizozo-DIR
+verification plan" (Writes at home in iop_many_ids). These eighteen tests
+pass in the simulator (``make test TESTS=iop_``). The two two-socket
+tests, ``iop_sock_remote_0`` and ``iop_sock_remote_1``, are described in
+the verification plan, section Unit tests, and passed in the last CI run.
+The same testbench runs under Verilator in ``make coverage``, which builds
+every testbench there. When the seventeen tests of the table were added,
+their runs together reached all 274 line and branch points of ``rtl/io``
+(104 lines and 170 branches) in Verilator. Four faults planted in copies
+of the RTL (write order per ID ignored, read order per ID ignored, in-line
+WRAP treated as INCR, burst error not collected) were each caught by a
+mixed run.
 
 In the fabric, the top-level DMA tests ``top_dma_bursts_k2``,
 ``top_dma_order_k2``, ``top_dma_err_k2``, ``top_dma_reset_k2``,

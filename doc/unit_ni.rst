@@ -353,7 +353,7 @@ synthesis, one NI, slow corner             3,685 flip-flops, 2.5 ns met by 61 ps
 
 The throughput figure is set by the routers, which hold back an injected
 head while a packet already in the mesh needs the last buffer slot of its
-output VC (see the router document, section Allocation). An offered load of
+output VC ("Router microarchitecture", section Allocation). An offered load of
 0.28 flits per node per cycle is accepted in full, and past saturation the
 accepted rate keeps rising to the figure above instead of falling. It was
 0.346 (0.349 without fault tolerance) before a held-back head kept its

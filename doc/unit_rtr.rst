@@ -329,8 +329,8 @@ ready, a head that is ready only now and then also reaches its turn. A
 local multi-flit head waiting for its VC is not held off and waits as on a
 mesh input.
 
-The bound is proved for all time on both routers (see the verification
-plan, section Formal proofs), and ``cz_rtr_sva`` asserts it wherever a
+The bound is proved for all time on both routers ("Carrizozo-DIR
+verification plan", section Formal proofs), and ``cz_rtr_sva`` asserts it wherever a
 router is simulated.
 
 Verification
@@ -377,5 +377,5 @@ Formal
 ``formal/rtr/rtr_prop.sby`` proves the router's properties for all time on
 one request router and one response router at the centre of a 3 by 3 mesh:
 no flit lost or duplicated, packet order per VC, productive hops, the Y-hop
-VC, credits and buffers, and the grant bound. The verification plan
-describes it in section Formal proofs.
+VC, credits and buffers, and the grant bound. "Carrizozo-DIR verification
+plan" describes it in section Formal proofs.
