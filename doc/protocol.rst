@@ -1871,13 +1871,13 @@ proxy home pipeline model's, which follow in a table of their own.
      - 137
 
 The times are for the check alone. The one-socket rows come from one run
-of ``MODEL_THREADS=3 make model`` under ``taskset -c 2-7``, with the
-checker held to three threads on six cores of a machine that other jobs
+of ``MODEL_THREADS=3 make model``, with the checker held to three
+threads on six cores of a machine that other jobs
 kept at a load average of 5 to 13 on its eight cores. Every configuration
 passed, and the whole run took 25 minutes, generating and compiling
 included. The two-socket rows come from a later run of the two-socket
 configurations alone (``MODEL_THREADS=3`` and ``MODEL_CONFIGS=^sock``,
-without ``taskset``, at a load average of 7 to 31), in which all ten passed
+with no core limit, at a load average of 7 to 31), in which all ten passed
 in 16 minutes. The three proxy home pipeline configurations gave the state
 counts of their own table there, in 61 to 72 seconds. An earlier run of
 the first eight rows with two threads, at a load average of 34 to 50, took
@@ -2125,8 +2125,8 @@ Decisions the models forced
 * A miss takes its way in its first pass and writes it invalid with its own
   tag, so the way stays busy through the remote wait and the second pass
   finds it by the tag.
-* RemoteUnblock is sent only after the requester's local Unblock, as
-  planned. A variant of the two-socket model that dropped this order also
+* RemoteUnblock is sent only after the requester's local Unblock. A
+  variant of the two-socket model that dropped this order also
   passed one configuration, so the models do not force it. We keep it
   because the global home then never sends a snoop that could overtake the
   local fill.
