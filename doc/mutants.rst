@@ -642,8 +642,8 @@ M22, M24). Rows M18 and M27 now name ``agent_unexpected``, the only test
 that sends the messages they need. ``make mutants`` on all 30 rows: 28
 killed, M06 proved equivalent, M11 waived.
 
-Third draw
-----------
+Third to sixth draws
+--------------------
 
 The AMO unit (``cz_amo.sv``) and the I/O port (``cz_iop*.sv``) joined the
 table once their own tests passed, with three rows each, drawn by the
