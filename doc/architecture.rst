@@ -299,7 +299,7 @@ cycle  where          what                                           APB
 =====  ==============  ===================================================
 code   word            contents
 =====  ==============  ===================================================
-0      ERR_INFO        {count[15:0], 3'b0, msg, code, 3'b0, valid}
+0      ERR_INFO        {count[15:0], 3'b0, msg, code, 2'b0, lost, valid}
 1      ERR_LINE_LO     line[31:0]
 2      ERR_LINE_HI     line[41:32]
 3      CAUSE           cause bits
