@@ -43,6 +43,8 @@ SYN_ENV = SYN_LIBS='$(SYN_LIBS)' SYN_SDC='$(SYN_SDC)' SYN_DONT_USE='$(SYN_DONT_U
 	SYN_FLOP_CELLS='$(SYN_FLOP_CELLS)' SYN_LATCH_CELLS='$(SYN_LATCH_CELLS)' \
 	SYN_MACRO_CELLS='$(SYN_MACRO_CELLS)'
 SYN_RUN = $(SYN_ENV) tools/syn_run.sh
+# Checks the figures of a finished run again, from its reports
+SYN_CHECK = $(SYN_ENV) tools/syn_figures.sh
 syn_unit_run = SYN_PARAMS='$(SYN_PARAMS_$(1))' $(SYN_RUN) $(1) syn/$(1).f $(SYN_OUT)/$(1)
 
 .PHONY: syn-routers syn-unit syn-units syn-mesh2 synth
@@ -68,8 +70,8 @@ syn-units:
 	echo "syn: $$passed passed, $$failed failed, $$not_run not run"; \
 	test $$failed -eq 0 -a $$not_run -eq 0
 
-# The 2 by 2 mesh of the layout and the netlist test, flat, with a
-# 1,024-entry directory per slice
+# The 2 by 2 mesh of the netlist test, flat, with a 1,024-entry directory
+# per slice
 syn-mesh2:
 	@SYN_PARAMS='K=2 DIR_SETS=64' $(SYN_RUN) cz_fabric rtl/cz_fabric.f $(SYN_OUT)/cz_mesh2
 
