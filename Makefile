@@ -49,7 +49,10 @@ ci:
 	dv/ci_checks.sh
 
 # Netlist test of the 2 by 2 mesh from X, a release step beside the layout
-# and outside CI. The netlist is synthesized again when an RTL file is newer.
+# and outside CI. The netlist is synthesized again when an RTL file or the
+# synthesis script is newer. Its figures are checked again before the test,
+# because a run that misses the clock still leaves a netlist newer than the
+# RTL behind.
 GLS_NETLIST := $(SYN_OUT)/cz_mesh2/netlist.v
 GLS_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_SEED ?= 36
@@ -57,10 +60,11 @@ GLS_ARGS := +test=random_mix +bp_all +amo_pct=10 +ops=400 +lines=6 +max_out=16 \
 	+cover=req_L2_GETS,req_L2_GETM,req_L2_AMO,amo_result,dma_read_incr,dma_write_incr,dma_write_applied
 GLS_RTL := $(shell sed -e 's,//.*,,' rtl/cz_fabric.f)
 
-$(GLS_NETLIST): $(GLS_RTL) rtl/cz_fabric.f syn/cz.sdc
+$(GLS_NETLIST): $(GLS_RTL) rtl/cz_fabric.f syn/cz.sdc tools/synth.mk tools/synth.tcl
 	$(MAKE) --no-print-directory syn-mesh2
 
 gls: $(GLS_NETLIST)
+	$(SYN_CHECK) cz_fabric $(dir $(GLS_NETLIST))
 	$(GLS_RUN) $(GLS_NETLIST) $(GLS_CELLS) build/gls $(GLS_SEED) $(GLS_ARGS)
 
 clean:
