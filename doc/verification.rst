@@ -3581,35 +3581,67 @@ the golden memory.
 Results
 ~~~~~~~
 
-``make gls SYN_THREADS=2`` was run on the final RTL of the landing that
-laid out the mesh with the multi-socket bridge at node 1, on a machine
-shared with other work. Its synthesis step failed: the flat netlist of the
-mesh misses the clock by 195 ps by the synthesis estimate, on a path in
-tile 1 from the head register of the NI's class Q ejection buffer
-(``u_ni.u_rx_req``) into the proxy home's tracker file. Synthesis had
-written the netlist before it checked its figures, so a second
-``make gls`` found it newer than the RTL and ran the test on it.
+``make gls SYN_THREADS=4`` was run on the current RTL, with the
+multi-socket bridge at node 1, on a machine shared with other work. It
+failed at synthesis, so the test was not run by it. We ran the test once
+by hand on that netlist with the run script and the plusargs of ``make
+gls``, to have its figures.
 
-===========================  ===================================================================
-item                         result
-===========================  ===================================================================
-netlist                      1,266,732 cells, 213,967 flip-flops, 50 ``fakeram7_256x256``,
-                             16 ``fakeregfile_128x64`` and 10 ``fakeregfile_64x64``,
-                             316,271 um2, -195 ps of setup slack by the synthesis estimate
-probes                       all 100 link valid and credit flip-flops found
-test                         passed with no error in 14,162 cycles, every cover point hit,
-                             memory equal to the golden memory (20 lines)
-X check                      all 144 signals X before the first edge, none X or Z in the
-                             14,151 cycles after reset
-time                         synthesis 3.8 minutes on 2 threads (3.8 GB), then the test
-                             1.1 minutes (2.6 GB)
-===========================  ===================================================================
+=====================  ====================================  =====================================================
+figure                 make target                           result
+=====================  ====================================  =====================================================
+netlist                ``make syn-mesh2`` (from ``make       1,266,732 cells, 213,967 flip-flops, 50
+                       gls SYN_THREADS=4``)                  ``fakeram7_256x256``, 16 ``fakeregfile_128x64`` and
+                                                             10 ``fakeregfile_64x64``, 316,271 um2
+setup slack            ``make syn-mesh2``                    -195 ps by the synthesis estimate, from
+                                                             ``u_ni.u_rx_req.g_vc[0].g_plain.u_buf.g_head_reg.head_r[103]``
+                                                             to ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[8][215]``
+                                                             in tile 1, so the run fails
+synthesis time         ``make syn-mesh2``                    3.2 minutes of wall time on 4 threads (420 s of
+                                                             processor time), 4.5 GB
+probes                 test by hand, as ``make gls``         all 100 link valid and credit flip-flops found
+test                   test by hand, as ``make gls``         passed with no error in 14,162 cycles, every cover
+                                                             point hit, memory equal to the golden memory
+                                                             (20 lines)
+X check                test by hand, as ``make gls``         all 144 signals X before the first edge, none X or
+                                                             Z in the 14,151 cycles after reset
+test time              test by hand, as ``make gls``         1.5 minutes of wall time, 2.7 GB
+second synthesis       ``make gls SYN_THREADS=2``, tiles     stopped by us after one minute at 5.4 GB, above the
+                       kept and built in place               5 GB we allow it on the shared machine, with no
+                                                             figures
+=====================  ====================================  =====================================================
 
-So the test passes on that netlist and ``make gls`` fails at synthesis.
+The netlist and its figures are the same as those of the run before on
+this RTL, to the cell. The flat mesh misses where each tile's own
+synthesis meets. The tile synthesis of ``make pnr-mesh2`` for the kind of
+tile 1 (memory bridge and multi-socket bridge, K = 2, 64 directory sets,
+units kept) met the clock with 88 ps on the same RTL, so the parameters
+that the mesh gives tile 1 are not the cause. A design as large as the
+flat mesh is built differently. Synthesis builds each module that repeats
+once (the two bridge tiles, and in the tiles the home, the agent, the
+router inputs and the NI's receive buffers, the class Q head registers of
+tile 1 among them) and then times the whole netlist again, with the wires
+estimated over the whole mesh. That second timing is the one that fails.
+For example, the home's pipeline register ``u_pipe.s2_valid_r`` reaches
+the tracker file with 61 ps to spare when the bridge tile is built, and
+with -127 ps in tile 2 when the whole is timed, because its wide net
+starts 233 ps later there. Tile 1 is built in the whole, so its proxy home comes out
+as slow (its own paths down to -160 ps).
+
+The second try kept each tile as a module of its own, built in its
+place, and wrote the netlist flat, so that tile 1 would be built as in
+its own synthesis. It needs more memory than the flat build, and we
+stopped it and did not keep the setting. Synthesizing the mesh by hierarchy, as ``make pnr-mesh2``
+does (each kind of tile alone, at most 4.1 GB, then the fabric with the
+tiles as boxes), and joining the netlists for the test would fit. The run
+script would then have to find the probes through the tiles' hierarchy.
+That has not been done, so ``make gls`` still fails at synthesis on this
+RTL. No RTL change is needed for this path, since the tile's own
+synthesis and its layout meet it.
 On the RTL of release 1.0 the RTL run of the same sequence and seed
 (``tb_top_k2_d64``, run once in the simulator with the plusargs of
-``make gls``) ended in cycle 14,081, as that netlist did, with the same
-count on each of its 79 cover points. It has not been repeated on this
+``make gls``) ended in cycle 14,081, as the netlist of that RTL did,
+with the same count on each of its 79 cover points. It has not been repeated on this
 RTL.
 
 The run before, on the RTL after the bridge split, the I/O port's WRAP
@@ -3646,11 +3678,14 @@ Running it
 ~~~~~~~~~~
 
 ``make gls`` synthesizes the netlist first when it is missing or older than
-an RTL file, the file list or the constraints, and then runs the test. It
-fails on a missing netlist, a compile error, an X on a control signal, a
-failed check or cover point, and a log without both ``TEST PASSED`` and
-``X CHECK PASSED``. It is a release step beside the layout and not part of
-``make ci``. The tools that run it are listed in ``tools/README.rst``.
+an RTL file, the file list, the constraints or the synthesis script, and
+then runs the test. Before the test it checks the synthesis figures again
+and fails when they miss the clock, because a synthesis that misses still
+leaves a netlist newer than the RTL behind. It also fails on a missing
+netlist, a compile error, an X on a control signal, a failed check or
+cover point, and a log without both ``TEST PASSED`` and ``X CHECK
+PASSED``. It is a release step beside the layout and not part of ``make
+ci``. The tools that run it are listed in ``tools/README.rst``.
 
 The testbench code of this build elaborates in Verilator (lint only, with
 the netlist replaced by its ports and the probed nets). The netlist itself
