@@ -1151,6 +1151,40 @@ as its best figure.
 Facing link pins at the same place in both kinds of tile would remove
 the jogs, but needs new tile layouts.
 
+In the latest layout of the top, on tiles laid out to the mesh port
+budgets, every path between tiles meets at both corners. Sign-off now
+writes them by group of mesh ports to ``tile_paths_WC.rpt`` and
+``tile_paths_BC.rpt`` (``syn/mesh2/top_paths.tcl``). The credit from tile
+0's ``o_rsp_credit`` into tile 1's ``i_rsp_credit`` has 289.9 ps of setup
+slack at the slow corner. The worst path between tiles, a response credit
+from tile 3 into tile 1, has 164.7 ps, and none has less than 154.6 ps of
+hold slack. The top still misses setup by 2,503.1 ps at the slow corner and
+1,660.9 ps at the fast one, on paths from ``i_rst_n`` and the L2 inputs.
+Most of that comes from the tiles' timing models, which give ``i_rst_n``
+far more delay than the tile's own timing of the same layout. On the bridge
+tile the model asks a setup time of 1,876 to 1,980 ps where the tile's own
+path to its registers, counted the same way, needs 1,145 ps, and it gives
+2,432 ps from ``i_rst_n`` to ``o_mem_w_valid`` where the tile takes 658 ps.
+The two mesh port arcs that we compared agree with the tile's own timing.
+Tile 1's model gives 2,779.5 ps of setup and 3,192.6 ps through to
+``o_mem_aw_valid`` in the same way. The rest is real. The port clock of the
+top (1,218.1 to 1,349.1 ps) is the top's own tree to the tile clock pins
+(541.7 to 747.0 ps) plus each tile's tree behind its pin, and the fabric's
+inputs launch 500 ps after its late end, as each tile's inputs did in the
+tile's own layout. So the 380 to 515 ps of buffers that carry ``i_rst_n``
+and the L2 inputs across the top come on top of a budget that the tile
+already uses. With the late ``i_rst_n`` arcs taken out of copies of the
+models, the reset still misses by 464.0 ps at ``o_l2_fill_valid[2]``,
+because the units gate their valid and ready outputs with it (see `Reset
+into the tiles`_), and ``i_l2_presp[397]`` misses by 315.9 ps into tile 1.
+We would check each tile's model against the tile's own boundary timing
+before the top uses it, or time the top with the tiles' netlists and
+parasitics in its place. The reset needs a reset register for each tile,
+placed beside it in the fabric, with the output gating moved to the
+fabric's pins (an RTL change). The L2 inputs need the fabric's L2 pins
+placed at their tile's edge, or fabric and tile budgets for those ports
+that add up to one cycle as the mesh ports do.
+
 Credits between tiles
 ~~~~~~~~~~~~~~~~~~~~~
 
