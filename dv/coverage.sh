@@ -119,6 +119,9 @@ build_model() {
     rm -f "$dir/V$top"
     echo "no model for $top ($key, log $dir/build.log)"
   fi
+
+  # Objects of a linked model, up to 800 MB each, are not read again
+  find "$dir/obj" -name '*.o' -delete
 }
 
 # One test; a test passes as in the simulator flow, by exit 0 and TEST PASSED.
