@@ -58,7 +58,8 @@ reads 0x435A0100: major version 1, minor version 0.
   counted, lost records flagged) and interrupt; C header in
   `sw/cz_regs.h`.
 - One netlist per kind of tile: the node number is an input strap.
-- Multi-socket bridge at node K-1, not yet complete: a chip-to-chip link
+- Multi-socket bridge at node K-1, built with two missed figures (see
+  Known issues): a chip-to-chip link
   port with REQ, SNP and RSP credit classes and link training, a proxy
   agent that stands for the other socket at this socket's homes, a proxy
   home (the home slice in a proxy mode) for every remote line, and the
@@ -109,10 +110,10 @@ The 2 by 2 mesh is laid out by hierarchy too, from one config
 is laid out once as a block with its RAM macros, and the mesh top (the
 register block and the wiring) is then laid out with the four routed
 tiles as macros. At K = 2 every tile is a memory bridge tile, tile 0 also
-holds the I/O port, and the multi-socket bridge makes node 1 a third kind;
-the layouts so far had the first two kinds only (see Known issues). The flat mesh
-(893,798 cells) would need about 16 GB in one layout job, more than the
-build machine gives a job.
+holds the I/O port, and the multi-socket bridge makes node 1 a third kind.
+The flat mesh (1,266,732 cells) would need about 17 GB in one layout job
+by the tiles' figures (9.4 GB at most for node 1's 704,000 cells), more
+than the build machine gives a job.
 
 ## Measured results
 
@@ -139,7 +140,7 @@ has the details.
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on this landing's RTL and mesh port budgets: 9,173 um2 of cells at 49% utilization, 117 hold buffers; setup and hold +168.8 and +31.5 ps slow, +341.1 and +21.2 ps fast; routed netlist proved equal in 44 s | `make pnr-routers` |
 | layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met on this landing's RTL and mesh port budgets: routed with no DRC violation and 4,286 hold buffers, setup and hold +124.7 and +39.5 ps slow, +309.9 and +11.0 ps fast; seven of the eight units proved equal, the home gave no answer in 2,115 s, and the check of the tile's own wiring refused an undriven net (it ran before the check learned to tie such nets) | `make pnr-tile` |
 | layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL: with facing pins and a 518 um outline for every kind, the bridge tile routes with no DRC violation and meets setup and hold at both corners (+10.1 ps setup slow), and the bridge and I/O tile routes cleanly but misses setup by 17.8 ps at the slow corner (a response link output against its 450 ps share) and hold by 0.4 ps at the fast corner (a RAM macro input). In both every unit and the tile's wiring was proved equal but the home, which gave no answer. Node 1 with the multi-socket bridge was not laid out (the first try was stopped in global routing when the machine ran out of memory), so the mesh top did not run. In the run before, on the old budgets, the top missed setup by 323.0 ps on the response credit from tile 0 to tile 1 | `make pnr-mesh2` |
-| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | not run on this landing's RTL. On earlier RTL its netlist (893,798 cells) passed 14,081 cycles with no X on 144 control signals after reset, ending in the same cycle as the RTL run of the same sequence and seed | `make gls` |
+| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | not met: synthesis of the flat mesh (1,266,732 cells) misses 2.5 ns by 195 ps by its own estimate, so `make gls` stops before the test. Run by hand on that netlist, the test passed 14,162 cycles with memory equal to the golden memory and no X on 144 control signals after reset | `make gls` |
 
 Planted faults (`make mutants`, run in CI): of 66 one-line RTL faults, 63
 are caught by their tests, one is proved equivalent and two are waived
@@ -164,7 +165,7 @@ plan's test list. A test listed as a known issue gets one minute in CI.
 and the verification plan lists what CI leaves to them. On 2 cores CI was
 not measured (see Known issues).
 
-Proofs (`make formal`, run in CI, 19 tasks in 994 s in the last 8-core CI run): the
+Proofs (`make formal`, run in CI, 19 tasks, 1,066 processor-seconds in the last CI run): the
 router's eleven properties (no flit lost or duplicated, packet order per
 VC, productive hops, the Y-hop VC, credits and buffers, and the grant
 bound) are proved for all time by induction on the request and the
@@ -218,7 +219,8 @@ the full build and every home test of both builds with 20 further
 seeds, the other unit tests of the minimal build with 5, and the
 top-level tests at K = 2 and K = 3 of the full build with 16 (17 and 18
 in part) and of the minimal build with 5; in Verilator
-the home tests with 10 and three top-level tests with 3. Four seeds found
+the home tests with 10 and three top-level tests with 3. No test of the
+multi-socket bridge has been swept. Four seeds found
 gaps in the top-level testbench (a GetS that overtook a PutM, and three
 cover points that depended on the seed), each fixed and kept as a test
 of its own. Seed 13022 of `top_put_cross_recall_k3` missed a cover
@@ -259,7 +261,7 @@ after reset every line is served again.
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
 | reset of one socket in mid-traffic | a line that the reset socket had asked for with GetM or Upgrade can be lost, because the other socket's home may grant the request before its end of the link notices the reset, and the data then crosses to a socket that has just reset. The home logs ERR_LINE_LOST when it next needs the line. The specification allows this loss and the reference model now accepts it. Handing such grants back at the link-down was tried and not built: a grant that the far socket had taken and stored to before its reset would come back without that store ("Coherence protocol", Link down and reset). `sock_reset_k2` passes on its listed seed and on seeds 1212 and 2212, in the simulator and in Verilator, and has left the known issues |
 | streaming remote reads | RSP busy 81% of cycles (1,616 of 2,000) against the 90% target, after two attempts (`sock_stream_read_k8`). About 45 of the proxy agent's 48 trackers are busy, and each waits 160 to 190 cycles for the far socket's RemoteUnblock, about twice the zero-load figure, so they bring in 0.15 to 0.16 lines a cycle. Where that time goes in the far socket is not yet measured. The Data from the two memory bridges in column K-1 now climbs it on both R VCs, which took the queue out of that column but left the figure where it was. The link flush after the stream gives up 2,560 E lines at about 0.047 PutEs a cycle, since each PutE holds a proxy home line buffer until its RemoteAck. With 1,024 PutEs in flight that averages about 21,800 cycles a PutE even with fair service, past the test's 20,000-cycle limit. With the router's entry count kept while a local head cannot bid, the tiles near node K-1 are served and the tiles at the far ends of row 0 and column K-1 wait longest; every PutE completes, and 10 wait past the limit. Faster needs give-ups that hold no line buffer, a protocol change |
-| link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 23 and 27 in 30 and 22 minutes, the first on the RTL with the recovery rule) and the PDR tasks were not finished; between sessions the link rests on its checker and on the planned testbench `dv/sock_link` |
+| link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 23 and 27 in 30 and 22 minutes, the first on the RTL with the recovery rule) and the PDR tasks were not finished; between sessions the link rests on its checker and on the link layer testbench (`dv/sock_link`) |
 | link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. An end that waits in DOWN for the other end repeats its LinkDown every 64 cycles, and a LinkDown ends a training, so the link recovers from two trainings left in a row (`sock_link_train_abort_twice`) and from a PHY cut that loses every LinkDown (`sock_link_cut`, `sock_link_cut_k2`). Beats with credits alone count against the time-out, and the PHY passes a beat between two holds (`sock_link_credit_hold`, `sock_giveup_buffers_k2`) |
 | two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, the pipeline model runs its request kinds in three separate configurations, and in the configuration where the link drops with both sockets running only one cache of socket 1 stores and no L2 sends a request while the link is down ("Coherence protocol", What the models leave out) |
 | copies of error completions | a request for a remote line that reaches the proxy home while the link is DOWN or TRAINING gets its error completion, and the L2 installs the line. The proxy home recalls that copy once the L2 has taken the fill and serves nothing else for the line until then, but the link may reach UP before the recall is done (interface specification, Reset of one socket). Its data is not defined, so a load that hits on it in that window reads undefined data without `err`. Found by the protocol model; holding training off instead would need a change to the link layer. Two error completions at the proxy home still give a copy that no entry names: a miss in a set with a retired way while the link is UP (as at a slice, where every later request for the line fails too) and a remote Grant for a requester that the entry does not name, which is logged as unexpected. The two-socket tests other than the `sock_keep_*` and `sock_error_*` tests run with an L2 model that drops the line of an error completion at once |
