@@ -22,9 +22,9 @@ PNR_EQ_RESET_CYCLES := 2
 # Units kept apart through synthesis and layout, each proved alone
 PNR_EQ_UNITS :=
 PNR_EQ_UNIT_WALL := 1200
-# The home gave no answer in 1,200 s. It runs alone under the same memory
-# cap, so it gets an hour.
-PNR_EQ_UNIT_WALLS := cz_home:3600
+PNR_EQ_UNIT_WALLS :=
+# Kept modules inside a unit (UNIT:PART), each proved alone
+PNR_EQ_PARTS :=
 
 PNR_ENV = PNR_THREADS='$(PNR_THREADS)' PNR_WC_LIBS='$(PNR_WC_LIBS)' \
 	PNR_BC_LIBS='$(PNR_BC_LIBS)' PNR_SDC='$(SYN_SDC)' PNR_REF_LIBS='$(SYN_LIBS)' \
@@ -32,7 +32,7 @@ PNR_ENV = PNR_THREADS='$(PNR_THREADS)' PNR_WC_LIBS='$(PNR_WC_LIBS)' \
 	PNR_EQ_MEMORY='$(PNR_EQ_MEMORY)' PNR_EQ_CLOCK='$(PNR_EQ_CLOCK)' \
 	PNR_EQ_RESET='$(PNR_EQ_RESET)' PNR_EQ_RESET_CYCLES='$(PNR_EQ_RESET_CYCLES)' \
 	PNR_EQUIV='$(PNR_EQUIV)' PNR_EQ_UNITS='$(PNR_EQ_UNITS)' PNR_EQ_UNIT_WALL='$(PNR_EQ_UNIT_WALL)' \
-	PNR_EQ_UNIT_WALLS='$(PNR_EQ_UNIT_WALLS)'
+	PNR_EQ_UNIT_WALLS='$(PNR_EQ_UNIT_WALLS)' PNR_EQ_PARTS='$(PNR_EQ_PARTS)'
 
 # pnr_run: layout name, top, synthesis folder, file list, parameters
 pnr_run = $(PNR_ENV) PNR_FILELIST='$(4)' PNR_PARAMS='$(5)' \
@@ -42,8 +42,15 @@ pnr_run = $(PNR_ENV) PNR_FILELIST='$(4)' PNR_PARAMS='$(5)' \
 
 pnr-tile pnr-routers: SYN_STAGES := 1
 pnr-tile: PNR_EQ_RESET := i_rst_n
-pnr-tile: SYN_KEEP := cz_cfg_rx cz_reach cz_rtr cz_ni cz_agent cz_home cz_mem
-pnr-tile: PNR_EQ_UNITS := $(SYN_KEEP)
+PNR_TILE_UNITS := cz_cfg_rx cz_reach cz_rtr cz_ni cz_agent cz_home cz_mem
+# The home as one check ran out of memory at 8 GB after 35 minutes, so its
+# parts stay apart as well and are proved one by one
+PNR_HOME_PARTS := cz_home_resp cz_home_pipe cz_home_trk cz_home_lbuf cz_home_amo cz_home_seq cz_home_tx
+pnr-tile: SYN_KEEP := $(PNR_TILE_UNITS) $(PNR_HOME_PARTS)
+pnr-tile: PNR_EQ_UNITS := $(PNR_TILE_UNITS)
+pnr-tile: PNR_EQ_PARTS := $(addprefix cz_home:,$(PNR_HOME_PARTS))
+# Another layout may share the build machine, so the tile's checks take 7 GB
+pnr-tile: PNR_EQ_MEMORY := 7
 
 # Memory bridge tile with its RAM macros
 pnr-tile:

@@ -3,8 +3,11 @@
 # usage: tools/pnr_equiv_units.sh NETLIST STAGES_DIR OUT_DIR
 # Settings from the environment as for pnr_equiv.sh, PNR_EQ_UNITS (the
 # modules kept apart), PNR_EQ_UNIT_WALL (seconds for each check),
-# PNR_EQ_UNIT_WALLS (MODULE:SECONDS for a unit that needs longer), and the
-# SYN_* settings of tools/synth.mk for the synthesis of each unit alone.
+# PNR_EQ_UNIT_WALLS (MODULE:SECONDS for a unit that needs longer),
+# PNR_EQ_PARTS (UNIT:PART for a kept module inside a unit, which is then
+# split once more and proved part by part, with PNR_EQ_NET_UNIT naming the
+# unit's module in the netlist), and the SYN_* settings of
+# tools/synth.mk for the synthesis of each unit alone.
 set -uo pipefail
 set -f
 netlist=$1
@@ -54,7 +57,7 @@ gatesyn ref --top "$top" "${lib_args[@]}" "${param_args[@]}" "${box_args[@]}" --
   --findings "$out/ref/findings.txt" -o "$out/ref/ref.v" -f "$PNR_FILELIST" >"$out/ref/ref.log" 2>&1 ||
   fail "the reference of the top was not written (log $out/ref/ref.log)"
 [ -s "$out/ref/ref.v" ] && [ -f "$out/ref/ref.v.boxes" ] || fail "no reference in $out/ref"
-tools/pnr_units.py "$netlist" "$top" "$out/ref" "$out" >"$out/units.log" 2>&1 || {
+tools/pnr_units.py "$netlist" "$top" "$out/ref" "$out" ${PNR_EQ_NET_UNIT:+"$PNR_EQ_NET_UNIT"} >"$out/units.log" 2>&1 || {
   cat "$out/units.log"
   fail "the netlist was not split into its units"
 }
@@ -85,6 +88,12 @@ check() {
     golden_top=cz_unit_check
     netlist_top=cz_unit_check
   fi
+  # A part with no clock input is logic alone. Its job names no clock and
+  # no reset, since eqcheck refuses a job that names a port the design lacks.
+  local clock=${PNR_EQ_CLOCK:-i_clk} clocked=1
+  awk -v top="$netlist_top" '$1 == "module" { name = $2; sub(/\(.*/, "", name); inside = (name == top) }
+    inside' "$dir/in/net.v" "$dir/in/check_net.v" 2>/dev/null |
+    grep -qE "^\s*input\s+(\[[0-9]+:[0-9]+\]\s*)?$clock\s*;" || clocked=0
   cat >"$dir/job.yaml" <<EOF
 input_paths:
   - [$golden_files]
@@ -95,7 +104,6 @@ liberty_files: [$lib_list]
 mode: replace
 golden_x: $golden_x
 coarse_cells: true
-clock: ['${PNR_EQ_CLOCK:-i_clk}']
 hints: ['in/stages']
 budget_wall_s: $wall
 threads: ${PNR_EQ_THREADS:-1}
@@ -103,7 +111,8 @@ budget_rss_gb: ${PNR_EQ_MEMORY:-8}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
-  if [ -n "${PNR_EQ_RESET:-}" ]; then
+  [ "$clocked" = 0 ] || echo "clock: ['$clock']" >>"$dir/job.yaml"
+  if [ "$clocked" = 1 ] && [ -n "${PNR_EQ_RESET:-}" ]; then
     cat >>"$dir/job.yaml" <<EOF
 reset: {$PNR_EQ_RESET: 0}
 reset_cycles: ${PNR_EQ_RESET_CYCLES:-2}
@@ -141,13 +150,48 @@ while read -r -u 3 box module instance base parameters; do
   if [ "$box" = @top ]; then
     echo "top: $(grep -c . "$out/top/tied.txt") nets with no driver reach only unread unit inputs and are tied to 0 in its check (top/tied.txt)" |
       tee -a "$out/summary.txt"
-    check top "$top" "$top" "$stages" || failed+=("the top")
+    while read -r port bits; do
+      echo "top: output $port (bits $bits) has no driver in the routed netlist and is left out of its check" |
+        tee -a "$out/summary.txt"
+    done <"$out/top/dropped.txt"
+    check top "$top" "${PNR_EQ_NET_UNIT:-$top}" "$stages" || failed+=("the top")
     continue
   fi
   unit_params=()
   for param in $parameters; do
     unit_params+=(-G "$param")
   done
+  parts=""
+  for spec in ${PNR_EQ_PARTS:-}; do
+    [ "${spec%%:*}" = "$base" ] && parts+="${parts:+ }${spec#*:}"
+  done
+  unit_syn=$root/${PNR_EQ_UNIT_SYN:-build/syn/units}/$box
+
+  # A unit with kept parts of its own is split again: its own logic with
+  # the parts as boxes, then each part, against stages of the unit
+  # synthesized alone with the same parts kept
+  if [ -n "$parts" ]; then
+    ladder=$unit_syn/stages/ladder.txt
+    if [ ! -s "$ladder" ] || [ "$(cat "$unit_syn/keep.txt" 2>/dev/null)" != "$parts" ] ||
+      [ -n "$(find $(grep -v '^#' "$PNR_FILELIST") -newer "$ladder" 2>/dev/null)" ]; then
+      SYN_STAGES=1 SYN_KEEP="$parts" SYN_BOXES= SYN_PARAMS="$parameters" SYN_THREADS=${PNR_EQ_THREADS:-1} \
+        tools/syn_run.sh "$base" "$PNR_FILELIST" "$unit_syn" >"$out/$box/syn.log" 2>&1
+      echo "$parts" >"$unit_syn/keep.txt"
+    fi
+    if [ ! -s "$ladder" ]; then
+      echo "$box: synthesis of $base alone gave no stages (log $out/$box/syn.log)" | tee -a "$out/summary.txt"
+      failed+=("$instance")
+      continue
+    fi
+    echo "$box: split into its own logic and the parts $parts"
+    PNR_TOP=$base PNR_EQ_NET_UNIT=$module PNR_PARAMS=$parameters PNR_EQ_UNITS=$parts \
+      PNR_EQ_UNIT_SYN=${PNR_EQ_UNIT_SYN:-build/syn/units}/$box.parts \
+      tools/pnr_equiv_units.sh "$out/$box/in/net.v" "$unit_syn/stages" "$out/$box/parts"
+    status=$?
+    sed "s|^|$box/|" "$out/$box/parts/summary.txt" >>"$out/summary.txt" 2>/dev/null
+    [ "$status" -eq 0 ] || failed+=("$instance")
+    continue
+  fi
 
   # Whole outputs that the routed unit leaves undriven leave the reference
   remove_args=()
@@ -174,9 +218,9 @@ while read -r -u 3 box module instance base parameters; do
   # leaves them out for a unit, so each unit is synthesized once more by
   # itself for stages whose ports are its own. They only guide the search,
   # and are made again only when a source is newer.
-  unit_syn=$root/${PNR_EQ_UNIT_SYN:-build/syn/units}/$box
   ladder=$unit_syn/stages/ladder.txt
-  if [ ! -s "$ladder" ] || [ -n "$(find $(grep -v '^#' "$PNR_FILELIST") -newer "$ladder" 2>/dev/null)" ]; then
+  if [ ! -s "$ladder" ] || [ -s "$unit_syn/keep.txt" ] ||
+    [ -n "$(find $(grep -v '^#' "$PNR_FILELIST") -newer "$ladder" 2>/dev/null)" ]; then
     SYN_STAGES=1 SYN_KEEP= SYN_BOXES= SYN_PARAMS="$parameters" SYN_THREADS=${PNR_EQ_THREADS:-1} \
       tools/syn_run.sh "$base" "$PNR_FILELIST" "$unit_syn" >"$out/$box/syn.log" 2>&1
   fi

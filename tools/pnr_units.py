@@ -355,17 +355,21 @@ def box_wrappers(boxes_text, dropped_by_box, unread_by_box):
 
 
 def main():
-    if len(sys.argv) != 5:
-        sys.exit("usage: tools/pnr_units.py NETLIST TOP REF_DIR OUT_DIR")
-    netlist, top, ref_dir, out_dir = sys.argv[1:]
+    if len(sys.argv) not in (5, 6):
+        sys.exit("usage: tools/pnr_units.py NETLIST TOP REF_DIR OUT_DIR [NET_TOP]")
+    netlist, top, ref_dir, out_dir = sys.argv[1:5]
+    # NET_TOP names the netlist module of a unit that is itself split into
+    # its kept parts; its undriven outputs then leave the check as a unit's do
+    nested = len(sys.argv) == 6
+    net_top = sys.argv[5] if nested else top
     with open(netlist) as handle:
         modules = modules_of(handle.read())
     with open(os.path.join(ref_dir, "ref.v")) as handle:
         ref_text = handle.read()
     with open(os.path.join(ref_dir, "ref.v.boxes")) as handle:
         boxes_text = handle.read()
-    if top not in modules:
-        sys.exit(f"pnr_units: no module {top} in {netlist}")
+    if net_top not in modules:
+        sys.exit(f"pnr_units: no module {net_top} in {netlist}")
 
     # Boxes of the reference: RTL module and parameters
     boxes = {}
@@ -379,7 +383,7 @@ def main():
     # Unit instances, matched by instance name
     ref_modules = modules_of(ref_text)
     ref_units = {name: kind for kind, name in instances_of(ref_modules[top]) if kind in boxes}
-    net_units = {name: kind for kind, name in instances_of(modules[top]) if kind in modules}
+    net_units = {name: kind for kind, name in instances_of(modules[net_top]) if kind in modules}
     failures = []
     for name in sorted(set(ref_units) - set(net_units)):
         failures.append(f"the reference holds unit {name}, the netlist has no module for it")
@@ -387,7 +391,7 @@ def main():
         failures.append(f"the netlist holds module {net_units[name]} at {name}, the reference has no box there")
 
     # Every netlist module lies in the top or under one unit
-    covered = {top}
+    covered = {net_top}
     for name in net_units:
         covered.update(below(net_units[name], modules))
     for name in modules:
@@ -399,7 +403,7 @@ def main():
         return 1
 
     # Top with its units renamed to the boxes
-    top_text = modules[top]
+    top_text = modules[net_top]
     for name, kind in net_units.items():
         escaped = re.escape(name)
         top_text, count = re.subn(rf"^(\s*){re.escape(kind)}(\s+{escaped}\s*\()",
@@ -410,7 +414,7 @@ def main():
     # Nets that only feed unit inputs and that nothing drives are tied to 0
     # in the top's check, when the unit that reads them leaves those bits
     # unread, so the value cannot matter
-    floating = floating_unit_inputs(modules[top], net_units, modules)
+    floating = floating_unit_inputs(modules[net_top], net_units, modules)
     ties = []
     unread_by_box = {}
     for net, readers in sorted(floating.items()):
@@ -430,6 +434,22 @@ def main():
         handle.write(top_text)
     with open(os.path.join(out_dir, "top", "tied.txt"), "w") as handle:
         handle.write("".join(f"{net}\n" for net in ties))
+
+    # Outputs of a nested top that layout left undriven
+    top_ports = ports_of(modules[net_top])
+    top_missing = undriven_bits(modules[net_top], top_ports) if nested else {}
+    with open(os.path.join(out_dir, "top", "dropped.txt"), "w") as handle:
+        widths = {name: None if msb is None else abs(msb - lsb) + 1 for _, name, msb, lsb in top_ports}
+        for port, bits in sorted(top_missing.items()):
+            whole = bits == [None] or len(bits) == widths[port]
+            shown = "all" if whole else " ".join(str(bit) for bit in bits)
+            handle.write(f"{port} {shown}\n")
+            print(f"top: output {port} bits {shown} have no driver in the routed netlist")
+    if top_missing:
+        with open(os.path.join(out_dir, "top", "in", "check_net.v"), "w") as handle:
+            handle.write(wrapper(net_top, top_ports, top_missing, set()))
+        with open(os.path.join(out_dir, "top", "in", "check_ref.v"), "w") as handle:
+            handle.write(wrapper(top, top_ports, top_missing, set()))
 
     # One input per unit
     lines = []
