@@ -258,9 +258,12 @@ def reads_bit(modules, kind, port, bit, depth=0):
             if not any(ITEM.match(item) and ITEM.match(item).group(1).strip() == port for item in items):
                 continue
             body = body.replace(expression, "", 1)
-            if sub_port not in sub_ports or sub_ports[sub_port][2] is None:
+            if sub_port not in sub_ports:
                 return True
             _, _, msb, lsb = sub_ports[sub_port]
+            # A one-bit port takes one bit of ours, which need not be this one
+            if msb is None:
+                msb = lsb = 0
             width = abs(msb - lsb) + 1
             position = 0
             for item in reversed(items):
