@@ -244,8 +244,11 @@ def reads_bit(modules, kind, port, bit, depth=0):
     connections of the module's own submodules, counts as read. Where the
     port only passes into a submodule, the bit is followed into it.
     """
-    if bit is None or depth > 16:
+    if depth > 16:
         return True
+    # A one-bit input counts as read wherever the body names it
+    if bit is None:
+        return port in names_in_body(modules[kind])
     text = modules[kind]
     body = text.split(";", 1)[1]
     passed = []
