@@ -670,64 +670,63 @@ were not run on this landing's RTL.
 Layout of the memory bridge tile
 --------------------------------
 
-The tile is laid out from its own synthesis with the units kept apart:
-``make pnr-tile`` synthesizes ``cz_tile`` (``IS_BRIDGE=1``, K = 8) with
-``cz_cfg_rx``, ``cz_reach``, both ``cz_rtr``, ``cz_ni``, ``cz_agent``,
-``cz_home`` and ``cz_mem`` each kept as a module with the ports of its RTL,
-and the layout keeps them too. Constants no longer cross a unit border, so
-this netlist has 45,892 flip-flops and 244,664 cells (58,337 um2 with the
-macros, +44 ps by the synthesis estimate), where the flat tile of ``make
-synth`` has 45,619 and 245,830. The core is sized for 50% utilization
-before repair and is square, with all four macro kinds.
+The tile is laid out from its own synthesis with its units kept apart as
+modules with the ports of their RTL: ``cz_cfg_rx``, ``cz_reach``, both
+``cz_rtr``, ``cz_ni``, ``cz_agent``, ``cz_home`` and ``cz_mem``. Inside the
+home its seven parts are kept apart too (``cz_home_resp``,
+``cz_home_pipe``, ``cz_home_trk``, ``cz_home_lbuf``, ``cz_home_amo``,
+``cz_home_seq`` and ``cz_home_tx``), so that equivalence checking can take
+the home one part at a time (see Equivalence unit by unit). ``make
+pnr-tile`` synthesizes ``cz_tile`` (``IS_BRIDGE=1``, K = 8) in this way,
+and the layout keeps every kept module with its ports. The core is sized
+for 50% utilization before repair and is square, with all four macro
+kinds.
+
+Constants and unread outputs do not cross the border of a kept module, so
+every kept module costs some logic. The netlist has 47,852 flip-flops and
+274,259 cells (61,613 um2 with the macros, +77 ps by the synthesis
+estimate). With only the units kept it had 45,892 flip-flops and 244,664
+cells (58,337 um2, +44 ps), and the flat tile of ``make synth`` has 45,619
+and 245,830. The home's parts thus add 1,960 flip-flops and 29,595 cells.
 
 We changed three things against release 1.0: the port delays follow the
 registers after the clock tree (see Layout), the fakeregfile_128x64 macros
-are placed by a rule of our own (see Macro pins), and the units stay apart.
-The tile was laid out three times on the RTL of release 1.0, each time by
-the layout and check steps of ``make pnr-tile`` with ``SYN_THREADS=3`` on
-the netlist that its synthesis step had written, on a machine shared with
-other jobs. The first run ended at extraction with 660 DRC violations (see
-Macro pins). The second, in the first column below, met every sign-off
-item but equivalence. Its layout had given the units new ports, so none
-of the nine checks could read it (see Equivalence unit by unit). The third
-run, in the second column, kept the units' ports for the equivalence
-check. The third column is release 1.0, laid out flat by ``make pnr-tile
-SYN_THREADS=2 PNR_EQUIV=0``. One more start, between the first and the
-second run, stopped at macro placement on an error in our hook and laid
-nothing out.
+are placed by a rule of our own (see Macro pins), and the units and the
+home's parts stay apart. The figures below come from ``make pnr-tile
+SYN_THREADS=4 PNR_THREADS=4`` on the RTL of this landing, on a machine
+shared with other layouts, and replace those of the earlier runs. The
+target ran twice on the same netlist. Both layouts gave the same figures,
+but the equivalence step of the first run stopped while it split the
+netlist (see Equivalence unit by unit). The second run, below, is the one
+whose checks all ran.
 
-==============================  ============================  ============================  ============================
-figure (``make pnr-tile``)      second run, unit ports free   third run, unit ports kept    release 1.0, flat
-==============================  ============================  ============================  ============================
-die, core                       120,103 um2, 117,247 um2      120,103 um2, 117,247 um2      120,253 um2, 117,321 um2
-                                (347 um square)                                             (347 um square)
-cell area, utilization          61,590 um2 with the           61,749 um2 with the           64,327 um2 with the
-                                macros, 53%                   macros, 53%                   macros, 55%
-standard cells, macros          288,530, 14                   289,811, 14                   314,986, 14
-hold buffers added in layout    2,546                         5,732                         32,638
-detailed route                  279,910 nets, none            281,293 nets, none            309,037 nets, none
-                                unrouted, no DRC violation    unrouted, 457 DRC violations  unrouted, 317 DRC violations
-port clock latency, slow        365.3 to 411.3 ps             356.5 to 424.8 ps             385.1 to 442.3 ps
-port clock latency, fast        212.2 to 246.0 ps             197.8 to 251.1 ps             224.0 to 260.0 ps
-setup, slow corner              met, 210.9 ps worst slack     met, 204.9 ps                 met, 117.6 ps
-hold, slow corner               met, 39.8 ps                  met, 36.0 ps                  met, 58.6 ps
-setup, fast corner              met, 973.4 ps                 met, 1,014.4 ps               met, 956.6 ps
-hold, fast corner               met, 7.5 ps                   met, 9.7 ps                   met, 4.3 ps
-equivalence with the RTL        refused, new unit ports       5 of 8 units equal, 3 checks  not run
-                                                              refused (see below)
-layout time                     17 minutes, then 16 minutes   15 minutes, then 36 minutes   29 minutes, then 15 minutes
-                                of checks, 4.5 GB at most     of checks, 4.5 GB at most     of checks, 4.5 GB at most
-==============================  ============================  ============================  ============================
+==============================  ==================================================
+figure (``make pnr-tile``)      this landing, units and the home's parts kept
+==============================  ==================================================
+die, core                       123,708 um2, 120,806 um2 (352 um square)
+cell area, utilization          63,710 um2 with the macros, 53%
+standard cells, macros          308,466, 14
+hold buffers added in layout    5,219
+detailed route                  301,221 nets, none unrouted, no DRC violation
+port clock latency, slow        397.3 to 465.0 ps
+port clock latency, fast        226.6 to 270.1 ps
+setup, slow corner              met, 165.9 ps
+hold, slow corner               met, 40.3 ps
+setup, fast corner              met, 319.6 ps
+hold, fast corner               met, 8.3 ps
+equivalence with the RTL        8 of 9 checks proved, the home not (its tracker
+                                file gave no answer, see Equivalence unit by unit)
+synthesis                       2 minutes, 2.1 GB
+layout, then checks             7 minutes at 4.7 GB at most, then 17 minutes of
+                                checks at 6.7 GB at most
+==============================  ==================================================
 
-In the second run hold repair found 91 endpoints that missed hold after
-global routing, all of them RAM macro inputs, and cleared them with 750
-buffers. The other 1,796 are the layout tool's padding (see Layout).
-Against release 1.0 the tile has 26,456 fewer standard cells and 2,737 um2
-less cell area, and its setup slack at the slow corner grew from 117.6 to
-210.9 ps. With the units' ports kept, buffers and ties can no longer cross
-a unit border, and hold repair found 1,017 endpoints short, the worst an
-output port (``o_mem_ar[32]``, -25.4 ps). It cleared them with 2,475
-buffers and padded with 3,257 more.
+So the tile meets every sign-off item but equivalence. Against release
+1.0, laid out flat, its setup slack at the slow corner grew from 117.6 to
+165.9 ps, and hold repair added 5,219 buffers where the flat tile took
+32,638. The worst setup path of the synthesis estimate now runs from the
+tracker file into the home's transmit stage
+(``u_home/u_trk/trk_r[9][133]`` to ``u_home/u_tx/f_flit_r[123]``).
 
 Macro pins
 ~~~~~~~~~~
@@ -781,125 +780,105 @@ violations (149 metal spacing, 78 end-of-line spacing, 58 end-of-line
 keep-out, 28 shorts, 28 corner spacing and three others), 301 of them at
 the pin column of one fakeregfile_128x64 (x = 307.6 um), and the flow
 stopped on unrouted nets before extraction. So the fault came back in
-two runs of four.
+two runs of four. In the layout of this landing the flow again turned the
+two pin columns towards each other. The hook mirrored one of them, found
+no room behind the other and left it in place, and detailed routing ended
+with no violation.
+
 
 Equivalence unit by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The flat tile was never decided: two checks of the routed tile against its
-RTL gave no answer (52 and 60 minutes), and one passed 9 GB. We now check
+RTL gave no answer (52 and 60 minutes), and one passed 9 GB. So we check
 the routed tile one unit at a time. The reference of the top is written
-with every unit as a black box, and the routed netlist is cut into the
-top and one module per unit. Each unit's routed module is checked against
-the RTL of that unit, with the parameters that the tile gives it, and the
+with every unit as a black box, and the routed netlist is cut into the top
+and one module per unit. Each unit's routed module is checked against the
+RTL of that unit, with the parameters that the tile gives it, and the
 top's own cells and wiring are checked with the units as boxes on both
-sides. That is nine checks, and every unit of the tile is one of them. A
-netlist module that lies in no unit fails the run. Each check runs on one
-thread with an 8 GB cap, starts after two ticks of reset, and has a budget
-of 1,200 s. A difference, a refusal or no answer fails the run.
+sides. A netlist module that lies in no unit fails the run. Each check
+runs on one thread with a 7 GB cap and a budget of 1,200 s, and starts
+after two ticks of reset. A difference, a refusal or no answer fails the
+run.
 
-The stages of the tile's synthesis name the top's ports, and the checker
-sets them aside for a unit. Without them the five small units were proved
-in 5 to 54 s each (a trial on the synthesis netlist), but the home unit
-gave no answer in 1,183 s. Each unit is therefore also synthesized alone
-for stages of its own, which only guide the search.
+The stages of the tile's synthesis describe the top, and the checker sets
+them aside for a unit. Each unit is therefore also synthesized alone for
+stages of its own, which only guide the search.
 
-In the second run the layout tool had given the units new ports (for
-example ``_04197_`` on ``cz_mem``), because the layout flow does not read
-the environment variable that we had set to keep them. Every one of the
-nine checks refused its netlist. The third run sets the layout tool's
-option to keep module ports in a hook before the floorplan, and its
-netlist keeps the units' ports. Its checks are below, all run by
-``make pnr-tile`` in turn.
+The home did not fit this scheme. As one unit it gave no answer in every
+layout so far: 1,183 s in the third run, 466 s in the mesh bridge tile,
+and 2,115 s in the last ``make pnr-tile`` before this one, where it ran out
+of memory at 8 GB. So the home is now split once more in the same way. Its
+seven parts are kept apart through synthesis and layout, the home's own
+logic (the two intake machines, the error record and the wiring between
+the parts) is checked with the parts as boxes on both sides, and each part
+is checked against its own RTL. The stages for the home's own logic come
+from the home synthesized alone with its parts kept, and each part has
+stages of its own. ``cz_home_resp`` has no clock, so its check names no
+clock and no reset.
 
-=====================  ================================  ==========  =================================================
-unit                   RTL module, parameters            time (s)    verdict
-=====================  ================================  ==========  =================================================
-``g_bridge.u_mem``     ``cz_mem``                        23          equal
-``u_agent``            ``cz_agent``                      70          equal
-``u_cfg_rx``           ``cz_cfg_rx``, K = 8,              0           refused: output ``o_links[4]`` has no driver
-                       ERR_SOURCES = 8                                in the unit
-``u_home``             ``cz_home``, K = 8,                1,183       no answer: 5,172 compare points not decided
-                       DIR_SETS = 512
-``u_ni``               ``cz_ni``                         0           refused: output ``o_req_link[131]`` has no
-                                                                      driver in the unit
-``u_reach``            ``cz_reach``, K = 8               1           equal
-``u_req_rtr``          ``cz_rtr``, K = 8, NUM_VC = 2     34          equal
-``u_rsp_rtr``          ``cz_rtr``, K = 8, NUM_VC = 4     83          equal
-the top                ``cz_tile`` with boxes            1           refused: a net into
-                                                                      ``u_req_rtr.i_out_credit`` has no driver
-=====================  ================================  ==========  =================================================
+Layout removes the logic behind a unit output that nothing in the tile
+reads and leaves the port bit with no driver (``o_links[4]`` of
+``cz_cfg_rx``, for example). Such outputs are left out of the unit's check
+on both sides: a wrapper around the unit and its reference passes on every
+other output bit and ties the dropped ones to 0, and a whole dropped port
+also leaves the reference. The home's own ``o_link``, which only a proxy
+home drives, is left out of the check of the home's own logic in the same
+way. A net of the routed top that nothing drives, such as the net into
+bit 13 of the request router's ``i_out_credit``, is tied to 0 in the top's
+check when it reaches only unit input bits that the routed unit never
+reads, and those input bits are 0 on both sides. A driverless net that a
+unit reads fails the split. In the run below 60 nets of the tile's top and
+275 nets of the home's own logic were tied in this way.
 
-So five of the eight units are proved equal to their RTL on the routed
-netlist of the third run, and the tile as a whole is not. The home unit
-(119,373 cells and 16,884 flip-flops alone) gave no answer in its budget
-with the stages of its own synthesis as hints, as it did without them on
-the synthesis netlist. The two refused units have the same cause. Nothing in the tile reads ``o_links[4]`` of
-``cz_cfg_rx`` or ``o_req_link[131]`` of ``cz_ni``. The routed top leaves
-those pins unconnected (388 unit pins in all), and the layout removed the
-logic that drove them inside the unit, so the unit alone no longer drives
-them.
+The first ``make pnr-tile`` of this landing stopped at that split. The
+home's own logic passes one bit of its request input (``i_rxq_flit``) into
+a one-bit port of a part, and the split then took the whole input as read,
+bit 129 too, which nothing drives. The split now follows each bit past a
+one-bit port. All checks below ran in the second run, in this order.
 
-Such outputs are now left out of the unit's check on both sides. The
-check looks in the routed unit for output bits that none of its nets
-names, and wraps the unit and its reference alike in a module that passes
-on every other output bit. An output with no driver at all also leaves
-the reference through the equivalence tool's option for removing an
-output. That option takes whole ports only, so a single bit such as
-``o_links[4]`` is left off by the wrapper alone. The check of the top
-still compares every box pin on both sides.
+=============================  ================================  ==========  ======================================
+unit                           RTL module, parameters            time (s)    verdict (``make pnr-tile``)
+=============================  ================================  ==========  ======================================
+``g_bridge.u_mem``             ``cz_mem``                        16          equal
+``u_agent``                    ``cz_agent``                      26          equal
+``u_cfg_rx``                   ``cz_cfg_rx``, K = 8,             3           equal, without 6 undriven outputs
+                               ERR_SOURCES = 8
+``u_home.u_amo``               ``cz_home_amo``                   2           equal
+``u_home.u_lbuf``              ``cz_home_lbuf``, PROXY = 0       17          equal, without 3 undriven outputs
+``u_home.u_pipe``              ``cz_home_pipe``, K = 8,          125         equal, without 2 undriven outputs
+                               DIR_SETS = 512, PROXY = 0
+``u_home.u_resp``              ``cz_home_resp``, K = 8,          1           equal
+                               PROXY = 0
+``u_home.u_seq``               ``cz_home_seq``, K = 8            1           equal
+``u_home.u_trk``               ``cz_home_trk``, K = 8,           141         no answer: the 7 GB cap ran out
+                               DIR_SETS = 512, PROXY = 0                     (without 29 undriven outputs)
+``u_home.u_tx``                ``cz_home_tx``, PROXY = 0         2           equal, without 3 undriven outputs
+``u_home``, its own logic      ``cz_home`` with boxes, K = 8,    6           equal, without ``o_link``
+                               DIR_SETS = 512
+``u_ni``                       ``cz_ni``                         83          equal, without 22 undriven outputs
+``u_reach``                    ``cz_reach``, K = 8               1           equal
+``u_req_rtr``                  ``cz_rtr``, K = 8, NUM_VC = 2     15          equal
+``u_rsp_rtr``                  ``cz_rtr``, K = 8, NUM_VC = 4     43          equal
+the top                        ``cz_tile`` with boxes            3           equal, 60 driverless nets tied
+=============================  ================================  ==========  ======================================
 
-The undriven net into the request router's ``i_out_credit`` is one of
-these outputs. It is the high VC bit of the NI's ejection credit
-(``o_req_eject_credit[1]``), which feeds the request router's local output
-port. The request router has two VCs and reads only the low VC bit of a
-credit, so layout removed the NI logic behind that bit and left the
-router's pin undriven. The router reads it in neither its netlist nor its
-RTL (its own check proves them equal), so the floating pin does no harm.
-``o_req_link[131]`` is the same case, the high VC bit of the NI's
-injection link into that router. The check of the top still refuses the
-net, because it compares the router's box pins. Leaving such a box input
-out of the top's check on both sides is the step still to be written.
+So every unit but the home, the tile's own wiring, the home's own logic
+and six of the home's seven parts are proved equal to their RTL on the
+routed netlist. The tracker file is not, so the home and the tile are not
+proved.
 
-The fourth run of ``make pnr-tile``, on the RTL of this landing, stopped
-in detailed routing with 344 violations and unrouted nets, so it wrote no
-routed netlist (see Macro pins). We ran the unit checks on its netlist
-after global routing instead. Global routing changes no cell, and that
-netlist already lacks the logic that layout removes. The units left these
-outputs undriven: ``o_links[4]`` of ``cz_cfg_rx``, and of ``cz_ni`` the
-high VC bit of the request link and of the ejection credit, bit 129 of
-the home's two streams and the memory bridge's, 57 bits of the agent's
-class F stream, and the whole I/O port stream, which a bridge tile ties
-off.
-
-=====================  ================================  ==========  =================================================
-unit                   RTL module, parameters            time (s)    verdict (``make pnr-tile``, fourth run)
-=====================  ================================  ==========  =================================================
-``g_bridge.u_mem``     ``cz_mem``                        18          equal
-``u_agent``            ``cz_agent``                      56          equal
-``u_cfg_rx``           ``cz_cfg_rx``, K = 8,              3           equal, without ``o_links[4]``
-                       ERR_SOURCES = 8
-``u_ni``               ``cz_ni``                         913         no answer, without parts of 10 outputs
-``u_reach``            ``cz_reach``, K = 8               3           equal
-``u_req_rtr``          ``cz_rtr``, K = 8, NUM_VC = 2     15          not decided: the disk of the build machine
-                                                                      filled during the check
-``u_rsp_rtr``          ``cz_rtr``, K = 8, NUM_VC = 4     0           not run: its reference was not written on the
-                                                                      full disk
-the top                ``cz_tile`` with boxes            0           not run (the same)
-``u_home``             ``cz_home``, K = 8,                0           not run (the same)
-                       DIR_SETS = 512
-=====================  ================================  ==========  =================================================
-
-The configuration receiver is now proved, and the memory bridge, the agent
-and the reachability unit again. The NI gave no answer: the wrapper had
-narrowed its ports to the driven bits, so the stages of the NI's own
-synthesis no longer fitted its ports and were not read, and without them
-the search found no pairing of its registers in 913 s. The wrapper now
-keeps every port at its full width and ties the dropped bits to 0 on both
-sides, but the stages are still not read, because they name the NI and not
-the wrapper around it. The disk of the build machine then filled while the request router
-was being checked, and the remaining checks did not run, the home's hour
-among them. So the tile's checks are still not complete on any layout.
+The tracker file's check runs out of memory within a few minutes with the
+stages of its own synthesis as hints, and in trials on the home's
+synthesis netlist it did so without them too. Its RTL holds an
+array of 56 trackers, the size of the proxy home, of which a slice home
+uses 32. The reference therefore has 12,761 register bits and the routed part
+5,707. The checker must show that the 24 unused trackers and the
+proxy-only fields stay at their reset values. The stages record these
+removals, but the checker dropped them when they passed their share of
+the budget early in the run. The whole home, which holds the tracker
+file, gave no answer at 8 GB in 35 minutes. We have not found a set-up
+that decides the tracker file under 7 GB.
 
 Layout of the router pair
 -------------------------
