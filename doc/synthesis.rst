@@ -878,7 +878,10 @@ proxy-only fields stay at their reset values. The stages record these
 removals, but the checker dropped them when they passed their share of
 the budget early in the run. The whole home, which holds the tracker
 file, gave no answer at 8 GB in 35 minutes. We have not found a set-up
-that decides the tracker file under 7 GB.
+that decides the tracker file under 7 GB. A trial with the open tools,
+which read the tracker file's RTL and its routed module into one miter,
+had not finished mapping the tracker array to registers after 20 minutes
+and was stopped.
 
 Layout of the router pair
 -------------------------
