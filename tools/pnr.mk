@@ -65,16 +65,10 @@ pnr-mesh2: PNR_EQ_RESET := i_rst_n
 # is not built.
 MESH2_UNITS := cz_cfg_rx cz_reach cz_rtr cz_ni cz_agent cz_home cz_mem
 MESH2_KIND_UNITS := IS_IO=1:cz_iop IS_SOCK=1:cz_sock
-# The bridge and socket tile missed by 78 ps on the response router's port
-# paths at laypnr's default price of area for speed, with a third of its
-# core free, so its repairs pay more (set_opt_config -area_per_period, 10
-# to 30 where area counts little). The other kinds keep the default.
-MESH2_AREA_PER_PERIOD := bridge_sock:20
 
 pnr-mesh2:
 	@$(SYN_ENV) $(PNR_ENV) MESH2_PARAMS='$(MESH2_PARAMS)' MESH2_KINDS='$(MESH2_KINDS)' \
 	  MESH2_UNITS='$(MESH2_UNITS)' MESH2_KIND_UNITS='$(MESH2_KIND_UNITS)' \
-	  MESH2_AREA_PER_PERIOD='$(MESH2_AREA_PER_PERIOD)' \
 	  nice -n 5 tools/pnr_mesh2.sh $(SYN_OUT)/cz_mesh2_hier $(PNR_OUT) $(MESH2_STEPS)
 
 # Both designs, the router pair and the netlist test of the mesh; one that

@@ -13,9 +13,7 @@
 #   tally         one line for each design, from the verdicts of the steps
 # Settings come from tools/pnr.mk through the environment, as for
 # pnr_run.sh, and MESH2_PARAMS, MESH2_KINDS (KIND:PARAM=VALUE[,..]),
-# MESH2_UNITS, MESH2_KIND_UNITS (PARAM=VALUE:MODULE) and
-# MESH2_AREA_PER_PERIOD (KIND:RATIO, the kinds whose repair pays more area
-# for speed).
+# MESH2_UNITS and MESH2_KIND_UNITS (PARAM=VALUE:MODULE).
 # Exit 0 pass, 1 fail.
 set -uo pipefail
 set -f
@@ -95,17 +93,6 @@ units_of() {
   echo "$units"
 }
 
-# Price of area for speed of one kind, empty for laypnr's default
-area_per_period_of() {
-  local spec
-  for spec in ${MESH2_AREA_PER_PERIOD:-}; do
-    if [ "${spec%%:*}" = "$1" ]; then
-      echo "${spec#*:}"
-      return
-    fi
-  done
-}
-
 # Verdicts of the steps, one line each, for the tally
 verdict() {
   mkdir -p "$pnr"
@@ -158,7 +145,6 @@ step_block() {
   # Equivalence is left to the check step, so that it can run beside the
   # next layout. Every other item has passed when it is the only failure.
   MESH2_TILE=$box MESH2_KIND=$kind PNR_EQUIV=0 PNR_EQ_UNITS=$(units_of "$kind") \
-    PNR_AREA_PER_PERIOD=$(area_per_period_of "$kind") \
     tools/pnr_run.sh mesh2 "$box" "$dir" "$out" 2>&1 | tee "$pnr/mesh2_$kind.txt"
   [ -d "$out/results" ] || fail "no layout of the $kind tile"
   if [ "$(tail -n 1 "$pnr/mesh2_$kind.txt")" = "PNR FAIL mesh2: equivalence not run" ]; then
@@ -201,7 +187,6 @@ step_top() {
   MESH2_TILE='' MESH2_TILE_LEFS=$lefs MESH2_TILE_WC_LIBS=$wc MESH2_TILE_BC_LIBS=$bc MESH2_TILE_GDS=$gds \
     PNR_WC_LIBS="$PNR_WC_LIBS$wc" PNR_BC_LIBS="$PNR_BC_LIBS$bc" \
     PNR_PARAMS=$params PNR_FILELIST=rtl/cz_fabric.f PNR_REF_BOXES=cz_tile PNR_EQ_RESET='' PNR_EQ_UNITS='' \
-    PNR_AREA_PER_PERIOD='' \
     tools/pnr_run.sh mesh2 cz_fabric "$syn/fabric" "$out"
   status=$?
   verdict top "$([ "$status" -eq 0 ] && echo pass || echo fail)"

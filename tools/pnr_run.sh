@@ -11,8 +11,6 @@
 # PNR_EQ_UNITS names the modules that synthesis kept apart: layout keeps
 # their ports (pnr_modules.tcl), and each is proved alone with
 # pnr_equiv_units.sh.
-# PNR_AREA_PER_PERIOD, where set, is the price of area for speed that
-# pnr_speed.tcl gives laypnr's repairs before global placement.
 # Exit 0 pass, 1 fail.
 set -uo pipefail
 set -f
@@ -47,7 +45,6 @@ if [ "${PNR_REUSE:-0}" != 1 ]; then
   echo "laying out $top from $syn_dir/netlist.v (log $out/flow.log)"
   unit_hooks=()
   [ -n "${PNR_EQ_UNITS:-}" ] && unit_hooks+=(PRE_FLOORPLAN_TCL="$root/tools/pnr_modules.tcl")
-  [ -n "${PNR_AREA_PER_PERIOD:-}" ] && unit_hooks+=(PRE_GLOBAL_PLACE_TCL="$root/tools/pnr_speed.tcl")
   (cd "$out" && make -f "$FLOW_HOME/Makefile" "${unit_hooks[@]}" \
     DESIGN_CONFIG="$config" \
     OPENROAD_EXE="$(command -v laypnr)" \
