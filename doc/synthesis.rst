@@ -511,161 +511,155 @@ directory hit budget, which has no margin left.
 Layout
 ------
 
-``make pnr`` lays out two designs: the memory bridge tile with its RAM
-macros (``make pnr-tile``) and the 2 by 2 mesh (``make pnr-mesh2``).
-``make pnr-routers`` lays out one tile's router pair. ``make pnr`` runs
-all three and then the netlist test of the mesh (``make gls``, see the
-verification plan), and fails when any of them fails. Each target
-synthesizes its top again, keeping the intermediate stages that
-equivalence checking reads, and runs the stock OpenROAD-flow-scripts
-through the layout tool with the synthesis netlist in place of the flow's
-own synthesis. The settings of each design are in ``syn/<name>/config.mk``
-(``tile``, ``mesh2``, ``routers``), the tile and the mesh with the macro,
-corner and floorplan settings they share in ``syn/macros.mk``, and every
-design takes the constraints
-of synthesis, ``syn/cz.sdc``, as they are. The RAM macros come in as extra
-LEF and Liberty files with a halo of 2 um, and the flow places them. The
-mesh is laid out by hierarchy, one block per kind of tile and then its top
-(see Layout of the 2 by 2 mesh). These are release steps and do not run in
-CI.
+``make pnr`` lays out three designs: the memory bridge tile with its RAM
+macros (``make pnr-tile``), one tile's router pair (``make pnr-routers``)
+and the 2 by 2 mesh (``make pnr-mesh2``). It then runs the netlist test of
+the mesh (``make gls``, see the verification plan) and fails when any of
+the four fails. Each target synthesizes its top again, keeping the
+intermediate stages that equivalence checking reads, and runs the stock
+OpenROAD-flow-scripts through the layout tool with the synthesis netlist
+in place of the flow's own synthesis. The settings of each design are in
+``syn/<name>/config.mk`` (``tile``, ``mesh2``, ``routers``), the tile and
+the mesh with the macro, corner and floorplan settings they share in
+``syn/macros.mk``, and every design takes the constraints of synthesis,
+``syn/cz.sdc``, as they are. The RAM macros come in as extra LEF and
+Liberty files with a halo of 2 um (5 um in the mesh tiles), and the flow
+places them. The mesh is laid out by hierarchy, one block per kind of tile
+and then its top (see `Layout of the 2 by 2 mesh`_). These are release
+steps and do not run in CI.
 
-Two hooks of our own run inside the flow, both in ``syn/`` and written in
-OpenROAD's commands. After macro placement ``syn/pnr_macros.tcl`` adjusts
-the macros of the tile (see Layout of the memory bridge tile). After the
-clock tree ``syn/pnr_ports.tcl`` moves the port delays onto our own
-registers, as described below. The tile and the router pair use the second
-one, and the mesh does not yet.
+Our own hooks and scripts run inside the flow. They are in ``syn/`` and
+written in OpenROAD's commands.
+
+===============================  ==========================  ==============================
+script                           runs                        designs
+===============================  ==========================  ==============================
+``syn/mesh2/tile_pins.tcl``      at the floorplan            mesh tiles
+``syn/mesh2/tile_place.tcl``     as macro placement          mesh top
+``syn/pnr_macros.tcl``           after macro placement       bridge tile, mesh tiles
+``syn/mesh2/top_pdn.tcl``        as the supply grid          mesh top
+``syn/mesh2/tile_pin_room.tcl``  before pin placement        mesh tiles
+``syn/pnr_ports.tcl``            after the clock tree        every design
+===============================  ==========================  ==============================
 
 A run passes when every item below holds. ``syn/pnr_check.py`` reads the
-figures from the flow's metrics, the net count and the timing logs,
+figures from the flow's metrics, the net count and the timing logs and
 writes them to ``build/pnr/<name>/figures.txt`` (``mesh2_bridge``,
-``mesh2_bridge_io``, ``mesh2_bridge_sock`` and ``mesh2`` for the mesh), and
-fails when one of them is missing or does not parse. The multi-socket
-bridge makes node 1 of the 2 by 2 mesh a kind of its own, with 20 more RAM
-macros. ``make synth`` has synthesized tile K-1 of the 8 by 8 design, and
-no layout has run with it yet.
+``mesh2_bridge_io``, ``mesh2_bridge_sock`` and ``mesh2`` for the mesh).
+It fails when one of them is missing or does not parse.
 
 * Every signal net is routed. OpenROAD counts the nets without wires in
   the final DEF (``syn/pnr_nets.tcl``).
 * Detailed routing leaves no DRC violation.
-* Setup and hold slack are not negative at the slow corner (SS, the
-  primary one) or at the fast corner (FF), at 2.5 ns, with the port delays
+* Setup and hold slack are not negative at the slow corner (WC, the
+  primary one) or at the fast corner (BC), at 2.5 ns, with the port delays
   of the constraints.
 * Equivalence checking proves the routed netlist equal to its RTL, for
-  the tile one unit at a time (see Layout of the memory bridge tile). A
+  the tiles one unit at a time (see Equivalence unit by unit). A
   difference or an undecided result fails the run.
 
 Where the RTL leaves a value open, as a read past the end of an arbiter's
 request vector or of a small FIFO does, equivalence checking takes any
 value of the netlist there. The reference lists each such place in
-``build/pnr/<name>/equiv/findings.txt``.
+``findings.txt`` of the check.
+
+Sign-off timing
+~~~~~~~~~~~~~~~
 
 Sign-off timing runs in OpenSTA, one corner at a time, on the routed
 netlist and the parasitics that the flow extracted (``syn/corners.tcl``).
 The port delays count from the virtual clock ``clk_ports``, which stands
 for the clock of the neighbouring block. That block sits behind a clock
 tree like ours at the same corner, so at each corner ``clk_ports`` takes
-the earliest and the latest arrival of ``i_clk`` at our registers at that
-corner as its source latency. On the tile of release 1.0 that is 385.1 to
-442.3 ps at the slow corner and 224.0 to 260.0 ps at the fast one.
+the earliest and the latest arrival of ``i_clk`` at our registers as its
+source latency. A laid-out block inside the design (a tile in the mesh
+top) adds its own tree, which its timing model gives as the clock tree
+path of its clock pin. The tables below call this window the port clock
+latency. For the mesh top, sign-off also writes the worst path of every
+group of mesh ports between the tiles (``syn/mesh2/top_paths.tcl``).
+
+Port delays in layout
+~~~~~~~~~~~~~~~~~~~~~
 
 The layout tool times both corners in a single mode, so a virtual clock
-can carry only one latency window. Aligned with the clock tree, that window
-spanned both trees (280 to 510 ps on the tile after global routing). At the
-fast corner every port path then looked about 200 ps short of hold, and
-hold repair buffered every port bit: 32,638 hold buffers on the tile of
-release 1.0 and 13,385 on the router pair. So in layout the port delays now
-count from our own registers. Once the tree is built, ``syn/pnr_ports.tcl``
-finds the register clock pins with the earliest and the latest arrival.
-It then runs ``syn/cz.sdc`` once more in a Tcl interpreter of its own, in
-which the port queries answer from the design and only the two delay
-commands take effect, and so gets every group of ports with its budgets.
-Each group is declared again on ``i_clk`` with those pins as reference.
-Inputs launch at the earliest register for hold and at the latest for
-setup, and outputs are captured the other way round. The hook fails when a
-group lacks its maximum or its minimum, when a data port falls in two
-groups or in none, or when the constraints hold a command or a form of the
-delay commands that it does not know. A reference
-pin is timed at each corner with that corner's own tree, so every corner
-sees a window close to its sign-off window. The flow's repair right after
-the clock tree is skipped (``SKIP_CTS_REPAIR_TIMING``), so setup and hold are
-first repaired after global routing, with the new references. Sign-off does
-not use the hook and still times the ports from ``clk_ports``.
+can carry only one latency window, and aligned with the clock tree that
+window spans the trees of both corners. At the fast corner every port path
+would then look about 200 ps short of hold, and hold repair would buffer
+every port bit. So in layout the port delays count from our own
+registers. Once the tree is built, ``syn/pnr_ports.tcl`` finds the
+register clock pins with the earliest and the latest arrival. It then
+runs ``syn/cz.sdc`` once more in a Tcl interpreter of its own, in which
+the port queries answer from the design and only the two delay commands
+take effect, and so gets every group of ports with its budgets. Each group
+is declared again on ``i_clk`` with those pins as reference. Inputs launch
+at the earliest register for hold and at the latest for setup, and outputs
+are captured the other way round. A reference pin is timed at each corner
+with that corner's own tree, so every corner sees a window close to its
+sign-off window.
 
-On the router pair hold repair then added 7 buffers, and on the tile
-2,546 (see Layout of the memory bridge tile). No port of the tile needed
-one. Its 91 endpoints that missed hold were all RAM macro inputs, whose one
-timing table serves both corners, and 750 buffers cleared them. The other
-1,796 are the layout tool's own padding of endpoints that meet hold by less
-than it keeps for coupling and variation, which sign-off does not ask for.
-A hold margin just under zero (``HOLD_SLACK_MARGIN``) turns that padding
-off, at the risk of a hold miss of that size at sign-off. We have not tried
-it.
+The hook fails when a group lacks its maximum or its minimum, when a data
+port falls in two groups or in none, or when the constraints hold a
+command or a form of the delay commands that it does not know. The flow's
+repair right after the clock tree is skipped (``SKIP_CTS_REPAIR_TIMING``),
+so setup and hold are first repaired after global routing, with the new
+references. Sign-off does not use the hook and still times the ports from
+``clk_ports``.
+
+A laid-out block counts as a register for the layout tool, but its clock
+pin sits ahead of the block's own tree. So the mesh top leaves its tiles
+out of the reference (``PORT_REF_SKIP_CELLS``), and the register block's
+flip-flops, whose tree the top balances against the tiles' trees, give
+the window. With a tile's pin as the earliest register, the window of the
+top would start about 400 ps before any register that the pin stands for.
+
+Hold repair also pads endpoints that meet hold by less than the layout
+tool keeps for coupling and variation, which sign-off does not ask for.
+The mesh tiles repair with margins of their own (40 ps for setup and 10 ps
+for hold), because sign-off found their port paths up to 35 ps slower and
+their hold paths up to 12 ps faster than the layout's own timing. The
+other designs repair to zero.
 
 Layouts on the mesh port budgets
 --------------------------------
 
-The layouts below were taken on this landing's RTL with the mesh port
-budgets, the driving cell and the load of `Constraints`_, by ``make
-pnr-routers``, ``make pnr-tile`` and the block steps of ``make pnr-mesh2``
-(``MESH2_STEPS``), each with ``SYN_THREADS=2`` on a machine shared with
-other jobs. They replace the figures of the sections that follow, which
-were taken on earlier RTL under the old budgets. The mesh tiles now keep
-their units apart, use the port hook and the macro pin hook, and place
-every mesh port bit at a fixed point of its edge that faces its partner
-bit on the neighbour (``syn/mesh2/tile_pins.tcl``). Every kind of mesh
-tile has the outline that tile K-1 needs, 518 um square, so the top stays
-a regular grid. The two mesh tiles below were laid out before the repair
-margins of ``syn/mesh2/config.mk`` (40 ps for setup, 10 ps for hold) were
-set.
+The router pair and the memory bridge tile were laid out on this
+landing's RTL with the mesh port budgets, the driving cell and the load of
+`Constraints`_, by ``make pnr-routers`` and ``make pnr-tile``, each with
+``SYN_THREADS=2`` on a machine shared with other jobs. They replace the
+figures of the sections that follow, which were taken on earlier RTL
+under the old budgets. The mesh tiles are in `Layout of the 2 by 2 mesh`_.
 
-==============================  ==================  ==================  ==================  ==================
-figure                          router pair         bridge tile         mesh bridge tile    mesh bridge and
-                                (``pnr-routers``)   (``pnr-tile``)      (``pnr-mesh2``)     I/O tile
-                                                                                            (``pnr-mesh2``)
-==============================  ==================  ==================  ==================  ==================
-die                             20,029 um2          123,896 um2         518 um square       518 um square
-cell area, utilization          9,173 um2, 49%      63,706 um2, 53%     69,243 um2, 26%     76,218 um2, 29%
-standard cells, macros          69,346, 0           306,934, 14         329,779, 14         379,832, 14
-hold buffers added in layout    117                 4,286               5,235               2,068
-detailed route                  68,621 nets, none   299,643 nets, none  310,633 nets, none  360,388 nets, none
-                                unrouted, no DRC    unrouted, no DRC    unrouted, no DRC    unrouted, no DRC
-                                violation           violation           violation           violation
-port clock latency, slow        211.3 to 241.1 ps   379.2 to 439.6 ps   510.5 to 595.5 ps   462.2 to 542.8 ps
-port clock latency, fast        120.7 to 141.6 ps   218.0 to 260.9 ps   298.2 to 370.3 ps   279.5 to 329.9 ps
-setup, slow corner              met, 168.8 ps       met, 124.7 ps       met, 10.1 ps        missed, -17.8 ps
-hold, slow corner               met, 31.5 ps        met, 39.5 ps        met, 32.8 ps        met, 24.7 ps
-setup, fast corner              met, 341.1 ps       met, 309.9 ps       met, 185.7 ps       met, 173.1 ps
-hold, fast corner               met, 21.2 ps        met, 11.0 ps        met, 11.2 ps        missed, -0.4 ps
-equivalence with the RTL        proved equal in     7 units equal, the  7 units and the     8 units and the
-                                44 s                home no answer in   tile's wiring       tile's wiring
-                                                    2,115 s, the        equal, the home no  equal, the home not
-                                                    tile's wiring       answer in 466 s     finished
+==============================  ==================  ==================
+figure                          router pair         bridge tile
+                                (``pnr-routers``)   (``pnr-tile``)
+==============================  ==================  ==================
+die                             20,029 um2          123,896 um2
+cell area, utilization          9,173 um2, 49%      63,706 um2, 53%
+standard cells, macros          69,346, 0           306,934, 14
+hold buffers added in layout    117                 4,286
+detailed route                  68,621 nets, none   299,643 nets, none
+                                unrouted, no DRC    unrouted, no DRC
+                                violation           violation
+port clock latency, slow        211.3 to 241.1 ps   379.2 to 439.6 ps
+port clock latency, fast        120.7 to 141.6 ps   218.0 to 260.9 ps
+setup, slow corner              met, 168.8 ps       met, 124.7 ps
+hold, slow corner               met, 31.5 ps        met, 39.5 ps
+setup, fast corner              met, 341.1 ps       met, 309.9 ps
+hold, fast corner               met, 21.2 ps        met, 11.0 ps
+equivalence with the RTL        proved equal in     7 units equal, the
+                                44 s                home no answer in
+                                                    2,115 s, the
+                                                    tile's wiring
                                                     refused (an
                                                     undriven net)
-layout, then checks             3, then 3 minutes   11, then 52         22, then 10         25, then 9 minutes
-                                                    minutes             minutes
-peak memory of a step           1.2 GB              4.7 GB              4.6 GB              5.3 GB
-==============================  ==================  ==================  ==================  ==================
+layout, then checks             3, then 3 minutes   11, then 52
+                                                    minutes
+peak memory of a step           1.2 GB              4.7 GB
+==============================  ==================  ==================
 
-A returned credit meets its share in every block: in the mesh bridge and
-I/O tile the path from ``i_rsp_credit[0]`` into the router's allocation
-state has 44.1 ps. The mesh bridge and I/O tile misses setup on the other
-side of a link. Its response router's output register drives
-``o_rsp_link[87]`` to the pin 17.8 ps later than the sending tile's
-450 ps share allows, because the larger outline puts the routers further
-from the edges. Its hold miss at the fast corner is an input of the
-agent's miss RAM macro, whose one timing table serves both corners. The
-equivalence check of the tile's wiring in ``make pnr-tile`` ran before the
-check learned to tie the undriven nets that reach only unread unit
+The equivalence check of the tile's wiring in ``make pnr-tile`` ran before
+the check learned to tie the undriven nets that reach only unread unit
 inputs, which the mesh tiles' checks do.
-
-Node 1 of the mesh (memory bridge and multi-socket bridge) has not been
-laid out: its first layout was stopped in global routing when the machine
-ran out of memory beside the CI run, and a second one was still running
-when these figures were written. So the mesh top, its sign-off across the
-tile boundaries with these budgets, and the netlist test (``make gls``)
-were not run on this landing's RTL.
 
 Layout of the memory bridge tile
 --------------------------------
@@ -950,243 +944,259 @@ layout time                         6 minutes, then 13 minutes     8 minutes, th
 Layout of the 2 by 2 mesh
 -------------------------
 
-The mesh is laid out by hierarchy. Flat, it is 893,798 cells (the
-netlist of ``make syn-mesh2``), and at the rate of the tile one layout
-job would need more than two hours and about 16 GB, past the 12 GB that
-a layout may take on the build machine. At K = 2 every tile is a memory
-bridge tile and tile 0 also holds the I/O port, so the mesh has only two
-kinds of tile. Since the node number is a strap, one routed netlist
-serves every tile of a kind. We lay out each kind once as a block and
-then lay out the mesh top with the four routed tiles as macros. The mesh
-top holds the register block and the wiring between the tiles. The DMA
-responder is part of it only in builds without the I/O port, which
-are not laid out.
+The mesh is laid out by hierarchy. At K = 2 it has three kinds of tile:
+node 0 holds the memory bridge and the I/O port, node 1 (K-1) the memory
+bridge and the multi-socket bridge, and nodes 2 and 3 the memory bridge
+alone. Since the node number is a strap, one routed netlist serves every
+tile of a kind. We lay out each kind once as a block and then lay out the
+mesh top with the four routed tiles as macros. The mesh top holds the
+register block and the wiring between the tiles. The DMA responder is part
+of it only in builds without the I/O port, which are not laid out.
 
 ``make pnr-mesh2`` runs these steps, all from ``syn/mesh2/config.mk`` and
 ``syn/cz.sdc``:
 
 #. Synthesis of each kind of tile (``cz_tile``, K = 2, ``DIR_SETS=64``)
-   and of the fabric with every tile as a black box named by its
-   parameters, so that the two kinds stay apart in the netlist.
+   with its units kept apart, as in the memory bridge tile, and of the
+   fabric with every tile as a black box named by its parameters, so that
+   the kinds stay apart in the netlist.
 #. Layout of each kind of tile as a block, under the name of its box.
-   The routed block gives an abstract (LEF) and a Liberty timing model
-   at each corner.
+   The routed block gives an abstract (LEF) and a Liberty timing model at
+   each corner.
 #. Layout of the mesh top, with the abstracts and timing models in place
    of the tiles.
 #. Equivalence checking of each routed tile against ``cz_tile`` with its
-   parameters. The mesh top is checked against ``cz_fabric`` with the
-   tiles as black boxes, which are compared at their pins.
+   parameters, unit by unit (see Equivalence unit by unit). The mesh top
+   is checked against ``cz_fabric`` with the tiles as black boxes, which
+   are compared at their pins.
 
 The steps can also be run one at a time (``MESH2_STEPS``), so that the
-equivalence check of one tile runs beside the layout of the next.
+equivalence check of one tile can run beside the layout of the next, and
+a finished kind is kept when another is laid out again.
 
-===================  ============================  =====  ==========  =======  ==========  ======
-top                  parameters                    tiles  flip-flops  cells    area (um2)  slack
-===================  ============================  =====  ==========  =======  ==========  ======
-bridge tile          ``IS_BRIDGE=1``, ``IS_IO=0``  3      45,683      245,649  62,608      36 ps
-bridge and I/O tile  ``IS_BRIDGE=1``, ``IS_IO=1``  1      57,454      289,545  69,012      46 ps
-mesh top             ``cz_fabric``, tiles as       1      578         2,604    360         343 ps
-                     black boxes
-===================  ============================  =====  ==========  =======  ==========  ======
+===================  ======================================  =====  ==========  =======  ==========  ======
+kind                 parameters                              tiles  flip-flops  cells    area (um2)  slack
+===================  ======================================  =====  ==========  =======  ==========  ======
+bridge               ``IS_BRIDGE=1``, ``IS_IO=0``            2      46,639      263,326  64,427      45 ps
+bridge and I/O       ``IS_BRIDGE=1``, ``IS_IO=1``            1      58,243      313,761  71,389      84 ps
+bridge and socket    ``IS_BRIDGE=1``, ``IS_SOCK=1``          1      85,928      561,864  133,655     88 ps
+mesh top             ``cz_fabric``, tiles as black boxes     1      601         2,718    375         344 ps
+===================  ======================================  =====  ==========  =======  ==========  ======
 
-Each tile holds 14 RAM macros (ten fakeram7_256x256, two
-fakeregfile_128x64 and two fakeregfile_64x64, 28,528 um2). The slack is
+The area includes the RAM macros: 14 in the bridge and the bridge and I/O
+tiles (ten fakeram7_256x256, two fakeregfile_128x64 and two
+fakeregfile_64x64, 28,528 um2), and 34 in the bridge and socket tile
+(58,707 um2), whose proxy directory has 64 sets at this size. The slack is
 the synthesis estimate.
 
-Both kinds of tile get the same outline, 380 um square, so that the top
-is a regular grid. The link, credit and neighbour reach ports of each
-direction are placed on the edge that faces that neighbour (north links
-on the north edge and so on). Note that synthesis packs each four-entry
-port array into one bus with the north entry in the most significant
-slice, and ``syn/mesh2/tile_pins.tcl`` relies on that order. Signal
-routing in the tiles stops at M6. The tile's supply straps on M6 are its
-supply pins, and the mesh top runs M7 straps across the tiles that drop
-onto them (``syn/mesh2/top_pdn.tcl``). The top is 952 um square, with the
-tiles at their mesh positions and channels of 64 um between and
-around them (``syn/mesh2/tile_place.tcl``). Tile corners snap to an 8.64
-um grid, a multiple of every track pitch and of the row height, because a
-macro whose pins leave the top's tracks is refused by macro placement.
-That leaves 69.3 um between neighbouring tiles (34.7 um in the first
-run, whose channels were 40 um).
+Outline and channels
+~~~~~~~~~~~~~~~~~~~~
 
-The figures below were taken by ``make pnr-mesh2`` on the RTL of release
-1.0, its steps run one at a time on a machine shared with other jobs: the
-bridge tile on four threads, the bridge and I/O tile on three and the top
-on two. The equivalence checks ran on one thread each.
+Every kind of tile gets the same outline, 518 um square, so that the top
+is a regular grid. That holds the bridge and socket tile at 50% before
+repair, and leaves the other two kinds under a third full. Signal routing
+in the tiles stops at M6. The tile's supply straps on M6 are its supply
+pins, and the mesh top runs M7 straps across the tiles that drop onto them
+(``syn/mesh2/top_pdn.tcl``). The top is 1,228 um square, with the tiles at
+their mesh positions and channels of 64 um between and around them
+(``syn/mesh2/tile_place.tcl``). Tile corners snap to an 8.64 um grid, a
+multiple of every track pitch and of the row height, because macro
+placement refuses a macro whose pins leave the top's tracks. That leaves
+69.5 um between neighbouring tiles, the channel of the port budgets.
 
-==============================  ====================  ====================  =======================
-figure (``make pnr-mesh2``)     bridge tile           bridge and I/O tile   mesh top
-==============================  ====================  ====================  =======================
-die                             380 um square         380 um square         880 um square
-cell area, utilization          68,360 um2, 48%       76,713 um2, 54%       582,211 um2 with the
-                                                                            tiles, 76%
-standard cells, macros          313,971, 14           376,752, 14           72,790, 4 tiles
-hold buffers added in layout    29,804                41,039                21,976
-detailed route                  305,767 nets, none    369,091 nets, none    50,614 nets, none
-                                unrouted, no DRC      unrouted, no DRC      unrouted, no DRC
-                                violation             violation             violation
-port clock latency, slow        426.6 to 486.0 ps     419.5 to 499.3 ps     457.9 to 982.3 ps
-port clock latency, fast        243.5 to 291.4 ps     240.8 to 302.7 ps     303.2 to 574.1 ps
-setup, slow corner              met, 125.9 ps         met, 137.7 ps         missed, -715.9 ps
-hold, slow corner               met, 54.0 ps          met, 34.6 ps          missed, -183.3 ps
-setup, fast corner              met, 908.3 ps         met, 891.7 ps         met, 286.6 ps
-hold, fast corner               met, 13.3 ps          met, 7.4 ps           missed, -124.1 ps
-equivalence with the RTL        no answer in two      no answer (5 GB used  proved equal in 9 s
-                                tries (see below)     up after 760 s)
-layout time                     32 minutes, 4.5 GB    44 minutes, 5.4 GB    17 minutes, 3.1 GB
-==============================  ====================  ====================  =======================
+In the tiles the macros keep off a ring of 25 um along the die edge,
+where the ports come in, and keep a halo of 5 um. Cells keep 4 um off the
+pin column of every fakeregfile_128x64 (see Macro pins). The kit's
+abstract of that macro lets its M4 supply pins run to 0.048 um from the
+pin edge, outside its own M4 blockage, and with it detailed routing left
+about a thousand violations at these pin columns in the bridge and socket
+tile. So the tiles read a copy of the abstract, written at each run, whose
+supply pins start at the blockage, 0.1 um in. The macro has no drawn view,
+so nothing else changes.
 
-Both tiles meet every layout item, and the mesh top routes cleanly and is
-proved equal to ``cz_fabric`` with its four tiles compared at their pins.
-The top misses timing at the slow corner and hold at both, so ``make
-pnr-mesh2`` fails. There are three causes.
+Mesh pins
+~~~~~~~~~
 
-* Tile to tile, the response network's credits do not fit in one cycle.
-  The worst path leaves tile 0 at ``o_rsp_credit[7]`` 1,148 ps after the
-  clock reaches the tile (the tile's own clock tree, 427 to 486 ps at this
-  corner, is part of that), and the timing model of tile 1 asks for
-  ``i_rsp_credit[1]`` 1,314 ps before the clock reaches it. With 289 ps of
-  wire and buffers in the channel this misses by 322 ps, and it would miss
-  by about 33 ps with no wire at all. Each tile meets its own port budget
-  of 500 ps, but the two budgets do not add up when a credit output leaves
-  late and the credit input feeds the allocators, as the router's tightest
-  path does. We have not split either side into logic and wire inside the
-  tile. Placing the routers next to their link pins, or registering the
-  credits at the pins (an RTL change), is what we would try.
-* The synchronous reset reaches the tiles through 14 buffers and two
-  inverters at the top (587 ps), while each tile was laid out with the
-  reset at its pin 500 ps after the clock. The worst output path runs from
-  ``i_rst_n`` through that chain and through tile 0, which gates its
-  outputs with reset, to ``o_mem_w_valid[3]``.
-* Sign-off takes the port clock window from the clock pins of the top,
-  and for a tile that is the pin, not its registers (457.9 to 982.3 ps at
-  the slow corner, where the register block's flip-flops arrive late to
-  match the tiles' own trees). The worst hold misses are top-level inputs
-  into a tile, such as ``i_l2_presp[157]``, which launch at the early end
-  of that window while the tile's model counts its own tree in its hold
-  time (218.3 ps). The output paths capture at the same early end.
-  Counting each tile's own tree in the sign-off window is the change to
-  try. It was not run, and it would not help the credit path.
+``syn/mesh2/tile_pins.tcl`` places every link, credit and reach bit of the
+mesh at a fixed place along the edge of its direction, the same in every
+kind, with each output at exactly the place of its partner input on the
+facing edge of the neighbour. For example ``o_req_link`` bit k of the east
+entry sits on the east edge at the same height as ``i_req_link`` bit k of
+the west entry on the west edge, so in the top the two meet with a
+straight M4 wire across the channel. The north and south edges pair the
+same way on M5.
 
-The flat equivalence checks of the tiles gave no answer, and none of
-their compare points (5,109 in the bridge tile) was compared. The bridge
-tile was tried twice: with a 4 GB budget the search ran out of memory
-after 615 s, and with 7 GB it used its whole 30 minutes (4.8 GB at most)
-and found no relation between the registers of the two designs. The
-bridge and I/O tile ran out of its 5 GB after 760 s. A check unit by unit
-needs a routed netlist that keeps the units apart, which these flat
-layouts do not.
+Synthesis packs each four-entry port array into one bus with the north
+entry in the most significant slice, so bit k of direction d (north 0 to
+west 3) is bus bit (3 - d) times the width plus k. On each edge the pairs
+of the request network (link out, link in, credit out, credit in) come
+first and those of the response network follow, four tracks apart and
+centred on the edge. The pins are on M4 on the east and west edges and on
+M5 on the north and south edges, on the tracks that the top also has.
 
-Second run of the 2 by 2 mesh
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``o_reach`` is one port that feeds all four neighbours, and a port has one
+pin, so it can face only one of them. It sits at the east end of the
+south edge, exactly facing ``i_nbr_reach`` of the tile below at the east
+end of its north edge. The east and west slices of ``i_nbr_reach`` sit at
+the south ends of their edges, one channel away from the west
+neighbour's ``o_reach``, and the south slice beside ``o_reach``. The
+reach vectors from the east and south neighbours go round one tile in the
+top. They leave a register and end in one, so the top has time for that.
 
-The second run took the RTL of this landing, whose wider header fields
-changed both kinds of tile (45,860 and 57,641 flip-flops, 244,187 and
-290,969 cells by synthesis, with a synthesis estimate of 2 and 55 ps).
-Sign-off now counts each tile's own clock tree in the port clock window.
-The timing model of a routed tile gives that tree as the clock tree path
-of its clock pin (351.7 to 397.0 ps for the bridge tile at the slow
-corner), and ``syn/corners.tcl`` adds it to the arrival at the pin. The
-tiles were laid out by ``make pnr-mesh2 SYN_THREADS=2`` one step at a
-time, partly beside each other and beside a layout of the bridge tile of
-``make pnr-tile``, on a machine shared with other jobs.
+The other ports of the tile are placed by the flow, and
+``syn/mesh2/tile_pin_room.tcl`` keeps them off the stretches of edge that
+the mesh pins hold, so that their wires in the top do not cross the links.
 
-==============================  ====================  ====================
-figure (``make pnr-mesh2``)     bridge tile           bridge and I/O tile
-==============================  ====================  ====================
-cell area, utilization          67,765 um2, 48%       76,818 um2, 54%
-standard cells, macros          306,992, 14           378,131, 14
-hold buffers added in layout    21,213                45,724
-detailed route                  297,221 nets, none    372,034 nets, none
-                                unrouted, no DRC      unrouted, no DRC
-                                violation             violation
-port clock latency, slow        351.8 to 397.1 ps     473.9 to 557.0 ps
-port clock latency, fast        197.9 to 238.3 ps     288.2 to 343.6 ps
-setup, slow corner              met, 166.8 ps         met, 94.0 ps
-hold, slow corner               met, 47.5 ps          met, 52.2 ps
-setup, fast corner              met, 919.1 ps         met, 921.1 ps
-hold, fast corner               met, 14.1 ps          met, 12.7 ps
-equivalence with the RTL        not run               not run
-layout time                     37 minutes, then 14   58 minutes, then 28
-                                of checks, 4.4 GB     of checks, 5.2 GB
-==============================  ====================  ====================
+Results
+~~~~~~~
 
-Both tiles again meet every layout item. The mesh top has no figures from
-this run. Its first try, with the 40 um channels of the first run, stopped
-in global routing. Hold repair after the clock tree had reached its limit
-of 10,140 buffers with 1,896 endpoints still short, and global routing
-overflowed by up to 156% in the channel below tile 0, on the horizontal
-layers M2, M4 and M6. The two kinds of tile place their link pins apart
-along each edge, so the links between them jog along the channel, and the
-hold buffers of the top sit in the same channels. The channels are now 64
-um (``syn/mesh2/config.mk``), which leaves 69.3 um between neighbouring
-tiles. The second try stopped in placement when the disk of the build
-machine filled. The third routed with no DRC violation and 30,201 hold
-buffers (12,438 after the clock tree, where repair again reached its
-limit with 3,118 endpoints short). Its figures are below.
+The figures were taken by ``make pnr-mesh2`` with ``PNR_THREADS=4`` on
+the final RTL of this landing, one step at a time (``MESH2_STEPS``), on a
+machine shared with other work, so the times are wall times. The bridge
+and I/O and the bridge and socket tiles were laid out in this run with the
+settings above. The bridge tile was laid out earlier, before the macro
+ring, the 5 um halo, the pin keep-out, the repair margins and the copy of
+the fakeregfile_128x64 abstract were set, and it was not laid out again
+because it met every layout item. The top was laid out on the abstracts
+and models of these three. The memory is the peak of the largest step of
+the layout and of the equivalence checks.
 
-==============================  =======================
-figure (``make pnr-mesh2``)     mesh top, third try
-==============================  =======================
-detailed route                  no net unrouted, no DRC
-                                violation
-hold buffers added in layout    30,201
-port clock latency, slow        1,015.8 to 1,129.6 ps
-port clock latency, fast        611.2 to 693.6 ps
-setup, slow corner              missed, -323.0 ps
-hold, slow corner               met, 82.5 ps
-setup, fast corner              met, 516.3 ps
-hold, fast corner               met, 32.5 ps
-equivalence with the RTL        proved equal
-layout time                     18.5 minutes, then 2.4
-                                of checks
-==============================  =======================
+==============================  ==================  ==================  ==================  ====================
+figure (``make pnr-mesh2``)     bridge              bridge and I/O      bridge and socket   mesh top
+==============================  ==================  ==================  ==================  ====================
+die                             518 um square       518 um square       518 um square       1,228 um square
+cell area, utilization          69,243 um2, 26%     76,371 um2, 29%     145,671 um2, 55%    1,077,330 um2 with
+                                                                                            the tiles, 72%
+standard cells, macros          329,779, 14         382,686, 14         700,526, 34         84,105, 4 tiles
+hold buffers added in layout    5,235               3,252               3,345               1,492
+detailed route                  310,633 nets, none  361,627 nets, none  677,907 nets, none  38,848 nets, none
+                                unrouted, no DRC    unrouted, no DRC    unrouted, no DRC    unrouted, no DRC
+                                violation           violation           violation           violation
+port clock latency, slow        510.5 to 595.5 ps   561.2 to 636.1 ps   652.4 to 756.8 ps   1,007.3 to
+                                                                                            1,152.2 ps
+port clock latency, fast        298.2 to 370.3 ps   319.9 to 392.3 ps   392.4 to 467.0 ps   583.8 to 719.0 ps
+setup, slow corner              met, 10.1 ps        met, 54.3 ps        missed, -134.6 ps   missed, -3,845.8 ps
+hold, slow corner               met, 32.8 ps        met, 56.0 ps        met, 31.4 ps        met, 64.9 ps
+setup, fast corner              met, 185.7 ps       met, 196.5 ps       met, 140.3 ps       missed, -2,888.9 ps
+hold, fast corner               met, 11.2 ps        missed, -3.0 ps     met, 1.2 ps         missed, -114.8 ps
+equivalence with the RTL        7 of 8 units and    not run             7 of 9 units and    proved equal in 3 s
+                                the top equal, the                      the top equal, the
+                                home no answer                          bridge no answer,
+                                                                        the home no answer
+layout, then checks             22, then 10         16, then 8 minutes  22, then 21
+                                minutes, then 37                        minutes, then
+                                of equivalence                          34 of
+                                                                        equivalence
+peak memory                     4.5 GB, 7.7 GB in   5.2 GB              9.4 GB, 7.7 GB in    3.1 GB
+                                equivalence                             equivalence
+==============================  ==================  ==================  ==================  ====================
 
-Counting each tile's own clock tree in the window cleared both hold
-misses of the first run. The worst setup path runs from tile 0 to tile 1
-and is taken to be the response credit of the first run; its end points
-were not read out of the report. This is the second real attempt at the
-mesh top, and it still misses, so ``make pnr-mesh2`` fails with -323.0 ps
-as its best figure.
-Facing link pins at the same place in both kinds of tile would remove
-the jogs, but needs new tile layouts.
+Only the bridge tile meets every layout item. The bridge and I/O tile
+misses hold at the fast corner by 3.0 ps, and the bridge and socket tile
+misses setup at the slow corner. No tile passes equivalence. The home
+and the multi-socket bridge give no answer, and the bridge and I/O tile
+of this run was not checked. The top routes cleanly and is proved
+equal to ``cz_fabric`` with its four tiles compared at their pins, but
+misses setup at both corners and hold at the fast one. So ``make
+pnr-mesh2`` fails.
 
-In the latest layout of the top, on tiles laid out to the mesh port
-budgets, every path between tiles meets at both corners. Sign-off now
-writes them by group of mesh ports to ``tile_paths_WC.rpt`` and
-``tile_paths_BC.rpt`` (``syn/mesh2/top_paths.tcl``). The credit from tile
-0's ``o_rsp_credit`` into tile 1's ``i_rsp_credit`` has 289.9 ps of setup
-slack at the slow corner. The worst path between tiles, a response credit
-from tile 3 into tile 1, has 164.7 ps, and none has less than 154.6 ps of
-hold slack. The top still misses setup by 2,503.1 ps at the slow corner and
-1,660.9 ps at the fast one, on paths from ``i_rst_n`` and the L2 inputs.
-Most of that comes from the tiles' timing models, which give ``i_rst_n``
-far more delay than the tile's own timing of the same layout. On the bridge
-tile the model asks a setup time of 1,876 to 1,980 ps where the tile's own
-path to its registers, counted the same way, needs 1,145 ps, and it gives
-2,432 ps from ``i_rst_n`` to ``o_mem_w_valid`` where the tile takes 658 ps.
-The two mesh port arcs that we compared agree with the tile's own timing.
-Tile 1's model gives 2,779.5 ps of setup and 3,192.6 ps through to
-``o_mem_aw_valid`` in the same way. The rest is real. The port clock of the
-top (1,218.1 to 1,349.1 ps) is the top's own tree to the tile clock pins
-(541.7 to 747.0 ps) plus each tile's tree behind its pin, and the fabric's
-inputs launch 500 ps after its late end, as each tile's inputs did in the
-tile's own layout. So the 380 to 515 ps of buffers that carry ``i_rst_n``
-and the L2 inputs across the top come on top of a budget that the tile
-already uses. With the late ``i_rst_n`` arcs taken out of copies of the
-models, the reset still misses by 464.0 ps at ``o_l2_fill_valid[2]``,
-because the units gate their valid and ready outputs with it (see `Reset
-into the tiles`_), and ``i_l2_presp[397]`` misses by 315.9 ps into tile 1.
-We would check each tile's model against the tile's own boundary timing
-before the top uses it, or time the top with the tiles' netlists and
-parasitics in its place. The reset needs a reset register for each tile,
-placed beside it in the fabric, with the output gating moved to the
-fabric's pins (an RTL change). The L2 inputs need the fabric's L2 pins
-placed at their tile's edge, or fabric and tile budgets for those ports
-that add up to one cycle as the mesh ports do.
+The bridge and socket tile has been laid out twice with these settings.
+The third column is the second layout, whose repairs were given a price of
+area for speed of 20 against the layout tool's default of 1.2. That
+setting is taken back, because the first layout, at the default, came out
+better. The top has been laid out three times, the bridge and I/O tile
+twice (the first before the repair margins). Where an item still misses,
+this is the best figure of each design over its layouts:
+
+=====================  ====================  ====================  ===============================
+item                   design                best figure           layout (``make pnr-mesh2``)
+=====================  ====================  ====================  ===============================
+setup, slow corner     bridge and socket     missed, -78.0 ps      first, default price
+hold, fast corner      bridge and I/O        missed, -0.4 ps       first, before the margins
+equivalence            every tile            home not decided      every check so far
+setup, slow corner     mesh top              missed, -2,503.1 ps   second
+setup, fast corner     mesh top              missed, -1,660.9 ps   second
+hold, fast corner      mesh top              met, 14.2 ps          second
+=====================  ====================  ====================  ===============================
+
+The first layout of the bridge and socket tile had 144,584 um2 of cells
+(55%), 703,960 cells, 5,553 hold buffers, no DRC violation, 25.1 and
+3.2 ps of hold and 165.7 ps of setup at the fast corner, in 30 minutes of
+layout and 9.2 GB.
+
+The equivalence checks of the tiles run unit by unit (see Equivalence
+unit by unit). The bridge and socket tile adds the multi-socket bridge
+(``cz_sock``) as one unit. These are the checks of the two tiles that were
+checked, time in seconds:
+
+====================  ========================  ==================  ====================
+unit                  RTL module                bridge              bridge and socket
+====================  ========================  ==================  ====================
+``g_bridge.u_mem``    ``cz_mem``                equal, 8            equal, 13
+``u_agent``           ``cz_agent``              equal, 26           equal, 20
+``u_cfg_rx``          ``cz_cfg_rx``             equal, 3            equal, 4
+``u_ni``              ``cz_ni``                 equal, 582          equal, 17
+``u_reach``           ``cz_reach``              equal, 1            equal, 1
+``u_req_rtr``         ``cz_rtr``, NUM_VC = 2    equal, 17           equal, 14
+``u_rsp_rtr``         ``cz_rtr``, NUM_VC = 4    equal, 53           equal, 45
+``g_sock.u_sock``     ``cz_sock``               not built           no answer, 57
+the top               ``cz_tile`` with boxes    equal, 2            equal, 1
+``u_home``            ``cz_home``               no answer, 1,529    no answer, 1,708
+====================  ========================  ==================  ====================
+
+Every check that gave no answer ran out of its 8 GB: the multi-socket
+bridge after 57 s, as it did on the first layout, the home of the bridge
+tile after 1,529 s and that of the bridge and socket tile after 1,708 s.
+The bridge and I/O tile of this run was not checked.
+
+Worst paths
+~~~~~~~~~~~
+
+The misses, with their worst paths at the slow corner unless noted:
+
+* Bridge and socket tile, -78.0 ps at best. Two groups of paths of the
+  response router miss. The returned credit ``i_rsp_credit[5]`` (south
+  entry) launches at the late end of the port clock window and reaches
+  the router's allocators through about 230 ps of inverters, because the
+  router sits about 330 um north of the south edge. The allocators and
+  the wire on to the west edge then take about 1,650 ps to the link
+  payload registers of the west output (``g_output[4].u_output.link_payload_r[115]``, -75.4 ps in the first
+  layout, -134.6 ps into ``link_payload_r[63]`` in the second). Those
+  registers sit at the west edge, so the path already runs the shortest
+  way from the south pin through the router to the west edge, about
+  610 um. On the other side the link payload registers of the east output
+  (``g_output[2]``) sit about 160 to 220 um from their pins, and
+  ``o_rsp_link[289]`` takes 390 ps of buffered wire after the register,
+  where the sender's share is 450 ps (-78.0 ps in the first layout). In
+  the request router the same registers sit at their edges. The 20
+  fakeram7_256x256 macros of the proxy and local directories fill the
+  north and west of the tile, and the proxy bridge most of the east, so
+  the response router is pushed north and its output registers toward
+  its middle. The credit path needs the register of `Credits between
+  tiles`_. The output paths would need each output's link registers
+  placed at its own edge, which no setting of the flow does.
+* Bridge and I/O tile, fast corner hold, -3.0 ps. ``o_reach[11]`` leaves
+  ``u_reach.reach_r[11]``, whose clock arrives 71 ps before the late end
+  of the port clock window, and reaches the pin 98 ps later, where the
+  receiving tile's register is taken to sit at the late end. The layout
+  picks one latest register for both corners, and its own timing saw
+  this path as met.
+* Mesh top, -3,845.8 ps at the slow corner and -2,888.9 ps at the fast
+  one, from ``i_rst_n`` through tile 0 to ``o_mem_ar_valid[3]``, and hold
+  at the fast corner, -114.8 ps at tile 0's ``i_rst_n``. Both come from
+  the reset and the timing model of the bridge and I/O tile (see `Reset
+  into the tiles`_). The L2 inputs into the tiles miss as well (see `L2
+  inputs into the tiles`_).
 
 Credits between tiles
 ~~~~~~~~~~~~~~~~~~~~~
+
+In the mesh top every path between tiles meets at both corners. In its
+last layout the worst, a response credit from tile 3 (``o_rsp_credit[11]``,
+north entry) into tile 1 (``i_rsp_credit[5]``, south entry), has 105.0 ps
+of setup slack at the slow corner, and no path between tiles has less
+than 133.9 ps of hold slack. So only the receiving tile's own budget
+misses, in the bridge and socket tile (see Worst paths).
 
 We did not restructure the router for the credit path, because it cannot
 be done without changing a cycle at a cost a tile can carry. An arriving
@@ -1212,61 +1222,78 @@ cycle behaviour, so it was not made.
 Reset into the tiles
 ~~~~~~~~~~~~~~~~~~~~
 
-The worst path of the first run is not a reset net that layout can
-buffer better. The units gate their valid and ready outputs with
-``i_rst_n`` itself, as the interface specification asks (section Reset
-and start-up), for example ``o_w_valid`` of the memory bridge. So a path
-runs from the fabric's ``i_rst_n`` through a tile to a fabric output such
-as ``o_mem_w_valid[3]``. It starts 500 ps after the port clock, crosses
-the tile, and must arrive 500 ps before it. The tile's own layout was
-timed against those same two budgets, so its part of the path may take
-all of the 1,450 ps that they leave. The 587 ps of
-buffers at the top carry the reset across the 880 um die to the four
-tile pins, which sit where each tile's layout put them. A buffer tree or a
-better placement at the top can save at most those 587 ps, and the path
-missed by 715.9 ps, so even a reset with no delay at all at the top would
-miss by about 129 ps.
+``i_rst_n`` is a synchronous reset, timed like any other input. It enters
+the fabric 500 ps after the port clock, and in the top about 400 ps of
+buffers carry it across the die to the tile pins (416 ps to tile 0 in the
+last layout). Inside a tile it reaches every flip-flop, and the tile was
+laid out with the same 500 ps at its own pin. The two budgets add up to
+more than a cycle, so the reset misses whatever the top does with its
+400 ps. A register stage for the reset at each tile pin, or a multicycle
+constraint on it, would close the path. The first is an RTL change and
+the second a change of the constraints, so neither was made.
 
-The RTL change we propose moves that gating out of the units and into
+The top reports far larger misses, because the tiles' timing models
+overstate the reset. On the bridge tile the model asks a setup time of
+1,876 to 1,980 ps where the tile's own path to its registers, counted the
+same way, needs 1,145 ps, and it gives 2,432 ps from ``i_rst_n`` to
+``o_mem_w_valid`` where the tile takes 658 ps. The model of the bridge and
+I/O tile from this run asks 4,465.5 ps of setup for ``i_rst_n`` at the
+slow corner and gives 4,491.5 ps through to ``o_mem_ar_valid``, which makes
+the worst path of the last top layout (-3,845.8 ps, to
+``o_mem_ar_valid[3]``). At the fast corner it asks 656.6 ps of hold, which
+makes the top's only hold miss (-114.8 ps at tile 0's ``i_rst_n``). The
+mesh port arcs that we compared agree with the tiles' own timing. With the
+late ``i_rst_n`` arcs taken out of copies of the models of the second top
+layout, the reset still missed by 464.0 ps at ``o_l2_fill_valid[2]``,
+because the units gate their valid and ready outputs with it.
+
+The units do that as the interface specification asks (section Reset and
+start-up), for example ``o_w_valid`` of the memory bridge, which makes
+paths from ``i_rst_n`` through a tile to the fabric's outputs. The RTL
+change we propose moves that gating out of the units and into
 ``cz_fabric``, beside its pins: each valid and ready output of the fabric
-becomes the unit's own value ANDed with ``i_rst_n`` at the pin,
-and the units stop gating their own outputs with reset. The interface
+becomes the unit's own value ANDed with ``i_rst_n`` at the pin, and the
+units stop gating their own outputs with reset. The interface
 specification's reset rule holds unchanged at the fabric's pins, since
 every ready and valid output is still low in every cycle with ``i_rst_n``
 low. Inside the fabric a tile's outputs then take their reset values from
-the first rising edge of reset and not in the first reset cycle itself, and the unit assertions that check outputs during
-reset move to the fabric. The path from ``i_rst_n`` to a fabric output
-then crosses only the top.
+the first rising edge of reset and not in the first reset cycle itself,
+and the unit assertions that check outputs during reset move to the
+fabric.
+
+L2 inputs into the tiles
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The L2 ports of the fabric carry the default budget of 500 ps at the
+fabric's pins, and each tile was laid out with the same 500 ps at its own
+pins. That leaves nothing for the wire of a 1,228 um top. In the last
+layout ``i_l2_presp[398]`` crosses the top to tile 1's ``i_l2_presp[132]``
+and misses by 448.7 ps at the slow corner (315.9 ps in the second layout).
+The fabric's L2 pins placed at their tile's edge, or fabric and tile
+budgets for those ports that add up to one cycle as the mesh ports do,
+would close these paths. Neither was made.
 
 Not run
 -------
 
-* An equivalence check of the 2 by 2 mesh's routed tiles unit by unit.
-* A routed mesh top of the second run, and so its sign-off with each
-  tile's own clock tree in the port clock window, which was tried only on
-  a small example (see Second run of the 2 by 2 mesh).
-* The RTL change for the reset gating of the fabric's outputs and a
-  register for the credits between tiles, which are proposed and not made
-  (see Credits between tiles and Reset into the tiles).
-* The check of the tile's own wiring with the unread router inputs left
-  out on both sides, and the home's check with a budget of an hour.
+* The equivalence checks of the bridge and I/O tile of this run, and a
+  check of a home of any kind that gives an answer (see Results).
+* A timing of the mesh top with the tiles' netlists and parasitics in
+  place of their models, which overstate the reset, and a check of each
+  model against the tile's own boundary timing before the top uses it.
+* The RTL change for the reset gating of the fabric's outputs, a register
+  stage for the reset into the tiles, and a register for the credits
+  between tiles, which are proposed and not made (see `Credits between
+  tiles`_ and `Reset into the tiles`_).
+* Placing each output port's link registers of the response router next
+  to its own edge in the bridge and socket tile.
+* The check of the tile's own wiring of ``make pnr-tile`` with the
+  driverless nets tied, in a run of ``make pnr-tile``.
 * The reduced build (``CZ_NO_AMO``, ``CZ_NO_IOP``, ``CZ_NO_FT``), which only
   removes logic.
-* A layout of the bridge tile that both routes cleanly and keeps its unit
-  ports, and so one layout that meets every sign-off item at once. The
-  second run routed cleanly but gave the units new ports, and the third
-  kept them but left 457 violations at a fakeregfile_128x64 pin column
-  (see Layout of the memory bridge tile). No fourth layout was made.
-* A fix of that macro's pin access that does not depend on where the flow
-  places it.
+* A layout of the memory bridge tile of ``make pnr-tile`` with the copy of
+  the fakeregfile_128x64 abstract that the mesh tiles read.
 * Hold repair with the layout tool's padding turned off
-  (``HOLD_SLACK_MARGIN`` just under zero), and the port hook on the 2 by 2
-  mesh.
-* A layout of node 1 of the 2 by 2 mesh (memory bridge and multi-socket
-  bridge), and so the mesh top and ``make gls``, on this landing's RTL
-  (see `Layouts on the mesh port budgets`_).
-* The timing of the full design has no wires between the tiles, because
-  nothing is placed between them. The bridge tile was laid out 347 um on
-  a side, so the links cross about that distance. In the laid-out 2 by 2
-  mesh, with the links on facing edges 34.7 um apart, the response
-  credits between tiles miss the clock.
+  (``HOLD_SLACK_MARGIN`` just under zero).
+* A layout of the 8 by 8 design. Its timing by ``make synth`` has no wires
+  between the tiles, because nothing is placed between them.
