@@ -622,44 +622,34 @@ other designs repair to zero.
 Layouts on the mesh port budgets
 --------------------------------
 
-The router pair and the memory bridge tile were laid out on this
-landing's RTL with the mesh port budgets, the driving cell and the load of
-`Constraints`_, by ``make pnr-routers`` and ``make pnr-tile``, each with
-``SYN_THREADS=2`` on a machine shared with other jobs. They replace the
-figures of the sections that follow, which were taken on earlier RTL
-under the old budgets. The mesh tiles are in `Layout of the 2 by 2 mesh`_.
+Every layout on this page ran on this landing's RTL with the mesh port
+budgets, the driving cell and the load of `Constraints`_. The router pair
+was laid out by ``make pnr-routers SYN_THREADS=2`` on a machine shared
+with other jobs, and its figures below replace those of `Layout of the
+router pair`_, which were taken on earlier RTL under the old budgets. The
+memory bridge tile and the mesh have their own sections.
 
-==============================  ==================  ==================
-figure                          router pair         bridge tile
-                                (``pnr-routers``)   (``pnr-tile``)
-==============================  ==================  ==================
-die                             20,029 um2          123,896 um2
-cell area, utilization          9,173 um2, 49%      63,706 um2, 53%
-standard cells, macros          69,346, 0           306,934, 14
-hold buffers added in layout    117                 4,286
-detailed route                  68,621 nets, none   299,643 nets, none
-                                unrouted, no DRC    unrouted, no DRC
-                                violation           violation
-port clock latency, slow        211.3 to 241.1 ps   379.2 to 439.6 ps
-port clock latency, fast        120.7 to 141.6 ps   218.0 to 260.9 ps
-setup, slow corner              met, 168.8 ps       met, 124.7 ps
-hold, slow corner               met, 31.5 ps        met, 39.5 ps
-setup, fast corner              met, 341.1 ps       met, 309.9 ps
-hold, fast corner               met, 21.2 ps        met, 11.0 ps
-equivalence with the RTL        proved equal in     7 units equal, the
-                                44 s                home no answer in
-                                                    2,115 s, the
-                                                    tile's wiring
-                                                    refused (an
-                                                    undriven net)
-layout, then checks             3, then 3 minutes   11, then 52
-                                                    minutes
-peak memory of a step           1.2 GB              4.7 GB
-==============================  ==================  ==================
-
-The equivalence check of the tile's wiring in ``make pnr-tile`` ran before
-the check learned to tie the undriven nets that reach only unread unit
-inputs, which the mesh tiles' checks do.
+==============================  ==================
+figure (``make pnr-routers``)   router pair
+==============================  ==================
+die                             20,029 um2
+cell area, utilization          9,173 um2, 49%
+standard cells, macros          69,346, 0
+hold buffers added in layout    117
+detailed route                  68,621 nets, none
+                                unrouted, no DRC
+                                violation
+port clock latency, slow        211.3 to 241.1 ps
+port clock latency, fast        120.7 to 141.6 ps
+setup, slow corner              met, 168.8 ps
+hold, slow corner               met, 31.5 ps
+setup, fast corner              met, 341.1 ps
+hold, fast corner               met, 21.2 ps
+equivalence with the RTL        proved equal in
+                                44 s
+layout, then checks             3, then 3 minutes
+peak memory of a step           1.2 GB
+==============================  ==================
 
 Layout of the memory bridge tile
 --------------------------------
@@ -1269,8 +1259,8 @@ Not run
   tiles`_ and `Reset into the tiles`_).
 * Placing each output port's link registers of the response router next
   to its own edge in the bridge and socket tile.
-* The check of the tile's own wiring of ``make pnr-tile`` with the
-  driverless nets tied, in a run of ``make pnr-tile``.
+* A home unit of the 2 by 2 mesh checked part by part, as the memory
+  bridge tile's home now is.
 * The reduced build (``CZ_NO_AMO``, ``CZ_NO_IOP``, ``CZ_NO_FT``), which only
   removes logic.
 * A layout of the memory bridge tile of ``make pnr-tile`` with the copy of
