@@ -2070,122 +2070,36 @@ constant functions              ``bridge_at`` (``cz_fabric``), ``mesh_nodes`` (`
 Figures
 ~~~~~~~
 
-The last 8-core CI run (see "Measured time") ran 305 tests in Verilator,
-the ones that CI gives Verilator, and all passed. Its figures, with the
-exclusions above, are below. The one-pointer branch that the home lost
-since the run before is one line fewer in each build.
+The CI run of the landing that added the proxy home's take-back of
+error-completion copies (``bash .ci/run`` on 8 cores, 824 passed, 0
+failed) ran 520 tests in Verilator, the ones that CI gives Verilator, and
+519 passed with the known issue ``sock_home_reset_stale_copy`` left out.
+Its figures, with the exclusions above, are below, per unit from
+``build/coverage/full/summary.txt`` and the same for ``min``.
 
-=========  ==================  ==================  ====================================
-build      lines               branches            units below 95%
-=========  ==================  ==================  ====================================
-full       98.9% (639/646)     99.5% (1001/1006)   none
-minimal    97.0% (510/526)     93.9% (755/804)     home, 94.2% of lines and 86.1% of
-                                                   branches: the AMO and DMA branches
-                                                   cannot be reached in that build
-=========  ==================  ==================  ====================================
+=========  =======================  =======================  =======================  =======================
+unit       full build, lines        full build, branches     minimal build, lines     minimal build, branches
+=========  =======================  =======================  =======================  =======================
+agent      99.1% (105/106)          100.0% (168/168)         99.0% (101/102)          100.0% (164/164)
+amo        100.0% (20/20)           100.0% (30/30)           --                       --
+common     100.0% (16/16)           100.0% (40/40)           100.0% (16/16)           97.5% (39/40)
+home       98.1% (357/364)          97.1% (561/578)          91.9% (331/360)          91.1% (519/570)
+iop        100.0% (92/92)           100.0% (164/164)         --                       --
+mem        95.9% (47/49)            100.0% (66/66)           95.9% (47/49)            98.5% (65/66)
+ni         100.0% (35/35)           100.0% (54/54)           100.0% (35/35)           100.0% (54/54)
+ram        100.0% (8/8)             100.0% (16/16)           100.0% (8/8)             100.0% (16/16)
+reach      100.0% (8/8)             100.0% (10/10)           --                       --
+rtr        100.0% (52/52)           100.0% (94/94)           98.1% (51/52)            96.6% (85/88)
+sock       99.5% (182/183)          99.7% (309/310)          98.3% (176/179)          99.0% (301/304)
+top        98.1% (106/108)          100.0% (88/88)           98.2% (111/113)          96.7% (87/90)
+all RTL    98.8% (1028/1041)        98.9% (1600/1618)        95.8% (876/914)          95.5% (1330/1392)
+=========  =======================  =======================  =======================  =======================
 
-The run before, with every test in Verilator (316 tests), gave 98.8%
-(639/647) and 99.5% in the full build and 96.8% (510/527) and 93.9% in
-the minimal build, where the home unit was at 93.6% of lines.
-
-The per-file and per-unit figures are in ``build/coverage/full/summary.txt``
-and the same for ``min`` after a run. The figures below are from an
-earlier form of the run, in parts on a shared machine, and they leave
-out the tests of ``tb_top_k3``, ``tb_top_k2_d64`` and ``tb_top_k3_d64`` in
-both builds (24 tests), whose models were not built in the time. Every
-unit test of both builds ran (124 in the full build, 78 in the minimal
-build), and the tests of ``tb_top`` (27 and 16). All 245 passed in
-Verilator. The merge and report are those of ``make coverage``, which
-reads the results of earlier runs when it is given a pattern that selects
-no test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - full build, lines
-     - full build, branches
-     - minimal build, lines
-     - minimal build, branches
-   * - agent
-     - 99.1% (105/106)
-     - 100.0% (164/164)
-     - 99.0% (101/102)
-     - 100.0% (160/160)
-   * - amo
-     - 100.0% (20/20)
-     - 100.0% (30/30)
-     - --
-     - --
-   * - common
-     - 65.0% (13/20)
-     - 94.1% (32/34)
-     - 65.0% (13/20)
-     - 94.1% (32/34)
-   * - home
-     - 96.7% (174/180)
-     - 98.4% (313/318)
-     - 92.0% (162/176)
-     - 86.1% (267/310)
-   * - iop
-     - 100.0% (92/92)
-     - 100.0% (156/156)
-     - --
-     - --
-   * - mem
-     - 95.9% (47/49)
-     - 100.0% (66/66)
-     - 95.9% (47/49)
-     - 97.0% (64/66)
-   * - ni
-     - 100.0% (35/35)
-     - 100.0% (52/52)
-     - 100.0% (35/35)
-     - 100.0% (52/52)
-   * - ram
-     - 100.0% (8/8)
-     - 100.0% (16/16)
-     - 100.0% (8/8)
-     - 100.0% (16/16)
-   * - reach
-     - 80.0% (8/10)
-     - 100.0% (10/10)
-     - --
-     - --
-   * - rtr
-     - 100.0% (51/51)
-     - 98.7% (77/78)
-     - 98.0% (50/51)
-     - 94.4% (68/72)
-   * - top
-     - 95.7% (88/92)
-     - 97.2% (70/72)
-     - 96.0% (96/100)
-     - 96.4% (81/84)
-   * - all RTL
-     - 96.7% (641/663)
-     - 99.0% (986/996)
-     - 94.6% (512/541)
-     - 93.2% (740/794)
-
-Both builds are above 90% of lines and branches for all of the RTL, with
-these tests alone. Four units are below 90% in one figure:
-
-* ``common``, both builds: the bit-flip backdoor that the home tests use
-  on the directory RAM (``cz_ram_sp.sv``), which sits in the RTL under
-  ``ifndef SYNTHESIS``. Only the flip-flop form of the array is flipped by
-  a test.
-* ``reach`` and ``top`` (``cz_fabric.sv``), and ``cz_dir_ecc_enc.sv`` in
-  ``home``: constant functions (``mesh_nodes``, ``bridge_at``,
-  ``check_masks``), which run only while the design is elaborated.
-* ``home``, minimal build, branches (86.1%): ``cz_home_action.sv`` (16 of
-  28) and ``cz_home_trk.sv`` (86 of 108). Most of the branches not taken
-  serve AMOs and DMA, which cannot reach home in this build. The
-  victim and coarse tests at K = 3, which were not run here, reach some of
-  the rest.
-
-None of these was excluded in that run. The backdoor and the constant
-functions are now left out, as listed under Exclusions. The annotated
+Both builds are above 90% of lines and branches for all of the RTL and
+for every unit. The lowest unit is the home in the minimal build, where
+most of the branches not taken serve AMOs and DMA, which cannot reach
+home in that build. The minimal build leaves ``cz_amo``, ``cz_iop`` and
+``cz_reach`` out, so they have no figures there. The annotated
 sources of a run are in ``build/coverage/full/annotated`` and
 ``build/coverage/min/annotated``.
 
@@ -3685,7 +3599,7 @@ leaves a netlist newer than the RTL behind. It also fails on a missing
 netlist, a compile error, an X on a control signal, a failed check or
 cover point, and a log without both ``TEST PASSED`` and ``X CHECK
 PASSED``. It is a release step beside the layout and not part of ``make
-ci``. The tools that run it are listed in ``tools/README.rst``.
+ci``. The tools that run it are listed in the tool notes in ``tools/``.
 
 The testbench code of this build elaborates in Verilator (lint only, with
 the netlist replaced by its ports and the probed nets). The netlist itself
@@ -4121,6 +4035,39 @@ proofs 994 s and 1,606 s (19 tasks), the simulator's tests 830 s and
 3,715 s (full build) and 582 s and 903 s (minimal build), the mutants
 51 s and 245 s. On 2 cores that comes to about 9,300 s (17,900 / (2 x
 0.965) s), so CI there still misses its limit.
+
+CI on 2 cores was then measured on 23 December 2026, on the landing
+before the proxy home's six newest mutant rows: ``bash .ci/run`` on a
+clean clone under ``taskset -c 0,1``, with ``CI=true`` and an empty
+``HOME``, while layouts, equivalence checks and synthesis ran on the
+other six cores. It passed 818 checks and failed none in 90 minutes and
+27 seconds, 27 s past the limit, and kept both cores busy. Coverage set
+the time, with 5,421 s of wall time and 7,336 s of processor time (43
+models in 3,944 s, 520 runs in 3,342 s). The simulator's tests took
+1,722 s and 1,761 s (full build) and 1,162 s and 428 s (minimal build),
+the proofs 1,458 s and 1,066 s, and the mutants 78 s and 141 s.
+
+The 8-core run of that landing, with the six new mutant rows, passed
+824 checks and failed none in 28 minutes and 32 seconds, beside one
+equivalence check on the same machine. Its build folder took 25 GB, 11 GB
+of it the coverage models' build folders, which are now deleted once a
+model is linked.
+
+================  ===========  ================
+check (8 cores)   wall (s)     processor (s)
+================  ===========  ================
+coverage          1,705        7,397
+test (full)       589          2,324
+test (minimal)    336          448
+formal            714          1,049
+mutants           45           178
+lint (full)       35           31
+lint (minimal)    29           28
+elab (full)       26           9
+elab (minimal)    25           7
+cover points      3            3
+plan's test list  1            1
+================  ===========  ================
 
 Not run yet
 -----------

@@ -120,8 +120,8 @@ build_model() {
     echo "no model for $top ($key, log $dir/build.log)"
   fi
 
-  # Objects of a linked model, up to 800 MB each, are not read again
-  find "$dir/obj" -name '*.o' -delete
+  # A linked model's build folder, up to 800 MB, is not read again
+  rm -rf "$dir/obj"
 }
 
 # One test; a test passes as in the simulator flow, by exit 0 and TEST PASSED.
