@@ -138,8 +138,8 @@ has the details.
 | proxy home alone at 2.5 ns | met | 24,582 flip-flops, 236,615 cells, 54,429 um2 (24,492 um2 of RAM macros), +57 ps on this landing's final RTL | `make syn-unit UNIT=cz_sock_home` |
 | whole 8 by 8 design | synthesized and timed at 2.5 ns | met: 2,742,563 flip-flops, 15.9 million cells, 3.73 mm2 (1.55 mm2 of RAM macros) on this landing's final RTL, +26 ps worst (inside the bridge tile). At the fabric level the tiles' paths to its output ports have +37.8 ps and tile to tile +726.6 ps | `make synth` |
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on this landing's RTL and mesh port budgets: 9,173 um2 of cells at 49% utilization, 117 hold buffers; setup and hold +168.8 and +31.5 ps slow, +341.1 and +21.2 ps fast; routed netlist proved equal in 44 s | `make pnr-routers` |
-| layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met on this landing's RTL and mesh port budgets: routed with no DRC violation and 4,286 hold buffers, setup and hold +124.7 and +39.5 ps slow, +309.9 and +11.0 ps fast; seven of the eight units proved equal, the home gave no answer in 2,115 s, and the check of the tile's own wiring refused an undriven net (it ran before the check learned to tie such nets) | `make pnr-tile` |
-| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL: with facing pins and a 518 um outline for every kind, the bridge tile routes with no DRC violation and meets setup and hold at both corners (+10.1 ps setup slow), and the bridge and I/O tile routes cleanly but misses setup by 17.8 ps at the slow corner (a response link output against its 450 ps share) and hold by 0.4 ps at the fast corner (a RAM macro input). In both every unit and the tile's wiring was proved equal but the home, which gave no answer. Node 1 with the multi-socket bridge was not laid out (the first try was stopped in global routing when the machine ran out of memory), so the mesh top did not run. In the run before, on the old budgets, the top missed setup by 323.0 ps on the response credit from tile 0 to tile 1 | `make pnr-mesh2` |
+| layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met on this landing's RTL and mesh port budgets, on equivalence only: routed with no DRC violation and 5,219 hold buffers, setup and hold +165.9 and +40.3 ps slow, +319.6 and +8.3 ps fast. Every unit but the home, the tile's own wiring, the home's own logic and six of its seven parts were proved equal; the home's tracker file gave no answer (out of its 7 GB after 141 s) | `make pnr-tile` |
+| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL. Every block routes with no DRC violation, in a 518 um outline for every kind of tile. Best figures over the layouts: the bridge tile meets every timing item (+10.1 ps setup slow); the bridge and I/O tile misses hold at the fast corner by 0.4 ps (first layout, whose setup missed by 17.8 ps) or 3.0 ps (second, setup +54.3 ps); the bridge and socket tile misses setup at the slow corner by 78.0 ps (a returned response credit into the allocators, and a response link output against its 450 ps share). In the mesh top every path between tiles meets (worst +105.0 ps, a response credit), it is proved equal to its RTL, and it misses setup by 2,503.1 ps at best on the reset and the fabric's inputs (see Known issues). The home of every tile and the multi-socket bridge give no answer in equivalence | `make pnr-mesh2` |
 | netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | not met: synthesis of the flat mesh (1,266,732 cells) misses 2.5 ns by 195 ps by its own estimate, so `make gls` stops before the test. Run by hand on that netlist, the test passed 14,162 cycles with memory equal to the golden memory and no X on 144 control signals after reset | `make gls` |
 
 Planted faults (`make mutants`, run in CI): of 66 one-line RTL faults, 63
@@ -249,7 +249,7 @@ after reset every line is served again.
 
 | item | reason |
 |---|---|
-| CI time | the last CI run took 24 minutes 54 seconds on 8 cores, within the 30-minute aim, while a layout job shared the machine, and 9,282 processor-seconds as the CI script counts them. The run before, on the previous landing, took 40 minutes 56 seconds and counted 17,900 processor-seconds; why the count fell by half with little change to the checks was not traced. CI has not been measured on 2 cores since the bridge: from this count it would take about 80 minutes, and from the one before about two and a half hours, against the 90-minute target. Before the bridge, CI took 81 minutes 13 seconds on 2 cores. The 43 Verilator models took 3,363 processor-seconds to build. The verification plan ("Measured time") has the figures per step of the run before |
+| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`) CI took 90 minutes 27 seconds on the landing before its six newest mutant rows, 27 s past the 90-minute limit, while layouts ran on the other six cores. Coverage sets the time: its 43 Verilator models take about 4,000 processor-seconds to build and its 520 runs about 3,300. No cut was made; the verification plan ("Measured time") has the figures per check |
 | minimal build, home branches | 91.1% of the home unit's branches and 91.9% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.5% of branches |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
@@ -257,7 +257,7 @@ after reset every line is served again.
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
 | multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 meets 2.5 ns in `make synth` with 67 ps. 54 of the 56 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
 | clock of the whole design | `make synth` meets 2.5 ns on this landing's final RTL, with +26 ps worst and +37.8 ps on the fabric's paths from the tiles to its output ports. The margins are thin: the same output paths went from +95.7 to +140.5 ps to -10.2 ps between earlier runs with no change to their RTL, because the synthesis estimate of a tile's outputs moves by about 150 ps between netlists. The unit rows of the NI and the home were not taken again on the final RTL |
-| port budgets outside the mesh | the link, credit and reach ports of a tile have budgets that add up to one cycle between two tiles ("Synthesis and timing", section Constraints). Every other port still assumes a register of the neighbouring block 500 ps from the edge, and the fabric's own ports carry 500 ps too, so a path from a fabric input through the mesh top into a tile, or from a tile to a fabric output (the synchronous reset, `o_l2_probe_valid`), leaves nothing for the top's wire. The pin placement of the fabric that such budgets need does not exist yet |
+| port budgets outside the mesh | the link, credit and reach ports of a tile have budgets that add up to one cycle between two tiles ("Synthesis and timing", section Constraints). Every other port still assumes a register of the neighbouring block 500 ps from the edge, and the fabric's own ports carry 500 ps too, so a path from a fabric input through the mesh top into a tile leaves nothing for the top's wire: in the mesh top an L2 input (`i_l2_presp`) misses by 315.9 to 448.7 ps. The synchronous reset misses in the same way, by about 464 ps, and also reaches the fabric's valid and ready outputs through the units' reset gating. A reset register per tile with the gating moved to the fabric's pins, and the pin placement of the fabric that such budgets need, are proposed and not made ("Synthesis and timing", Reset into the tiles) |
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
 | reset of one socket in mid-traffic | a line that the reset socket had asked for with GetM or Upgrade can be lost, because the other socket's home may grant the request before its end of the link notices the reset, and the data then crosses to a socket that has just reset. The home logs ERR_LINE_LOST when it next needs the line. The specification allows this loss and the reference model now accepts it. Handing such grants back at the link-down was tried and not built: a grant that the far socket had taken and stored to before its reset would come back without that store ("Coherence protocol", Link down and reset). `sock_reset_k2` passes on its listed seed and on seeds 1212 and 2212, in the simulator and in Verilator, and has left the known issues |
 | streaming remote reads | RSP busy 81% of cycles (1,616 of 2,000) against the 90% target, after two attempts (`sock_stream_read_k8`). About 45 of the proxy agent's 48 trackers are busy, and each waits 160 to 190 cycles for the far socket's RemoteUnblock, about twice the zero-load figure, so they bring in 0.15 to 0.16 lines a cycle. Where that time goes in the far socket is not yet measured. The Data from the two memory bridges in column K-1 now climbs it on both R VCs, which took the queue out of that column but left the figure where it was. The link flush after the stream gives up 2,560 E lines at about 0.047 PutEs a cycle, since each PutE holds a proxy home line buffer until its RemoteAck. With 1,024 PutEs in flight that averages about 21,800 cycles a PutE even with fair service, past the test's 20,000-cycle limit. With the router's entry count kept while a local head cannot bid, the tiles near node K-1 are served and the tiles at the far ends of row 0 and column K-1 wait longest; every PutE completes, and 10 wait past the limit. Faster needs give-ups that hold no line buffer, a protocol change |
@@ -269,10 +269,10 @@ after reset every line is served again.
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
-| layout of the bridge tile | `make pnr-tile` fails on equivalence only. On this landing's RTL and mesh port budgets the tile routes with no DRC violation and meets setup and hold at both corners, and seven of its eight units are proved equal, but the home gave no answer in 2,115 s, as in every run before, and the check of the tile's own wiring refused an undriven net that reaches only an unread unit input. The mesh tiles' checks now tie such nets and pass on the wiring, and that check was not run again on this tile. The macro pin column that left DRC violations in two earlier runs gave none in this one, and a fix at the macro edge that does not depend on placement is still to be made |
-| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails. The mesh port budgets make a tile's own run fail where a tile-to-tile path cannot meet its share: the bridge and I/O tile, in the 518 um outline that node 1 needs, misses by 17.8 ps on a response link output (sender share 450 ps) and by 0.4 ps of hold at a RAM macro input; the bridge tile meets with 10.1 ps. The returned credit meets its 1,900 ps share into the allocators (+44.1 ps). Node 1 with the multi-socket bridge (20 more RAM macros) has not been laid out: its first try on this landing's RTL was stopped in global routing when the machine ran out of memory beside the CI run, and the second was still running at landing. So the mesh top and its sign-off across the tile boundaries with the new budgets have not run; with the old budgets its best figure was -323.0 ps at the slow corner on the response credit from tile 0 to tile 1. The home unit's equivalence check gives no answer in any tile. The repair margins now in the mesh config (40 ps setup, 10 ps hold) have not been used by a finished layout. The tile K-1 of the 8 by 8 design (2.1 times a plain tile's area) is not laid out either |
-| hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree, now in the mesh tiles too: the router pair took 117 hold buffers, the bridge tile 4,286, and the mesh tiles 5,235 and 2,068, where the mesh tiles took 21,000 to 46,000 before. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
-| netlist test | not run on this landing's RTL, because the mesh was not laid out with node 1 (see the layout rows). Before, only the synthesized netlist of the 2 by 2 mesh ran, with no delays and in the simulator only; Verilator could not build the 900,000-cell netlist within the memory of one job |
+| layout of the bridge tile | `make pnr-tile` fails on equivalence only: the home is now checked part by part, and its tracker file runs out of memory. Its RTL holds the proxy home's 56 trackers, of which a slice uses 32, and the checker must show the unused ones stay at reset; no set-up under 7 GB was found |
+| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails after two layouts of each tile kind that missed and three of the top ("Synthesis and timing", Layout of the 2 by 2 mesh). The bridge and socket tile's misses need RTL or placement that the flow cannot set: a registered credit input, which adds a cycle to the credit loop, and the response router's link registers at their own edges. The bridge and I/O tile's hold miss is on `o_reach[11]`, where the layout picks one latest register for both corners. The top's worst paths come from the tiles' timing models, which overstate the reset arcs (4,465.5 ps of setup asked for `i_rst_n`, where the tile's own path needs about 1,150 ps); the real reset and L2-input misses are in the row above. The home and the multi-socket bridge give no answer in equivalence (out of 8 GB), the mesh tiles' homes are not yet checked part by part, and the second layout of the bridge and I/O tile was not checked. The tile K-1 of the 8 by 8 design is not laid out |
+| hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree: the router pair took 117 hold buffers, the bridge tile 5,219, and the mesh tiles 3,252 to 5,235, where the mesh tiles took 21,000 to 46,000 before. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
+| netlist test | `make gls` fails at its synthesis step: the flat 2 by 2 mesh misses 2.5 ns by 195 ps by the synthesis estimate, on a path in tile 1 from the NI's class Q ejection head into the proxy home's tracker file, which the per-tile synthesis of the layout meets (+88 ps). A flat build times the repeated modules again with wires estimated over the whole mesh. A second attempt that keeps each tile as a module ran out of the memory a job may take, and a netlist built by hierarchy as in the layout was not tried. The test passes on the flat netlist, with no delays and in the simulator only |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: in the simulator the full build's top-level tests at K = 2 and K = 3 have 16 further seeds (17 and 18 in part) of the 20 asked for, the minimal build's top-level and unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
 | `top_put_cross_recall_k3` stimulus | with seed 13022, on the testbench before the directory error planting was added, the test missed the cover point `pute_crossing_fwdgetm_with_recall` with every data check passing: no recall followed any of its six PutE crossings of a forwarded GetM. The testbench change altered the random stream, and the same seed now passes (`top_put_cross_recall_k3_seed13022`, kept as a test). The cause was not traced; the home's victim choice ties on a rotating pointer that the test does not steer, so the miss may recall another line of the set each time, which is read from the design document and not confirmed by a run |
