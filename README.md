@@ -270,7 +270,7 @@ after reset every line is served again.
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
 | layout of the bridge tile | `make pnr-tile` fails on equivalence only: the home is now checked part by part, and its tracker file runs out of memory. Its RTL holds the proxy home's 56 trackers, of which a slice uses 32, and the checker must show the unused ones stay at reset; no set-up under 7 GB was found |
-| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails after two layouts of each tile kind that missed and three of the top ("Synthesis and timing", Layout of the 2 by 2 mesh). The bridge and socket tile's misses need RTL or placement that the flow cannot set: a registered credit input, which adds a cycle to the credit loop, and the response router's link registers at their own edges. The bridge and I/O tile's hold miss is on `o_reach[11]`, where the layout picks one latest register for both corners. The top's worst paths come from the tiles' timing models, which overstate the reset arcs (4,465.5 ps of setup asked for `i_rst_n`, where the tile's own path needs about 1,150 ps); the real reset and L2-input misses are in the row above. The home and the multi-socket bridge give no answer in equivalence (out of 8 GB), the mesh tiles' homes are not yet checked part by part, and the second layout of the bridge and I/O tile was not checked. The tile K-1 of the 8 by 8 design is not laid out |
+| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails after two layouts of each tile kind that missed and three of the top ("Synthesis and timing", Layout of the 2 by 2 mesh). Best figures: bridge and socket tile setup -78.0 ps at the slow corner, bridge and I/O tile hold -0.4 ps at the fast corner, mesh top setup -2,503.1 ps at the slow corner and -1,660.9 ps at the fast one. The bridge and socket tile's misses need RTL or placement that the flow cannot set: a registered credit input, which adds a cycle to the credit loop, and the response router's link registers at their own edges. The bridge and I/O tile's hold miss is on `o_reach[11]`, where the layout picks one latest register for both corners. The top's worst paths come from the tiles' timing models, which overstate the reset arcs (4,465.5 ps of setup asked for `i_rst_n`, where the tile's own path needs about 1,150 ps); the real reset and L2-input misses are in the row above. The home and the multi-socket bridge give no answer in equivalence (out of 8 GB), the mesh tiles' homes are not yet checked part by part, and the second layout of the bridge and I/O tile was not checked. The tile K-1 of the 8 by 8 design is not laid out |
 | hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree: the router pair took 117 hold buffers, the bridge tile 5,219, and the mesh tiles 3,252 to 5,235, where the mesh tiles took 21,000 to 46,000 before. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
 | netlist test | `make gls` fails at its synthesis step: the flat 2 by 2 mesh misses 2.5 ns by 195 ps by the synthesis estimate, on a path in tile 1 from the NI's class Q ejection head into the proxy home's tracker file, which the per-tile synthesis of the layout meets (+88 ps). A flat build times the repeated modules again with wires estimated over the whole mesh. A second attempt that keeps each tile as a module ran out of the memory a job may take, and a netlist built by hierarchy as in the layout was not tried. The test passes on the flat netlist, with no delays and in the simulator only |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
