@@ -145,27 +145,26 @@ has the details.
 Planted faults (`make mutants`, run in CI): of 66 one-line RTL faults, 63
 are caught by their tests, one is proved equivalent and two are waived
 with their reasons. The 6 newest rows cover the proxy home's AMO check
-and its recall of error-completion copies, and were run on their own. The
-other 60 ran in the last CI run.
+and its recall of error-completion copies. All 66 ran in the last CI run.
 
-CI (`bash .ci/run` on a clean clone, 8 cores shared with one layout job,
-`CI=true`, an empty `HOME`, 2026-12-23, on this landing before its last
-README and document commits and the layout flow's changes, none of which
-CI runs): 818 passed, 0 failed in 24 minutes 54 seconds
-and 9,282 processor-seconds as the CI script counts them (coverage 5,853,
-the simulator's tests 1,923 and 391, the proofs 892). CI runs each test
+CI (`bash .ci/run` on a clean clone, 8 cores of an otherwise idle
+machine, `CI=true`, an empty `HOME`, 2026-12-23, on this landing before its
+last README commit): 824 passed, 0 failed in 32 minutes 37 seconds and
+14,200 processor-seconds as the shell counts them (coverage 8,443, the
+simulator's tests 3,319 and 684, the proofs 1,402). On 2 cores
+(`taskset -c 0,1`) the landing before the six newest mutant rows took 90
+minutes 27 seconds (see Known issues). CI runs each test
 once where one run is enough: 150 tests of the full build and 83 of the
 minimal build in the simulator, 520 runs in Verilator with coverage,
-among them the two-socket tests at K = 2 and K = 3, then 60 mutant rows,
+among them the two-socket tests at K = 2 and K = 3, then 66 mutant rows,
 19 proof tasks, the lints and structural checks of both builds, the
 coverage figures (full build 98.8% of lines and 98.9% of branches,
 minimal build 95.8% and 95.5%), the cover points (246, all hit) and the
 plan's test list. A test listed as a known issue gets one minute in CI.
 `make test` and `make coverage` still run every test in both simulators,
-and the verification plan lists what CI leaves to them. On 2 cores CI was
-not measured (see Known issues).
+and the verification plan lists what CI leaves to them.
 
-Proofs (`make formal`, run in CI, 19 tasks, 1,066 processor-seconds in the last CI run): the
+Proofs (`make formal`, run in CI, 19 tasks, 1,402 processor-seconds in the last CI run): the
 router's eleven properties (no flit lost or duplicated, packet order per
 VC, productive hops, the Y-hop VC, credits and buffers, and the grant
 bound) are proved for all time by induction on the request and the
@@ -249,7 +248,7 @@ after reset every line is served again.
 
 | item | reason |
 |---|---|
-| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`) CI took 90 minutes 27 seconds on the landing before its six newest mutant rows, 27 s past the 90-minute limit, while layouts ran on the other six cores. Coverage sets the time: its 43 Verilator models take about 4,000 processor-seconds to build and its 520 runs about 3,300. No cut was made; the verification plan ("Measured time") has the figures per check |
+| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`) CI took 90 minutes 27 seconds on the landing before its six newest mutant rows, 27 s past the 90-minute limit, while layouts ran on the other six cores. Coverage sets the time: its 43 Verilator models take about 4,000 processor-seconds to build and its 520 runs about 3,300. On 8 cores of an idle machine the last run took 32 minutes 37 seconds, past the 30-minute aim. No cut was made; the verification plan ("Measured time") has the figures per check |
 | minimal build, home branches | 91.1% of the home unit's branches and 91.9% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.5% of branches |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
