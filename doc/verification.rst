@@ -4051,7 +4051,10 @@ The 8-core run of that landing, with the six new mutant rows, passed
 824 checks and failed none in 28 minutes and 32 seconds, beside one
 equivalence check on the same machine. Its build folder took 25 GB, 11 GB
 of it the coverage models' build folders, which are now deleted once a
-model is linked.
+model is linked. The run after that change, on 8 cores of an otherwise
+idle machine, passed the same 824 checks in 32 minutes and 37 seconds
+(coverage 1,948 s of wall time and 8,443 s of processor time) and left a
+build folder of 15 GB.
 
 ================  ===========  ================
 check (8 cores)   wall (s)     processor (s)
