@@ -241,7 +241,6 @@ module cz_home
   logic                      revoke_busy;
   logic                      lost_err;
   cz_line_t                  lost_line;
-  logic                      s4_valid;
   cz_line_t                  s4_line;
   trk_idx_t                  s4_trk;
   logic                      lans_valid;
@@ -457,13 +456,11 @@ module cz_home
       .i_two_sockets     (i_two_sockets),
       .i_sock_bit        (i_sock_bit),
       .i_socket          (i_socket),
-      // In TRAINING a remote request waits for the link as when it is up
-      .i_link_open       (i_link.up || i_link.training),
+      .i_link_up         (i_link.up),
       .i_buf_line        (buf_line),
       .i_giveup          (giveup_pending),
       .i_giveup_data     (giveup_data),
       .i_snoop_buf_avail (snoop_buf_avail),
-      .o_s4_valid        (s4_valid),
       .o_s4_line         (s4_line),
       .o_s4_trk          (s4_trk),
       .i_s4_running      (s4_running),
@@ -588,7 +585,7 @@ module cz_home
       .o_lans_view       (lans_view),
       .i_lans_taken      (lans_taken),
       .o_snp_retired     (snp_retired),
-      .i_link_shut       (PROXY && !i_link.up && !i_link.training),
+      .i_closing         (PROXY && i_link.closing),
       .o_close_wake      (close_wake),
       .o_snoop_busy      (snoop_busy),
       .o_pass2_open      (pass2_open),
@@ -846,7 +843,6 @@ module cz_home
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
         .i_up             (i_link.up),
-        .i_training       (i_link.training),
         .i_closing        (i_link.closing),
         .i_rsp_rx_valid   (i_link.rsp_rx_valid),
         .o_rsp_rx_ready   (o_link.rsp_rx_ready),
@@ -987,15 +983,13 @@ module cz_home
         .i_s5_valid      (s5_valid),
         .i_s5_req        (s5_req),
         .i_s5_act        (s5_act),
-        .i_s4_valid      (s4_valid),
         .i_snp_retired   (snp_retired),
         .i_close_wake    (close_wake),
         .i_snoop_busy    (snoop_busy),
         .i_giveup_pending(giveup_pending),
         .o_snp_credit_ret(o_link.snp_credit_ret),
         .o_err_compl_inc (o_link.err_compl_inc),
-        .o_closed        (o_link.closed),
-        .o_settled       (o_link.settled)
+        .o_closed        (o_link.closed)
     );
 
     // The choosers' indices are read inside the tracker file.
@@ -1017,7 +1011,7 @@ module cz_home
         || (|lrd_side)
         || (|srd_data) || (|giveup_start) || (|snp_idx) || snp_avail || lans_valid
         || (|lans_idx) || (|lans_view) || (|snp_retired) || close_wake || snoop_busy
-        || fast_ans_valid || q_wait || pass2_open || victim_busy || revoke_busy || s4_valid;
+        || fast_ans_valid || q_wait || pass2_open || victim_busy || revoke_busy;
     assign o_link = '0;
     assign snp_take = 1'b0;
     assign snp_req = '0;

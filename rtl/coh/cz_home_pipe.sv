@@ -25,12 +25,11 @@ module cz_home_pipe
     input  logic                              i_two_sockets,
     input  logic       [                 5:0] i_sock_bit,
     input  logic                              i_socket,
-    input  logic                              i_link_open,
+    input  logic                              i_link_up,
     input  cz_line_t                          i_buf_line        [HOME_LINE_BUFS],
     input  buf_mask_t                         i_giveup,
     input  buf_mask_t                         i_giveup_data,
     input  logic                              i_snoop_buf_avail,
-    output logic                              o_s4_valid,
     output cz_line_t                          o_s4_line,
     output trk_idx_t                          o_s4_trk,
     input  logic                              i_s4_running,
@@ -313,7 +312,6 @@ module cz_home_pipe
     end
   end
 
-  assign o_s4_valid = s4_valid_r;
   assign o_s4_line = s4_req_r.line;
   assign o_s4_trk  = s4_req_r.trk;
 
@@ -457,7 +455,7 @@ module cz_home_pipe
         .i_retired_any(|s4_retired_r),
         .i_victim_avail(s4_req_r.resv || i_victim_avail),
         .i_buf_avail(i_buf_avail),
-        .i_link_open(i_link_open),
+        .i_link_up(i_link_up),
         .i_giveup_hit(|(s4_bound_r & i_giveup)),
         .i_giveup_buf(giveup_buf4),
         .i_giveup_data(|(s4_bound_r & i_giveup & i_giveup_data)),
@@ -471,7 +469,7 @@ module cz_home_pipe
     // The link exists only in proxy mode.
     logic unused_link;
 
-    assign unused_link = i_link_open || (|s4_bound_r) || (|i_giveup) || (|i_giveup_data)
+    assign unused_link = i_link_up || (|s4_bound_r) || (|i_giveup) || (|i_giveup_data)
         || i_snoop_buf_avail || i_s4_running || i_s4_snoop_running || (|giveup_buf4);
 
     cz_home_action #(

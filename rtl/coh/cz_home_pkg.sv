@@ -52,7 +52,6 @@ package cz_home_pkg;
   typedef struct packed {
     logic     up;
     logic     closing;
-    logic     training;
     logic     req_ready;
     logic     rsp_ready;
     logic     rsp_rx_valid;
@@ -70,7 +69,6 @@ package cz_home_pkg;
     logic     line_credit;
     logic     snp_credit_ret;
     logic     closed;
-    logic     settled;
     logic     lost_inc;
     logic     err_compl_inc;
   } link_out_t;

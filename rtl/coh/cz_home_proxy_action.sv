@@ -26,7 +26,7 @@ module cz_home_proxy_action
     input  logic                  i_retired_any,
     input  logic                  i_victim_avail,
     input  logic                  i_buf_avail,
-    input  logic                  i_link_open,
+    input  logic                  i_link_up,
     input  logic                  i_giveup_hit,
     input  buf_idx_t              i_giveup_buf,
     input  logic                  i_giveup_data,
@@ -395,8 +395,8 @@ module cz_home_proxy_action
       o_act.hold_way = i_hit;
       o_act.way      = i_hit_way;
 
-    end else if (other_req && (!i_link_open || (!i_hit && i_retired_any))) begin
-      o_act.link_err     = !i_link_open;
+    end else if (other_req && (!i_link_up || (!i_hit && i_retired_any))) begin
+      o_act.link_err     = !i_link_up;
       o_act.hold_way     = i_hit;
       o_act.send_r       = 1'b1;
       o_act.r_msg        = other_answer;
@@ -458,14 +458,13 @@ module cz_home_proxy_action
       o_act.hold_way = i_hit;
       o_act.way      = i_hit_way;
 
-    end else if (!i_link_open || (!i_hit && i_retired_any)) begin
+    end else if (!i_link_up || (!i_hit && i_retired_any)) begin
       // A hit keeps its way until the requester's Unblock, so that the
       // line cannot become a victim meanwhile
-      o_act.link_err     = !i_link_open;
+      o_act.link_err     = !i_link_up;
       o_act.hold_way     = i_hit;
-      // No remote request while the link is closing or down, and none for
-      // a line that a retired way may have held. In TRAINING the request
-      // waits for the link like any other.
+      // No remote request while the link is not up, and none for a line
+      // that a retired way may have held
       o_act.send_r       = 1'b1;
       o_act.r_msg        = MSG_DATA;
       o_act.r_err        = 1'b1;

@@ -11,7 +11,6 @@ module cz_home_proxy_link
     input  logic                       i_rst_n,
     // RSP kinds 0 to 4 from the link
     input  logic                       i_up,
-    input  logic                       i_training,
     input  logic                       i_closing,
     input  logic                       i_rsp_rx_valid,
     output logic                       o_rsp_rx_ready,
@@ -247,10 +246,8 @@ module cz_home_proxy_link
   buf_idx_t                  req_buf;
   cz_sock_hdr_t              req_hdr;
 
-  // While the link is closing or down the registers drain without sending.
-  // In TRAINING nothing is taken, so every REQ waits in its tracker until
-  // the link is up or the end leaves the training.
-  assign req_free = (!req_valid_r || i_req_ready || !i_up) && !i_training;
+  // While the link is not up the registers drain without sending
+  assign req_free = !req_valid_r || i_req_ready || !i_up;
   assign req_mid = req_left_r != '0;
   assign o_fast_req_taken = i_fast_req_valid && req_free && !req_mid;
   assign o_gu_taken = i_gu_valid && req_free && !req_mid && !i_fast_req_valid;

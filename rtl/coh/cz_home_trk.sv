@@ -114,7 +114,7 @@ module cz_home_trk
     output trk_t                              o_lans_view,
     input  logic                              i_lans_taken,
     output logic       [                 2:0] o_snp_retired,
-    input  logic                              i_link_shut,
+    input  logic                              i_closing,
     output logic                              o_close_wake,
     output logic                              o_snoop_busy,
     output logic                              o_pass2_open,
@@ -546,15 +546,14 @@ module cz_home_trk
   assign o_snp_avail  = |(free & SNOOP_MASK);
   assign o_snoop_busy = |(~free & SNOOP_MASK);
 
-  // Remote requests that a close of the link completes. In DOWN these are
-  // the requests that waited in a training the end has left.
+  // Remote requests that a close of the link completes
   trk_mask_t close_req;
   trk_idx_t  close_idx;
 
   always_comb begin
     close_idx = '0;
     for (int i = TRK_MAX - 1; i >= 0; i--) begin
-      close_req[i] = PROXY && i_link_shut && trk_r[i].state == TRK_BUSY && trk_r[i].wait_remote;
+      close_req[i] = PROXY && i_closing && trk_r[i].state == TRK_BUSY && trk_r[i].wait_remote;
       if (close_req[i]) begin
         close_idx = trk_idx_t'(i);
       end

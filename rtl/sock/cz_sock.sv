@@ -88,11 +88,9 @@ module cz_sock
   cz_link_state_e link_state;
   logic link_up;
   logic link_closing;
-  logic link_training;
   logic train_ok;
   logic agent_closed;
   logic home_closed;
-  logic home_settled;
   logic sweep_done;
   logic mismatch;
   logic [7:0] req_credits;
@@ -134,7 +132,6 @@ module cz_sock
 
   assign link_up = link_state == LINK_UP;
   assign link_closing = link_state == LINK_CLOSING;
-  assign link_training = link_state == LINK_TRAINING;
   assign train_ok = i_two_sockets && !i_cfg_err && sweep_done;
 
   cz_sock_link #(
@@ -182,7 +179,6 @@ module cz_sock
       .o_state         (link_state),
       .i_agent_closed  (agent_closed),
       .i_home_closed   (home_closed),
-      .i_home_settled  (home_settled),
       .o_mismatch      (mismatch),
       .o_req_credits   (req_credits),
       .o_snp_credits   (snp_credits),
@@ -238,9 +234,7 @@ module cz_sock
       .i_live          (i_live),
       .i_link_up       (link_up),
       .i_closing       (link_closing),
-      .i_training      (link_training),
       .o_closed        (home_closed),
-      .o_settled       (home_settled),
       .o_sweep_done    (sweep_done),
       .o_req_valid     (req_valid),
       .i_req_ready     (req_ready),

@@ -15,9 +15,7 @@ module cz_sock_home
     input  node_mask_t  i_live,
     input  logic        i_link_up,
     input  logic        i_closing,
-    input  logic        i_training,
     output logic        o_closed,
-    output logic        o_settled,
     output logic        o_sweep_done,
     // Link
     output logic        o_req_valid,
@@ -61,7 +59,6 @@ module cz_sock_home
     link_in = '0;
     link_in.up = i_link_up;
     link_in.closing = i_closing;
-    link_in.training = i_training;
     link_in.req_ready = i_req_ready;
     link_in.rsp_ready = i_rsph_ready;
     link_in.rsp_rx_valid = i_rsph_rx_valid;
@@ -134,7 +131,6 @@ module cz_sock_home
 
   assign o_snp_credit_ret = link_out.snp_credit_ret;
   assign o_closed = link_out.closed;
-  assign o_settled = link_out.settled;
 
   // Ports
   a_snoop_head :

@@ -16,7 +16,6 @@ module cz_sock_link_ctrl
     input  logic                 i_train_ok,
     input  logic                 i_agent_closed,
     input  logic                 i_home_closed,
-    input  logic                 i_home_settled,
     input  logic                 i_rx_valid,
     input  logic                 i_rx_credit,
     input  logic                 i_rx_ctrl,
@@ -80,7 +79,6 @@ module cz_sock_link_ctrl
   cz_link_err_e                      reason;
   logic                              log_down;
   logic                              log_mismatch;
-  logic                              init_ok;
   logic                              send_init;
   logic                              send_idle;
   logic                              send_down;
@@ -197,18 +195,13 @@ module cz_sock_link_ctrl
     endcase
   end
 
-  // The first LinkInit of a training waits until the proxy home has taken
-  // back every copy of its error completions. Nothing can pair with this
-  // end before it, so the link cannot reach UP while such a copy is out.
-  assign init_ok = init_sent_r || i_home_settled;
-
   // CTRL flit of this cycle
   // Leaving TRAINING sends nothing. A LinkDown there could reach the far end
   // after it had trained again and let it take that as the end of a later
   // session. A far end that went UP on our ack times out, restarts on our
   // next LinkInit or leaves on the LinkDown we repeat while we wait in DOWN.
   assign send_down = leave_up || retry;
-  assign send_init = training && !leave_training && (quiet_r == '1 || new_far) && init_ok;
+  assign send_init = training && !leave_training && (quiet_r == '1 || new_far);
   assign send_idle = up && !leave_up && quiet_r == '1;
 
   always_comb begin
@@ -319,7 +312,7 @@ module cz_sock_link_ctrl
       up && state_nxt != LINK_UP |-> o_ctrl_valid && ctrl_hdr.kind == CTRL_DOWN);
   a_init_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      training && !leave_training && quiet_r == '1 && init_ok |-> send_init);
+      training && !leave_training && quiet_r == '1 |-> send_init);
   a_one_log :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(log_down && log_mismatch));
   a_mismatch_in_training :
