@@ -241,6 +241,7 @@ module cz_home
   logic                      revoke_busy;
   logic                      lost_err;
   cz_line_t                  lost_line;
+  logic                      s4_valid;
   cz_line_t                  s4_line;
   trk_idx_t                  s4_trk;
   logic                      lans_valid;
@@ -461,6 +462,7 @@ module cz_home
       .i_giveup          (giveup_pending),
       .i_giveup_data     (giveup_data),
       .i_snoop_buf_avail (snoop_buf_avail),
+      .o_s4_valid        (s4_valid),
       .o_s4_line         (s4_line),
       .o_s4_trk          (s4_trk),
       .i_s4_running      (s4_running),
@@ -983,13 +985,15 @@ module cz_home
         .i_s5_valid      (s5_valid),
         .i_s5_req        (s5_req),
         .i_s5_act        (s5_act),
+        .i_s4_valid      (s4_valid),
         .i_snp_retired   (snp_retired),
         .i_close_wake    (close_wake),
         .i_snoop_busy    (snoop_busy),
         .i_giveup_pending(giveup_pending),
         .o_snp_credit_ret(o_link.snp_credit_ret),
         .o_err_compl_inc (o_link.err_compl_inc),
-        .o_closed        (o_link.closed)
+        .o_closed        (o_link.closed),
+        .o_settled       (o_link.settled)
     );
 
     // The choosers' indices are read inside the tracker file.
@@ -1011,7 +1015,7 @@ module cz_home
         || (|lrd_side)
         || (|srd_data) || (|giveup_start) || (|snp_idx) || snp_avail || lans_valid
         || (|lans_idx) || (|lans_view) || (|snp_retired) || close_wake || snoop_busy
-        || fast_ans_valid || q_wait || pass2_open || victim_busy || revoke_busy;
+        || fast_ans_valid || q_wait || pass2_open || victim_busy || revoke_busy || s4_valid;
     assign o_link = '0;
     assign snp_take = 1'b0;
     assign snp_req = '0;

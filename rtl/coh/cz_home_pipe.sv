@@ -30,6 +30,7 @@ module cz_home_pipe
     input  buf_mask_t                         i_giveup,
     input  buf_mask_t                         i_giveup_data,
     input  logic                              i_snoop_buf_avail,
+    output logic                              o_s4_valid,
     output cz_line_t                          o_s4_line,
     output trk_idx_t                          o_s4_trk,
     input  logic                              i_s4_running,
@@ -312,6 +313,7 @@ module cz_home_pipe
     end
   end
 
+  assign o_s4_valid = s4_valid_r;
   assign o_s4_line = s4_req_r.line;
   assign o_s4_trk  = s4_req_r.trk;
 

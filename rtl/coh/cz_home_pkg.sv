@@ -69,6 +69,7 @@ package cz_home_pkg;
     logic     line_credit;
     logic     snp_credit_ret;
     logic     closed;
+    logic     settled;
     logic     lost_inc;
     logic     err_compl_inc;
   } link_out_t;

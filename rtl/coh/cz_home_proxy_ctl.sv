@@ -47,13 +47,15 @@ module cz_home_proxy_ctl
     input  pipe_req_t                        i_s5_req,
     input  act_t                             i_s5_act,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                             i_s4_valid,
     input  logic      [                 2:0] i_snp_retired,
     input  logic                             i_close_wake,
     input  logic                             i_snoop_busy,
     input  buf_mask_t                        i_giveup_pending,
     output logic                             o_snp_credit_ret,
     output logic                             o_err_compl_inc,
-    output logic                             o_closed
+    output logic                             o_closed,
+    output logic                             o_settled
 );
 
   localparam int unsigned SET_W = $clog2(DIR_SETS);
@@ -273,6 +275,25 @@ module cz_home_proxy_ctl
   // completion of the close must have recalled the copy it gave.
   assign o_closed = i_link.closing && flush_done && i_giveup_pending == '0 && !i_close_wake
       && !i_snoop_busy && !i_victim_busy && !i_revoke_busy && snp_count_r == '0;
+
+  // Settled: no error completion of the link is open or being decided.
+  // LINK_STATUS shows UP only once the link is up and this is set, so no
+  // copy that an error completion gave is left when software may use
+  // remote lines again. The register lags by a cycle, so a request in
+  // cycle 4 while the link is not up counts as one. While the link is up
+  // none starts, so the flag only rises.
+  logic settled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= 1'b0;
+    end else begin
+      settled_r <= !i_revoke_busy && !i_close_wake && !(i_s5_valid && i_s5_act.link_err)
+          && !(i_s4_valid && !i_link.up);
+    end
+  end
+
+  assign o_settled = settled_r;
 
   // Error completions: a close wakes one remote request a cycle, and a
   // first pass while the link is down answers at once

@@ -88,9 +88,11 @@ module cz_sock
   cz_link_state_e link_state;
   logic link_up;
   logic link_closing;
+  logic status_up;
   logic train_ok;
   logic agent_closed;
   logic home_closed;
+  logic home_settled;
   logic sweep_done;
   logic mismatch;
   logic [7:0] req_credits;
@@ -235,6 +237,7 @@ module cz_sock
       .i_link_up       (link_up),
       .i_closing       (link_closing),
       .o_closed        (home_closed),
+      .o_settled       (home_settled),
       .o_sweep_done    (sweep_done),
       .o_req_valid     (req_valid),
       .i_req_ready     (req_ready),
@@ -290,11 +293,17 @@ module cz_sock
   };
 
   // LINK_STATUS, with the credit fields zero outside UP
+  // An error completion of the link-down can still have a copy out when
+  // the link comes up, so software sees UP only once the proxy home has
+  // taken every such copy back. Until then the link is up inside the
+  // bridge and STATE reads TRAINING.
+  assign status_up = link_up && home_settled;
+
   always_comb begin
     o_link_status = '0;
-    o_link_status[1:0] = link_state;
+    o_link_status[1:0] = link_up && !status_up ? LINK_TRAINING : link_state;
     o_link_status[2] = mismatch;
-    if (link_up) begin
+    if (status_up) begin
       o_link_status[15:8]  = req_credits;
       o_link_status[23:16] = snp_credits;
       o_link_status[31:24] = rsp_credits;

@@ -16,6 +16,7 @@ module cz_sock_home
     input  logic        i_link_up,
     input  logic        i_closing,
     output logic        o_closed,
+    output logic        o_settled,
     output logic        o_sweep_done,
     // Link
     output logic        o_req_valid,
@@ -131,6 +132,7 @@ module cz_sock_home
 
   assign o_snp_credit_ret = link_out.snp_credit_ret;
   assign o_closed = link_out.closed;
+  assign o_settled = link_out.settled;
 
   // Ports
   a_snoop_head :
