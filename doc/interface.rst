@@ -1266,8 +1266,11 @@ bits     field     meaning
 Link-up and link-down
 ~~~~~~~~~~~~~~~~~~~~~
 
-Each socket's end of the link is in one of four states, which
-LINK_STATUS.STATE shows.
+Each socket's end of the link is in one of four states. LINK_STATUS.STATE
+shows the end's state, except that it reads TRAINING while the end is UP
+and its proxy home is not yet settled. The proxy home is settled when no
+error completion of the link is open there or being decided (see `Reset
+of one socket`_).
 
 ========  ====  ===========================================================================
 state     code  meaning
@@ -1322,7 +1325,10 @@ its transmit register, one cycle before it is on ``o_sock_tx_flit``, and
 receives a flit in the cycle in which the flit is in its receive register,
 one cycle after it was on ``i_sock_rx_flit``. A flit sent in cycle t is
 therefore received in cycle t + LINK_DELAY + 2 at the earliest, and the
-new state shows in LINK_STATUS from the cycle after the one named.
+new state shows in LINK_STATUS from the cycle after the one named. For
+UP, a request that the proxy home decides in the cycle in which the end
+goes UP delays STATE by one cycle, and one that it completes with an
+error delays it until that completion is over.
 
 For example, with LINK_DELAY = 8, end A sends LinkInit (ack 0) in cycle
 0, while end B, enabled later, sends LinkInit (ack 0) in cycle 3. B
@@ -1331,7 +1337,9 @@ same cycle. A receives B's first LinkInit in cycle 13 and sends one with
 ``ack`` set. A goes UP in cycle 20, when B's LinkInit with ``ack`` set
 reaches it, and B goes UP in cycle 23, when A's reaches B. The first
 credits leave A on ``o_sock_rx_credit`` in cycle 22 and are on B's
-``i_sock_tx_credit`` in cycle 30, so B can spend one in cycle 31. An end
+``i_sock_tx_credit`` in cycle 30, so B can spend one in cycle 31. With
+both proxy homes idle, STATE reads UP at A from cycle 21 and at B from
+cycle 24. An end
 that is UP ignores a LinkInit with ``ack`` set of the round it went UP
 with, which the other end may still have sent before it went UP.
 
@@ -1447,7 +1455,8 @@ LINK_STATUS (0x088), read with 4 wait states:
 =======  ===========  ===========================================================================
 bits     field        meaning
 =======  ===========  ===========================================================================
-1:0      STATE        DOWN 0, CLOSING 1, TRAINING 2, UP 3
+1:0      STATE        the end's state, DOWN 0, CLOSING 1, TRAINING 2, UP 3, and TRAINING while
+                      the end is UP and its proxy home is not yet settled
 2        MISMATCH     a LinkInit with the same socket number or another SOCK_BIT arrived in
                       this training, cleared when the end leaves TRAINING
 15:8     REQ_CREDITS  REQ credits the end holds now
@@ -1455,8 +1464,8 @@ bits     field        meaning
 31:24    RSP_CREDITS  RSP credits the end holds now
 =======  ===========  ===========================================================================
 
-The credit fields read zero outside UP. An idle link that is UP shows 48,
-4 and 21 at the defaults once every credit has come back.
+The credit fields read zero unless STATE reads UP. An idle link that reads
+UP shows 48, 4 and 21 at the defaults once every credit has come back.
 
 LINK_ERR (0x08C), read with 4 wait states. Each counter saturates at 255,
 and any write clears all four. The write reaches node K-1 two cycles
@@ -1468,7 +1477,7 @@ bits     field        counts
 =======  ===========  ===========================================================================
 7:0      DOWNS        times the link went down from UP for any reason but a local ENABLE = 0
 15:8     LINK_ERRS    link rule violations and LinkInit mismatches
-23:16    ERR_COMPL    error completions the proxy home gave because the link was not UP
+23:16    ERR_COMPL    error completions the proxy home gave because the end was not UP
 31:24    LOST         lines whose dirty data the proxy home dropped because the link was down
 =======  ===========  ===========================================================================
 
@@ -1539,7 +1548,7 @@ the closing has these effects at the ports:
   and Upgrade with FILL_M, each with ``err`` set and data not defined, an
   AMO with FILL_AMO and ``err``, a DMA read with RRESP SLVERR and a DMA
   write with BRESP SLVERR. Every new request for a remote line completes
-  in the same way until the link is UP again.
+  in the same way until the end is UP again.
 * Every copy of a remote line in the socket is invalidated (PROBE_INV).
   Dirty data that comes back is dropped, counted in LINK_ERR.LOST and
   logged as ERR_LINE_LOST. A PutM of a remote line is acknowledged and its
@@ -1552,10 +1561,8 @@ the closing has these effects at the ports:
   The probe response, which carries the line after FILL_M, is dropped and
   a PutM of such a line is only acknowledged. Neither is counted or
   logged, because the data is not defined. Every copy that an error
-  completion gives out during the closing is gone before the closing ends,
-  so before the link can come up again. A copy given while the link is
-  DOWN or TRAINING goes in the same way, and it can still be on its way
-  out when the link reaches UP.
+  completion gives out during the closing is gone before the closing ends.
+  A copy given while the end is DOWN or TRAINING goes in the same way.
 * A line homed in this socket that the other socket held is taken back
   when it is next needed. A home that must snoop the other socket gets
   its answer at once from the bridge, as an acknowledgement where no data
@@ -1571,6 +1578,25 @@ the closing has these effects at the ports:
   that a local L2 wrote before the grant is kept and nothing is logged. A
   line whose grant reached the other socket before the link went down is
   taken back as in the previous item.
+
+The end goes UP on the LinkInit exchange, and a copy that an error
+completion gave while the end was DOWN or TRAINING can still be out then.
+Such a copy belongs to a request that reached the proxy home after the
+closing, or that waited there behind another request for its line until
+the closing had ended. LINK_STATUS.STATE goes on reading TRAINING until
+every such copy is back and its transaction has ended. No error
+completion starts while the end is UP, so the wait is bounded by those
+open when it went UP. Each of them needs the L2 to take the fill and to
+answer the PROBE_INV that follows, and an L2 that holds either ready low
+makes the wait longer.
+
+During that wait the end is UP and packets flow. A request for a remote
+line that reaches the proxy home then is sent over the link and served
+without ``err``, and a snoop from the other socket is served, behind the
+open error completion if it is for that line. So a request issued while
+STATE reads TRAINING can complete with or without ``err``. Once STATE
+reads UP, no L2 of the socket holds a copy from an error completion and
+none is on its way to one, whenever its request was issued.
 
 A restarted socket has an empty proxy directory. When the link is UP again,
 its proxy home answers NoCopy to every forward and owner Recall for a line
@@ -1648,8 +1674,10 @@ AMO on a remote line                       performed at the home socket after ev
                                            carries the old value, and no L2 holds the line afterwards.
 AMO, DMA and L2 requests from both         serialized at the line's home in arrival order, which is
 sockets on one line                        free
-request for a remote line while the link   error completion (see `Reset of one socket`_). Local lines
-is not UP                                  are served as usual.
+request for a remote line while STATE      error completion if it reaches the proxy home before the end
+does not read UP                           is UP, else served over the link, so a request while STATE
+                                           reads TRAINING can complete either way (see `Reset of one
+                                           socket`_). Local lines are served as usual.
 write of SOCKET while LINK_CTRL.ENABLE     PSLVERR, nothing changes
 is 1
 LINK_CTRL.ENABLE = 0 during traffic        the link goes down at both ends, with the outcomes of `Reset
@@ -1673,7 +1701,7 @@ Firmware rules for two sockets
   remap table that does not name node K-1, write COMMIT, and then write
   LINK_CTRL.ENABLE = 1.
 * Wait until LINK_STATUS.STATE reads UP before a remote line is used.
-  A request for a remote line before then completes with an error.
+  A request for a remote line before then can complete with an error.
 * Change SOCKET only with ENABLE at 0 in both sockets and both fabrics
   idle, then commit and enable again.
 * Use lines homed in the other socket only while LINK_STATUS.STATE reads
@@ -1684,18 +1712,21 @@ Firmware rules for two sockets
   ERR_LINE_LOST.
 * After a reset of a socket, let no master of that socket use a line it
   homes that the other socket may have cached until its STATE reads UP.
-  The link comes up only after the other socket's bridge has dropped its
+  STATE reads UP only after the other socket's bridge has dropped its
   copies. The wait can be skipped where the other socket is known to hold
   no copy, for example because it was reset too or its own STATE reads
   DOWN or TRAINING.
 * An end whose STATE reads DOWN or TRAINING holds no copy of a line homed
   in the other socket from before the link went down, because it leaves
-  CLOSING only after its proxy home has flushed them. The only copies it
-  can hold are those of error completions of requests made since, which
-  are invalidated as soon as the L2 has taken the fill (see `Reset of one
-  socket`_). Without these rules a tile could read a stale S copy of a
-  line that its home socket has granted afresh in M (see "Coherence
-  protocol", Link down and reset).
+  CLOSING only after its proxy home has flushed them. In CLOSING, DOWN
+  and TRAINING it can hold copies of error completions of requests made
+  since the link went down. Each of them lasts only until its transaction
+  takes it back, as soon as the L2 has taken the fill, and none is left
+  when STATE reads UP (see `Reset of one socket`_). A store that an L2
+  makes to a line it holds after STATE reads UP therefore reaches the next
+  reader. Without these rules a tile could read a stale S copy of a line
+  that its home socket has granted afresh in M (see "Coherence protocol",
+  Link down and reset).
 
 Latency and throughput with two sockets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
