@@ -1485,6 +1485,11 @@ closes what waits on the link.
   entry's own copies all wait behind the transaction. A PutM that
   crossed the Recall then finds an entry that does not name it as owner
   and is acknowledged with its data dropped.
+* The close completes the transactions that wait on the link, but not a
+  request that sleeps behind another transaction of its line. That one
+  wakes when the transaction ahead retires, which can be after the close
+  has ended, and then gets its error completion in DOWN or TRAINING, as
+  does a request that reaches the proxy home after the close.
 * A proxy home after its reset answers NoCopy to any forward or owner
   Recall for a line that it holds no entry or buffer for, so global home
   entries that still name a restarted socket clean themselves up. A
@@ -1495,6 +1500,18 @@ closes what waits on the link.
   ended its flush and retired every transaction that the close completed
   with an error, so no request of a restarted socket meets a tracker of
   its earlier life and no copy of the old session survives.
+* An error completion given after the close can still be open when the
+  LinkInit exchange brings the link up. Inside the bridge the link is up
+  from then on. A remote request that reaches the proxy home goes over it
+  and is served without ``err``, and snoops from the other socket are
+  served, one for the line of such a transaction behind it. Software sees UP only later, because
+  LINK_STATUS.STATE reads TRAINING until the proxy home is settled, with
+  no error completion open and none being decided. No error completion
+  starts while the link is up, so the wait ends once those open at the
+  exchange have recalled their copies and retired. Software that uses
+  remote lines only while STATE reads UP therefore never meets such a
+  copy, and a store it makes to a line it holds is never dropped with the
+  answer to a take-back.
 
 The steps at each unit are in "Multi-socket bridge microarchitecture".
 
@@ -1511,15 +1528,16 @@ reaches that copy.
 The hardware leaves this window open and the firmware rules of
 "Carrizozo-DIR interface specification" (section Firmware rules for two
 sockets) close it. Software uses a remote line only while its socket's
-link is UP, and stops before a disable, so no stale copy is read before
-the flush removes it. A restarted socket leaves the lines that the other
-socket may have cached alone until its link is UP again, and the link
-comes up only after both ends have closed, so the other proxy home has
-flushed by then. An end whose LINK_STATUS.STATE reads DOWN or TRAINING
-holds no copy of a line homed in the other socket from before the link
-went down, and the copy of an error completion since then lasts only until
-its transaction has recalled it. That is the status firmware needs where
-the link stays down.
+LINK_STATUS.STATE reads UP, and stops before a disable, so no stale copy
+is read before the flush removes it. A restarted socket leaves the lines
+that the other socket may have cached alone until its STATE reads UP
+again, and the link comes up only after both ends have closed, so the
+other proxy home has flushed by then. An end whose STATE reads DOWN or
+TRAINING holds no copy of a line homed in the other socket from before
+the link went down. In CLOSING, DOWN and TRAINING it can hold copies of
+error completions given since, each only until its transaction has
+recalled it, and none is left when STATE reads UP. That is the status
+firmware needs where the link stays down.
 
 We did not close the window in hardware. The home socket's proxy agent
 could hold the snoops it would answer as empty until the other end sends
