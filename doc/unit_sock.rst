@@ -48,7 +48,8 @@ Modules
 =====================  =====================================================================
 module                 job
 =====================  =====================================================================
-``cz_sock``            wiring of the three parts, error ports, assertions
+``cz_sock``            wiring of the three parts, LINK_STATUS and LINK_ERR, error ports,
+                       assertions
 ``cz_sock_link``       link states and CTRL flits, transmit choice, credit counters, receive
                        checks, class demultiplexer, RSP receive buffer
 ``cz_sock_agent``      REQ intake, line buffers, data RAM, class R intake, class R
@@ -599,7 +600,7 @@ module                      change in proxy mode (``PROXY`` = 1)
 ``cz_home_proxy_link``      RSP intake, fill RAM, link REQ and RSP output registers
 ``cz_home_proxy_giveup``    give-up bit, line and kind per buffer, RemoteAck and drops
 ``cz_home_proxy_ctl``       snoop queue, directory flush walk, SNP credit and error completion
-                            counts, the closed report
+                            counts, the closed report and the settled register
 ==========================  ==================================================================
 
 With ``PROXY`` = 0 every hook folds to the slice's own logic, and the link
@@ -993,6 +994,48 @@ keep the other socket coherent after a reset of the home socket or a
 disable while both sockets run. The firmware rules that cover those cases
 are in "Coherence protocol", Link down and reset.
 
+The close waits only for the error completions that it gives itself. A
+request asleep behind another transaction of its line wakes when that one
+retires, which can be after the close, and one can arrive after the close.
+Both get their error completions while the link is DOWN or TRAINING, and
+the LinkInit exchange can bring the link UP before such a copy is back.
+Software must not see UP until then, so ``cz_home_proxy_ctl`` keeps a
+settled register, out on ``o_settled``, which is set in a cycle when all
+of the following held in the cycle before:
+
+=====================================================  ===========================================
+term                                                   what it excludes
+=====================================================  ===========================================
+no tracker with ``nolink`` (``i_revoke_busy`` low)     an error completion that has not yet
+                                                       recalled its copy and retired
+no close wake (``i_close_wake`` low)                   a remote tracker that the close is
+                                                       completing in this cycle
+no pass in cycle 5 with ``link_err``                   a first pass that gives the link's error
+                                                       answer, whose tracker is marked ``nolink``
+                                                       only in the next cycle
+no pass in cycle 4 while the link is not UP            a first pass that will reach cycle 5 with
+(``o_s4_valid`` of ``cz_home_pipe``)                   ``link_err``
+=====================================================  ===========================================
+
+The cycle 4 term is there because the register lags its terms by a cycle.
+Without it, a request decided against the link in the last cycle before UP
+would be in cycle 5 in the first cycle of UP, while the register still
+showed the cycle before, and LINK_STATUS would read UP for that one cycle
+and then TRAINING again. The term takes every pass in cycle 4, so a pass
+that needs no error completion delays UP by at most one cycle. The
+register resets to 0. While the link is UP no error completion starts, so
+the register can only rise until the link goes down again, and with
+nothing open and no pass in cycle 4 in the last cycle before UP it is
+already set when the link comes up.
+
+``cz_sock`` builds LINK_STATUS from the link layer's state, MISMATCH and
+credit counts and from ``o_settled``. STATE shows the link state, except
+TRAINING while the link is UP and the proxy home is not settled, and the
+credit fields are zero unless STATE shows UP. Nothing else in the bridge
+looks at the settled register. Inside the bridge the link is UP from the
+exchange on, so packets flow, first passes go remote and snoops are
+served while STATE still reads TRAINING.
+
 Error completions
 ^^^^^^^^^^^^^^^^^
 
@@ -1036,8 +1079,9 @@ dropped without a count or a log.
 The same holds while the link is DOWN or TRAINING, when the directory is
 already empty. A copy given then is gone before its tracker retires, and
 so before the proxy home serves anything else for the line, but it can
-still be on its way out when the link reaches UP. A snoop of the new
-session for that line waits behind the tracker like any request.
+still be on its way out when the link reaches UP. LINK_STATUS then reads
+TRAINING until the tracker has retired (see `Link down`_). A snoop of the
+new session for that line waits behind the tracker like any request.
 
 Flush walk
 ^^^^^^^^^^
@@ -1130,6 +1174,8 @@ port                               direction  meaning
 ``i_link_up``                      in         link state UP
 ``i_closing``                      in         link state CLOSING
 ``o_closed``                       out        closing and nothing open on the link
+``o_settled``                      out        no error completion of the link open or being
+                                              decided
 ``o_sweep_done``                   out        the init sweep has ended
 ``o_req_*``                        out        REQ to the link
 ``o_rsph_*``                       out        RSP to the link (snoop answers, RemoteUnblock)
