@@ -217,11 +217,11 @@ Multi-socket bridge
 
 The multi-socket bridge was worked through in the same way before its
 specification was written, with concrete sequences across both sockets,
-and the five cases below are what that found. Each row names the ``make
-model`` configurations that cover it, where any do, and the two-socket
-tests (``dv/sock``). The bridge is built with two misses of its figures, and a test
-marked as failing is listed in ``dv/known_issues.list`` with what it
-shows.
+and cases 13 to 17 below are what that found. Case 18 came up after the
+bridge was built. Each row names the ``make model`` configurations that
+cover it, where any do, and the two-socket tests (``dv/sock``). The bridge
+is built with two misses of its figures, and a test marked as failing is
+listed in ``dv/known_issues.list`` with what it shows.
 
 .. list-table::
    :header-rows: 1
@@ -354,3 +354,32 @@ shows.
        ``sock_reset_k3`` (both pass) reset one socket in mid-traffic,
        check the other socket's loads and read its error log, and send
        traffic across the link again once it is back up.
+   * - 18
+     - Sixteen tiles of socket A send GetM for one remote line X, as for a
+       lock. The first goes over the link, and the other fifteen sleep
+       behind it at the proxy home when socket B resets. The close gives
+       the sleepers their error completions one after another and can end
+       between two of them, so the next gets its FILL_M with ``err`` while
+       the link is DOWN or TRAINING. LINK_STATUS then reads UP before that
+       copy is taken back, the tile stores to it, and the store is dropped
+       with the answer to the take-back, with nothing counted or logged.
+       A GetM that sleeps behind a GetS whose fill the L2 holds for 800
+       cycles loses its store in the same way, because the GetS outlasts
+       the flush walk.
+     - high
+     - LINK_STATUS.STATE reads UP only while the link is up and the proxy
+       home is settled, with no error completion of the link open or being
+       decided, and TRAINING before that. The credit fields read zero
+       until then. The link itself still comes up on the LinkInit
+       exchange, and remote requests and snoops are served from then on.
+       No error completion starts while the link is up, so the wait is
+       bounded by those already open.
+     - The two-socket tests ``sock_err_copy_lock_k8`` and
+       ``sock_err_copy_held_fill_k8`` run the two sequences. Every tile
+       stores to each copy it holds after STATE reads UP, and a later
+       reader checks those stores. ``sock_status_settle_k2`` checks that
+       STATE reads TRAINING while an error fill is held and UP only after
+       its take-back. The settled tests of the proxy home testbench
+       (``dv/sock_home``) check ``o_settled`` against the same rule, and
+       the two-socket message model checks that no error fill is held or
+       on its way while STATE reads UP.
