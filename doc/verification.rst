@@ -720,7 +720,7 @@ logging it. The model never checks the data of such a copy.
 An L2 may also keep the line in the state the fill grants, and the
 closing link must then take it. Every copy that an error completion of
 the link-down gives out is invalidated (PROBE_INV after the fill) before
-the link can come up again, whether it was given during the close or
+LINK_STATUS reads UP again, whether it was given during the close or
 while the link was DOWN or TRAINING. A copy held in M answers that probe
 with its data, which is no error at the agent, and the proxy home neither
 counts nor logs it. With ``+keep_error_fills`` the L2 model keeps such
@@ -968,8 +968,8 @@ backpressure and errors, on fixed seeds                     sock_random_err_k3, 
                                                             sock_link_bp_l2_k2)
 a misaligned or unknown AMO rejected at the proxy home      sock_amo_rejected_k2, sock_amo_rejected_k8
 (protocol, Proxy home)
-copies of error completions taken before the link comes     sock_error_copies_flushed_k2, sock_error_copies_flushed_k8,
-up again, and not logged (interface, Reset of one socket)   sock_error_upgrade_flushed_k2, sock_error_upgrade_flushed_k8
+copies of error completions taken back before STATE reads   sock_error_copies_flushed_k2, sock_error_copies_flushed_k8,
+UP again, and not logged (interface, Reset of one socket)   sock_error_upgrade_flushed_k2, sock_error_upgrade_flushed_k8
 the open issue of a home socket's reset                     sock_home_reset_stale_copy
 ==========================================================  ============================================================
 
