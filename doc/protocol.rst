@@ -1504,9 +1504,9 @@ closes what waits on the link.
   LinkInit exchange brings the link up. Inside the bridge the link is up
   from then on. A remote request that reaches the proxy home goes over it
   and is served without ``err``, and snoops from the other socket are
-  served, one for the line of such a transaction behind it. Software sees UP only later, because
-  LINK_STATUS.STATE reads TRAINING until the proxy home is settled, with
-  no error completion open and none being decided. No error completion
+  served, one for the line of such a transaction behind it. Software sees
+  UP only later, because LINK_STATUS.STATE reads TRAINING until the proxy
+  home is settled, with no error completion open and none being decided. No error completion
   starts while the link is up, so the wait ends once those open at the
   exchange have recalled their copies and retired. Software that uses
   remote lines only while STATE reads UP therefore never meets such a
