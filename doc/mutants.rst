@@ -482,7 +482,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M17
      - home
-     - ``cz_home_pipe.sv:205``
+     - ``cz_home_pipe.sv:206``
      - control
      - ``assign s5_write = s5_valid_r && (s5_act_r.kind == ACT_FIX || (s5_act_r.kind == ACT_DO``
      - ``assign s5_write = s5_valid_r && (s5_act_r.kind != ACT_FIX || (s5_act_r.kind == ACT_DO``
@@ -506,7 +506,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M20
      - home
-     - ``cz_home_trk.sv:1033``
+     - ``cz_home_trk.sv:1089``
      - control
      - ``if (i_pf_taken && pf_idx == trk_idx_t'(i)) begin``
      - ``if (i_pf_taken && pf_idx != trk_idx_t'(i)) begin``
@@ -530,7 +530,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M23
      - home
-     - ``cz_home.sv:311``
+     - ``cz_home.sv:313``
      - control
      - ``assign wake_take = wake_valid && !pipe_own;``
      - ``assign wake_take = wake_valid || !pipe_own;``
@@ -570,7 +570,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M28
      - home
-     - ``cz_home_trk.sv:944``
+     - ``cz_home_trk.sv:1000``
      - data
      - ``t.filling = 1'b1;``
      - ``t.filling = 1'b0;``
@@ -578,7 +578,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M29
      - home
-     - ``cz_home_trk.sv:1043``
+     - ``cz_home_trk.sv:1099``
      - data
      - ``t.send_seq = 1'b0;``
      - ``t.send_seq = 1'b1;``
@@ -768,7 +768,7 @@ deliberate test bugs, committed before their first run.
 row    unit        line                               class    test                            first run
 =====  ==========  =================================  =======  ==============================  =============================
 M39    home_proxy  ``cz_home_proxy_link.sv:161``      control  ``sock_home_mix_bp``            killed
-M40    home_proxy  ``cz_home_proxy_ctl.sv:175``       data     ``sock_home_link_down_dir4``    survived ``sock_home_mix_bp``
+M40    home_proxy  ``cz_home_proxy_ctl.sv:178``       data     ``sock_home_link_down_dir4``    survived ``sock_home_mix_bp``
 M41    sock_agent  ``cz_sock_agent_trk.sv:226``       data     ``sock_agent_random_1``         killed
 M42    sock_snoop  ``cz_sock_snoop.sv:263``           control  ``sock_agent_snoops``           killed
 M43    home_proxy  ``cz_home_proxy_action.sv:344``    data     ``sock_home_mix_bp``            survived, waived
@@ -822,15 +822,15 @@ report a row as moved or gone until the row names its line again.
 row    unit        line                               class    test                              first run
 =====  ==========  =================================  =======  ================================  ==================================
 M51    sock_snoop  ``cz_sock_snoop.sv:419``           data     ``sock_agent_hand_back_two``      survived ``sock_agent_snoops``
-M52    home_proxy  ``cz_home_proxy_ctl.sv:184``       control  ``sock_home_kinds_link_down``     killed
+M52    home_proxy  ``cz_home_proxy_ctl.sv:187``       control  ``sock_home_kinds_link_down``     killed
 M53    sock_agent  ``cz_sock_agent.sv:303``           control  ``sock_agent_down_and_reset``     killed
 M54    sock_snoop  ``cz_sock_snoop.sv:465``           control  ``sock_agent_unexpected``         survived ``sock_agent_snoops``
 M55    ni          ``cz_ni_rx.sv:210``                control  ``ni_sock_s1``                    killed
 M56    sock_agent  ``cz_sock_agent_trk.sv:244``       data     ``sock_agent_down_and_reset``     killed
 M57    home_proxy  ``cz_home_proxy_link.sv:144``      data     ``sock_home_kinds_link_down``     killed
-M58    home        ``cz_home_proxy_ctl.sv:206``       control  ``sock_home_flush``               survived ``sock_home_kinds_link_down``
+M58    home        ``cz_home_proxy_ctl.sv:209``       control  ``sock_home_flush``               survived ``sock_home_kinds_link_down``
 M59    sock_link   ``cz_sock_link_ctrl.sv:171``       data     ``sock_link_cut``                 killed
-M60    home        ``cz_home_proxy_ctl.sv:211``       data     ``sock_home_flush``               survived ``sock_home_kinds_link_down``
+M60    home        ``cz_home_proxy_ctl.sv:214``       data     ``sock_home_flush``               survived ``sock_home_kinds_link_down``
 M61    sock_link   ``cz_sock_link_tx.sv:212``         control  ``sock_link_cut``                 killed
 M62    ni          ``cz_ni_rx.sv:236``                data     ``ni_sock_s1``                    killed
 =====  ==========  =================================  =======  ================================  ==================================
@@ -904,7 +904,7 @@ M63    home  ``cz_home_trk.sv:580``              control  ``sock_home_err_copies
 M64    home  ``cz_home_proxy_action.sv:295``     control  ``sock_home_err_copies``    killed
 M65    home  ``cz_home_trk.sv:970``              control  ``sock_home_err_copies``    killed
 M66    home  ``cz_home_proxy_action.sv:378``     data     ``sock_home_amo_reject``    killed
-M67    home  ``cz_home_pkg.sv:308``              data     ``sock_home_amo_reject``    killed
+M67    home  ``cz_home_pkg.sv:309``              data     ``sock_home_amo_reject``    killed
 M68    home  ``cz_home_proxy_action.sv:103``     data     ``sock_home_amo_reject``    killed
 =====  ====  ==================================  =======  ==========================  ==========
 
