@@ -8,8 +8,9 @@ unit's chosen test is run on that copy. If the test fails, the mutant is
 killed. If it passes, the mutant survived, and we have found behaviour that
 no test looks at.
 
-The rows live in ``dv/mutants/mutants.tsv``. There are 66 rows in all, drawn
-over the units in eight parts. ``make mutants`` runs every active row.
+The rows live in ``dv/mutants/mutants.tsv``. There are 70 rows in all, drawn
+over the units in nine parts, and 68 of them are active. ``make mutants``
+runs every active row.
 
 Drawing the rows
 ----------------
@@ -163,7 +164,9 @@ with path existence in every cycle, so the runner also copies ``formal/``.
 
 A unit's rows join CI in the landing where the unit's own tests first pass,
 so a unit is drawn only once it has a test. The ``active`` column is ``yes``
-in every new row. Only the first draw has rows that were drawn inactive.
+in every new row, unless the test that can catch the row has not joined the
+build yet. Only the first and ninth draws have rows that were drawn
+inactive.
 
 Running the rows
 ----------------
@@ -923,3 +926,61 @@ AMOADD after the two refused ones gets an error. M68 checks every
 request but the AMOs, so the misaligned AMO crosses the link. Note that
 M67 changes the home slice too, because both action steps call the
 package's check, but its test sees only the proxy home.
+
+Ninth draw
+----------
+
+The bridge then stopped showing UP in LINK_STATUS before the proxy home has
+taken back every copy that an error completion gave. The proxy home's
+control file keeps a settled register. It is set when no transaction that
+the link marked is open, no tracker is being woken by the close, no first
+pass in cycle 5 takes the link's error branch, and no request is in cycle 4
+while the link is not up. While the link is up and the register is clear,
+STATE reads TRAINING and the credit fields read zero. Together with the
+recall of error-completion copies before it, the change moved ten rows to
+new lines (M17, M20, M23, M28, M29, M40, M52, M58, M60 and M67). No row
+lost its line.
+
+The new lines were listed in ``dv/mutants/part9.lines`` and drawn with::
+
+   dv/mutants/draw.sh --lines dv/mutants/part9.lines part9 2 \
+       home_proxy=sock_home_kinds_link_down sock=sock_link_up_k2
+
+The list holds the register's reset branch, its reset value and the two
+lines of its next value, and in ``cz_sock.sv`` the line of ``status_up``
+and the STATE field. We listed the reset branch because the STATE field is
+the only other control line. The branch that gates the credit fields is no
+candidate, because no operator fits ``if (status_up)``. Each unit got one
+control row and one data row.
+
+=====  ==========  =================================  =======  ==========================  ==========
+row    unit        line                               class    test                        first run
+=====  ==========  =================================  =======  ==========================  ==========
+M69    sock        ``cz_sock.sv:300``                 data     ``sock_status_settle_k2``   inactive
+M70    home_proxy  ``cz_home_proxy_ctl.sv:291``       data     ``sock_err_copy_lock_k8``   inactive
+M71    sock        ``cz_sock.sv:304``                 control  ``sock_one_k2``             killed
+M72    home_proxy  ``cz_home_proxy_ctl.sv:288``       control  ``sock_link_up_k2``         killed
+=====  ==========  =================================  =======  ==========================  ==========
+
+M69 turns ``status_up`` into ``link_up || home_settled``, so STATE reads UP
+as soon as the link is up, which is what LINK_STATUS showed before the
+register. M70 turns the first ``&&`` of the next value into ``||``, so the
+register is clear only while a recall is open and one of the other three
+conditions holds at the same time. Both change LINK_STATUS only in the
+window that the register closes, and only a test that reads STATE in that
+window can see them. Their rows name the two-socket tests written for that
+window, and they stay inactive until those tests join the build. Tried from
+a copy of the table with a time limit of 600 s, M69 survived
+``sock_error_copies_flushed_k2`` and ``sock_keep_link_down_k2``, and M70
+survived ``sock_error_copies_flushed_k8``,
+``sock_error_upgrade_flushed_k8`` and ``sock_keep_random_err_k2``.
+
+``dv/mutants/run.sh M71 M72`` with two jobs killed both in 59 s. With M71
+the condition of the STATE field holds in every state, so STATE always
+reads TRAINING, and ``sock_one_k2`` reads 2 where the disabled link must
+read 0. M72 never sets the register, so neither socket reads UP within
+5,000 cycles in ``sock_link_up_k2``. The ten moved rows ran against their
+own tests as well. ``run.sh M17 M20 M23 M28 M29`` killed all five in 36 s,
+and ``run.sh M40 M52 M58 M60 M67`` killed all five in 21 s. These runs
+shared the machine with other work at a load average of 21 to 28 on eight
+cores.
