@@ -108,6 +108,9 @@ module tb_sock_home_env #(
   logic        no_loss;
   logic        kind_cover;
   int unsigned want_closes;
+  int unsigned downs;
+  int unsigned down_gap;
+  longint      up_after;
   longint      max_cycles;
   logic        link_up;
   logic        expect_err;
@@ -132,6 +135,7 @@ module tb_sock_home_env #(
   logic [MAX_NODES-1:0] live;
   logic        closing;
   logic        closed;
+  logic        settled;
   logic        sweep_done;
   logic        req_valid;
   logic        req_ready;
@@ -184,7 +188,10 @@ module tb_sock_home_env #(
     err_put = $test$plusargs("ERR_PUT");
     no_loss = $test$plusargs("NO_LOSS");
     kind_cover = $test$plusargs("KIND_COVER");
-    want_closes = 1;
+    if (!$value$plusargs("DOWNS=%d", downs)) downs = 1;
+    if (!$value$plusargs("DOWN_GAP=%d", down_gap)) down_gap = 1000;
+    if (!$value$plusargs("UP_AFTER=%d", up_after)) up_after = -1;
+    want_closes = downs;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
     trace = $test$plusargs("TRACE");
     link_up = test_name != "link_not_up";
@@ -246,6 +253,7 @@ module tb_sock_home_env #(
       .i_link_up       (link_up),
       .i_closing       (closing),
       .o_closed        (closed),
+      .o_settled       (settled),
       .o_sweep_done    (sweep_done),
       .o_req_valid     (req_valid),
       .i_req_ready     (req_ready),
@@ -389,6 +397,38 @@ module tb_sock_home_env #(
 
   held_recall_t held_recalls[$];
 
+  // Settled flag. The copy of an error fill is open from the first cycle
+  // its head is offered on R until the proxy home takes the head of its
+  // Recall answer.
+  localparam int SETTLE_LAG = 32;
+
+  logic        err_open     [AGENTS][MAX_LINES];
+  logic        err_answered [AGENTS][MAX_LINES];
+  logic        err_sleeper  [AGENTS][MAX_LINES];
+  longint      err_since    [AGENTS][MAX_LINES];
+  longint      accepted_at  [AGENTS];
+  logic        accepted_down[AGENTS];
+  int unsigned hold_for     [AGENTS];
+  int unsigned err_open_count;
+  int unsigned open_max;
+  longint      settled_ups;
+  longint      ups_at_down;
+  longint      quiet_since;
+  longint      lag_max;
+  longint      last_answer;
+  longint      settled_rose;
+  longint      up_at;
+  longint      sched_at;
+  int          sched_agent;
+  int          sched_line;
+  cz_msg_e     sched_msg;
+  longint      r_hold_until;
+  logic        settled_prev;
+  logic        link_up_prev;
+  logic        open_flagged;
+  logic        late_flagged;
+  int unsigned cover_count  [string];
+
   initial begin
     error_count = 0;
     ops_issued = 0;
@@ -416,6 +456,32 @@ module tb_sock_home_env #(
     err_recalls = 0;
     err_wb_recalls = 0;
     err_grants = 0;
+    err_open_count = 0;
+    open_max = 0;
+    settled_ups = 0;
+    ups_at_down = 0;
+    quiet_since = 0;
+    lag_max = 0;
+    last_answer = 0;
+    settled_rose = 0;
+    up_at = -1;
+    sched_at = -1;
+    r_hold_until = 0;
+    settled_prev = 1'b0;
+    link_up_prev = 1'b0;
+    open_flagged = 1'b0;
+    late_flagged = 1'b0;
+    for (int a = 0; a < AGENTS; a++) begin
+      accepted_at[a] = 0;
+      accepted_down[a] = 1'b0;
+      hold_for[a] = 0;
+      for (int l = 0; l < MAX_LINES; l++) begin
+        err_open[a][l] = 1'b0;
+        err_answered[a][l] = 1'b0;
+        err_sleeper[a][l] = 1'b0;
+        err_since[a][l] = 0;
+      end
+    end
     for (int l = 0; l < MAX_LINES; l++) begin
       golden[l] = random_line();
       perm[l] = PERM_NONE;
@@ -770,6 +836,7 @@ module tb_sock_home_env #(
         l2_data[a][l] = pend[a].data;
         l2_err[a][l] = 1'b1;
         err_copies++;
+        settled_pipe_cover(a, 1'b1);
       end
     end else if (pend[a].msg == MSG_AMO) begin
       if (expect_err) fail($sformatf("agent %0d: AmoResult for line %0d with the link down", a, l));
@@ -808,6 +875,7 @@ module tb_sock_home_env #(
       end
       l2_data[a][l] = value;
       l2_err[a][l] = 1'b0;
+      settled_pipe_cover(a, 1'b0);
       unique case (pend[a].grant)
         GRANT_S: l2_state[a][l] = L2_S;
         GRANT_E: l2_state[a][l] = $urandom_range(1) ? L2_M : L2_E;
@@ -924,6 +992,10 @@ module tb_sock_home_env #(
         end
       end
       MSG_RECALL: begin
+        if (hold_for[a] != 0 && l2_err[a][l] && l2_state[a][l] != L2_I) begin
+          held_recalls.push_back('{due: cycle + longint'(hold_for[a]), hdr: h});
+          return;
+        end
         if (recall_hold != 0 && l2_err[a][l] && l2_state[a][l] != L2_I) begin
           held_recalls.push_back('{due: cycle + longint'(recall_hold), hdr: h});
           return;
@@ -951,6 +1023,7 @@ module tb_sock_home_env #(
     // Recall from M, the writeback buffer included
     if (l2_err[a][l] && l2_state[a][l] != L2_I) begin
       err_recalls++;
+      if (err_open[a][l]) err_answered[a][l] = 1'b1;
       if (l2_state[a][l] == L2_WB) err_wb_recalls++;
       if (h.owner != (l2_state[a][l] != L2_S)) begin
         fail($sformatf("Recall with owner %0d of line %0d, which agent %0d holds in %s from an error fill",
@@ -1414,6 +1487,158 @@ module tb_sock_home_env #(
     far_id_used[id] = 1'b0;
   endfunction
 
+  // Cover counts
+  function automatic void cover_hit(input string name);
+    if (cover_count.exists(name)) begin
+      cover_count[name]++;
+    end else begin
+      cover_count[name] = 1;
+    end
+  endfunction
+
+  function automatic int unsigned cover_of(input string name);
+    return cover_count.exists(name) ? cover_count[name] : 0;
+  endfunction
+
+  function automatic void cover_print();
+    foreach (cover_count[name]) $display("COVER %s %0d", name, cover_count[name]);
+  endfunction
+
+  // Settled: a fill head offered on R. An error fill of a GetS, GetM or
+  // Upgrade opens a copy.
+  function automatic void settled_fill(input cz_hdr_t h, input logic taken);
+    int a;
+    int l;
+    if (h.dunit != UNIT_AGENT || !h.err || !(h.msg inside {MSG_DATA, MSG_GRANT})) return;
+    a = agent_of(h.dst);
+    l = line_index(h.line);
+    if (a < 0 || l < 0) return;
+    if (err_open[a][l]) begin
+      if (taken && link_up && cycle - err_since[a][l] >= 500) cover_hit("settled_fill_held");
+      return;
+    end
+    if (!pend[a].valid || pend[a].got_resp || far_err[l]
+        || !(pend[a].msg inside {MSG_GETS, MSG_GETM, MSG_UPGRADE})) begin
+      return;
+    end
+    err_open[a][l] = 1'b1;
+    err_since[a][l] = cycle;
+    err_open_count++;
+    // The fill was decided while the link was not up, so the proxy home
+    // cannot have read settled with the link up since
+    if (settled_ups != ups_at_down) begin
+      fail($sformatf("settled with the link up while the error fill of agent %0d line %0d was due",
+                     a, l));
+    end
+    // A request from before the link down that is answered after the close
+    if (!closing && !link_up && down_seen && pend[a].since < down_start) begin
+      err_sleeper[a][l] = 1'b1;
+      cover_hit("settled_sleeper_down");
+    end
+  endfunction
+
+  // Settled: a flit into the proxy home on Rin. The head of the Recall
+  // answer closes the copy, because the proxy home drops its data.
+  function automatic void settled_answer(input cz_flit_t flit);
+    int      a;
+    int      l;
+    cz_hdr_t h;
+    if (!flit.head) return;
+    h = cz_hdr_t'(flit.payload);
+    if (!(h.msg inside {MSG_RECALLACK, MSG_RECALLDATA})) return;
+    a = agent_of(h.src);
+    l = line_index(h.line);
+    if (a < 0 || l < 0 || !err_answered[a][l]) return;
+    if (trace) $display("%0d: Recall answer of agent %0d line %0d taken", cycle, a, l);
+    err_open[a][l] = 1'b0;
+    err_answered[a][l] = 1'b0;
+    err_sleeper[a][l] = 1'b0;
+    err_open_count--;
+    last_answer = cycle;
+  endfunction
+
+  // Settled: a request head taken on Q
+  function automatic void settled_accept(input cz_hdr_t h);
+    int a;
+    if (h.runit != UNIT_AGENT) return;
+    a = agent_of(h.src);
+    if (a < 0) return;
+    accepted_at[a] = cycle;
+    accepted_down[a] = !link_up;
+  endfunction
+
+  // Settled: a request that the proxy home took while the link was not up
+  // and that was still in its pipeline when the link came up
+  function automatic void settled_pipe_cover(input int a, input logic is_err);
+    longint lead;
+    if (!accepted_down[a] || !link_up || up_time < accepted_at[a]) return;
+    lead = up_time - accepted_at[a];
+    if (lead > 10) return;
+    $display("%0d: agent %0d %s taken %0d cycles before the link came up, %s", cycle, a,
+             pend[a].msg.name(), lead, is_err ? "error fill" : "served over the link");
+    if (lead == 1) cover_hit("settled_pipe_last_cycle");
+    if (lead >= 1 && lead <= 8) cover_hit(is_err ? "settled_pipe_err" : "settled_pipe_served");
+  endfunction
+
+  // Settled: the checks of one cycle, on the values before the edge
+  function automatic void settled_step();
+    logic risky;
+    if (trace && settled != settled_prev) $display("%0d: settled %0d", cycle, settled);
+    if (link_up && settled) settled_ups++;
+    if (!link_up) ups_at_down = settled_ups;
+    if (r_valid && r_flit.head) settled_fill(cz_hdr_t'(r_flit.payload), r_ready);
+
+    // Never settled with a copy open, and never falling while the link
+    // stays up
+    if (settled && err_open_count != 0 && !open_flagged) begin
+      fail($sformatf("settled with %0d copies of error fills open", err_open_count));
+      open_flagged = 1'b1;
+    end
+    if (err_open_count == 0) open_flagged = 1'b0;
+    if (link_up_prev && link_up && settled_prev && !settled) begin
+      fail("settled fell while the link stayed up");
+    end
+
+    // Settled soon once nothing is open and no request that may still
+    // get an error fill is waiting
+    risky = err_open_count != 0 || !sweep_done || closing
+        || (iop.valid && !(link_up && iop.since >= up_time));
+    for (int a = 0; a < AGENTS; a++) begin
+      if (pend[a].valid && !(link_up && pend[a].since >= up_time)) risky = 1'b1;
+    end
+    if (risky) quiet_since = cycle;
+    if (settled && !settled_prev) begin
+      settled_rose = cycle;
+      if (!risky && cycle - quiet_since > lag_max) lag_max = cycle - quiet_since;
+      if (link_up && link_up_prev) cover_hit("settled_rose_link_up");
+      if (open_max > 1) cover_hit("settled_rose_after_several");
+    end
+    if (settled) begin
+      open_max = 0;
+      late_flagged = 1'b0;
+    end else if (link_up && err_open_count > open_max) begin
+      open_max = err_open_count;
+    end
+    if (!settled && cycle - quiet_since > SETTLE_LAG && !late_flagged) begin
+      fail($sformatf("settled still low %0d cycles after the last error completion",
+                     cycle - quiet_since));
+      late_flagged = 1'b1;
+    end
+
+    // The link comes up
+    if (link_up && !link_up_prev && down_seen) begin
+      if (settled && cycle - quiet_since > SETTLE_LAG) cover_hit("settled_up_at_once");
+      if (!settled) cover_hit("settled_up_held");
+      for (int a = 0; a < AGENTS; a++) begin
+        for (int l = 0; l < int'(num_lines); l++) begin
+          if (err_sleeper[a][l]) cover_hit("settled_sleeper_up");
+        end
+      end
+    end
+    settled_prev = settled;
+    link_up_prev = link_up;
+  endfunction
+
   // Stream state
   cz_hdr_t    f_hdr;
   cz_hdr_t    r_hdr;
@@ -1451,6 +1676,8 @@ module tb_sock_home_env #(
       f_in_packet = 1'b0;
       r_beat = 0;
     end else begin
+      settled_step();
+
       // Flits that moved at this edge
       if (q_valid && q_ready) begin
         // Requests the proxy home has taken and not yet completed, each on
@@ -1458,10 +1685,14 @@ module tb_sock_home_env #(
         if (q_flit.head) begin
           inflight++;
           if (inflight > inflight_max) inflight_max = inflight;
+          settled_accept(cz_hdr_t'(q_flit.payload));
         end
         void'(q_queue.pop_front());
       end
-      if (rin_valid && rin_ready) void'(rin_queue.pop_front());
+      if (rin_valid && rin_ready) begin
+        settled_answer(rin_flit);
+        void'(rin_queue.pop_front());
+      end
       if (rsp_rx_valid && rsp_rx_ready) void'(rsp_queue.pop_front());
 
       if (f_valid && f_ready) begin
@@ -1542,10 +1773,14 @@ module tb_sock_home_env #(
       if (closing && closed) begin
         closing <= 1'b0;
         check_flushed();
+        if (up_after >= 0) up_at = cycle + up_after;
       end
-      if (!link_up && !closing && down_seen && cycle >= down_start + down_cycles) begin
+      if (!link_up && !closing && down_seen
+          && cycle >= (up_at >= 0 ? up_at : down_start + down_cycles)) begin
         link_up <= 1'b1;
         up_time = cycle;
+        up_at = -1;
+        if (closes < downs) down_at = cycle + longint'(down_gap);
         // Packets cut off by the link down are dropped
         req_packet.delete();
         rsp_packet.delete();
@@ -1621,6 +1856,12 @@ module tb_sock_home_env #(
         end
       end
 
+      // A request lined up with a given cycle
+      if (sched_at == cycle) begin
+        issue_op(sched_agent, sched_line, sched_msg);
+        sched_at = -1;
+      end
+
       // New requests, once the sweep is over
       if (sweep_done) begin
         for (int a = 0; a < AGENTS; a++) begin
@@ -1654,7 +1895,7 @@ module tb_sock_home_env #(
       rsp_rx_valid <= rsp_queue.size() > 0 && link_up;
       if (rsp_queue.size() > 0) rsp_rx_flit <= rsp_queue[0];
       f_ready <= $urandom_range(99) < ready_pct;
-      r_ready <= $urandom_range(99) < ready_pct;
+      r_ready <= $urandom_range(99) < ready_pct && cycle >= r_hold_until;
       req_ready <= $urandom_range(99) < link_ready_pct && link_up;
       rsph_ready <= $urandom_range(99) < link_ready_pct && link_up;
     end
@@ -2002,6 +2243,186 @@ module tb_sock_home_env #(
     end
   endtask
 
+  // The link goes down at once, and the task returns when the close has
+  // ended. The link stays down until up_at.
+  task automatic close_link();
+    down_cycles = 64'h7fff_ffff;
+    down_at = cycle + 2;
+    while (!closing) @(posedge clk);
+    while (closing) @(posedge clk);
+  endtask
+
+  task automatic clear_holds();
+    for (int a = 0; a < AGENTS; a++) hold_for[a] = 0;
+  endtask
+
+  // Error completions open when the link comes up, and during a close
+  task automatic run_settled_open();
+    want_closes = 2;
+    no_loss = 1'b1;
+
+    // Three first passes while the link is down, their Recall answers held
+    // 150, 300 and 450 cycles, and the link up after 40
+    close_link();
+    hold_for[0] = 150;
+    hold_for[1] = 300;
+    hold_for[2] = 450;
+    num_ops += 3;
+    issue_op(0, 0, MSG_GETM);
+    issue_op(1, 1, MSG_GETS);
+    issue_op(2, 2, MSG_GETM);
+    up_at = cycle + 40;
+    while (!link_up) @(posedge clk);
+    wait_quiet();
+    clear_holds();
+    $display("settled rose %0d cycles after the last Recall answer", settled_rose - last_answer);
+    if (settled_rose <= last_answer) fail("settled rose before the last Recall answer");
+    if (cover_of("settled_rose_after_several") == 0) begin
+      fail("settled never waited for several copies");
+    end
+
+    // A GetS and a GetM open at the far home get the close's error fills,
+    // and a GetM during the close gets one at its first pass. The answers
+    // are held, and the link comes up 30 cycles after the close.
+    delay_min = 5000;
+    delay_max = 5000;
+    num_ops += 2;
+    issue_op(0, 3, MSG_GETS);
+    issue_op(1, 4, MSG_GETM);
+    wait_far(2);
+    hold_for[0] = 200;
+    hold_for[1] = 100;
+    hold_for[2] = 250;
+    down_cycles = 64'h7fff_ffff;
+    down_at = cycle + 2;
+    while (!closing) @(posedge clk);
+    num_ops++;
+    issue_op(2, 5, MSG_GETM);
+    while (closing) @(posedge clk);
+    up_at = cycle + 30;
+    while (!link_up) @(posedge clk);
+    delay_min = 4;
+    delay_max = 40;
+    wait_quiet();
+    clear_holds();
+    if (err_copies != 6) fail($sformatf("%0d copies from error fills, not 6", err_copies));
+  endtask
+
+  // One request while the link is down, taken 0 to 10 cycles before the
+  // link comes up. The request is issued from the model's own cycle so
+  // that the distance is exact.
+  localparam int PIPE_OFFSETS = 11;
+
+  // A request served over the link leaves an owned copy, which the next
+  // close counts as lost.
+  task automatic run_settled_pipe();
+    want_closes = PIPE_OFFSETS;
+    for (int d = 0; d < PIPE_OFFSETS; d++) begin
+      close_link();
+      wait_quiet();
+      for (int a = 0; a < AGENTS; a++) hold_for[a] = 100;
+      num_ops++;
+      sched_agent = d % int'(AGENTS);
+      sched_line = d % int'(num_lines);
+      sched_msg = d % 2 == 0 ? MSG_GETM : MSG_GETS;
+      sched_at = cycle + 3;
+      up_at = sched_at + 1 + longint'(d);
+      while (!link_up) @(posedge clk);
+      wait_quiet();
+      clear_holds();
+    end
+    if (cover_of("settled_pipe_err") == 0 || cover_of("settled_pipe_served") == 0) begin
+      fail("no request in the pipeline at the link up got an error fill, or none was served");
+    end
+    if (cover_of("settled_pipe_last_cycle") == 0) begin
+      fail("no request was taken in the last cycle before the link came up");
+    end
+  endtask
+
+  // The first GetM of a line is open at the far home when the link goes
+  // down and gets the close's error fill, and the others sleep behind it.
+  // Its Recall answer is held past the walk, so the first sleeper is
+  // answered after the close has ended.
+  task automatic sleeper_round(input int sleepers, input int up_after);
+    int unsigned seen;
+    wait_quiet();
+    seen = cover_of("settled_sleeper_down");
+    delay_min = 5000;
+    delay_max = 5000;
+    num_ops += sleepers + 1;
+    issue_op(0, 6, MSG_GETM);
+    wait_far(1);
+    for (int a = 1; a <= sleepers; a++) issue_op(a, 6, MSG_GETM);
+    repeat (20) @(posedge clk);
+    hold_for[0] = DIR_SETS + 100;
+    for (int a = 1; a <= sleepers; a++) hold_for[a] = 400;
+    close_link();
+    up_at = cycle + longint'(up_after);
+    while (!link_up) @(posedge clk);
+    delay_min = 4;
+    delay_max = 40;
+    wait_quiet();
+    clear_holds();
+    if (cover_of("settled_sleeper_down") == seen) begin
+      fail("no sleeper got its error fill after the close");
+    end
+  endtask
+
+  // With the link down past the sleeper's answer, then up 20 cycles after
+  // the close with two sleepers
+  task automatic run_settled_sleeper();
+    want_closes = 2;
+    no_loss = 1'b1;
+    sleeper_round(1, 1500);
+    sleeper_round(2, 20);
+    if (cover_of("settled_sleeper_up") == 0) begin
+      fail("the link never came up with a sleeper's copy open");
+    end
+  endtask
+
+  // Fills that the agents' port holds for hundreds of cycles
+  task automatic run_settled_hold();
+    longint hold_end;
+    want_closes = 2;
+    no_loss = 1'b1;
+
+    // An error fill held 600 cycles, with the link up after 50
+    close_link();
+    hold_end = cycle + 600;
+    r_hold_until = hold_end;
+    num_ops++;
+    issue_op(0, 0, MSG_GETM);
+    up_at = cycle + 50;
+    while (!link_up) @(posedge clk);
+    wait_quiet();
+    if (cover_of("settled_fill_held") == 0) begin
+      fail("the held error fill was not taken with the link up");
+    end
+    if (settled_rose <= hold_end) fail("settled rose while the error fill was held");
+
+    // A GetS whose fill is held 800 cycles and a GetM of its line asleep
+    // behind it, when the link goes down and comes back as soon as the
+    // close has ended
+    delay_min = 40;
+    delay_max = 40;
+    num_ops++;
+    issue_op(0, 1, MSG_GETS);
+    wait_far(1);
+    r_hold_until = cycle + 800;
+    while (!(far_list.size() == 0 && rsp_queue.size() == 0)) @(posedge clk);
+    repeat (20) @(posedge clk);
+    num_ops++;
+    issue_op(1, 1, MSG_GETM);
+    repeat (20) @(posedge clk);
+    down_cycles = 1;
+    down_at = cycle + 2;
+    while (!closing) @(posedge clk);
+    while (!link_up) @(posedge clk);
+    delay_min = 4;
+    delay_max = 40;
+    wait_quiet();
+  endtask
+
   // End of test
   initial begin
     while (rst_n !== 1'b1) @(posedge clk);
@@ -2017,6 +2438,14 @@ module tb_sock_home_env #(
       run_amo_reject();
     end else if (test_name == "err_copies") begin
       run_err_copies();
+    end else if (test_name == "settled_open") begin
+      run_settled_open();
+    end else if (test_name == "settled_pipe") begin
+      run_settled_pipe();
+    end else if (test_name == "settled_sleeper") begin
+      run_settled_sleeper();
+    end else if (test_name == "settled_hold") begin
+      run_settled_hold();
     end
     if (test_name == "flush") begin
       run_flush();
@@ -2076,6 +2505,10 @@ module tb_sock_home_env #(
              snoop_answers, err_fills, errors_logged, cycle);
     $display("copies from error fills %0d, their Recalls %0d (%0d met a PutM), grants with err %0d",
              err_copies, err_recalls, err_wb_recalls, err_grants);
+    $display("settled: %0d cycles up and settled, rose at most %0d cycles after the last error completion",
+             settled_ups, lag_max);
+    if (!settled) fail("not settled at the end");
+    cover_print();
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
