@@ -1429,7 +1429,32 @@ sock_home_err_copies_dir4   the same at 4 sets
 sock_home_link_down_err     a link down in traffic, error copies evicted at once and their
                             Recall answers held
 sock_home_remote_err        grants whose data carries err, recorded as any grant
+sock_home_settled_open      three first-pass error fills whose Recall answers are held 150 to
+                            450 cycles while the link comes up, then the close's own error
+                            fills with held answers
+sock_home_settled_pipe      one request taken 0 to 10 cycles before the link comes up, which
+                            gets an error fill or is served over the link
+sock_home_settled_pipe_bp   the same with the agents' ports ready half the time
+sock_home_settled_sleeper   a GetM asleep behind one that the close fails gets its error fill
+                            after the close, with the link down and then with it up
+sock_home_settled_big       the same at 512 sets
+sock_home_settled_hold      an error fill held 600 cycles on R with the link up, and a GetS
+                            fill held 800 cycles across a link down with a GetM asleep behind
+sock_home_settled_random    four link downs in traffic, the link up 30 cycles after each close
+                            while Recall answers of error fills are held
+sock_home_settled_kinds     the same with AMOs and the I/O port, three link downs
 ==========================  ==================================================================
+
+Every proxy home test also checks the settled flag (``o_settled``), which
+LINK_STATUS needs before it reads UP. We take the copy of an error fill as
+open from the first cycle its head is offered on R until the proxy home
+takes the head of its Recall answer (the answer's data is dropped). The
+flag must be low while any such copy is open, and it must not have been
+high with the link up at any time since the link was last not up when the
+fill appears. It must never fall while the link stays up. Once no copy is
+open and no request that may still fail is waiting, it must rise within
+32 cycles, except while the link closes, since the close's walk keeps it
+low.
 
 The network interface runs alone against modelled router ports
 (``tb_ni``, and ``tb_ni_sock`` for the bridge's node), and the meshes of 2 by 2 and 8 by 8 tiles with both routers and
@@ -1936,6 +1961,21 @@ sock_snoop_during_local_getm               a snoop arrived while a GetM was serv
 sock_coarse_remote_upgrade,                a remote Upgrade granted without data, a home    sock_coarse_remote_k3
 sock_coarse_home_getm,                     GetM and a remote GetM on a coarse entry with
 sock_coarse_remote_getm                    the remote-socket bit
+settled_up_held                            the link came up before the proxy home settled   sock_home_settled_open
+settled_up_at_once                         the link came up idle, settled in that cycle     sock_home_settled_sleeper
+settled_rose_link_up                       the proxy home settled with the link up          sock_home_settled_open
+settled_rose_after_several                 it settled after two or more error-fill copies   sock_home_settled_open
+                                           were open at once with the link up
+settled_pipe_err,                          a request taken 1 to 8 cycles before the link    sock_home_settled_pipe
+settled_pipe_served                        came up got an error fill, or was served over
+                                           the link
+settled_pipe_last_cycle                    a request taken in the last cycle before the     sock_home_settled_pipe
+                                           link came up
+settled_sleeper_down                       a sleeper got its error fill after the close,    sock_home_settled_sleeper
+                                           with the link down
+settled_sleeper_up                         the link came up with such a copy open           sock_home_settled_sleeper
+settled_fill_held                          an error fill taken 500 or more cycles after     sock_home_settled_hold
+                                           it was offered, with the link up
 =========================================  ===============================================  ========================
 
 Entries marked "check" are also asserted directly by the test, which
