@@ -1786,7 +1786,9 @@ module tb_sock_home_env #(
         rsp_packet.delete();
       end
 
-      if (rsph_valid && rsph_ready && link_up) begin
+      // An RSP flit at the edge of the link down goes with the link, since
+      // the far home has already forgotten the snoop that it answers
+      if (rsph_valid && rsph_ready && link_up && cycle != down_at) begin
         if (rsph_flit.head != (rsp_packet.size() == 0)) fail("RSP flit out of its packet");
         rsp_packet.push_back(rsph_flit);
         if (rsph_flit.tail) begin
