@@ -15,7 +15,7 @@ const
   AMO_CACHES1: 0;            -- caches 0 to AMO_CACHES1-1 of socket 1 send AMOs on line 0
   RESETS: false;             -- socket 1 may reset and restart
   DROPS: false;              -- the link may go down with both sockets running
-  DOWN_REQUESTS: true;       -- the L2s send new requests while the link is down
+  DOWN_REQUESTS: true;       -- the L2s also send requests while STATE does not read UP
 
 type
   -- Socket 0 homes both lines. Socket 1 reaches them through its proxy home.
@@ -1586,6 +1586,21 @@ begin
          & forall l: Line do !ptrk[l].busy end;
 end;
 
+-- LINK_STATUS.STATE of socket 1 reads UP once the link is up and no error
+-- completion is open, its fill and take-back included. The proxy home
+-- takes and decides a request in one step here, so none is half decided.
+function StatusUp(): boolean;
+begin
+  return link_up & forall l: Line do !(ptrk[l].busy & ptrk[l].kind = KindError) end;
+end;
+
+-- Firmware sends requests only while STATE reads UP. Socket 0 has no
+-- proxy home in the model, so its STATE follows the link.
+function MayRequest(s: Socket): boolean;
+begin
+  return DOWN_REQUESTS | (s = 0 ? link_up : StatusUp());
+end;
+
 function Quiet(): boolean;
 begin
   return link_up & Empty(snoop)
@@ -1651,7 +1666,7 @@ end;
 ruleset s: Socket; c: Cache; l: Line do
 
   rule "load miss"
-    (DOWN_REQUESTS | link_up) & Uses(s, c, l) & !draining & agent[s][c][l].copy = CopyI
+    MayRequest(s) & Uses(s, c, l) & !draining & agent[s][c][l].copy = CopyI
     & agent[s][c][l].pend = PendNone & agent[s][c][l].wb = WbNone
   ==>
   begin
@@ -1660,7 +1675,7 @@ ruleset s: Socket; c: Cache; l: Line do
   end;
 
   rule "store miss"
-    (DOWN_REQUESTS | link_up) & Stores(s, c, l) & !draining & agent[s][c][l].copy = CopyI
+    MayRequest(s) & Stores(s, c, l) & !draining & agent[s][c][l].copy = CopyI
     & agent[s][c][l].pend = PendNone & agent[s][c][l].wb = WbNone
   ==>
   begin
@@ -1669,7 +1684,7 @@ ruleset s: Socket; c: Cache; l: Line do
   end;
 
   rule "store to shared"
-    (DOWN_REQUESTS | link_up) & Stores(s, c, l) & !draining & agent[s][c][l].copy = CopyS
+    MayRequest(s) & Stores(s, c, l) & !draining & agent[s][c][l].copy = CopyS
     & agent[s][c][l].pend = PendNone
   ==>
   begin
@@ -1677,20 +1692,23 @@ ruleset s: Socket; c: Cache; l: Line do
     Post(q[s][c][l], NewMsg(Upgrade));
   end;
 
+  -- Software trusts every copy once STATE reads UP, so a store of socket 1
+  -- then counts even on an error fill or an old copy. The data checks
+  -- catch it if the take-back drops it.
   rule "store hit"
     Stores(s, c, l) & !draining
     & (agent[s][c][l].copy = CopyE | agent[s][c][l].copy = CopyM)
   ==>
   begin
     agent[s][c][l].copy := CopyM;
-    if !agent[s][c][l].poisoned & !agent[s][c][l].stale then
-      agent[s][c][l].val := (agent[s][c][l].val + 1) % VALUES;
-      last_write[l] := agent[s][c][l].val;
+    if !agent[s][c][l].poisoned & !agent[s][c][l].stale | s = 1 & StatusUp() then
+      last_write[l] := (last_write[l] + 1) % VALUES;
+      agent[s][c][l].val := last_write[l];
     endif;
   end;
 
   rule "AMO"
-    (DOWN_REQUESTS | link_up) & SendsAmo(s, c, l) & !draining & agent[s][c][l].pend = PendNone
+    MayRequest(s) & SendsAmo(s, c, l) & !draining & agent[s][c][l].pend = PendNone
     & agent[s][c][l].wb = WbNone
   ==>
   begin
@@ -2062,7 +2080,8 @@ end;
 
 -- An error completion of a request that came after the close may still be
 -- open here. Its line stays busy until the copy is taken back, so nothing
--- else for the line is served beside it.
+-- else for the line is served beside it, and STATE reads TRAINING until
+-- then.
 rule "link comes up"
   !link_up & !closing & Empty(snoop)
   & forall l: Line do pa[l].kind = PaNone & !pa_unblock[l] end
@@ -2145,11 +2164,24 @@ invariant "no copy of the old link once the link is up"
       end
     end;
 
+-- the link inside the bridge, whatever STATE reads
 invariant "an error fill at link up belongs to an open transaction"
   link_up ->
     forall l: Line do
       forall c: Cache do
         agent[1][c][l].poisoned -> ErrorFillOpen(1, c, l)
+      end
+    end;
+
+-- An error fill on its way is one in the L2's channel or one the L2 has
+-- taken and not yet installed.
+invariant "no error fill while STATE reads UP"
+  StatusUp() ->
+    forall l: Line do
+      forall c: Cache do
+        !agent[1][c][l].poisoned
+        & !(!Empty(r[1][c][l]) & r[1][c][l].mtype = Data & r[1][c][l].err)
+        & !(agent[1][c][l].pend != PendNone & agent[1][c][l].have & agent[1][c][l].err)
       end
     end;
 
