@@ -74,7 +74,9 @@ check sock_pipe_upgrades sock_pipe.m OWNER_PUTS=false STALE_PUTS=false LINE1_ALL
 check sock_pipe_snoops sock_pipe.m UPGRADES=false OWNER_PUTS=false STALE_PUTS=false LINE1_ALL=false LINE1_FWDGETS=false
 check sock_line1 sock.m LINE1_USED=0 USERS0=1 USERS1=2 STORERS1=2
 check sock_line1_home2 sock.m LINE1_USED=0 USERS0=2 USERS1=1 STORERS0=2
-check sock_line1_reset sock.m LINE1_USED=0 USERS0=1 USERS1=2 STORERS1=2 RESETS=true
+# Socket 0 only loads in the reset run to keep it within the limit. Its
+# stores across a loss of the link are checked in sock_line1_drop.
+check sock_line1_reset sock.m LINE1_USED=0 USERS0=1 USERS1=2 STORERS0=0 STORERS1=2 RESETS=true
 check sock_line2 sock.m USERS0=1 USERS1=1 LINE1_CACHE0=2 LINE1_CACHE1=0
 check sock_amo sock.m LINE1_USED=0 USERS0=1 USERS1=2 STORERS1=2 AMO_CACHES1=2
 check sock_amo_reset sock.m LINE1_USED=0 USERS0=1 USERS1=2 AMO_CACHES1=1 RESETS=true
