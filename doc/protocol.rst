@@ -1715,10 +1715,12 @@ of that copy waits behind it and is taken as stale.
 The close ends only when the flush is done, no snoop, victim or give-up
 is left, and every error completion given during the close has taken its
 copy back and retired. A request that arrives after that still gets its
-error completion at once, but the link does not wait for it and can come
-up while the copy is on its way out. Its line stays busy until the
-transaction retires, so every later request and snoop for the line waits
-behind it. A remote transaction whose line has a snoop still recalling
+error completion at once, and the link can come up while the copy is on
+its way out. Its line stays busy until the transaction retires, so every
+later request and snoop for the line waits behind it. The model takes
+LINK_STATUS.STATE of socket 1 to read UP only while the link is up and no
+such transaction is open, counting its fill, Unblock and take-back, and
+the L2s of socket 1 send requests only while STATE reads UP. A remote transaction whose line has a snoop still recalling
 local copies gets its error completion only after the snoop has ended,
 because the close's completion is a replay and a replay that finds a snoop
 running on its line sleeps until the snoop ends.
@@ -1727,7 +1729,9 @@ It checks single writer across both sockets among the copies that count
 (no error fill and no copy of the old link), single writer inside each
 socket among all copies but an error fill whose transaction is still open,
 that no copy of the old link is left once the link is up, that an error
-fill is left at link up only while its own transaction is open, and that
+fill is left at link up only while its own transaction is open, that no
+L2 of socket 1 holds an error fill and none is on its way while STATE
+reads UP, and that
 the proxy home serves no request or snoop for a line while an error fill of
 it is installed. It also checks that every valid copy holds the last value
 written (the data of an error fill is never compared), that memory holds
@@ -1736,6 +1740,15 @@ on it, and that every message is expected by its receiver (the "x" cells
 are assertions, and NoCopy is one before the first reset or drop). The
 drain rule of the message model also lets the link come back up, so a
 transaction that a lost link leaves open shows as a deadlock.
+
+A store of socket 1 that hits while STATE reads UP counts as a write even
+on an error fill, so the data checks fail if a take-back drops it. With
+STATE reading UP as soon as the link is up, ``sock_line1_reset`` and
+``sock_line1_drop`` fail the check on STATE within a few hundred states: a
+request taken by the proxy home after the close gets its error fill, and
+the link comes up with that fill still on its way. With that check also
+removed, an L2 then stores to the error fill of a GetM and the take-back
+drops the store, and the check that memory is current fails.
 
 With the take-back taken out, the model finds both faults that the error
 fills caused. In ``sock_line1_drop`` a GetS sent just before the drop gets
@@ -1862,31 +1875,32 @@ proxy home pipeline model's, which follow in a table of their own.
    * - two-socket model, one line, both caches of socket 1 and one of
        socket 0 store (``sock_line1``)
      - 988,508
-     - 25
+     - 44
    * - the same the other way round, two caches of socket 0 against one of
        socket 1 (``sock_line1_home2``)
      - 1,060,408
-     - 27
-   * - as ``sock_line1``, with resets of socket 1 (``sock_line1_reset``)
-     - 6,800,172
-     - 177
+     - 51
+   * - as ``sock_line1``, with resets of socket 1, and the cache of
+       socket 0 only loads (``sock_line1_reset``)
+     - 2,424,488
+     - 108
    * - two-socket model, two lines, one storing cache per socket on line 0,
        line 1 loaded by socket 1 (``sock_line2``)
      - 2,549,924
-     - 66
+     - 121
    * - as ``sock_line1``, both caches of socket 1 also send AMOs
        (``sock_amo``)
      - 1,914,576
-     - 45
+     - 91
    * - one line, resets of socket 1, cache 0 of socket 1 stores and sends
        AMOs, cache 1 loads (``sock_amo_reset``)
      - 3,956,772
-     - 101
+     - 176
    * - one line, link drops, cache 0 of socket 1 and the cache of socket 0
        store, cache 1 of socket 1 loads, no new requests while the link is
        down (``sock_line1_drop``)
-     - 6,422,428
-     - 137
+     - 6,173,036
+     - 247
 
 The times are for the check alone. The one-socket rows come from one run
 of ``MODEL_THREADS=3 make model``, with the checker held to three
@@ -1897,7 +1911,14 @@ included. The two-socket rows come from a later run of the two-socket
 configurations alone (``MODEL_THREADS=3`` and ``MODEL_CONFIGS=^sock``,
 with no core limit, at a load average of 7 to 31), in which all ten passed
 in 16 minutes. The three proxy home pipeline configurations gave the state
-counts of their own table there, in 61 to 72 seconds. An earlier run of
+counts of their own table there, in 61 to 72 seconds. The seven rows of
+the two-socket message model were taken again after it gained the check on
+STATE, with ``MODEL_THREADS=2`` and ``MODEL_CONFIGS='^sock_(line|amo)'``
+at a load average of 12 to 40, one configuration at a time, and all seven
+passed. In that run ``sock_line1_reset`` with the cache of socket 0
+storing passed 6,800,172 states in 321 seconds, past the script's limit,
+so it runs with that cache loading only. Its stores across a loss of the
+link are checked in ``sock_line1_drop``. An earlier run of
 the first eight rows with two threads, at a load average of 34 to 50, took
 88 to 258 seconds for each and 29 minutes in all, inside the script's limit
 of five minutes but without much margin.
@@ -2007,6 +2028,13 @@ agent does not hand back a grant made after the link went down, and its
 tracker closes with Unblock as after a reset. Socket 0's proxy home never
 holds a line, so its own close and flush are not reached.
 
+STATE is modelled for socket 1 only, as a condition on the link and the
+proxy home's trackers. The model decides each proxy home request in one
+step, so the register's cycle-by-cycle terms (a request in cycle 4 or 5)
+are not in it and rest on the proxy home testbench. The credit fields of
+LINK_STATUS and the time STATE takes to read UP are not modelled, and the
+model has no load that hits, so only stores are gated on STATE.
+
 ``sock_line1_drop`` lets only cache 0 of socket 1 store, and no L2 sends a
 new request while the link is down. Requests sent before the drop still
 arrive during it, some of them after the close has ended, and get their
@@ -2017,7 +2045,8 @@ seconds without finishing (both outside ``make model``, run side by side
 with two threads each). Error completions of new requests while the link
 is down are checked in the reset configurations, where the proxy home holds
 no entry of the old link, and there the link also comes up while one of
-them is open. AMOs never meet a link drop.
+them is open, with STATE reading TRAINING until it ends. AMOs never meet a
+link drop.
 
 Each configuration limits which caches use each line. With all four caches
 on line 0 and one storer per socket, the model passed 4.49 million states
@@ -2025,7 +2054,7 @@ in 298 seconds without finishing, and with one cache per socket on both
 lines it passed 8.88 million states in 297 seconds (both outside ``make
 model``, with three threads on the shared machine). So ``sock_line1`` and
 ``sock_line1_reset`` give socket 1 both caches, both storing, against one
-storing cache of socket 0, ``sock_line1_home2`` turns that round, and
+cache of socket 0 (storing in ``sock_line1``, loading in the reset run), ``sock_line1_home2`` turns that round, and
 ``sock_line2`` gives each socket one storing cache on line 0, with line 1
 loaded by socket 1 alone. Line 1's misses at the proxy home take line 0's
 way, and its remote requests take line 0's way at the global home, so
