@@ -12,6 +12,12 @@ class cz_sock_cfg extends cz_tb_cfg;
   // keep it until a probe takes it, instead of dropping it at once
   bit keep_error_fills;
 
+  // Use every line still held, or still filled, once LINK_STATUS.STATE has
+  // read UP, an error-completion copy included, and store to it if it is M.
+  // The store goes into the golden value, so a recall that drops it shows
+  // at the next reader. It keeps error fills as above.
+  bit use_error_copies;
+
   function void load();
     super.load();
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
@@ -22,6 +28,7 @@ class cz_sock_cfg extends cz_tb_cfg;
     void'($value$plusargs("link_extra=%d", link_extra));
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("up_timeout=%d", up_timeout));
-    keep_error_fills = $test$plusargs("keep_error_fills");
+    use_error_copies = $test$plusargs("use_error_copies");
+    keep_error_fills = $test$plusargs("keep_error_fills") || use_error_copies;
   endfunction
 endclass

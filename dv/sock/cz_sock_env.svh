@@ -34,6 +34,7 @@ class cz_sock_env;
     cz_tb_memory mem;
     mem = new(salt);
     side[s] = new(s, k, cfg, rm, mem, ctl, mem_vif, dma_vif, apb_vif);
+    side[s].phy = phy;
     rm.side[s] = side[s];
     rm.home_mem[s] = mem;
   endfunction
@@ -98,17 +99,23 @@ class cz_sock_env;
       side[0].enable_link(1'b1);
       side[1].enable_link(1'b1);
     join
+    // Each end is UP from its own read of UP, because a remote request that
+    // reaches its proxy home after that must be served over the link
     fork
-      side[0].wait_state(4'b1000, cfg.up_timeout, ok[0], word[0]);
-      side[1].wait_state(4'b1000, cfg.up_timeout, ok[1], word[1]);
+      begin
+        side[0].wait_state(4'b1000, cfg.up_timeout, ok[0], word[0]);
+        if (ok[0]) side[0].set_phase(PHASE_UP);
+      end
+      begin
+        side[1].wait_state(4'b1000, cfg.up_timeout, ok[1], word[1]);
+        if (ok[1]) side[1].set_phase(PHASE_UP);
+      end
     join
     foreach (side[s]) begin
       if (!ok[s]) begin
         rm.error(
             $sformatf(
             "socket %0d link not UP after %0d cycles: LINK_STATUS %h", s, cfg.up_timeout, word[s]));
-      end else begin
-        rm.check_no_error_copies(s, "LINK_STATUS reads UP again");
       end
     end
     // Credits come back one per cycle per class after UP, later by the
@@ -120,10 +127,7 @@ class cz_sock_env;
         side[1].check_up_figures(link_delay);
       join
     end
-    if (ok[0] && ok[1]) begin
-      foreach (side[s]) side[s].set_phase(PHASE_UP);
-      rm.hit("sock_link_up");
-    end
+    if (ok[0] && ok[1]) rm.hit("sock_link_up");
   endtask
 
   // Wait until a socket's end leaves UP and then has closed (DOWN or
@@ -232,8 +236,9 @@ class cz_sock_env;
     foreach (side[s]) begin
       logic [31:0] causes;
       logic [31:0] word;
+      cz_link_state_e state;
       side[s].read_irq_status(causes);
-      side[s].apb.read(REG_LINK_STATUS, word);
+      side[s].read_link(state, word);
       rm.note($sformatf("socket %0d: IRQ_STATUS %h LINK_STATUS %h", s, causes, word));
       for (int t = 0; t < int'(tiles); t++) begin
         logic [31:0] info;

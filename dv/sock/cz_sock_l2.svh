@@ -11,6 +11,14 @@ class cz_sock_l2 extends cz_tb_l2;
   bit junk[cz_line_t];
   longint unsigned error_fill_cycle[cz_line_t];
   bit keep_error_fills;
+  bit use_error_copies;
+
+  // With store_byte set, a store writes only that byte of the line, so that
+  // the stores of several tiles can be told apart in one line
+  int store_byte = -1;
+  logic [7:0] byte_value;
+  longint unsigned byte_cycle;
+  int bytes_stored;
 
   int link_err_fills;
   int remote_fills;
@@ -25,6 +33,42 @@ class cz_sock_l2 extends cz_tb_l2;
     this.local_tile = local_tile;
     this.sref = sref;
     this.keep_error_fills = cfg.keep_error_fills;
+    this.use_error_copies = cfg.use_error_copies;
+  endfunction
+
+  virtual function void do_store(cz_line_t line);
+    line_data_t data;
+    logic [7:0] value;
+    if (store_byte < 0 || state_of(line) != L2_STATE_M) begin
+      super.do_store(line);
+      return;
+    end
+    rm.check_data(tile, line, dat[line], "before store");
+    data  = dat[line];
+    value = 8'h80 | 8'(local_tile);
+    if (data[store_byte*8+:8] == value) value = ~value;
+    data[store_byte*8+:8] = value;
+    dat[line] = data;
+    byte_value = value;
+    byte_cycle = cycle;
+    bytes_stored++;
+    rm.store(tile, line, data);
+  endfunction
+
+  // At a read of UP the L2 takes every error-completion copy it still holds
+  // as its own, as a real L2 would. An M copy becomes the line's value and
+  // is stored to, an S copy stays for later hits.
+  function void use_held_copies();
+    cz_line_t lines[$];
+    foreach (junk[line]) if (st.exists(line) && !pend.exists(line)) lines.push_back(line);
+    foreach (lines[i]) begin
+      junk.delete(lines[i]);
+      rm.hit("sock_error_copy_used");
+      if (st[lines[i]] == L2_STATE_M) begin
+        rm.set_gold(lines[i], dat[lines[i]]);
+        do_store(lines[i]);
+      end
+    end
   endfunction
 
   virtual function cz_l2_state_e state_of(cz_line_t line);
@@ -102,6 +146,38 @@ class cz_sock_l2 extends cz_tb_l2;
       remote_fills++;
       rm.hit($sformatf("sock_remote_%s", pend[line].req.name()));
     end
+
+    // Once STATE has read UP, no error completion of a line fill may reach
+    // the socket until its end leaves UP again
+    if (err && (kind == FILL_S || kind == FILL_M) && sref.remote(
+            sock, line
+        ) && !rm.read_err_injected.exists(
+            line
+        ) && side.up_since_read()) begin
+      rm.error($sformatf(
+               "socket %0d tile %0d line %h: %s issued in cycle %0d got %s with err in cycle %0d, after LINK_STATUS.STATE read UP in cycle %0d with no LinkDown since",
+               sock,
+               local_tile,
+               line,
+               pend[line].req.name(),
+               pend[line].op.req_cycle,
+               kind.name(),
+               cycle,
+               side.up_read_cycle
+               ));
+      if (use_error_copies) begin
+        cz_tb_op op;
+        op = pend[line].op;
+        rm.hit("sock_error_copy_used");
+        if (kind == FILL_M) rm.set_gold(line, data);
+        super.fill_done(kind, line, data, 1'b0);
+        op.fill_err = 1'b1;
+        return;
+      end
+      link_error_fill(kind, line, data);
+      return;
+    end
+
     if (!err) begin
       if (expect_err == EXPECT_ERR) begin
         rm.error($sformatf(

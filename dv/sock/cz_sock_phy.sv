@@ -207,7 +207,10 @@ module cz_sock_phy #(
       if (beat.valid) begin
         frame_check(dir, beat.sclass, beat.flit);
         ctl.flits[dir][int'(beat.sclass)]++;
-        if (beat.sclass == SCLASS_CTRL) ctl.last_ctrl[dir] = cz_sock_ctrl_t'(beat.flit.payload);
+        if (beat.sclass == SCLASS_CTRL) begin
+          ctl.last_ctrl[dir] = cz_sock_ctrl_t'(beat.flit.payload);
+          if (ctl.last_ctrl[dir].kind == CTRL_DOWN) ctl.downs_sent[dir]++;
+        end
       end
       for (int c = 0; c < 3; c++) if (beat.credit[c]) ctl.credits[dir][c]++;
       if (ctl.cut) continue;

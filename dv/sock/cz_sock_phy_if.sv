@@ -20,6 +20,7 @@ interface cz_sock_phy_if;
   longint unsigned heads          [2] [4];
   longint unsigned credits        [2] [3];
   cz_sock_ctrl_t   last_ctrl      [2];
+  longint unsigned downs_sent     [2];
   int              stalls         [2];
   longint unsigned held_cycles    [2];
   longint unsigned rsp_delivered  [2];

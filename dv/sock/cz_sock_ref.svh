@@ -187,12 +187,19 @@ class cz_sock_ref extends cz_tb_ref;
     end
   endfunction
 
+  // Each copy is reported once, however often STATE is read
+  bit copy_reported[string];
+
   function void check_no_error_copies(int s, string when);
     foreach (side[s].l2[t]) begin
       foreach (side[s].l2[t].junk[line]) begin
+        string key;
         if (!side[s].l2[t].holds_error_copy(line)) continue;
+        key = $sformatf("%0d %0d %h %0d", s, t, line, side[s].l2[t].error_fill_cycle[line]);
+        if (copy_reported.exists(key)) continue;
+        copy_reported[key] = 1'b1;
         error($sformatf(
-              "socket %0d tile %0d line %h: %s, the tile still holds the %s, expected a PROBE_INV before the end left CLOSING",
+              "socket %0d tile %0d line %h: %s, the tile still holds the %s, expected it taken back before STATE reads UP",
               s,
               t,
               line,

@@ -11,6 +11,7 @@ class cz_sock_side;
   cz_tb_apb apb;
   cz_tb_dma dma;
   virtual cz_tb_ctl_if ctl;
+  virtual cz_sock_phy_if phy;
 
   longint unsigned cycle;
   int reset_left = 10;
@@ -34,6 +35,13 @@ class cz_sock_side;
   int err_completions;
   int err_dma;
   int junk_putms;
+
+  // The last read of LINK_STATUS that showed UP, with the LinkDowns the end
+  // had sent before it. The end sends one as it leaves UP, so while the
+  // count stands the end is still in the session of that read.
+  bit up_read;
+  longint unsigned up_read_cycle;
+  longint unsigned downs_at_up_read;
 
   // Memory masters may only see lines of this socket's home
   int foreign_lines;
@@ -172,6 +180,7 @@ class cz_sock_side;
     sockets  = 1;
     sock_bit = SOCK_BIT_RESET;
     enabled  = 1'b0;
+    up_read  = 1'b0;
     set_phase(PHASE_DOWN);
   endfunction
 
@@ -223,10 +232,50 @@ class cz_sock_side;
     enabled = on;
   endtask
 
+  // Every read of LINK_STATUS goes through here. The LinkDown count is
+  // taken before the read, because the end may leave UP during it.
   task read_link(output cz_link_state_e state, output logic [31:0] word);
+    longint unsigned downs;
+    downs = phy.downs_sent[s];
     apb.read(REG_LINK_STATUS, word);
     state = cz_link_state_e'(word[1:0]);
+    note_link_state(state, word, downs);
   endtask
+
+  // Outside UP the credit fields read zero. Once STATE reads UP no L2 of
+  // the socket may hold a copy of an error completion, and none may still
+  // be filled with one until the end leaves UP.
+  function void note_link_state(cz_link_state_e state, logic [31:0] word, longint unsigned downs);
+    if (state != LINK_UP) begin
+      up_read = 1'b0;
+      if (word[31:8] != '0) begin
+        rm.error($sformatf(
+                 "socket %0d LINK_STATUS %h in cycle %0d: STATE %s with credits %0d/%0d/%0d, expected zero outside UP",
+                 s,
+                 word,
+                 cycle,
+                 state.name(),
+                 word[15:8],
+                 word[23:16],
+                 word[31:24]
+                 ));
+      end else if (state == LINK_TRAINING) begin
+        rm.hit("sock_no_credits_in_training");
+      end
+      return;
+    end
+    if (!up_read || downs != downs_at_up_read) begin
+      up_read = 1'b1;
+      up_read_cycle = cycle;
+      downs_at_up_read = downs;
+    end
+    rm.check_no_error_copies(s, $sformatf("LINK_STATUS.STATE read UP in cycle %0d", cycle));
+    if (cfg.use_error_copies) foreach (l2[t]) l2[t].use_held_copies();
+  endfunction
+
+  function bit up_since_read();
+    return up_read && phy.downs_sent[s] == downs_at_up_read;
+  endfunction
 
   // Poll LINK_STATUS until its state is one of the mask's, or time out
   task wait_state(logic [3:0] states, longint unsigned timeout, output bit ok,
@@ -242,10 +291,11 @@ class cz_sock_side;
 
   // An idle link that is UP holds the full credit figures
   task check_up_figures(int unsigned link_delay);
+    cz_link_state_e state;
     logic [31:0] word;
     int unsigned rsp;
     rsp = cz_rsp_credits(link_delay);
-    apb.read(REG_LINK_STATUS, word);
+    read_link(state, word);
     if (word[1:0] != 2'(LINK_UP) || word[2] || word[15:8] != 8'(REQ_CREDITS) ||
         word[23:16] != 8'(SNP_CREDITS) || word[31:24] != 8'(rsp)) begin
       rm.error($sformatf(

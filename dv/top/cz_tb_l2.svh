@@ -146,7 +146,7 @@ class cz_tb_l2;
   endfunction
 
   // Store a random doubleword, or the whole line now and then
-  function void do_store(cz_line_t line);
+  virtual function void do_store(cz_line_t line);
     line_data_t  data;
     int unsigned word;
     if (state_of(line) != L2_STATE_M) begin
