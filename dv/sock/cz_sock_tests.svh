@@ -57,6 +57,9 @@ class cz_sock_tests;
       "amo_rejected": t_amo_rejected();
       "error_copies_flushed": t_error_copies_flushed();
       "error_upgrade_flushed": t_error_upgrade_flushed();
+      "err_copy_lock": t_err_copy_lock();
+      "err_copy_held_fill": t_err_copy_held_fill();
+      "status_settle": t_status_settle();
       default: $fatal(1, "unknown test %s", name);
     endcase
     check_covers();
@@ -388,4 +391,5 @@ class cz_sock_tests;
   `include "cz_sock_tests_cases.svh"
   `include "cz_sock_tests_giveup.svh"
   `include "cz_sock_tests_errors.svh"
+  `include "cz_sock_tests_settle.svh"
 endclass
