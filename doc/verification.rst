@@ -689,16 +689,29 @@ and LINK_STATUS is polled until it reads UP. After UP each end must show
 the full credit figures (48, 4 and ``2*LINK_DELAY + 5``) and no mismatch.
 
 Error completions are predicted from the link state that the testbench
-knows. Each socket keeps a phase, UP from the read that shows UP until the
-test disturbs the link, DOWN from the read that shows the end closed (DOWN
-or TRAINING) until the test brings the link back, and changing in between.
-A request for a remote line must complete without ``err`` when it was
-issued and answered within one UP phase, and with an error completion when
-issued and answered within one DOWN phase: FILL_S with ``err`` for GetS,
-FILL_M for GetM and Upgrade, FILL_AMO for an AMO, SLVERR for a DMA read or
-write. Either answer is accepted across a change, and data without ``err``
-is checked as usual. LINK_ERR.ERR_COMPL must equal the error completions
+knows. Each socket keeps a phase, UP from its own read that shows UP until
+the test disturbs the link, DOWN from the read that shows the end closed
+(DOWN or TRAINING) until the test brings the link back, and changing in
+between. A test keeps a socket in the DOWN phase only while the other end
+cannot pair with it, because inside the bridge the link is up from the
+LinkInit exchange on, even while STATE still reads TRAINING. A request for
+a remote line must complete without ``err`` when it was issued and
+answered within one UP phase, and with an error completion when issued and
+answered within one DOWN phase: FILL_S with ``err`` for GetS, FILL_M for
+GetM and Upgrade, FILL_AMO for an AMO, SLVERR for a DMA read or write.
+Either answer is accepted across a change, so a request issued while STATE
+reads TRAINING may be served over the link, and data without ``err`` is
+checked as usual. LINK_ERR.ERR_COMPL must equal the error completions
 counted this way.
+
+Every read of LINK_STATUS goes through one task of the testbench, which
+checks the rules of the register at each read. The credit fields must read
+zero unless STATE reads UP. When STATE reads UP, no L2 of the socket may
+hold a copy from an error completion. From that read until the end sends a
+LinkDown (it sends one whenever it leaves UP, and the PHY model counts
+them) or is reset, a FILL_S or FILL_M with ``err`` for a request of the
+socket fails the test, whenever the request was issued. No allowance is
+made for a change of phase here.
 
 Where a race leaves two grants open, the test gives the L2 model exactly
 those two and asks the link afterwards which way the race went. The home
@@ -720,17 +733,29 @@ logging it. The model never checks the data of such a copy.
 An L2 may also keep the line in the state the fill grants, and the
 closing link must then take it. Every copy that an error completion of
 the link-down gives out is invalidated (PROBE_INV after the fill) before
-the link can come up again, whether it was given during the close or
-while the link was DOWN or TRAINING. A copy held in M answers that probe
-with its data, which is no error at the agent, and the proxy home neither
-counts nor logs it. With ``+keep_error_fills`` the L2 model keeps such
-copies until a probe takes them. Two checks of the reference model apply
-in every test, whichever way the L2 model goes:
+STATE reads UP again, whether it was given during the close or while the
+link was DOWN or TRAINING. A copy held in M answers that probe with its
+data, which is no error at the agent, and the proxy home neither counts
+nor logs it. With ``+keep_error_fills`` the L2 model keeps such copies
+until a probe takes them. Two checks of the reference model apply in every
+test, whichever way the L2 model goes:
 
-* once LINK_STATUS of a socket reads UP again, no L2 of that socket may
+* at every read of LINK_STATUS that shows UP, no L2 of that socket may
   hold a copy from an error completion, and
 * a fill without ``err`` fails when another tile of the same socket still
   holds a copy of the line from an error completion.
+
+With ``+use_error_copies`` (which implies ``+keep_error_fills``) the L2
+model behaves as a real L2 once STATE reads UP. It uses every line it
+holds, so a copy from an error completion that is still held at a read of
+UP, or that still arrives after it, is used like any other. An M copy
+becomes the line's golden value and is stored to at once, and the store
+goes into the golden value. Such a copy breaks the check above, and a
+recall that then drops the store also shows as a data miscompare at the
+next tile that reads the line. The tests of error completions open at
+link-up run with this option. In them each tile stores one byte of its
+own (tile i of the list writes byte i), so the final reader can tell
+whose store is missing.
 
 A link that goes down takes with it the newest value of every line of the
 other home that this socket held dirty. When the link goes down, every
@@ -878,6 +903,21 @@ sock_keep_link_down_k2,            2      as sock_link_down_k2, sock_link_cut_k2
 sock_keep_link_cut_k2,                    L2s keeping every error-completion copy until a probe takes it, so
 sock_keep_random_err_k2                   that the checks of kept copies run in traffic (12, 12 and 1,360
                                           copies kept and probed on the listed seeds in the simulator)
+sock_err_copy_lock_k8,             8, 2   sixteen tiles (0 to 15, or 0 to 2 at K = 2) store to one remote line
+sock_err_copy_lock_k2                     as for a lock, each to a byte of its own. Socket 1 disables its link
+                                          with the first RemoteGetM held in the PHY, resets and boots again at
+                                          once, so the others complete with errors during the close and over
+                                          the link after it. Once STATE reads UP, the tiles that have not
+                                          stored try again, and tile 40 (tile 3) must read every byte stored
+sock_err_copy_held_fill_k8,        8, 2   tile 41 (0) sends GetS of a remote line and holds its fill for 800
+sock_err_copy_held_fill_k2                cycles, and tile 62 (2) sends GetM of it as the RemoteGetS leaves.
+                                          Socket 1 disables its link and enables it again at once. Tile 9 (3)
+                                          must then read tile 62's store
+sock_status_settle_k2              2      socket 0 trains alone after a LinkDown, and tile 0's GetM gets its
+                                          error completion, whose fill the L2 holds for 600 cycles. Socket 1
+                                          then trains at once and reads UP. Socket 0 must read TRAINING with
+                                          zero credits until tile 0 has answered the PROBE_INV of the copy,
+                                          and tile 3's remote GetS meanwhile may be served over the link
 =================================  =====  ===================================================================
 
 The counterexamples of "Coherence protocol" (Two-socket counterexamples) run
@@ -970,6 +1010,10 @@ a misaligned or unknown AMO rejected at the proxy home      sock_amo_rejected_k2
 (protocol, Proxy home)
 copies of error completions taken before the link comes     sock_error_copies_flushed_k2, sock_error_copies_flushed_k8,
 up again, and not logged (interface, Reset of one socket)   sock_error_upgrade_flushed_k2, sock_error_upgrade_flushed_k8
+LINK_STATUS reads UP only once every copy of an error       sock_err_copy_lock_k8, sock_err_copy_lock_k2,
+completion is back, and its credit fields read zero         sock_err_copy_held_fill_k8, sock_err_copy_held_fill_k2,
+outside UP (interface, Bridge registers and Reset of one    sock_status_settle_k2, and the checks at every read of
+socket)                                                     LINK_STATUS
 the open issue of a home socket's reset                     sock_home_reset_stale_copy
 ==========================================================  ============================================================
 
@@ -1936,6 +1980,13 @@ sock_snoop_during_local_getm               a snoop arrived while a GetM was serv
 sock_coarse_remote_upgrade,                a remote Upgrade granted without data, a home    sock_coarse_remote_k3
 sock_coarse_home_getm,                     GetM and a remote GetM on a coarse entry with
 sock_coarse_remote_getm                    the remote-socket bit
+sock_stored_byte_read                      a tile's own byte of a line read back by a       sock_err_copy_lock_k8
+                                           later tile
+sock_no_credits_in_training                LINK_STATUS read in TRAINING with zero credits   sock_status_settle_k2
+sock_training_while_copy_out               STATE read TRAINING after the far end read UP,   sock_status_settle_k2
+                                           while an error-completion copy was out
+sock_training_request_served               a remote request issued while STATE read         sock_status_settle_k2
+                                           TRAINING served over the link without err
 =========================================  ===============================================  ========================
 
 Entries marked "check" are also asserted directly by the test, which
