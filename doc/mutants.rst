@@ -9,7 +9,7 @@ killed. If it passes, the mutant survived, and we have found behaviour that
 no test looks at.
 
 The rows live in ``dv/mutants/mutants.tsv``. There are 70 rows in all, drawn
-over the units in nine parts, and 68 of them are active. ``make mutants``
+over the units in nine parts, and all of them are active. ``make mutants``
 runs every active row.
 
 Drawing the rows
@@ -956,8 +956,8 @@ control row and one data row.
 =====  ==========  =================================  =======  ==========================  ==========
 row    unit        line                               class    test                        first run
 =====  ==========  =================================  =======  ==========================  ==========
-M69    sock        ``cz_sock.sv:300``                 data     ``sock_status_settle_k2``   inactive
-M70    home_proxy  ``cz_home_proxy_ctl.sv:291``       data     ``sock_err_copy_lock_k8``   inactive
+M69    sock        ``cz_sock.sv:300``                 data     ``sock_status_settle_k2``   killed
+M70    home_proxy  ``cz_home_proxy_ctl.sv:291``       data     ``sock_err_copy_lock_k8``   killed
 M71    sock        ``cz_sock.sv:304``                 control  ``sock_one_k2``             killed
 M72    home_proxy  ``cz_home_proxy_ctl.sv:288``       control  ``sock_link_up_k2``         killed
 =====  ==========  =================================  =======  ==========================  ==========
@@ -969,11 +969,18 @@ register is clear only while a recall is open and one of the other three
 conditions holds at the same time. Both change LINK_STATUS only in the
 window that the register closes, and only a test that reads STATE in that
 window can see them. Their rows name the two-socket tests written for that
-window, and they stay inactive until those tests join the build. Tried from
+window, and they were drawn inactive until those tests joined the build. Tried from
 a copy of the table with a time limit of 600 s, M69 survived
 ``sock_error_copies_flushed_k2`` and ``sock_keep_link_down_k2``, and M70
 survived ``sock_error_copies_flushed_k8``,
 ``sock_error_upgrade_flushed_k8`` and ``sock_keep_random_err_k2``.
+
+Once the tests had joined, both rows were activated and ``run.sh M69 M70``
+with two jobs killed both. M69 failed ``sock_status_settle_k2`` in 4 s
+(STATE read UP while tile 0 still held its error-completion copy,
+and a FILL_M with ``err`` came after that read), and M70 failed
+``sock_err_copy_lock_k8`` in 50 s. The unchanged copy passed the two tests
+in 3 and 34 s.
 
 ``dv/mutants/run.sh M71 M72`` with two jobs killed both in 59 s. With M71
 the condition of the STATE field holds in every state, so STATE always
