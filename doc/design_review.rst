@@ -379,7 +379,12 @@ listed in ``dv/known_issues.list`` with what it shows.
        stores to each copy it holds after STATE reads UP, and a later
        reader checks those stores. ``sock_status_settle_k2`` checks that
        STATE reads TRAINING while an error fill is held and UP only after
-       its take-back. The settled tests of the proxy home testbench
-       (``dv/sock_home``) check ``o_settled`` against the same rule, and
-       the two-socket message model checks that no error fill is held or
-       on its way while STATE reads UP.
+       its take-back. All three pass, and all three fail on the RTL
+       before the fix, as does ``sock_err_copy_held_fill_k2``. Every read
+       of LINK_STATUS in the two-socket tests checks the rule as well. The
+       settled tests of the proxy home testbench
+       (``sock_home_settled_open``, ``_pipe``, ``_pipe_bp``,
+       ``_sleeper``, ``_hold``, ``_kinds``, ``_random`` and ``_big``, all
+       passing) check ``o_settled`` against the same rule, and the
+       two-socket message model checks that no error fill is held or on
+       its way while STATE reads UP.

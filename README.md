@@ -134,9 +134,9 @@ has the details.
 | proxy home hit to first message | at most 8 cycles | 5 to the F or R output register, measured in the proxy home alone (the NI's 3 not included) | `make test` (`sock_home_latency`) |
 | RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 81% (1,616 of 2,000 cycles), held back by the proxy agent's 48 trackers, each held 270 to 300 cycles of which 160 to 190 wait for the far socket's RemoteUnblock. The Data now climbs column K-1 of the home socket on both R VCs, which no longer holds it back but did not raise the figure. The flush after the stream leaves remote PutEs waiting past 20,000 cycles ("Multi-socket bridge microarchitecture", Sizing and Give-ups and held requests) | `make test` (`sock_stream_read_k8`, a known issue) |
 | flip-flops of a tile's two routers | at most 14,000 | 13,619, +78 ps by the synthesis estimate with the mesh port budgets of "Synthesis and timing", section Constraints, the worst path from a returned credit (`i_rsp_out_credit[2]`) into a credit counter | `make syn-routers` (as run by `make pnr-routers`) |
-| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | met: +38 / +26 / +31 / +67 ps on this landing's final RTL, with the mesh port budgets, a driving cell on every input and a load on every output. | `make synth` |
-| proxy home alone at 2.5 ns | met | 24,582 flip-flops, 236,615 cells, 54,429 um2 (24,492 um2 of RAM macros), +57 ps on this landing's final RTL | `make syn-unit UNIT=cz_sock_home` |
-| whole 8 by 8 design | synthesized and timed at 2.5 ns | met: 2,742,563 flip-flops, 15.9 million cells, 3.73 mm2 (1.55 mm2 of RAM macros) on this landing's final RTL, +26 ps worst (inside the bridge tile). At the fabric level the tiles' paths to its output ports have +37.8 ps and tile to tile +726.6 ps | `make synth` |
+| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | not met on this landing's RTL: +38 / +26 / +31 / -266 ps, with the mesh port budgets, a driving cell on every input and a load on every output. Tile K-1 gave +67 ps on the RTL before this landing's settled register and misses now on a path of the home slice's pipeline that the change left as it was (see Known issues) | `make synth` |
+| proxy home alone at 2.5 ns | met | 24,582 flip-flops, 233,787 cells, 54,327 um2 (24,492 um2 of RAM macros), +42 ps on this landing's RTL | `make syn-unit UNIT=cz_sock_home` |
+| whole 8 by 8 design | synthesized and timed at 2.5 ns | not met: 2,742,572 flip-flops, 15.9 million cells, 3.72 mm2 (1.55 mm2 of RAM macros) on this landing's RTL, -266 ps worst (inside tile K-1). At the fabric level the tiles' paths to its output ports have +37.8 ps and tile to tile +558.7 ps | `make synth` |
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on this landing's RTL and mesh port budgets: 9,173 um2 of cells at 49% utilization, 117 hold buffers; setup and hold +168.8 and +31.5 ps slow, +341.1 and +21.2 ps fast; routed netlist proved equal in 44 s | `make pnr-routers` |
 | layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met on this landing's RTL and mesh port budgets, on equivalence only: routed with no DRC violation and 5,219 hold buffers, setup and hold +165.9 and +40.3 ps slow, +319.6 and +8.3 ps fast. Every unit but the home, the tile's own wiring, the home's own logic and six of its seven parts were proved equal; the home's tracker file gave no answer (out of its 7 GB after 141 s) | `make pnr-tile` |
 | layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL. Every block routes with no DRC violation, in a 518 um outline for every kind of tile. Best figures over the layouts: the bridge tile meets every timing item (+10.1 ps setup slow); the bridge and I/O tile misses hold at the fast corner by 0.4 ps (first layout, whose setup missed by 17.8 ps) or 3.0 ps (second, setup +54.3 ps); the bridge and socket tile misses setup at the slow corner by 78.0 ps (a returned response credit into the allocators, and a response link output against its 450 ps share). In the mesh top every path between tiles meets (worst +105.0 ps, a response credit), it is proved equal to its RTL, and it misses setup by 2,503.1 ps at best on the reset and the fabric's inputs (see Known issues). The home of every tile and the multi-socket bridge give no answer in equivalence | `make pnr-mesh2` |
@@ -254,16 +254,16 @@ after reset every line is served again.
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 meets 2.5 ns in `make synth` with 67 ps. 54 of the 56 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
-| clock of the whole design | `make synth` meets 2.5 ns on this landing's final RTL, with +26 ps worst and +37.8 ps on the fabric's paths from the tiles to its output ports. The margins are thin: the same output paths went from +95.7 to +140.5 ps to -10.2 ps between earlier runs with no change to their RTL, because the synthesis estimate of a tile's outputs moves by about 150 ps between netlists. The unit rows of the NI and the home were not taken again on the final RTL |
+| multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 misses 2.5 ns in `make synth` by 266 ps (row below). 54 of the 56 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
+| clock of the whole design | `make synth` misses 2.5 ns on this landing's RTL in tile K-1 alone, by 266 ps, and meets it elsewhere (+26 ps worst in the other tiles, +37.8 ps on the fabric's paths from the tiles to its output ports). On the RTL before the proxy home's settled register tile K-1 had +67 ps with the same flow. The change adds one register and its inputs, and synthesis then built a different netlist whose worst path runs from the home slice's cycle-4 request into a directory macro's address, logic the change left as it was; with ideal clocks and unrepaired nets tile K-1 is at -436 ps before the change and -771 ps after, so its margin rests on the synthesis tool's repair. A second attempt, which took the cycle-4 term out of the register and required the link to have been up a cycle instead, gave -190 ps on another path (the proxy home's tracker file into its class R flit register) and was not kept, because the layout of this landing was already running on the first. Shortening these paths in the RTL was not done. The margins are thin: the same output paths went from +95.7 to +140.5 ps to -10.2 ps between earlier runs with no change to their RTL, because the synthesis estimate of a tile's outputs moves by about 150 ps between netlists. The unit rows of the NI and the home were not taken again on the final RTL |
 | port budgets outside the mesh | the link, credit and reach ports of a tile have budgets that add up to one cycle between two tiles ("Synthesis and timing", section Constraints). Every other port still assumes a register of the neighbouring block 500 ps from the edge, and the fabric's own ports carry 500 ps too, so a path from a fabric input through the mesh top into a tile leaves nothing for the top's wire: in the mesh top an L2 input (`i_l2_presp`) misses by 315.9 to 448.7 ps. The synchronous reset misses in the same way, by about 464 ps, and also reaches the fabric's valid and ready outputs through the units' reset gating. A reset register per tile with the gating moved to the fabric's pins, and the pin placement of the fabric that such budgets need, are proposed and not made ("Synthesis and timing", Reset into the tiles) |
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
 | reset of one socket in mid-traffic | a line that the reset socket had asked for with GetM or Upgrade can be lost, because the other socket's home may grant the request before its end of the link notices the reset, and the data then crosses to a socket that has just reset. The home logs ERR_LINE_LOST when it next needs the line. The specification allows this loss and the reference model now accepts it. Handing such grants back at the link-down was tried and not built: a grant that the far socket had taken and stored to before its reset would come back without that store ("Coherence protocol", Link down and reset). `sock_reset_k2` passes on its listed seed and on seeds 1212 and 2212, in the simulator and in Verilator, and has left the known issues |
 | streaming remote reads | RSP busy 81% of cycles (1,616 of 2,000) against the 90% target, after two attempts (`sock_stream_read_k8`). About 45 of the proxy agent's 48 trackers are busy, and each waits 160 to 190 cycles for the far socket's RemoteUnblock, about twice the zero-load figure, so they bring in 0.15 to 0.16 lines a cycle. Where that time goes in the far socket is not yet measured. The Data from the two memory bridges in column K-1 now climbs it on both R VCs, which took the queue out of that column but left the figure where it was. The link flush after the stream gives up 2,560 E lines at about 0.047 PutEs a cycle, since each PutE holds a proxy home line buffer until its RemoteAck. With 1,024 PutEs in flight that averages about 21,800 cycles a PutE even with fair service, past the test's 20,000-cycle limit. With the router's entry count kept while a local head cannot bid, the tiles near node K-1 are served and the tiles at the far ends of row 0 and column K-1 wait longest; every PutE completes, and 10 wait past the limit. Faster needs give-ups that hold no line buffer, a protocol change |
 | link layer proof | for all time over one session only: the default tasks keep ENABLE and the training condition set and the PHY from timing the link out, at `LINK_DELAY` = 1. With the link going down and training again the proof is bounded (`sock_link.sby credits_bmc` and `req_bmc`, outside CI, no failure up to steps 23 and 27 in 30 and 22 minutes, the first on the RTL with the recovery rule) and the PDR tasks were not finished; between sessions the link rests on its checker and on the link layer testbench (`dv/sock_link`) |
 | link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. An end that waits in DOWN for the other end repeats its LinkDown every 64 cycles, and a LinkDown ends a training, so the link recovers from two trainings left in a row (`sock_link_train_abort_twice`) and from a PHY cut that loses every LinkDown (`sock_link_cut`, `sock_link_cut_k2`). Beats with credits alone count against the time-out, and the PHY passes a beat between two holds (`sock_link_credit_hold`, `sock_giveup_buffers_k2`) |
-| two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, the pipeline model runs its request kinds in three separate configurations, and in the configuration where the link drops with both sockets running only one cache of socket 1 stores and no L2 sends a request while the link is down ("Coherence protocol", What the models leave out) |
-| copies of error completions | a request for a remote line that reaches the proxy home while the link is DOWN or TRAINING gets its error completion, and the L2 installs the line. The proxy home recalls that copy once the L2 has taken the fill and serves nothing else for the line until then, but the link may reach UP before the recall is done (interface specification, Reset of one socket). Its data is not defined, so a load that hits on it in that window reads undefined data without `err`. Found by the protocol model; holding training off instead would need a change to the link layer. Two error completions at the proxy home still give a copy that no entry names: a miss in a set with a retired way while the link is UP (as at a slice, where every later request for the line fails too) and a remote Grant for a requester that the entry does not name, which is logged as unexpected. The two-socket tests other than the `sock_keep_*` and `sock_error_*` tests run with an L2 model that drops the line of an error completion at once |
+| two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, socket 0 only loads in the reset configuration, the pipeline model runs its request kinds in three separate configurations, and in the configuration where the link drops with both sockets running only one cache of socket 1 stores and no L2 sends a request while the link is down ("Coherence protocol", What the models leave out) |
+| copies of error completions | LINK_STATUS.STATE reads UP only once the proxy home has taken back every copy that an error completion of the link gave, so the link can be up inside the bridge for a while (STATE reads TRAINING) before software sees it (interface specification, Reset of one socket). Two error completions at the proxy home still give a copy that no entry names: a miss in a set with a retired way while the link is UP (as at a slice, where every later request for the line fails too) and a remote Grant for a requester that the entry does not name, which is logged as unexpected. The two-socket tests other than the `sock_keep_*`, `sock_error_*`, `sock_err_copy_*` and `sock_status_settle_*` tests run with an L2 model that drops the line of an error completion at once |
 | mutants on this landing's lines | the six rows over the proxy home's AMO check and recall of error-completion copies cover 6 of their 20 candidate lines. The two lines that record the grant of a RemoteData with `err` have no row, because none of the draw's operators fits them ("Planted faults (mutants)", Eighth draw) |
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
