@@ -1613,4 +1613,20 @@ test                           case
 ``sock_home_link_down_err``    ``sock_home_link_down`` traffic with error copies evicted at once
                                and their Recall answers held 40 cycles
 ``sock_home_remote_err``       grants with ``err`` on 20% of RemoteData, then snoops and Puts
+``sock_home_settled_open``     ``o_settled`` low while one or several error copies are open,
+                               also with the link up, and rising once the last is back
+``sock_home_settled_pipe``,    requests taken in each of the 8 cycles before the link comes up,
+``sock_home_settled_pipe_bp``  so that one is in cycle 4 or 5 as it does, with and without
+                               stalls
+``sock_home_settled_sleeper``  a request asleep behind a GetM whose Recall answer outlasts the
+                               close gets its error fill in DOWN, and the link comes up with
+                               that copy open
+``sock_home_settled_big``      the same at 512 sets
+``sock_home_settled_hold``     an error fill whose R ready is held 500 cycles, with the link up
+``sock_home_settled_kinds``,   the four kinds and random traffic across link downs, with every
+``sock_home_settled_random``   test's check of ``o_settled``
 =============================  ===============================================================
+
+Every test of the testbench checks ``o_settled``: it must be low while an
+error copy is open, in any link state, it must not fall while the link
+stays up, and it must rise within 32 cycles once nothing can still fail.
