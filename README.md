@@ -142,10 +142,11 @@ has the details.
 | layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL. Every block routes with no DRC violation, in a 518 um outline for every kind of tile. Best figures over the layouts: the bridge tile meets every timing item (+10.1 ps setup slow); the bridge and I/O tile misses hold at the fast corner by 0.4 ps (first layout, whose setup missed by 17.8 ps) or 3.0 ps (second, setup +54.3 ps); the bridge and socket tile misses setup at the slow corner by 78.0 ps (a returned response credit into the allocators, and a response link output against its 450 ps share). In the mesh top every path between tiles meets (worst +105.0 ps, a response credit), it is proved equal to its RTL, and it misses setup by 2,503.1 ps at best on the reset and the fabric's inputs (see Known issues). The home of every tile and the multi-socket bridge give no answer in equivalence | `make pnr-mesh2` |
 | netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | not met: synthesis of the flat mesh (1,266,732 cells) misses 2.5 ns by 195 ps by its own estimate, so `make gls` stops before the test. Run by hand on that netlist, the test passed 14,162 cycles with memory equal to the golden memory and no X on 144 control signals after reset | `make gls` |
 
-Planted faults (`make mutants`, run in CI): of 66 one-line RTL faults, 63
+Planted faults (`make mutants`, run in CI): of 70 one-line RTL faults, 67
 are caught by their tests, one is proved equivalent and two are waived
-with their reasons. The 6 newest rows cover the proxy home's AMO check
-and its recall of error-completion copies. All 66 ran in the last CI run.
+with their reasons. The 4 newest rows cover the proxy home's settled
+register and the STATE field of LINK_STATUS, and all four are caught
+(`dv/mutants/run.sh`, outside CI).
 
 CI (`bash .ci/run` on a clean clone, 8 cores of an otherwise idle
 machine, `CI=true`, an empty `HOME`, 2026-12-23, on this landing before its
@@ -254,7 +255,7 @@ after reset every line is served again.
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 misses 2.5 ns in `make synth` by 266 ps (row below). 54 of the 56 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
+| multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 misses 2.5 ns in `make synth` by 266 ps (row below). 59 of the 61 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
 | clock of the whole design | `make synth` misses 2.5 ns on this landing's RTL in tile K-1 alone, by 266 ps, and meets it elsewhere (+26 ps worst in the other tiles, +37.8 ps on the fabric's paths from the tiles to its output ports). On the RTL before the proxy home's settled register tile K-1 had +67 ps with the same flow. The change adds one register and its inputs, and synthesis then built a different netlist whose worst path runs from the home slice's cycle-4 request into a directory macro's address, logic the change left as it was; with ideal clocks and unrepaired nets tile K-1 is at -436 ps before the change and -771 ps after, so its margin rests on the synthesis tool's repair. A second attempt, which took the cycle-4 term out of the register and required the link to have been up a cycle instead, gave -190 ps on another path (the proxy home's tracker file into its class R flit register) and was not kept, because the layout of this landing was already running on the first. Shortening these paths in the RTL was not done. The margins are thin: the same output paths went from +95.7 to +140.5 ps to -10.2 ps between earlier runs with no change to their RTL, because the synthesis estimate of a tile's outputs moves by about 150 ps between netlists. The unit rows of the NI and the home were not taken again on the final RTL |
 | port budgets outside the mesh | the link, credit and reach ports of a tile have budgets that add up to one cycle between two tiles ("Synthesis and timing", section Constraints). Every other port still assumes a register of the neighbouring block 500 ps from the edge, and the fabric's own ports carry 500 ps too, so a path from a fabric input through the mesh top into a tile leaves nothing for the top's wire: in the mesh top an L2 input (`i_l2_presp`) misses by 315.9 to 448.7 ps. The synchronous reset misses in the same way, by about 464 ps, and also reaches the fabric's valid and ready outputs through the units' reset gating. A reset register per tile with the gating moved to the fabric's pins, and the pin placement of the fabric that such budgets need, are proposed and not made ("Synthesis and timing", Reset into the tiles) |
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
@@ -264,7 +265,7 @@ after reset every line is served again.
 | link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. An end that waits in DOWN for the other end repeats its LinkDown every 64 cycles, and a LinkDown ends a training, so the link recovers from two trainings left in a row (`sock_link_train_abort_twice`) and from a PHY cut that loses every LinkDown (`sock_link_cut`, `sock_link_cut_k2`). Beats with credits alone count against the time-out, and the PHY passes a beat between two holds (`sock_link_credit_hold`, `sock_giveup_buffers_k2`) |
 | two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, socket 0 only loads in the reset configuration, the pipeline model runs its request kinds in three separate configurations, and in the configuration where the link drops with both sockets running only one cache of socket 1 stores and no L2 sends a request while the link is down ("Coherence protocol", What the models leave out) |
 | copies of error completions | LINK_STATUS.STATE reads UP only once the proxy home has taken back every copy that an error completion of the link gave, so the link can be up inside the bridge for a while (STATE reads TRAINING) before software sees it (interface specification, Reset of one socket). Two error completions at the proxy home still give a copy that no entry names: a miss in a set with a retired way while the link is UP (as at a slice, where every later request for the line fails too) and a remote Grant for a requester that the entry does not name, which is logged as unexpected. The two-socket tests other than the `sock_keep_*`, `sock_error_*`, `sock_err_copy_*` and `sock_status_settle_*` tests run with an L2 model that drops the line of an error completion at once |
-| mutants on this landing's lines | the six rows over the proxy home's AMO check and recall of error-completion copies cover 6 of their 20 candidate lines. The two lines that record the grant of a RemoteData with `err` have no row, because none of the draw's operators fits them ("Planted faults (mutants)", Eighth draw) |
+| mutants on the bridge's newest lines | the six rows over the proxy home's AMO check and recall of error-completion copies cover 6 of their 20 candidate lines. The two lines that record the grant of a RemoteData with `err` have no row, because none of the draw's operators fits them ("Planted faults (mutants)", Eighth draw). The four rows over the settled register cover 4 of its 6 listed lines, and the branch that gates the credit fields of LINK_STATUS has no row, for the same reason (Ninth draw) |
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
