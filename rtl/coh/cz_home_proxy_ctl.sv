@@ -333,4 +333,10 @@ module cz_home_proxy_ctl
   a_flush_closing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush_take |-> i_link.closing);
 
+  // Settled rules
+  a_settled_holds_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settled_r && i_link.up |=> settled_r);
+  a_settled_nothing_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settled_r |-> !i_revoke_busy);
+
 endmodule
