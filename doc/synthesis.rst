@@ -314,6 +314,24 @@ runs with no change to their RTL (from +140.5 to -10.2 ps), so the margin
 there is thin. The run took about 15 minutes of wall time on two threads
 beside other jobs.
 
+On commit 337a987, which gave the proxy home its settled register and the
+home's pipeline an output of its cycle 4 valid, ``make synth`` misses the
+clock in tile K-1 by 266 ps. The plain, bridge and I/O tiles and the
+fabric came out with the figures of the table. Tile K-1 has 80,766
+flip-flops, 533,423 cells and 121,170 um2, and its worst path now runs in
+the home slice, from the cycle 4 request (``u_home.u_pipe.s4_req_r[54]``)
+through 45 gate levels into the address of a directory macro
+(``u_home.u_pipe.u_dir.g_bank[1]``). Paths in three other places miss by
+nearly as much: the same request into the home slice's tracker file
+(-263.4 ps), the proxy home's tracker file from its wake arbiter (-261.5
+ps) and the returned credits into the routers (-236.8 ps). A synthesis of
+tile K-1 alone on the commit before (556c4cf) gave the row of the table
+again, 67 ps, so the miss comes with that change. With the tile models the
+fabric timed at 37.8 ps as before, with 558.7 ps between tiles, 1,113.1 ps
+from the register block into the tiles and 1,588.0 ps from the tiles into
+the register block. That run took 11 minutes on two threads and held
+5.3 GB.
+
 The fabric gives the tiles
 zeros on the memory, DMA and link ports that they do not use, so that
 those ports reach only the tiles that read them.
@@ -949,9 +967,9 @@ a finished kind is kept when another is laid out again.
 ===================  ======================================  =====  ==========  =======  ==========  ======
 kind                 parameters                              tiles  flip-flops  cells    area (um2)  slack
 ===================  ======================================  =====  ==========  =======  ==========  ======
-bridge               ``IS_BRIDGE=1``, ``IS_IO=0``            2      46,639      263,326  64,427      45 ps
-bridge and I/O       ``IS_BRIDGE=1``, ``IS_IO=1``            1      58,243      313,761  71,389      84 ps
-bridge and socket    ``IS_BRIDGE=1``, ``IS_SOCK=1``          1      85,928      561,864  133,655     88 ps
+bridge               ``IS_BRIDGE=1``, ``IS_IO=0``            2      46,639      263,473  64,453      3 ps
+bridge and I/O       ``IS_BRIDGE=1``, ``IS_IO=1``            1      58,243      310,818  71,118      8 ps
+bridge and socket    ``IS_BRIDGE=1``, ``IS_SOCK=1``          1      85,906      558,186  133,243     25 ps
 mesh top             ``cz_fabric``, tiles as black boxes     1      601         2,718    375         344 ps
 ===================  ======================================  =====  ==========  =======  ==========  ======
 
@@ -959,7 +977,12 @@ The area includes the RAM macros: 14 in the bridge and the bridge and I/O
 tiles (ten fakeram7_256x256, two fakeregfile_128x64 and two
 fakeregfile_64x64, 28,528 um2), and 34 in the bridge and socket tile
 (58,707 um2), whose proxy directory has 64 sets at this size. The slack is
-the synthesis estimate.
+the synthesis estimate. The table is the synthesis of the last run (see
+Results below). Each tile's worst path runs through its home: from the
+pick of a tracker's class F message (bridge) or a line buffer's full flag
+(bridge and I/O) into the class F flit register, and in the bridge and
+socket tile from a tracker of the proxy home into its invalidation
+sequencer.
 
 Outline and channels
 ~~~~~~~~~~~~~~~~~~~~
@@ -1022,72 +1045,74 @@ the mesh pins hold, so that their wires in the top do not cross the links.
 Results
 ~~~~~~~
 
-The figures were taken by ``make pnr-mesh2`` with ``PNR_THREADS=4`` on
-the final RTL of this landing, one step at a time (``MESH2_STEPS``), on a
-machine shared with other work, so the times are wall times. The bridge
-and I/O and the bridge and socket tiles were laid out in this run with the
-settings above. The bridge tile was laid out earlier, before the macro
-ring, the 5 um halo, the pin keep-out, the repair margins and the copy of
-the fakeregfile_128x64 abstract were set, and it was not laid out again
-because it met every layout item. The top was laid out on the abstracts
-and models of these three. The memory is the peak of the largest step of
-the layout and of the equivalence checks.
+The figures were taken by ``make pnr-mesh2`` with ``PNR_THREADS=4`` and
+``SYN_THREADS=2`` on the RTL of commit 337a987, one step at a time
+(``MESH2_STEPS``), on a machine shared with other work, so the times are
+wall times. Every kind of tile was synthesized and laid out again in this
+run with the settings above, the bridge and the bridge and I/O tiles each
+beside the bridge and socket tile, and the top was laid out on the
+abstracts and models of these three. The memory is the peak of the
+largest step of the layout and of the largest process of the equivalence
+checks, beside which the check of its certificate took another 2.1 GB.
 
 ==============================  ==================  ==================  ==================  ====================
 figure (``make pnr-mesh2``)     bridge              bridge and I/O      bridge and socket   mesh top
 ==============================  ==================  ==================  ==================  ====================
 die                             518 um square       518 um square       518 um square       1,228 um square
-cell area, utilization          69,243 um2, 26%     76,371 um2, 29%     145,671 um2, 55%    1,077,330 um2 with
+cell area, utilization          69,248 um2, 26%     76,279 um2, 29%     144,130 um2, 55%    1,077,470 um2 with
                                                                                             the tiles, 72%
-standard cells, macros          329,779, 14         382,686, 14         700,526, 34         84,105, 4 tiles
-hold buffers added in layout    5,235               3,252               3,345               1,492
-detailed route                  310,633 nets, none  361,627 nets, none  677,907 nets, none  38,848 nets, none
+standard cells, macros          329,526, 14         378,890, 14         689,079, 34         85,614, 4 tiles
+hold buffers added in layout    1,089               707                 4,267               4,499
+detailed route                  307,405 nets, none  357,409 nets, none  665,930 nets, none  40,357 nets, none
                                 unrouted, no DRC    unrouted, no DRC    unrouted, no DRC    unrouted, no DRC
                                 violation           violation           violation           violation
-port clock latency, slow        510.5 to 595.5 ps   561.2 to 636.1 ps   652.4 to 756.8 ps   1,007.3 to
-                                                                                            1,152.2 ps
-port clock latency, fast        298.2 to 370.3 ps   319.9 to 392.3 ps   392.4 to 467.0 ps   583.8 to 719.0 ps
-setup, slow corner              met, 10.1 ps        met, 54.3 ps        missed, -134.6 ps   missed, -3,845.8 ps
-hold, slow corner               met, 32.8 ps        met, 56.0 ps        met, 31.4 ps        met, 64.9 ps
-setup, fast corner              met, 185.7 ps       met, 196.5 ps       met, 140.3 ps       missed, -2,888.9 ps
-hold, fast corner               met, 11.2 ps        missed, -3.0 ps     met, 1.2 ps         missed, -114.8 ps
-equivalence with the RTL        7 of 8 units and    not run             7 of 9 units and    proved equal in 3 s
-                                the top equal, the                      the top equal, the
-                                home no answer                          bridge no answer,
-                                                                        the home no answer
-layout, then checks             22, then 10         16, then 8 minutes  22, then 21
-                                minutes, then 37                        minutes, then
-                                of equivalence                          34 of
-                                                                        equivalence
-peak memory                     4.5 GB, 7.7 GB in   5.2 GB              9.4 GB, 7.7 GB in    3.1 GB
-                                equivalence                             equivalence
+port clock latency, slow        532.2 to 632.4 ps   478.3 to 556.3 ps   621.1 to 724.9 ps   1,243.2 to
+                                                                                            1,426.1 ps
+port clock latency, fast        321.3 to 389.3 ps   284.4 to 336.6 ps   366.3 to 447.6 ps   766.7 to 903.6 ps
+setup, slow corner              met, 36.7 ps        met, 51.5 ps        missed, -137.6 ps   missed, -1,690.6 ps
+hold, slow corner               met, 38.1 ps        met, 30.2 ps        met, 30.0 ps        met, 47.8 ps
+setup, fast corner              met, 193.5 ps       met, 223.8 ps       met, 130.1 ps       missed, -994.3 ps
+hold, fast corner               met, 0.9 ps         met, 11.6 ps        met, 2.3 ps         missed, -28.8 ps
+equivalence with the RTL        8 of 9 checks       8 of 10 checks      8 of 10 checks      proved equal in 5 s
+                                equal, the home no  equal, the NI and   equal, the bridge
+                                answer              the home no answer  and the home no
+                                                                        answer
+layout, then checks             30, then 9          16, then 10         45, then 20         9, then 2 minutes
+                                minutes, then 28    minutes, then 35    minutes, then 28
+                                of equivalence      of equivalence      of equivalence
+peak memory                     4.7 GB, 5.7 GB in   5.1 GB, 6.5 GB in   9.4 GB, 6.3 GB in   6.2 GB in the GDS
+                                equivalence         equivalence         equivalence         merge, 3.0 GB in
+                                                                                            layout
 ==============================  ==================  ==================  ==================  ====================
 
-Only the bridge tile meets every layout item. The bridge and I/O tile
-misses hold at the fast corner by 3.0 ps, and the bridge and socket tile
-misses setup at the slow corner. No tile passes equivalence. The home
-and the multi-socket bridge give no answer, and the bridge and I/O tile
-of this run was not checked. The top routes cleanly and is proved
-equal to ``cz_fabric`` with its four tiles compared at their pins, but
-misses setup at both corners and hold at the fast one. So ``make
-pnr-mesh2`` fails.
+The bridge and the bridge and I/O tiles meet every layout item, and the
+bridge and socket tile misses setup at the slow corner. No tile passes
+equivalence. The home gives no answer in every tile, and the
+multi-socket bridge and the NI of the bridge and I/O tile give none
+either. The top
+routes cleanly and is proved equal to ``cz_fabric`` with its four tiles
+compared at their pins, but misses setup at both corners and hold at the
+fast one. So ``make pnr-mesh2`` fails.
 
-The bridge and socket tile has been laid out twice with these settings.
-The third column is the second layout, whose repairs were given a price of
-area for speed of 20 against the layout tool's default of 1.2. That
-setting is taken back, because the first layout, at the default, came out
-better. The top has been laid out three times, the bridge and I/O tile
-twice (the first before the repair margins). Where an item still misses,
-this is the best figure of each design over its layouts:
+The bridge and socket tile has been laid out three times with these
+settings. The second layout gave its repairs a price of area for speed of
+20 against the layout tool's default of 1.2. That setting is taken back,
+because the first layout, at the default, came out better, and this run
+is at the default again. The top has been laid out four times, the bridge
+and I/O tile three times (the first before the repair margins) and the
+bridge tile twice (the first before the macro ring, the 5 um halo, the pin
+keep-out, the repair margins and the copy of the fakeregfile_128x64
+abstract were set). The bridge and I/O tile missed hold at the fast corner
+by 0.4 ps at best before and meets it in this run. Where an item still
+misses, this is the best figure of each design over its layouts:
 
 =====================  ====================  ====================  ===============================
 item                   design                best figure           layout (``make pnr-mesh2``)
 =====================  ====================  ====================  ===============================
 setup, slow corner     bridge and socket     missed, -78.0 ps      first, default price
-hold, fast corner      bridge and I/O        missed, -0.4 ps       first, before the margins
 equivalence            every tile            home not decided      every check so far
-setup, slow corner     mesh top              missed, -2,503.1 ps   second
-setup, fast corner     mesh top              missed, -1,660.9 ps   second
+setup, slow corner     mesh top              missed, -1,690.6 ps   fourth, this run
+setup, fast corner     mesh top              missed, -994.3 ps     fourth, this run
 hold, fast corner      mesh top              met, 14.2 ps          second
 =====================  ====================  ====================  ===============================
 
@@ -1097,42 +1122,50 @@ The first layout of the bridge and socket tile had 144,584 um2 of cells
 layout and 9.2 GB.
 
 The equivalence checks of the tiles run unit by unit (see Equivalence
-unit by unit). The bridge and socket tile adds the multi-socket bridge
-(``cz_sock``) as one unit. These are the checks of the two tiles that were
-checked, time in seconds:
+unit by unit). The bridge and I/O tile adds the I/O port (``cz_iop``) and
+the bridge and socket tile the multi-socket bridge (``cz_sock``) as one
+unit each. These are the checks of this run, in the order they ran, time
+in seconds:
 
-====================  ========================  ==================  ====================
-unit                  RTL module                bridge              bridge and socket
-====================  ========================  ==================  ====================
-``g_bridge.u_mem``    ``cz_mem``                equal, 8            equal, 13
-``u_agent``           ``cz_agent``              equal, 26           equal, 20
-``u_cfg_rx``          ``cz_cfg_rx``             equal, 3            equal, 4
-``u_ni``              ``cz_ni``                 equal, 582          equal, 17
-``u_reach``           ``cz_reach``              equal, 1            equal, 1
-``u_req_rtr``         ``cz_rtr``, NUM_VC = 2    equal, 17           equal, 14
-``u_rsp_rtr``         ``cz_rtr``, NUM_VC = 4    equal, 53           equal, 45
-``g_sock.u_sock``     ``cz_sock``               not built           no answer, 57
-the top               ``cz_tile`` with boxes    equal, 2            equal, 1
-``u_home``            ``cz_home``               no answer, 1,529    no answer, 1,708
-====================  ========================  ==================  ====================
+====================  ========================  ==================  ==================  ====================
+unit                  RTL module                bridge              bridge and I/O      bridge and socket
+====================  ========================  ==================  ==================  ====================
+``g_bridge.u_mem``    ``cz_mem``                equal, 9            equal, 9            equal, 17
+``g_iop.u_iop``       ``cz_iop``                not built           equal, 34           not built
+``g_sock.u_sock``     ``cz_sock``               not built           not built           no answer, 63
+``u_agent``           ``cz_agent``              equal, 27           equal, 23           equal, 29
+``u_cfg_rx``          ``cz_cfg_rx``             equal, 2            equal, 2            equal, 3
+``u_home``            ``cz_home``               no answer, 1,201    no answer, 1,172    no answer, 1,106
+``u_ni``              ``cz_ni``                 equal, 302          no answer, 753      equal, 25
+``u_reach``           ``cz_reach``              equal, 1            equal, 1            equal, 1
+``u_req_rtr``         ``cz_rtr``, NUM_VC = 2    equal, 17           equal, 15           equal, 15
+``u_rsp_rtr``         ``cz_rtr``, NUM_VC = 4    equal, 55           equal, 54           equal, 43
+the top               ``cz_tile`` with boxes    equal, 3            equal, 1            equal, 1
+====================  ========================  ==================  ==================  ====================
 
-Every check that gave no answer ran out of its 8 GB: the multi-socket
-bridge after 57 s, as it did on the first layout, the home of the bridge
-tile after 1,529 s and that of the bridge and socket tile after 1,708 s.
-The bridge and I/O tile of this run was not checked.
+The multi-socket bridge ran out of its 8 GB after 63 s, as it did in the
+layouts before. The home ran out of its 8 GB in the bridge and I/O and
+the bridge and socket tiles, and out of its 1,200 s in the bridge tile.
+The NI of the bridge and I/O tile is the same unit, with the same
+parameters, as the NI of the bridge tile, which was proved equal in
+302 s. In the bridge and I/O tile the search found no relation between
+the registers of the RTL and the routed NI within its share of the time
+(750 s) and left outputs toward the agent undecided. In the layout
+before, the bridge tile's NI took 582 s.
 
 Worst paths
 ~~~~~~~~~~~
 
 The misses, with their worst paths at the slow corner unless noted:
 
-* Bridge and socket tile, -78.0 ps at best. Two groups of paths of the
-  response router miss. The returned credit ``i_rsp_credit[5]`` (south
-  entry) launches at the late end of the port clock window and reaches
-  the router's allocators through about 230 ps of inverters, because the
-  router sits about 330 um north of the south edge. The allocators and
-  the wire on to the west edge then take about 1,650 ps to the link
-  payload registers of the west output (``g_output[4].u_output.link_payload_r[115]``, -75.4 ps in the first
+* Bridge and socket tile, -78.0 ps at best and -137.6 ps in this run.
+  Two groups of paths of the response router miss. The returned credit
+  ``i_rsp_credit[5]`` (south entry) launches at the late end of the port
+  clock window and reaches the router's allocators through about 230 ps
+  of inverters, because the router sits about 330 um north of the south
+  edge. The allocators and the wire on to the west edge then take about
+  1,650 ps to the link payload registers of the west output
+  (``g_output[4].u_output.link_payload_r[115]``, -75.4 ps in the first
   layout, -134.6 ps into ``link_payload_r[63]`` in the second). Those
   registers sit at the west edge, so the path already runs the shortest
   way from the south pin through the router to the west edge, about
@@ -1146,29 +1179,57 @@ The misses, with their worst paths at the slow corner unless noted:
   the response router is pushed north and its output registers toward
   its middle. The credit path needs the register of `Credits between
   tiles`_. The output paths would need each output's link registers
-  placed at its own edge, which no setting of the flow does.
-* Bridge and I/O tile, fast corner hold, -3.0 ps. ``o_reach[11]`` leaves
+  placed at its own edge, which no setting of the flow does. In this run
+  the east output is the worst, -137.6 ps from ``link_payload_r[41]`` to
+  ``o_rsp_link[307]``, with 401 ps of buffered wire after the register. A
+  returned credit of the east entry (``i_rsp_credit[7]``) misses by 71.6 ps
+  into that input's entry count (``g_input[2].u_input.count_r``). A path
+  inside the proxy home misses as well, by 79.6 ps, from a tracker
+  (``u_trk.trk_r[31][133]``) into the invalidation sequencer's node mask
+  (``u_seq.mask_r[33]``). Synthesis gave the same kind of path the least
+  slack of the tile (25 ps), and the layouts before did not report it
+  among their misses.
+* Bridge and I/O tile, fast corner hold, -3.0 ps in the layout before,
+  met with 11.6 ps in this run. In that layout ``o_reach[11]`` leaves
   ``u_reach.reach_r[11]``, whose clock arrives 71 ps before the late end
   of the port clock window, and reaches the pin 98 ps later, where the
   receiving tile's register is taken to sit at the late end. The layout
   picks one latest register for both corners, and its own timing saw
   this path as met.
-* Mesh top, -3,845.8 ps at the slow corner and -2,888.9 ps at the fast
-  one, from ``i_rst_n`` through tile 0 to ``o_mem_ar_valid[3]``, and hold
-  at the fast corner, -114.8 ps at tile 0's ``i_rst_n``. Both come from
-  the reset and the timing model of the bridge and I/O tile (see `Reset
-  into the tiles`_). The L2 inputs into the tiles miss as well (see `L2
-  inputs into the tiles`_).
+* Mesh top, -1,690.6 ps at the slow corner and -994.3 ps at the fast
+  one, from ``i_rst_n`` through tile 3 to ``o_mem_aw_valid[0]``, and hold
+  at the fast corner, -28.8 ps at tile 2's ``i_rst_n``. Both come from
+  the reset and the timing model of the bridge tile (see `Reset into the
+  tiles`_). A second hold miss at the fast corner, -23.0 ps, runs from
+  tile 0 to the fabric's output ``o_mem_w_valid[3]``. The output leaves
+  the tile 391 ps after its clock pin, whose clock arrives at 480 ps, and
+  reaches the fabric's pin at 911 ps. The hold check asks for 934 ps, the
+  late end of the port clock window (904 ps) plus 10 ps of uncertainty
+  and the port's 20 ps. The L2 inputs into the tiles miss as well (see
+  `L2 inputs into the tiles`_).
 
 Credits between tiles
 ~~~~~~~~~~~~~~~~~~~~~
 
 In the mesh top every path between tiles meets at both corners. In its
-last layout the worst, a response credit from tile 3 (``o_rsp_credit[11]``,
-north entry) into tile 1 (``i_rsp_credit[5]``, south entry), has 105.0 ps
-of setup slack at the slow corner, and no path between tiles has less
-than 133.9 ps of hold slack. So only the receiving tile's own budget
-misses, in the bridge and socket tile (see Worst paths).
+last layout the worst, a response credit from tile 0 (``o_rsp_credit[8]``,
+east entry) into tile 1 (``i_rsp_credit[2]``, west entry), has 218.5 ps
+of setup slack at the slow corner (105.0 ps in the layout before), and no
+path between tiles has less than 125.4 ps of hold slack, a response link
+bit from tile 0 into tile 1 at the fast corner. So only the receiving
+tile's own budget misses, in the bridge and socket tile (see Worst paths).
+The report of the paths between tiles gives the worst of each group of
+mesh ports at both corners:
+
+==========  ===========  ===========  ===========  ===========
+group       setup, slow  hold, slow   setup, fast  hold, fast
+==========  ===========  ===========  ===========  ===========
+req_link    668.9 ps     310.1 ps     1,554.1 ps   156.3 ps
+rsp_link    610.5 ps     290.4 ps     1,514.6 ps   125.4 ps
+req_credit  319.7 ps     329.6 ps     1,299.1 ps   133.4 ps
+rsp_credit  218.5 ps     293.9 ps     1,300.6 ps   140.8 ps
+reach       680.5 ps     517.5 ps     1,577.8 ps   231.1 ps
+==========  ===========  ===========  ===========  ===========
 
 We did not restructure the router for the credit path, because it cannot
 be done without changing a cycle at a cost a tile can carry. An arriving
@@ -1196,7 +1257,7 @@ Reset into the tiles
 
 ``i_rst_n`` is a synchronous reset, timed like any other input. It enters
 the fabric 500 ps after the port clock, and in the top about 400 ps of
-buffers carry it across the die to the tile pins (416 ps to tile 0 in the
+buffers carry it across the die to the tile pins (423 ps to tile 3 in the
 last layout). Inside a tile it reaches every flip-flop, and the tile was
 laid out with the same 500 ps at its own pin. The two budgets add up to
 more than a cycle, so the reset misses whatever the top does with its
@@ -1208,16 +1269,19 @@ The top reports far larger misses, because the tiles' timing models
 overstate the reset. On the bridge tile the model asks a setup time of
 1,876 to 1,980 ps where the tile's own path to its registers, counted the
 same way, needs 1,145 ps, and it gives 2,432 ps from ``i_rst_n`` to
-``o_mem_w_valid`` where the tile takes 658 ps. The model of the bridge and
-I/O tile from this run asks 4,465.5 ps of setup for ``i_rst_n`` at the
-slow corner and gives 4,491.5 ps through to ``o_mem_ar_valid``, which makes
-the worst path of the last top layout (-3,845.8 ps, to
-``o_mem_ar_valid[3]``). At the fast corner it asks 656.6 ps of hold, which
-makes the top's only hold miss (-114.8 ps at tile 0's ``i_rst_n``). The
-mesh port arcs that we compared agree with the tiles' own timing. With the
-late ``i_rst_n`` arcs taken out of copies of the models of the second top
-layout, the reset still missed by 464.0 ps at ``o_l2_fill_valid[2]``,
-because the units gate their valid and ready outputs with it.
+``o_mem_w_valid`` where the tile takes 658 ps. The model of the bridge
+tile from the last run asks 2,191.3 ps of setup for ``i_rst_n`` at the
+slow corner and gives 2,454.2 ps through to ``o_mem_aw_valid``, which
+makes the worst path of the last top layout (-1,690.6 ps, to
+``o_mem_aw_valid[0]``). At the fast corner it asks 488.3 ps of hold, which
+makes the top's worst hold miss (-28.8 ps at tile 2's ``i_rst_n``). In the
+layout before, the model of the bridge and I/O tile asked 4,465.5 ps of
+setup for ``i_rst_n`` and 656.6 ps of hold, and the top missed by
+3,845.8 ps. The mesh port arcs that we compared agree with the tiles' own
+timing. With the late ``i_rst_n`` arcs taken out of copies of the models
+of the second top layout, the reset still missed by 464.0 ps at
+``o_l2_fill_valid[2]``, because the units gate their valid and ready
+outputs with it.
 
 The units do that as the interface specification asks (section Reset and
 start-up), for example ``o_w_valid`` of the memory bridge, which makes
@@ -1239,8 +1303,9 @@ L2 inputs into the tiles
 The L2 ports of the fabric carry the default budget of 500 ps at the
 fabric's pins, and each tile was laid out with the same 500 ps at its own
 pins. That leaves nothing for the wire of a 1,228 um top. In the last
-layout ``i_l2_presp[398]`` crosses the top to tile 1's ``i_l2_presp[132]``
-and misses by 448.7 ps at the slow corner (315.9 ps in the second layout).
+layout ``i_l2_presp[397]`` crosses the top to tile 1's ``i_l2_presp[131]``
+and misses by 526.0 ps at the slow corner (315.9 and 448.7 ps in the two
+layouts before).
 The fabric's L2 pins placed at their tile's edge, or fabric and tile
 budgets for those ports that add up to one cycle as the mesh ports do,
 would close these paths. Neither was made.
@@ -1248,8 +1313,9 @@ would close these paths. Neither was made.
 Not run
 -------
 
-* The equivalence checks of the bridge and I/O tile of this run, and a
-  check of a home of any kind that gives an answer (see Results).
+* A check that gives an answer for the home of any kind of tile, for the
+  multi-socket bridge and for the NI of the bridge and I/O tile (see
+  Results).
 * A timing of the mesh top with the tiles' netlists and parasitics in
   place of their models, which overstate the reset, and a check of each
   model against the tile's own boundary timing before the top uses it.
@@ -1267,5 +1333,8 @@ Not run
   the fakeregfile_128x64 abstract that the mesh tiles read.
 * Hold repair with the layout tool's padding turned off
   (``HOLD_SLACK_MARGIN`` just under zero).
+* A change that brings tile K-1 of ``make synth`` back within the clock on
+  commit 337a987, whose miss of 266 ps is given with the synthesis
+  results.
 * A layout of the 8 by 8 design. Its timing by ``make synth`` has no wires
   between the tiles, because nothing is placed between them.
