@@ -219,9 +219,10 @@ Results
 Each figure names the make target in its first column. Every row was
 taken on the RTL with the multi-socket bridge, by ``make syn-routers``,
 ``make syn-units`` and ``make synth``, each with ``SYN_THREADS=2``. The
-rows of ``syn-routers``, ``cz_sock_home`` and ``synth`` were taken on
-this landing's final RTL with the mesh port budgets, the driving cell and
-the load of `Constraints`_. The other rows are from earlier RTL under the
+rows of ``cz_sock_home`` and ``synth`` were taken on this landing's RTL
+(commit 337a987, with the proxy home's settled register), and the row of
+``syn-routers`` on the landing's before, with the mesh port budgets, the
+driving cell and the load of `Constraints`_. The other rows are from earlier RTL under the
 budgets before them. The
 slack is the synthesis tool's estimate of the layout, with wires, the
 clock tree and port buffers. The area includes the RAM macros, whose
@@ -241,26 +242,26 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
 ``syn-unit UNIT=cz_iop``               11,588      45,607      6,529       0           420
 ``syn-unit UNIT=cz_sock_agent``        9,156       44,814      7,719       1,559       10
-``syn-unit UNIT=cz_sock_home``         24,582      236,615     54,429      24,492      57
+``syn-unit UNIT=cz_sock_home``         24,582      233,787     54,327      24,492      42
 ``syn-unit UNIT=cz_tile`` (bridge)     46,296      263,303     60,178      24,400      95
 ``syn-unit UNIT=cz_tile`` (tile K-1)   80,800      538,822     121,736     49,901      31
 ``synth``, plain tile (58)             41,755      242,869     56,897      23,850      38
 ``synth``, bridge tile (4)             46,296      258,828     59,874      24,400      26
 ``synth``, I/O tile (1)                53,529      283,716     63,311      23,850      31
-``synth``, tile K-1 (1)                80,757      536,015     121,419     49,901      67
+``synth``, tile K-1 (1)                80,766      533,423     121,170     49,901      -266
 ``synth``, fabric without tiles        1,303       6,082       881         0           196
-``synth``, whole 8 by 8 design         2,742,563   15,947,527  3,725,115   1,554,633   26
+``synth``, whole 8 by 8 design         2,742,572   15,944,935  3,724,867   1,554,633   -266
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The rows of ``cz_ni``, ``cz_home`` and ``cz_sock_agent`` were taken
 again on the RTL of the landing that gave the
 proxy home its remote DMA requests and AMOs, the flush at one set a
 cycle, the proxy agent's hand-back and the NI's spill buffer at node K-1.
-The ``synth`` rows and the row of tile K-1 alone were taken on that
-landing's RTL with the changes that brought tile K-1 within the clock
+The row of tile K-1 alone was taken on that landing's RTL with the
+changes that brought tile K-1 within the clock
 (commit 306dbce, see `Timing of tile K-1`_). That RTL also holds the
-link's recovery rule. Tile K-1 alone gave the same netlist as in ``make
-synth``. The other rows, ``syn-unit UNIT=cz_tile`` for the bridge tile
+link's recovery rule. Tile K-1 alone gave the same netlist as ``make
+synth`` did on that RTL. The other rows, ``syn-unit UNIT=cz_tile`` for the bridge tile
 among them, are from the RTL before those changes. On the RTL before them the proxy agent met the clock
 by less than a picosecond (0.3 ps in ``estimate.rpt``), on a path from
 ``i_link_up``, after the port's 500 ps budget, into the count of owed REQ
@@ -331,6 +332,18 @@ fabric timed at 37.8 ps as before, with 558.7 ps between tiles, 1,113.1 ps
 from the register block into the tiles and 1,588.0 ps from the tiles into
 the register block. That run took 11 minutes on two threads and held
 5.3 GB.
+
+With ideal clocks and unrepaired nets tile K-1 has -436.1 ps on the
+commit before and -770.5 ps on this one, so its margin in the estimate
+rests on the repairs of synthesis, and one register more moved the
+result by 333 ps. We tried a second form of the register, which takes
+the cycle 4 term out and asks instead that the link was up in the cycle
+before (one cycle later to UP, no output of the pipeline). Tile K-1 alone
+then gave -190 ps, on a path from the proxy home's tracker file into its
+class R flit register. It was not kept, because the layout of the mesh
+was already running on commit 337a987, and the miss stands as a known
+issue. The proxy home alone (``make syn-unit UNIT=cz_sock_home``) meets
+the clock on commit 337a987 with 42 ps.
 
 The fabric gives the tiles
 zeros on the memory, DMA and link ports that they do not use, so that
