@@ -139,33 +139,34 @@ has the details.
 | whole 8 by 8 design | synthesized and timed at 2.5 ns | not met: 2,742,572 flip-flops, 15.9 million cells, 3.72 mm2 (1.55 mm2 of RAM macros) on this landing's RTL, -266 ps worst (inside tile K-1). At the fabric level the tiles' paths to its output ports have +37.8 ps and tile to tile +558.7 ps | `make synth` |
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on this landing's RTL and mesh port budgets: 9,173 um2 of cells at 49% utilization, 117 hold buffers; setup and hold +168.8 and +31.5 ps slow, +341.1 and +21.2 ps fast; routed netlist proved equal in 44 s | `make pnr-routers` |
 | layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met on this landing's RTL and mesh port budgets, on equivalence only: routed with no DRC violation and 5,219 hold buffers, setup and hold +165.9 and +40.3 ps slow, +319.6 and +8.3 ps fast. Every unit but the home, the tile's own wiring, the home's own logic and six of its seven parts were proved equal; the home's tracker file gave no answer (out of its 7 GB after 141 s) | `make pnr-tile` |
-| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL. Every block routes with no DRC violation, in a 518 um outline for every kind of tile. Best figures over the layouts: the bridge tile meets every timing item (+10.1 ps setup slow); the bridge and I/O tile misses hold at the fast corner by 0.4 ps (first layout, whose setup missed by 17.8 ps) or 3.0 ps (second, setup +54.3 ps); the bridge and socket tile misses setup at the slow corner by 78.0 ps (a returned response credit into the allocators, and a response link output against its 450 ps share). In the mesh top every path between tiles meets (worst +105.0 ps, a response credit), it is proved equal to its RTL, and it misses setup by 2,503.1 ps at best on the reset and the fabric's inputs (see Known issues). The home of every tile and the multi-socket bridge give no answer in equivalence | `make pnr-mesh2` |
+| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL. Every block routes with no DRC violation, in a 518 um outline for every kind of tile. In this landing's layouts the bridge tile meets every timing item (+36.7 ps setup slow, +0.9 ps hold fast) and so does the bridge and I/O tile (+51.5 ps and +11.6 ps); the bridge and socket tile misses setup at the slow corner by 137.6 ps on the response router's east link outputs against their 450 ps share (best over its layouts -78.0 ps), and inside it by 79.6 ps from the proxy home's tracker file. In the mesh top every path between tiles meets (worst +218.5 ps setup, a response credit, and +125.4 ps hold), it is proved equal to its RTL, and it misses setup by 1,690.6 ps slow and 994.3 ps fast on the reset through the tiles' timing models, an L2 input by 526.0 ps, and hold at the fast corner by 28.8 ps on the reset (see Known issues). The home of every tile and the multi-socket bridge give no answer in equivalence | `make pnr-mesh2` |
 | netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | not met: synthesis of the flat mesh (1,266,732 cells) misses 2.5 ns by 195 ps by its own estimate, so `make gls` stops before the test. Run by hand on that netlist, the test passed 14,162 cycles with memory equal to the golden memory and no X on 144 control signals after reset | `make gls` |
 
 Planted faults (`make mutants`, run in CI): of 70 one-line RTL faults, 67
 are caught by their tests, one is proved equivalent and two are waived
 with their reasons. The 4 newest rows cover the proxy home's settled
-register and the STATE field of LINK_STATUS, and all four are caught
-(`dv/mutants/run.sh`, outside CI).
+register and the STATE field of LINK_STATUS, and all four are caught.
+All 70 ran in the last CI run.
 
-CI (`bash .ci/run` on a clean clone, 8 cores of an otherwise idle
-machine, `CI=true`, an empty `HOME`, 2026-12-23, on this landing before its
-last README commit): 824 passed, 0 failed in 32 minutes 37 seconds and
-14,200 processor-seconds as the shell counts them (coverage 8,443, the
-simulator's tests 3,319 and 684, the proofs 1,402). On 2 cores
-(`taskset -c 0,1`) the landing before the six newest mutant rows took 90
-minutes 27 seconds (see Known issues). CI runs each test
-once where one run is enough: 150 tests of the full build and 83 of the
-minimal build in the simulator, 520 runs in Verilator with coverage,
-among them the two-socket tests at K = 2 and K = 3, then 66 mutant rows,
-19 proof tasks, the lints and structural checks of both builds, the
-coverage figures (full build 98.8% of lines and 98.9% of branches,
-minimal build 95.8% and 95.5%), the cover points (246, all hit) and the
-plan's test list. A test listed as a known issue gets one minute in CI.
+CI (`bash .ci/run` on a clean clone, 8 cores, `CI=true`, an empty `HOME`,
+2026-12-24, on this landing before its README and layout commits, with a
+layout's equivalence check on the same machine for its first 20
+minutes): 848 passed, 0 failed in 31 minutes 15 seconds and 13,300
+processor-seconds as the shell counts them (coverage 7,156, the
+simulator's tests 2,781 and 522, the mutants 1,662, the proofs 1,115).
+On 2 cores (`taskset -c 0,1`) the landing before took 90 minutes 27
+seconds (see Known issues). CI runs each test once where one run is
+enough: 152 tests of the full build and 83 of the minimal build in the
+simulator, 538 runs in Verilator with coverage, among them the two-socket
+tests at K = 2 and K = 3, then 70 mutant rows, 19 proof tasks, the lints
+and structural checks of both builds, the coverage figures (full build
+98.8% of lines and 98.9% of branches, minimal build 95.8% and 95.6%), the
+cover points (260, all hit) and the plan's test list. A test listed as a
+known issue gets one minute in CI.
 `make test` and `make coverage` still run every test in both simulators,
 and the verification plan lists what CI leaves to them.
 
-Proofs (`make formal`, run in CI, 19 tasks, 1,402 processor-seconds in the last CI run): the
+Proofs (`make formal`, run in CI, 19 tasks, 1,115 processor-seconds in the last CI run): the
 router's eleven properties (no flit lost or duplicated, packet order per
 VC, productive hops, the Y-hop VC, credits and buffers, and the grant
 bound) are proved for all time by induction on the request and the
@@ -197,10 +198,10 @@ checking each, 16 minutes in all on a machine shared with other jobs).
 The 8 of the one-socket message and home pipeline models, which this
 landing did not change, passed in the run before (34 to 127 s each).
 
-Line and branch coverage (`make coverage` as CI runs it, over the 520
+Line and branch coverage (`make coverage` as CI runs it, over the 538
 Verilator runs of the CI run above, Verilator's counts, the 7 by 7 and 8
 by 8 tests left out): full build 98.8% of lines and 98.9% of branches,
-minimal build 95.8% and 95.5%, with 519 runs passing and the known issue
+minimal build 95.8% and 95.6%, with 537 runs passing and the known issue
 left out. Before the bridge the figures were 98.9% and
 99.5% in the full build and 97.0% and 93.9% in the minimal build. Every
 unit of the full build is at 95.9% of lines and 97.1% of branches or more;
@@ -257,7 +258,7 @@ after reset every line is served again.
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
 | multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 misses 2.5 ns in `make synth` by 266 ps (row below). 59 of the 61 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
 | clock of the whole design | `make synth` misses 2.5 ns on this landing's RTL in tile K-1 alone, by 266 ps, and meets it elsewhere (+26 ps worst in the other tiles, +37.8 ps on the fabric's paths from the tiles to its output ports). On the RTL before the proxy home's settled register tile K-1 had +67 ps with the same flow. The change adds one register and its inputs, and synthesis then built a different netlist whose worst path runs from the home slice's cycle-4 request into a directory macro's address, logic the change left as it was; with ideal clocks and unrepaired nets tile K-1 is at -436 ps before the change and -771 ps after, so its margin rests on the synthesis tool's repair. A second attempt, which took the cycle-4 term out of the register and required the link to have been up a cycle instead, gave -190 ps on another path (the proxy home's tracker file into its class R flit register) and was not kept, because the layout of this landing was already running on the first. Shortening these paths in the RTL was not done. The margins are thin: the same output paths went from +95.7 to +140.5 ps to -10.2 ps between earlier runs with no change to their RTL, because the synthesis estimate of a tile's outputs moves by about 150 ps between netlists. The unit rows of the NI and the home were not taken again on the final RTL |
-| port budgets outside the mesh | the link, credit and reach ports of a tile have budgets that add up to one cycle between two tiles ("Synthesis and timing", section Constraints). Every other port still assumes a register of the neighbouring block 500 ps from the edge, and the fabric's own ports carry 500 ps too, so a path from a fabric input through the mesh top into a tile leaves nothing for the top's wire: in the mesh top an L2 input (`i_l2_presp`) misses by 315.9 to 448.7 ps. The synchronous reset misses in the same way, by about 464 ps, and also reaches the fabric's valid and ready outputs through the units' reset gating. A reset register per tile with the gating moved to the fabric's pins, and the pin placement of the fabric that such budgets need, are proposed and not made ("Synthesis and timing", Reset into the tiles) |
+| port budgets outside the mesh | the link, credit and reach ports of a tile have budgets that add up to one cycle between two tiles ("Synthesis and timing", section Constraints). Every other port still assumes a register of the neighbouring block 500 ps from the edge, and the fabric's own ports carry 500 ps too, so a path from a fabric input through the mesh top into a tile leaves nothing for the top's wire: in the mesh top an L2 input (`i_l2_presp`) misses by 315.9 to 526.0 ps over its layouts. The synchronous reset misses in the same way, by about 464 ps, and also reaches the fabric's valid and ready outputs through the units' reset gating. A reset register per tile with the gating moved to the fabric's pins, and the pin placement of the fabric that such budgets need, are proposed and not made ("Synthesis and timing", Reset into the tiles) |
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
 | reset of one socket in mid-traffic | a line that the reset socket had asked for with GetM or Upgrade can be lost, because the other socket's home may grant the request before its end of the link notices the reset, and the data then crosses to a socket that has just reset. The home logs ERR_LINE_LOST when it next needs the line. The specification allows this loss and the reference model now accepts it. Handing such grants back at the link-down was tried and not built: a grant that the far socket had taken and stored to before its reset would come back without that store ("Coherence protocol", Link down and reset). `sock_reset_k2` passes on its listed seed and on seeds 1212 and 2212, in the simulator and in Verilator, and has left the known issues |
 | streaming remote reads | RSP busy 81% of cycles (1,616 of 2,000) against the 90% target, after two attempts (`sock_stream_read_k8`). About 45 of the proxy agent's 48 trackers are busy, and each waits 160 to 190 cycles for the far socket's RemoteUnblock, about twice the zero-load figure, so they bring in 0.15 to 0.16 lines a cycle. Where that time goes in the far socket is not yet measured. The Data from the two memory bridges in column K-1 now climbs it on both R VCs, which took the queue out of that column but left the figure where it was. The link flush after the stream gives up 2,560 E lines at about 0.047 PutEs a cycle, since each PutE holds a proxy home line buffer until its RemoteAck. With 1,024 PutEs in flight that averages about 21,800 cycles a PutE even with fair service, past the test's 20,000-cycle limit. With the router's entry count kept while a local head cannot bid, the tiles near node K-1 are served and the tiles at the far ends of row 0 and column K-1 wait longest; every PutE completes, and 10 wait past the limit. Faster needs give-ups that hold no line buffer, a protocol change |
@@ -270,9 +271,9 @@ after reset every line is served again.
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
 | layout of the bridge tile | `make pnr-tile` fails on equivalence only: the home is now checked part by part, and its tracker file runs out of memory. Its RTL holds the proxy home's 56 trackers, of which a slice uses 32, and the checker must show the unused ones stay at reset; no set-up under 7 GB was found |
-| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails after two layouts of each tile kind that missed and three of the top ("Synthesis and timing", Layout of the 2 by 2 mesh). Best figures: bridge and socket tile setup -78.0 ps at the slow corner, bridge and I/O tile hold -0.4 ps at the fast corner, mesh top setup -2,503.1 ps at the slow corner and -1,660.9 ps at the fast one. The bridge and socket tile's misses need RTL or placement that the flow cannot set: a registered credit input, which adds a cycle to the credit loop, and the response router's link registers at their own edges. The bridge and I/O tile's hold miss is on `o_reach[11]`, where the layout picks one latest register for both corners. The top's worst paths come from the tiles' timing models, which overstate the reset arcs (4,465.5 ps of setup asked for `i_rst_n`, where the tile's own path needs about 1,150 ps); the real reset and L2-input misses are in the row above. The home and the multi-socket bridge give no answer in equivalence (out of 8 GB), the mesh tiles' homes are not yet checked part by part, and the second layout of the bridge and I/O tile was not checked. The tile K-1 of the 8 by 8 design is not laid out |
-| hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree: the router pair took 117 hold buffers, the bridge tile 5,219, and the mesh tiles 3,252 to 5,235, where the mesh tiles took 21,000 to 46,000 before. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
-| netlist test | `make gls` fails at its synthesis step: the flat 2 by 2 mesh misses 2.5 ns by 195 ps by the synthesis estimate, on a path in tile 1 from the NI's class Q ejection head into the proxy home's tracker file, which the per-tile synthesis of the layout meets (+88 ps). A flat build times the repeated modules again with wires estimated over the whole mesh. A second attempt that keeps each tile as a module ran out of the memory a job may take, and a netlist built by hierarchy as in the layout was not tried. The test passes on the flat netlist, with no delays and in the simulator only |
+| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails ("Synthesis and timing", Layout of the 2 by 2 mesh). This landing laid out every kind of tile and the top again on its RTL: the bridge and the bridge and I/O tiles meet every layout item, the bridge and socket tile misses setup at the slow corner by 137.6 ps (its three layouts gave -78.0, -134.6 and -137.6 ps), and the top misses setup by 1,690.6 ps slow and 994.3 ps fast, its best over four layouts, and hold at the fast corner by 28.8 ps. The bridge and socket tile's misses need RTL or placement that the flow cannot set: the response router's link registers at their own edges, since the east link outputs spend 401 ps of buffered wire to the pin against a 450 ps share, and a registered credit input, which adds a cycle to the credit loop. Its worst internal path, from the proxy home's tracker file into the sequencer's mask (-79.6 ps), is logic this landing did not change. The top's worst paths come from the tiles' timing models, which overstate the reset arcs (2,454.2 ps from `i_rst_n` to a tile's `o_mem_aw_valid`); the real reset and L2-input misses are in the row on port budgets. The home and the multi-socket bridge give no answer in equivalence (out of the checker's memory or time), nor does the bridge and I/O tile's NI, which the bridge tile's check proves equal with the same parameters, and the mesh tiles' homes are not yet checked part by part. The tile K-1 of the 8 by 8 design is not laid out |
+| hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree: the router pair took 117 hold buffers, the bridge tile 5,219, and the mesh tiles 707 to 4,267 in this landing's layouts, where they took 21,000 to 46,000 before the port timing was changed. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
+| netlist test | `make gls` fails at its synthesis step: the flat 2 by 2 mesh misses 2.5 ns by 195 ps by the synthesis estimate, on a path in tile 1 from the NI's class Q ejection head into the proxy home's tracker file, which the per-tile synthesis of the layout meets (+25 ps in this landing's run). A flat build times the repeated modules again with wires estimated over the whole mesh. A second attempt that keeps each tile as a module ran out of the memory a job may take, and a netlist built by hierarchy as in the layout was not tried. The test passes on the flat netlist, with no delays and in the simulator only |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: in the simulator the full build's top-level tests at K = 2 and K = 3 have 16 further seeds (17 and 18 in part) of the 20 asked for, the minimal build's top-level and unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
 | `top_put_cross_recall_k3` stimulus | with seed 13022, on the testbench before the directory error planting was added, the test missed the cover point `pute_crossing_fwdgetm_with_recall` with every data check passing: no recall followed any of its six PutE crossings of a forwarded GetM. The testbench change altered the random stream, and the same seed now passes (`top_put_cross_recall_k3_seed13022`, kept as a test). The cause was not traced; the home's victim choice ties on a rotating pointer that the test does not steer, so the miss may recall another line of the set each time, which is read from the design document and not confirmed by a run |
