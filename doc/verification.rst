@@ -2032,8 +2032,9 @@ sock_training_request_served               a remote request issued while STATE r
 Entries marked "check" are also asserted directly by the test, which
 expects that fill or probe at that step.
 
-In the runs behind the coverage figures below, 139 of the 140 points were
-hit: 70 in both simulators, 39 in the simulator only and 30 in Verilator
+In the last CI run all 260 points of the plan were hit in at least one
+simulator. In the earlier runs behind the coverage figures below, 139 of
+the 140 points of the plan then were hit: 70 in both simulators, 39 in the simulator only and 30 in Verilator
 only. The simulator ran only the tests that some point needs from it (the
 7 by 7 and 8 by 8 tests with points, the tests at K = 3 and the
 minimal build's DMA and AMO error tests), and Verilator did not run the

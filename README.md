@@ -211,7 +211,7 @@ and DMA branches cannot be reached there. The plan lists the two exclusions, eac
 reason beside it in the RTL: the RAM's testbench backdoor and three
 functions that run only at elaboration.
 
-Cover points (`dv/cover_points.sh`, run in CI): all 246 points of the plan hit in at least
+Cover points (`dv/cover_points.sh`, run in CI): all 260 points of the plan hit in at least
 one simulator.
 
 Seed sweep (outside CI, `make test SEEDS=N SEEDS_FROM=M` and
