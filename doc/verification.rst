@@ -4164,6 +4164,32 @@ cover points      3            3
 plan's test list  1            1
 ================  ===========  ================
 
+On 24 December 2026 the landing that made LINK_STATUS wait for the proxy
+home's settled register was measured on both core counts, each time with
+``bash .ci/run`` on a clean clone of the same commit, ``CI=true`` and an
+empty ``HOME``. On 8 cores, with a layout's equivalence check beside it
+for its first 20 minutes, it passed 848 checks and failed none in 31
+minutes and 15 seconds. Under ``taskset -c 0,1``, with the rest of the
+machine idle, it passed the same 848 checks in 96 minutes and 7 seconds,
+6 minutes past the limit. Coverage set the time on both (43 models in
+about 4,100 s of processor time, 538 runs in about 3,000 s).
+
+================  =====================  =====================
+check             8 cores, wall / proc   2 cores, wall / proc
+================  =====================  =====================
+coverage          1,868 / 7,156          5,761 / 6,995
+test (full)       757 / 2,781            2,086 / 2,288
+test (minimal)    396 / 522              1,296 / 483
+formal            833 / 1,115            1,654 / 1,144
+mutants           133 / 1,662            264 / 478
+lint (full)       52 / 41                94 / 44
+lint (minimal)    48 / 36                54 / 30
+elab (full)       44 / 10                48 / 10
+elab (minimal)    23 / 7                 35 / 6
+cover points      2 / 2                  2 / 2
+plan's test list  1 / 2                  0 / 1
+================  =====================  =====================
+
 Not run yet
 -----------
 

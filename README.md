@@ -154,8 +154,9 @@ layout's equivalence check on the same machine for its first 20
 minutes): 848 passed, 0 failed in 31 minutes 15 seconds and 13,300
 processor-seconds as the shell counts them (coverage 7,156, the
 simulator's tests 2,781 and 522, the mutants 1,662, the proofs 1,115).
-On 2 cores (`taskset -c 0,1`) the landing before took 90 minutes 27
-seconds (see Known issues). CI runs each test once where one run is
+On 2 cores (`taskset -c 0,1`, an idle machine otherwise, a clean
+clone of the same commit) the same checks passed in 96 minutes 7 seconds,
+6 minutes past the 90-minute limit (see Known issues). CI runs each test once where one run is
 enough: 152 tests of the full build and 83 of the minimal build in the
 simulator, 538 runs in Verilator with coverage, among them the two-socket
 tests at K = 2 and K = 3, then 70 mutant rows, 19 proof tasks, the lints
@@ -205,7 +206,7 @@ minimal build 95.8% and 95.6%, with 537 runs passing and the known issue
 left out. Before the bridge the figures were 98.9% and
 99.5% in the full build and 97.0% and 93.9% in the minimal build. Every
 unit of the full build is at 95.9% of lines and 97.1% of branches or more;
-in the minimal build the home unit is at 91.9% of lines and 91.1% of
+in the minimal build the home unit is at 92.0% of lines and 91.1% of
 branches, because its AMO
 and DMA branches cannot be reached there. The plan lists the two exclusions, each with its
 reason beside it in the RTL: the RAM's testbench backdoor and three
@@ -250,8 +251,8 @@ after reset every line is served again.
 
 | item | reason |
 |---|---|
-| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`) CI took 90 minutes 27 seconds on the landing before its six newest mutant rows, 27 s past the 90-minute limit, while layouts ran on the other six cores. Coverage sets the time: its 43 Verilator models take about 4,000 processor-seconds to build and its 520 runs about 3,300. On 8 cores of an idle machine the last run took 32 minutes 37 seconds, past the 30-minute aim. No cut was made; the verification plan ("Measured time") has the figures per check |
-| minimal build, home branches | 91.1% of the home unit's branches and 91.9% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.5% of branches |
+| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`, the rest of the machine idle) CI took 96 minutes 7 seconds on this landing's final RTL, 6 minutes past the 90-minute limit; the landing before took 90 minutes 27 seconds with layouts on the other cores. Coverage sets the time: its 43 Verilator models take about 4,100 processor-seconds to build and its 538 runs about 3,000, and on 2 cores the coverage step ran for 96 minutes of wall time beside the others. On 8 cores the last run took 31 minutes 15 seconds, past the 30-minute aim. No cut was made; the verification plan ("Measured time") has the figures per check |
+| minimal build, home branches | 91.1% of the home unit's branches and 92.0% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.5% of branches |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
