@@ -992,12 +992,11 @@ module tb_sock_home_env #(
         end
       end
       MSG_RECALL: begin
-        if (hold_for[a] != 0 && l2_err[a][l] && l2_state[a][l] != L2_I) begin
-          held_recalls.push_back('{due: cycle + longint'(hold_for[a]), hdr: h});
-          return;
-        end
-        if (recall_hold != 0 && l2_err[a][l] && l2_state[a][l] != L2_I) begin
-          held_recalls.push_back('{due: cycle + longint'(recall_hold), hdr: h});
+        int unsigned hold;
+        // An agent's own hold goes before the test's
+        hold = hold_for[a] != 0 ? hold_for[a] : recall_hold;
+        if (hold != 0 && l2_err[a][l] && l2_state[a][l] != L2_I) begin
+          held_recalls.push_back('{due: cycle + longint'(hold), hdr: h});
           return;
         end
         answer_recall(h);
