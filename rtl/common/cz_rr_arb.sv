@@ -1,5 +1,8 @@
 // Round-robin arbiter. The grant is combinational from the requests, and the
 // pointer moves past the winner only when i_advance is set in the same cycle.
+// The first request at or after the pointer is found with prefix ORs, so the
+// pick is of logarithmic depth in N: a scan that wraps around from the
+// pointer was the slowest path of the tracker file's wake choice.
 module cz_rr_arb #(
     parameter int unsigned N = 4
 ) (
@@ -16,22 +19,35 @@ module cz_rr_arb #(
 
   logic [IDX_W-1:0] ptr_r;
   logic [IDX_W-1:0] ptr_nxt;
+  logic [N-1:0] upper;
+  logic [N-1:0] upper_req;
 
-  // Pick the first request at or after the pointer
+  // Lowest set bit of a vector, one-hot
+  function automatic logic [N-1:0] first_set(input logic [N-1:0] value);
+    logic [N-1:0] seen;
+    seen = value;
+    for (int unsigned step = 1; step < N; step = step * 2) begin
+      seen = seen | (seen << step);
+    end
+    return value & ~(seen << 1);
+  endfunction
+
+  // Requests at or after the pointer first, then the rest from the bottom
   always_comb begin
-    o_grant = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      upper[i] = IDX_W'(i) >= ptr_r;
+    end
+  end
+
+  assign upper_req = i_req & upper;
+  assign o_grant   = upper_req != '0 ? first_set(upper_req) : first_set(i_req);
+  assign o_valid   = i_req != '0;
+
+  always_comb begin
     o_grant_idx = '0;
-    o_valid = 1'b0;
-    for (int unsigned off = 0; off < N; off++) begin
-      logic [IDX_W:0] idx;
-      idx = {1'b0, ptr_r} + (IDX_W + 1)'(off);
-      if (idx >= (IDX_W + 1)'(N)) begin
-        idx = idx - (IDX_W + 1)'(N);
-      end
-      if (!o_valid && i_req[idx[IDX_W-1:0]]) begin
-        o_valid = 1'b1;
-        o_grant[idx[IDX_W-1:0]] = 1'b1;
-        o_grant_idx = idx[IDX_W-1:0];
+    for (int unsigned i = 0; i < N; i++) begin
+      if (o_grant[i]) begin
+        o_grant_idx = o_grant_idx | IDX_W'(i);
       end
     end
   end
@@ -55,6 +71,8 @@ module cz_rr_arb #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
   a_grant_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
+  a_valid_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (o_grant != '0));
   a_ptr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ptr_r) < N);
 
