@@ -33,6 +33,7 @@ module cz_home_lbuf
     input  cz_payload_t               i_qwr_data,
     // Beats from the response stream, merged under the mask or whole
     input  logic                      i_rwr_start,
+    input  buf_idx_t                  i_rwr_start_buf,
     input  logic                      i_rwr_valid,
     input  logic                      i_rwr_merge,
     input  buf_idx_t                  i_rwr_buf,
@@ -139,8 +140,8 @@ module cz_home_lbuf
         wr_beat_r[high_idx] <= '0;
       end
       if (i_rwr_start) begin
-        full_r[i_rwr_buf] <= 1'b0;
-        wr_beat_r[i_rwr_buf] <= '0;
+        full_r[i_rwr_start_buf] <= 1'b0;
+        wr_beat_r[i_rwr_start_buf] <= '0;
       end
       if (i_qwr_valid && i_qwr_last) begin
         loaded_r[i_qwr_buf] <= 1'b1;
