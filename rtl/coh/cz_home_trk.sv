@@ -160,6 +160,37 @@ module cz_home_trk
   typedef logic [SET_W-1:0] set_t;
   typedef logic [CNT_W-1:0] cnt_t;
 
+  // Lowest and highest set bit of a tracker mask, one-hot
+  function automatic trk_mask_t lowest(input trk_mask_t value);
+    trk_mask_t seen;
+    seen = value;
+    for (int unsigned step = 1; step < TRK_MAX; step = step * 2) begin
+      seen = seen | (seen << step);
+    end
+    return value & ~(seen << 1);
+  endfunction
+
+  function automatic trk_mask_t highest(input trk_mask_t value);
+    trk_mask_t seen;
+    seen = value;
+    for (int unsigned step = 1; step < TRK_MAX; step = step * 2) begin
+      seen = seen | (seen >> step);
+    end
+    return value & ~(seen >> 1);
+  endfunction
+
+  // Index of a one-hot tracker mask
+  function automatic trk_idx_t index_of(input trk_mask_t onehot);
+    trk_idx_t idx;
+    idx = '0;
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+      if (onehot[i]) begin
+        idx = idx | trk_idx_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
   trk_t      trk_r            [TRK_MAX];
   trk_t      trk_nxt          [TRK_MAX];
   cnt_t      resv_r;
@@ -200,34 +231,25 @@ module cz_home_trk
   assign avail = req_free_count - resv_r;
   assign any_victim_wait = |sleep_victim;
 
-  // Free tracker choice: intake takes the lowest, a victim the highest
-  trk_idx_t low_free;
-  trk_idx_t high_free;
-  trk_idx_t cam_idx;
-  trk_idx_t victim_waiter;
+  // Free tracker choice: intake takes the lowest, a victim the highest.
+  // The choices are found with prefix ORs and kept one-hot for the updates
+  // below, because a scan over all trackers was too slow for intake.
+  trk_mask_t req_free;
+  trk_mask_t low_free_oh;
+  trk_mask_t high_free_oh;
+  trk_mask_t victim_waiter_oh;
+  trk_idx_t  low_free;
+  trk_idx_t  high_free;
+  trk_idx_t  cam_idx;
 
-  always_comb begin
-    low_free = '0;
-    high_free = '0;
-    cam_idx = '0;
-    victim_waiter = '0;
-    for (int i = TRK_MAX - 1; i >= 0; i--) begin
-      if (free[i] && !SNOOP_MASK[i]) begin
-        low_free = trk_idx_t'(i);
-      end
-      if (cam_hit[i]) begin
-        cam_idx = trk_idx_t'(i);
-      end
-      if (sleep_victim[i]) begin
-        victim_waiter = trk_idx_t'(i);
-      end
-    end
-    for (int i = 0; i < TRK_MAX; i++) begin
-      if (free[i] && !SNOOP_MASK[i]) begin
-        high_free = trk_idx_t'(i);
-      end
-    end
-  end
+  assign req_free = free & ~SNOOP_MASK;
+  assign low_free_oh = lowest(req_free);
+  assign high_free_oh = highest(req_free);
+  assign victim_waiter_oh = lowest(sleep_victim);
+  assign low_free = index_of(low_free_oh);
+  assign high_free = index_of(high_free_oh);
+  // At most one tail matches a new request
+  assign cam_idx = index_of(cam_hit);
 
   // Tracker claims in one cycle, in priority order: a waiting victim, the
   // intake, then a new victim in cycle 4. Intake leaves one free.
@@ -251,6 +273,7 @@ module cz_home_trk
 
   // Replay choice
   trk_mask_t wake_ok;
+  trk_mask_t wake_grant;
   trk_idx_t  wake_idx;
   logic      wake_any;
 
@@ -271,10 +294,7 @@ module cz_home_trk
       .i_rst_n    (i_rst_n),
       .i_req      (wake_ok),
       .i_advance  (i_wake_take),
-      // The tracker is read by index, so the one-hot grant is left open.
-      // verilator lint_off PINCONNECTEMPTY
-      .o_grant    (),
-      // verilator lint_on PINCONNECTEMPTY
+      .o_grant    (wake_grant),
       .o_grant_idx(wake_idx),
       .o_valid    (wake_any)
   );
@@ -404,7 +424,11 @@ module cz_home_trk
   trk_mask_t mw_req;
   trk_mask_t seq_req;
   trk_mask_t amo_req;
-  rdata_e    r_src   [TRK_MAX];
+  rdata_e    r_src     [TRK_MAX];
+  trk_mask_t pf_grant;
+  trk_mask_t pr_grant;
+  trk_mask_t mw_grant;
+  trk_mask_t amo_grant;
   trk_idx_t  pf_idx;
   trk_idx_t  pr_idx;
   trk_idx_t  mw_idx;
@@ -442,8 +466,8 @@ module cz_home_trk
     end
   end
 
-  // The trackers are read by index, so the one-hot grants are left open.
-  // verilator lint_off PINCONNECTEMPTY
+  // The grants mark the trackers whose message leaves, and the indexes
+  // read them
   cz_rr_arb #(
       .N(TRK_MAX)
   ) u_pf_arb (
@@ -451,7 +475,7 @@ module cz_home_trk
       .i_rst_n    (i_rst_n),
       .i_req      (pf_req),
       .i_advance  (i_pf_taken),
-      .o_grant    (),
+      .o_grant    (pf_grant),
       .o_grant_idx(pf_idx),
       .o_valid    (o_pf_valid)
   );
@@ -463,7 +487,7 @@ module cz_home_trk
       .i_rst_n    (i_rst_n),
       .i_req      (pr_req),
       .i_advance  (i_pr_taken),
-      .o_grant    (),
+      .o_grant    (pr_grant),
       .o_grant_idx(pr_idx),
       .o_valid    (o_pr_valid)
   );
@@ -475,11 +499,13 @@ module cz_home_trk
       .i_rst_n    (i_rst_n),
       .i_req      (mw_req),
       .i_advance  (i_mw_taken),
-      .o_grant    (),
+      .o_grant    (mw_grant),
       .o_grant_idx(mw_idx),
       .o_valid    (o_mw_valid)
   );
 
+  // The sequencer reports its tracker back, so this grant is left open.
+  // verilator lint_off PINCONNECTEMPTY
   cz_rr_arb #(
       .N(TRK_MAX)
   ) u_seq_arb (
@@ -491,6 +517,7 @@ module cz_home_trk
       .o_grant_idx(seq_idx),
       .o_valid    (seq_any)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   cz_rr_arb #(
       .N(TRK_MAX)
@@ -499,17 +526,19 @@ module cz_home_trk
       .i_rst_n    (i_rst_n),
       .i_req      (amo_req),
       .i_advance  (i_amo_take),
-      .o_grant    (),
+      .o_grant    (amo_grant),
       .o_grant_idx(amo_idx),
       .o_valid    (o_amo_valid)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // Proxy home: snoop trackers, the transaction a snoop in cycle 4 must
   // wait for, and the snoops' answers
   trk_mask_t snp_cam;
   trk_mask_t running;
   trk_mask_t ans_req;
+  trk_mask_t lans_grant;
+  trk_mask_t lreq_grant;
+  trk_mask_t lunb_grant;
   trk_idx_t  run_idx;
   logic      run_valid_r;
   trk_idx_t  run_idx_r;
@@ -530,36 +559,26 @@ module cz_home_trk
     end
   end
 
-  always_comb begin
-    o_snp_idx = '0;
-    run_idx   = '0;
-    for (int i = TRK_MAX - 1; i >= 0; i--) begin
-      if (free[i] && SNOOP_MASK[i]) begin
-        o_snp_idx = trk_idx_t'(i);
-      end
-      if (running[i]) begin
-        run_idx = trk_idx_t'(i);
-      end
-    end
-  end
+  trk_mask_t snp_free_oh;
 
-  assign o_snp_avail  = |(free & SNOOP_MASK);
+  assign snp_free_oh = lowest(free & SNOOP_MASK);
+  assign o_snp_idx = index_of(snp_free_oh);
+  assign run_idx = index_of(lowest(running));
+
+  assign o_snp_avail = |(free & SNOOP_MASK);
   assign o_snoop_busy = |(~free & SNOOP_MASK);
 
   // Remote requests that a close of the link completes
   trk_mask_t close_req;
-  trk_idx_t  close_idx;
+  trk_mask_t close_oh;
 
   always_comb begin
-    close_idx = '0;
-    for (int i = TRK_MAX - 1; i >= 0; i--) begin
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
       close_req[i] = PROXY && i_closing && trk_r[i].state == TRK_BUSY && trk_r[i].wait_remote;
-      if (close_req[i]) begin
-        close_idx = trk_idx_t'(i);
-      end
     end
   end
 
+  assign close_oh = lowest(close_req);
   assign o_close_wake = |close_req;
 
   // Second passes with an answer's grant that have yet to write their
@@ -604,7 +623,6 @@ module cz_home_trk
     end
   end
 
-  // verilator lint_off PINCONNECTEMPTY
   cz_rr_arb #(
       .N(TRK_MAX)
   ) u_ans_arb (
@@ -612,11 +630,10 @@ module cz_home_trk
       .i_rst_n    (i_rst_n),
       .i_req      (ans_req),
       .i_advance  (i_lans_taken),
-      .o_grant    (),
+      .o_grant    (lans_grant),
       .o_grant_idx(o_lans_idx),
       .o_valid    (o_lans_valid)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   assign o_lans_view = trk_r[o_lans_idx];
 
@@ -636,7 +653,6 @@ module cz_home_trk
       end
     end
 
-    // verilator lint_off PINCONNECTEMPTY
     cz_rr_arb #(
         .N(TRK_MAX)
     ) u_lreq_arb (
@@ -644,7 +660,7 @@ module cz_home_trk
         .i_rst_n    (i_rst_n),
         .i_req      (lreq_req),
         .i_advance  (i_lreq_taken),
-        .o_grant    (),
+        .o_grant    (lreq_grant),
         .o_grant_idx(o_lreq_idx),
         .o_valid    (o_lreq_valid)
     );
@@ -656,11 +672,10 @@ module cz_home_trk
         .i_rst_n    (i_rst_n),
         .i_req      (lunb_req),
         .i_advance  (i_lunb_taken),
-        .o_grant    (),
+        .o_grant    (lunb_grant),
         .o_grant_idx(o_lunb_idx),
         .o_valid    (o_lunb_valid)
     );
-    // verilator lint_on PINCONNECTEMPTY
 
     assign o_lreq_view = trk_r[o_lreq_idx];
     assign o_lunb_view = trk_r[o_lunb_idx];
@@ -679,6 +694,8 @@ module cz_home_trk
     assign o_lunb_valid = 1'b0;
     assign o_lunb_idx   = '0;
     assign o_lunb_view  = '0;
+    assign lreq_grant   = '0;
+    assign lunb_grant   = '0;
   end
 
   always_comb begin
@@ -773,40 +790,38 @@ module cz_home_trk
       && !free[run_idx_r];
   assign s5_sleep = i_s5_valid && i_s5_act.kind == ACT_SLEEP;
 
+  // A new request as it enters its tracker. It may sleep behind a line
+  // whose transaction retires in this very cycle, and a snoop may take the
+  // place ahead of it, as for every sleeper.
+  trk_t new_trk;
+
+  always_comb begin
+    new_trk = '0;
+    new_trk.state = o_new_sleep ? TRK_SLEEP : TRK_PIPE;
+    new_trk.wait_on = WAIT_LINE;
+    new_trk.pred = |cam_hit ? cam_idx : high_free;
+    new_trk.tail = 1'b1;
+    new_trk.req = i_new_req;
+    new_trk.q_data = i_new_req.has_buf && !(PROXY && i_new_req.msg == MSG_PUTE);
+    new_trk.filling = i_new_req.has_buf && i_new_req.msg != MSG_AMO
+        && !(PROXY && i_new_req.msg == MSG_PUTE);
+    if (o_new_sleep && retire[new_trk.pred]) begin
+      new_trk.state = TRK_READY;
+      new_trk.has_way = trk_r[new_trk.pred].has_way && !trk_r[new_trk.pred].victim;
+      new_trk.way = trk_r[new_trk.pred].way;
+    end
+    if (PROXY && s5_snoop_behind && new_trk.state == TRK_SLEEP && new_trk.pred == run_idx_r) begin
+      new_trk.pred = i_s5_req.trk;
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < TRK_MAX; i++) begin
       trk_t t;
       t = trk_r[i];
 
-      // Intake
-      if (i_new_valid && trk_idx_t'(i) == low_free) begin
-        t = '0;
-        t.state = o_new_sleep ? TRK_SLEEP : TRK_PIPE;
-        t.wait_on = WAIT_LINE;
-        t.pred = |cam_hit ? cam_idx : high_free;
-        t.tail = 1'b1;
-        t.req = i_new_req;
-        t.req.trk = trk_idx_t'(i);
-        t.q_data = i_new_req.has_buf && !(PROXY && i_new_req.msg == MSG_PUTE);
-        t.filling = i_new_req.has_buf && i_new_req.msg != MSG_AMO && !(PROXY && i_new_req.msg == MSG_PUTE);
-      end
       if (i_new_valid && cam_hit[i]) begin
         t.tail = 1'b0;
-      end
-
-      // Snoop intake: the snoop joins the line's chain only as its first
-      // tracker, and otherwise finds its place in cycle 4
-      if (PROXY && i_snp_new_valid && trk_idx_t'(i) == o_snp_idx) begin
-        t = '0;
-        t.state = TRK_PIPE;
-        t.tail = !(|snp_cam);
-        t.req = i_snp_new_req;
-        t.req.trk = trk_idx_t'(i);
-      end
-
-      // Replay issued
-      if (i_wake_take && trk_idx_t'(i) == wake_idx) begin
-        t.state = TRK_PIPE;
       end
 
       // Wakes: the line ahead retired, or a resource came free
@@ -820,7 +835,7 @@ module cz_home_trk
             || (t.wait_on == WAIT_REMOTE && remote_release)) begin
           t.state = TRK_READY;
         end
-        if (t.wait_on == WAIT_VICTIM && wake_victim && trk_idx_t'(i) == victim_waiter) begin
+        if (t.wait_on == WAIT_VICTIM && wake_victim && victim_waiter_oh[i]) begin
           t.state = TRK_READY;
           t.req.resv = 1'b1;
         end
@@ -940,7 +955,7 @@ module cz_home_trk
       end
 
       // Victim tracker
-      if (s5_do && i_s5_act.victim && trk_idx_t'(i) == high_free) begin
+      if (s5_do && i_s5_act.victim && high_free_oh[i]) begin
         t = '0;
         t.state = TRK_BUSY;
         t.victim = 1'b1;
@@ -1045,7 +1060,7 @@ module cz_home_trk
 
       // A close of the link completes each remote request with an error,
       // one a cycle
-      if (PROXY && o_close_wake && close_idx == trk_idx_t'(i)) begin
+      if (PROXY && close_oh[i]) begin
         t.wait_remote = 1'b0;
         t.send_req = 1'b0;
         t.state = TRK_READY;
@@ -1063,18 +1078,18 @@ module cz_home_trk
         t.req.remote.pass2 = 1'b1;
         t.req.remote.way = t.way;
       end
-      if (PROXY && o_lans_valid && i_lans_taken && o_lans_idx == trk_idx_t'(i)) begin
+      if (PROXY && i_lans_taken && lans_grant[i]) begin
         t.send_ans = 1'b0;
       end
-      if (PROXY && o_lreq_valid && i_lreq_taken && o_lreq_idx == trk_idx_t'(i)) begin
+      if (PROXY && i_lreq_taken && lreq_grant[i]) begin
         t.send_req = 1'b0;
       end
-      if (PROXY && o_lunb_valid && i_lunb_taken && o_lunb_idx == trk_idx_t'(i)) begin
+      if (PROXY && i_lunb_taken && lunb_grant[i]) begin
         t.send_unblock = 1'b0;
       end
 
       // AMO issued and written back
-      if (i_amo_take && amo_idx == trk_idx_t'(i)) begin
+      if (i_amo_take && amo_grant[i]) begin
         t.amo_busy = 1'b1;
       end
       if (i_amo_done && i_amo_done_trk == trk_idx_t'(i)) begin
@@ -1086,13 +1101,13 @@ module cz_home_trk
       end
 
       // Messages sent
-      if (i_pf_taken && pf_idx == trk_idx_t'(i)) begin
+      if (i_pf_taken && pf_grant[i]) begin
         t.send_f = 1'b0;
       end
-      if (i_pr_taken && pr_idx == trk_idx_t'(i)) begin
+      if (i_pr_taken && pr_grant[i]) begin
         t.send_r = 1'b0;
       end
-      if (i_mw_taken && mw_idx == trk_idx_t'(i)) begin
+      if (i_mw_taken && mw_grant[i]) begin
         t.send_mw = 1'b0;
       end
       if (i_seq_done && i_seq_done_trk == trk_idx_t'(i)) begin
@@ -1105,6 +1120,26 @@ module cz_home_trk
 
       if (retire[i] || !EXISTS[i]) begin
         t = '0;
+      end
+
+      // Intake and replay choices come last, because they are settled late
+      // in the cycle. Intake takes a free tracker and a replay a ready one,
+      // and nothing above changes either.
+      if (i_wake_take && wake_grant[i]) begin
+        t.state = TRK_PIPE;
+      end
+      if (i_new_valid && low_free_oh[i]) begin
+        t = new_trk;
+        t.req.trk = trk_idx_t'(i);
+      end
+      // A snoop joins the line's chain only as its first tracker, and
+      // otherwise finds its place in cycle 4
+      if (PROXY && i_snp_new_valid && snp_free_oh[i]) begin
+        t = '0;
+        t.state = TRK_PIPE;
+        t.tail = !(|snp_cam);
+        t.req = i_snp_new_req;
+        t.req.trk = trk_idx_t'(i);
       end
 
       trk_nxt[i] = t;
