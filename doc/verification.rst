@@ -3100,6 +3100,22 @@ failed at step 3. The ``cover`` task reaches a full buffer that takes and
 gives a flit in the same cycle. In simulation the assertion
 ``a_head_copy`` checks that the copy equals the slot it stands for.
 
+Round-robin arbiter
+~~~~~~~~~~~~~~~~~~~
+
+``formal/arb/arb.sby`` drives ``cz_rr_arb`` and a reference model
+(``cz_rr_arb_ref``) from the same inputs at sizes 1, 2, 3, 5, 8 and 56, the
+last being the home tracker count and the widest arbiter in the fabric. The
+reference scans for the first request at or after its pointer and wraps
+around to index 0. After a reset cycle, the grant, its index and the valid
+bit must match at every size in every cycle. The ``prove`` task proves this
+for all time with abc pdr in about 2 s. K-induction does not close, because
+the top cannot see the arbiter's pointer, and a wrong pointer stays hidden
+for as long as no request is set. A planted fault that held the pointer at
+0, so that the lowest request always won, failed at step 2 at every size
+above 1. The ``cover`` task reaches a grant below the pointer at every size
+above 1, which takes two cycles after reset.
+
 Link layer
 ~~~~~~~~~~
 
