@@ -207,11 +207,20 @@ module cz_home_pipe
       && s5_act_r.write));
   assign s5_set = s5_req_r.line[SET_W-1:0];
 
+  // Cycle 3 and cycle 5 hold the requests that were in cycles 2 and 4 a
+  // cycle before, so their sets are compared then. This keeps the compare
+  // off the path into the row's error check.
+  logic s3_s5_set_r;
+
+  always_ff @(posedge i_clk) begin
+    s3_s5_set_r <= s2_req_r.line[SET_W-1:0] == s4_req_r.line[SET_W-1:0];
+  end
+
   always_comb begin
     for (int unsigned w = 0; w < DIR_WAYS; w++) begin
       patch2_s5[w] = s5_write && s5_set == s2_req_r.line[SET_W-1:0] && s5_mask_r[w];
       patch2_s6[w] = s6_valid_r && s6_set_r == s2_req_r.line[SET_W-1:0] && s6_mask_r[w];
-      patch3[w] = s5_write && s5_set == s3_req_r.line[SET_W-1:0] && s5_mask_r[w];
+      patch3[w] = s5_write && s3_s5_set_r && s5_mask_r[w];
       s3_row_nxt[w] = patch2_s5[w] ? s5_final[w] : patch2_s6[w] ? s6_row_r[w] : ram_row[w];
       s3_cmp[w] = patch3[w] ? s5_row_r[w] : s3_row_r[w];
       s4_row_nxt[w] = patch3[w] ? s5_final[w] : s3_row_r[w];
@@ -282,7 +291,7 @@ module cz_home_pipe
   // The way that cycle 5 claims in this set is busy from now on
   assign o_s3_set = s3_req_r.line[SET_W-1:0];
   assign busy3 = i_s3_busy | ((s5_valid_r && s5_act_r.kind != ACT_FIX && s5_act_r.hold_way
-      && s5_set == s3_req_r.line[SET_W-1:0]) ? way_mask_t'(1) << s5_act_r.way : '0);
+      && s3_s5_set_r) ? way_mask_t'(1) << s5_act_r.way : '0);
 
   // Proxy home: the line against every bound buffer, so that cycle 4 sees
   // a give-up started as late as the cycle before
@@ -314,8 +323,8 @@ module cz_home_pipe
   end
 
   assign o_s4_valid = s4_valid_r;
-  assign o_s4_line = s4_req_r.line;
-  assign o_s4_trk  = s4_req_r.trk;
+  assign o_s4_line  = s4_req_r.line;
+  assign o_s4_trk   = s4_req_r.trk;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -693,6 +702,9 @@ module cz_home_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s4_valid_r && !fix4 && act4.kind == ACT_DO && act4.write && act4.entry.state == DIR_O
       && act4.entry_remote |-> act4.entry.sharers == '0);
+  a_s3_s5_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && s5_valid_r |-> s3_s5_set_r == (s5_set == s3_req_r.line[SET_W-1:0]));
   a_fix_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_valid_r && patch3 == '1 |-> !(|single3) && !(|double3));
