@@ -258,7 +258,9 @@ module cz_home_trk
 
   assign wake_victim = any_victim_wait && avail >= cnt_t'(1);
   assign o_intake_ok = avail >= cnt_t'(2) + cnt_t'(wake_victim);
-  assign victim_new_avail = avail >= cnt_t'(1) + cnt_t'(wake_victim) + cnt_t'(i_new_valid);
+  // The intake is settled late, so it only picks one of two compares
+  assign victim_new_avail = i_new_valid ? avail >= cnt_t'(2) + cnt_t'(wake_victim)
+      : avail >= cnt_t'(1) + cnt_t'(wake_victim);
   assign o_victim_avail = victim_new_avail;
   assign o_victim_idx = high_free;
   assign o_new_idx = low_free;
@@ -301,7 +303,13 @@ module cz_home_trk
 
   always_comb begin
     o_wake_valid = wake_any;
-    o_wake_req = trk_r[wake_idx].req;
+    // Read through the one-hot grant, which is ready before its index
+    o_wake_req   = '0;
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+      if (wake_grant[i]) begin
+        o_wake_req = o_wake_req | trk_r[i].req;
+      end
+    end
     o_wake_req.trk = wake_idx;
   end
 
@@ -713,7 +721,12 @@ module cz_home_trk
     // verilator lint_off UNUSEDSIGNAL
     trk_t t;
     // verilator lint_on UNUSEDSIGNAL
-    t = trk_r[pf_idx];
+    t = '0;
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+      if (pf_grant[i]) begin
+        t = t | trk_r[i];
+      end
+    end
     o_pf_hdr = '0;
     o_pf_hdr.dst = t.f_dst;
     o_pf_hdr.msg = t.f_msg;
@@ -744,7 +757,12 @@ module cz_home_trk
     // verilator lint_off UNUSEDSIGNAL
     trk_t t;
     // verilator lint_on UNUSEDSIGNAL
-    t = trk_r[pr_idx];
+    t = '0;
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+      if (pr_grant[i]) begin
+        t = t | trk_r[i];
+      end
+    end
     o_pr_hdr = '0;
     o_pr_hdr.dst = t.req.req;
     o_pr_hdr.msg = t.r_msg;
@@ -767,7 +785,12 @@ module cz_home_trk
     // verilator lint_off UNUSEDSIGNAL
     trk_t t;
     // verilator lint_on UNUSEDSIGNAL
-    t = trk_r[mw_idx];
+    t = '0;
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+      if (mw_grant[i]) begin
+        t = t | trk_r[i];
+      end
+    end
     o_mw_hdr = '0;
     o_mw_hdr.dst = cz_bridge_node(K, cz_fold2(t.req.line));
     o_mw_hdr.msg = MSG_MEMWRITE;
@@ -792,8 +815,28 @@ module cz_home_trk
 
   // A new request as it enters its tracker. It may sleep behind a line
   // whose transaction retires in this very cycle, and a snoop may take the
-  // place ahead of it, as for every sleeper.
-  trk_t new_trk;
+  // place ahead of it, as for every sleeper. The line ahead is read through
+  // the one-hot match, and a request that sleeps only behind a new victim
+  // waits on a free tracker, which does not retire.
+  trk_t      new_trk;
+  trk_mask_t ahead_retire;
+  logic      ahead_wake;
+  logic      ahead_way;
+  way_t      ahead_way_idx;
+
+  always_comb begin
+    ahead_way = 1'b0;
+    ahead_way_idx = '0;
+    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+      ahead_retire[i] = cam_hit[i] && retire[i];
+      if (ahead_retire[i]) begin
+        ahead_way = ahead_way | (trk_r[i].has_way && !trk_r[i].victim);
+        ahead_way_idx = ahead_way_idx | trk_r[i].way;
+      end
+    end
+  end
+
+  assign ahead_wake = |ahead_retire;
 
   always_comb begin
     new_trk = '0;
@@ -805,10 +848,10 @@ module cz_home_trk
     new_trk.q_data = i_new_req.has_buf && !(PROXY && i_new_req.msg == MSG_PUTE);
     new_trk.filling = i_new_req.has_buf && i_new_req.msg != MSG_AMO
         && !(PROXY && i_new_req.msg == MSG_PUTE);
-    if (o_new_sleep && retire[new_trk.pred]) begin
+    if (ahead_wake) begin
       new_trk.state = TRK_READY;
-      new_trk.has_way = trk_r[new_trk.pred].has_way && !trk_r[new_trk.pred].victim;
-      new_trk.way = trk_r[new_trk.pred].way;
+      new_trk.has_way = ahead_way;
+      new_trk.way = ahead_way_idx;
     end
     if (PROXY && s5_snoop_behind && new_trk.state == TRK_SLEEP && new_trk.pred == run_idx_r) begin
       new_trk.pred = i_s5_req.trk;
