@@ -45,6 +45,9 @@ module cz_rtr_output #(
 
   // Output VC state
   for (genvar u = 0; u < NUM_VC; u++) begin : g_vc
+    credit_count_t kept;
+    credit_count_t spent;
+
     assign credit_in[u] = credit_valid && i_credit.vc[VC_IDX_W-1:0] == VC_IDX_W'(u);
     assign spend[u] = i_send && i_send_vc == VC_IDX_W'(u);
     assign o_credit_ok[u] = credits_r[u] != '0 || credit_in[u];
@@ -52,12 +55,17 @@ module cz_rtr_output #(
     assign o_spare[u] = credits_r[u] > credit_count_t'(1) || credits_r[u] != '0 && credit_in[u];
     assign o_held[u] = held_r[u];
 
+    // Both counts are ready before the switch allocator decides, which
+    // comes late in the cycle
+    assign kept = credits_r[u] + credit_count_t'(credit_in[u]);
+    assign spent = kept - credit_count_t'(1);
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         credits_r[u] <= credit_count_t'(VC_DEPTH);
         held_r[u] <= 1'b0;
       end else begin
-        credits_r[u] <= credits_r[u] + credit_count_t'(credit_in[u]) - credit_count_t'(spend[u]);
+        credits_r[u] <= spend[u] ? spent : kept;
         if (i_claim[u]) begin
           held_r[u] <= 1'b1;
         end else if (spend[u] && i_release) begin
