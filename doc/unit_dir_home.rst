@@ -490,9 +490,13 @@ CopyBack or NoCopy of a FwdGetS, the requester's Unblock after a FwdGetM,
 FwdReadOnce or Inv (whose answers go to the requester), and the last
 recall answer of a Recall, since a RecallAck from the other socket cannot
 be told from one of tile K-1's own agent. A tracker that retires clears
-its flag in any case. A request that goes to sleep in the same cycle as
-the flag is cleared is made ready at once, so no wake is lost. Every sleeper replays on a wake, and those that find the
-message taken again go back to sleep.
+its flag in any case. The sleepers wake in the cycle after the flag is
+cleared, because the answer that clears it arrives late in the cycle. A
+request that goes to sleep in cycle 5 after the flag was cleared is made
+ready at once, and one that goes to sleep in the very cycle of the clear is
+woken with the others in the next, so no wake is lost. Every sleeper
+replays on a wake, and those that find the message taken again go back to
+sleep.
 
 NoCopy
 ~~~~~~

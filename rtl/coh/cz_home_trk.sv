@@ -209,7 +209,8 @@ module cz_home_trk
   logic      buf_release_any;
   trk_mask_t remote_open;
   trk_mask_t remote_drop;
-  logic      remote_release;
+  logic      remote_any_r;
+  logic      remote_released;
   logic      giveup_release_r;
   cnt_t      req_free_count;
 
@@ -424,7 +425,11 @@ module cz_home_trk
     end
   end
 
-  assign remote_release = |remote_drop;
+  // At most one flag is set, only when none is, and cleared only by its
+  // answer or its tracker's retirement. So a flag that was set a cycle ago
+  // and is gone now was released in that cycle, and the late answer stays
+  // off the sleepers' wake.
+  assign remote_released = remote_any_r && remote_open == '0;
 
   // Pending message choosers
   trk_mask_t pf_req;
@@ -875,7 +880,7 @@ module cz_home_trk
           t.way = trk_r[t.pred].way;
         end
         if ((t.wait_on == WAIT_WAY && way_release) || (t.wait_on == WAIT_BUF && buf_release_any)
-            || (t.wait_on == WAIT_REMOTE && remote_release)) begin
+            || (t.wait_on == WAIT_REMOTE && remote_released)) begin
           t.state = TRK_READY;
         end
         if (t.wait_on == WAIT_VICTIM && wake_victim && victim_waiter_oh[i]) begin
@@ -921,11 +926,9 @@ module cz_home_trk
             end
           end
           // The holder of the open F message may have retired since cycle 4
-          // looked. A RemoteAck in cycle 4 or 5 came after the hold check,
-          // and no other release may follow. Either way the tracker replays
-          // at once.
-          if ((!i_s5_behind && i_s5_act.wait_on == WAIT_REMOTE
-              && (remote_open == '0 || remote_release))
+          // looked, and then the tracker replays at once. A release in this
+          // very cycle wakes it in the next, as it wakes every sleeper.
+          if ((!i_s5_behind && i_s5_act.wait_on == WAIT_REMOTE && remote_open == '0)
               || (PROXY && t.wait_on == WAIT_BUF && (|i_giveup_release || giveup_release_r))) begin
             t.state = TRK_READY;
           end
@@ -1189,12 +1192,14 @@ module cz_home_trk
     end
   end
 
-  // Give-up releases of the cycle before
+  // Releases of the cycle before
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       giveup_release_r <= 1'b0;
+      remote_any_r <= 1'b0;
     end else begin
       giveup_release_r <= PROXY && |i_giveup_release;
+      remote_any_r <= remote_open != '0;
     end
   end
 
@@ -1264,6 +1269,12 @@ module cz_home_trk
   a_recall_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_seq_start && o_seq_view.recall |-> (o_seq_view.req.has_buf && o_seq_view.q_data) || PROXY);
+  a_remote_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> remote_released == $past(
+      remote_drop != '0
+  ));
   a_one_remote_f :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(remote_open));
   a_remote_claim_free :
