@@ -16,11 +16,12 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions cz_rr_arb.sv cz_rr_arb_ref.sv cz_rr_arb_pair_fv.sv --top cz_rr_arb_pair_fv
+read_slang --ignore-assertions cz_pkg.sv cz_rr_arb.sv cz_rr_arb_ref.sv cz_rr_arb_pair_fv.sv --top cz_rr_arb_pair_fv
 read_slang cz_rr_arb_fv_top.sv --top cz_rr_arb_fv_top
 prep -top cz_rr_arb_fv_top
 
 [files]
+../../rtl/common/cz_pkg.sv
 ../../rtl/common/cz_rr_arb.sv
 cz_rr_arb_ref.sv
 cz_rr_arb_pair_fv.sv

@@ -160,35 +160,18 @@ module cz_home_trk
   typedef logic [SET_W-1:0] set_t;
   typedef logic [CNT_W-1:0] cnt_t;
 
-  // Lowest and highest set bit of a tracker mask, one-hot
+  // Lowest and highest set bit of a tracker mask, one-hot, and the index of
+  // a one-hot mask
   function automatic trk_mask_t lowest(input trk_mask_t value);
-    trk_mask_t seen;
-    seen = value;
-    for (int unsigned step = 1; step < TRK_MAX; step = step * 2) begin
-      seen = seen | (seen << step);
-    end
-    return value & ~(seen << 1);
+    return trk_mask_t'(cz_lowest(WIDE_MASK_W'(value)));
   endfunction
 
   function automatic trk_mask_t highest(input trk_mask_t value);
-    trk_mask_t seen;
-    seen = value;
-    for (int unsigned step = 1; step < TRK_MAX; step = step * 2) begin
-      seen = seen | (seen >> step);
-    end
-    return value & ~(seen >> 1);
+    return trk_mask_t'(cz_highest(WIDE_MASK_W'(value)));
   endfunction
 
-  // Index of a one-hot tracker mask
   function automatic trk_idx_t index_of(input trk_mask_t onehot);
-    trk_idx_t idx;
-    idx = '0;
-    for (int unsigned i = 0; i < TRK_MAX; i++) begin
-      if (onehot[i]) begin
-        idx = idx | trk_idx_t'(i);
-      end
-    end
-    return idx;
+    return trk_idx_t'(cz_index(WIDE_MASK_W'(onehot)));
   endfunction
 
   trk_t      trk_r            [TRK_MAX];

@@ -439,4 +439,40 @@ package cz_pkg;
     return dst_x < src_x;
   endfunction
 
+  // Lowest and highest set bit of a mask of up to 64 bits, one-hot, and the
+  // index of a one-hot mask. Prefix ORs keep them at logarithmic depth,
+  // where a scan would chain one select per bit.
+  localparam int unsigned WIDE_MASK_W = 64;
+
+  typedef logic [WIDE_MASK_W-1:0] cz_wide_mask_t;
+
+  function automatic cz_wide_mask_t cz_lowest(input cz_wide_mask_t value);
+    cz_wide_mask_t seen;
+    seen = value;
+    for (int unsigned step = 1; step < WIDE_MASK_W; step = step * 2) begin
+      seen = seen | (seen << step);
+    end
+    return value & ~(seen << 1);
+  endfunction
+
+  function automatic cz_wide_mask_t cz_highest(input cz_wide_mask_t value);
+    cz_wide_mask_t seen;
+    seen = value;
+    for (int unsigned step = 1; step < WIDE_MASK_W; step = step * 2) begin
+      seen = seen | (seen >> step);
+    end
+    return value & ~(seen >> 1);
+  endfunction
+
+  function automatic logic [$clog2(WIDE_MASK_W)-1:0] cz_index(input cz_wide_mask_t onehot);
+    logic [$clog2(WIDE_MASK_W)-1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < WIDE_MASK_W; i++) begin
+      if (onehot[i]) begin
+        index = index | ($clog2(WIDE_MASK_W))'(i);
+      end
+    end
+    return index;
+  endfunction
+
 endpackage

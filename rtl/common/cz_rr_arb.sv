@@ -22,16 +22,6 @@ module cz_rr_arb #(
   logic [N-1:0] upper;
   logic [N-1:0] upper_req;
 
-  // Lowest set bit of a vector, one-hot
-  function automatic logic [N-1:0] first_set(input logic [N-1:0] value);
-    logic [N-1:0] seen;
-    seen = value;
-    for (int unsigned step = 1; step < N; step = step * 2) begin
-      seen = seen | (seen << step);
-    end
-    return value & ~(seen << 1);
-  endfunction
-
   // Requests at or after the pointer first, then the rest from the bottom
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
@@ -40,17 +30,14 @@ module cz_rr_arb #(
   end
 
   assign upper_req = i_req & upper;
-  assign o_grant   = upper_req != '0 ? first_set(upper_req) : first_set(i_req);
-  assign o_valid   = i_req != '0;
+  assign o_grant = N'(upper_req != '0 ? cz_pkg::cz_lowest(
+      cz_pkg::WIDE_MASK_W'(upper_req)
+  ) : cz_pkg::cz_lowest(
+      cz_pkg::WIDE_MASK_W'(i_req)
+  ));
+  assign o_valid = i_req != '0;
 
-  always_comb begin
-    o_grant_idx = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (o_grant[i]) begin
-        o_grant_idx = o_grant_idx | IDX_W'(i);
-      end
-    end
-  end
+  assign o_grant_idx = IDX_W'(cz_pkg::cz_index(cz_pkg::WIDE_MASK_W'(o_grant)));
 
   always_comb begin
     ptr_nxt = ptr_r;
@@ -65,6 +52,10 @@ module cz_rr_arb #(
     end else begin
       ptr_r <= ptr_nxt;
     end
+  end
+
+  if (N > cz_pkg::WIDE_MASK_W) begin : g_too_wide
+    $error("cz_rr_arb: N must be at most %0d", cz_pkg::WIDE_MASK_W);
   end
 
   a_onehot :

@@ -23,31 +23,14 @@ module cz_sock_rr #(
   logic [N-1:0] all_first;
   logic [N-1:0] upper_nxt;
 
-  // Lowest set bit of a vector, one-hot
-  function automatic logic [N-1:0] first_set(input logic [N-1:0] value);
-    logic [N-1:0] seen;
-    seen = value;
-    for (int unsigned step = 1; step < N; step = step * 2) begin
-      seen = seen | (seen << step);
-    end
-    return value & ~(seen << 1);
-  endfunction
-
   // Requests at or after the pointer first, then the rest from the bottom
   assign upper_req = i_req & upper_r;
-  assign upper_first = first_set(upper_req);
-  assign all_first = first_set(i_req);
+  assign upper_first = N'(cz_pkg::cz_lowest(cz_pkg::WIDE_MASK_W'(upper_req)));
+  assign all_first = N'(cz_pkg::cz_lowest(cz_pkg::WIDE_MASK_W'(i_req)));
   assign o_grant = upper_req != '0 ? upper_first : all_first;
   assign o_valid = i_req != '0;
 
-  always_comb begin
-    o_grant_idx = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (o_grant[i]) begin
-        o_grant_idx = o_grant_idx | IDX_W'(i);
-      end
-    end
-  end
+  assign o_grant_idx = IDX_W'(cz_pkg::cz_index(cz_pkg::WIDE_MASK_W'(o_grant)));
 
   // Pointer past the grant, back to 0 after the last requester
   always_comb begin
@@ -66,6 +49,10 @@ module cz_sock_rr #(
     end else if (i_advance && o_valid) begin
       upper_r <= upper_nxt;
     end
+  end
+
+  if (N > cz_pkg::WIDE_MASK_W) begin : g_too_wide
+    $error("cz_sock_rr: N must be at most %0d", cz_pkg::WIDE_MASK_W);
   end
 
   a_onehot :
