@@ -189,8 +189,8 @@ runner takes it there, and the verdict also names the recorded line. When
 the text occurs more than once, the nearest occurrence need not be the
 line that was drawn, so the row fails as ``line moved`` until its line is
 updated. For example, M14 was drawn at line 55 of ``cz_rtr_output.sv``, on
-the reset value of ``held_r``. Its text is now at lines 58 and 64, and the
-row names line 58, which is still the reset value. When the memory
+the reset value of ``held_r``. Its text is now at lines 66 and 72, and the
+row names line 66, which is still the reset value. When the memory
 bridge was split into three files, M03 and M09 moved to ``cz_mem_rd.sv``
 and M08 stayed in ``cz_mem.sv`` at a new line. M31 to M33 were updated
 after the change to the I/O port's WRAP reads. Every row of the table
@@ -365,7 +365,7 @@ or option of the product.
      - killed
    * - M14
      - rtr
-     - ``cz_rtr_output.sv:58``
+     - ``cz_rtr_output.sv:66``
      - data
      - ``held_r[u] <= 1'b0;``
      - ``held_r[u] <= 1'b1;``
@@ -514,7 +514,7 @@ the time only some of the top-level tests that cover it passed.
      - ``if (i_pf_taken && pf_idx == trk_idx_t'(i)) begin``
      - ``if (i_pf_taken && pf_idx != trk_idx_t'(i)) begin``
      - ``home_random_hot``
-     - killed
+     - killed, then removed (line gone)
    * - M21
      - dir
      - ``cz_dir.sv:59``
@@ -573,7 +573,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M28
      - home
-     - ``cz_home_trk.sv:1000``
+     - ``cz_home_trk.sv:1044``
      - data
      - ``t.filling = 1'b1;``
      - ``t.filling = 1'b0;``
@@ -581,7 +581,7 @@ the time only some of the top-level tests that cover it passed.
      - killed
    * - M29
      - home
-     - ``cz_home_trk.sv:1099``
+     - ``cz_home_trk.sv:1143``
      - data
      - ``t.send_seq = 1'b0;``
      - ``t.send_seq = 1'b1;``
@@ -903,9 +903,9 @@ before their first run.
 =====  ====  ==================================  =======  ==========================  ==========
 row    unit  line                                class    test                        first run
 =====  ====  ==================================  =======  ==========================  ==========
-M63    home  ``cz_home_trk.sv:580``              control  ``sock_home_err_copies``    killed
+M63    home  ``cz_home_trk.sv:595``              control  ``sock_home_err_copies``    killed
 M64    home  ``cz_home_proxy_action.sv:295``     control  ``sock_home_err_copies``    killed
-M65    home  ``cz_home_trk.sv:970``              control  ``sock_home_err_copies``    killed
+M65    home  ``cz_home_trk.sv:1014``             control  ``sock_home_err_copies``    killed
 M66    home  ``cz_home_proxy_action.sv:378``     data     ``sock_home_amo_reject``    killed
 M67    home  ``cz_home_pkg.sv:309``              data     ``sock_home_amo_reject``    killed
 M68    home  ``cz_home_proxy_action.sv:103``     data     ``sock_home_amo_reject``    killed
@@ -991,3 +991,48 @@ own tests as well. ``run.sh M17 M20 M23 M28 M29`` killed all five in 36 s,
 and ``run.sh M40 M52 M58 M60 M67`` killed all five in 21 s. These runs
 shared the machine with other work at a load average of 21 to 28 on eight
 cores.
+
+Tenth draw
+----------
+
+The home slice and the router were then reworked for the clock of tile
+K-1 without a change at their ports: the tracker file picks its trackers
+with prefix ORs and tests one-hot masks in its updates, applies the intake
+and the issued replay last, and wakes the sleepers on the open F message a
+cycle after the release. The directory pipeline compares the sets of
+cycles 3 and 5 a cycle ahead, the line buffers take the start of a
+response apart from its data beats, and an output VC of the router forms
+its credit count before the switch allocator decides. The rework took the
+line of M20 away (the F message's taken index is now a one-hot grant), so
+M20 left the table, and it moved M14, M28, M29, M63 and M65 to new lines.
+
+The new lines were listed in ``dv/mutants/part10.lines`` and drawn with::
+
+   dv/mutants/draw.sh --lines dv/mutants/part10.lines part10 2 home rtr
+
+The list holds 15 lines of the home and both changed lines of the
+router's output port, each with a test that reaches it. It leaves out the
+release of the open F message and the slice's wake on it, which only the
+two-socket top-level tests reach in a slice, and the round-robin arbiter,
+whose grant order no test tells apart from another order and whose proof
+against a reference model checks every grant ("Carrizozo-DIR verification
+plan", section Round-robin arbiter).
+
+=====  ====  ==============================  =======  ==========================  ==========
+row    unit  line                            class    test                        first run
+=====  ====  ==============================  =======  ==========================  ==========
+M73    home  ``cz_home_trk.sv:819``          data     ``home_random_hot``         killed
+M74    home  ``cz_home_trk.sv:1157``         control  ``home_random_hot``         killed
+M75    rtr   ``cz_rtr_output.sv:60``         data     ``rtr_rsp_random_stall``    killed
+M76    rtr   ``cz_rtr_output.sv:68``         control  ``rtr_rsp_random_stall``    killed
+=====  ====  ==============================  =======  ==========================  ==========
+
+``dv/mutants/run.sh M14 M28 M29 M63 M65 M73 M74 M75 M76`` with two jobs
+killed all nine, each within 12 s. The tracker file's lines moved once
+more when its picks went into the common package, and ``run.sh M28 M29
+M63 M65 M73 M74`` killed the six rows of that file again at their new
+lines. M73 wakes a new request that sleeps
+behind its line whenever any tracker retires, and M74 moves every ready
+tracker into the pipeline when one replay issues. M75 takes an arriving
+credit away instead of adding it, and M76 never changes a credit count.
+
