@@ -217,14 +217,10 @@ Results
 -------
 
 Each figure names the make target in its first column. Every row was
-taken on the RTL with the multi-socket bridge, by ``make syn-routers``,
-``make syn-units`` and ``make synth``, each with ``SYN_THREADS=2``. The
-rows of ``cz_sock_home`` and ``synth`` were taken on this landing's RTL
-(commit 337a987, with the proxy home's settled register), and the row of
-``syn-routers`` on the landing's before, with the mesh port budgets, the
-driving cell and the load of `Constraints`_. The other rows are from earlier RTL under the
-budgets before them. The
-slack is the synthesis tool's estimate of the layout, with wires, the
+taken on this landing's RTL (commit c0db7b8) by ``make syn-routers``,
+``make syn-units`` and ``make synth``, each with ``SYN_THREADS=2``, with
+the mesh port budgets, the driving cell and the load of `Constraints`_.
+The slack is the synthesis tool's estimate of the layout, with wires, the
 clock tree and port buffers. The area includes the RAM macros, whose
 share is given beside it.
 
@@ -232,59 +228,30 @@ share is given beside it.
 make target                            flip-flops  cells       area (um2)  of it,      worst setup
                                                                            macros      slack (ps)
 =====================================  ==========  ==========  ==========  ==========  ============
-``syn-routers``                        13,619      60,368      8,511       0           78
-``syn-unit UNIT=cz_ni``                3,685       15,099      2,152       0           61
-``syn-unit UNIT=cz_reach``             197         952         130         0           1,227
-``syn-unit UNIT=cz_mem``               4,407       16,677      2,975       550         570
-``syn-unit UNIT=cz_csr``               1,303       6,049       883         0           390
-``syn-unit UNIT=cz_home``              17,344      133,742     40,902      23,391      12
-``syn-unit UNIT=cz_agent``             6,672       30,257      4,810       459         12
+``syn-routers``                        13,619      57,718      8,206       0           18
+``syn-unit UNIT=cz_ni``                3,685       15,297      2,150       0           77
+``syn-unit UNIT=cz_reach``             197         953         131         0           263
+``syn-unit UNIT=cz_mem``               4,407       16,654      2,975       550         625
+``syn-unit UNIT=cz_csr``               1,303       6,041       883         0           327
+``syn-unit UNIT=cz_home``              17,341      118,554     39,391      23,391      6
+``syn-unit UNIT=cz_agent``             6,672       29,491      4,753       459         3
 ``syn-unit UNIT=cz_amo``               894         3,376       500         0           356
-``syn-unit UNIT=cz_iop``               11,588      45,607      6,529       0           420
-``syn-unit UNIT=cz_sock_agent``        9,156       44,814      7,719       1,559       10
-``syn-unit UNIT=cz_sock_home``         24,582      233,787     54,327      24,492      42
-``syn-unit UNIT=cz_tile`` (bridge)     46,296      263,303     60,178      24,400      95
-``syn-unit UNIT=cz_tile`` (tile K-1)   80,800      538,822     121,736     49,901      31
-``synth``, plain tile (58)             41,755      242,869     56,897      23,850      38
-``synth``, bridge tile (4)             46,296      258,828     59,874      24,400      26
-``synth``, I/O tile (1)                53,529      283,716     63,311      23,850      31
-``synth``, tile K-1 (1)                80,766      533,423     121,170     49,901      -266
+``syn-unit UNIT=cz_iop``               11,588      45,367      6,505       0           114
+``syn-unit UNIT=cz_sock_agent``        9,156       44,678      7,717       1,559       10
+``syn-unit UNIT=cz_sock_home``         24,483      208,528     51,452      24,492      30
+``syn-unit UNIT=cz_tile`` (bridge)     46,290      239,478     57,771      24,400      16
+``synth``, plain tile (58)             41,749      223,217     54,773      23,850      6
+``synth``, bridge tile (4)             46,290      239,478     57,771      24,400      16
+``synth``, I/O tile (1)                53,529      269,635     61,553      23,850      63
+``synth``, tile K-1 (1)                80,822      497,652     117,303     49,901      100
 ``synth``, fabric without tiles        1,303       6,082       881         0           196
-``synth``, whole 8 by 8 design         2,742,572   15,944,935  3,724,867   1,554,633   -266
+``synth``, whole 8 by 8 design         2,742,256   14,677,867  3,587,667   1,554,633   6
 =====================================  ==========  ==========  ==========  ==========  ============
 
-The rows of ``cz_ni``, ``cz_home`` and ``cz_sock_agent`` were taken
-again on the RTL of the landing that gave the
-proxy home its remote DMA requests and AMOs, the flush at one set a
-cycle, the proxy agent's hand-back and the NI's spill buffer at node K-1.
-The row of tile K-1 alone was taken on that landing's RTL with the
-changes that brought tile K-1 within the clock
-(commit 306dbce, see `Timing of tile K-1`_). That RTL also holds the
-link's recovery rule. Tile K-1 alone gave the same netlist as ``make
-synth`` did on that RTL. The other rows, ``syn-unit UNIT=cz_tile`` for the bridge tile
-among them, are from the RTL before those changes. On the RTL before them the proxy agent met the clock
-by less than a picosecond (0.3 ps in ``estimate.rpt``), on a path from
-``i_link_up``, after the port's 500 ps budget, into the count of owed REQ
-credits. With the hand-back its worst path still starts at ``i_link_up``
-and ends in a tracker's kept-line flag, with 10 ps. In the tile the link
-layer drives that input, and no path of the proxy agent is among the worst
-of tile K-1. With ideal clocks and unrepaired nets its worst path had 26
-ps of slack before the hand-back, from a tracker's state through the pick
-of a waiting request into the request register, and has -131.5 ps with
-it. The table gives the layout estimate, as for every unit.
-An earlier run of nearly the same RTL gave 61 ps and 76 ps. Its macros
-are the data RAM's four register files and the snoop queue's two.
-
-The row of ``cz_ni`` was taken once more after the NI began to give the
-proxy agent's Data in column K-1 ``txn[0]`` as ``ybit``. Its worst path
-still runs from the class R source arbiter to a stream's ready, with 61 ps
-against 53 ps before (+13.6 and -45.1 ps with ideal clocks).
-
 The proxy home is a home and directory in proxy mode with the link's
-fill lines and output registers. Its worst path runs from the pick of a
-tracker that owes the other socket an Unblock into the link RSP flit
-register. Its macros are the directory's ten and the fill lines' four
-fakeregfile_128x64.
+fill lines and output registers. Its macros are the directory's ten and
+the fill lines' four fakeregfile_128x64. The proxy agent's macros are the
+data RAM's four register files and the snoop queue's two.
 
 The two routers of a tile use 13,619 flip-flops against the budget of
 14,000, and the estimate of the microarchitecture document was 13,635.
@@ -303,88 +270,37 @@ that always hold the same value, in some netlists across the two routers
 and in others not. The budget holds either way, with 377 flip-flops to
 spare.
 
-The last ``make synth`` run, on this landing's final RTL, met the clock
-in every tile: the plain tile has 38 ps, the bridge tile 26 ps, the I/O
-tile 31 ps and tile K-1 67 ps. It timed the fabric netlist with the tile
-models at 37.8 ps, on the paths from the tiles to the fabric's output
-ports, with 726.6 ps between tiles, 1,112.8 ps from the register block
-into the tiles and 1,554.3 ps from the tiles into the register block.
-These paths have no wires between tiles, because nothing is placed. The
-tiles' output paths moved by about 150 ps between netlists in earlier
-runs with no change to their RTL (from +140.5 to -10.2 ps), so the margin
-there is thin. The run took about 15 minutes of wall time on two threads
-beside other jobs.
+``make synth`` meets the clock in every tile: the plain tile has 6 ps, the
+bridge tile 16 ps, the I/O tile 63 ps and tile K-1 100 ps. It times the
+fabric netlist with the tile models at 88.7 ps, on the paths from the
+tiles to the fabric's output ports, with 751.6 ps between tiles,
+1,138.7 ps from the register block into the tiles and 1,557.0 ps from the
+tiles into the register block. These paths have no wires between tiles,
+because nothing is placed. The tiles' output paths have moved by about
+150 ps between netlists with no change to their RTL, so the margin there
+is thin. The run took 17 minutes of wall time on two threads, beside
+layouts and simulations on the same machine.
 
-On commit 337a987, which gave the proxy home its settled register and the
-home's pipeline an output of its cycle 4 valid, ``make synth`` misses the
-clock in tile K-1 by 266 ps. The plain, bridge and I/O tiles and the
-fabric came out with the figures of the table. Tile K-1 has 80,766
-flip-flops, 533,423 cells and 121,170 um2, and its worst path now runs in
-the home slice, from the cycle 4 request (``u_home.u_pipe.s4_req_r[54]``)
-through 45 gate levels into the address of a directory macro
-(``u_home.u_pipe.u_dir.g_bank[1]``). Paths in three other places miss by
-nearly as much: the same request into the home slice's tracker file
-(-263.4 ps), the proxy home's tracker file from its wake arbiter (-261.5
-ps) and the returned credits into the routers (-236.8 ps). A synthesis of
-tile K-1 alone on the commit before (556c4cf) gave the row of the table
-again, 67 ps, so the miss comes with that change. With the tile models the
-fabric timed at 37.8 ps as before, with 558.7 ps between tiles, 1,113.1 ps
-from the register block into the tiles and 1,588.0 ps from the tiles into
-the register block. That run took 11 minutes on two threads and held
-5.3 GB.
+The worst path of each tile is in the table of the next section. In the
+plain tile the home's cycle 4 picks a victim way and writes the new
+entry into the row for cycle 5. In the bridge tile a response leaves the
+NI's class R ejection buffer, the home's protocol check of it decides its
+ready, and that ready ends in the NI's count of credits owed on the class
+Q side. In the I/O tile a returned credit crosses the request router's
+allocators into an input's entry count, and in tile K-1 the proxy home's
+cycle 4 decides whether its victim takes a reserved tracker.
 
-With ideal clocks and unrepaired nets tile K-1 has -436.1 ps on the
-commit before and -770.5 ps on this one, so its margin in the estimate
-rests on the repairs of synthesis, and one register more moved the
-result by 333 ps. We tried a second form of the register, which takes
-the cycle 4 term out and asks instead that the link was up in the cycle
-before (one cycle later to UP, no output of the pipeline). Tile K-1 alone
-then gave -190 ps, on a path from the proxy home's tracker file into its
-class R flit register. It was not kept, because the layout of the mesh
-was already running on commit 337a987, and the miss stands as a known
-issue. The proxy home alone (``make syn-unit UNIT=cz_sock_home``) meets
-the clock on commit 337a987 with 42 ps.
-
-The fabric gives the tiles
-zeros on the memory, DMA and link ports that they do not use, so that
-those ports reach only the tiles that read them.
-
-Note that the fabric's slack of release 1.0 (415.8 ps) took only the
-paths captured by the register clock. The timing script took the first
-path of the search, which lists one path per clock in the order of the
-clocks, so the paths into the output ports, timed against the port
-clock, were left out. It now sorts by slack, and the tiles' paths to the
-output ports are a group of their own.
-
-In the ``make synth`` run of release 1.0 a plain tile had 41,194
-flip-flops, a bridge tile 45,619 and the I/O tile 52,965, and the whole
-design 2,667,177 with 59 plain tiles. The plain tile has since gained 565
-flip-flops, the bridge tile 677 and the I/O tile 564, and the whole design
-75,363 with tile K-1.
-Most of the growth is in the home (17,345 flip-flops in the plain tile),
-which gained the two-socket rules and the wider header fields. Tile K-1
-held 38,743 more flip-flops than a plain tile before the changes that
-brought it within the clock: 24,583 in the proxy home, 9,157 in the proxy
-agent, 3,149 in the link layer and 1,866 more in the NI, up from 548
-before this landing's changes, which added the NI's class R spill buffers.
-With the head registers of its class Q ejection buffers it holds 39,041
-more.
-
-In the run before this landing's changes the plain tile had 9 ps, on a
-path from the read pointer of the NI's class Q ejection buffer through
-the home's request intake into the tracker file, and tile K-1 had the
-same path into the proxy home's tracker file at 77 ps. In the latest run
-the worst path of each tile runs from a tracker of its home to the home's
-transmit side. In the plain and bridge tiles it ends in the class F flit
-register, in the I/O tile in the count of class R flits still to send,
-and in tile K-1 it is the proxy home's, into its class R flit register.
+The fabric gives the tiles zeros on the memory, DMA and link ports that
+they do not use, so that those ports reach only the tiles that read them.
 
 Synthesis builds each top just fast enough for the clock and spends the
 spare time on area, so a few tens of picoseconds of slack is the normal
 outcome even where the logic has far more room. Each run also times the
 netlist with ideal clocks and without buffering of the high-fanout nets
 (``paths.rpt``). That figure is lower on large tops and is not used to
-judge a run.
+judge a run. In this ``make synth`` run it was -297.5 ps in the plain
+tile, -111.9 ps in the bridge tile, -127.8 ps in the I/O tile and
+-326.7 ps in tile K-1.
 
 Each run leaves its reports in ``build/syn/<top>/``: ``synth.log``,
 ``results.rpt``, ``cells.rpt``, ``paths.rpt``, ``estimate.rpt``, the netlist
@@ -397,147 +313,109 @@ flip-flops exceed the budget, or when the slack is negative.
 Timing of tile K-1
 ~~~~~~~~~~~~~~~~~~
 
-Tile K-1 is twice the size of a plain tile, and synthesis built some of
-its paths slower than the same logic in the smaller tiles. A synthesis of
-tile K-1 alone runs with the tile's parameters given on the command line::
+Tile K-1 is twice the size of a plain tile, and its proxy home has 56
+trackers where a slice has 32, so the long paths of the home are longest
+there. A synthesis of tile K-1 alone runs with the tile's parameters given
+on the command line::
 
    make syn-unit UNIT=cz_tile SYN_PARAMS_cz_tile="IS_BRIDGE=0 IS_IO=0 IS_SOCK=1" SYN_THREADS=2
 
 It gives the same netlist as the tile K-1 step of ``make synth``. The
-first ``make synth`` run on the RTL with the whole bridge missed the clock
-by 210 ps in tile K-1, and we closed it in two steps. Each row below is a
-synthesis of tile K-1 alone after the step.
+design keeps these paths short without changing the behaviour at any
+port:
 
-============================================  ==========  ==========  ==========  ==========
-step                                          flip-flops  cells       area (um2)  slack (ps)
-============================================  ==========  ==========  ==========  ==========
-before (tile K-1 of ``make synth``)           80,502      534,953     121,368     -210.2
-``i_socket`` a false path                     80,588      536,557     121,496     -116.9
-head registers and the give-up tree           80,800      538,822     121,736     30.7
-============================================  ==========  ==========  ==========  ==========
-
-Before the first step the five worst paths were these:
-
-=========================================================  ===================================================================  ==========
-start                                                      end                                                                  slack (ps)
-=========================================================  ===================================================================  ==========
-``u_ni.u_rx_req.g_vc[1].g_plain.u_buf.rd_ptr_r[0]``        ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[12][123]``                 -210.2
-``g_sock.u_sock.u_home.u_home.u_pipe.s2_req_r[56]``        ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[42][123]``                 -208.6
-``i_rst_n``                                                ``g_sock.u_sock.u_home.u_home.g_proxy.u_link.rsp_flit_r[42]``        -188.8
-``i_rsp_credit[2]``                                        ``u_rsp_rtr.g_output[1].u_output.credits_r[3][1]``                   -188.2
-``i_socket``                                               ``g_sock.u_sock.u_home.u_home.g_proxy.u_link.req_flit_r[74]``        -171.4
-=========================================================  ===================================================================  ==========
-
-The socket number ``i_socket`` is a strap like ``i_node``, but it was
-timed from the port's 500 ps budget. It is now a false path (see
-`Constraints`_). With only that change the netlist came out at -116.9 ps,
-and not only the strap's path moved. The router's credit path rose to
--78.0 ps and the path from the reset port left the worst ones. The NI's
-path into the proxy home's tracker file stood at -98.2 ps, and a new worst
-path ran from the link layer's RSP buffer pointer (``rsp_buf_r``) into the
-give-up records (``u_giveup.info_r[3][43]``). That path ended in a chain
-of about 30 single-fanout gates, the loop over 56 trackers that writes each
-buffer's give-up record, where the last tracker in the loop wins.
-
-The second step changed the RTL in two places without changing the
-behaviour at any port.
-
+* The socket number ``i_socket`` is a strap like ``i_node`` and a false
+  path (see `Constraints`_).
 * The class Q ejection buffers of tile K-1 hold their oldest flit in a
   register ("Network interface microarchitecture", section The bridge's
-  node). The flit that both homes decode no longer comes through the
+  node), so the flit that both homes decode does not come through the
   buffer's read mux.
-* The tracker file picks each buffer's give-up record through a tree of
-  six levels that keeps the loop's rule (the highest retiring tracker on
-  the buffer wins). The tree is built in every home, and a home outside
-  the proxy has no give-ups, so synthesis removes it there.
+* Every round-robin arbiter finds its grant with prefix ORs, the first
+  request at or after the pointer, else the first request. A scan that
+  wraps around from the pointer would chain one select per requester,
+  56 of them in the proxy home's tracker file. The arbiter is proved
+  equal to such a scan ("Carrizozo-DIR verification plan", section
+  Round-robin arbiter).
+* The tracker file finds its lowest and highest free tracker, the victim
+  waiter, the snoop tracker and the close completion with prefix ORs, and
+  keeps each choice one-hot. The updates of a tracker test its bit of the
+  one-hot mask, and the wake request and the F, R and memory write
+  headers read the trackers through the one-hot grants.
+* The intake of a new request, the snoop intake and the issued replay are
+  applied last in the tracker update, after every other change. Their
+  choice is settled late in the cycle (a new request's intake depends on
+  its flit, its line's match and the issue choice), and no other update
+  touches a free or a ready tracker. The new request's entry is formed
+  once, with the way of the line ahead read through the one-hot match.
+* The give-up records are picked through a tree of six levels that keeps
+  the rule of a loop over the trackers (the highest retiring tracker on
+  the buffer wins).
+* The directory pipeline compares the sets of its cycles 3 and 5 a cycle
+  ahead, from cycles 2 and 4, so the patch of a cycle 3 row does not sit
+  in front of the row's error check.
+* The line buffers take the buffer of a response's start apart from the
+  buffer of its data beats, so the data flops do not sit behind the
+  response's protocol check.
+* The sleepers on the open F message to the other socket wake a cycle
+  after its release, when the flag that was set is seen to be gone
+  ("Directory and home microarchitecture", section The open F
+  message).
+* An output VC of the router forms its credit count with and without a
+  spent credit before the switch allocator decides.
 
-Tile K-1 came out with 298 more flip-flops than before the first step,
-most of them the head registers. No cycle of latency was added, so the
-latency budgets of the bridge and the NI are unchanged. After the second
-step the worst path of tile K-1 runs from a tracker of the proxy home
-(``u_trk.trk_r[4][226]``) into its class R flit register
-(``u_tx.r_flit_r[128]``) with 30.7 ps, the same kind of path as the
-worst ones of the other tiles. The proxy home's pipeline follows with 39.8 ps
-(``u_pipe.s4_req_r[55]`` to ``u_pipe.s2_req_r[87]``) and the router's
-credit path with 84.7 ps. The run took 9.8 minutes of wall time, with
-simulations beside it on the same two cores, and held 5.7 GB. The
-``make synth`` run that followed on the same RTL gave tile K-1 the same
-figures.
+In ``make synth`` on this landing's RTL tile K-1 meets the clock with
+100 ps. Its worst path runs from the proxy home's cycle 4
+(``u_pipe.s4_invalid_r[4]``) through the victim choice and the step of
+the proxy into the count of reserved trackers (``u_trk.resv_r[6]``). With
+ideal clocks and unrepaired nets it is at -326.7 ps, so the margin still
+rests on the repairs of synthesis.
 
 Worst paths
 -----------
 
-===========  ===================================================  ====================================================  =====
-top          start                                                end                                                   slack
-===========  ===================================================  ====================================================  =====
-router pair  ``i_rsp_out_credit[7]``                              ``u_rsp_rtr.g_input[0].u_input.out_port_r[1][2]``     56
-NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``                     ``o_agent_q_ready``                                   53
-agent        ``u_mshr.u_q_arb.ptr_r[0]``                          ``u_mshr.u_request_fifo.mem_r[1][0]``                 12
-AMO unit     ``s1_old_r[32]``                                     ``s2_sum_high_carry_r[31]``                           356
-home         ``u_trk.u_pf_arb.ptr_r[4]``                          ``u_tx.f_flit_r[101]``                                19
-I/O port     ``i_rst_n``                                          ``u_wr.mask_r[3][18]``                                420
-proxy agent  ``i_link_up``                                        ``owed_r[5]``                                         0
-proxy home   ``u_home.u_trk.g_proxy.u_lunb_arb.ptr_r[0]``         ``u_home.g_proxy.u_link.rsp_flit_r[38]``              30
-plain tile   ``u_home.u_trk.trk_r[31][133]``                      ``u_home.u_tx.f_flit_r[122]``                         51
-bridge tile  ``u_home.u_trk.trk_r[13][133]``                      ``u_home.u_tx.f_flit_r[124]``                         13
-I/O tile     ``u_home.u_trk.trk_r[8][133]``                       ``u_home.u_tx.r_left_r[2]``                           60
-tile K-1     ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[4][226]``  ``g_sock.u_sock.u_home.u_home.u_tx.r_flit_r[128]``    31
-===========  ===================================================  ====================================================  =====
+The worst path of each unit top and of each kind of tile, from the runs
+of the table above:
 
-The bridge tile used to miss by 4 ps on a path from the bridge's line
-buffer read data, through the NI's reachability lookup and source
-selection, into the bridge's own metadata read enable, one cycle across
-two units. Every unit stream now enters the NI through a one-flit input
-register, and the bridge's class F input has one too. No path runs from
-one unit's valid or flit through the NI into another unit's ready, and
-none from the NI's flit through the bridge's same-line search back into
-the NI. The registers cost one cycle on every injected packet (see the
-NI document) and 917 flip-flops in the NI alone.
+===========  ======================================================  ==================================================  =====
+top          start                                                   end                                                 slack
+===========  ======================================================  ==================================================  =====
+router pair  ``i_req_out_credit[0]``                                 ``u_req_rtr.g_output[1].u_output.credits_r[0][1]``  18
+NI           ``u_src_r.g_arb.u_arb.ptr_r[1]``                        ``o_mem_r_ready``                                   77
+agent        ``u_mshr.valid_r[0]``                                   ``u_fill.beat_r[1]``                                3
+AMO unit     ``s1_old_r[32]``                                        ``s2_sum_high_carry_r[31]``                         356
+home         ``i_rxr_flit[90]``                                      ``o_rxq_ready``                                     6
+I/O port     ``i_rst_n``                                             ``u_wr.mask_r[7][1]``                               114
+proxy agent  ``u_trk.state_r[0][1]``                                 ``u_tx.q_flit_r[79]``                               10
+proxy home   ``i_rin_flit[88]``                                      ``o_q_ready``                                       30
+plain tile   ``u_home.u_pipe.victim_ptr_r[0]``                       ``u_home.u_pipe.s5_row_r[345]``                     6
+bridge tile  ``u_ni.u_rx_rsp.g_vc[2].g_plain.u_buf.rd_ptr_r[0]``     ``u_ni.u_rx_req.owed_r[1][1]``                      16
+I/O tile     ``i_req_credit[3]``                                     ``u_req_rtr.g_input[4].u_input.count_r[1][1]``      63
+tile K-1     ``g_sock.u_sock.u_home.u_home.u_pipe.s4_invalid_r[4]``  ``g_sock.u_sock.u_home.u_home.u_trk.resv_r[6]``     100
+===========  ======================================================  ==================================================  =====
 
 The router's tightest path takes a returned credit through the allocators
-into the VC state of an input. The NI's runs from the class R source
-arbiter through the unreachable-report arbiter into the ready of the
-agent's class Q stream, inside the NI, and leaves through the port's
-500 ps budget. The agent's runs from the pick of an MSHR's request into
-the request FIFO, and the home's from the pick of a tracker's class F
-message into the class F flit register.
+into a credit counter, because an arriving credit can be spent in the
+cycle it arrives. The NI's runs from the class R source arbiter into the
+memory bridge's response ready, inside the NI, and leaves through the
+port's 500 ps budget. The agent's runs from its MSHR state into the fill
+beat count. The home's runs from an offered response flit through the
+protocol check into the ready of the request stream, because a stray
+request waits while a response is logged. The proxy agent's runs from a
+tracker's state into its class Q flit register, and the proxy home's is
+the home's path again. Every unit stream enters the NI through a one-flit
+input register, and the bridge's class F input has one too, so no path
+runs from one unit's valid or flit through the NI into another unit's
+ready. The registers cost one cycle on every injected packet (see the NI
+document) and 917 flip-flops in the NI alone.
 
-Before the rest of the multi-socket bridge came in, ``make syn-unit
-UNIT=cz_home SYN_THREADS=2`` was run on the home slice of release 1.0
-and with the global home's two-socket rules, one after the other on the
-same shared machine. The third row is the run of the table above.
-
-==================================  ==========  ==========  ==========  ============
-home slice                          flip-flops  cells       area (um2)  worst setup
-                                                                        slack (ps)
-==================================  ==========  ==========  ==========  ============
-release 1.0 RTL                     16,921      115,519     39,138      57
-with the two-socket rules           17,216      126,511     40,159      49
-with the multi-socket bridge        17,344      132,970     40,816      19
-==================================  ==========  ==========  ==========  ============
-
-The worst path moved from the pipeline's cycle 2 into a directory macro's
-address to the tracker file into the class F output register, through the
-header choice that now also picks the unit fields. No path through the
-tag compare of cycle 3 is among the reported ones, whose slack reaches up
-to 107 ps. The request and response readies from the offered response flit
-went from 59 and 88 ps to 107 and 104 ps. An earlier run of nearly the same
-RTL gave 85 and 69 ps, so these port paths move by tens of picoseconds
-from run to run.
-
-The plain tile first missed by 165 ps in the AMO unit, where synthesis
-built the 64-bit add of stage 2 as a ripple of full adders (it had met by
-1 ps alone). The unit now adds and compares in 32-bit halves in stage 2,
-with the upper sum formed for both carries, and joins them in stage 3.
-Its own slack went to 356 ps. In the release 1.0 run of ``make synth``
-the worst paths of all three kinds of tile ran from the home's tracker
-file into its transmit flit registers. Cross-unit paths remain on the
-ejection side: home's class Q and class R readies depend on the offered
-flit, so a path runs from the NI's ejection buffers through home back
-into the NI's credit state, and the offered class Q flit reaches the
-tracker file in the same cycle. The latter is now the plain tile's worst
-path (9 ps). Registering the class Q stream would cost a cycle of the
-directory hit budget, which has no margin left.
+Cross-unit paths remain on the ejection side: the home's class Q and
+class R readies depend on the offered flit, so a path runs from the NI's
+ejection buffers through the home back into the NI's credit state (the
+bridge tile's worst path), and the offered class Q flit reaches the
+tracker file in the same cycle. Registering the class Q stream would cost
+a cycle of the directory hit budget, which has no margin left. The AMO
+unit adds and compares in 32-bit halves in stage 2, with the upper sum
+formed for both carries, and joins them in stage 3.
 
 Layout
 ------
@@ -1346,8 +1224,5 @@ Not run
   the fakeregfile_128x64 abstract that the mesh tiles read.
 * Hold repair with the layout tool's padding turned off
   (``HOLD_SLACK_MARGIN`` just under zero).
-* A change that brings tile K-1 of ``make synth`` back within the clock on
-  commit 337a987, whose miss of 266 ps is given with the synthesis
-  results.
 * A layout of the 8 by 8 design. Its timing by ``make synth`` has no wires
   between the tiles, because nothing is placed between them.

@@ -432,8 +432,9 @@ cycle of the response path. A waiting answer is loaded while the last flit
 of the one before it leaves, so answers that queue for the link still leave
 back to back. The three 48-way picks of the proxy agent (request register,
 answer register and Unblock register) find the first tracker at or after
-their pointer with prefix ORs, because the arbiter of the other units
-checks the requesters one after another, which is too slow at 48.
+their pointer with prefix ORs, as every arbiter of the fabric does, and
+keep the pointer as a mask of the trackers at or after it, so no compare
+with the pointer comes before the pick.
 
 The proxy agent injects its requests from a queue of its own at the
 network interface, on VC 1 of the request router's local input, which

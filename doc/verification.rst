@@ -3105,7 +3105,7 @@ Round-robin arbiter
 
 ``formal/arb/arb.sby`` drives ``cz_rr_arb`` and a reference model
 (``cz_rr_arb_ref``) from the same inputs at sizes 1, 2, 3, 5, 8 and 56, the
-last being the home tracker count and the widest arbiter in the fabric. The
+last being the tracker count of the proxy home and the widest use of it. The
 reference scans for the first request at or after its pointer and wraps
 around to index 0. After a reset cycle, the grant, its index and the valid
 bit must match at every size in every cycle. The ``prove`` task proves this
