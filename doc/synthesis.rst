@@ -858,9 +858,9 @@ a finished kind is kept when another is laid out again.
 ===================  ======================================  =====  ==========  =======  ==========  ======
 kind                 parameters                              tiles  flip-flops  cells    area (um2)  slack
 ===================  ======================================  =====  ==========  =======  ==========  ======
-bridge               ``IS_BRIDGE=1``, ``IS_IO=0``            2      46,639      263,473  64,453      3 ps
-bridge and I/O       ``IS_BRIDGE=1``, ``IS_IO=1``            1      58,243      310,818  71,118      8 ps
-bridge and socket    ``IS_BRIDGE=1``, ``IS_SOCK=1``          1      85,906      558,186  133,243     25 ps
+bridge               ``IS_BRIDGE=1``, ``IS_IO=0``            2      46,634      243,166  62,233      4 ps
+bridge and I/O       ``IS_BRIDGE=1``, ``IS_IO=1``            1      58,238      290,813  68,993      82 ps
+bridge and socket    ``IS_BRIDGE=1``, ``IS_SOCK=1``          1      85,876      517,196  128,729     77 ps
 mesh top             ``cz_fabric``, tiles as black boxes     1      601         2,718    375         344 ps
 ===================  ======================================  =====  ==========  =======  ==========  ======
 
@@ -869,11 +869,12 @@ tiles (ten fakeram7_256x256, two fakeregfile_128x64 and two
 fakeregfile_64x64, 28,528 um2), and 34 in the bridge and socket tile
 (58,707 um2), whose proxy directory has 64 sets at this size. The slack is
 the synthesis estimate. The table is the synthesis of the last run (see
-Results below). Each tile's worst path runs through its home: from the
-pick of a tracker's class F message (bridge) or a line buffer's full flag
-(bridge and I/O) into the class F flit register, and in the bridge and
-socket tile from a tracker of the proxy home into its invalidation
-sequencer.
+Results below). In the bridge tile the worst path runs from the cycle 5
+action of the home's pipeline into the error check of cycle 3, in the
+bridge and I/O tile from the NI's class R ejection buffer through the
+home's response check into the NI's credit state, and in the bridge and
+socket tile from the proxy home's cycle 4 into its count of reserved
+trackers.
 
 Outline and channels
 ~~~~~~~~~~~~~~~~~~~~
@@ -936,7 +937,25 @@ the mesh pins hold, so that their wires in the top do not cross the links.
 Results
 ~~~~~~~
 
-The figures were taken by ``make pnr-mesh2`` with ``PNR_THREADS=4`` and
+This landing laid out every kind of tile and the top again on its RTL
+(commit c0db7b8) with the same settings. The bridge tile met every item
+(setup +29.7 ps slow and +211.4 ps fast, hold +29.0 ps slow and +7.2 ps
+fast, 1,414 hold buffers), and so did the bridge and I/O tile (+70.3,
++239.4, +37.1 and +8.6 ps, 2,562 hold buffers). The bridge and socket tile
+missed setup at the slow corner by 0.6 ps (a returned credit,
+``i_req_credit[6]``, through the request router's allocators into
+``g_output[2].u_output.link_payload_r[53]``) and hold at the fast corner by
+1.4 ps (``o_mem_w[16]``), with 651,372 cells at 52% and 2,960 hold
+buffers. The top routed with no DRC violation and was proved equal in
+its check, every path between tiles met (+341.5 ps setup, +143.6 ps
+hold), and it missed setup by 6,411.4 ps slow and 4,986.0 ps fast and hold
+by 163.9 ps fast, all on the reset into the bridge and socket tile, whose
+timing model gives its reset pin a setup time of 6,987.2 ps. Equivalence
+proved every unit of the three tiles but the home (no answer in about
+1,200 s each) and the multi-socket bridge (no answer, 60 s). The table
+below and the text after it are from the layouts of the landing before.
+
+The figures of the table were taken by ``make pnr-mesh2`` with ``PNR_THREADS=4`` and
 ``SYN_THREADS=2`` on the RTL of commit 337a987, one step at a time
 (``MESH2_STEPS``), on a machine shared with other work, so the times are
 wall times. Every kind of tile was synthesized and laid out again in this

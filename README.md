@@ -133,41 +133,38 @@ has the details.
 | 56 live tiles at K = 8 | coherent traffic, dead routers driving junk | every load and the final memory image checked | `make test` (`top_die56_k8`, `top_die56_reset_k8`, `top_die56_errors_k8`) |
 | proxy home hit to first message | at most 8 cycles | 5 to the F or R output register, measured in the proxy home alone (the NI's 3 not included) | `make test` (`sock_home_latency`) |
 | RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 81% (1,616 of 2,000 cycles), held back by the proxy agent's 48 trackers, each held 270 to 300 cycles of which 160 to 190 wait for the far socket's RemoteUnblock. The Data now climbs column K-1 of the home socket on both R VCs, which no longer holds it back but did not raise the figure. The flush after the stream leaves remote PutEs waiting past 20,000 cycles ("Multi-socket bridge microarchitecture", Sizing and Give-ups and held requests) | `make test` (`sock_stream_read_k8`, a known issue) |
-| flip-flops of a tile's two routers | at most 14,000 | 13,619, +78 ps by the synthesis estimate with the mesh port budgets of "Synthesis and timing", section Constraints, the worst path from a returned credit (`i_rsp_out_credit[2]`) into a credit counter | `make syn-routers` (as run by `make pnr-routers`) |
-| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | not met on this landing's RTL: +38 / +26 / +31 / -266 ps, with the mesh port budgets, a driving cell on every input and a load on every output. Tile K-1 gave +67 ps on the RTL before this landing's settled register and misses now on a path of the home slice's pipeline that the change left as it was (see Known issues) | `make synth` |
-| proxy home alone at 2.5 ns | met | 24,582 flip-flops, 233,787 cells, 54,327 um2 (24,492 um2 of RAM macros), +42 ps on this landing's RTL | `make syn-unit UNIT=cz_sock_home` |
-| whole 8 by 8 design | synthesized and timed at 2.5 ns | not met: 2,742,572 flip-flops, 15.9 million cells, 3.72 mm2 (1.55 mm2 of RAM macros) on this landing's RTL, -266 ps worst (inside tile K-1). At the fabric level the tiles' paths to its output ports have +37.8 ps and tile to tile +558.7 ps | `make synth` |
+| flip-flops of a tile's two routers | at most 14,000 | 13,619, +18 ps by the synthesis estimate with the mesh port budgets of "Synthesis and timing", section Constraints, the worst path from a returned credit (`i_req_out_credit[0]`) into a credit counter | `make syn-routers` |
+| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | met: +6 / +16 / +63 / +100 ps, with the mesh port budgets, a driving cell on every input and a load on every output | `make synth` |
+| proxy home alone at 2.5 ns | met | 24,483 flip-flops, 208,528 cells, 51,452 um2 (24,492 um2 of RAM macros), +30 ps | `make syn-unit UNIT=cz_sock_home` |
+| whole 8 by 8 design | synthesized and timed at 2.5 ns | met: 2,742,256 flip-flops, 14.7 million cells, 3.59 mm2 (1.55 mm2 of RAM macros), +6 ps worst (inside the plain tile). At the fabric level the tiles' paths to its output ports have +88.7 ps and tile to tile +751.6 ps | `make synth` |
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on this landing's RTL and mesh port budgets: 9,173 um2 of cells at 49% utilization, 117 hold buffers; setup and hold +168.8 and +31.5 ps slow, +341.1 and +21.2 ps fast; routed netlist proved equal in 44 s | `make pnr-routers` |
 | layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met on this landing's RTL and mesh port budgets, on equivalence only: routed with no DRC violation and 5,219 hold buffers, setup and hold +165.9 and +40.3 ps slow, +319.6 and +8.3 ps fast. Every unit but the home, the tile's own wiring, the home's own logic and six of its seven parts were proved equal; the home's tracker file gave no answer (out of its 7 GB after 141 s) | `make pnr-tile` |
-| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL. Every block routes with no DRC violation, in a 518 um outline for every kind of tile. In this landing's layouts the bridge tile meets every timing item (+36.7 ps setup slow, +0.9 ps hold fast) and so does the bridge and I/O tile (+51.5 ps and +11.6 ps); the bridge and socket tile misses setup at the slow corner by 137.6 ps on the response router's east link outputs against their 450 ps share (best over its layouts -78.0 ps), and inside it by 79.6 ps from the proxy home's tracker file. In the mesh top every path between tiles meets (worst +218.5 ps setup, a response credit, and +125.4 ps hold), it is proved equal to its RTL, and it misses setup by 1,690.6 ps slow and 994.3 ps fast on the reset through the tiles' timing models, an L2 input by 526.0 ps, and hold at the fast corner by 28.8 ps on the reset (see Known issues). The home of every tile and the multi-socket bridge give no answer in equivalence | `make pnr-mesh2` |
+| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL. Every block routes with no DRC violation, in a 518 um outline for every kind of tile. The bridge tile meets every timing item (+29.7 ps setup slow, +7.2 ps hold fast) and so does the bridge and I/O tile (+70.3 ps and +8.6 ps). The bridge and socket tile misses setup at the slow corner by 0.6 ps, on a returned credit through the request router's allocators into a link payload register, and hold at the fast corner by 1.4 ps on the memory port `o_mem_w[16]` (best over its layouts). In the mesh top every path between tiles meets (worst +341.5 ps setup, +143.6 ps hold), it is proved equal to its RTL, and it misses setup by 6,411.4 ps slow and 4,986.0 ps fast and hold at the fast corner by 163.9 ps, all on the reset into the bridge and socket tile through its timing model, and an L2 input by 29.4 ps (see Known issues). Every other unit of the three tiles is proved equal; the home of every tile and the multi-socket bridge give no answer in equivalence | `make pnr-mesh2` |
 | netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | not met: synthesis of the flat mesh (1,266,732 cells) misses 2.5 ns by 195 ps by its own estimate, so `make gls` stops before the test. Run by hand on that netlist, the test passed 14,162 cycles with memory equal to the golden memory and no X on 144 control signals after reset | `make gls` |
 
-Planted faults (`make mutants`, run in CI): of 70 one-line RTL faults, 67
+Planted faults (`make mutants`, run in CI): of 73 one-line RTL faults, 70
 are caught by their tests, one is proved equivalent and two are waived
-with their reasons. The 4 newest rows cover the proxy home's settled
-register and the STATE field of LINK_STATUS, and all four are caught.
-All 70 ran in the last CI run.
+with their reasons. The 4 newest rows cover the tracker file's new
+choices and the router's credit count, and all four are caught.
 
 CI (`bash .ci/run` on a clean clone, 8 cores, `CI=true`, an empty `HOME`,
-2026-12-24, on this landing before its README and layout commits, with a
-layout's equivalence check on the same machine for its first 20
-minutes): 848 passed, 0 failed in 31 minutes 15 seconds and 13,300
-processor-seconds as the shell counts them (coverage 7,156, the
-simulator's tests 2,781 and 522, the mutants 1,662, the proofs 1,115).
-On 2 cores (`taskset -c 0,1`, an idle machine otherwise, a clean
-clone of the same commit) the same checks passed in 96 minutes 7 seconds,
-6 minutes past the 90-minute limit (see Known issues). CI runs each test once where one run is
+2026-12-24, on this landing's final RTL before its README and layout
+commits, with a layout and equivalence checks of the mesh on the same
+machine): 851 passed, 0 failed in 38 minutes 34 seconds (coverage 2,310 s
+of wall time and 10,267 processor-seconds, the simulator's tests 757 and
+357 s, the proofs 948 s, the mutants 166 s). The 2-core time of this
+landing was not measured (see Known issues). CI runs each test once where one run is
 enough: 152 tests of the full build and 83 of the minimal build in the
 simulator, 538 runs in Verilator with coverage, among them the two-socket
-tests at K = 2 and K = 3, then 70 mutant rows, 19 proof tasks, the lints
+tests at K = 2 and K = 3, then 73 mutant rows, 21 proof tasks, the lints
 and structural checks of both builds, the coverage figures (full build
-98.8% of lines and 98.9% of branches, minimal build 95.8% and 95.6%), the
+98.8% of lines and 99.0% of branches, minimal build 95.7% and 95.4%), the
 cover points (260, all hit) and the plan's test list. A test listed as a
 known issue gets one minute in CI.
 `make test` and `make coverage` still run every test in both simulators,
 and the verification plan lists what CI leaves to them.
 
-Proofs (`make formal`, run in CI, 19 tasks, 1,115 processor-seconds in the last CI run): the
+Proofs (`make formal`, run in CI, 21 tasks, 1,190 processor-seconds in the last CI run): the
 router's eleven properties (no flit lost or duplicated, packet order per
 VC, productive hops, the Y-hop VC, credits and buffers, and the grant
 bound) are proved for all time by induction on the request and the
@@ -190,7 +187,7 @@ one end's state machine with every input free (k-induction, 1 s). The proxy agen
 its head leaves, a captured answer is relayed and the answer engine
 finishes within 14, 14 and 12 cycles of ready outputs, and a link-down
 answer follows within 12, for all time (abc pdr, four tasks, 44 s of wall
-time one at a time), and each bound is the smallest that holds. The protocol's Murphi
+time one at a time), and each bound is the smallest that holds. The round-robin arbiter grants exactly as a scan from its pointer would, at six sizes up to 56 requesters, for all time (abc pdr, 2 s). The protocol's Murphi
 models pass in all 18 configurations. The 10 of the multi-socket bridge's
 two-socket message model and proxy home pipeline model, among them a link
 that drops with both sockets running, ran on this landing's model
@@ -201,8 +198,8 @@ landing did not change, passed in the run before (34 to 127 s each).
 
 Line and branch coverage (`make coverage` as CI runs it, over the 538
 Verilator runs of the CI run above, Verilator's counts, the 7 by 7 and 8
-by 8 tests left out): full build 98.8% of lines and 98.9% of branches,
-minimal build 95.8% and 95.6%, with 537 runs passing and the known issue
+by 8 tests left out): full build 98.8% of lines and 99.0% of branches,
+minimal build 95.7% and 95.4%, with 537 runs passing and the known issue
 left out. Before the bridge the figures were 98.9% and
 99.5% in the full build and 97.0% and 93.9% in the minimal build. Every
 unit of the full build is at 95.9% of lines and 97.1% of branches or more;
@@ -251,14 +248,14 @@ after reset every line is served again.
 
 | item | reason |
 |---|---|
-| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`, the rest of the machine idle) CI took 96 minutes 7 seconds on this landing's final RTL, 6 minutes past the 90-minute limit; the landing before took 90 minutes 27 seconds with layouts on the other cores. Coverage sets the time: its 43 Verilator models take about 4,100 processor-seconds to build and its 538 runs about 3,000, and on 2 cores the coverage step ran for 96 minutes of wall time beside the others. On 8 cores the last run took 31 minutes 15 seconds, past the 30-minute aim. No cut was made; the verification plan ("Measured time") has the figures per check |
+| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`, the rest of the machine idle) CI took 96 minutes 7 seconds on the landing before, 6 minutes past the 90-minute limit. This landing's 2-core run was started and lost when the machine ran out of disk beside the layouts, and was not repeated, so the 2-core time of this landing is not measured; it adds two proof tasks of 2 s and three mutant rows of under 12 s each. Coverage sets the time. On 8 cores this landing's run took 38 minutes 34 seconds with layouts and equivalence checks beside it, past the 30-minute aim. No cut was made; the verification plan ("Measured time") has the figures per check |
 | minimal build, home branches | 91.1% of the home unit's branches and 92.0% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.5% of branches |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
-| multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. Tile K-1 misses 2.5 ns in `make synth` by 266 ps (row below). 59 of the 61 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
-| clock of the whole design | `make synth` misses 2.5 ns on this landing's RTL in tile K-1 alone, by 266 ps, and meets it elsewhere (+26 ps worst in the other tiles, +37.8 ps on the fabric's paths from the tiles to its output ports). On the RTL before the proxy home's settled register tile K-1 had +67 ps with the same flow. The change adds one register and its inputs, and synthesis then built a different netlist whose worst path runs from the home slice's cycle-4 request into a directory macro's address, logic the change left as it was; with ideal clocks and unrepaired nets tile K-1 is at -436 ps before the change and -771 ps after, so its margin rests on the synthesis tool's repair. A second attempt, which took the cycle-4 term out of the register and required the link to have been up a cycle instead, gave -190 ps on another path (the proxy home's tracker file into its class R flit register) and was not kept, because the layout of this landing was already running on the first. Shortening these paths in the RTL was not done. The margins are thin: the same output paths went from +95.7 to +140.5 ps to -10.2 ps between earlier runs with no change to their RTL, because the synthesis estimate of a tile's outputs moves by about 150 ps between netlists. The unit rows of the NI and the home were not taken again on the final RTL |
+| multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. 59 of the 61 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
+| synthesis margins | every tile meets 2.5 ns by the synthesis estimate (`make synth`), the plain tile with the least, +6 ps, but with ideal clocks and unrepaired nets the tiles are at -112 to -327 ps, so the margins rest on the synthesis tool's repair of high-fanout nets, and the estimate of a tile's output paths has moved by about 150 ps between netlists with no change to their RTL. The longest paths left are the home's cycle 4 (the victim choice into the row for cycle 5 and into the count of reserved trackers), the home's check of an offered response into the ready of its request stream and the NI's credit state (a stray request waits while a response is logged), and a returned credit through the router's allocators, which a registered credit would cut at the cost of a cycle of the credit loop ("Synthesis and timing", Credits between tiles) |
 | port budgets outside the mesh | the link, credit and reach ports of a tile have budgets that add up to one cycle between two tiles ("Synthesis and timing", section Constraints). Every other port still assumes a register of the neighbouring block 500 ps from the edge, and the fabric's own ports carry 500 ps too, so a path from a fabric input through the mesh top into a tile leaves nothing for the top's wire: in the mesh top an L2 input (`i_l2_presp`) misses by 315.9 to 526.0 ps over its layouts. The synchronous reset misses in the same way, by about 464 ps, and also reaches the fabric's valid and ready outputs through the units' reset gating. A reset register per tile with the gating moved to the fabric's pins, and the pin placement of the fabric that such budgets need, are proposed and not made ("Synthesis and timing", Reset into the tiles) |
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
 | reset of one socket in mid-traffic | a line that the reset socket had asked for with GetM or Upgrade can be lost, because the other socket's home may grant the request before its end of the link notices the reset, and the data then crosses to a socket that has just reset. The home logs ERR_LINE_LOST when it next needs the line. The specification allows this loss and the reference model now accepts it. Handing such grants back at the link-down was tried and not built: a grant that the far socket had taken and stored to before its reset would come back without that store ("Coherence protocol", Link down and reset). `sock_reset_k2` passes on its listed seed and on seeds 1212 and 2212, in the simulator and in Verilator, and has left the known issues |
@@ -267,14 +264,14 @@ after reset every line is served again.
 | link training near a one-sided reset | an end in TRAINING now ignores a LinkInit that arrives before its own first LinkInit of the training and an `ack` whose echo is not its own round (`sock_link_restart_enabled`). A late `ack` that arrives after the restarted end's first LinkInit can still bring that end UP alone for a moment; the other end's next LinkInit takes it down again with a spurious ERR_LINK. An end that waits in DOWN for the other end repeats its LinkDown every 64 cycles, and a LinkDown ends a training, so the link recovers from two trainings left in a row (`sock_link_train_abort_twice`) and from a PHY cut that loses every LinkDown (`sock_link_cut`, `sock_link_cut_k2`). Beats with credits alone count against the time-out, and the PHY passes a beat between two holds (`sock_link_credit_hold`, `sock_giveup_buffers_k2`) |
 | two-socket models | cut down to finish within five minutes: DMA on remote lines and AMOs from socket 0 are not in the message model, resets never meet victims, socket 0 only loads in the reset configuration, the pipeline model runs its request kinds in three separate configurations, and in the configuration where the link drops with both sockets running only one cache of socket 1 stores and no L2 sends a request while the link is down ("Coherence protocol", What the models leave out) |
 | copies of error completions | LINK_STATUS.STATE reads UP only once the proxy home has taken back every copy that an error completion of the link gave, so the link can be up inside the bridge for a while (STATE reads TRAINING) before software sees it (interface specification, Reset of one socket). Two error completions at the proxy home still give a copy that no entry names: a miss in a set with a retired way while the link is UP (as at a slice, where every later request for the line fails too) and a remote Grant for a requester that the entry does not name, which is logged as unexpected. The two-socket tests other than the `sock_keep_*`, `sock_error_*`, `sock_err_copy_*` and `sock_status_settle_*` tests run with an L2 model that drops the line of an error completion at once |
-| mutants on the bridge's newest lines | the six rows over the proxy home's AMO check and recall of error-completion copies cover 6 of their 20 candidate lines. The two lines that record the grant of a RemoteData with `err` have no row, because none of the draw's operators fits them ("Planted faults (mutants)", Eighth draw). The four rows over the settled register cover 4 of its 6 listed lines, and the branch that gates the credit fields of LINK_STATUS has no row, for the same reason (Ninth draw) |
+| mutants on the bridge's newest lines | the six rows over the proxy home's AMO check and recall of error-completion copies cover 6 of their 20 candidate lines. The two lines that record the grant of a RemoteData with `err` have no row, because none of the draw's operators fits them ("Planted faults (mutants)", Eighth draw). The four rows over the settled register cover 4 of its 6 listed lines, and the branch that gates the credit fields of LINK_STATUS has no row, for the same reason (Ninth draw). The four rows of the tenth draw cover 4 of the 17 lines listed from the timing rework of the home and the router. The release of the open F message and the slice's wake on it are not listed, because only the two-socket top-level tests reach them in a slice. Nor is the round-robin arbiter, because no test tells one grant order from another, and its proof against a reference model checks every grant (Tenth draw) |
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
 | layout of the bridge tile | `make pnr-tile` fails on equivalence only: the home is now checked part by part, and its tracker file runs out of memory. Its RTL holds the proxy home's 56 trackers, of which a slice uses 32, and the checker must show the unused ones stay at reset; no set-up under 7 GB was found |
-| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails ("Synthesis and timing", Layout of the 2 by 2 mesh). This landing laid out every kind of tile and the top again on its RTL: the bridge and the bridge and I/O tiles meet every layout item, the bridge and socket tile misses setup at the slow corner by 137.6 ps (its three layouts gave -78.0, -134.6 and -137.6 ps), and the top misses setup by 1,690.6 ps slow and 994.3 ps fast, its best over four layouts, and hold at the fast corner by 28.8 ps. The bridge and socket tile's misses need RTL or placement that the flow cannot set: the response router's link registers at their own edges, since the east link outputs spend 401 ps of buffered wire to the pin against a 450 ps share, and a registered credit input, which adds a cycle to the credit loop. Its worst internal path, from the proxy home's tracker file into the sequencer's mask (-79.6 ps), is logic this landing did not change. The top's worst paths come from the tiles' timing models, which overstate the reset arcs (2,454.2 ps from `i_rst_n` to a tile's `o_mem_aw_valid`); the real reset and L2-input misses are in the row on port budgets. The home and the multi-socket bridge give no answer in equivalence (out of the checker's memory or time), nor does the bridge and I/O tile's NI, which the bridge tile's check proves equal with the same parameters, and the mesh tiles' homes are not yet checked part by part. The tile K-1 of the 8 by 8 design is not laid out |
+| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails ("Synthesis and timing", Layout of the 2 by 2 mesh). This landing laid out every kind of tile and the top again on its RTL (commit c0db7b8): the bridge and the bridge and I/O tiles meet every layout item, and the bridge and socket tile misses setup at the slow corner by 0.6 ps, on the router's credit path that only a registered credit would shorten ("Synthesis and timing", Credits between tiles), and hold at the fast corner by 1.4 ps on a memory port. It had missed setup by 78.0 to 137.6 ps in its layouts before. A second layout of it with larger repair margins was started and lost when the machine ran out of disk, and was not run again. The top misses by 6,411.4 ps slow and 4,986.0 ps fast and 163.9 ps of hold on the reset, whose arc in the bridge and socket tile's timing model has a setup time of 6,987.2 ps, and an L2 input by 29.4 ps; the real reset and L2-input misses are in the row on port budgets. The home and the multi-socket bridge give no answer in equivalence (out of the checker's memory or time). The tile K-1 of the 8 by 8 design is not laid out. No ECO or metal-change scripts exist for these layouts |
 | hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree: the router pair took 117 hold buffers, the bridge tile 5,219, and the mesh tiles 707 to 4,267 in this landing's layouts, where they took 21,000 to 46,000 before the port timing was changed. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
-| netlist test | `make gls` fails at its synthesis step: the flat 2 by 2 mesh misses 2.5 ns by 195 ps by the synthesis estimate, on a path in tile 1 from the NI's class Q ejection head into the proxy home's tracker file, which the per-tile synthesis of the layout meets (+25 ps in this landing's run). A flat build times the repeated modules again with wires estimated over the whole mesh. A second attempt that keeps each tile as a module ran out of the memory a job may take, and a netlist built by hierarchy as in the layout was not tried. The test passes on the flat netlist, with no delays and in the simulator only |
+| netlist test | `make gls` fails at its synthesis step: the flat 2 by 2 mesh misses 2.5 ns by 195 ps by the synthesis estimate, on a path in tile 1 from the NI's class Q ejection head into the proxy home's tracker file, which the per-tile synthesis of the layout meets. These figures are from an earlier landing; the flat mesh was not synthesized again on this landing's RTL. A flat build times the repeated modules again with wires estimated over the whole mesh. A second attempt that keeps each tile as a module ran out of the memory a job may take, and a netlist built by hierarchy as in the layout was not tried. The test passes on the flat netlist, with no delays and in the simulator only |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: in the simulator the full build's top-level tests at K = 2 and K = 3 have 16 further seeds (17 and 18 in part) of the 20 asked for, the minimal build's top-level and unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
 | `top_put_cross_recall_k3` stimulus | with seed 13022, on the testbench before the directory error planting was added, the test missed the cover point `pute_crossing_fwdgetm_with_recall` with every data check passing: no recall followed any of its six PutE crossings of a forwarded GetM. The testbench change altered the random stream, and the same seed now passes (`top_put_cross_recall_k3_seed13022`, kept as a test). The cause was not traced; the home's victim choice ties on a rotating pointer that the test does not steer, so the miss may recall another line of the set each time, which is read from the design document and not confirmed by a run |
