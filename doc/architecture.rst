@@ -393,6 +393,13 @@ registers return to a fault-free mesh with the identity remap, and the
 directory sweep runs in every slice. Only the directory RAM and the data
 paths of buffers are not reset.
 
+``cz_fabric`` gates every ready and valid toward the L2s, the memory
+slaves and the DMA master with ``i_rst_n`` beside its pins, which keeps the
+late reset off any path that crosses a tile to an output. The units inside
+a tile leave those outputs ungated, so they take their reset values at the
+first rising edge in reset. Streams between units inside a tile stay low
+in every reset cycle, as before.
+
 Build options
 -------------
 

@@ -79,7 +79,12 @@ o_err               out  cz_err_rec_t [4]             ERR_UNEXPECTED, message ty
 ==================  ===  ===========================  ========================================
 
 Every stream follows the valid/ready rules of the interface specification.
-In reset every ready and valid output is low.
+In reset every ready and valid toward the NI is low, also in the first
+reset cycle. The four handshake outputs of the L2 port are not gated with
+reset in the agent, because ``cz_fabric`` gates them with ``i_rst_n`` at its
+pins. They take their reset values at the first rising edge in reset, where
+``o_l2_req_ready`` is high and the other three are low, and the request FIFO
+takes nothing while ``i_rst_n`` is low.
 
 Miss trackers
 -------------

@@ -264,7 +264,11 @@ o_err_valid   out   logic                    one-cycle pulse per error
 o_err         out   cz_err_rec_t             error record
 ============  ====  =======================  ======================================
 
-Every ready and valid output is low while ``i_rst_n`` is low. In the first
+While ``i_rst_n`` is low, every ready and valid toward the NI and
+``o_err_valid`` are low. The AXI readies and valids are not gated with reset
+in the port, because ``cz_fabric`` gates them with ``i_rst_n`` at its pins.
+From the first rising edge in reset WREADY, BVALID and RVALID are low, and
+AWREADY and ARREADY are high while their queues take nothing. In the first
 cycle after reset AWREADY and ARREADY are high.
 
 The tile instantiates the port when its ``IS_IO`` parameter is set, which
@@ -300,8 +304,8 @@ can be at their homes while no write waits for room.
 Timing
 ------
 
-Every output comes from registers, gated with reset, and no input reaches
-an output in the same cycle except through reset. The chosen ReadOnce and
+Every output comes from registers, and no input reaches an output in the
+same cycle except ``i_rst_n``, which gates the streams toward the NI. The chosen ReadOnce and
 write headers wait in registers in front of the request stream, so the
 entry arbiters are not on the stream's choice path. The splitter keeps the
 beats left in the current line in a register, so its run choice is one
@@ -354,7 +358,8 @@ in one line must equal the chunks of a single Data for that line delivered
 after the AR handshake. R and B are checked per ID in order, with
 their responses, RLAST and RDATA zero on SLVERR beats. Every error record
 must match one the testbench expects. During reset every ready and valid
-must be low, and after each reset an AR and an AW are offered in the first
+toward the NI must be low, and WREADY, BVALID and RVALID from the first
+edge in reset on. After each reset an AR and an AW are offered in the first
 cycle and must be accepted there.
 
 ===================  ==========================================================

@@ -165,8 +165,11 @@ stage, so two reports never fall in one cycle.
 Reset
 -----
 
-While ``i_rst_n`` is low, no valid or ready is asserted on any port. Reset
-clears every slot, queue and counter, and transactions that were outstanding
+While ``i_rst_n`` is low, no valid or ready is asserted on the class F and
+R streams. The AXI outputs are not gated with reset in the bridge, because
+``cz_fabric`` gates them with ``i_rst_n`` at its pins. From the first rising
+edge in reset the AXI valids are low and BREADY and RREADY are high, as in
+an idle bridge. Reset clears every slot, queue and counter, and transactions that were outstanding
 on the AXI ports are forgotten, so the memory slave must be reset together
 with the bridge. The line buffer and metadata RAM are not reset. A message
 offered in the first cycle after reset is accepted in that cycle.
@@ -199,7 +202,7 @@ o_ar_valid   out   logic            AXI AR valid
 i_ar_ready   in    logic            AXI AR ready
 o_ar         out   cz_axi_ax_t      AXI AR payload
 i_axr_valid  in    logic            AXI R valid
-o_axr_ready  out   logic            AXI R ready (high out of reset)
+o_axr_ready  out   logic            AXI R ready (always high)
 i_axr        in    cz_axi_r_t       AXI R payload
 o_err_valid  out   logic            one-cycle error report
 o_err        out   cz_err_rec_t     error record

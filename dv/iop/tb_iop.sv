@@ -209,6 +209,7 @@ module tb_iop;
   int unsigned reset_left;
   longint reset_at[$];
   logic first_cycle;
+  bit in_reset;
   int unsigned first_cycle_accepts;
   int unsigned cover_wrap;
   int unsigned cover_wrap_lines;
@@ -339,11 +340,15 @@ module tb_iop;
     aw_lag = 0;
   endfunction
 
-  function automatic void check_reset_quiet();
-    if (aw_ready !== 1'b0 || w_ready !== 1'b0 || ar_ready !== 1'b0 || rxr_ready !== 1'b0
-        || b_valid !== 1'b0 || r_valid !== 1'b0 || txq_valid !== 1'b0 || txr_valid !== 1'b0
-        || err_valid !== 1'b0) begin
-      error("a ready or valid is high in a reset cycle");
+  // The fabric gates the AXI readies and valids with reset at its pins. The
+  // port's own B and R valids and W ready are low from the first edge in
+  // reset, and its streams to the NI in every reset cycle.
+  function automatic void check_reset_quiet(input bit after_edge);
+    if (rxr_ready !== 1'b0 || txq_valid !== 1'b0 || txr_valid !== 1'b0 || err_valid !== 1'b0) begin
+      error("a stream ready or valid is high in a reset cycle");
+    end
+    if (after_edge && (w_ready !== 1'b0 || b_valid !== 1'b0 || r_valid !== 1'b0)) begin
+      error("an AXI valid or WREADY is high after the first edge in reset");
     end
   endfunction
 
@@ -382,7 +387,7 @@ module tb_iop;
     logic start_reset;
     cycle++;
     if (!rst_n) begin
-      check_reset_quiet();
+      check_reset_quiet(in_reset);
     end else begin
       if (first_cycle) begin
         if (ar_valid && ar_ready && aw_valid && aw_ready) first_cycle_accepts++;
@@ -393,6 +398,7 @@ module tb_iop;
       watch_write_window();
     end
     first_cycle = 1'b0;
+    in_reset = !rst_n;
 
     // Reset control
     start_reset = reset_at.size() != 0 && ops_made >= reset_at[0] && rst_n && chance(5);

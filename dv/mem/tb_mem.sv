@@ -316,6 +316,7 @@ module tb_mem;
   int unsigned reset_wait;
   int unsigned next_reset_op;
   logic first_cycle;
+  bit in_reset;
 
   initial begin
     rst_n = 1'b0;
@@ -329,8 +330,13 @@ module tb_mem;
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
-      if (f_ready || r_valid || aw_valid || w_valid || b_ready || ar_valid || axr_ready) begin
-        fail($sformatf("bridge handshake signal asserted in reset"));
+      // The fabric gates the AXI readies and valids with reset at its pins,
+      // and the bridge's own AXI valids are low from the first edge in reset
+      if (f_ready || r_valid) begin
+        fail($sformatf("bridge stream handshake signal asserted in reset"));
+      end
+      if (in_reset && (aw_valid || w_valid || ar_valid)) begin
+        fail($sformatf("bridge AXI valid asserted after the first edge in reset"));
       end
       pkt.delete();
       restart_reference();
@@ -390,6 +396,7 @@ module tb_mem;
         end
       end
     end
+    in_reset = !rst_n;
   end
 
   // Output stream sink and checker

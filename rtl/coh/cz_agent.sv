@@ -160,7 +160,7 @@ module cz_agent
       .o_count(req_count)
   );
 
-  assign o_l2_req_ready = req_fifo_ready && i_rst_n;
+  assign o_l2_req_ready = req_fifo_ready;
   assign req_is_put = req.op == L2_PUTE || req.op == L2_PUTM;
   assign req_remote = cz_sock_pkg::cz_sock_remote(req.line, i_sock_mask, i_socket);
   assign req_home = req_remote ? i_sock_node : cz_node_t'(i_remap[cz_fold6(req.line)]);
@@ -357,10 +357,10 @@ module cz_agent
       .o_flit (o_txr_flit)
   );
 
-  // No output is valid in reset, including the first cycle, when the flops
-  // behind these valids are not yet reset
-  assign o_l2_fill_valid = fill_valid && i_rst_n;
-  assign o_l2_probe_valid = probe_valid && i_rst_n;
+  // Valids to the NI are low in reset, even in the first cycle, before their
+  // flops are reset. The fabric gates the L2 port's valids at its pins.
+  assign o_l2_fill_valid = fill_valid;
+  assign o_l2_probe_valid = probe_valid;
   assign o_txq_valid = txq_valid && i_rst_n;
   assign o_txr_valid = txr_valid && i_rst_n;
 
@@ -394,8 +394,7 @@ module cz_agent
   // Reset quiet
   a_reset_quiet :
   assert property (@(posedge i_clk)
-      !i_rst_n |-> !o_l2_req_ready && !o_l2_fill_valid && !o_l2_probe_valid && !o_l2_presp_ready
-          && !o_txq_valid && !o_txr_valid && !o_rxf_ready && !o_rxr_ready);
+      !i_rst_n |-> !o_txq_valid && !o_txr_valid && !o_rxf_ready && !o_rxr_ready);
 
   // verilog_format: off
   property p_hold(valid, ready, payload);

@@ -271,8 +271,7 @@ module cz_agent_probe
   // the L2 holds them while class R is busy. A one-beat response, and the
   // beats of an owned line that the reply does not carry, are taken at once.
   assign stream_beat = reply_r && from_l2_r && !second_r && beat_r != '0;
-  assign o_presp_ready = i_rst_n && reply_r && !presp_done_r
-      && (!from_l2_r || (stream_beat && out_free));
+  assign o_presp_ready = reply_r && !presp_done_r && (!from_l2_r || (stream_beat && out_free));
   assign presp_take = i_presp_valid && o_presp_ready;
   assign presp_last = presp_take && i_presp.last;
 

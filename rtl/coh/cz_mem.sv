@@ -390,9 +390,7 @@ module cz_mem
 
   // Reset quiet
   a_reset_quiet :
-  assert property (@(posedge i_clk)
-      !i_rst_n |-> !o_f_ready && !o_r_valid && !o_aw_valid && !o_w_valid && !o_b_ready
-          && !o_ar_valid && !o_axr_ready);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_f_ready && !o_r_valid);
   // verilog_format: off
   a_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !$isunknown({o_f_ready, o_r_valid, o_aw_valid, o_w_valid, o_b_ready, o_ar_valid,

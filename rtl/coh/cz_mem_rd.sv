@@ -110,14 +110,14 @@ module cz_mem_rd
       .o_count()
   );
 
-  assign o_ar_valid = i_rst_n && ar_q_valid;
+  assign o_ar_valid = ar_q_valid;
   assign o_ar = line_burst(ar_head);
 
   // Read data intake
   // Every read slot owns four buffer words from its AR on, so read data is
   // always accepted. A beat is registered at the port before its count is
   // looked up, to keep the input path short.
-  assign o_axr_ready = i_rst_n;
+  assign o_axr_ready = 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

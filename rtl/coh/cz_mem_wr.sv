@@ -114,7 +114,7 @@ module cz_mem_wr
       .o_count()
   );
 
-  assign o_aw_valid = i_rst_n && aw_q_valid;
+  assign o_aw_valid = aw_q_valid;
   assign o_aw = line_burst(aw_head);
 
   // W queue
@@ -133,7 +133,7 @@ module cz_mem_wr
       .o_count()
   );
 
-  assign o_w_valid = i_rst_n && w_q_valid;
+  assign o_w_valid = w_q_valid;
 
   // B queue
   assign b_in = '{id: i_b.id[WR_ID_W-1:0], err: i_b.resp[1]};
@@ -154,7 +154,7 @@ module cz_mem_wr
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign o_b_ready   = i_rst_n && b_q_ready;
+  assign o_b_ready   = b_q_ready;
 
   // Acknowledgement of the oldest B
   assign o_ack_valid = b_q_valid;

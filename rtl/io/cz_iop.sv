@@ -315,8 +315,7 @@ module cz_iop
       i_rst_n && o_err_valid |-> o_err.code inside {ERR_DMA, ERR_UNEXPECTED});
   a_no_ready_in_reset :
   assert property (@(posedge i_clk)
-      !i_rst_n |-> !o_aw_ready && !o_w_ready && !o_ar_ready && !o_rxr_ready && !o_b_valid
-      && !o_r_valid && !o_txq_valid && !o_txr_valid && !o_err_valid);
+      !i_rst_n |-> !o_rxr_ready && !o_txq_valid && !o_txr_valid && !o_err_valid);
   a_rx_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && rx_take |-> i_rxr_flit.head == !rx_body_r);

@@ -372,7 +372,7 @@ module cz_iop_rd
     end
   end
 
-  assign o_r_valid = i_rst_n && r_out_valid_r;
+  assign o_r_valid = r_out_valid_r;
   assign o_r = r_out_r;
 
   // Assertions
@@ -404,6 +404,6 @@ module cz_iop_rd
   a_hold_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> (hold_r & ~valid_r) == '0);
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_desc_ready && !o_r_valid && !o_txr_valid);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_desc_ready && !o_txr_valid);
 
 endmodule

@@ -92,7 +92,7 @@ module cz_iop_split
       .o_count(queue_count)
   );
 
-  assign o_ax_ready = i_rst_n && queue_ready;
+  assign o_ax_ready = queue_ready;
 
   // Burst decode
   // A WRAP container is (len+1) << size bytes; a container of at most one
@@ -208,8 +208,6 @@ module cz_iop_split
   a_run_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_desc_valid && !single_r |-> 32'(run_beats) < 32'(LINE_BYTES) >> size_r);
-  a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_ax_ready);
   a_cont_is_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_desc_valid && run_cont |-> run_last && offset_r == '0);

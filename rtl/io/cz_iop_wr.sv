@@ -215,7 +215,7 @@ module cz_iop_wr
   );
 
   // W stage
-  assign o_w_ready = i_rst_n && w_active_r;
+  assign o_w_ready = w_active_r;
   assign w_take = i_w_valid && o_w_ready;
   assign w_finish = w_take && w_left_r == '0;
   assign fill_pop = fill_valid && (!w_active_r || w_finish);
@@ -434,7 +434,7 @@ module cz_iop_wr
     end
   end
 
-  assign o_b_valid = i_rst_n && b_valid_r;
+  assign o_b_valid = b_valid_r;
   assign o_b = b_r;
 
   // Assertions
@@ -458,6 +458,6 @@ module cz_iop_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && q_load |-> older_done[q_idx] && filled_r[q_idx]);
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_w_ready && !o_b_valid && !o_desc_ready);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_desc_ready);
 
 endmodule

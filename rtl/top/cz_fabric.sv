@@ -178,6 +178,14 @@ module cz_fabric #(
       localparam int unsigned PORT = IS_BRIDGE ? BRIDGE : 0;
       localparam bit IS_SOCK = N == K - 1;
 
+      // Every ready and valid toward the L2s, the memory slaves and the DMA
+      // master is gated with reset here at the pins and not in the units, so
+      // that i_rst_n does not have to cross a tile on its way to an output
+      logic l2_req_ready;
+      logic l2_fill_valid;
+      logic l2_probe_valid;
+      logic l2_presp_ready;
+
       // Link outputs of a tile; only node K-1 drives them
       /* verilator lint_off UNUSEDSIGNAL */
       logic sock_tx_valid;
@@ -282,16 +290,16 @@ module cz_fabric #(
           .o_rsp_link      (rsp_link[T]),
           .i_rsp_credit    (in_rsp_credit),
           .i_l2_req_valid  (i_l2_req_valid[T]),
-          .o_l2_req_ready  (o_l2_req_ready[T]),
+          .o_l2_req_ready  (l2_req_ready),
           .i_l2_req        (i_l2_req[T]),
-          .o_l2_fill_valid (o_l2_fill_valid[T]),
+          .o_l2_fill_valid (l2_fill_valid),
           .i_l2_fill_ready (i_l2_fill_ready[T]),
           .o_l2_fill       (o_l2_fill[T]),
-          .o_l2_probe_valid(o_l2_probe_valid[T]),
+          .o_l2_probe_valid(l2_probe_valid),
           .i_l2_probe_ready(i_l2_probe_ready[T]),
           .o_l2_probe      (o_l2_probe[T]),
           .i_l2_presp_valid(i_l2_presp_valid[T]),
-          .o_l2_presp_ready(o_l2_presp_ready[T]),
+          .o_l2_presp_ready(l2_presp_ready),
           .i_l2_presp      (i_l2_presp[T]),
           .o_mem_aw_valid  (tile_aw_valid[T]),
           .i_mem_aw_ready  (IS_BRIDGE ? i_mem_aw_ready[PORT] : '0),
@@ -333,6 +341,13 @@ module cz_fabric #(
           .o_sock_rx_credit(sock_rx_credit)
       );
 
+      assign o_l2_req_ready[T]   = l2_req_ready && i_rst_n;
+      assign o_l2_fill_valid[T]  = l2_fill_valid && i_rst_n;
+      assign o_l2_probe_valid[T] = l2_probe_valid && i_rst_n;
+      assign o_l2_presp_ready[T] = l2_presp_ready && i_rst_n;
+
+      // The link port leaves from registers that reset at the first edge,
+      // so its valid is not gated here
       if (IS_SOCK) begin : g_sock_port
         assign o_sock_tx_valid  = sock_tx_valid;
         assign o_sock_tx_class  = sock_tx_class;
@@ -346,25 +361,25 @@ module cz_fabric #(
   for (genvar b = 0; b < NUM_BRIDGES; b++) begin : g_bridge_port
     localparam cz_node_t BN = cz_bridge_node(K, 2'(b));
     localparam int unsigned BT = int'(BN.y) * K + int'(BN.x);
-    assign o_mem_aw_valid[b] = tile_aw_valid[BT];
+    assign o_mem_aw_valid[b] = tile_aw_valid[BT] && i_rst_n;
     assign o_mem_aw[b] = tile_aw[BT];
-    assign o_mem_w_valid[b] = tile_w_valid[BT];
+    assign o_mem_w_valid[b] = tile_w_valid[BT] && i_rst_n;
     assign o_mem_w[b] = tile_w[BT];
-    assign o_mem_b_ready[b] = tile_b_ready[BT];
-    assign o_mem_ar_valid[b] = tile_ar_valid[BT];
+    assign o_mem_b_ready[b] = tile_b_ready[BT] && i_rst_n;
+    assign o_mem_ar_valid[b] = tile_ar_valid[BT] && i_rst_n;
     assign o_mem_ar[b] = tile_ar[BT];
-    assign o_mem_r_ready[b] = tile_r_ready[BT];
+    assign o_mem_r_ready[b] = tile_r_ready[BT] && i_rst_n;
   end
 
   // DMA port: the I/O port in tile 0, or a DECERR responder in builds
-  // without it
+  // without it, which sits beside the pins and gates its own outputs
 `ifndef CZ_NO_IOP
-  assign o_dma_aw_ready = tile_dma_aw_ready[0];
-  assign o_dma_w_ready = tile_dma_w_ready[0];
-  assign o_dma_b_valid = tile_dma_b_valid[0];
+  assign o_dma_aw_ready = tile_dma_aw_ready[0] && i_rst_n;
+  assign o_dma_w_ready = tile_dma_w_ready[0] && i_rst_n;
+  assign o_dma_b_valid = tile_dma_b_valid[0] && i_rst_n;
   assign o_dma_b = tile_dma_b[0];
-  assign o_dma_ar_ready = tile_dma_ar_ready[0];
-  assign o_dma_r_valid = tile_dma_r_valid[0];
+  assign o_dma_ar_ready = tile_dma_ar_ready[0] && i_rst_n;
+  assign o_dma_r_valid = tile_dma_r_valid[0] && i_rst_n;
   assign o_dma_r = tile_dma_r[0];
 `else
   cz_axi_decerr u_dma_decerr (
@@ -404,5 +419,27 @@ module cz_fabric #(
     return NUM_BRIDGES;
   endfunction
   /* verilator coverage_on */
+
+  // Reset quiet at the pins
+  for (genvar t = 0; t < TILES; t++) begin : g_l2_quiet
+    a_l2_reset_quiet :
+    assert property (@(posedge i_clk)
+        !i_rst_n |-> !o_l2_req_ready[t] && !o_l2_fill_valid[t] && !o_l2_probe_valid[t]
+            && !o_l2_presp_ready[t]);
+  end
+
+  for (genvar b = 0; b < NUM_BRIDGES; b++) begin : g_mem_quiet
+    a_mem_reset_quiet :
+    assert property (@(posedge i_clk)
+        !i_rst_n |-> !o_mem_aw_valid[b] && !o_mem_w_valid[b] && !o_mem_b_ready[b]
+            && !o_mem_ar_valid[b] && !o_mem_r_ready[b]);
+  end
+
+  a_dma_reset_quiet :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !o_dma_aw_ready && !o_dma_w_ready && !o_dma_b_valid && !o_dma_ar_ready
+          && !o_dma_r_valid);
+  a_apb_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_apb_pready);
 
 endmodule
