@@ -273,6 +273,11 @@ its transaction. It holds the request fields (line, type, requester,
 transaction number, line buffer), the way it holds in the directory, the
 responses it still waits for, and the messages it still has to send.
 
+The tracker masks and indexes are as wide as the proxy home's 56
+trackers, so that both kinds of home share one port list. A slice home
+builds registers for its own 32 only, and the other entries read as free
+and empty. Equivalence checking then has no unused trackers to prove idle.
+
 One transaction per line
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -175,7 +175,7 @@ module cz_home_trk
   endfunction
 
   trk_t      trk_r            [TRK_MAX];
-  trk_t      trk_nxt          [TRK_MAX];
+  trk_t      trk_nxt          [NUM_TRK];
   cnt_t      resv_r;
   cnt_t      resv_nxt;
 
@@ -847,7 +847,7 @@ module cz_home_trk
   end
 
   always_comb begin
-    for (int unsigned i = 0; i < TRK_MAX; i++) begin
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
       trk_t t;
       t = trk_r[i];
 
@@ -1147,7 +1147,7 @@ module cz_home_trk
         t.remote_open = 1'b0;
       end
 
-      if (retire[i] || !EXISTS[i]) begin
+      if (retire[i]) begin
         t = '0;
       end
 
@@ -1198,15 +1198,25 @@ module cz_home_trk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int unsigned i = 0; i < TRK_MAX; i++) begin
-        trk_r[i] <= '0;
-      end
       resv_r <= '0;
     end else begin
-      for (int unsigned i = 0; i < TRK_MAX; i++) begin
-        trk_r[i] <= trk_nxt[i];
-      end
       resv_r <= resv_nxt;
+    end
+  end
+
+  // Only the trackers in use are built. The rest read as free and empty,
+  // so the masks and indexes keep the proxy home's width.
+  for (genvar i = 0; i < TRK_MAX; i++) begin : g_trk
+    if (i < NUM_TRK) begin : g_used
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          trk_r[i] <= '0;
+        end else begin
+          trk_r[i] <= trk_nxt[i];
+        end
+      end
+    end else begin : g_absent
+      assign trk_r[i] = '0;
     end
   end
 
