@@ -90,10 +90,15 @@ check() {
   fi
   # A part with no clock input is logic alone. Its job names no clock and
   # no reset, since eqcheck refuses a job that names a port the design lacks.
-  local clock=${PNR_EQ_CLOCK:-i_clk} clocked=1
-  awk -v top="$netlist_top" '$1 == "module" { name = $2; sub(/\(.*/, "", name); inside = (name == top) }
-    inside' "$dir/in/net.v" "$dir/in/check_net.v" 2>/dev/null |
-    grep -qE "^\s*input\s+(\[[0-9]+:[0-9]+\]\s*)?$clock\s*;" || clocked=0
+  # Only files that exist are read, and awk decides alone: under pipefail a
+  # missing wrapper or a grep -q that stops early failed the search, and
+  # the unit was then checked with no clock and no reset.
+  local clock=${PNR_EQ_CLOCK:-i_clk} clocked=0 sources=("$dir/in/net.v")
+  [ -f "$dir/in/check_net.v" ] && sources+=("$dir/in/check_net.v")
+  awk -v top="$netlist_top" -v clock="$clock" '
+    $1 == "module" { name = $2; sub(/\(.*/, "", name); inside = (name == top) }
+    inside && $0 ~ ("^[ \t]*input[ \t]+(\\[[0-9]+:[0-9]+\\][ \t]*)?" clock "[ \t]*;") { found = 1; exit }
+    END { exit !found }' "${sources[@]}" && clocked=1
   cat >"$dir/job.yaml" <<EOF
 input_paths:
   - [$golden_files]
