@@ -72,6 +72,16 @@ pnr-mesh2: PNR_EQ_RESET := i_rst_n
 # is not built.
 MESH2_UNITS := cz_cfg_rx cz_reach cz_rtr cz_ni cz_agent cz_home cz_mem
 MESH2_KIND_UNITS := IS_IO=1:cz_iop IS_SOCK=1:cz_sock
+# The home is split as in pnr-tile. The multi-socket bridge ran out of
+# 8 GB as one unit, so it is split into its link, proxy agent and proxy
+# home, and the proxy home's cz_home into the home's parts and the three
+# modules that only a proxy home builds. A kind keeps the parts of every
+# unit that it keeps (pnr_mesh2.sh).
+MESH2_PROXY_PARTS := cz_home_proxy_link cz_home_proxy_giveup cz_home_proxy_ctl
+pnr-mesh2: PNR_EQ_PARTS := $(addprefix cz_home:,$(PNR_HOME_PARTS)) \
+	cz_sock:cz_sock_link cz_sock:cz_sock_agent cz_sock:cz_sock_home cz_sock_home:cz_home \
+	$(addprefix cz_sock_home/cz_home:,$(MESH2_PROXY_PARTS))
+pnr-mesh2: PNR_EQ_MEMORY := 7
 
 pnr-mesh2:
 	@$(SYN_ENV) $(PNR_ENV) MESH2_PARAMS='$(MESH2_PARAMS)' MESH2_KINDS='$(MESH2_KINDS)' \

@@ -4,10 +4,10 @@
 # Settings from the environment as for pnr_equiv.sh, PNR_EQ_UNITS (the
 # modules kept apart), PNR_EQ_UNIT_WALL (seconds for each check),
 # PNR_EQ_UNIT_WALLS (MODULE:SECONDS for a unit that needs longer),
-# PNR_EQ_PARTS (UNIT:PART for a kept module inside a unit, which is then
-# split once more and proved part by part, with PNR_EQ_NET_UNIT naming the
-# unit's module in the netlist), and the SYN_* settings of
-# tools/synth.mk for the synthesis of each unit alone.
+# PNR_EQ_PARTS (UNIT:PART or PARENT/UNIT:PART for a kept module inside a
+# unit, which is then split once more and proved part by part, to any depth,
+# with PNR_EQ_NET_UNIT naming the unit's module in the netlist), and the
+# SYN_* settings of tools/synth.mk for the synthesis of each unit alone.
 set -uo pipefail
 set -f
 netlist=$1
@@ -166,9 +166,13 @@ while read -r -u 3 box module instance base parameters; do
   for param in $parameters; do
     unit_params+=(-G "$param")
   done
+  # UNIT:PART applies wherever UNIT is split, PARENT/UNIT:PART only where
+  # UNIT is a unit of PARENT (the proxy home inside cz_sock_home)
   parts=""
   for spec in ${PNR_EQ_PARTS:-}; do
-    [ "${spec%%:*}" = "$base" ] && parts+="${parts:+ }${spec#*:}"
+    case ${spec%%:*} in
+      "$base" | "$top/$base") parts+="${parts:+ }${spec#*:}" ;;
+    esac
   done
   unit_syn=$root/${PNR_EQ_UNIT_SYN:-build/syn/units}/$box
 

@@ -14,7 +14,8 @@
 #   tally         one line for each design, from the verdicts of the steps
 # Settings come from tools/pnr.mk through the environment, as for
 # pnr_run.sh, and MESH2_PARAMS, MESH2_KINDS (KIND:PARAM=VALUE[,..]),
-# MESH2_UNITS and MESH2_KIND_UNITS (PARAM=VALUE:MODULE).
+# MESH2_UNITS and MESH2_KIND_UNITS (PARAM=VALUE:MODULE), and PNR_EQ_PARTS
+# for the parts kept inside the units.
 # Exit 0 pass, 1 fail.
 set -uo pipefail
 set -f
@@ -94,6 +95,29 @@ units_of() {
   echo "$units"
 }
 
+# Modules kept apart in one kind of tile: its units, and the parts of
+# PNR_EQ_PARTS (UNIT:PART, PARENT/UNIT:PART) of every kept unit, down to
+# the last level. A part goes in only where its unit, and its parent if
+# named, are kept, because gatesyn refuses to keep a module that is not
+# built.
+kept_of() {
+  local kept added spec unit
+  kept=" $(units_of "$1") "
+  added=1
+  while [ "$added" -eq 1 ]; do
+    added=0
+    for spec in ${PNR_EQ_PARTS:-}; do
+      unit=${spec%%:*}
+      [[ "$kept" == *" ${spec#*:} "* ]] && continue
+      [[ "$unit" != */* || "$kept" == *" ${unit%%/*} "* ]] || continue
+      [[ "$kept" == *" ${unit#*/} "* ]] || continue
+      kept+="${spec#*:} "
+      added=1
+    done
+  done
+  echo $kept
+}
+
 # Verdicts of the steps, one line each, for the tally
 verdict() {
   mkdir -p "$pnr"
@@ -105,7 +129,7 @@ step_synth() {
   local kind status
   rm -rf "$syn"
   for kind in "${kinds[@]}"; do
-    SYN_PARAMS=$(params_of "$kind") SYN_BOXES='' SYN_KEEP=$(units_of "$kind") SYN_STAGES=1 \
+    SYN_PARAMS=$(params_of "$kind") SYN_BOXES='' SYN_KEEP=$(kept_of "$kind") SYN_STAGES=1 \
       tools/syn_run.sh cz_tile syn/cz_tile.f "$syn/tile_$kind"
     status=$?
     [ -s "$syn/tile_$kind/netlist.v" ] || fail "synthesis of the $kind tile failed"
