@@ -82,6 +82,10 @@ pnr-mesh2: PNR_EQ_PARTS := $(addprefix cz_home:,$(PNR_HOME_PARTS)) \
 	cz_sock:cz_sock_link cz_sock:cz_sock_agent cz_sock:cz_sock_home cz_sock_home:cz_home \
 	$(addprefix cz_sock_home/cz_home:,$(MESH2_PROXY_PARTS))
 pnr-mesh2: PNR_EQ_MEMORY := 7
+# On the synthesis netlists of the mesh tiles the pipeline of the slice
+# home and that of the proxy home were each proved in about 1,100 s, most
+# of it on the acknowledgement counts of cycle 5, so they get twice that.
+pnr-mesh2: PNR_EQ_UNIT_WALLS := cz_home_pipe:2400
 
 pnr-mesh2:
 	@$(SYN_ENV) $(PNR_ENV) MESH2_PARAMS='$(MESH2_PARAMS)' MESH2_KINDS='$(MESH2_KINDS)' \
