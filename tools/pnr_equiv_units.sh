@@ -4,10 +4,10 @@
 # Settings from the environment as for pnr_equiv.sh, PNR_EQ_UNITS (the
 # modules kept apart), PNR_EQ_UNIT_WALL (seconds for each check),
 # PNR_EQ_UNIT_WALLS (MODULE:SECONDS for a unit that needs longer),
-# PNR_EQ_PARTS (UNIT:PART for a kept module inside a unit, which is then
-# split once more and proved part by part, with PNR_EQ_NET_UNIT naming the
-# unit's module in the netlist), and the SYN_* settings of
-# tools/synth.mk for the synthesis of each unit alone.
+# PNR_EQ_PARTS (UNIT:PART or PARENT/UNIT:PART for a kept module inside a
+# unit, which is then split once more and proved part by part, to any depth,
+# with PNR_EQ_NET_UNIT naming the unit's module in the netlist), and the
+# SYN_* settings of tools/synth.mk for the synthesis of each unit alone.
 set -uo pipefail
 set -f
 netlist=$1
@@ -90,10 +90,15 @@ check() {
   fi
   # A part with no clock input is logic alone. Its job names no clock and
   # no reset, since eqcheck refuses a job that names a port the design lacks.
-  local clock=${PNR_EQ_CLOCK:-i_clk} clocked=1
-  awk -v top="$netlist_top" '$1 == "module" { name = $2; sub(/\(.*/, "", name); inside = (name == top) }
-    inside' "$dir/in/net.v" "$dir/in/check_net.v" 2>/dev/null |
-    grep -qE "^\s*input\s+(\[[0-9]+:[0-9]+\]\s*)?$clock\s*;" || clocked=0
+  # Only files that exist are read, and awk decides alone: under pipefail a
+  # missing wrapper or a grep -q that stops early failed the search, and
+  # the unit was then checked with no clock and no reset.
+  local clock=${PNR_EQ_CLOCK:-i_clk} clocked=0 sources=("$dir/in/net.v")
+  [ -f "$dir/in/check_net.v" ] && sources+=("$dir/in/check_net.v")
+  awk -v top="$netlist_top" -v clock="$clock" '
+    $1 == "module" { name = $2; sub(/\(.*/, "", name); inside = (name == top) }
+    inside && $0 ~ ("^[ \t]*input[ \t]+(\\[[0-9]+:[0-9]+\\][ \t]*)?" clock "[ \t]*;") { found = 1; exit }
+    END { exit !found }' "${sources[@]}" && clocked=1
   cat >"$dir/job.yaml" <<EOF
 input_paths:
   - [$golden_files]
@@ -161,9 +166,13 @@ while read -r -u 3 box module instance base parameters; do
   for param in $parameters; do
     unit_params+=(-G "$param")
   done
+  # UNIT:PART applies wherever UNIT is split, PARENT/UNIT:PART only where
+  # UNIT is a unit of PARENT (the proxy home inside cz_sock_home)
   parts=""
   for spec in ${PNR_EQ_PARTS:-}; do
-    [ "${spec%%:*}" = "$base" ] && parts+="${parts:+ }${spec#*:}"
+    case ${spec%%:*} in
+      "$base" | "$top/$base") parts+="${parts:+ }${spec#*:}" ;;
+    esac
   done
   unit_syn=$root/${PNR_EQ_UNIT_SYN:-build/syn/units}/$box
 
