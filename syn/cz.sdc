@@ -77,9 +77,22 @@ if {[llength $mesh_outputs] > 0} {
 # 500 ps from the edge. The minimum figures stand for the earliest
 # clock-to-output of that register and the hold time of the one that
 # receives.
-set_input_delay -max 500 -clock clk_ports $other_inputs
+set other_max 500
+
+# A tile's other ports meet the fabric's pins, which keep their own 500 ps,
+# or the register block, across the wire of the mesh top. A tile leaves
+# that wire 450 ps on each of them, because in the 1,228 um top of the
+# 2 by 2 mesh the reset took 423 ps of buffers from the fabric's pin to the
+# farthest tile, and the flow places the tile's own pins off the mesh
+# stretches, not at the fabric's pins.
+set top_wire 450
+if {[llength [get_ports -quiet i_nbr_reach]] > 0 && [llength [get_ports -quiet i_l2_req_valid]] > 0} {
+  set other_max [expr {$other_max + $top_wire}]
+}
+
+set_input_delay -max $other_max -clock clk_ports $other_inputs
 set_input_delay -min 50 -clock clk_ports $other_inputs
-set_output_delay -max 500 -clock clk_ports $other_outputs
+set_output_delay -max $other_max -clock clk_ports $other_outputs
 set_output_delay -min -20 -clock clk_ports $other_outputs
 
 # Drive and load
