@@ -70,10 +70,12 @@ $(shell awk '/^  PIN (VDD|VSS)$$/ {supply = 1} /^  END (VDD|VSS)$$/ {supply = 0}
 export ADDITIONAL_LEFS = $(filter-out %/fakeregfile_128x64.lef,$(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)) \
   $(MESH2_REGFILE_LEF)
 
-# Repair aims past zero, because sign-off found the port paths up to 35 ps
-# slower and the hold paths up to 12 ps faster than the layout's own timing
-export SETUP_SLACK_MARGIN = 40
-export HOLD_SLACK_MARGIN = 10
+# Repair aims past zero, because sign-off finds port paths slower and hold
+# paths faster than the layout's own timing. With 40 ps and 10 ps the bridge
+# and socket tile still missed by 0.6 ps on a returned credit at the slow
+# corner and by 1.4 ps of hold on o_mem_w at the fast one.
+export SETUP_SLACK_MARGIN = 60
+export HOLD_SLACK_MARGIN = 20
 
 # Mesh top, with the routed tiles from MESH2_TILE_LEFS, MESH2_TILE_WC_LIBS,
 # MESH2_TILE_BC_LIBS and MESH2_TILE_GDS
