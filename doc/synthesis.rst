@@ -75,18 +75,18 @@ Constraints
 
 One file, ``syn/cz.sdc``, serves every top and the layout.
 
-===================================  ==============================================
+===================================  ==================================================
 constraint                           value
-===================================  ==============================================
+===================================  ==================================================
 clock ``i_clk``                      2,500 ps
 clock uncertainty                    50 ps for setup, 10 ps for hold
 input delay, mesh ports              550 ps maximum, 30 ps minimum
 output delay, mesh ports             2,000 ps maximum, -20 ps minimum
-input delay, other data inputs       500 ps maximum, 50 ps minimum
-output delay, other outputs          500 ps maximum, -20 ps minimum
+input delay, other data inputs       500 ps maximum (950 ps at a tile), 50 ps minimum
+output delay, other outputs          500 ps maximum (950 ps at a tile), -20 ps minimum
 driving cell, every data input       ``BUFx2_ASAP7_75t_R``
 load, every output                   12.5 fF
-===================================  ==============================================
+===================================  ==================================================
 
 Port delays count from a virtual clock of the same period. The neighbouring
 block's registers sit behind a clock tree as deep as our own, so layout
@@ -164,9 +164,13 @@ Every other port is taken to meet a register of the neighbouring block
 clock-to-output of that register (50 ps) and the hold time of the one that
 receives (20 ps). In the fabric these ports meet the register block, which
 is laid out in the mesh top against the tiles' timing models, or the
-fabric's own pins. Note that the fabric's pins carry the same 500 ps, so a
-path between a tile and a pin of the fabric leaves no time for the wire of
-the top (see `Reset into the tiles`_).
+fabric's own pins. The fabric's pins keep 500 ps, and a tile's other
+ports, the reset among them, take 950 ps, which leaves the mesh top 450 ps
+for its wire from the tile's pin to the fabric's pin or the register
+block. In the last layout of the 2 by 2 mesh the reset took 423 ps of
+buffers from the fabric's pin to the farthest tile. The constraints take a
+top with both ``i_nbr_reach`` and an L2 port for a tile, so the reach unit
+keeps 500 ps.
 
 The static configuration inputs are false paths. They hold still while
 traffic runs. The node number is a strap that the fabric ties to
@@ -523,9 +527,10 @@ top would start about 400 ps before any register that the pin stands for.
 
 Hold repair also pads endpoints that meet hold by less than the layout
 tool keeps for coupling and variation, which sign-off does not ask for.
-The mesh tiles repair with margins of their own (40 ps for setup and 10 ps
-for hold), because sign-off found their port paths up to 35 ps slower and
-their hold paths up to 12 ps faster than the layout's own timing. The
+The mesh tiles repair with margins of their own (60 ps for setup and 20 ps
+for hold), because sign-off finds their port paths slower and their hold
+paths faster than the layout's own timing. With 40 ps and 10 ps the bridge
+and socket tile still missed by 0.6 ps of setup and 1.4 ps of hold. The
 other designs repair to zero.
 
 Layouts on the mesh port budgets
