@@ -46,6 +46,11 @@ class cz_tb_axi_mem;
   bit aw_rdy;
   bit w_rdy;
 
+  // Ready held low on one channel while a test asks
+  bit hold_ar;
+  bit hold_aw;
+  bit hold_w;
+
   int reads;
   int writes;
   int partial_writes;
@@ -307,9 +312,9 @@ class cz_tb_axi_mem;
   function void drive();
     cz_axi_r_t r;
     cz_axi_b_t b;
-    ar_rdy = !chance(cfg.mem_ready_bp);
-    aw_rdy = !chance(cfg.mem_ready_bp);
-    w_rdy  = !chance(cfg.mem_ready_bp);
+    ar_rdy = !chance(cfg.mem_ready_bp) && !hold_ar;
+    aw_rdy = !chance(cfg.mem_ready_bp) && !hold_aw;
+    w_rdy  = !chance(cfg.mem_ready_bp) && !hold_w;
     vif.ar_ready <= ar_rdy;
     vif.aw_ready <= aw_rdy;
     vif.w_ready  <= w_rdy;

@@ -3,4 +3,5 @@ interface cz_tb_ctl_if (
     input logic clk
 );
   logic rst_n;
+  logic sock_tx_valid;
 endinterface

@@ -54,6 +54,8 @@ class cz_tb_env;
       @(posedge ctl.clk);
       cycle++;
       rm.cycle = cycle;
+      while (reset_pin_errors.size() > 0) rm.error(reset_pin_errors.pop_front());
+      while (reset_pin_covers.size() > 0) rm.hit(reset_pin_covers.pop_front());
       if (reset_left > 0) begin
         ctl.rst_n <= 1'b0;
         if (!in_reset) enter_reset();

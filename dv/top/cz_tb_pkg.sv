@@ -42,6 +42,12 @@ package cz_tb_pkg;
     return readonce_heads.exists(line) ? readonce_heads[line] : 0;
   endfunction
 
+  // Findings of the reset checker at the fabric's pins, which the cycle
+  // loop hands to the reference model
+  string reset_pin_errors[$];
+  string reset_pin_covers[$];
+  longint unsigned reset_pin_samples;
+
   // One core operation given to an L2 model
   class cz_tb_op;
     int                             id;

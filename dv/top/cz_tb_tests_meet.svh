@@ -15,6 +15,7 @@ class cz_tb_tests_meet extends cz_tb_tests_dma;
       "err_record_traffic": t_err_record_traffic();
       "dir_dbe": t_dir_dbe();
       "dir_dbe_dma": t_dir_dbe_dma();
+      "reset_pins": t_reset_pins();
       default: super.run_more(name, found);
     endcase
   endtask
@@ -1186,4 +1187,6 @@ class cz_tb_tests_meet extends cz_tb_tests_dma;
       rm.error($sformatf("%0s: interrupt %b, expected %0b", step, env.apb.vif.irq, causes != 0));
     end
   endtask
+
+  `include "cz_tb_tests_reset.svh"
 endclass

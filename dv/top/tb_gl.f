@@ -11,6 +11,7 @@ dv/top/cz_tb_axi_if.sv
 dv/top/cz_tb_apb_if.sv
 dv/top/cz_tb_ctl_if.sv
 dv/top/cz_tb_pkg.sv
+dv/top/cz_tb_reset_pins.sv
 dv/top/tb_top.sv
 dv/top/cz_fabric_gl.sv
 dv/top/tb_top_gl.sv

@@ -107,6 +107,11 @@ module tb_top #(
       .rst_n(rst_n)
   );
 
+  // Link port, tied off apart from its two outputs with a reset value
+  logic       sock_tx_valid;
+  logic [2:0] sock_rx_credit;
+  assign u_ctl.sock_tx_valid = sock_tx_valid;
+
   cz_fabric #(
       .K       (K),
       .DIR_SETS(DIR_SETS)
@@ -156,14 +161,14 @@ module tb_top #(
       .i_dma_r_ready   (u_dma.r_ready),
       .o_dma_r         (u_dma.r),
       .i_socket        (1'b0),
-      .o_sock_tx_valid (),
+      .o_sock_tx_valid (sock_tx_valid),
       .o_sock_tx_class (),
       .o_sock_tx_flit  (),
       .i_sock_tx_credit('0),
       .i_sock_rx_valid (1'b0),
       .i_sock_rx_class (cz_sock_pkg::SCLASS_REQ),
       .i_sock_rx_flit  ('0),
-      .o_sock_rx_credit(),
+      .o_sock_rx_credit(sock_rx_credit),
       .i_apb_psel      (u_apb.psel),
       .i_apb_penable   (u_apb.penable),
       .i_apb_pwrite    (u_apb.pwrite),
@@ -173,6 +178,47 @@ module tb_top #(
       .o_apb_pready    (u_apb.pready),
       .o_apb_pslverr   (u_apb.pslverr),
       .o_irq           (u_apb.irq)
+  );
+
+  cz_tb_reset_pins #(
+      .TILES(TILES)
+  ) u_reset_pins (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .l2_req_valid  (l2_req_valid),
+      .l2_req_ready  (l2_req_ready),
+      .l2_fill_valid (l2_fill_valid),
+      .l2_fill_ready (l2_fill_ready),
+      .l2_probe_valid(l2_probe_valid),
+      .l2_probe_ready(l2_probe_ready),
+      .l2_presp_valid(l2_presp_valid),
+      .l2_presp_ready(l2_presp_ready),
+      .mem_aw_valid  (mem_aw_valid),
+      .mem_aw_ready  (mem_aw_ready),
+      .mem_w_valid   (mem_w_valid),
+      .mem_w_ready   (mem_w_ready),
+      .mem_b_valid   (mem_b_valid),
+      .mem_b_ready   (mem_b_ready),
+      .mem_ar_valid  (mem_ar_valid),
+      .mem_ar_ready  (mem_ar_ready),
+      .mem_r_valid   (mem_r_valid),
+      .mem_r_ready   (mem_r_ready),
+      .dma_aw_valid  (u_dma.aw_valid),
+      .dma_aw_ready  (u_dma.aw_ready),
+      .dma_w_valid   (u_dma.w_valid),
+      .dma_w_ready   (u_dma.w_ready),
+      .dma_b_valid   (u_dma.b_valid),
+      .dma_b_ready   (u_dma.b_ready),
+      .dma_ar_valid  (u_dma.ar_valid),
+      .dma_ar_ready  (u_dma.ar_ready),
+      .dma_r_valid   (u_dma.r_valid),
+      .dma_r_ready   (u_dma.r_ready),
+      .apb_psel      (u_apb.psel),
+      .apb_penable   (u_apb.penable),
+      .apb_pready    (u_apb.pready),
+      .irq           (u_apb.irq),
+      .sock_tx_valid (sock_tx_valid),
+      .sock_rx_credit(sock_rx_credit)
   );
 
   // Dead-router junk and the hop monitor, left out where unused because
