@@ -90,7 +90,9 @@ memory master rules                            ADDR, LEN 3, SIZE 4, INCR, CACHE 
 handshakes                                     concurrent assertions on every channel: valid
                                                and payload held until accepted
 reset                                          no valid or ready output while in reset, no
-                                               unknown control value after it
+                                               unknown control value after it, and the link
+                                               port and ``o_irq`` quiet from the first reset
+                                               edge (see "Reset at the pins")
 interrupt                                      ``o_irq`` stays low in a test that injects no
                                                error
 =============================================  ================================================
@@ -232,6 +234,11 @@ top_dir_dbe_dma_k2        2      the same planted error in a line held in E, fou
                                  channel
 top_reset_mid_k2          2      three resets in the middle of random traffic, each followed by
                                  requests from the first cycle after reset
+top_reset_pins_k2         2      36 resets (34 in the minimal build) in L2, AMO and DMA traffic with
+                                 backpressure, each asserted while one chosen channel holds a valid or
+                                 moves a beat, or as PREADY or a LinkInit is due, and held one cycle or
+                                 2 to 8 (see "Reset at the pins"). top_reset_pins_long_k2 holds every
+                                 reset 2 cycles or more
 top_commit_traffic_k2     2      up to 12 commits of unchanged tables during random L2 traffic with
                                  backpressure and DMA bursts (full build), each after the fault map is
                                  written again and a remap entry is changed, read back and restored.
@@ -540,6 +547,63 @@ ERR_DMA, as at the other homes.
 Without the planted flips this test fails at the first record check and at
 every SLVERR check, and without the reset it fails at the first DMA read
 after it. We tried each once on a scratch copy of the testbench.
+
+Reset at the pins
+~~~~~~~~~~~~~~~~~
+
+The interface specification (Reset and start-up, Link port) asks for every
+ready and valid output to be low in every cycle with ``i_rst_n`` low, the
+first one included, and for ``o_sock_tx_valid`` and ``o_sock_rx_credit`` to
+be low from the first rising edge in reset. ``o_irq`` is low from that edge
+too, because IRQ_ENABLE resets to zero. A checker in ``tb_top``
+(``cz_tb_reset_pins``) watches these pins in every top-level test. It
+samples each rising edge twice: just before it, where the models take
+their handshakes, and 1 time unit after it, where it sees the first reset
+cycle as soon as reset is asserted. The link port and ``o_irq`` are checked
+from the first reset edge through the first cycle after reset, because a
+flit that leaves in the cycle in which reset is asserted is still valid.
+At the edge where reset is asserted, the checker also counts each kind of
+channel on which the fabric held a valid that was not accepted or on which
+a beat moved. These counts are the ``reset_on_held_*`` and
+``reset_on_*_beat`` cover points.
+
+top_reset_pins_k2 goes twice over 18 cases:
+
+* a fill or probe held at an L2, with that channel's ready held low;
+* an AW, W or AR held at a bridge, with that channel's ready held low;
+* a B or R held at the DMA port, with BREADY and RREADY held low;
+* a beat moving on each of the other seven ready and valid pairs;
+* an APB read with one or four wait states, or a write, with reset
+  asserted in the cycle in which PREADY is due;
+* in the full build, the link port training alone with SOCKETS = 2, and
+  the next LinkInit due in the first reset cycle (first pass) or in the
+  second (second pass).
+
+The reset lasts one cycle or 2 to 8 cycles, alternating, so every case is
+seen both ways. Before each reset the test writes RB_NODE and REMAP[5].
+Afterwards STATUS, IRQ_ENABLE, RB_NODE, REMAP[5], SOCKET, LINK_CTRL and
+LINK_STATUS must read their reset values. Every live tile offers a request
+in the first cycle after reset, and the DMA master an AR and an AW. None
+may complete in the 100 cycles before the commit (the DMA bursts only in
+the full build, since the port of the minimal build answers at once), and
+all must complete after it. In the full build the AR and the AW must be
+accepted at the first edge, because the port's AWREADY and ARREADY are high
+in that cycle. Traffic then runs again to completion and is checked against
+the reference model, whose golden memory restarts from memory's contents at
+each reset.
+
+In the simulator both tests pass every pin, register and data check in
+both builds. top_reset_pins_k2 still fails there, because in rounds with a
+one-cycle reset the design's own concurrent assertions report failures
+(``a_held`` of the NI stages, and in the link round ``a_ctrl_sent`` of the
+link controller and ``a_socket_held_while_enabled`` of the register block).
+They never fail in rounds with longer resets, which is why
+top_reset_pins_long_k2 is kept beside it. Verilator passed
+top_reset_pins_k2 in both builds and top_reset_pins_long_k2 in the full
+build, and reported none of these assertions. We checked
+the checker once on a scratch copy of ``tb_top`` that kept a held AR valid
+and a LinkInit one cycle into reset at the checker's inputs, and it
+reported both.
 
 Harvested dies
 ~~~~~~~~~~~~~~
@@ -2027,6 +2091,30 @@ sock_training_while_copy_out               STATE read TRAINING after the far end
                                            while an error-completion copy was out
 sock_training_request_served               a remote request issued while STATE read         sock_status_settle_k2
                                            TRAINING served over the link without err
+reset_on_held_l2_fill,                     reset asserted while the fabric held a fill,     top_reset_pins_k2
+reset_on_held_l2_probe,                    probe, AW, W, AR, B or R that was not accepted
+reset_on_held_mem_aw,
+reset_on_held_mem_w,
+reset_on_held_mem_ar,
+reset_on_held_dma_b,
+reset_on_held_dma_r
+reset_on_l2_req_beat,                      reset asserted at an edge where a request,       top_reset_pins_k2
+reset_on_l2_presp_beat,                    probe response, B, R, DMA AW, W or AR beat
+reset_on_mem_b_beat,                       moved
+reset_on_mem_r_beat,
+reset_on_dma_aw_beat,
+reset_on_dma_w_beat,
+reset_on_dma_ar_beat
+reset_in_apb_access,                       reset asserted in an APB access phase, in the    top_reset_pins_k2
+reset_on_apb_pready_due                    cycle in which PREADY was due
+reset_on_link_flit_due                     reset asserted as a LinkInit was due             top_reset_pins_k2
+reset_one_cycle_in_traffic,                reset held one cycle, or several, in traffic     top_reset_pins_k2
+reset_several_cycles_in_traffic
+reset_first_cycle_request_done             request from the first cycle after reset done    top_reset_pins_k2
+                                           after the commit
+reset_registers_restored                   registers read back after a reset in traffic     top_reset_pins_k2
+dma_first_cycle_accepted                   AR or AW offered in the first cycle after reset  top_reset_pins_k2
+                                           accepted at once
 =========================================  ===============================================  ========================
 
 Entries marked "check" are also asserted directly by the test, which

@@ -212,6 +212,7 @@ task reset_round(reset_case_e kind, int length, int pass);
   // First reset cycle
   @(negedge env.ctl.clk);
   if (!env.in_reset) rm.error($sformatf("%s: reset not asserted", kind.name()));
+  else rm.note($sformatf("reset asserted at the edge of cycle %0d", env.cycle));
   if (link && env.ctl.sock_tx_valid === 1'b1) rm.hit("link_flit_in_first_reset_cycle");
   reset_pressure(kind, 1'b0);
   if (link) foreach (rm.remap_tile[i]) rm.remap_tile[i] = i % env.tiles;
