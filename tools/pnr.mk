@@ -51,6 +51,7 @@ pnr-tile: PNR_EQ_UNITS := $(PNR_TILE_UNITS)
 pnr-tile: PNR_EQ_PARTS := $(addprefix cz_home:,$(PNR_HOME_PARTS))
 # Another layout may share the build machine, so the tile's checks take 7 GB
 pnr-tile: PNR_EQ_MEMORY := 7
+pnr-tile: PNR_EQ_UNIT_WALLS := cz_home_trk:2400
 
 # Memory bridge tile with its RAM macros
 pnr-tile:
@@ -85,7 +86,9 @@ pnr-mesh2: PNR_EQ_MEMORY := 7
 # On the synthesis netlists of the mesh tiles the pipeline of the slice
 # home and that of the proxy home were each proved in about 1,100 s, most
 # of it on the acknowledgement counts of cycle 5, so they get twice that.
-pnr-mesh2: PNR_EQ_UNIT_WALLS := cz_home_pipe:2400
+# The tracker file of a slice home (K = 8) was proved alone in 860 s at
+# 5.1 GB, once it built only the trackers it uses.
+pnr-mesh2: PNR_EQ_UNIT_WALLS := cz_home_pipe:2400 cz_home_trk:2400
 
 pnr-mesh2:
 	@$(SYN_ENV) $(PNR_ENV) MESH2_PARAMS='$(MESH2_PARAMS)' MESH2_KINDS='$(MESH2_KINDS)' \
