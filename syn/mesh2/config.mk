@@ -55,21 +55,6 @@ export RTLMP_FENCE_UX = $(shell echo $$(($(MESH2_TILE_SIZE) - $(MESH2_MACRO_RING
 export RTLMP_FENCE_UY = $(shell echo $$(($(MESH2_TILE_SIZE) - $(MESH2_MACRO_RING))))
 export MACRO_PIN_KEEPOUT = 4
 
-# The fakeregfile_128x64 abstract of the kit lets its M4 supply pins run to
-# 0.048 um from the pin edge, outside its own M4 blockage, and 0.024 um
-# from the ends of its signal pins. A via dropped onto a signal pin then
-# reaches within 0.013 um of them, and in the node K-1 tile detailed routing
-# left about a thousand violations at these pin columns however the macros
-# were placed. The tiles read a copy of the abstract, written at each run,
-# whose supply pins start at the blockage, 0.1 um in. The macro has no
-# drawn view, so nothing else changes.
-MESH2_REGFILE_LEF = $(CURDIR)/fakeregfile_128x64_supply_inside.lef
-$(shell awk '/^  PIN (VDD|VSS)$$/ {supply = 1} /^  END (VDD|VSS)$$/ {supply = 0} \
-  supply && /RECT 0\.048 / {sub(/RECT 0\.048 /, "RECT 0.100 ")} {print}' \
-  $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef >$(MESH2_REGFILE_LEF))
-export ADDITIONAL_LEFS = $(filter-out %/fakeregfile_128x64.lef,$(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)) \
-  $(MESH2_REGFILE_LEF)
-
 # Repair aims past zero, because sign-off finds port paths slower and hold
 # paths faster than the layout's own timing. With 40 ps and 10 ps the bridge
 # and socket tile still missed by 0.6 ps on a returned credit at the slow

@@ -13,7 +13,9 @@ include $(dir $(DESIGN_CONFIG))../macros.mk
 # checked alone against its RTL
 export OPENROAD_HIERARCHICAL = 1
 
-# Pin edges of the macros go between the M5 straps
+# Pin edges of the macros go between the M5 straps, and cells keep 4 um off
+# the pin columns of the fakeregfile_128x64 macros, as in the mesh tiles
+export MACRO_PIN_KEEPOUT = 4
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))../pnr_macros.tcl
 
 # Hold is repaired after the port delays follow the tree at each corner
