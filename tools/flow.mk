@@ -7,5 +7,6 @@ SIM_RUN := tools/sim.sh
 # driven net.
 ELAB_CMD = gatesyn lint --top cz_fabric --rules chip --no-latches -f $(RTL_F)
 
-# Netlist test of the 2 by 2 mesh (make gls)
-GLS_RUN := tools/gls.sh
+# Netlist test of the 2 by 2 mesh (make gls), on the netlists of the
+# layout's synthesis step
+GLS_RUN = MESH2_KINDS='$(MESH2_KINDS)' MESH2_PARAMS='$(MESH2_PARAMS)' tools/gls.sh

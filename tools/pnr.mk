@@ -61,6 +61,7 @@ pnr-tile:
 # kind of tile as a block, then the mesh top with the tiles as macros.
 # MESH2_STEPS runs some steps of tools/pnr_mesh2.sh alone.
 MESH2_PARAMS := K=2 DIR_SETS=64
+MESH2_SYN := $(SYN_OUT)/cz_mesh2_hier
 MESH2_KINDS := bridge:IS_BRIDGE=1,IS_IO=0,IS_SOCK=0 bridge_io:IS_BRIDGE=1,IS_IO=1,IS_SOCK=0 \
 	bridge_sock:IS_BRIDGE=1,IS_IO=0,IS_SOCK=1
 MESH2_STEPS ?=
@@ -76,7 +77,7 @@ MESH2_KIND_UNITS := IS_IO=1:cz_iop IS_SOCK=1:cz_sock
 pnr-mesh2:
 	@$(SYN_ENV) $(PNR_ENV) MESH2_PARAMS='$(MESH2_PARAMS)' MESH2_KINDS='$(MESH2_KINDS)' \
 	  MESH2_UNITS='$(MESH2_UNITS)' MESH2_KIND_UNITS='$(MESH2_KIND_UNITS)' \
-	  nice -n 5 tools/pnr_mesh2.sh $(SYN_OUT)/cz_mesh2_hier $(PNR_OUT) $(MESH2_STEPS)
+	  nice -n 5 tools/pnr_mesh2.sh $(MESH2_SYN) $(PNR_OUT) $(MESH2_STEPS)
 
 # Both designs, the router pair and the netlist test of the mesh; one that
 # fails does not stop the others

@@ -70,8 +70,9 @@ syn-units:
 	echo "syn: $$passed passed, $$failed failed, $$not_run not run"; \
 	test $$failed -eq 0 -a $$not_run -eq 0
 
-# The 2 by 2 mesh of the netlist test, flat, with a 1,024-entry directory
-# per slice
+# The 2 by 2 mesh flat, with a 1,024-entry directory per slice. The layout
+# and the netlist test take the mesh by hierarchy instead, because a flat
+# build times every tile again with wires estimated over the whole mesh.
 syn-mesh2:
 	@SYN_PARAMS='K=2 DIR_SETS=64' $(SYN_RUN) cz_fabric rtl/cz_fabric.f $(SYN_OUT)/cz_mesh2
 
