@@ -49,23 +49,32 @@ ci:
 	dv/ci_checks.sh
 
 # Netlist test of the 2 by 2 mesh from X, a release step beside the layout
-# and outside CI. The netlist is synthesized again when an RTL file or the
-# synthesis script is newer. Its figures are checked again before the test,
-# because a run that misses the clock still leaves a netlist newer than the
-# RTL behind.
-GLS_NETLIST := $(SYN_OUT)/cz_mesh2/netlist.v
+# and outside CI. It takes the netlists of the layout's synthesis step: the
+# fabric with the tiles as boxes and one netlist per kind of tile. That step
+# runs again when a netlist is missing or older than an RTL file, a file
+# list, the constraints or the synthesis scripts. The figures of every
+# netlist are checked again before the test, because a synthesis that
+# misses the clock still leaves its netlist behind.
+GLS_KINDS := $(foreach spec,$(MESH2_KINDS),$(firstword $(subst :, ,$(spec))))
+GLS_NETLISTS := $(MESH2_SYN)/fabric/netlist.v $(foreach kind,$(GLS_KINDS),$(MESH2_SYN)/tile_$(kind)/netlist.v)
 GLS_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_SEED ?= 36
 GLS_ARGS := +test=random_mix +bp_all +amo_pct=10 +ops=400 +lines=6 +max_out=16 \
 	+cover=req_L2_GETS,req_L2_GETM,req_L2_AMO,amo_result,dma_read_incr,dma_write_incr,dma_write_applied
 GLS_RTL := $(shell sed -e 's,//.*,,' rtl/cz_fabric.f)
 
-$(GLS_NETLIST): $(GLS_RTL) rtl/cz_fabric.f syn/cz.sdc tools/synth.mk tools/synth.tcl
-	$(MAKE) --no-print-directory syn-mesh2
+$(GLS_NETLISTS) &: $(GLS_RTL) rtl/cz_fabric.f syn/cz_tile.f syn/cz.sdc tools/synth.mk tools/synth.tcl \
+		tools/syn_run.sh tools/pnr.mk tools/pnr_mesh2.sh
+	$(MAKE) --no-print-directory pnr-mesh2 MESH2_STEPS=synth
 
-gls: $(GLS_NETLIST)
-	$(SYN_CHECK) cz_fabric $(dir $(GLS_NETLIST))
-	$(GLS_RUN) $(GLS_NETLIST) $(GLS_CELLS) build/gls $(GLS_SEED) $(GLS_ARGS)
+gls: $(GLS_NETLISTS)
+	@failed=0; \
+	$(SYN_CHECK) cz_fabric $(MESH2_SYN)/fabric || failed=1; \
+	for kind in $(GLS_KINDS); do \
+	  $(SYN_CHECK) cz_tile $(MESH2_SYN)/tile_$$kind || failed=1; \
+	done; \
+	test $$failed -eq 0
+	$(GLS_RUN) $(MESH2_SYN) $(GLS_CELLS) build/gls $(GLS_SEED) $(GLS_ARGS)
 
 clean:
 	rm -rf build

@@ -3530,13 +3530,30 @@ Netlist simulation
 ------------------
 
 The netlist test runs the synthesized 2 by 2 mesh under the top-level
-testbench. The netlist is the one that ``make syn-mesh2`` writes for the
-layout: ``cz_fabric`` with K = 2 and 64 directory sets per slice, flat, at
-ASAP7's slow corner. It is simulated with the PDK's Verilog models of the
-standard cells (the RVT files in
-``$FLOW_HOME/platforms/asap7/verilog/stdcell``) with their specify blocks
-turned off, so the run has no delays, and with the project's own models of
-the RAM macros in ``rtl/ram``.
+testbench. It takes the netlists that the layout of the mesh is built
+from, written by the synthesis step of ``make pnr-mesh2``: ``cz_fabric``
+with K = 2 and 64 directory sets per slice and its four tiles as black
+boxes, and one netlist of each kind of tile with its units kept as modules
+of their own, all at ASAP7's slow corner. Each box is named by the tile's
+parameters (``cz_tile__<hash>``), so the three kinds stay apart:
+
+=====================  =================  =================================
+kind                   tiles              parameters
+=====================  =================  =================================
+bridge and I/O         node 0             ``IS_BRIDGE=1 IS_IO=1 IS_SOCK=0``
+bridge and socket      node 1             ``IS_BRIDGE=1 IS_IO=0 IS_SOCK=1``
+bridge                 nodes 2 and 3      ``IS_BRIDGE=1 IS_IO=0 IS_SOCK=0``
+=====================  =================  =================================
+
+When the test is built, each kind's ``cz_tile`` is renamed to its box, and
+its other modules take the box name as a prefix, because every tile
+netlist has its own ``cz_rtr``, ``cz_ni`` and ``cz_home``. The fabric's
+own top is renamed ``cz_fabric_netlist``. The files that are simulated are
+thus the files that go to layout, under new module names only. They are
+simulated with the PDK's Verilog models of the standard cells (the RVT
+files in ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) with their
+specify blocks turned off, so the run has no delays, and with the
+project's own models of the RAM macros in ``rtl/ram``.
 
 ``tb_top_gl`` instantiates ``tb_top`` as it stands, so the L2, memory, DMA
 and APB models, the reference model and the test sequence are those of the
@@ -3545,12 +3562,10 @@ unpacked array and struct into one vector, with element 0 in the high bits.
 For example ``i_l2_req`` becomes ``[739:0]``, with tile 0's request in bits
 739 down to 555. We map the vectors back by hand in ``dv/top/cz_fabric_gl.sv``,
 a module named ``cz_fabric`` with the RTL's ports that instantiates the
-netlist. The netlist's own top is renamed ``cz_fabric_netlist`` when the
-test is built, so the file that is simulated is the file that goes to
-layout. The wrapper stops the elaboration for any size other than K = 2
-and 64 sets. ``tb_top`` leaves out the die monitor's text in this build
-(``CZ_NETLIST``), because it names RTL signals that the netlist does not
-have.
+netlist. The wrapper stops the elaboration for any size other than K = 2
+and 64 sets. ``tb_top`` leaves out the die monitor, the ReadOnce
+count and the directory backdoor in this build (``CZ_NETLIST``), because
+they name RTL signals that the netlist does not have.
 
 Starting from X
 ~~~~~~~~~~~~~~~
@@ -3573,20 +3588,24 @@ memory masters      ``o_mem_aw_valid``, ``o_mem_w_valid``, ``o_mem_b_ready``,   
 DMA slave           ``o_dma_aw_ready``, ``o_dma_w_ready``, ``o_dma_b_valid``,            5
                     ``o_dma_ar_ready`` and ``o_dma_r_valid``
 APB                 ``o_apb_pready``, ``o_apb_pslverr`` and ``o_irq``                    3
-links               valid of every router output and NI transmitter, credit valid and    100
-                    VC of every router input and NI receiver
+links               valid of every router output and NI transmitter, credit valid and    156
+                    VC of every router input and credit valid of every NI receiver
 ==================  ===================================================================  =====
 
-The flat netlist names no nets, but its flip-flops keep the names of the
+The netlists name few nets, but their flip-flops keep the names of the
 RTL registers, so the links are read at the output pins of their
-flip-flops (for example
-``g_row[0].g_col[0].u_tile.u_req_rtr.g_output[2].u_output.link_valid_r``).
-The run script takes the list from the netlist each time the test is
-built, so it follows a new netlist, and it stops when either router of a
-tile gives no link valid or no credit, as it would after a change of names
-in synthesis. Outputs toward the edge of the mesh
-were removed by synthesis and are not in the list. The pin is the
-flip-flop's inverted output, which has no bearing on an X.
+flip-flops. A probe is found in its unit's module and reached through the
+tile and unit instances, so that
+``g_row[0].g_col[0].u_tile.u_req_rtr.g_output[2].u_output.link_valid_r``
+is read on a net of the request router's module under
+``\g_row[0].g_col[0].u_tile .u_req_rtr``. The run script takes the list
+from the netlists each time the test is built, so it follows a new
+netlist, and it stops when either router of a tile gives no link valid or
+no credit, as it would after a change of names in synthesis. A tile is
+synthesized without its place in the mesh (the node number is an input
+strap), so the outputs toward the edge of the mesh are kept and each tile
+gives 39 probes. The pin is the flip-flop's inverted output, which has no
+bearing on an X.
 
 Traffic
 ~~~~~~~
@@ -3603,116 +3622,65 @@ the golden memory.
 Results
 ~~~~~~~
 
-``make gls SYN_THREADS=4`` was run on the current RTL, with the
-multi-socket bridge at node 1, on a machine shared with other work. It
-failed at synthesis, so the test was not run by it. We ran the test once
-by hand on that netlist with the run script and the plusargs of ``make
-gls``, to have its figures.
+``make gls SYN_THREADS=2`` was run on the current RTL, on a machine shared
+with other work (load average near 10). Its netlists were older than the
+synthesis scripts, so it ran the synthesis step first.
 
-=====================  ====================================  =====================================================
-figure                 make target                           result
-=====================  ====================================  =====================================================
-netlist                ``make syn-mesh2`` (from ``make       1,266,732 cells, 213,967 flip-flops, 50
-                       gls SYN_THREADS=4``)                  ``fakeram7_256x256``, 16 ``fakeregfile_128x64`` and
-                                                             10 ``fakeregfile_64x64``, 316,271 um2
-setup slack            ``make syn-mesh2``                    -195 ps by the synthesis estimate, from
-                                                             ``u_ni.u_rx_req.g_vc[0].g_plain.u_buf.g_head_reg.head_r[103]``
-                                                             to ``g_sock.u_sock.u_home.u_home.u_trk.trk_r[8][215]``
-                                                             in tile 1, so the run fails
-synthesis time         ``make syn-mesh2``                    3.2 minutes of wall time on 4 threads (420 s of
-                                                             processor time), 4.5 GB
-probes                 test by hand, as ``make gls``         all 100 link valid and credit flip-flops found
-test                   test by hand, as ``make gls``         passed with no error in 14,162 cycles, every cover
-                                                             point hit, memory equal to the golden memory
-                                                             (20 lines)
-X check                test by hand, as ``make gls``         all 144 signals X before the first edge, none X or
-                                                             Z in the 14,151 cycles after reset
-test time              test by hand, as ``make gls``         1.5 minutes of wall time, 2.7 GB
-second synthesis       ``make gls SYN_THREADS=2``, tiles     stopped by us after one minute at 5.4 GB, above the
-                       kept and built in place               5 GB we allow it on the shared machine, with no
-                                                             figures
-=====================  ====================================  =====================================================
+=====================  ==================================================================
+figure                 result
+=====================  ==================================================================
+fabric                 2,718 cells, 601 flip-flops, +344 ps by the synthesis estimate
+bridge and I/O tile    290,813 cells, 58,238 flip-flops, +82 ps
+bridge and socket      517,196 cells, 85,876 flip-flops, +77 ps
+tile
+bridge tile            243,166 cells, 46,634 flip-flops, +4 ps
+mesh                   1,297,059 cells and 237,983 flip-flops in the fabric and its four
+                       tiles
+probes                 all 156 link valid and credit flip-flops found
+test                   passed with no error in 14,162 cycles, every cover point hit,
+                       memory equal to the golden memory (20 lines)
+X check                all 200 signals X before the first edge, none X or Z in the
+                       14,151 cycles after reset
+time                   11.6 minutes of wall time, synthesis included, at most 3.4 GB
+=====================  ==================================================================
 
-The netlist and its figures are the same as those of the run before on
-this RTL, to the cell. The flat mesh misses where each tile's own
-synthesis meets. The tile synthesis of ``make pnr-mesh2`` for the kind of
-tile 1 (memory bridge and multi-socket bridge, K = 2, 64 directory sets,
-units kept) met the clock with 88 ps on the same RTL, so the parameters
-that the mesh gives tile 1 are not the cause. A design as large as the
-flat mesh is built differently. Synthesis builds each module that repeats
-once (the two bridge tiles, and in the tiles the home, the agent, the
-router inputs and the NI's receive buffers, the class Q head registers of
-tile 1 among them) and then times the whole netlist again, with the wires
-estimated over the whole mesh. That second timing is the one that fails.
-For example, the home's pipeline register ``u_pipe.s2_valid_r`` reaches
-the tracker file with 61 ps to spare when the bridge tile is built, and
-with -127 ps in tile 2 when the whole is timed, because its wide net
-starts 233 ps later there. Tile 1 is built in the whole, so its proxy home comes out
-as slow (its own paths down to -160 ps).
-
-The second try kept each tile as a module of its own, built in its
-place, and wrote the netlist flat, so that tile 1 would be built as in
-its own synthesis. It needs more memory than the flat build, and we
-stopped it and did not keep the setting. Synthesizing the mesh by hierarchy, as ``make pnr-mesh2``
-does (each kind of tile alone, at most 4.1 GB, then the fabric with the
-tiles as boxes), and joining the netlists for the test would fit. The run
-script would then have to find the probes through the tiles' hierarchy.
-That has not been done, so ``make gls`` still fails at synthesis on this
-RTL. No RTL change is needed for this path, since the tile's own
-synthesis and its layout meet it.
-On the RTL of release 1.0 the RTL run of the same sequence and seed
-(``tb_top_k2_d64``, run once in the simulator with the plusargs of
-``make gls``) ended in cycle 14,081, as the netlist of that RTL did,
-with the same count on each of its 79 cover points. It has not been repeated on this
-RTL.
-
-The run before, on the RTL after the bridge split, the I/O port's WRAP
-change and the agent's error sources but before the phase counters,
-stopped at compilation. The ReadOnce monitor of ``tb_top`` read each NI's
-home request stream by its RTL names, which the netlist build does not
-have. That monitor is now left out when ``CZ_NETLIST`` is defined, as the
-die monitor is, and the sequence of ``make gls`` does not use its counts.
-A copy of the testbench with the same change passed on that run's netlist
-(892,601 cells) in 14,032 cycles.
-
-On an older netlist, from the RTL before the bridge split (894,679 cells,
-172,081 flip-flops), ``make gls`` passed in 14,025 cycles, and no control
-signal stayed X, so no register was found that lacks a reset. The RTL run
-of the same sequence and seed (``tb_top_k2_d64``) ended in the same cycle
-with the same count on each of its 80 cover points. No netlist of the
-mesh has been checked for equivalence with the RTL.
-
-The sequence of top_dma_reset_k2 (seed 35, three resets in DMA and L2
-traffic) was also run once on that older netlist, through the same run
-script with that test's plusargs in place of ``make gls``'s. It passed in 10,959 cycles
-(186 s), with no control signal X or Z after the first reset or after any
-of the three later ones.
+The RTL run of the same sequence and seed (``tb_top_k2_d64``, run once in
+the simulator with the plusargs of ``make gls``) ended in the same cycle,
+with the same count on each of its 80 cover points.
 
 We checked once that the X check catches a register without a reset. In a
-copy of the netlist, the flip-flop of one link valid (tile 0, request
-router, output 2) was made to load its own output, so that reset could not
-clear it. With the smoke test the check reported that link valid as X in
-the first cycle after reset and the X reaching tile 1's router 46 cycles
-later, and the test failed. The copy was made by hand under ``build/`` and
-the fault is in no file of the project.
+copy of the bridge tile's netlist, the flip-flop of one link valid
+(request router, output 2) was made to load its own output, so that reset
+could not clear it. The check reported that link valid as X in the first
+cycle after reset in both bridge tiles (nodes 2 and 3), 136 signals went X
+in all as the X spread, the test stopped on its own errors, and ``make
+gls`` failed. In another copy, one tile's synthesis log was changed to
+report a missed clock, and ``make gls`` failed at the figure check before
+the test. Both copies were made by hand under ``build/``, and the faults
+are in no file of the project.
 
 Running it
 ~~~~~~~~~~
 
-``make gls`` synthesizes the netlist first when it is missing or older than
-an RTL file, the file list, the constraints or the synthesis script, and
-then runs the test. Before the test it checks the synthesis figures again
-and fails when they miss the clock, because a synthesis that misses still
-leaves a netlist newer than the RTL behind. It also fails on a missing
-netlist, a compile error, an X on a control signal, a failed check or
-cover point, and a log without both ``TEST PASSED`` and ``X CHECK
-PASSED``. It is a release step beside the layout and not part of ``make
-ci``. The tools that run it are listed in the tool notes in ``tools/``.
+``make gls`` runs the synthesis step of ``make pnr-mesh2`` first when one
+of its netlists is missing or older than an RTL file, a file list, the
+constraints or the synthesis scripts, and then runs the test. Before the
+test it checks the synthesis figures of the fabric and of each kind of
+tile again and fails when one misses the clock, because a synthesis that
+misses still leaves a netlist behind, and the layout's synthesis step goes
+on past such a tile. It also fails on a missing netlist, a box of the
+fabric with no tile netlist, a compile error, an X on a control signal, a
+failed check or cover point, and a log without both ``TEST PASSED`` and
+``X CHECK PASSED``. It is a release step beside the layout and not part of
+``make ci``. Within ``make pnr`` it follows ``make pnr-mesh2``, so it
+reuses that layout's netlists. The flat synthesis of the mesh (``make
+syn-mesh2``) is a target of its own and is not used here. The tools that
+run it are listed in the tool notes in ``tools/``.
 
 The testbench code of this build elaborates in Verilator (lint only, with
-the netlist replaced by its ports and the probed nets). The netlist itself
-has not been run in Verilator, which has no X and would make the X check
-empty.
+the netlist replaced by its ports and the probed nets). The netlists
+themselves have not been run in Verilator, which has no X and would make
+the X check empty. The routed netlists have not been simulated.
 
 Continuous integration
 ----------------------

@@ -91,9 +91,10 @@ the stream (see Known issues).
 | `make formal` | the default SymbiYosys proof tasks; fails on a failed or undecided task |
 | `make model` | the protocol's Murphi models in 18 configurations, 8 of the one-socket protocol and 10 of the multi-socket bridge (outside CI; needs Debian's rumur) |
 | `make syn-routers`, `make syn-unit UNIT=...` | synthesis and timing of one tile's routers or of one unit |
+| `make syn-mesh2` | synthesis and timing of the 2 by 2 mesh flat, kept to compare with the build by hierarchy; no other target uses it |
 | `make synth` | synthesis and timing of the full 8 by 8 design |
 | `make pnr` | release step: layout, sign-off timing at both corners and equivalence of the memory bridge tile (`make pnr-tile`), the 2 by 2 mesh by hierarchy (`make pnr-mesh2`) and one tile's router pair (`make pnr-routers`), then the netlist test (`make gls`) |
-| `make gls` | the synthesized 2 by 2 mesh (`make syn-mesh2`) under the top-level testbench from X, every control output checked for X after reset |
+| `make gls` | the 2 by 2 mesh as the layout synthesizes it (the fabric with its tiles as boxes and one netlist per kind of tile, from the synthesis step of `make pnr-mesh2`) under the top-level testbench from X, every control output checked for X after reset; fails when any of those netlists misses the clock |
 
 `BUILD=min` defines `CZ_NO_AMO`, `CZ_NO_IOP`, `CZ_NO_FT` and `CZ_NO_SOCK`. The tools that
 run each step and their versions are listed in `tools/README.rst`. The test
@@ -140,7 +141,7 @@ has the details.
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on this landing's RTL and mesh port budgets: 9,173 um2 of cells at 49% utilization, 117 hold buffers; setup and hold +168.8 and +31.5 ps slow, +341.1 and +21.2 ps fast; routed netlist proved equal in 44 s | `make pnr-routers` |
 | layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met on this landing's RTL and mesh port budgets, on equivalence only: routed with no DRC violation and 5,219 hold buffers, setup and hold +165.9 and +40.3 ps slow, +319.6 and +8.3 ps fast. Every unit but the home, the tile's own wiring, the home's own logic and six of its seven parts were proved equal; the home's tracker file gave no answer (out of its 7 GB after 141 s) | `make pnr-tile` |
 | layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL. Every block routes with no DRC violation, in a 518 um outline for every kind of tile. The bridge tile meets every timing item (+29.7 ps setup slow, +7.2 ps hold fast) and so does the bridge and I/O tile (+70.3 ps and +8.6 ps). The bridge and socket tile misses setup at the slow corner by 0.6 ps, on a returned credit through the request router's allocators into a link payload register, and hold at the fast corner by 1.4 ps on the memory port `o_mem_w[16]` (best over its layouts). In the mesh top every path between tiles meets (worst +341.5 ps setup, +143.6 ps hold), it is proved equal to its RTL, and it misses setup by 6,411.4 ps slow and 4,986.0 ps fast and hold at the fast corner by 163.9 ps, all on the reset into the bridge and socket tile through its timing model, and an L2 input by 29.4 ps (see Known issues). Every other unit of the three tiles is proved equal; the home of every tile and the multi-socket bridge give no answer in equivalence | `make pnr-mesh2` |
-| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | not met: synthesis of the flat mesh (1,266,732 cells) misses 2.5 ns by 195 ps by its own estimate, so `make gls` stops before the test. Run by hand on that netlist, the test passed 14,162 cycles with memory equal to the golden memory and no X on 144 control signals after reset | `make gls` |
+| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | met: the fabric and its three kinds of tile each meet 2.5 ns by the synthesis estimate (fabric +344 ps, bridge +4, bridge and I/O +82, bridge and socket +77), 1,297,059 cells in the four tiles and the fabric. The test passed in 14,162 cycles with memory equal to the golden memory, and none of its 200 control signals was X after reset. 11.6 minutes of wall time on 2 threads on a shared machine, synthesis included, at most 3.4 GB | `make gls SYN_THREADS=2` |
 
 Planted faults (`make mutants`, run in CI): of 73 one-line RTL faults, 70
 are caught by their tests, one is proved equivalent and two are waived
@@ -271,7 +272,7 @@ after reset every line is served again.
 | layout of the bridge tile | `make pnr-tile` fails on equivalence only: the home is now checked part by part, and its tracker file runs out of memory. Its RTL holds the proxy home's 56 trackers, of which a slice uses 32, and the checker must show the unused ones stay at reset; no set-up under 7 GB was found |
 | layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails ("Synthesis and timing", Layout of the 2 by 2 mesh). This landing laid out every kind of tile and the top again on its RTL (commit c0db7b8): the bridge and the bridge and I/O tiles meet every layout item, and the bridge and socket tile misses setup at the slow corner by 0.6 ps, on the router's credit path that only a registered credit would shorten ("Synthesis and timing", Credits between tiles), and hold at the fast corner by 1.4 ps on a memory port. It had missed setup by 78.0 to 137.6 ps in its layouts before. A second layout of it with larger repair margins was started and lost when the machine ran out of disk, and was not run again. The top misses by 6,411.4 ps slow and 4,986.0 ps fast and 163.9 ps of hold on the reset, whose arc in the bridge and socket tile's timing model has a setup time of 6,987.2 ps, and an L2 input by 29.4 ps; the real reset and L2-input misses are in the row on port budgets. The home and the multi-socket bridge give no answer in equivalence (out of the checker's memory or time). The tile K-1 of the 8 by 8 design is not laid out. No ECO or metal-change scripts exist for these layouts |
 | hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree: the router pair took 117 hold buffers, the bridge tile 5,219, and the mesh tiles 707 to 4,267 in this landing's layouts, where they took 21,000 to 46,000 before the port timing was changed. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
-| netlist test | `make gls` fails at its synthesis step: the flat 2 by 2 mesh misses 2.5 ns by 195 ps by the synthesis estimate, on a path in tile 1 from the NI's class Q ejection head into the proxy home's tracker file, which the per-tile synthesis of the layout meets. These figures are from an earlier landing; the flat mesh was not synthesized again on this landing's RTL. A flat build times the repeated modules again with wires estimated over the whole mesh. A second attempt that keeps each tile as a module ran out of the memory a job may take, and a netlist built by hierarchy as in the layout was not tried. The test passes on the flat netlist, with no delays and in the simulator only |
+| netlist test | `make gls` simulates the synthesis netlists with no delays, not the routed ones, and only in the simulator |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: in the simulator the full build's top-level tests at K = 2 and K = 3 have 16 further seeds (17 and 18 in part) of the 20 asked for, the minimal build's top-level and unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
 | `top_put_cross_recall_k3` stimulus | with seed 13022, on the testbench before the directory error planting was added, the test missed the cover point `pute_crossing_fwdgetm_with_recall` with every data check passing: no recall followed any of its six PutE crossings of a forwarded GetM. The testbench change altered the random stream, and the same seed now passes (`top_put_cross_recall_k3_seed13022`, kept as a test). The cause was not traced; the home's victim choice ties on a rotating pointer that the test does not steer, so the miss may recall another line of the set each time, which is read from the design document and not confirmed by a run |
