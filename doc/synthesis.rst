@@ -710,6 +710,39 @@ from the home synthesized alone with its parts kept, and each part has
 stages of its own. ``cz_home_resp`` has no clock, so its check names no
 clock and no reset.
 
+The tiles of the 2 by 2 mesh use the same split, and a part may have parts
+of its own, to any depth. Every kind keeps the home's seven parts. The
+multi-socket bridge of the bridge and socket tile ran out of memory as one
+unit, so it is split into the link (``cz_sock_link``), the proxy agent
+(``cz_sock_agent``) and the proxy home (``cz_sock_home``). The proxy home
+is a thin wrapper around a ``cz_home`` with ``PROXY = 1``, which is split
+in turn into the home's seven parts and the three modules that only a
+proxy home builds (``cz_home_proxy_link``, ``cz_home_proxy_giveup`` and
+``cz_home_proxy_ctl``). So the tracker file of the proxy home is checked
+four levels below the tile:
+
+.. code-block:: text
+
+   cz_tile
+     g_sock.u_sock           cz_sock, its own logic
+       u_link                cz_sock_link
+       u_agent               cz_sock_agent
+       u_home                cz_sock_home, its own logic
+         u_home              cz_home, PROXY = 1, its own logic
+           u_trk             cz_home_trk, PROXY = 1
+           u_link            cz_home_proxy_link
+           ...
+
+A part is named with its unit (``cz_sock:cz_sock_link``), and with the
+unit's parent where the part exists only there
+(``cz_sock_home/cz_home:cz_home_proxy_ctl``), so that the slice home is
+not split by the proxy modules it lacks. A kind of tile keeps a part only
+where it keeps the part's unit, because synthesis refuses to keep a
+module that is not built. In the mesh tiles the home's pipeline gets a
+budget of 2,400 s, because at this size its check came close to
+1,200 s on the synthesis netlists of the tiles, in the slice home as in
+the proxy home.
+
 Layout removes the logic behind a unit output that nothing in the tile
 reads and leaves the port bit with no driver (``o_links[4]`` of
 ``cz_cfg_rx``, for example). Such outputs are left out of the unit's check
@@ -847,7 +880,8 @@ of it only in builds without the I/O port, which are not laid out.
 #. Layout of the mesh top, with the abstracts and timing models in place
    of the tiles.
 #. Equivalence checking of each routed tile against ``cz_tile`` with its
-   parameters, unit by unit (see Equivalence unit by unit). The mesh top
+   parameters, unit by unit, with the home and the multi-socket bridge
+   split into their parts (see Equivalence unit by unit). The mesh top
    is checked against ``cz_fabric`` with the tiles as black boxes, which
    are compared at their pins.
 
@@ -1033,9 +1067,10 @@ layout and 9.2 GB.
 
 The equivalence checks of the tiles run unit by unit (see Equivalence
 unit by unit). The bridge and I/O tile adds the I/O port (``cz_iop``) and
-the bridge and socket tile the multi-socket bridge (``cz_sock``) as one
-unit each. These are the checks of this run, in the order they ran, time
-in seconds:
+the bridge and socket tile the multi-socket bridge (``cz_sock``). In this
+run the home and the multi-socket bridge were still checked as one unit
+each, before they were split into their parts. These are the checks of
+this run, in the order they ran, time in seconds:
 
 ====================  ========================  ==================  ==================  ====================
 unit                  RTL module                bridge              bridge and I/O      bridge and socket
@@ -1062,6 +1097,19 @@ parameters, as the NI of the bridge tile, which was proved equal in
 the registers of the RTL and the routed NI within its share of the time
 (750 s) and left outputs toward the agent undecided. In the layout
 before, the bridge tile's NI took 582 s.
+
+The check script looked for the unit's clock input only in a wrapper
+that is written when layout leaves some of the unit's outputs undriven.
+A unit without one was checked with no clock and no reset named, so the
+search had to relate the two designs from any power-up state. In the
+bridge tile layout leaves the NI's outputs to the I/O port undriven,
+while in the bridge and I/O tile the I/O port reads them. So the
+bridge and I/O tile's NI was most likely checked without its reset, and
+its verdict is the one the checker gives when a reset is missing. On the
+synthesis netlist of a tile, which has no undriven outputs, the NI check
+without a reset also found no relation between the registers, and with
+the reset named it was proved. Every check of a unit with a clock input
+now names the clock and starts after the reset.
 
 Worst paths
 ~~~~~~~~~~~
