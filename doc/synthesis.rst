@@ -220,10 +220,15 @@ fabric's timing. Each step runs alone.
 Results
 -------
 
-Each figure names the make target in its first column. Every row was
-taken on this landing's RTL (commit c0db7b8) by ``make syn-routers``,
-``make syn-units`` and ``make synth``, each with ``SYN_THREADS=2``, with
-the mesh port budgets, the driving cell and the load of `Constraints`_.
+Each figure names the make target in its first column. The ``synth``
+rows were taken on this landing's RTL by ``make synth SYN_THREADS=2``,
+with the tiles' budgets of `Constraints`_ and the reset gating at the
+fabric's pins (see `Reset into the tiles`_). The ``syn-routers`` and
+``syn-unit`` rows come from the landing before (commit c0db7b8) and were
+not run again. Since then the agent, the memory bridge and the I/O port
+have lost their reset gating on the outputs that reach the fabric's pins,
+and the tracker file builds only the trackers its home uses; the other
+units did not change.
 The slack is the synthesis tool's estimate of the layout, with wires, the
 clock tree and port buffers. The area includes the RAM macros, whose
 share is given beside it.
@@ -244,12 +249,12 @@ make target                            flip-flops  cells       area (um2)  of it
 ``syn-unit UNIT=cz_sock_agent``        9,156       44,678      7,717       1,559       10
 ``syn-unit UNIT=cz_sock_home``         24,483      208,528     51,452      24,492      30
 ``syn-unit UNIT=cz_tile`` (bridge)     46,290      239,478     57,771      24,400      16
-``synth``, plain tile (58)             41,749      223,217     54,773      23,850      6
-``synth``, bridge tile (4)             46,290      239,478     57,771      24,400      16
-``synth``, I/O tile (1)                53,529      269,635     61,553      23,850      63
-``synth``, tile K-1 (1)                80,822      497,652     117,303     49,901      100
-``synth``, fabric without tiles        1,303       6,082       881         0           196
-``synth``, whole 8 by 8 design         2,742,256   14,677,867  3,587,667   1,554,633   6
+``synth``, plain tile (58)             41,749      223,423     54,869      23,850      11
+``synth``, bridge tile (4)             46,290      241,039     58,000      24,400      50
+``synth``, I/O tile (1)                53,529      269,995     61,586      23,850      111
+``synth``, tile K-1 (1)                80,720      500,623     117,478     49,901      32
+``synth``, fabric without tiles        1,303       6,346       904         0           207
+``synth``, whole 8 by 8 design         2,742,154   14,699,654  3,594,361   1,554,633   11
 =====================================  ==========  ==========  ==========  ==========  ============
 
 The proxy home is a home and directory in proxy mode with the link's
@@ -274,16 +279,16 @@ that always hold the same value, in some netlists across the two routers
 and in others not. The budget holds either way, with 377 flip-flops to
 spare.
 
-``make synth`` meets the clock in every tile: the plain tile has 6 ps, the
-bridge tile 16 ps, the I/O tile 63 ps and tile K-1 100 ps. It times the
-fabric netlist with the tile models at 88.7 ps, on the paths from the
-tiles to the fabric's output ports, with 751.6 ps between tiles,
-1,138.7 ps from the register block into the tiles and 1,557.0 ps from the
+``make synth`` meets the clock in every tile: the plain tile has 11 ps,
+the bridge tile 50 ps, the I/O tile 111 ps and tile K-1 32 ps. It times
+the fabric netlist with the tile models at 196.8 ps, on the paths from
+the tiles to the fabric's output ports, with 761.1 ps between tiles,
+1,243.4 ps from the register block into the tiles and 1,533.6 ps from the
 tiles into the register block. These paths have no wires between tiles,
-because nothing is placed. The tiles' output paths have moved by about
-150 ps between netlists with no change to their RTL, so the margin there
-is thin. The run took 17 minutes of wall time on two threads, beside
-layouts and simulations on the same machine.
+because nothing is placed. In the run before, the tiles' paths to the
+output ports had 88.7 ps. They no longer carry the reset gating, which
+now sits at the fabric's pins. The run took 17 minutes of wall time on
+two threads, beside layouts and simulations on the same machine.
 
 The worst path of each tile is in the table of the next section. In the
 plain tile the home's cycle 4 picks a victim way and writes the new
@@ -302,9 +307,9 @@ spare time on area, so a few tens of picoseconds of slack is the normal
 outcome even where the logic has far more room. Each run also times the
 netlist with ideal clocks and without buffering of the high-fanout nets
 (``paths.rpt``). That figure is lower on large tops and is not used to
-judge a run. In this ``make synth`` run it was -297.5 ps in the plain
-tile, -111.9 ps in the bridge tile, -127.8 ps in the I/O tile and
--326.7 ps in tile K-1.
+judge a run. In this ``make synth`` run it was -175.9 ps in the plain
+tile, -105.3 ps in the bridge tile, -79.5 ps in the I/O tile and
+-325.1 ps in tile K-1.
 
 Each run leaves its reports in ``build/syn/<top>/``: ``synth.log``,
 ``results.rpt``, ``cells.rpt``, ``paths.rpt``, ``estimate.rpt``, the netlist
@@ -378,7 +383,12 @@ Worst paths
 -----------
 
 The worst path of each unit top and of each kind of tile, from the runs
-of the table above:
+of the landing before (commit c0db7b8). In this landing's ``make synth``
+the plain and bridge tiles end in the NI's class R ejection buffer
+(``u_ni.u_rx_rsp.g_vc[3].g_plain.u_buf.rd_ptr_r[0]`` into the credit
+arbiter's pointer and into ``u_ni.u_rx_req.owed_r[1][1]``), the I/O tile
+in the home's count of reserved trackers (111 ps), and tile K-1 in the
+proxy home's cycle 2 request into a directory macro's address (32 ps):
 
 ===========  ======================================================  ==================================================  =====
 top          start                                                   end                                                 slack
@@ -1221,79 +1231,70 @@ Reset into the tiles
 ``i_rst_n`` is a synchronous reset, timed like any other input. It enters
 the fabric 500 ps after the port clock, and in the top about 400 ps of
 buffers carry it across the die to the tile pins (423 ps to tile 3 in the
-last layout). Inside a tile it reaches every flip-flop, and the tile was
-laid out with the same 500 ps at its own pin. The two budgets add up to
-more than a cycle, so the reset misses whatever the top does with its
-400 ps. A register stage for the reset at each tile pin, or a multicycle
-constraint on it, would close the path. The first is an RTL change and
-the second a change of the constraints, so neither was made.
+top's last layout). Inside a tile it reaches every flip-flop. A tile now
+takes 950 ps at its reset pin, like its other non-mesh ports (see
+Constraints), so the tile's own reset tree has to fit in what the fabric's
+500 ps and the top's wire leave of the cycle.
 
-The top reports far larger misses, because the tiles' timing models
-overstate the reset. On the bridge tile the model asks a setup time of
-1,876 to 1,980 ps where the tile's own path to its registers, counted the
-same way, needs 1,145 ps, and it gives 2,432 ps from ``i_rst_n`` to
-``o_mem_w_valid`` where the tile takes 658 ps. The model of the bridge
-tile from the last run asks 2,191.3 ps of setup for ``i_rst_n`` at the
-slow corner and gives 2,454.2 ps through to ``o_mem_aw_valid``, which
-makes the worst path of the last top layout (-1,690.6 ps, to
-``o_mem_aw_valid[0]``). At the fast corner it asks 488.3 ps of hold, which
-makes the top's worst hold miss (-28.8 ps at tile 2's ``i_rst_n``). In the
-layout before, the model of the bridge and I/O tile asked 4,465.5 ps of
-setup for ``i_rst_n`` and 656.6 ps of hold, and the top missed by
-3,845.8 ps. The mesh port arcs that we compared agree with the tiles' own
-timing. With the late ``i_rst_n`` arcs taken out of copies of the models
-of the second top layout, the reset still missed by 464.0 ps at
-``o_l2_fill_valid[2]``, because the units gate their valid and ready
-outputs with it.
+The units used to gate their valid and ready outputs with the reset, as
+the interface specification asks of the fabric (section Reset and
+start-up), for example ``o_w_valid`` of the memory bridge. That made paths
+from ``i_rst_n`` through a tile to the fabric's outputs, which missed by
+about 464 ps in the top. The agent, the memory bridge and the I/O port no
+longer gate the outputs that reach the fabric's pins. ``cz_fabric`` ANDs
+each of its L2, AXI and DMA ready and valid outputs with ``i_rst_n``
+beside its pins instead, so the rule holds at the pins in every cycle as
+before, and the reset no longer crosses a tile on its way to an output.
+Inside the fabric a tile's outputs take their reset values from the first
+rising edge of reset. The units' reset assertions on those outputs are
+now assertions on the fabric's pins, and the top-level testbench checks
+the rule at the pins in every test (verification plan, Reset at the
+pins). Streams between units inside a tile keep their gating.
 
-The units do that as the interface specification asks (section Reset and
-start-up), for example ``o_w_valid`` of the memory bridge, which makes
-paths from ``i_rst_n`` through a tile to the fabric's outputs. The RTL
-change we propose moves that gating out of the units and into
-``cz_fabric``, beside its pins: each valid and ready output of the fabric
-becomes the unit's own value ANDed with ``i_rst_n`` at the pin, and the
-units stop gating their own outputs with reset. The interface
-specification's reset rule holds unchanged at the fabric's pins, since
-every ready and valid output is still low in every cycle with ``i_rst_n``
-low. Inside the fabric a tile's outputs then take their reset values from
-the first rising edge of reset and not in the first reset cycle itself,
-and the unit assertions that check outputs during reset move to the
-fabric.
+The top's last layout reported far larger reset misses (6,411 ps) through
+the timing model of the bridge and socket tile, which asked a setup time of
+6,987 ps at its reset pin. Models written on this landing's RTL agree with
+the tiles' own timing. On a routed bridge tile the model asks 1,068.9 ps
+of setup and 217.5 ps of hold for ``i_rst_n`` at the slow corner, where the
+tile's own paths from that pin, timed with zero input delay and its
+parasitics, need 1,077.5 and 220.5 ps. On a bridge and socket tile the
+figures are 560.8 against 579.1 ps and 563.0 against 557.8 ps. The
+input delay does not enter the arcs, and the pin's capacitance is 1 to
+3 fF behind the flow's port buffer. Where the old model's figure came
+from is not known, and the mesh top was not laid out again on these
+models (see Results).
 
 L2 inputs into the tiles
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The L2 ports of the fabric carry the default budget of 500 ps at the
-fabric's pins, and each tile was laid out with the same 500 ps at its own
-pins. That leaves nothing for the wire of a 1,228 um top. In the last
-layout ``i_l2_presp[397]`` crosses the top to tile 1's ``i_l2_presp[131]``
-and misses by 526.0 ps at the slow corner (315.9 and 448.7 ps in the two
-layouts before).
-The fabric's L2 pins placed at their tile's edge, or fabric and tile
-budgets for those ports that add up to one cycle as the mesh ports do,
-would close these paths. Neither was made.
+fabric's pins. Each tile was laid out with the same 500 ps at its own
+pins, which left nothing for the wire of a 1,228 um top, and in the top's
+layouts ``i_l2_presp`` bits missed by 29.4 to 526.0 ps on their way from
+the fabric's pins to a tile. A tile now takes 950 ps on these ports as on
+its other non-mesh ports, and ``make synth`` still meets 2.5 ns on every
+kind of tile with it. The top has not been laid out on tiles with these
+budgets.
 
 Not run
 -------
 
-* A check that gives an answer for the home of any kind of tile, for the
-  multi-socket bridge and for the NI of the bridge and I/O tile (see
-  Results).
+* A check that gives an answer for the tracker file, of a slice home on
+  the routed tiles and of the proxy home anywhere (see Equivalence unit by
+  unit and Results).
 * A timing of the mesh top with the tiles' netlists and parasitics in
-  place of their models, which overstate the reset, and a check of each
-  model against the tile's own boundary timing before the top uses it.
-* The RTL change for the reset gating of the fabric's outputs, a register
-  stage for the reset into the tiles, and a register for the credits
-  between tiles, which are proposed and not made (see `Credits between
-  tiles`_ and `Reset into the tiles`_).
+  place of their models, and a check of each model against the tile's own
+  boundary timing before the top uses it.
+* A register for the credits between tiles, which is proposed and not made
+  (see `Credits between tiles`_).
 * Placing each output port's link registers of the response router next
   to its own edge in the bridge and socket tile.
-* A home unit of the 2 by 2 mesh checked part by part, as the memory
-  bridge tile's home now is.
+* Port clock references chosen for each corner in ``syn/pnr_ports.tcl``.
+  The hook picks the latest register by its arrival at the slow corner, and
+  at the fast corner another register can be later, so the layout can see
+  an output's hold as met where sign-off does not (``o_req_credit[6]``).
 * The reduced build (``CZ_NO_AMO``, ``CZ_NO_IOP``, ``CZ_NO_FT``), which only
   removes logic.
-* A layout of the memory bridge tile of ``make pnr-tile`` with the copy of
-  the fakeregfile_128x64 abstract that the mesh tiles read.
 * Hold repair with the layout tool's padding turned off
   (``HOLD_SLACK_MARGIN`` just under zero).
 * A layout of the 8 by 8 design. Its timing by ``make synth`` has no wires
