@@ -597,6 +597,30 @@ estimate). With only the units kept it had 45,892 flip-flops and 244,664
 cells (58,337 um2, +44 ps), and the flat tile of ``make synth`` has 45,619
 and 245,830. The home's parts thus add 1,960 flip-flops and 29,595 cells.
 
+This landing's ``make pnr-tile SYN_THREADS=2 PNR_THREADS=3`` ran on a
+machine shared with other layouts and CI. Its first layout, on the kit's
+own fakeregfile_128x64 abstract, stopped on unrouted nets with 618
+violations left at a pin column of that macro (see Macro pins). The tile
+now reads the same copy of the abstract as the mesh tiles, with the supply
+pins inside the blockage, and keeps cells 4 um off the pin columns. The
+second layout routed with no violation: 290,022 cells and 61,807 um2 of
+cells with the macros (53%), 5,064 hold buffers, setup +200.6 ps slow and
++327.3 ps fast, hold +46.2 ps slow and +8.4 ps fast. In equivalence the
+agent, the memory bridge, the configuration receiver, the home's own logic
+and six of its parts were proved equal, but the home's pipeline was not
+equal at one output, ``o_s4_line[10]``. In synthesis that bit is an
+inverter of a register's inverted output, and the pipeline's own AND gate
+reads the same net. The layout's repair inserted an inverter
+(``rebuffer5256``) from the register to the AND gate and moved the
+output's inverter behind it, so the port now carries the register's value
+without its inversion while the AND gate still sees the right value. A
+flow setting that avoids this move was not tried. The tracker file's
+check was stopped after about 20 minutes to free memory for CI, before a
+verdict, and the NI, the routers, the reach unit and the tile's own wiring
+were not checked on this layout.
+
+The table below is from the landing before.
+
 We changed three things against release 1.0: the port delays follow the
 registers after the clock tree (see Layout), the fakeregfile_128x64 macros
 are placed by a rule of our own (see Macro pins), and the units and the
@@ -809,20 +833,21 @@ and six of the home's seven parts are proved equal to their RTL on the
 routed netlist. The tracker file is not, so the home and the tile are not
 proved.
 
-The tracker file's check runs out of memory within a few minutes with the
-stages of its own synthesis as hints, and in trials on the home's
-synthesis netlist it did so without them too. Its RTL holds an
-array of 56 trackers, the size of the proxy home, of which a slice home
-uses 32. The reference therefore has 12,761 register bits and the routed part
-5,707. The checker must show that the 24 unused trackers and the
-proxy-only fields stay at their reset values. The stages record these
-removals, but the checker dropped them when they passed their share of
-the budget early in the run. The whole home, which holds the tracker
-file, gave no answer at 8 GB in 35 minutes. We have not found a set-up
-that decides the tracker file under 7 GB. A trial with the open tools,
-which read the tracker file's RTL and its routed module into one miter,
-had not finished mapping the tracker array to registers after 20 minutes
-and was stopped.
+The tracker file used to hold all 56 entries of the proxy home's array in
+a slice home too, of which synthesis removed the 24 that never leave
+reset. The reference then had 12,756 register bits against the netlist's
+6,860, and the check ran out of 7 GB within minutes. A slice home now
+builds registers for its own 32 trackers only, and the reference has
+7,308 bits. On the tracker file's synthesis netlist alone (K = 8,
+``DIR_SETS`` = 512) the check is then proved equal in 860 s at 5.1 GB, on
+one thread from the reset. On routed netlists it is still too large: in
+the 2 by 2 mesh's bridge tile (K = 2) it ran out of 7 GB after 975 s.
+The proxy home's tracker file uses all 56 trackers, and its check ran out
+of 7 GB after 132 s, and of 10 GB after 7 minutes, on its synthesis
+netlist alone. We have not found a set-up that decides either on a routed
+netlist. Splitting the tracker file into kept modules, for example the
+tracker registers apart from the choosers, is the next step and was not
+tried.
 
 Layout of the router pair
 -------------------------
@@ -986,8 +1011,33 @@ the mesh pins hold, so that their wires in the top do not cross the links.
 Results
 ~~~~~~~
 
-This landing laid out every kind of tile and the top again on its RTL
-(commit c0db7b8) with the same settings. The bridge tile met every item
+This landing's ``make pnr-mesh2`` ran one step at a time on a machine
+shared with ``make pnr-tile`` and CI, with the tiles' new budgets, the
+reset gating at the fabric's pins, the tracker file that builds only the
+trackers it uses, repair margins of 60 ps for setup and 20 ps for hold,
+and the split of the home and the multi-socket bridge into parts for
+equivalence. The bridge tile routed with no violation (306,026 cells at
+25%, 2,369 hold buffers) and met setup (+69.2 ps slow, +223.5 ps fast)
+and hold at the slow corner (+48.2 ps), but missed hold at the fast corner
+by 7.1 ps on ``o_req_credit[6]``. That output leaves a register whose clock
+arrives at 330.6 ps, and sign-off captures it at the late end of the fast
+window, 381.2 ps. Every unit and part of the bridge tile was proved equal
+but the tracker file, which ran out of its 7 GB after 975 s. The bridge
+and I/O tile met every timing item (+33.5 and +207.0 ps of setup, +39.1
+and +5.4 ps of hold, 357,149 cells at 28%, 3,273 hold buffers, no
+violation). Its abstract and its equivalence check were stopped to free
+memory before they finished. The bridge and socket tile's layout was
+killed twice when the machine ran out of memory, once in global placement
+and once in detailed routing, and the mesh top was not laid out. A trial
+layout of the bridge and socket tile, on the new budgets and margins but
+with the reset gating still in the units, missed setup at the slow corner
+by 55.2 ps, from a response router output register
+(``g_output[3].u_output.link_payload_r[7]``) with 446 ps of buffered wire
+to ``o_rsp_link[140]``, and hold at the fast corner by 9.9 ps on
+``o_req_credit[6]``.
+
+The landing before laid out every kind of tile and the top again on its RTL
+(commit c0db7b8) with the settings of that landing. The bridge tile met every item
 (setup +29.7 ps slow and +211.4 ps fast, hold +29.0 ps slow and +7.2 ps
 fast, 1,414 hold buffers), and so did the bridge and I/O tile (+70.3,
 +239.4, +37.1 and +8.6 ps, 2,562 hold buffers). The bridge and socket tile

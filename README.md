@@ -114,7 +114,12 @@ tiles as macros. At K = 2 every tile is a memory bridge tile, tile 0 also
 holds the I/O port, and the multi-socket bridge makes node 1 a third kind.
 The flat mesh (1,266,732 cells) would need about 17 GB in one layout job
 by the tiles' figures (9.4 GB at most for node 1's 704,000 cells), more
-than the build machine gives a job.
+than the build machine gives a job. Every unit of the design is laid out inside
+these blocks, and the units keep their own modules through layout so that
+equivalence checking can prove each routed unit against its RTL alone; the
+home and the multi-socket bridge are split once more into their parts
+("Synthesis and timing", Equivalence unit by unit). The netlist test
+(`make gls`) runs on the netlists of the same synthesis by hierarchy.
 
 ## Measured results
 
@@ -135,12 +140,12 @@ has the details.
 | proxy home hit to first message | at most 8 cycles | 5 to the F or R output register, measured in the proxy home alone (the NI's 3 not included) | `make test` (`sock_home_latency`) |
 | RSP busy under streaming remote reads, K = 8 | at least 90% | not met: 81% (1,616 of 2,000 cycles), held back by the proxy agent's 48 trackers, each held 270 to 300 cycles of which 160 to 190 wait for the far socket's RemoteUnblock. The Data now climbs column K-1 of the home socket on both R VCs, which no longer holds it back but did not raise the figure. The flush after the stream leaves remote PutEs waiting past 20,000 cycles ("Multi-socket bridge microarchitecture", Sizing and Give-ups and held requests) | `make test` (`sock_stream_read_k8`, a known issue) |
 | flip-flops of a tile's two routers | at most 14,000 | 13,619, +18 ps by the synthesis estimate with the mesh port budgets of "Synthesis and timing", section Constraints, the worst path from a returned credit (`i_req_out_credit[0]`) into a credit counter | `make syn-routers` |
-| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | met: +6 / +16 / +63 / +100 ps, with the mesh port budgets, a driving cell on every input and a load on every output | `make synth` |
+| 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | met: +11 / +50 / +111 / +32 ps, with the mesh port budgets, 950 ps on a tile's other ports, a driving cell on every input and a load on every output | `make synth` |
 | proxy home alone at 2.5 ns | met | 24,483 flip-flops, 208,528 cells, 51,452 um2 (24,492 um2 of RAM macros), +30 ps | `make syn-unit UNIT=cz_sock_home` |
-| whole 8 by 8 design | synthesized and timed at 2.5 ns | met: 2,742,256 flip-flops, 14.7 million cells, 3.59 mm2 (1.55 mm2 of RAM macros), +6 ps worst (inside the plain tile). At the fabric level the tiles' paths to its output ports have +88.7 ps and tile to tile +751.6 ps | `make synth` |
-| layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on this landing's RTL and mesh port budgets: 9,173 um2 of cells at 49% utilization, 117 hold buffers; setup and hold +168.8 and +31.5 ps slow, +341.1 and +21.2 ps fast; routed netlist proved equal in 44 s | `make pnr-routers` |
-| layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met on this landing's RTL and mesh port budgets, on equivalence only: routed with no DRC violation and 5,219 hold buffers, setup and hold +165.9 and +40.3 ps slow, +319.6 and +8.3 ps fast. Every unit but the home, the tile's own wiring, the home's own logic and six of its seven parts were proved equal; the home's tracker file gave no answer (out of its 7 GB after 141 s) | `make pnr-tile` |
-| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met on this landing's RTL. Every block routes with no DRC violation, in a 518 um outline for every kind of tile. The bridge tile meets every timing item (+29.7 ps setup slow, +7.2 ps hold fast) and so does the bridge and I/O tile (+70.3 ps and +8.6 ps). The bridge and socket tile misses setup at the slow corner by 0.6 ps, on a returned credit through the request router's allocators into a link payload register, and hold at the fast corner by 1.4 ps on the memory port `o_mem_w[16]` (best over its layouts). In the mesh top every path between tiles meets (worst +341.5 ps setup, +143.6 ps hold), it is proved equal to its RTL, and it misses setup by 6,411.4 ps slow and 4,986.0 ps fast and hold at the fast corner by 163.9 ps, all on the reset into the bridge and socket tile through its timing model, and an L2 input by 29.4 ps (see Known issues). Every other unit of the three tiles is proved equal; the home of every tile and the multi-socket bridge give no answer in equivalence | `make pnr-mesh2` |
+| whole 8 by 8 design | synthesized and timed at 2.5 ns | met: 2,742,154 flip-flops, 14.7 million cells, 3.59 mm2 (1.55 mm2 of RAM macros), +11 ps worst (inside the plain tile). At the fabric level the tiles' paths to its output ports have +196.8 ps and tile to tile +761.1 ps | `make synth` |
+| layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on the RTL and mesh port budgets of the landing before (commit c0db7b8), not run again because neither the routers nor their constraints changed: 9,173 um2 of cells at 49% utilization, 117 hold buffers; setup and hold +168.8 and +31.5 ps slow, +341.1 and +21.2 ps fast; routed netlist proved equal in 44 s | `make pnr-routers` |
+| layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met, on equivalence only: on this landing's RTL the tile routed with no DRC violation, 290,022 cells at 53% and 5,064 hold buffers, setup and hold +200.6 and +46.2 ps slow, +327.3 and +8.4 ps fast. Equivalence found the routed home's pipeline different from its RTL at one output bit (`o_s4_line[10]`), where a repair inverter of the layout flips the bit. Every other unit and part that was checked is proved equal (the agent, the memory bridge, the configuration receiver, six parts of the home and the home's own logic); the check of the tracker file was stopped after about 20 minutes, to free memory for CI, and gave no verdict, and the NI, the routers and the reach unit were not checked | `make pnr-tile` |
+| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met. On this landing's RTL the bridge tile routes with no DRC violation and misses hold at the fast corner by 7.1 ps on a mesh output (`o_req_credit[6]`, +69.2 ps setup slow), and every unit of it is proved equal but the tracker file (no answer, out of 7 GB after 975 s). The bridge and I/O tile meets every timing item (+33.5 and +207.0 ps setup, +39.1 and +5.4 ps hold, no DRC violation), and its equivalence check was stopped to free memory before a verdict. The layout of the bridge and socket tile was stopped twice when the machine ran out of memory, and the mesh top was not laid out on this landing's tiles. On the landing before, with the reset gating still in the units and 500 ps on the tiles' other ports, the bridge and socket tile missed by 0.6 ps of setup and 1.4 ps of hold, and the top missed on the reset and an L2 input (see Known issues) | `make pnr-mesh2` |
 | netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | met: the fabric and its three kinds of tile each meet 2.5 ns by the synthesis estimate (fabric +344 ps, bridge +4, bridge and I/O +82, bridge and socket +77), 1,297,059 cells in the four tiles and the fabric. The test passed in 14,162 cycles with memory equal to the golden memory, and none of its 200 control signals was X after reset. 11.6 minutes of wall time on 2 threads on a shared machine, synthesis included, at most 3.4 GB | `make gls SYN_THREADS=2` |
 
 Planted faults (`make mutants`, run in CI): of 73 one-line RTL faults, 70
@@ -256,8 +261,8 @@ after reset every line is served again.
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
 | commit during traffic | only a commit of unchanged tables without WAVE_START is supported while traffic runs (`top_commit_traffic_k2`). Changing the fault map or the remap table, or running a wave, needs an idle fabric, as the firmware rules say |
 | multi-socket bridge | built, with the misses below and in the rows that follow. Built: the link layer with its recovery rule, the proxy agent, the proxy home with remote ReadOnce, AMO, WriteLine and WritePartial, the proxy directory's size as the fabric parameter `SOCK_DIR_SETS` and its flush at one set a cycle, the global home's two-socket rules, the fabric's link port and registers, node K-1's network interface streams, remote lines sent to node K-1, and `CZ_NO_SOCK` in `BUILD=min`. 59 of the 61 two-socket tests pass; the 2 in `dv/known_issues.list` are the streaming target and the flush's PutE rate (`sock_stream_read_k8`) and a stimulus that the firmware rules now forbid (`sock_home_reset_stale_copy`). The counts (48 proxy agent trackers, 56 proxy home trackers, 52 fill lines) rest on a zero-load latency estimate plus 35 cycles for queueing |
-| synthesis margins | every tile meets 2.5 ns by the synthesis estimate (`make synth`), the plain tile with the least, +6 ps, but with ideal clocks and unrepaired nets the tiles are at -112 to -327 ps, so the margins rest on the synthesis tool's repair of high-fanout nets, and the estimate of a tile's output paths has moved by about 150 ps between netlists with no change to their RTL. The longest paths left are the home's cycle 4 (the victim choice into the row for cycle 5 and into the count of reserved trackers), the home's check of an offered response into the ready of its request stream and the NI's credit state (a stray request waits while a response is logged), and a returned credit through the router's allocators, which a registered credit would cut at the cost of a cycle of the credit loop ("Synthesis and timing", Credits between tiles) |
-| port budgets outside the mesh | the link, credit and reach ports of a tile have budgets that add up to one cycle between two tiles ("Synthesis and timing", section Constraints). Every other port still assumes a register of the neighbouring block 500 ps from the edge, and the fabric's own ports carry 500 ps too, so a path from a fabric input through the mesh top into a tile leaves nothing for the top's wire: in the mesh top an L2 input (`i_l2_presp`) misses by 315.9 to 526.0 ps over its layouts. The synchronous reset misses in the same way, by about 464 ps, and also reaches the fabric's valid and ready outputs through the units' reset gating. A reset register per tile with the gating moved to the fabric's pins, and the pin placement of the fabric that such budgets need, are proposed and not made ("Synthesis and timing", Reset into the tiles) |
+| synthesis margins | every tile meets 2.5 ns by the synthesis estimate (`make synth`), the plain tile with the least, +11 ps, but with ideal clocks and unrepaired nets the tiles are at -79.5 to -325.1 ps, so the margins rest on the synthesis tool's repair of high-fanout nets, and the estimate of a tile's paths has moved by tens of picoseconds between netlists with no change to their RTL. The longest paths left are the NI's class R ejection buffer into its credit state, the home's count of reserved trackers, the proxy home's cycle 2 request into a directory macro, and a returned credit through the router's allocators, which a registered credit would cut at the cost of a cycle of the credit loop ("Synthesis and timing", Credits between tiles) |
+| port budgets outside the mesh | the link, credit and reach ports of a tile have budgets that add up to one cycle between two tiles. A tile's other ports, the reset among them, now take 950 ps where the fabric's pins keep 500 ps, which leaves the mesh top 450 ps for its wire, and the units no longer gate the fabric's ready and valid outputs with the reset; the fabric does that at its pins ("Synthesis and timing", Constraints and Reset into the tiles). `make synth` meets 2.5 ns with these budgets. The mesh top has not been laid out on tiles with them, so whether 450 ps covers its wires is not measured; in its earlier layouts an L2 input missed by 29.4 to 526.0 ps and the reset by about 464 ps |
 | multi-socket bridge, reset of a home socket | closed by firmware rules, not by hardware ("Coherence protocol", Link down and reset; interface specification, Firmware rules for two sockets): software uses lines homed in the other socket only while LINK_STATUS.STATE reads UP, both sockets stop that traffic before a disable, and a restarted socket leaves lines the other socket may hold alone until STATE reads UP. Holding empty snoop answers until the far end trains again was rejected, because a far end left disabled would then hang the home socket's own lines. `sock_home_reset_stale_copy` runs the stimulus that the rules now forbid and fails as it must (two writers, stale reads); it stays listed. No protocol model covers the proxy agent's hand-back of a line granted after a link-down |
 | reset of one socket in mid-traffic | a line that the reset socket had asked for with GetM or Upgrade can be lost, because the other socket's home may grant the request before its end of the link notices the reset, and the data then crosses to a socket that has just reset. The home logs ERR_LINE_LOST when it next needs the line. The specification allows this loss and the reference model now accepts it. Handing such grants back at the link-down was tried and not built: a grant that the far socket had taken and stored to before its reset would come back without that store ("Coherence protocol", Link down and reset). `sock_reset_k2` passes on its listed seed and on seeds 1212 and 2212, in the simulator and in Verilator, and has left the known issues |
 | streaming remote reads | RSP busy 81% of cycles (1,616 of 2,000) against the 90% target, after two attempts (`sock_stream_read_k8`). About 45 of the proxy agent's 48 trackers are busy, and each waits 160 to 190 cycles for the far socket's RemoteUnblock, about twice the zero-load figure, so they bring in 0.15 to 0.16 lines a cycle. Where that time goes in the far socket is not yet measured. The Data from the two memory bridges in column K-1 now climbs it on both R VCs, which took the queue out of that column but left the figure where it was. The link flush after the stream gives up 2,560 E lines at about 0.047 PutEs a cycle, since each PutE holds a proxy home line buffer until its RemoteAck. With 1,024 PutEs in flight that averages about 21,800 cycles a PutE even with fair service, past the test's 20,000-cycle limit. With the router's entry count kept while a local head cannot bid, the tiles near node K-1 are served and the tiles at the far ends of row 0 and column K-1 wait longest; every PutE completes, and 10 wait past the limit. Faster needs give-ups that hold no line buffer, a protocol change |
@@ -269,9 +274,10 @@ after reset every line is served again.
 | cover points in Verilator runs only | the cover points `race_putm_crossing_fwdgetm` and `probes_in_flight_4` are required by no test's own cover list. In the 2-core CI run the first was hit by seven runs in both simulators, and the second by four runs, all in Verilator, which CI now uses alone for those tests. A change of their random streams could lose the second in CI while `make test` outside CI still hits it. Found by reasoning |
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
-| layout of the bridge tile | `make pnr-tile` fails on equivalence only: the home is now checked part by part, and its tracker file runs out of memory. Its RTL holds the proxy home's 56 trackers, of which a slice uses 32, and the checker must show the unused ones stay at reset; no set-up under 7 GB was found |
-| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails ("Synthesis and timing", Layout of the 2 by 2 mesh). This landing laid out every kind of tile and the top again on its RTL (commit c0db7b8): the bridge and the bridge and I/O tiles meet every layout item, and the bridge and socket tile misses setup at the slow corner by 0.6 ps, on the router's credit path that only a registered credit would shorten ("Synthesis and timing", Credits between tiles), and hold at the fast corner by 1.4 ps on a memory port. It had missed setup by 78.0 to 137.6 ps in its layouts before. A second layout of it with larger repair margins was started and lost when the machine ran out of disk, and was not run again. The top misses by 6,411.4 ps slow and 4,986.0 ps fast and 163.9 ps of hold on the reset, whose arc in the bridge and socket tile's timing model has a setup time of 6,987.2 ps, and an L2 input by 29.4 ps; the real reset and L2-input misses are in the row on port budgets. The home and the multi-socket bridge give no answer in equivalence (out of the checker's memory or time). The tile K-1 of the 8 by 8 design is not laid out. No ECO or metal-change scripts exist for these layouts |
-| hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree: the router pair took 117 hold buffers, the bridge tile 5,219, and the mesh tiles 707 to 4,267 in this landing's layouts, where they took 21,000 to 46,000 before the port timing was changed. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
+| layout of the bridge tile | `make pnr-tile` fails on equivalence only. The tile now reads the mesh tiles' copy of the fakeregfile_128x64 abstract, after a layout on the plain abstract left 618 DRC violations at a pin column, and routes clean. The routed home's pipeline differs from its RTL at `o_s4_line[10]`: the layout flow's repair put an inverter (`rebuffer5256`) in front of the output's own inverter and so flipped the bit, while the pipeline's internal reader of the same value took the new net with the right polarity. A flow setting that keeps the repair from doing this (a shorter move sequence, no gate cloning) was not tried. The tracker file now builds only the trackers a slice uses. Its synthesis netlist alone (K = 8) is proved equal in 860 s at 5.1 GB, and at K = 2 the routed bridge tile's gave no answer within 7 GB (see the next row); on this tile the check was stopped before a verdict |
+| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails ("Synthesis and timing", Layout of the 2 by 2 mesh). On this landing's RTL the bridge tile misses hold at the fast corner by 7.1 ps on `o_req_credit[6]`, because the layout picks the port clock's latest register by its slow-corner arrival and at the fast corner another register is later ("Synthesis and timing", Not run); its tracker file gives no answer in equivalence (out of 7 GB after 975 s), while every other unit is proved equal. The bridge and I/O tile meets every timing item; its timing model and equivalence check were stopped to free memory before they finished. The bridge and socket tile's layout was stopped twice by the machine running out of memory beside CI and other checks and did not finish, and the mesh top was not laid out. A trial layout of the bridge and socket tile on the new budgets and repair margins, before the reset gating moved, missed setup by 55.2 ps on a response router output (`o_rsp_link[140]`) and hold by 9.9 ps. The best figures over all layouts: bridge and socket tile -0.6 ps setup and -1.4 ps hold (landing before), mesh top -29.4 ps on an L2 input after the reset. The proxy home's tracker file gives no answer in equivalence on its own (out of 10 GB after 7 minutes on the synthesis netlist), so the bridge and socket tile cannot pass equivalence yet. The tile K-1 of the 8 by 8 design is not laid out. No ECO or metal-change scripts exist for these layouts |
+| hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree: the router pair took 117 hold buffers, the bridge tile 5,064, and the mesh tiles 2,369 (bridge) in this landing's layouts. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
+| reset of exactly one cycle | `top_reset_pins_k2` (`dv/known_issues.list`) holds reset for exactly one edge in half of its rounds. Every reset rule at the fabric's pins holds, but assertions inside the design that compare a value with the cycle before (a held valid in the NI stages, the memory bridge and the invalidation sequencer, the link controller's sent flag, the register block's socket field) fail at the first edge after release, in the simulator only; Verilator reports none. `top_reset_pins_long_k2`, with resets of two cycles or more, passes. The assertions were not changed |
 | netlist test | `make gls` simulates the synthesis netlists with no delays, not the routed ones, and only in the simulator |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: in the simulator the full build's top-level tests at K = 2 and K = 3 have 16 further seeds (17 and 18 in part) of the 20 asked for, the minimal build's top-level and unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
