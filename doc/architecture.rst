@@ -397,8 +397,8 @@ paths of buffers are not reset.
 slaves and the DMA master with ``i_rst_n`` beside its pins, which keeps the
 late reset off any path that crosses a tile to an output. The units inside
 a tile leave those outputs ungated, so they take their reset values at the
-first rising edge in reset. Streams between units inside a tile stay low
-in every reset cycle, as before.
+first rising edge in reset. Streams between units inside a tile are held
+low in every reset cycle.
 
 Build options
 -------------

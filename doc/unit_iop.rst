@@ -305,12 +305,12 @@ Timing
 ------
 
 Every output comes from registers, and no input reaches an output in the
-same cycle except ``i_rst_n``, which gates the streams toward the NI. The chosen ReadOnce and
-write headers wait in registers in front of the request stream, so the
-entry arbiters are not on the stream's choice path. The splitter keeps the
-beats left in the current line in a register, so its run choice is one
-compare, and the error reports leave from registers. ``make syn-unit
-UNIT=cz_iop`` reports:
+same cycle except ``i_rst_n``, which gates the streams toward the NI. The
+chosen ReadOnce and write headers wait in registers in front of the request
+stream, so the entry arbiters are not on the stream's choice path. The
+splitter keeps the beats left in the current line in a register, so its run
+choice is one compare, and the error reports leave from registers. ``make
+syn-unit UNIT=cz_iop`` reports:
 
 =========================================  ==========================================
 figure                                     result

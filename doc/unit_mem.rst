@@ -169,9 +169,9 @@ While ``i_rst_n`` is low, no valid or ready is asserted on the class F and
 R streams. The AXI outputs are not gated with reset in the bridge, because
 ``cz_fabric`` gates them with ``i_rst_n`` at its pins. From the first rising
 edge in reset the AXI valids are low and BREADY and RREADY are high, as in
-an idle bridge. Reset clears every slot, queue and counter, and transactions that were outstanding
-on the AXI ports are forgotten, so the memory slave must be reset together
-with the bridge. The line buffer and metadata RAM are not reset. A message
+an idle bridge. Reset clears every slot, queue and counter, and
+transactions that were outstanding on the AXI ports are forgotten, so the
+memory slave must be reset together with the bridge. The line buffer and metadata RAM are not reset. A message
 offered in the first cycle after reset is accepted in that cycle.
 
 Ports
