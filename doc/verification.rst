@@ -3710,26 +3710,26 @@ the golden memory.
 Results
 ~~~~~~~
 
-``make gls SYN_THREADS=2`` was run on the current RTL, on a machine shared
-with other work (load average near 10). Its netlists were older than the
-synthesis scripts, so it ran the synthesis step first.
+``make gls SYN_THREADS=2`` was run on this landing's RTL, with the home's
+and the multi-socket bridge's parts kept for equivalence checking, on a
+machine shared with CI. It ran the synthesis step first.
 
 =====================  ==================================================================
 figure                 result
 =====================  ==================================================================
-fabric                 2,718 cells, 601 flip-flops, +344 ps by the synthesis estimate
-bridge and I/O tile    290,813 cells, 58,238 flip-flops, +82 ps
-bridge and socket      517,196 cells, 85,876 flip-flops, +77 ps
+fabric                 2,746 cells, 601 flip-flops, +344 ps by the synthesis estimate
+bridge and I/O tile    303,849 cells, 59,535 flip-flops, +94 ps
+bridge and socket      576,613 cells, 88,216 flip-flops, +25 ps
 tile
-bridge tile            243,166 cells, 46,634 flip-flops, +4 ps
-mesh                   1,297,059 cells and 237,983 flip-flops in the fabric and its four
+bridge tile            257,480 cells, 47,931 flip-flops, +67 ps
+mesh                   1,398,168 cells and 244,214 flip-flops in the fabric and its four
                        tiles
 probes                 all 156 link valid and credit flip-flops found
 test                   passed with no error in 14,162 cycles, every cover point hit,
-                       memory equal to the golden memory (20 lines)
+                       memory equal to the golden memory
 X check                all 200 signals X before the first edge, none X or Z in the
                        14,151 cycles after reset
-time                   11.6 minutes of wall time, synthesis included, at most 3.4 GB
+time                   9.6 minutes of wall time, synthesis included, at most 3.6 GB
 =====================  ==================================================================
 
 The RTL run of the same sequence and seed (``tb_top_k2_d64``, run once in

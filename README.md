@@ -146,7 +146,7 @@ has the details.
 | layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on the RTL and mesh port budgets of the landing before (commit c0db7b8), not run again because neither the routers nor their constraints changed: 9,173 um2 of cells at 49% utilization, 117 hold buffers; setup and hold +168.8 and +31.5 ps slow, +341.1 and +21.2 ps fast; routed netlist proved equal in 44 s | `make pnr-routers` |
 | layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met, on equivalence only: on this landing's RTL the tile routed with no DRC violation, 290,022 cells at 53% and 5,064 hold buffers, setup and hold +200.6 and +46.2 ps slow, +327.3 and +8.4 ps fast. Equivalence found the routed home's pipeline different from its RTL at one output bit (`o_s4_line[10]`), where a repair inverter of the layout flips the bit. Every other unit and part that was checked is proved equal (the agent, the memory bridge, the configuration receiver, six parts of the home and the home's own logic); the check of the tracker file was stopped after about 20 minutes, to free memory for CI, and gave no verdict, and the NI, the routers and the reach unit were not checked | `make pnr-tile` |
 | layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met. On this landing's RTL the bridge tile routes with no DRC violation and misses hold at the fast corner by 7.1 ps on a mesh output (`o_req_credit[6]`, +69.2 ps setup slow), and every unit of it is proved equal but the tracker file (no answer, out of 7 GB after 975 s). The bridge and I/O tile meets every timing item (+33.5 and +207.0 ps setup, +39.1 and +5.4 ps hold, no DRC violation), and its equivalence check was stopped to free memory before a verdict. The layout of the bridge and socket tile was stopped twice when the machine ran out of memory, and the mesh top was not laid out on this landing's tiles. On the landing before, with the reset gating still in the units and 500 ps on the tiles' other ports, the bridge and socket tile missed by 0.6 ps of setup and 1.4 ps of hold, and the top missed on the reset and an L2 input (see Known issues) | `make pnr-mesh2` |
-| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | met: the fabric and its three kinds of tile each meet 2.5 ns by the synthesis estimate (fabric +344 ps, bridge +4, bridge and I/O +82, bridge and socket +77), 1,297,059 cells in the four tiles and the fabric. The test passed in 14,162 cycles with memory equal to the golden memory, and none of its 200 control signals was X after reset. 11.6 minutes of wall time on 2 threads on a shared machine, synthesis included, at most 3.4 GB | `make gls SYN_THREADS=2` |
+| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | met on this landing's RTL: the fabric and its three kinds of tile each meet 2.5 ns by the synthesis estimate (fabric +344 ps, bridge +67, bridge and I/O +94, bridge and socket +25), 1,398,168 cells in the four tiles and the fabric. The test passed in 14,162 cycles with memory equal to the golden memory, and none of its 200 control signals was X after reset. 9.6 minutes of wall time on 2 threads beside CI, synthesis included, at most 3.6 GB | `make gls SYN_THREADS=2` |
 
 Planted faults (`make mutants`, run in CI): of 73 one-line RTL faults, 70
 are caught by their tests, one is proved equivalent and two are waived
