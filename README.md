@@ -254,7 +254,7 @@ after reset every line is served again.
 
 | item | reason |
 |---|---|
-| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`, the rest of the machine idle) CI took 96 minutes 7 seconds on the landing before, 6 minutes past the 90-minute limit. This landing's 2-core run was started and lost when the machine ran out of disk beside the layouts, and was not repeated, so the 2-core time of this landing is not measured; it adds two proof tasks of 2 s and three mutant rows of under 12 s each. Coverage sets the time. On 8 cores this landing's run took 38 minutes 34 seconds with layouts and equivalence checks beside it, past the 30-minute aim. No cut was made; the verification plan ("Measured time") has the figures per check |
+| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`, the rest of the machine idle) CI took 96 minutes 7 seconds two landings before, 6 minutes past the 90-minute limit; the 2-core time of this landing and of the one before is not measured. On 8 cores this landing's run took 57 minutes 35 seconds (854 passed, 0 failed), past the 30-minute aim; a first run beside layouts and equivalence checks lost a test to the machine running out of memory and was stopped. Coverage sets the time. No cut was made |
 | minimal build, home branches | 91.1% of the home unit's branches and 92.0% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.5% of branches |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
