@@ -1303,8 +1303,10 @@ pins). Streams between units inside a tile keep their gating.
 
 The top's last layout reported far larger reset misses (6,411 ps) through
 the timing model of the bridge and socket tile, which asked a setup time of
-6,987 ps at its reset pin. Models written on this landing's RTL agree with
-the tiles' own timing. On a routed bridge tile the model asks 1,068.9 ps
+6,987 ps at its reset pin. Models written from two trial layouts of this
+landing agree with the tiles' own timing. Both trials ran before the reset
+gating moved to the fabric's pins, the bridge tile on the old budgets and
+the bridge and socket tile on the new ones. On a routed bridge tile the model asks 1,068.9 ps
 of setup and 217.5 ps of hold for ``i_rst_n`` at the slow corner, where the
 tile's own paths from that pin, timed with zero input delay and its
 parasitics, need 1,077.5 and 220.5 ps. On a bridge and socket tile the
