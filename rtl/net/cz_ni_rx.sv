@@ -253,9 +253,10 @@ module cz_ni_rx
 
     a_valid_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_valid[c] && !i_ready[c] |=> o_valid[c]);
+        i_rst_n && o_valid[c] && !i_ready[c] |=> o_valid[c]);
     a_flit_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid[c] && !i_ready[c] |=> $stable(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && o_valid[c] && !i_ready[c] |=> $stable(
         offered[c]
     ));
     a_owner_head :

@@ -54,7 +54,7 @@ module cz_ni_stage
   ));
   a_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_flit
   ));
   a_take_when_valid :
