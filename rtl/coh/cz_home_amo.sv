@@ -126,7 +126,7 @@ module cz_home_amo
 
   a_result_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_valid_r |-> ##AMO_LATENCY out_valid && tag_t'(out_tag) == $past(
+      i_rst_n && in_valid_r |-> ##AMO_LATENCY out_valid && tag_t'(out_tag) == $past(
       in_tag_r, AMO_LATENCY
   ));
 

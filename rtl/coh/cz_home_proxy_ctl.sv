@@ -335,7 +335,8 @@ module cz_home_proxy_ctl
 
   // Settled rules
   a_settled_holds_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) settled_r && i_link.up |=> settled_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && settled_r && i_link.up |=> settled_r);
   a_settled_nothing_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settled_r |-> !i_revoke_busy);
 

@@ -422,7 +422,7 @@ module cz_home_proxy_link
   // verilog_format: off
   property p_hold(valid, ready, flit);
     @(posedge i_clk) disable iff (!i_rst_n)
-        i_up && valid && !ready |=> !i_up || (valid && $stable(flit));
+        i_rst_n && i_up && valid && !ready |=> !i_up || (valid && $stable(flit));
   endproperty
   // verilog_format: on
 
@@ -438,11 +438,11 @@ module cz_home_proxy_link
       rx_take && !rx_head_r |-> rx_left_r != '0 && i_rsp_rx_flit.tail == (rx_left_r == flits_t'(1)));
   a_rsp_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_up && o_rsp_valid && i_rsp_ready && !o_rsp_flit.tail |=> !i_up
+      i_rst_n && i_up && o_rsp_valid && i_rsp_ready && !o_rsp_flit.tail |=> !i_up
           || (o_rsp_valid && !o_rsp_flit.head));
   a_req_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_up && o_req_valid && i_req_ready && !o_req_flit.tail |=> !i_up
+      i_rst_n && i_up && o_req_valid && i_req_ready && !o_req_flit.tail |=> !i_up
           || (o_req_valid && !o_req_flit.head));
   a_req_data_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

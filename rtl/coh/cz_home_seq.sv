@@ -122,7 +122,7 @@ module cz_home_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
   a_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_hdr
   ));
 

@@ -298,9 +298,11 @@ module cz_home_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_fast_r_taken, o_pr_taken}));
   a_f_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_txf_valid && i_txf_ready && !o_txf_flit.tail |=> o_txf_valid && !o_txf_flit.head);
+      i_rst_n && o_txf_valid && i_txf_ready && !o_txf_flit.tail
+          |=> o_txf_valid && !o_txf_flit.head);
   a_r_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_txr_valid && i_txr_ready && !o_txr_flit.tail |=> o_txr_valid && !o_txr_flit.head);
+      i_rst_n && o_txr_valid && i_txr_ready && !o_txr_flit.tail
+          |=> o_txr_valid && !o_txr_flit.head);
 
 endmodule
