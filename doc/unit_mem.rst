@@ -278,7 +278,4 @@ All ten tests pass in the simulator, and 16 further seeds of each pass too.
 The tests also run under Verilator (``dv/coverage.sh '^mem_'``), where they
 cover every branch of the three files and every line except the
 declarations of the ``p_hold`` property, which Verilator counts as lines
-that never run. Resets in the testbench last two to five cycles, because the
-simulator does not cancel a concurrent assertion attempt that starts while
-reset is asserted, and the common FIFO's stability check then fires on
-one-cycle resets.
+that never run. Resets in the testbench last two to five cycles.

@@ -401,7 +401,7 @@ module cz_mem
   // verilog_format: off
   property p_hold(valid, ready, payload);
     @(posedge i_clk) disable iff (!i_rst_n)
-        valid && !ready |=> valid && $stable(payload);
+        i_rst_n && valid && !ready |=> valid && $stable(payload);
   endproperty
   // verilog_format: on
 
@@ -423,10 +423,11 @@ module cz_mem
   // Output framing
   a_head_then_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_take && out_kind_r == OUT_HEAD |=> out_valid_r && out_kind_r == OUT_BEAT);
+      i_rst_n && out_take && out_kind_r == OUT_HEAD |=> out_valid_r && out_kind_r == OUT_BEAT);
   a_beat_then_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_take && out_kind_r == OUT_BEAT && !out_last_r |=> out_valid_r && out_kind_r == OUT_BEAT);
+      i_rst_n && out_take && out_kind_r == OUT_BEAT && !out_last_r
+          |=> out_valid_r && out_kind_r == OUT_BEAT);
   a_out_one_pkt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(start_data && start_ack) && !(beat_issue && (start_data || start_ack)));

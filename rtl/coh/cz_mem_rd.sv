@@ -226,7 +226,7 @@ module cz_mem_rd
   // Valid held until ready, payload stable
   // verilog_format: off
   a_ar_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(o_ar));
+      i_rst_n && o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(o_ar));
   // verilog_format: on
 
   // IDs unique among outstanding reads

@@ -165,7 +165,7 @@ module cz_mem_wr
   // verilog_format: off
   property p_hold(valid, ready, payload);
     @(posedge i_clk) disable iff (!i_rst_n)
-        valid && !ready |=> valid && $stable(payload);
+        i_rst_n && valid && !ready |=> valid && $stable(payload);
   endproperty
   // verilog_format: on
 
