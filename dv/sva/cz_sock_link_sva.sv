@@ -294,10 +294,11 @@ module cz_sock_link_sva #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       up && up_cycles_r >= 1 && up_cycles_r <= STARTUP |-> o_sock_rx_credit == '1);
 
-  // A class that can send is never held up by one that cannot
+  // A class that can send is never held up by one that cannot. The link's
+  // readies are low in reset, before the state clears.
   a_work_conserving :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      up && !ctrl_valid && can_send != '0 |-> accepted != '0);
+      i_rst_n && up && !ctrl_valid && can_send != '0 |-> accepted != '0);
 
   // Every flit taken while UP leaves in the next cycle, unchanged, and
   // packets of one class never interleave on the link
@@ -317,15 +318,15 @@ module cz_sock_link_sva #(
   // or the link goes down on it
   a_req_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      up && rx_valid_r && rx_class_r == SCLASS_REQ
+      i_rst_n && up && rx_valid_r && rx_class_r == SCLASS_REQ
       && !(o_req_rx_valid && o_req_rx_flit == rx_flit_r) |=> !up);
   a_snp_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      up && rx_valid_r && rx_class_r == SCLASS_SNP
+      i_rst_n && up && rx_valid_r && rx_class_r == SCLASS_SNP
       && !(o_snp_rx_valid && o_snp_rx_flit == rx_flit_r) |=> !up);
   a_rsp_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      up && rx_valid_r && rx_class_r == SCLASS_RSP && !rsp_write |=> !up);
+      i_rst_n && up && rx_valid_r && rx_class_r == SCLASS_RSP && !rsp_write |=> !up);
 
   // The RSP buffer hands out its flits in arrival order, each packet to the
   // part its kind names, and holds at most its slots
@@ -363,10 +364,10 @@ module cz_sock_link_sva #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) down_out |-> was_up_r || was_waiting_r);
   a_down_repeated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      waiting && wait_run_r == RETRY_CYCLES - 1 |=> down_out);
+      i_rst_n && waiting && wait_run_r == RETRY_CYCLES - 1 |=> down_out);
   a_down_ends_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_state == LINK_TRAINING && rx_down |=> o_state == LINK_DOWN);
+      i_rst_n && o_state == LINK_TRAINING && rx_down |=> o_state == LINK_DOWN);
 
 endmodule
 

@@ -328,15 +328,14 @@ module cz_sock
   for (genvar s = 0; s < INNER_STREAMS; s++) begin : g_stream_checks
     a_valid_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        inner_valid[s] && !inner_ready[s] ##1 (link_up || !CUT_AT_DOWN[s]) |-> inner_valid[s] && $stable(
-        inner_flit[s]
-    ));
+        i_rst_n && inner_valid[s] && !inner_ready[s] ##1 (link_up || !CUT_AT_DOWN[s])
+        |-> inner_valid[s] && $stable(inner_flit[s]));
   end
 
   for (genvar c = 0; c < COUNTERS; c++) begin : g_count_checks
     a_count_saturates :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_link_err_clear && count_r[c] == COUNT_MAX |=> count_r[c] == COUNT_MAX);
+        i_rst_n && !i_link_err_clear && count_r[c] == COUNT_MAX |=> count_r[c] == COUNT_MAX);
   end
 
   // The port's outputs come straight from registers, so they are low from
@@ -347,11 +346,9 @@ module cz_sock
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       link_state == LINK_DOWN |-> !req_rx_valid && !snp_rx_valid);
   a_trains_when_ok :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_state == LINK_TRAINING && $past(
-      link_state
-  ) != LINK_TRAINING |-> $past(
-      train_ok
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && link_state == LINK_TRAINING && $past(link_state) != LINK_TRAINING
+      |-> $past(train_ok));
   a_link_err_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_err_valid[SOCK_ERR_LINK] |-> o_err[SOCK_ERR_LINK].code == ERR_LINK);

@@ -166,11 +166,9 @@ module cz_sock_link
   a_one_rsp_part :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rsph_rx_valid && o_rspa_rx_valid));
   a_credits_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !up |=> (o_sock_rx_credit == '0 || $past(
-      up
-  )) && (!o_sock_tx_valid || o_sock_tx_class == SCLASS_CTRL || $past(
-      up
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !up |=> (o_sock_rx_credit == '0 || $past(up))
+      && (!o_sock_tx_valid || o_sock_tx_class == SCLASS_CTRL || $past(up)));
   a_param :
   assert property (@(posedge i_clk) LINK_DELAY >= 1);
 

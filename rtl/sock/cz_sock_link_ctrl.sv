@@ -296,8 +296,9 @@ module cz_sock_link_ctrl
   // Assertions
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(state_r));
+  // The transmit side holds its sent flag low in reset, before the state clears
   a_ctrl_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctrl_valid |-> i_tx_sent);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_ctrl_valid |-> i_tx_sent);
   a_up_from_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_nxt == LINK_UP && !up |-> training && rx_good && i_rx_ctrl_hdr.ack
@@ -327,6 +328,6 @@ module cz_sock_link_ctrl
       o_ctrl_valid && ctrl_hdr.kind == CTRL_DOWN |-> leave_up || waiting);
   a_retry_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      waiting && silent_r == '0 ##1 waiting [* 63] |-> retry);
+      i_rst_n && waiting && silent_r == '0 ##1 waiting [* 63] |-> retry);
 
 endmodule
