@@ -118,9 +118,9 @@ module cz_axi_decerr (
 
   // verilog_format: off
   a_b_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_b_valid && !i_b_ready |=> o_b_valid && $stable(o_b));
+      i_rst_n && o_b_valid && !i_b_ready |=> o_b_valid && $stable(o_b));
   a_r_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_r_valid && !i_r_ready |=> o_r_valid && $stable(o_r));
+      i_rst_n && o_r_valid && !i_r_ready |=> o_r_valid && $stable(o_r));
   // verilog_format: on
 
 endmodule

@@ -320,7 +320,8 @@ module cz_cfg_rx #(
   assign o_rb_data = rb_data_r;
 
   a_rb_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rb_selected |=> o_rb_data == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !rb_selected |=> o_rb_data == '0);
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_code
     a_err_code :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -339,7 +340,7 @@ module cz_cfg_rx #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid_r == (err_count_r != '0));
   // verilog_format: off
   a_count_step : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !cmd_clear_err && err_count_r != COUNT_MAX |=>
+      i_rst_n && !cmd_clear_err && err_count_r != COUNT_MAX |=>
       err_count_r == $past(err_count_r) + ERR_COUNT_W'($past(err_new)) ||
       err_count_r == COUNT_MAX);
   // verilog_format: on

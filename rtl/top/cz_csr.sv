@@ -659,14 +659,15 @@ module cz_csr #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_penable |-> i_apb_psel);
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apb_psel && i_apb_penable && !o_apb_pready |=>
+      i_rst_n && i_apb_psel && i_apb_penable && !o_apb_pready |=>
       $stable(
       {i_apb_paddr, i_apb_pwrite, i_apb_pwdata}
   ));
 
   // Our side of APB
   a_pready_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pready |=> !o_apb_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_apb_pready |=> !o_apb_pready);
   a_pready_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_apb_pready |-> i_apb_psel && i_apb_penable);
@@ -675,21 +676,22 @@ module cz_csr #(
 
   // Readback and commit
   a_rb_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rb_valid |=> !o_rb_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_rb_valid |=> !o_rb_valid);
   a_rb_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rb_pipe_r));
   a_no_write_in_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_busy |-> !wr_start);
   a_seq_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_start |=> seq_busy [* (K * K + 67)] ##1 !seq_busy);
+      i_rst_n && seq_start |=> seq_busy [* (K * K + 67)] ##1 !seq_busy);
   a_socket_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sockets_r != '0 && sockets_r <= SOCKETS_MAX
       && sock_bit_r >= NODE_W'(cz_sock_pkg::SOCK_BIT_MIN)
       && sock_bit_r <= NODE_W'(cz_sock_pkg::SOCK_BIT_MAX));
   a_socket_held_while_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_en_r |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && link_en_r |=> $stable(
       {sockets_r, sock_bit_r}
   ));
   a_cfg_masks :
