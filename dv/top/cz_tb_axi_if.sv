@@ -26,24 +26,27 @@ interface cz_tb_axi_if #(
   // Handshake rules of both sides
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    aw_valid && !aw_ready |=> aw_valid && $stable(
+    rst_n && aw_valid && !aw_ready |=> aw_valid && $stable(
       aw
   ));
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && w_valid && !w_ready |=> w_valid && $stable(
       w
   ));
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid && !b_ready |=> b_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && b_valid && !b_ready |=> b_valid && $stable(
       b
   ));
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ar_valid && !ar_ready |=> ar_valid && $stable(
+    rst_n && ar_valid && !ar_ready |=> ar_valid && $stable(
       ar
   ));
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid && !r_ready |=> r_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && r_valid && !r_ready |=> r_valid && $stable(
       r
   ));
 

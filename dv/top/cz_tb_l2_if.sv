@@ -21,24 +21,24 @@ interface cz_tb_l2_if (
   // Fabric side: held valid and payload
   a_fill_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_valid && !fill_ready |=> fill_valid && $stable(
+    rst_n && fill_valid && !fill_ready |=> fill_valid && $stable(
       fill
   ));
   a_probe_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    probe_valid && !probe_ready |=> probe_valid && $stable(
+    rst_n && probe_valid && !probe_ready |=> probe_valid && $stable(
       probe
   ));
 
   // Testbench side, checked as well to keep the models honest
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid && !req_ready |=> req_valid && $stable(
+    rst_n && req_valid && !req_ready |=> req_valid && $stable(
       req
   ));
   a_presp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    presp_valid && !presp_ready |=> presp_valid && $stable(
+    rst_n && presp_valid && !presp_ready |=> presp_valid && $stable(
       presp
   ));
 
