@@ -167,10 +167,10 @@ is laid out in the mesh top against the tiles' timing models, or the
 fabric's own pins. The fabric's pins keep 500 ps, and a tile's other
 ports, the reset among them, take 950 ps, which leaves the mesh top 450 ps
 for its wire from the tile's pin to the fabric's pin or the register
-block. In the last layout of the 2 by 2 mesh the reset took 423 ps of
-buffers from the fabric's pin to the farthest tile. The constraints take a
-top with both ``i_nbr_reach`` and an L2 port for a tile, so the reach unit
-keeps 500 ps.
+block. In the layout of the 2 by 2 mesh on the RTL of commit 337a987 the
+reset took 423 ps of buffers from the fabric's pin to the farthest tile.
+The constraints take a top with both ``i_nbr_reach`` and an L2 port for a
+tile, so the reach unit keeps 500 ps.
 
 The static configuration inputs are false paths. They hold still while
 traffic runs. The node number is a strap that the fabric ties to
@@ -221,14 +221,15 @@ Results
 -------
 
 Each figure names the make target in its first column. The ``synth``
-rows were taken on this landing's RTL by ``make synth SYN_THREADS=2``,
-with the tiles' budgets of `Constraints`_ and the reset gating at the
-fabric's pins (see `Reset into the tiles`_). The ``syn-routers`` and
-``syn-unit`` rows come from the landing before (commit c0db7b8) and were
-not run again. Since then the agent, the memory bridge and the I/O port
-have lost their reset gating on the outputs that reach the fabric's pins,
-and the tracker file builds only the trackers its home uses; the other
-units did not change.
+rows were taken by ``make synth SYN_THREADS=2`` on the RTL of commit
+3ed2382, with the tiles' budgets of `Constraints`_ and the reset gating at
+the fabric's pins (see `Reset into the tiles`_). The ``syn-routers`` and
+``syn-unit`` rows were taken on the RTL of commit c0db7b8. Between the two
+commits the agent, the memory bridge and the I/O port lost their reset
+gating on the outputs that reach the fabric's pins, and the tracker file
+came to build only the trackers its home uses. The routers and the other
+units did not change, and the synthesis step of ``make pnr-routers`` on
+commit 3ed2382 gave the ``syn-routers`` row again.
 The slack is the synthesis tool's estimate of the layout, with wires, the
 clock tree and port buffers. The area includes the RAM macros, whose
 share is given beside it.
@@ -285,9 +286,9 @@ the fabric netlist with the tile models at 196.8 ps, on the paths from
 the tiles to the fabric's output ports, with 761.1 ps between tiles,
 1,243.4 ps from the register block into the tiles and 1,533.6 ps from the
 tiles into the register block. These paths have no wires between tiles,
-because nothing is placed. In the run before, the tiles' paths to the
-output ports had 88.7 ps. They no longer carry the reset gating, which
-now sits at the fabric's pins. The run took 17 minutes of wall time on
+because nothing is placed. On the RTL of commit c0db7b8, where the units
+still gated those outputs with the reset, the tiles' paths to the output
+ports had 88.7 ps. The run took 17 minutes of wall time on
 two threads, beside layouts and simulations on the same machine.
 
 The worst path of each tile is in the table of the next section. In the
@@ -372,23 +373,24 @@ port:
 * An output VC of the router forms its credit count with and without a
   spent credit before the switch allocator decides.
 
-In ``make synth`` on this landing's RTL tile K-1 meets the clock with
-100 ps. Its worst path runs from the proxy home's cycle 4
+In ``make synth`` on the RTL of commit c0db7b8 tile K-1 met the clock with
+100 ps. Its worst path ran from the proxy home's cycle 4
 (``u_pipe.s4_invalid_r[4]``) through the victim choice and the step of
 the proxy into the count of reserved trackers (``u_trk.resv_r[6]``). With
-ideal clocks and unrepaired nets it is at -326.7 ps, so the margin still
-rests on the repairs of synthesis.
+ideal clocks and unrepaired nets it was at -326.7 ps, so the margin rests
+on the repairs of synthesis.
 
 Worst paths
 -----------
 
-The worst path of each unit top and of each kind of tile, from the runs
-of the landing before (commit c0db7b8). In this landing's ``make synth``
-the plain and bridge tiles end in the NI's class R ejection buffer
+In ``make synth`` on the RTL of commit 3ed2382 the plain and bridge tiles
+end in the NI's class R ejection buffer
 (``u_ni.u_rx_rsp.g_vc[3].g_plain.u_buf.rd_ptr_r[0]`` into the credit
-arbiter's pointer and into ``u_ni.u_rx_req.owed_r[1][1]``), the I/O tile
-in the home's count of reserved trackers (111 ps), and tile K-1 in the
-proxy home's cycle 2 request into a directory macro's address (32 ps):
+arbiter's pointer and into ``u_ni.u_rx_req.owed_r[1][1]``), the I/O tile in
+the home's count of reserved trackers (111 ps), and tile K-1 in the proxy
+home's cycle 2 request into a directory macro's address (32 ps). The table
+gives the worst path of each unit top and of each kind of tile on the RTL
+of commit c0db7b8:
 
 ===========  ======================================================  ==================================================  =====
 top          start                                                   end                                                 slack
@@ -546,33 +548,31 @@ other designs repair to zero.
 Layouts on the mesh port budgets
 --------------------------------
 
-Every layout on this page ran on this landing's RTL with the mesh port
-budgets, the driving cell and the load of `Constraints`_. The router pair
-was laid out by ``make pnr-routers SYN_THREADS=2`` on a machine shared
-with other jobs, and its figures below replace those of `Layout of the
-router pair`_, which were taken on earlier RTL under the old budgets. The
-memory bridge tile and the mesh have their own sections.
+The router pair was laid out by ``make pnr-routers SYN_THREADS=2
+PNR_THREADS=2`` on the RTL of commit 3ed2382, with the mesh port budgets,
+the driving cell and the load of `Constraints`_, on a machine shared with
+other jobs. The memory bridge tile and the mesh have their own sections.
 
 ==============================  ==================
 figure (``make pnr-routers``)   router pair
 ==============================  ==================
-die                             20,029 um2
-cell area, utilization          9,173 um2, 49%
-standard cells, macros          69,346, 0
-hold buffers added in layout    117
-detailed route                  68,621 nets, none
+die                             19,333 um2
+cell area, utilization          8,835 um2, 49%
+standard cells, macros          66,373, 0
+hold buffers added in layout    48
+detailed route                  65,676 nets, none
                                 unrouted, no DRC
                                 violation
-port clock latency, slow        211.3 to 241.1 ps
-port clock latency, fast        120.7 to 141.6 ps
-setup, slow corner              met, 168.8 ps
-hold, slow corner               met, 31.5 ps
-setup, fast corner              met, 341.1 ps
-hold, fast corner               met, 21.2 ps
+port clock latency, slow        210.1 to 239.7 ps
+port clock latency, fast        123.5 to 143.6 ps
+setup, slow corner              met, 234.2 ps
+hold, slow corner               met, 38.8 ps
+setup, fast corner              met, 343.6 ps
+hold, fast corner               met, 21.5 ps
 equivalence with the RTL        proved equal in
-                                44 s
-layout, then checks             3, then 3 minutes
-peak memory of a step           1.2 GB
+                                21 s
+layout, then checks             81 s, then 84 s
+peak memory of a step           1.6 GB
 ==============================  ==================
 
 Layout of the memory bridge tile
@@ -591,15 +591,16 @@ for 50% utilization before repair and is square, with all four macro
 kinds.
 
 Constants and unread outputs do not cross the border of a kept module, so
-every kept module costs some logic. The netlist has 47,852 flip-flops and
-274,259 cells (61,613 um2 with the macros, +77 ps by the synthesis
-estimate). With only the units kept it had 45,892 flip-flops and 244,664
-cells (58,337 um2, +44 ps), and the flat tile of ``make synth`` has 45,619
-and 245,830. The home's parts thus add 1,960 flip-flops and 29,595 cells.
+every kept module costs some logic. On the RTL of commit 3d30deb the
+tile with only its units kept had 45,892 flip-flops and 244,664 cells
+(58,337 um2 with the macros, +44 ps by the synthesis estimate), where the
+flat tile of ``make synth`` had 45,619 and 245,830. On the RTL of commit
+9e90ee0, with the home's parts kept as well, it had 47,852 flip-flops and
+274,259 cells (61,613 um2, +77 ps).
 
-This landing's ``make pnr-tile SYN_THREADS=2 PNR_THREADS=3`` ran on a
-machine shared with other layouts and CI. Its first layout, on the kit's
-own fakeregfile_128x64 abstract, stopped on unrouted nets with 618
+``make pnr-tile SYN_THREADS=2 PNR_THREADS=3`` on the RTL of commit 3ed2382
+ran on a machine shared with other layouts and CI. Its first layout, on the
+kit's own fakeregfile_128x64 abstract, stopped on unrouted nets with 618
 violations left at a pin column of that macro (see Macro pins). The tile
 now reads the same copy of the abstract as the mesh tiles, with the supply
 pins inside the blockage, and keeps cells 4 um off the pin columns. The
@@ -611,29 +612,27 @@ and six of its parts were proved equal, but the home's pipeline was not
 equal at one output, ``o_s4_line[10]``. In synthesis that bit is an
 inverter of a register's inverted output, and the pipeline's own AND gate
 reads the same net. The layout's repair inserted an inverter
-(``rebuffer5256``) from the register to the AND gate and moved the
-output's inverter behind it, so the port now carries the register's value
-without its inversion while the AND gate still sees the right value. A
-flow setting that avoids this move was not tried. The tracker file's
-check was stopped after about 20 minutes to free memory for CI, before a
-verdict, and the NI, the routers, the reach unit and the tile's own wiring
-were not checked on this layout.
+(``rebuffer5256``) from the register to the AND gate and moved the output's
+inverter behind it, so the port now carries the register's value without
+its inversion while the AND gate still sees the right value. A flow setting
+that avoids this move was not tried. The tracker file's check was stopped
+after about 20 minutes to free memory for CI, before a verdict, and the NI,
+the routers, the reach unit and the tile's own wiring were not checked on
+this layout.
 
-The table below is from the landing before.
-
-We changed three things against release 1.0: the port delays follow the
-registers after the clock tree (see Layout), the fakeregfile_128x64 macros
-are placed by a rule of our own (see Macro pins), and the units and the
-home's parts stay apart. The figures below come from ``make pnr-tile
-SYN_THREADS=4 PNR_THREADS=4`` on the RTL of this landing, on a machine
-shared with other layouts, and replace those of the earlier runs. The
+Against the flat layout of the tile on the RTL of commit b4d1094, we
+changed three things: the port delays follow the registers after the clock
+tree (see Layout), the fakeregfile_128x64 macros are placed by a rule of
+our own (see Macro pins), and the units and the home's parts stay apart.
+The table below was taken by ``make pnr-tile SYN_THREADS=4 PNR_THREADS=4``
+on the RTL of commit 9e90ee0, on a machine shared with other layouts. The
 target ran twice on the same netlist. Both layouts gave the same figures,
 but the equivalence step of the first run stopped while it split the
 netlist (see Equivalence unit by unit). The second run, below, is the one
 whose checks all ran.
 
 ==============================  ==================================================
-figure (``make pnr-tile``)      this landing, units and the home's parts kept
+figure (``make pnr-tile``)      units and the home's parts kept
 ==============================  ==================================================
 die, core                       123,708 um2, 120,806 um2 (352 um square)
 cell area, utilization          63,710 um2 with the macros, 53%
@@ -653,32 +652,32 @@ layout, then checks             7 minutes at 4.7 GB at most, then 17 minutes of
                                 checks at 6.7 GB at most
 ==============================  ==================================================
 
-So the tile meets every sign-off item but equivalence. Against release
-1.0, laid out flat, its setup slack at the slow corner grew from 117.6 to
-165.9 ps, and hold repair added 5,219 buffers where the flat tile took
-32,638. The worst setup path of the synthesis estimate now runs from the
-tracker file into the home's transmit stage
+So the tile meets every sign-off item but equivalence. Against the flat
+layout on the RTL of commit b4d1094, its setup slack at the slow corner
+grew from 117.6 to 165.9 ps, and hold repair added 5,219 buffers where the
+flat tile took 32,638. In this netlist the worst setup path of the
+synthesis estimate runs from the tracker file into the home's transmit stage
 (``u_home/u_trk/trk_r[9][133]`` to ``u_home/u_tx/f_flit_r[123]``).
 
 Macro pins
 ~~~~~~~~~~
 
-On release 1.0 detailed routing left 317 violations on M4 and M5, all
-within 0.06 um of the pin column of one fakeregfile_128x64 macro (the
-bridge's read line buffer), whose pins the flow had turned towards those
-of the other one, 4.9 um away. A trial with a 4 um halo left 271, with
-shorts. The first layout of this landing moved every macro so that its pin
-column fell midway between two M5 strap pairs, 2.5 um from each. The flow
-had again turned the two fakeregfile_128x64 pin columns towards each
-other, now 5.4 um apart, and detailed routing left 660 violations (353
-metal spacing, 97 end-of-line spacing, 93 end-of-line keep-out, 68 shorts
-and 48 corner spacing), all but five at those two columns. Two thirds of
-them were between a signal at a pin and the macro's own VDD or VSS on M4.
-This macro's M4 supply pins end 0.048 um from its edge, outside its M4
-blockage, so a crowded pin column runs into them however the straps lie.
-Extraction refused the shorts and the flow stopped before sign-off. It
-added 4,376 hold buffers, of which 393 cleared the 129 macro inputs that
-missed hold.
+In the flat layout on the RTL of commit b4d1094 detailed routing left 317
+violations on M4 and M5, all within 0.06 um of the pin column of one
+fakeregfile_128x64 macro (the bridge's read line buffer), whose pins the
+flow had turned towards those of the other one, 4.9 um away. A trial with a
+4 um halo left 271, with shorts. The first layout on the RTL of commit
+3d30deb moved every macro so that its pin column fell midway between two M5
+strap pairs, 2.5 um from each. The flow had again turned the two
+fakeregfile_128x64 pin columns towards each other, now 5.4 um apart, and
+detailed routing left 660 violations (353 metal spacing, 97 end-of-line
+spacing, 93 end-of-line keep-out, 68 shorts and 48 corner spacing), all but
+five at those two columns. Two thirds of them were between a signal at a
+pin and the macro's own VDD or VSS on M4. This macro's M4 supply pins end
+0.048 um from its edge, outside its M4 blockage, so a crowded pin column
+runs into them however the straps lie. Extraction refused the shorts and
+the flow stopped before sign-off. It added 4,376 hold buffers, of which 393
+cleared the 129 macro inputs that missed hold.
 
 So ``syn/pnr_macros.tcl`` now runs after macro placement and does two
 things. A fakeregfile_128x64 whose pin column faces another pin column
@@ -690,32 +689,33 @@ platform's grid script. On the tile both fakeregfile_128x64 macros were
 mirrored and moved by 3.8 and -1.6 um, and 4 of the other 12 macros moved,
 by 1.6 to 6.0 um. The other eight, all directory macros of the home, had
 no room and stay where the flow put them. Those kinds routed cleanly in
-release 1.0 as well. The grid and its straps are unchanged. In the second
-run detailed routing then ended with no violation.
+the flat layout as well. The grid and its straps are unchanged. In the
+second layout on commit 3d30deb detailed routing then ended with no
+violation.
 
-The rule does not remove the fault, though. In the third run the flow put
-the two fakeregfile_128x64 macros side by side, both with their pins to
-the right, so neither column faced another and neither was mirrored. Both
-columns fell between straps, and detailed routing still left 457
-violations (247 metal spacing, 104 end-of-line spacing, 56 end-of-line
+The rule does not remove the fault, though. In the third layout on that RTL
+the flow put the two fakeregfile_128x64 macros side by side, both with
+their pins to the right, so neither column faced another and neither was
+mirrored. Both columns fell between straps, and detailed routing still left
+457 violations (247 metal spacing, 104 end-of-line spacing, 56 end-of-line
 keep-out, 49 corner spacing and one cut spacing, no short), all at the pin
 column of the right one (x = 280.6 um), 317 of them against VDD or VSS. So
-the fault depends on where the flow puts this macro and on how crowded
-its column is, not on the straps alone. A fix at the macro's edge itself,
-such as a routing blockage over the ends of its M4 supply pins or a pin
-access rule for it, has not been tried.
+the fault depends on where the flow puts this macro and on how crowded its
+column is, not on the straps alone. A fix at the macro's edge itself, such
+as a routing blockage over the ends of its M4 supply pins or a pin access
+rule for it, has not been tried.
 
-A fourth run, on the RTL of this landing and with the same settings, was
-laid out by the layout step of ``make pnr-tile SYN_THREADS=2`` beside
-other layout jobs (51 minutes, 4.5 GB at most). Detailed routing left 344
+A fourth layout, on the RTL of commit 783e96d and with the same settings,
+was run by the layout step of ``make pnr-tile SYN_THREADS=2`` beside other
+layout jobs (51 minutes, 4.5 GB at most). Detailed routing left 344
 violations (149 metal spacing, 78 end-of-line spacing, 58 end-of-line
 keep-out, 28 shorts, 28 corner spacing and three others), 301 of them at
 the pin column of one fakeregfile_128x64 (x = 307.6 um), and the flow
-stopped on unrouted nets before extraction. So the fault came back in
-two runs of four. In the layout of this landing the flow again turned the
-two pin columns towards each other. The hook mirrored one of them, found
-no room behind the other and left it in place, and detailed routing ended
-with no violation.
+stopped on unrouted nets before extraction. So the fault came back in two
+runs of four. In the layout of the table above (commit 9e90ee0) the flow
+again turned the two pin columns towards each other. The hook mirrored one
+of them, found no room behind the other and left it in place, and detailed
+routing ended with no violation.
 
 
 Equivalence unit by unit
@@ -737,17 +737,16 @@ The stages of the tile's synthesis describe the top, and the checker sets
 them aside for a unit. Each unit is therefore also synthesized alone for
 stages of its own, which only guide the search.
 
-The home did not fit this scheme. As one unit it gave no answer in every
-layout so far: 1,183 s in the third run, 466 s in the mesh bridge tile,
-and 2,115 s in the last ``make pnr-tile`` before this one, where it ran out
-of memory at 8 GB. So the home is now split once more in the same way. Its
-seven parts are kept apart through synthesis and layout, the home's own
-logic (the two intake machines, the error record and the wiring between
-the parts) is checked with the parts as boxes on both sides, and each part
-is checked against its own RTL. The stages for the home's own logic come
-from the home synthesized alone with its parts kept, and each part has
-stages of its own. ``cz_home_resp`` has no clock, so its check names no
-clock and no reset.
+The home did not fit this scheme. As one unit it gave no answer in any
+layout: after 1,183 s and 2,115 s in the bridge tile, the second out of
+memory at 8 GB, and after 466 s in the mesh's bridge tile. So the home is
+now split once more in the same way. Its seven parts are kept apart through
+synthesis and layout, the home's own logic (the two intake machines, the
+error record and the wiring between the parts) is checked with the parts as
+boxes on both sides, and each part is checked against its own RTL. The
+stages for the home's own logic come from the home synthesized alone with
+its parts kept, and each part has stages of its own. ``cz_home_resp`` has
+no clock, so its check names no clock and no reset.
 
 The tiles of the 2 by 2 mesh use the same split, and a part may have parts
 of its own, to any depth. Every kind keeps the home's seven parts. The
@@ -796,11 +795,13 @@ reads, and those input bits are 0 on both sides. A driverless net that a
 unit reads fails the split. In the run below 60 nets of the tile's top and
 275 nets of the home's own logic were tied in this way.
 
-The first ``make pnr-tile`` of this landing stopped at that split. The
-home's own logic passes one bit of its request input (``i_rxq_flit``) into
-a one-bit port of a part, and the split then took the whole input as read,
-bit 129 too, which nothing drives. The split now follows each bit past a
-one-bit port. All checks below ran in the second run, in this order.
+A ``make pnr-tile`` on the RTL of commit 9e90ee0 first stopped at that
+split. The home's own logic passes one bit of its request input
+(``i_rxq_flit``) into a one-bit port of a part, and the split then took the
+whole input as read, bit 129 too, which nothing drives. The split now
+follows each bit past a one-bit port. The checks below are those of the
+layout in the table of `Layout of the memory bridge tile`_ (commit
+9e90ee0), in the order they ran.
 
 =============================  ================================  ==========  ======================================
 unit                           RTL module, parameters            time (s)    verdict (``make pnr-tile``)
@@ -852,27 +853,27 @@ tried.
 Layout of the router pair
 -------------------------
 
-The router pair is the netlist of ``make syn-routers`` (13,619 flip-flops,
-60,377 cells). Its first layout, from the router RTL of an earlier landing,
-met setup at both corners but missed hold at the fast corner by up to 13 ps
-at the outputs. Sign-off then took the layout tool's port clock window,
-early from the fast tree (133 ps) and late from the slow one (243 ps), so
-at the fast corner an output register launched about 110 ps before the
-virtual clock captured. With a latency per corner (see Layout) the port
-clock follows the fast tree at the fast corner, and the same outputs meet
-hold.
+The router pair is the netlist of ``make syn-routers``. Sign-off once
+took the layout tool's port clock window, early from the fast tree
+(133 ps) and late from the slow one (243 ps), so at the fast corner an
+output register launched about 110 ps before the virtual clock captured.
+An early layout of the pair met setup at both corners that way but missed
+hold at the fast corner by up to 13 ps at the outputs. With a latency per
+corner (see Layout) the port clock follows the fast tree at the fast
+corner, and the same outputs meet hold.
 
 The router pair is where we tried the port timing of the layout first
 (see Layout). The first column below was taken by ``make pnr-routers
-SYN_THREADS=4`` on the RTL of release 1.0, with the port delays rebased
-after the clock tree, on a machine shared with other jobs. The second
-column is the same target and RTL with the port clock of the layout tool,
-on three threads. Hold repair now adds 7 buffers where it added 13,385, and
-the cell area falls by 1,068 um2 (10%). The worst slacks at the slow corner
+SYN_THREADS=4`` on the RTL of commit 3d30deb, under the port budgets of
+that commit, with the port delays rebased after the clock tree, on a
+machine shared with other jobs. The second column is the same target and
+RTL with the port clock of the layout tool, on three threads. With the port
+delays from registers, hold repair added 7 buffers instead of 13,385, and
+the cell area fell by 1,068 um2 (10%). The worst slacks at the slow corner
 and the fast setup moved by less than 3 ps. At the fast corner the worst
-hold is now on a port path (12.1 ps), while between registers it stays at
-23.9 ps as before, so the port paths no longer carry the buffers of the
-wide window.
+hold was on a port path (12.1 ps), while between registers it stayed at
+23.9 ps, so the port paths no longer carried the buffers of the wide
+window.
 
 ==================================  =============================  =============================
 figure (``make pnr-routers``)       port delays from registers     port clock of the layout tool
@@ -942,13 +943,15 @@ The area includes the RAM macros: 14 in the bridge and the bridge and I/O
 tiles (ten fakeram7_256x256, two fakeregfile_128x64 and two
 fakeregfile_64x64, 28,528 um2), and 34 in the bridge and socket tile
 (58,707 um2), whose proxy directory has 64 sets at this size. The slack is
-the synthesis estimate. The table is the synthesis of the last run (see
-Results below). In the bridge tile the worst path runs from the cycle 5
-action of the home's pipeline into the error check of cycle 3, in the
-bridge and I/O tile from the NI's class R ejection buffer through the
-home's response check into the NI's credit state, and in the bridge and
-socket tile from the proxy home's cycle 4 into its count of reserved
-trackers.
+the synthesis estimate. The table is the synthesis on the RTL of commit
+c0db7b8, with the units kept but not their parts. In it the worst path of
+the bridge tile runs from the cycle 5 action of the home's pipeline into
+the error check of cycle 3, that of the bridge and I/O tile from the NI's
+class R ejection buffer through the home's response check into the NI's
+credit state, and that of the bridge and socket tile from the proxy home's
+cycle 4 into its count of reserved trackers. The synthesis on the RTL of
+commit 3ed2382, with the parts kept as well, is given with the netlist
+test in the verification plan.
 
 Outline and channels
 ~~~~~~~~~~~~~~~~~~~~
@@ -1011,56 +1014,58 @@ the mesh pins hold, so that their wires in the top do not cross the links.
 Results
 ~~~~~~~
 
-This landing's ``make pnr-mesh2`` ran one step at a time on a machine
-shared with ``make pnr-tile`` and CI, with the tiles' new budgets, the
-reset gating at the fabric's pins, the tracker file that builds only the
-trackers it uses, repair margins of 60 ps for setup and 20 ps for hold,
-and the split of the home and the multi-socket bridge into parts for
-equivalence. The bridge tile routed with no violation (306,026 cells at
-25%, 2,369 hold buffers) and met setup (+69.2 ps slow, +223.5 ps fast)
-and hold at the slow corner (+48.2 ps), but missed hold at the fast corner
-by 7.1 ps on ``o_req_credit[6]``. That output leaves a register whose clock
-arrives at 330.6 ps, and sign-off captures it at the late end of the fast
-window, 381.2 ps. Every unit and part of the bridge tile was proved equal
-but the tracker file, which ran out of its 7 GB after 975 s. The bridge
-and I/O tile met every timing item (+33.5 and +207.0 ps of setup, +39.1
-and +5.4 ps of hold, 357,149 cells at 28%, 3,273 hold buffers, no
-violation). Its abstract and its equivalence check were stopped to free
-memory before they finished. The bridge and socket tile's layout was
-killed twice when the machine ran out of memory, once in global placement
-and once in detailed routing, and the mesh top was not laid out. A trial
-layout of the bridge and socket tile, on the new budgets and margins but
-with the reset gating still in the units, missed setup at the slow corner
-by 55.2 ps, from a response router output register
-(``g_output[3].u_output.link_payload_r[7]``) with 446 ps of buffered wire
-to ``o_rsp_link[140]``, and hold at the fast corner by 9.9 ps on
-``o_req_credit[6]``.
+``make pnr-mesh2`` on the RTL of commit 3ed2382 ran one step at a time on a
+machine shared with ``make pnr-tile`` and CI, with the tiles' budgets of
+`Constraints`_, the reset gating at the fabric's pins, the tracker file
+that builds only the trackers it uses, repair margins of 60 ps for setup
+and 20 ps for hold, and the split of the home and the multi-socket bridge
+into parts for equivalence. The bridge tile routed with no violation
+(306,026 cells at 25%, 2,369 hold buffers) and met setup (+69.2 ps slow,
++223.5 ps fast) and hold at the slow corner (+48.2 ps), but missed hold at
+the fast corner by 7.1 ps on ``o_req_credit[6]``. That output leaves a
+register whose clock arrives at 330.6 ps, and sign-off captures it at the
+late end of the fast window, 381.2 ps. Every unit and part of the bridge
+tile was proved equal but the tracker file, which ran out of its 7 GB after
+975 s. The bridge and I/O tile met every timing item (+33.5 and +207.0 ps
+of setup, +39.1 and +5.4 ps of hold, 357,149 cells at 28%, 3,273 hold
+buffers, no violation). Its abstract and its equivalence check were stopped
+to free memory before they finished. The bridge and socket tile's layout
+was killed twice when the machine ran out of memory, once in global
+placement and once in detailed routing, and the mesh top was not laid out.
+A trial layout of the bridge and socket tile on the same budgets and
+margins, but on RTL from before commit 08e950e moved the reset gating to
+the fabric's pins, missed setup at the slow corner by 55.2 ps, from a
+response router output register (``g_output[3].u_output.link_payload_r[7]``)
+with 446 ps of buffered wire to ``o_rsp_link[140]``, and hold at the fast
+corner by 9.9 ps on ``o_req_credit[6]``.
 
-The landing before laid out every kind of tile and the top again on its RTL
-(commit c0db7b8) with the settings of that landing. The bridge tile met every item
-(setup +29.7 ps slow and +211.4 ps fast, hold +29.0 ps slow and +7.2 ps
-fast, 1,414 hold buffers), and so did the bridge and I/O tile (+70.3,
-+239.4, +37.1 and +8.6 ps, 2,562 hold buffers). The bridge and socket tile
-missed setup at the slow corner by 0.6 ps (a returned credit,
+Every kind of tile and the top were also laid out on the RTL of commit
+c0db7b8, with the reset gating still in the units, 500 ps on the tiles'
+other ports and the layout settings of that commit. The bridge tile met
+every item (setup +29.7 ps slow and +211.4 ps fast, hold +29.0 ps slow and
++7.2 ps fast, 1,414 hold buffers), and so did the bridge and I/O tile
+(+70.3, +239.4, +37.1 and +8.6 ps, 2,562 hold buffers). The bridge and
+socket tile missed setup at the slow corner by 0.6 ps (a returned credit,
 ``i_req_credit[6]``, through the request router's allocators into
 ``g_output[2].u_output.link_payload_r[53]``) and hold at the fast corner by
-1.4 ps (``o_mem_w[16]``), with 651,372 cells at 52% and 2,960 hold
-buffers. The top routed with no DRC violation and was proved equal in
-its check, every path between tiles met (+341.5 ps setup, +143.6 ps
-hold), and it missed setup by 6,411.4 ps slow and 4,986.0 ps fast and hold
-by 163.9 ps fast, all on the reset into the bridge and socket tile, whose
-timing model gives its reset pin a setup time of 6,987.2 ps. Equivalence
-proved every unit of the three tiles but the home (no answer in about
-1,200 s each) and the multi-socket bridge (no answer, 60 s). The table
-below and the text after it are from the layouts of the landing before.
+1.4 ps (``o_mem_w[16]``), with 651,372 cells at 52% and 2,960 hold buffers.
+The top routed with no DRC violation and was proved equal in its check,
+every path between tiles met (+341.5 ps setup, +143.6 ps hold), and it
+missed setup by 6,411.4 ps slow and 4,986.0 ps fast and hold by 163.9 ps
+fast, all on the reset into the bridge and socket tile, whose timing model
+gives its reset pin a setup time of 6,987.2 ps. Equivalence proved every
+unit of the three tiles but the home (no answer in about 1,200 s each) and
+the multi-socket bridge (no answer, 60 s).
 
-The figures of the table were taken by ``make pnr-mesh2`` with ``PNR_THREADS=4`` and
-``SYN_THREADS=2`` on the RTL of commit 337a987, one step at a time
+The table below and the text after it, to the end of `Credits between
+tiles`_, are from the layouts on the RTL of commit 337a987 and those before
+them. The figures of the table were taken by ``make pnr-mesh2`` with
+``PNR_THREADS=4`` and ``SYN_THREADS=2``, one step at a time
 (``MESH2_STEPS``), on a machine shared with other work, so the times are
 wall times. Every kind of tile was synthesized and laid out again in this
-run with the settings above, the bridge and the bridge and I/O tiles each
-beside the bridge and socket tile, and the top was laid out on the
-abstracts and models of these three. The memory is the peak of the
+run with the settings of that commit, the bridge and the bridge and I/O
+tiles each beside the bridge and socket tile, and the top was laid out on
+the abstracts and models of these three. The memory is the peak of the
 largest step of the layout and of the largest process of the equivalence
 checks, beside which the check of its certificate took another 2.1 GB.
 
@@ -1103,17 +1108,17 @@ routes cleanly and is proved equal to ``cz_fabric`` with its four tiles
 compared at their pins, but misses setup at both corners and hold at the
 fast one. So ``make pnr-mesh2`` fails.
 
-The bridge and socket tile has been laid out three times with these
-settings. The second layout gave its repairs a price of area for speed of
-20 against the layout tool's default of 1.2. That setting is taken back,
-because the first layout, at the default, came out better, and this run
-is at the default again. The top has been laid out four times, the bridge
-and I/O tile three times (the first before the repair margins) and the
-bridge tile twice (the first before the macro ring, the 5 um halo, the pin
-keep-out, the repair margins and the copy of the fakeregfile_128x64
+By this run the bridge and socket tile had been laid out three times with
+these settings. The second layout gave its repairs a price of area for
+speed of 20 against the layout tool's default of 1.2. That setting was
+taken back, because the first layout, at the default, came out better, and
+this run is at the default again. The top had been laid out four times, the
+bridge and I/O tile three times (the first before the repair margins) and
+the bridge tile twice (the first before the macro ring, the 5 um halo, the
+pin keep-out, the repair margins and the copy of the fakeregfile_128x64
 abstract were set). The bridge and I/O tile missed hold at the fast corner
 by 0.4 ps at best before and meets it in this run. Where an item still
-misses, this is the best figure of each design over its layouts:
+missed, this is the best figure of each design over those layouts:
 
 =====================  ====================  ====================  ===============================
 item                   design                best figure           layout (``make pnr-mesh2``)
@@ -1234,12 +1239,12 @@ The misses, with their worst paths at the slow corner unless noted:
 Credits between tiles
 ~~~~~~~~~~~~~~~~~~~~~
 
-In the mesh top every path between tiles meets at both corners. In its
-last layout the worst, a response credit from tile 0 (``o_rsp_credit[8]``,
-east entry) into tile 1 (``i_rsp_credit[2]``, west entry), has 218.5 ps
-of setup slack at the slow corner (105.0 ps in the layout before), and no
-path between tiles has less than 125.4 ps of hold slack, a response link
-bit from tile 0 into tile 1 at the fast corner. So only the receiving
+In the mesh top every path between tiles meets at both corners. In the
+top's layout on the RTL of commit 337a987 the worst, a response credit from
+tile 0 (``o_rsp_credit[8]``, east entry) into tile 1 (``i_rsp_credit[2]``,
+west entry), has 218.5 ps of setup slack at the slow corner, and no path
+between tiles has less than 125.4 ps of hold slack, a response link bit
+from tile 0 into tile 1 at the fast corner. So only the receiving
 tile's own budget misses, in the bridge and socket tile (see Worst paths).
 The report of the paths between tiles gives the worst of each group of
 mesh ports at both corners:
@@ -1280,8 +1285,8 @@ Reset into the tiles
 
 ``i_rst_n`` is a synchronous reset, timed like any other input. It enters
 the fabric 500 ps after the port clock, and in the top about 400 ps of
-buffers carry it across the die to the tile pins (423 ps to tile 3 in the
-top's last layout). Inside a tile it reaches every flip-flop. A tile now
+buffers carry it across the die to the tile pins (see Other ports).
+Inside a tile it reaches every flip-flop. A tile now
 takes 950 ps at its reset pin, like its other non-mesh ports (see
 Constraints), so the tile's own reset tree has to fit in what the fabric's
 500 ps and the top's wire leave of the cycle.
@@ -1301,12 +1306,13 @@ now assertions on the fabric's pins, and the top-level testbench checks
 the rule at the pins in every test (verification plan, Reset at the
 pins). Streams between units inside a tile keep their gating.
 
-The top's last layout reported far larger reset misses (6,411 ps) through
-the timing model of the bridge and socket tile, which asked a setup time of
-6,987 ps at its reset pin. Models written from two trial layouts of this
-landing agree with the tiles' own timing. Both trials ran before the reset
-gating moved to the fabric's pins, the bridge tile on the old budgets and
-the bridge and socket tile on the new ones. On a routed bridge tile the model asks 1,068.9 ps
+The top's layout on the RTL of commit c0db7b8 reported far larger reset
+misses (6,411 ps) through the timing model of the bridge and socket tile,
+which asked a setup time of 6,987 ps at its reset pin. Models written from
+two trial layouts on RTL from before commit 08e950e, which moved the reset
+gating to the fabric's pins, agree with the tiles' own timing. The bridge
+tile was laid out on the old budgets and the bridge and socket tile on
+those of `Constraints`_. On a routed bridge tile the model asks 1,068.9 ps
 of setup and 217.5 ps of hold for ``i_rst_n`` at the slow corner, where the
 tile's own paths from that pin, timed with zero input delay and its
 parasitics, need 1,077.5 and 220.5 ps. On a bridge and socket tile the

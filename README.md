@@ -143,10 +143,10 @@ has the details.
 | 2.5 ns, plain / bridge / I/O tile / tile K-1 | met | met: +11 / +50 / +111 / +32 ps, with the mesh port budgets, 950 ps on a tile's other ports, a driving cell on every input and a load on every output | `make synth` |
 | proxy home alone at 2.5 ns | met | 24,483 flip-flops, 208,528 cells, 51,452 um2 (24,492 um2 of RAM macros), +30 ps | `make syn-unit UNIT=cz_sock_home` |
 | whole 8 by 8 design | synthesized and timed at 2.5 ns | met: 2,742,154 flip-flops, 14.7 million cells, 3.59 mm2 (1.55 mm2 of RAM macros), +11 ps worst (inside the plain tile). At the fabric level the tiles' paths to its output ports have +196.8 ps and tile to tile +761.1 ps | `make synth` |
-| layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on the RTL and mesh port budgets of the landing before (commit c0db7b8), not run again because neither the routers nor their constraints changed: 9,173 um2 of cells at 49% utilization, 117 hold buffers; setup and hold +168.8 and +31.5 ps slow, +341.1 and +21.2 ps fast; routed netlist proved equal in 44 s | `make pnr-routers` |
-| layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met, on equivalence only: on this landing's RTL the tile routed with no DRC violation, 290,022 cells at 53% and 5,064 hold buffers, setup and hold +200.6 and +46.2 ps slow, +327.3 and +8.4 ps fast. Equivalence found the routed home's pipeline different from its RTL at one output bit (`o_s4_line[10]`), where a repair inverter of the layout flips the bit. Every other unit and part that was checked is proved equal (the agent, the memory bridge, the configuration receiver, six parts of the home and the home's own logic); the check of the tracker file was stopped after about 20 minutes, to free memory for CI, and gave no verdict, and the NI, the routers and the reach unit were not checked | `make pnr-tile` |
-| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met. On this landing's RTL the bridge tile routes with no DRC violation and misses hold at the fast corner by 7.1 ps on a mesh output (`o_req_credit[6]`, +69.2 ps setup slow), and every unit of it is proved equal but the tracker file (no answer, out of 7 GB after 975 s). The bridge and I/O tile meets every timing item (+33.5 and +207.0 ps setup, +39.1 and +5.4 ps hold, no DRC violation), and its equivalence check was stopped to free memory before a verdict. The layout of the bridge and socket tile was stopped twice when the machine ran out of memory, and the mesh top was not laid out on this landing's tiles. On the landing before, with the reset gating still in the units and 500 ps on the tiles' other ports, the bridge and socket tile missed by 0.6 ps of setup and 1.4 ps of hold, and the top missed on the reset and an L2 input (see Known issues) | `make pnr-mesh2` |
-| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | met on this landing's RTL: the fabric and its three kinds of tile each meet 2.5 ns by the synthesis estimate (fabric +344 ps, bridge +67, bridge and I/O +94, bridge and socket +25), 1,398,168 cells in the four tiles and the fabric. The test passed in 14,162 cycles with memory equal to the golden memory, and none of its 200 control signals was X after reset. 9.6 minutes of wall time on 2 threads beside CI, synthesis included, at most 3.6 GB | `make gls SYN_THREADS=2` |
+| layout of one tile's router pair | routed, no DRC violation, no negative slack at either corner, equal to the RTL | met on the RTL of commit 3ed2382 with the mesh port budgets: 8,835 um2 of cells at 49% utilization and 48 hold buffers, setup and hold +234.2 and +38.8 ps slow and +343.6 and +21.5 ps fast, and the routed netlist proved equal in 21 s | `make pnr-routers` |
+| layout of the memory bridge tile with its 14 RAM macros | the same, and each unit's routed netlist equal to its RTL | not met, on equivalence only: on the RTL of commit 3ed2382 the tile routed with no DRC violation, 290,022 cells at 53% and 5,064 hold buffers, setup and hold +200.6 and +46.2 ps slow, +327.3 and +8.4 ps fast. Equivalence found the routed home's pipeline different from its RTL at one output bit (`o_s4_line[10]`), where a repair inverter of the layout flips the bit. Every other unit and part that was checked is proved equal (the agent, the memory bridge, the configuration receiver, six parts of the home and the home's own logic); the check of the tracker file was stopped after about 20 minutes, to free memory for CI, and gave no verdict, and the NI, the routers and the reach unit were not checked | `make pnr-tile` |
+| layout of the 2 by 2 mesh with a 1,024-entry directory, by hierarchy | every block routed, no DRC violation, no negative slack at either corner, equal to the RTL | not met. On the RTL of commit 3ed2382 the bridge tile routes with no DRC violation and misses hold at the fast corner by 7.1 ps on a mesh output (`o_req_credit[6]`, +69.2 ps setup slow), and every unit of it is proved equal but the tracker file (no answer, out of 7 GB after 975 s). The bridge and I/O tile meets every timing item (+33.5 and +207.0 ps setup, +39.1 and +5.4 ps hold, no DRC violation), and its equivalence check was stopped to free memory before a verdict. The layout of the bridge and socket tile was stopped twice when the machine ran out of memory, and the mesh top was not laid out on these tiles. On the RTL of commit c0db7b8, with the reset gating still in the units and 500 ps on the tiles' other ports, the bridge and socket tile missed by 0.6 ps of setup and 1.4 ps of hold, and the top missed on the reset and an L2 input (see Known issues) | `make pnr-mesh2` |
+| netlist of the 2 by 2 mesh from X | one top-level test with loads, stores, AMOs and DMA; every control output known after reset | met on the RTL of commit 3ed2382: the fabric and its three kinds of tile each meet 2.5 ns by the synthesis estimate (fabric +344 ps, bridge +67, bridge and I/O +94, bridge and socket +25), 1,398,168 cells in the four tiles and the fabric. The test passed in 14,162 cycles with memory equal to the golden memory, and none of its 200 control signals was X after reset. 9.6 minutes of wall time on 2 threads beside CI, synthesis included, at most 3.6 GB | `make gls SYN_THREADS=2` |
 
 Planted faults (`make mutants`, run in CI): of 73 one-line RTL faults, 70
 are caught by their tests, one is proved equivalent and two are waived
@@ -154,23 +154,23 @@ with their reasons. The 4 newest rows cover the tracker file's new
 choices and the router's credit count, and all four are caught.
 
 CI (`bash .ci/run` on a clean clone, 8 cores, `CI=true`, an empty `HOME`,
-2026-12-24, on this landing's final RTL before its README and layout
-commits, with a layout and equivalence checks of the mesh on the same
-machine): 851 passed, 0 failed in 38 minutes 34 seconds (coverage 2,310 s
-of wall time and 10,267 processor-seconds, the simulator's tests 757 and
-357 s, the proofs 948 s, the mutants 166 s). The 2-core time of this
-landing was not measured (see Known issues). CI runs each test once where one run is
-enough: 152 tests of the full build and 83 of the minimal build in the
-simulator, 538 runs in Verilator with coverage, among them the two-socket
-tests at K = 2 and K = 3, then 73 mutant rows, 21 proof tasks, the lints
-and structural checks of both builds, the coverage figures (full build
-98.8% of lines and 99.0% of branches, minimal build 95.7% and 95.4%), the
-cover points (260, all hit) and the plan's test list. A test listed as a
-known issue gets one minute in CI.
+2026-12-24, on the RTL of commit c0db7b8, with a layout and equivalence
+checks of the mesh on the same machine): 851 passed, 0 failed in
+38 minutes 34 seconds (coverage 2,310 s of wall time and 10,267
+processor-seconds, the simulator's tests 757 and 357 s, the proofs 948 s,
+the mutants 166 s). Its 2-core time was not measured (see Known issues).
+CI runs each test once where one run is enough: 152 tests of the full
+build and 83 of the minimal build in the simulator, 538 runs in Verilator
+with coverage, among them the two-socket tests at K = 2 and K = 3, then 73
+mutant rows, 21 proof tasks, the lints and structural checks of both
+builds, the coverage figures (full build 98.8% of lines and 99.0% of
+branches, minimal build 95.7% and 95.4%), the cover points (260, all hit)
+and the plan's test list. A test listed as a known issue gets one minute
+in CI.
 `make test` and `make coverage` still run every test in both simulators,
 and the verification plan lists what CI leaves to them.
 
-Proofs (`make formal`, run in CI, 21 tasks, 1,190 processor-seconds in the last CI run): the
+Proofs (`make formal`, run in CI, 21 tasks, 1,190 processor-seconds in the CI run above): the
 router's eleven properties (no flit lost or duplicated, packet order per
 VC, productive hops, the Y-hop VC, credits and buffers, and the grant
 bound) are proved for all time by induction on the request and the
@@ -187,7 +187,7 @@ the invalidation of a coarse entry with a dead node. The bridge's link
 layer keeps its credit counts, loses, duplicates and reorders no flit and
 breaks no link rule between two ends joined by a stalling PHY model, for
 all time over one session (k-induction with its invariants, six tasks,
-239 s of wall time beside the other checks in the last CI run), and an
+239 s of wall time beside the other checks in a CI run on the RTL of commit 235b364), and an
 end that waits in DOWN repeats its LinkDown every 64 cycles, proved on
 one end's state machine with every input free (k-induction, 1 s). The proxy agent's snoop queue sinks:
 its head leaves, a captured answer is relayed and the answer engine
@@ -196,11 +196,11 @@ answer follows within 12, for all time (abc pdr, four tasks, 44 s of wall
 time one at a time), and each bound is the smallest that holds. The round-robin arbiter grants exactly as a scan from its pointer would, at six sizes up to 56 requesters, for all time (abc pdr, 2 s). The protocol's Murphi
 models pass in all 18 configurations. The 10 of the multi-socket bridge's
 two-socket message model and proxy home pipeline model, among them a link
-that drops with both sockets running, ran on this landing's model
+that drops with both sockets running, ran on the models of commit bcec3c0
 (`MODEL_THREADS=3 MODEL_CONFIGS=^sock make model`, 25 to 177 s of
 checking each, 16 minutes in all on a machine shared with other jobs).
-The 8 of the one-socket message and home pipeline models, which this
-landing did not change, passed in the run before (34 to 127 s each).
+The 8 of the one-socket message and home pipeline models, unchanged since
+commit 4581a4d, passed in 34 to 127 s each.
 
 Line and branch coverage (`make coverage` as CI runs it, over the 538
 Verilator runs of the CI run above, Verilator's counts, the 7 by 7 and 8
@@ -254,7 +254,7 @@ after reset every line is served again.
 
 | item | reason |
 |---|---|
-| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`, the rest of the machine idle) CI took 96 minutes 7 seconds two landings before, 6 minutes past the 90-minute limit; the 2-core time of this landing and of the one before is not measured. On 8 cores this landing's run took 57 minutes 35 seconds (854 passed, 0 failed), past the 30-minute aim; a first run beside layouts and equivalence checks lost a test to the machine running out of memory and was stopped. Coverage sets the time. No cut was made |
+| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`, the rest of the machine idle) CI took 96 minutes 7 seconds on the RTL of commit 3d9e5db, 6 minutes past the 90-minute limit; the 2-core time on the RTL of commits c0db7b8 and 3ed2382 is not measured. On 8 cores the run on the RTL of commit 3ed2382 took 57 minutes 35 seconds (854 passed, 0 failed), past the 30-minute aim; a first run beside layouts and equivalence checks lost a test to the machine running out of memory and was stopped. Coverage sets the time. No cut was made |
 | minimal build, home branches | 91.1% of the home unit's branches and 92.0% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.5% of branches |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
@@ -275,8 +275,8 @@ after reset every line is served again.
 | DMA in a set with a retired way | the top-level reference model has no rule for a retired directory set: `top_dir_dbe_dma_k2` marks each missing line as failed itself, checks those lines' responses and memory directly, and leaves them out of the model's data checks until the end of the test |
 | INCR burst across 4 KB | AXI forbids it; the I/O port wraps it to the start of its page, so the line it comes back to is read or written a second time (interface specification, Bursts) |
 | layout of the bridge tile | `make pnr-tile` fails on equivalence only. The tile now reads the mesh tiles' copy of the fakeregfile_128x64 abstract, after a layout on the plain abstract left 618 DRC violations at a pin column, and routes clean. The routed home's pipeline differs from its RTL at `o_s4_line[10]`: the layout flow's repair put an inverter (`rebuffer5256`) in front of the output's own inverter and so flipped the bit, while the pipeline's internal reader of the same value took the new net with the right polarity. A flow setting that keeps the repair from doing this (a shorter move sequence, no gate cloning) was not tried. The tracker file now builds only the trackers a slice uses. Its synthesis netlist alone (K = 8) is proved equal in 860 s at 5.1 GB, and at K = 2 the routed bridge tile's gave no answer within 7 GB (see the next row); on this tile the check was stopped before a verdict |
-| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails ("Synthesis and timing", Layout of the 2 by 2 mesh). On this landing's RTL the bridge tile misses hold at the fast corner by 7.1 ps on `o_req_credit[6]`, because the layout picks the port clock's latest register by its slow-corner arrival and at the fast corner another register is later ("Synthesis and timing", Not run); its tracker file gives no answer in equivalence (out of 7 GB after 975 s), while every other unit is proved equal. The bridge and I/O tile meets every timing item; its timing model and equivalence check were stopped to free memory before they finished. The bridge and socket tile's layout was stopped twice by the machine running out of memory beside CI and other checks and did not finish, and the mesh top was not laid out. A trial layout of the bridge and socket tile on the new budgets and repair margins, before the reset gating moved, missed setup by 55.2 ps on a response router output (`o_rsp_link[140]`) and hold by 9.9 ps. The best figures over all layouts: bridge and socket tile -0.6 ps setup and -1.4 ps hold (landing before), mesh top -29.4 ps on an L2 input after the reset. The proxy home's tracker file gives no answer in equivalence on its own (out of 10 GB after 7 minutes on the synthesis netlist), so the bridge and socket tile cannot pass equivalence yet. The tile K-1 of the 8 by 8 design is not laid out. No ECO or metal-change scripts exist for these layouts |
-| hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree: the router pair took 117 hold buffers, the bridge tile 5,064, and the mesh tiles 2,369 (bridge) in this landing's layouts. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
+| layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails ("Synthesis and timing", Layout of the 2 by 2 mesh). On the RTL of commit 3ed2382 the bridge tile misses hold at the fast corner by 7.1 ps on `o_req_credit[6]`, because the layout picks the port clock's latest register by its slow-corner arrival and at the fast corner another register is later ("Synthesis and timing", Not run); its tracker file gives no answer in equivalence (out of 7 GB after 975 s), while every other unit is proved equal. The bridge and I/O tile meets every timing item; its timing model and equivalence check were stopped to free memory before they finished. The bridge and socket tile's layout was stopped twice by the machine running out of memory beside CI and other checks and did not finish, and the mesh top was not laid out. A trial layout of the bridge and socket tile on the new budgets and repair margins, before the reset gating moved, missed setup by 55.2 ps on a response router output (`o_rsp_link[140]`) and hold by 9.9 ps. The best figures over all layouts: bridge and socket tile -0.6 ps setup and -1.4 ps hold (commit c0db7b8), mesh top -29.4 ps on an L2 input after the reset. The proxy home's tracker file gives no answer in equivalence on its own (out of 10 GB after 7 minutes on the synthesis netlist), so the bridge and socket tile cannot pass equivalence yet. The tile K-1 of the 8 by 8 design is not laid out. No ECO or metal-change scripts exist for these layouts |
+| hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree. On the RTL of commit 3ed2382 the router pair took 48 hold buffers, the bridge tile 5,064 and the mesh's bridge tile 2,369. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
 | reset of exactly one cycle | `top_reset_pins_k2` (`dv/known_issues.list`) holds reset for exactly one edge in half of its rounds. Every reset rule at the fabric's pins holds, but assertions inside the design that compare a value with the cycle before (a held valid in the NI stages, the memory bridge and the invalidation sequencer, the link controller's sent flag, the register block's socket field) fail at the first edge after release, in the simulator only; Verilator reports none. `top_reset_pins_long_k2`, with resets of two cycles or more, passes. The assertions were not changed |
 | netlist test | `make gls` simulates the synthesis netlists with no delays, not the routed ones, and only in the simulator |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
