@@ -3710,9 +3710,9 @@ the golden memory.
 Results
 ~~~~~~~
 
-``make gls SYN_THREADS=2`` was run on this landing's RTL, with the home's
-and the multi-socket bridge's parts kept for equivalence checking, on a
-machine shared with CI. It ran the synthesis step first.
+``make gls SYN_THREADS=2`` was run on the RTL of commit 3ed2382, with the
+home's and the multi-socket bridge's parts kept for equivalence checking,
+on a machine shared with CI. It ran the synthesis step first.
 
 =====================  ==================================================================
 figure                 result
