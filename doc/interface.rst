@@ -147,9 +147,10 @@ valid may drop between beats.
 Reset and start-up
 ------------------
 
-Reset is synchronous. While ``i_rst_n`` is low, every ready and every
-valid output of the fabric (the L2 ports, the AXI ports and PREADY) is low,
-so no transfer is accepted or offered in a reset cycle. The other outputs
+Reset is synchronous, and a single cycle with ``i_rst_n`` low is a complete
+reset. While ``i_rst_n`` is low, every ready and every valid output of the
+fabric (the L2 ports, the AXI ports and PREADY) is low, so no transfer is
+accepted or offered in a reset cycle. The other outputs
 take their reset values at the first rising edge with ``i_rst_n`` low. The
 fabric has one reset domain. The L2s, the AXI slaves and masters and the
 APB master are expected to be reset with it. A transfer that was in
