@@ -80,7 +80,8 @@ add_tally() {
 # build its testbench (dv/coverage_skip.list). The unit testbenches that
 # bind a checker of a proved property (dv/sva) or run a proof harness
 # (formal/) also run in the simulator, so that those checkers still run in
-# both. make test and make coverage outside CI run every test in both.
+# both, and so do the tests of dv/simulator_also.list. make test and make
+# coverage outside CI run every test in both.
 #
 # A testbench of whole fabrics (dv/top, dv/sock) with fewer than eight tests
 # of one file list in a build gets an unoptimized Verilator model (see
@@ -95,6 +96,10 @@ add_tally() {
 # of the smaller tests, so the balance may have moved.
 few_tests=8
 few_sock_tests=12
+if ! simulator_also=$(sed -e 's/#.*//' dv/simulator_also.list | awk 'NF {print $1}'); then
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 for build in full min; do
   sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/*/tests.list | awk -v b="$build" '$2 == "all" || $2 == b {print $1, $3, $4}' \
     | awk -v skip="$(sed -e 's/#.*//' dv/coverage_skip.list | awk 'NF {print $1}' | tr '\n' ' ')" -v few="$few_tests" \
@@ -113,7 +118,8 @@ for build in full min; do
         continue
       fi
       echo "$build $name" >>"$out/verilator.list"
-      if [[ $filelist != dv/top/* ]] && grep -qE '^[[:space:]]*(dv/sva|formal)/' "$filelist" 2>/dev/null; then
+      if grep -qx "$name" <<<"$simulator_also" \
+        || { [[ $filelist != dv/top/* ]] && grep -qE '^[[:space:]]*(dv/sva|formal)/' "$filelist" 2>/dev/null; }; then
         echo "$build $name" >>"$out/simulator.list"
       fi
     done
