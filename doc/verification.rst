@@ -592,15 +592,19 @@ in that cycle. Traffic then runs again to completion and is checked against
 the reference model, whose golden memory restarts from memory's contents at
 each reset.
 
-In the simulator both tests pass every pin, register and data check in
-both builds. top_reset_pins_k2 still fails there, because in rounds with a
-one-cycle reset the design's own concurrent assertions report failures
-(``a_held`` of the NI stages, and in the link round ``a_ctrl_sent`` of the
-link controller and ``a_socket_held_while_enabled`` of the register block).
-They never fail in rounds with longer resets, which is why
-top_reset_pins_long_k2 is kept beside it. Verilator passed
-top_reset_pins_k2 in both builds and top_reset_pins_long_k2 in the full
-build, and reported none of these assertions. We checked
+A reset of one cycle ends at the edge after the one where it is asserted.
+At that edge the simulator starts an attempt of every concurrent assertion
+on the values from before reset took effect, and ``disable iff`` does not
+stop it, because ``i_rst_n`` is already high again. So every assertion in
+the design and in the testbench's port checkers that spans more than one
+edge has the sampled ``i_rst_n`` in its antecedent, one that compares with
+the cycle before has ``$past(i_rst_n)``, and one that relates an output
+gated with reset to state that reset has not cleared yet has ``i_rst_n``
+too. Both tests pass every pin, register and data check in both builds,
+with no assertion failing, in the simulator and in Verilator.
+top_reset_pins_long_k2 holds every reset two cycles or more, and CI runs
+top_reset_pins_k2 in the simulator as well as in Verilator (see
+Continuous integration). We checked
 the checker once on a scratch copy of ``tb_top`` that kept a held AR valid
 and a LinkInit one cycle into reset at the checker's inputs, and it
 reported both.
@@ -2499,9 +2503,10 @@ runner, and the README lists the weakness of the stimulus instead.
 Runs
 ~~~~
 
-Each batch below ran at nice 10 beside other jobs, with a load average
-between 25 and 70 on eight cores, so the wall times are far above what an
-idle machine needs. Every seed of a batch is the listed one plus 1000
+Each batch below but the last four ran at nice 10 beside other jobs, with
+a load average between 25 and 70 on eight cores, so the wall times are far
+above what an idle machine needs. The last four, the reset tests, ran at
+normal priority beside unit tests of the simulator. Every seed of a batch is the listed one plus 1000
 times i. Where the further seeds are given as a count N, i runs from 1 to
 N and the listed seed ran as well. Where they are given as a range, i runs
 over the range and the listed seed did not run (``SEEDS_FROM``). The
@@ -2723,6 +2728,34 @@ batches are ``dv/coverage.sh`` with ``SEEDS`` and ``COVERAGE_OUT``.
      - 48
      - all passed
      - 10 min
+   * - top_reset_mid_k2, top_reset_pins_k2, top_reset_pins_long_k2
+     - full
+     - the simulator
+     - 4
+     - 15
+     - all passed
+     - 3 min
+   * - the same
+     - min
+     - the simulator
+     - 4
+     - 15
+     - all passed
+     - 1 min
+   * - top_reset_pins_k2
+     - full
+     - the simulator
+     - 5 to 16
+     - 12
+     - all passed
+     - 3 min
+   * - the same
+     - min
+     - the simulator
+     - 5 to 16
+     - 12
+     - all passed
+     - 2 min
 
 The batches were run with these commands, each with ``nice -n 10`` in
 front and with ``OUT=`` or ``COVERAGE_OUT=`` set to a folder of its own so
@@ -2764,6 +2797,14 @@ failed in these batches. Both were gaps in the testbench's stimulus, and
 the two sections above give the cause and the change. Each seed stays in
 the suite as a test of its own (``iop_many_ids_seed2003`` and
 ``top_amo_axi_err_k2_seed1028``).
+
+The reset batches used the test runner in the same way, once for each
+build, with ``BUILD`` and ``SIM_DEFINES`` set as ``make test`` sets them.
+
+.. code-block:: sh
+
+   TESTS='^top_reset' SEEDS=4 JOBS=5 dv/run_tests.sh
+   TESTS='^top_reset_pins_k2 ' SEEDS=16 SEEDS_FROM=5 JOBS=3 dv/run_tests.sh
 
 In two runs of home_random_coarse in the build without options (seeds 3051
 and 4051) the simulator noted an internal fault of its own and started the
@@ -3800,7 +3841,10 @@ in the simulator instead when Verilator cannot build its testbench (the
 skip list under Coverage). The unit testbenches that bind a checker of a
 proved property (``dv/sva``) or run a proof harness (``formal/``) run in
 both, so that those checkers keep running in the simulator. These are the
-router, mesh, home, reachability and link layer testbenches.
+router, mesh, home, reachability and link layer testbenches. The tests of
+``dv/simulator_also.list`` run in both as well. This is top_reset_pins_k2,
+because only the simulator has reported design assertions that fire after
+a reset of one cycle.
 
 A testbench of whole fabrics, one-socket (``dv/top``) or two-socket
 (``dv/sock``), with fewer than eight tests of one file list in a build

@@ -277,7 +277,6 @@ after reset every line is served again.
 | layout of the bridge tile | `make pnr-tile` fails on equivalence only. The tile now reads the mesh tiles' copy of the fakeregfile_128x64 abstract, after a layout on the plain abstract left 618 DRC violations at a pin column, and routes clean. The routed home's pipeline differs from its RTL at `o_s4_line[10]`: the layout flow's repair put an inverter (`rebuffer5256`) in front of the output's own inverter and so flipped the bit, while the pipeline's internal reader of the same value took the new net with the right polarity. A flow setting that keeps the repair from doing this (a shorter move sequence, no gate cloning) was not tried. The tracker file now builds only the trackers a slice uses. Its synthesis netlist alone (K = 8) is proved equal in 860 s at 5.1 GB, and at K = 2 the routed bridge tile's gave no answer within 7 GB (see the next row); on this tile the check was stopped before a verdict |
 | layout of the 2 by 2 mesh | `make pnr-mesh2`, and so `make pnr`, fails ("Synthesis and timing", Layout of the 2 by 2 mesh). On the RTL of commit 3ed2382 the bridge tile misses hold at the fast corner by 7.1 ps on `o_req_credit[6]`, because the layout picks the port clock's latest register by its slow-corner arrival and at the fast corner another register is later ("Synthesis and timing", Not run); its tracker file gives no answer in equivalence (out of 7 GB after 975 s), while every other unit is proved equal. The bridge and I/O tile meets every timing item; its timing model and equivalence check were stopped to free memory before they finished. The bridge and socket tile's layout was stopped twice by the machine running out of memory beside CI and other checks and did not finish, and the mesh top was not laid out. A trial layout of the bridge and socket tile on the new budgets and repair margins, before the reset gating moved, missed setup by 55.2 ps on a response router output (`o_rsp_link[140]`) and hold by 9.9 ps. The best figures over all layouts: bridge and socket tile -0.6 ps setup and -1.4 ps hold (commit c0db7b8), mesh top -29.4 ps on an L2 input after the reset. The proxy home's tracker file gives no answer in equivalence on its own (out of 10 GB after 7 minutes on the synthesis netlist), so the bridge and socket tile cannot pass equivalence yet. The tile K-1 of the 8 by 8 design is not laid out. No ECO or metal-change scripts exist for these layouts |
 | hold buffers | the layout flow times the ports from the clock tree's earliest and latest registers at each corner and repairs hold only after the tree. On the RTL of commit 3ed2382 the router pair took 48 hold buffers, the bridge tile 5,064 and the mesh's bridge tile 2,369. The layout tool's padding of endpoints that meet hold narrowly was not turned off |
-| reset of exactly one cycle | `top_reset_pins_k2` (`dv/known_issues.list`) holds reset for exactly one edge in half of its rounds. Every reset rule at the fabric's pins holds, but assertions inside the design that compare a value with the cycle before (a held valid in the NI stages, the memory bridge and the invalidation sequencer, the link controller's sent flag, the register block's socket field) fail at the first edge after release, in the simulator only; Verilator reports none. `top_reset_pins_long_k2`, with resets of two cycles or more, passes. The assertions were not changed |
 | netlist test | `make gls` simulates the synthesis netlists with no delays, not the routed ones, and only in the simulator |
 | RAM macro timing | the fakeram and fakeregfile macros come with one timing table, not one per corner |
 | seed sweep | partial: in the simulator the full build's top-level tests at K = 2 and K = 3 have 16 further seeds (17 and 18 in part) of the 20 asked for, the minimal build's top-level and unit tests 5, and the 7 by 7 and 8 by 8 tests none; in Verilator only the home tests (10) and three top-level tests (3) were swept. The machine time for the rest was not available |
