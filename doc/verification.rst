@@ -4306,6 +4306,28 @@ cover points      2 / 2                  2 / 2
 plan's test list  1 / 2                  0 / 1
 ================  =====================  =====================
 
+On 5 January 2027 commit 8f9380a was measured the same way on an
+otherwise idle machine. On 8 cores it passed 857 checks and failed none in
+26 minutes and 29 seconds. Under ``taskset -c 0,1`` it passed the same 857
+checks in 92 minutes and 39 seconds, 2 minutes and 39 seconds past the
+limit. Coverage set the time on both (542 runs).
+
+================  =====================  =====================
+check             8 cores, wall / proc   2 cores, wall / proc
+================  =====================  =====================
+coverage          1,581 / 7,853          5,553 / 7,849
+test (full)       453 / 2,000            1,498 / 1,795
+test (minimal)    234 / 390              1,024 / 416
+formal            409 / 560              917 / 588
+mutants           85 / 445               196 / 356
+lint (full)       21 / 28                54 / 31
+lint (minimal)    23 / 28                47 / 27
+elab (full)       18 / 7                 29 / 7
+elab (minimal)    12 / 5                 30 / 5
+cover points      2 / 2                  2 / 2
+plan's test list  1 / 1                  1 / 2
+================  =====================  =====================
+
 Not run yet
 -----------
 

@@ -154,23 +154,24 @@ with their reasons. The 4 newest rows cover the tracker file's new
 choices and the router's credit count, and all four are caught.
 
 CI (`bash .ci/run` on a clean clone, 8 cores, `CI=true`, an empty `HOME`,
-2026-12-24, on the RTL of commit c0db7b8, with a layout and equivalence
-checks of the mesh on the same machine): 851 passed, 0 failed in
-38 minutes 34 seconds (coverage 2,310 s of wall time and 10,267
-processor-seconds, the simulator's tests 757 and 357 s, the proofs 948 s,
-the mutants 166 s). Its 2-core time was not measured (see Known issues).
-CI runs each test once where one run is enough: 152 tests of the full
-build and 83 of the minimal build in the simulator, 538 runs in Verilator
-with coverage, among them the two-socket tests at K = 2 and K = 3, then 73
-mutant rows, 21 proof tasks, the lints and structural checks of both
-builds, the coverage figures (full build 98.8% of lines and 99.0% of
-branches, minimal build 95.7% and 95.4%), the cover points (260, all hit)
-and the plan's test list. A test listed as a known issue gets one minute
-in CI.
+2027-01-05, on commit 8f9380a, the machine otherwise idle): 857 passed,
+0 failed in 26 minutes 29 seconds (coverage 1,581 s of wall time and 7,853
+processor-seconds, the simulator's tests 453 and 234 s, the proofs 409 s,
+the mutants 85 s). Under `taskset -c 0,1` the same commit passed the same
+857 checks in 92 minutes 39 seconds, past the 90-minute limit (see Known
+issues).
+CI runs each test once where one run is enough: 153 tests of the full
+build and 84 of the minimal build in the simulator, 542 runs in Verilator
+with coverage, among them the two-socket tests at K = 2 and K = 3 and
+top_reset_pins_k2, which runs in both, then 73 mutant rows, 21 proof
+tasks, the lints and structural checks of both builds, the coverage
+figures (full build 98.8% of lines and 99.0% of branches, minimal build
+95.7% and 95.5%), the cover points (282, all hit) and the plan's test
+list. A test listed as a known issue gets one minute in CI.
 `make test` and `make coverage` still run every test in both simulators,
 and the verification plan lists what CI leaves to them.
 
-Proofs (`make formal`, run in CI, 21 tasks, 1,190 processor-seconds in the CI run above): the
+Proofs (`make formal`, run in CI, 21 tasks, 560 processor-seconds in the CI run above): the
 router's eleven properties (no flit lost or duplicated, packet order per
 VC, productive hops, the Y-hop VC, credits and buffers, and the grant
 bound) are proved for all time by induction on the request and the
@@ -202,14 +203,14 @@ checking each, 16 minutes in all on a machine shared with other jobs).
 The 8 of the one-socket message and home pipeline models, unchanged since
 commit 4581a4d, passed in 34 to 127 s each.
 
-Line and branch coverage (`make coverage` as CI runs it, over the 538
+Line and branch coverage (`make coverage` as CI runs it, over the 542
 Verilator runs of the CI run above, Verilator's counts, the 7 by 7 and 8
 by 8 tests left out): full build 98.8% of lines and 99.0% of branches,
-minimal build 95.7% and 95.4%, with 537 runs passing and the known issue
+minimal build 95.7% and 95.5%, with 541 runs passing and the known issue
 left out. Before the bridge the figures were 98.9% and
 99.5% in the full build and 97.0% and 93.9% in the minimal build. Every
 unit of the full build is at 95.9% of lines and 97.1% of branches or more;
-in the minimal build the home unit is at 92.0% of lines and 91.1% of
+in the minimal build the home unit is at 91.8% of lines and 90.8% of
 branches, because its AMO
 and DMA branches cannot be reached there. The plan lists the two exclusions, each with its
 reason beside it in the RTL: the RAM's testbench backdoor and three
@@ -254,8 +255,8 @@ after reset every line is served again.
 
 | item | reason |
 |---|---|
-| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`, the rest of the machine idle) CI took 96 minutes 7 seconds on the RTL of commit 3d9e5db, 6 minutes past the 90-minute limit; the 2-core time on the RTL of commits c0db7b8 and 3ed2382 is not measured. On 8 cores the run on the RTL of commit 3ed2382 took 57 minutes 35 seconds (854 passed, 0 failed), past the 30-minute aim; a first run beside layouts and equivalence checks lost a test to the machine running out of memory and was stopped. Coverage sets the time. No cut was made |
-| minimal build, home branches | 91.1% of the home unit's branches and 92.0% of its lines in the minimal build in the last CI run: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.5% of branches |
+| CI time | on 2 cores (`taskset -c 0,1`, a clean clone, `CI=true`, an empty `HOME`, the rest of the machine idle) CI on commit 8f9380a took 92 minutes 39 seconds, 2 minutes 39 seconds past the 90-minute limit, with coverage 5,553 s of it; on 8 cores the same commit took 26 minutes 29 seconds, within the 30-minute aim. No cut was made |
+| minimal build, home branches | 90.8% of the home unit's branches and 91.8% of its lines in the minimal build in the CI run on commit 8f9380a: the untaken branches serve AMOs and DMA, which cannot reach home in that build; no exclusion is made for them, and the whole build is at 95.5% of branches |
 | home proof | bounded: depth 10 from a free start holds one Inv sequence; the three-Inv sequence needs depth 12, which a longer run (`home.sby bmc_long`, outside CI) cleared only to depth 11 in 42 minutes, and two transactions in a row on one line are checked in simulation only |
 | directory hit latency | meets the 8-cycle budget with no cycle to spare since the NI's input register was added |
 | failed memory writes | as the architecture specifies, a writeback, copy-back, victim or AMO write that memory answers with SLVERR or DECERR is logged and not retried. A later read gets memory's contents with `err` clear, and after a failed copy-back a new sharer can get older data than the sharers already hold (`top_write_err_k2`) |
